@@ -1,0 +1,259 @@
+Navy-RXDSP architecture
+=======================
+
+Navy-RXDSP equalizes, detects and retimes one PAM4 lane of 106.25 Gb/s. It
+runs on one clock, the 415.04 MHz word clock, which also runs the APB port.
+Every cycle it takes one ADC word of P samples (P is 128 in the product) and
+hands the PCS one word of P decided symbols a fixed number of cycles later.
+Nothing in the datapath stalls and there is no elastic buffer, so the latency
+is a property of the pipeline and never of the traffic.
+
+.. code-block:: text
+
+   adc word --> nrx_adc_if --> nrx_ffe --+--> nrx_dfe_la --+------------> nrx_demap --> pcs word
+   (P x 8b)     offset/gain    2 banks   |   tentative or  | (LL build)      ^
+       ^        skew codes               |   final         |                 |
+       |                                 +--> nrx_mlse ----+-----------------+ (LR build)
+   interp code <-- nrx_cdr <---------------------------------+
+   vga/ctle    <-- registers (manual)   nrx_levels --> thresholds and references
+   apb <--> nrx_regs <--> every unit
+
+Builds and configuration
+------------------------
+
+Both builds come from ``nrx_top``, parameterized by the configuration struct
+``nrx_cfg_t`` of ``nrx_pkg``. Every width and count in the RTL derives from it
+or from the fixed widths of the package. ``nrx_top_lr`` and ``nrx_top_ll`` bind
+the two shipped configurations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - FFE
+     - Decisions to the PCS
+     - Tentative decisions
+     - N (edges)
+     - Limit
+   * - long-reach (``NRX_CFG_LR``)
+     - 24 taps, 3 pre-cursor
+     - ``nrx_mlse``
+     - ``nrx_dfe_la``
+     - 15
+     - 16 words
+   * - low-latency (``NRX_CFG_LL``)
+     - 12 taps, 3 pre-cursor
+     - ``nrx_dfe_la``
+     - ``nrx_dfe_la``
+     - 7
+     - 9 words
+
+The proof configurations (``NRX_CFG_LR_P8``, ``NRX_CFG_LL_P8`` and
+``NRX_CFG_LL_P4``) use a smaller P, fewer sub-ADCs, taps and a shorter MLSE
+sub-block. The pipeline depth does not depend on P, so they have the same N as
+the product. Elaboration stops unless ``nrx_cfg_valid`` holds, which requires
+among other rules that the sub-ADC count and the sub-block length divide P and
+that the width fields equal the fixed widths of the package.
+
+Both builds equalize to the partial-response target 1+aD. The FFE leaves only
+the term a.x(k-1), which the MLSE resolves in LR and the look-ahead DFE in LL.
+In LR the DFE still runs, because the clock recovery needs decisions long
+before the MLSE gives them.
+
+Number formats
+--------------
+
+All samples, levels and coefficients are two's complement. Rounding is half
+up, done by adding half an LSB and shifting right arithmetically. Saturation
+clamps to the signed range of the result width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Scale
+   * - ADC sample s
+     - 8
+     - ADC LSB
+   * - corrected sample x
+     - 8
+     - ADC LSB
+   * - FFE coefficient c
+     - 10
+     - 1.0 = 256
+   * - equalized sample y
+     - 8
+     - ADC LSB
+   * - level L(0..3)
+     - 8
+     - y LSB
+   * - target a (register value A)
+     - 8
+     - a = A/128
+   * - speculative threshold, MLSE reference
+     - 10
+     - y LSB
+   * - MLSE branch metric
+     - 8 (saturated at 255)
+     - y LSB
+   * - MLSE path metric
+     - 14
+     - y LSB
+
+A symbol is carried as its level index: 0, 1, 2 and 3 stand for the levels
+-3, -1, +1 and +3.
+
+Words, slots and latency
+------------------------
+
+Slot m of a word (0 to P-1) is the m-th symbol in time, and slot P-1 of word n
+is followed by slot 0 of word n+1. Slot m comes from sub-ADC m mod S, where S
+is the sub-ADC count.
+
+Latency is counted in clock edges. Edge 1 of a word is the edge that registers
+it at the ADC input. The PCS word carrying the same slots is registered at
+edge N+1, so slot m of ADC word n is always slot m of PCS word n+N. The table
+gives the edge at which each step registers its result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - LR edge
+     - LL edge
+   * - ADC input register
+     - 1
+     - 1
+   * - offset and gain correction
+     - 2
+     - 2
+   * - FFE look-ahead (waits for the next word)
+     - 3
+     - 3
+   * - FFE products, first half of the adder tree
+     - 4
+     - 4
+   * - FFE second half, rounding and saturation
+     - 5
+     - 5
+   * - DFE speculative compare, prefix levels 1 to 4
+     - 6
+     - 6
+   * - DFE prefix levels 5 to 7, resolution
+     - 7
+     - 7
+   * - MLSE branch metrics
+     - 6
+     -
+   * - MLSE segment trees, one min-plus level a cycle
+     - 7 to 10
+     -
+   * - MLSE wait for the next word's first segment
+     - 11
+     -
+   * - MLSE boundary vectors
+     - 12
+     -
+   * - MLSE forward and backward metrics, window sums
+     - 13
+     -
+   * - MLSE margins, best boundary pair
+     - 14
+     -
+   * - MLSE tree descent, reliability flags
+     - 15
+     -
+   * - demap and PCS output register
+     - 16
+     - 8
+
+Every word-rate bus carries a valid bit, which is low while the pipeline
+behind it fills after a reset and for every word that entered with
+``adc_valid_i`` low. A word whose valid bit is low is taken as a word of zero
+samples by the filters and windows of its neighbours (FFE history and
+look-ahead, MLSE warm-up and traceback). The DFE and the precoding inverse
+carry their last symbol across such a word unchanged.
+
+Datapath arithmetic
+-------------------
+
+The steps below define the bit-accurate behaviour. Unit sections add the
+adaptive parts.
+
+Correction
+   ``x = sat8((((4*s - off) * gain) + 1024) >>> 11)`` per sample, with the
+   offset ``off`` of the sample's sub-ADC in quarter LSB (8 bits signed) and
+   its gain ``gain`` with 1.0 = 512 (10 bits unsigned).
+
+FFE
+   ``y(k) = sat8((sum over t of c(t) * x(k + pre - t) + 128) >>> 8)`` for the
+   taps t = 0 to T-1, where ``pre`` is the pre-cursor count and tap ``pre`` is
+   the main cursor. The sum is exact, and k runs over the slot stream across
+   word boundaries.
+
+Level tables
+   ``aL(h) = (A * L(h) + 64) >>> 7``, thresholds
+   ``T(m) = (L(m) + L(m+1)) >>> 1`` for m = 0 to 2, speculative thresholds
+   ``ST(h, m) = T(m) + aL(h)`` and references ``R(i, j) = L(j) + aL(i)``, all
+   exact in their widths. The reset levels are -96, -32, 32 and 96, and the
+   reset target is 0.
+
+Look-ahead DFE
+   ``d(k)`` is the number of thresholds m for which ``y(k) > ST(d(k-1), m)``.
+   The reliability flag of a slot is set when ``|y(k) - ST(d(k-1), m)|`` is
+   below the programmed margin for any m. The symbol before the first slot of
+   a word is the last decision of the previous valid word, and symbol 0 after
+   a reset.
+
+Demap
+   With precoding enabled, the Gray value is ``g(k) = (d(k) + d(k-1)) mod 4``
+   and the flag of a slot is the OR of the flags of slots k and k-1, else
+   ``g(k) = d(k)``. Gray values 0, 1, 2 and 3 map to the bit pairs 00, 01, 11
+   and 10, with slot m in PCS data bits 2m+1 (first bit) and 2m.
+
+Clock recovery and slips
+------------------------
+
+The interpolator code is six bits at 64 steps a UI. A code step of +1 moves
+the sampling instant 1/64 UI earlier. The code register loads at an edge C,
+and the ADC word registered at edge C+1+D is the first sampled with the new
+code, where D is the exact front-end delay ``afe_delay`` of the configuration
+(0 to 3 words, 3 in the shipped builds).
+
+The code is the integer part of the phase accumulator modulo 64. A carry out
+of the code moves the sampling instant one UI earlier, so one transmitted
+symbol is sampled twice (a repeat). A borrow moves it one UI later, so one
+transmitted symbol is never sampled (a drop). The wrap is registered with the
+code at edge C and runs down a delay line of 1+D+N edges, so the slip
+indication and its direction appear on the PCS word whose slot 0 is the first
+symbol sampled with the new code. No other event moves the slot alignment.
+
+The loop from the ADC input register to a new code takes at most 9 edges
+(code at edge 10), against the limit of 12 words.
+
+Resets
+------
+
+``rst_ni`` is asynchronous and active low. Its release is synchronized in
+``nrx_rst_sync``. It resets every control register and valid bit. Wide
+datapath registers are not reset, because valid bits qualify them.
+
+The datapath reset is a register field. It is registered once more before it
+reaches the datapath, so it asserts and releases at a clock edge, and it holds
+the datapath pipeline and the clock-recovery loop in reset while APB stays
+live. The interpolator, VGA and CTLE codes, both coefficient banks, the sub-ADC
+corrections, the levels and the target are reset by ``rst_ni`` only, so a
+datapath reset keeps them. While a part of the block is in reset its ports
+accept nothing. PREADY stays low until the synchronized reset has been
+released, an APB access to state held in the datapath reset ends with PSLVERR,
+and the PCS valid bit is low.
+
+Register timing
+---------------
+
+An APB write completes at the edge W that samples PSEL, PENABLE and PREADY
+high, and a register field holds its new value after W. Strobe fields (a bank
+swap, a tap or level write) are registered, so the state behind them changes
+at edge W+1. Each unit section gives the edge at which a word samples the
+fields it uses.

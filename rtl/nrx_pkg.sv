@@ -1,0 +1,297 @@
+// Shared configuration, widths and register bundles of the Navy-RXDSP lane.
+package nrx_pkg;
+
+  // BUILD KIND
+  typedef enum logic [0:0] {
+    NRX_BUILD_LR = 1'b0,  // long-reach: 24-tap FFE, MLSE to the PCS
+    NRX_BUILD_LL = 1'b1   // low-latency: 12-tap FFE, look-ahead DFE to the PCS
+  } nrx_build_e;
+
+  // CONFIGURATION STRUCT
+  typedef struct packed {
+    nrx_build_e  build;
+    int unsigned par;        // symbols per word (P)
+    int unsigned sub_adcs;   // time-interleaved sub-ADCs
+    int unsigned adc_w;      // ADC sample width
+    int unsigned y_w;        // equalized sample width
+    int unsigned coef_w;     // FFE coefficient width
+    int unsigned taps;       // FFE taps
+    int unsigned pre_taps;   // FFE pre-cursor taps
+    int unsigned sub_block;  // MLSE sub-block length
+    int unsigned afe_delay;  // words from a code change to the first ADC word sampled with it
+  } nrx_cfg_t;
+
+  // FIXED WIDTHS
+  // The register map and the MLSE metric bound are derived from these, so every
+  // configuration must carry the same values in its width fields.
+  localparam int unsigned NRX_ADC_W = 8;
+  localparam int unsigned NRX_X_W = 8;
+  localparam int unsigned NRX_Y_W = 8;
+  localparam int unsigned NRX_COEF_W = 10;
+  localparam int unsigned NRX_COEF_FRAC = 8;
+  localparam int unsigned NRX_LVL_W = 8;
+  localparam int unsigned NRX_A_W = 8;
+  localparam int unsigned NRX_A_FRAC = 7;
+  localparam int unsigned NRX_THR_W = NRX_Y_W + 2;  // speculative thresholds and references
+  localparam int unsigned NRX_BM_W = 8;  // saturated branch metric
+  localparam int unsigned NRX_METRIC_W = 14;
+  localparam int unsigned NRX_SYM_W = 2;
+  localparam int unsigned NRX_CODE_W = 6;
+  localparam int unsigned NRX_VGA_W = 6;
+  localparam int unsigned NRX_CTLE_W = 4;
+  localparam int unsigned NRX_SKEW_W = 6;
+  localparam int unsigned NRX_OFF_W = 8;
+  localparam int unsigned NRX_GAIN_W = 10;
+  localparam int unsigned NRX_MARGIN_W = 10;
+  localparam int unsigned NRX_CNT_W = 32;
+  localparam int unsigned NRX_MAX_TAPS = 24;
+  localparam int unsigned NRX_MAX_SUB_ADCS = 32;
+  localparam int unsigned NRX_LEVELS = 4;
+  localparam int unsigned NRX_MAX_AFE_DELAY = 3;
+
+  // PIPELINE DEPTH
+  // Edges from the ADC input register to the PCS output register. Neither
+  // depends on P, so the small-P proof configurations keep the product's N.
+  localparam int unsigned NRX_LATENCY_LR = 15;
+  localparam int unsigned NRX_LATENCY_LL = 7;
+
+  // SHIPPED AND PROOF CONFIGURATIONS
+  localparam nrx_cfg_t NRX_CFG_LR = '{
+      build: NRX_BUILD_LR,
+      par: 128,
+      sub_adcs: 32,
+      adc_w: NRX_ADC_W,
+      y_w: NRX_Y_W,
+      coef_w: NRX_COEF_W,
+      taps: 24,
+      pre_taps: 3,
+      sub_block: 16,
+      afe_delay: 3
+  };
+
+  localparam nrx_cfg_t NRX_CFG_LL = '{
+      build: NRX_BUILD_LL,
+      par: 128,
+      sub_adcs: 32,
+      adc_w: NRX_ADC_W,
+      y_w: NRX_Y_W,
+      coef_w: NRX_COEF_W,
+      taps: 12,
+      pre_taps: 3,
+      sub_block: 16,
+      afe_delay: 3
+  };
+
+  localparam nrx_cfg_t NRX_CFG_LR_P8 = '{
+      build: NRX_BUILD_LR,
+      par: 8,
+      sub_adcs: 4,
+      adc_w: NRX_ADC_W,
+      y_w: NRX_Y_W,
+      coef_w: NRX_COEF_W,
+      taps: 6,
+      pre_taps: 1,
+      sub_block: 4,
+      afe_delay: 1
+  };
+
+  localparam nrx_cfg_t NRX_CFG_LL_P8 = '{
+      build: NRX_BUILD_LL,
+      par: 8,
+      sub_adcs: 4,
+      adc_w: NRX_ADC_W,
+      y_w: NRX_Y_W,
+      coef_w: NRX_COEF_W,
+      taps: 4,
+      pre_taps: 1,
+      sub_block: 4,
+      afe_delay: 0
+  };
+
+  localparam nrx_cfg_t NRX_CFG_LL_P4 = '{
+      build: NRX_BUILD_LL,
+      par: 4,
+      sub_adcs: 2,
+      adc_w: NRX_ADC_W,
+      y_w: NRX_Y_W,
+      coef_w: NRX_COEF_W,
+      taps: 4,
+      pre_taps: 1,
+      sub_block: 4,
+      afe_delay: 2
+  };
+
+  // DERIVED VALUES
+  function automatic int unsigned nrx_latency(nrx_cfg_t cfg);
+    return (cfg.build == NRX_BUILD_LR) ? NRX_LATENCY_LR : NRX_LATENCY_LL;
+  endfunction
+
+  function automatic int unsigned nrx_post_taps(nrx_cfg_t cfg);
+    return cfg.taps - cfg.pre_taps - 1;
+  endfunction
+
+  function automatic int unsigned nrx_slip_delay(nrx_cfg_t cfg);
+    return 1 + cfg.afe_delay + nrx_latency(cfg);
+  endfunction
+
+  // Every rule a configuration must meet; elaboration stops on the first failure.
+  function automatic bit nrx_cfg_valid(nrx_cfg_t cfg);
+    return (cfg.par >= 4) && (cfg.par <= 128) && ((cfg.par & (cfg.par - 1)) == 0) &&
+        (cfg.sub_adcs >= 1) && (cfg.sub_adcs <= NRX_MAX_SUB_ADCS) &&
+        (cfg.par % cfg.sub_adcs == 0) &&
+        (cfg.sub_block >= 2) && (cfg.par % cfg.sub_block == 0) &&
+        ((cfg.sub_block & (cfg.sub_block - 1)) == 0) &&
+        (cfg.adc_w == NRX_ADC_W) && (cfg.y_w == NRX_Y_W) && (cfg.coef_w == NRX_COEF_W) &&
+        (cfg.taps >= cfg.pre_taps + 2) && (cfg.taps <= NRX_MAX_TAPS) &&
+        (cfg.pre_taps >= 1) && (nrx_post_taps(cfg) <= cfg.par) && (cfg.pre_taps <= cfg.par) &&
+        (cfg.afe_delay <= NRX_MAX_AFE_DELAY);
+  endfunction
+
+  // APB4
+  localparam int unsigned NRX_APB_ADDR_W = 12;
+  localparam int unsigned NRX_APB_DATA_W = 32;
+
+  typedef struct packed {
+    logic                        psel;
+    logic                        penable;
+    logic                        pwrite;
+    logic [NRX_APB_ADDR_W-1:0]   paddr;
+    logic [2:0]                  pprot;
+    logic [NRX_APB_DATA_W-1:0]   pwdata;
+    logic [NRX_APB_DATA_W/8-1:0] pstrb;
+  } nrx_apb_req_t;
+
+  typedef struct packed {
+    logic                      pready;
+    logic [NRX_APB_DATA_W-1:0] prdata;
+    logic                      pslverr;
+  } nrx_apb_rsp_t;
+
+  // SCALAR TYPES
+  typedef logic signed [NRX_COEF_W-1:0] nrx_coef_t;
+  typedef logic signed [NRX_LVL_W-1:0] nrx_level_t;
+  typedef logic signed [NRX_A_W-1:0] nrx_target_t;
+  typedef logic [NRX_CNT_W-1:0] nrx_count_t;
+
+  // FFE bank write and swap request, from the registers or the adaptation engine
+  typedef struct packed {
+    logic                            write;  // one-cycle strobe
+    logic [$clog2(NRX_MAX_TAPS)-1:0] tap;
+    nrx_coef_t                       value;
+    logic                            swap;   // one-cycle strobe
+  } nrx_bank_req_t;
+
+  // Level tables, switched together at one edge. spec_threshold[h][m] is
+  // threshold m shifted by a.L(h); reference[i][j] is L(j) + a.L(i).
+  typedef struct packed {
+    logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0]                 level;
+    nrx_target_t                                          target;
+    logic [NRX_LEVELS-2:0][NRX_LVL_W-1:0]                 threshold;
+    logic [NRX_LEVELS-1:0][NRX_LEVELS-2:0][NRX_THR_W-1:0] spec_threshold;
+    logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][NRX_THR_W-1:0] reference;
+  } nrx_level_table_t;
+
+  // Wrap event from the clock recovery to the slip delay line
+  typedef struct packed {
+    logic event_valid;
+    logic repeat_dir;   // 1: carry, one symbol sampled twice; 0: borrow, one symbol dropped
+  } nrx_wrap_t;
+
+  // REGISTER BUNDLES
+  // Register fields to each unit and status back to the registers. Per-tap and
+  // per-sub-ADC arrays are sized for the largest configuration; a smaller
+  // configuration uses the low entries and ties the rest to zero.
+
+  typedef struct packed {
+    logic precode_en;  // inverse 1/(1+D) mod 4 precoding
+    logic data_mode;   // manual data mode until the sequencer drives it
+  } nrx_demap_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_MAX_SUB_ADCS-1:0][NRX_OFF_W-1:0]  offset;
+    logic [NRX_MAX_SUB_ADCS-1:0][NRX_GAIN_W-1:0] gain;
+    logic [NRX_MAX_SUB_ADCS-1:0]                 offset_write;   // strobes, one per sub-ADC
+    logic [NRX_MAX_SUB_ADCS-1:0]                 gain_write;
+    logic                                        offset_freeze;
+    logic                                        gain_freeze;
+    logic                                        skew_freeze;
+    logic [3:0]                                  offset_step;
+    logic [3:0]                                  gain_step;
+    logic [3:0]                                  skew_step;
+  } nrx_adcif_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_MAX_SUB_ADCS-1:0][NRX_OFF_W-1:0]  offset;
+    logic [NRX_MAX_SUB_ADCS-1:0][NRX_GAIN_W-1:0] gain;
+    logic [NRX_MAX_SUB_ADCS-1:0][NRX_SKEW_W-1:0] skew;
+  } nrx_adcif_stat_t;
+
+  typedef struct packed {nrx_bank_req_t bank;} nrx_ffe_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] shadow;
+    logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active;
+    logic                                    swapped;  // the active bank loaded on this edge
+  } nrx_ffe_stat_t;
+
+  typedef struct packed {
+    logic [NRX_LEVELS-1:0] level_write;   // strobes
+    logic                  target_write;
+    nrx_level_t            level_value;
+    nrx_target_t           target_value;
+  } nrx_levels_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0] level;
+    nrx_target_t                          target;
+    logic [NRX_LEVELS-2:0][NRX_LVL_W-1:0] threshold;
+  } nrx_levels_stat_t;
+
+  typedef struct packed {
+    logic [NRX_MARGIN_W-1:0] margin;  // reliability distance to the threshold
+  } nrx_dfe_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_MARGIN_W-1:0] margin;  // path-metric margin threshold
+  } nrx_mlse_ctrl_t;
+
+  typedef struct packed {
+    logic                  manual;         // code from manual_code, loop held
+    logic [NRX_CODE_W-1:0] manual_code;
+    logic                  manual_load;    // strobe: load manual_code into the accumulator
+    logic                  freeze;         // detector gated, accumulator keeps the frequency
+    logic                  fast;           // fast gain setting
+    logic                  integral_en;    // integral path into the frequency accumulator
+    logic [3:0]            kp_fast;        // proportional gain shift
+    logic [3:0]            ki_fast;        // integral gain shift
+    logic [3:0]            kp_slow;
+    logic [3:0]            ki_slow;
+    logic [7:0]            density_floor;  // transitions per word below which the detector is gated
+    logic                  freq_write;     // strobe: load freq_value into the frequency accumulator
+    logic [23:0]           freq_value;
+  } nrx_cdr_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_CODE_W-1:0] code;
+    logic [23:0]           phase;        // accumulator, code in the top bits
+    logic [23:0]           freq;         // frequency accumulator, steps a word
+    logic                  wrap;         // a wrap on this edge
+    logic                  low_density;
+  } nrx_cdr_stat_t;
+
+  // Event strobes and counts of one edge, for the saturating counters
+  typedef struct packed {
+    logic [7:0] clip;  // clipped samples in the word
+    logic       swap;  // FFE bank swap
+    logic       wrap;  // interpolator code wrap
+    logic       slip;  // slip indicated on the PCS word
+    logic [7:0] flag;  // reliability flags set in the PCS word
+  } nrx_event_t;
+
+  typedef struct packed {
+    logic                  manual;     // codes from the registers
+    logic [NRX_VGA_W-1:0]  vga_code;
+    logic [NRX_CTLE_W-1:0] ctle_code;
+  } nrx_agc_ctrl_t;
+
+endpackage

@@ -1,0 +1,259 @@
+// PAM4 receiver DSP lane, from the ADC word to the PCS word.
+`include "nrx_typedef.svh"
+
+module nrx_top
+  import nrx_pkg::*;
+#(
+    parameter nrx_cfg_t CFG       = NRX_CFG_LR,
+    parameter type      apb_req_t = nrx_apb_req_t,
+    parameter type      apb_rsp_t = nrx_apb_rsp_t
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // ADC and front end
+    input  logic                                        adc_valid_i,
+    input  logic     [     CFG.par-1:0][ NRX_ADC_W-1:0] adc_data_i,
+    output logic     [  NRX_CODE_W-1:0]                 interp_code_o,
+    output logic     [   NRX_VGA_W-1:0]                 vga_code_o,
+    output logic     [  NRX_CTLE_W-1:0]                 ctle_code_o,
+    output logic     [CFG.sub_adcs-1:0][NRX_SKEW_W-1:0] skew_code_o,
+    // PCS
+    output logic                                        pcs_valid_o,
+    output logic     [   2*CFG.par-1:0]                 pcs_data_o,
+    output logic     [     CFG.par-1:0]                 pcs_flag_o,
+    output logic                                        pcs_slip_o,
+    output logic                                        pcs_slip_repeat_o,
+    // Registers
+    input  apb_req_t                                    apb_req_i,
+    output apb_rsp_t                                    apb_rsp_o,
+    output logic                                        irq_o
+);
+
+  `NRX_TYPEDEF_ALL(CFG)
+
+  if (!nrx_cfg_valid(CFG)) begin : g_cfg_check
+    $error("nrx_top: configuration fails nrx_cfg_valid");
+  end
+
+  localparam bit HasMlse = (CFG.build == NRX_BUILD_LR);
+
+  // RESETS
+  logic rst_sync_n;
+  logic dp_reset_req;
+  logic dp_rst_n;
+
+  nrx_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // The datapath reset comes from a register so that it asserts and releases
+  // on a clock edge; it is also held while the port reset is.
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      dp_rst_n <= 1'b0;
+    end else begin
+      dp_rst_n <= !dp_reset_req;
+    end
+  end
+
+  // REGISTERS
+  nrx_adcif_ctrl_t  adcif_ctrl;
+  nrx_adcif_stat_t  adcif_stat;
+  nrx_agc_ctrl_t    agc_ctrl;
+  nrx_ffe_ctrl_t    ffe_ctrl;
+  nrx_ffe_stat_t    ffe_stat;
+  nrx_levels_ctrl_t levels_ctrl;
+  nrx_levels_stat_t levels_stat;
+  nrx_dfe_ctrl_t    dfe_ctrl;
+  nrx_mlse_ctrl_t   mlse_ctrl;
+  nrx_cdr_ctrl_t    cdr_ctrl;
+  nrx_cdr_stat_t    cdr_stat;
+  nrx_demap_ctrl_t  demap_ctrl;
+  nrx_event_t       events;
+
+  nrx_regs #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .dp_rst_ni     (dp_rst_n),
+      .apb_req_i     (apb_req_i),
+      .apb_rsp_o     (apb_rsp_o),
+      .dp_reset_o    (dp_reset_req),
+      .irq_o         (irq_o),
+      .adcif_ctrl_o  (adcif_ctrl),
+      .adcif_stat_i  (adcif_stat),
+      .agc_ctrl_o    (agc_ctrl),
+      .ffe_ctrl_o    (ffe_ctrl),
+      .ffe_stat_i    (ffe_stat),
+      .ffe_owned_i   (1'b0),
+      .levels_ctrl_o (levels_ctrl),
+      .levels_stat_i (levels_stat),
+      .levels_owned_i(1'b0),
+      .target_owned_i(1'b0),
+      .dfe_ctrl_o    (dfe_ctrl),
+      .mlse_ctrl_o   (mlse_ctrl),
+      .cdr_ctrl_o    (cdr_ctrl),
+      .cdr_stat_i    (cdr_stat),
+      .demap_ctrl_o  (demap_ctrl),
+      .event_i       (events)
+  );
+
+  // FRONT END CODES
+  // Manual until the gain loop is in place.
+  assign vga_code_o  = agc_ctrl.vga_code;
+  assign ctle_code_o = agc_ctrl.ctle_code;
+
+  // SUB-ADC CORRECTION
+  nrx_sample_word_t       adc_word;
+  nrx_sample_word_t       x_word;
+  logic             [7:0] clip_count;
+
+  assign adc_word.valid  = adc_valid_i;
+  assign adc_word.sample = adc_data_i;
+
+  nrx_adc_if #(
+      .CFG   (CFG),
+      .word_t(nrx_sample_word_t)
+  ) u_adc_if (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .dp_rst_ni  (dp_rst_n),
+      .adc_i      (adc_word),
+      .x_o        (x_word),
+      .skew_code_o(skew_code_o),
+      .clip_o     (clip_count),
+      .ctrl_i     (adcif_ctrl),
+      .stat_o     (adcif_stat)
+  );
+
+  // FFE
+  nrx_eq_word_t  y_word;
+  nrx_bank_req_t adapt_bank;
+
+  assign adapt_bank = '0;
+
+  nrx_ffe #(
+      .CFG     (CFG),
+      .x_word_t(nrx_sample_word_t),
+      .y_word_t(nrx_eq_word_t)
+  ) u_ffe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .dp_rst_ni   (dp_rst_n),
+      .x_i         (x_word),
+      .y_o         (y_word),
+      .bank_apb_i  (ffe_ctrl.bank),
+      .bank_adapt_i(adapt_bank),
+      .adapt_owns_i(1'b0),
+      .stat_o      (ffe_stat)
+  );
+
+  // LEVELS AND TABLES
+  nrx_level_table_t level_table;
+  nrx_levels_ctrl_t adapt_levels;
+
+  assign adapt_levels = '0;
+
+  nrx_levels u_levels (
+      .clk_i  (clk_i),
+      .rst_ni (rst_sync_n),
+      .apb_i  (levels_ctrl),
+      .adapt_i(adapt_levels),
+      .table_o(level_table),
+      .stat_o (levels_stat)
+  );
+
+  // LOOK-AHEAD DFE
+  nrx_dec_word_t tentative;
+
+  nrx_dfe_la #(
+      .CFG       (CFG),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_dfe_la (
+      .clk_i  (clk_i),
+      .rst_ni (dp_rst_n),
+      .y_i    (y_word),
+      .table_i(level_table),
+      .ctrl_i (dfe_ctrl),
+      .dec_o  (tentative)
+  );
+
+  // MLSE
+  nrx_dec_word_t final_dec;
+
+  if (HasMlse) begin : g_mlse
+    nrx_mlse #(
+        .CFG       (CFG),
+        .y_word_t  (nrx_eq_word_t),
+        .dec_word_t(nrx_dec_word_t)
+    ) u_mlse (
+        .clk_i  (clk_i),
+        .rst_ni (dp_rst_n),
+        .y_i    (y_word),
+        .table_i(level_table),
+        .ctrl_i (mlse_ctrl),
+        .dec_o  (final_dec)
+    );
+  end else begin : g_dfe_final
+    assign final_dec = tentative;
+  end
+
+  // CLOCK RECOVERY
+  nrx_wrap_t wrap;
+
+  nrx_cdr #(
+      .CFG       (CFG),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_cdr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_sync_n),
+      .dp_rst_ni(dp_rst_n),
+      .y_i      (y_word),
+      .dec_i    (tentative),
+      .table_i  (level_table),
+      .ctrl_i   (cdr_ctrl),
+      .code_o   (interp_code_o),
+      .wrap_o   (wrap),
+      .stat_o   (cdr_stat)
+  );
+
+  // DEMAP AND PCS WORD
+  nrx_pcs_word_t pcs_word;
+
+  nrx_demap #(
+      .CFG       (CFG),
+      .dec_word_t(nrx_dec_word_t),
+      .pcs_word_t(nrx_pcs_word_t)
+  ) u_demap (
+      .clk_i (clk_i),
+      .rst_ni(dp_rst_n),
+      .dec_i (final_dec),
+      .wrap_i(wrap),
+      .ctrl_i(demap_ctrl),
+      .pcs_o (pcs_word)
+  );
+
+  assign pcs_valid_o       = pcs_word.valid;
+  assign pcs_data_o        = pcs_word.data;
+  assign pcs_flag_o        = pcs_word.flag;
+  assign pcs_slip_o        = pcs_word.slip;
+  assign pcs_slip_repeat_o = pcs_word.slip_repeat;
+
+  // EVENTS
+  always_comb begin
+    events      = '0;
+    events.clip = clip_count;
+    events.swap = ffe_stat.swapped;
+    events.wrap = wrap.event_valid;
+    events.slip = pcs_word.valid && pcs_word.slip;
+    events.flag = 8'(pcs_word.valid ? $countones(pcs_word.flag) : 0);
+  end
+
+endmodule
