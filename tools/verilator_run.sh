@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# Build once per build folder and run one seed with Verilator.
+set -euo pipefail
+
+usage() {
+  cat >&2 <<'USAGE'
+usage: verilator_run.sh -f FILELIST [-f FILELIST ...] --top TOP --seed N --build-dir DIR
+                        [--define NAME[=VALUE]] [--plusarg +ARG] [--random-init MODULE]
+                        [--threads N] [-- EXTRA_BUILD_ARGS ...]
+exit: 0 pass, 1 test failed, 2 bad arguments or missing file, 3 build refused
+USAGE
+  exit 2
+}
+
+filelists=()
+defines=()
+plusargs=()
+extra=()
+top=""
+seed=""
+build_dir=""
+random_module=""
+threads=1
+
+while [[ $# -gt 0 ]]; do
+  case "$1" in
+    -f) filelists+=("$2"); shift 2 ;;
+    --top) top="$2"; shift 2 ;;
+    --seed) seed="$2"; shift 2 ;;
+    --build-dir) build_dir="$2"; shift 2 ;;
+    --define) defines+=("+define+$2"); shift 2 ;;
+    --plusarg) plusargs+=("$2"); shift 2 ;;
+    --random-init) random_module="$2"; shift 2 ;;
+    --threads) threads="$2"; shift 2 ;;
+    --) shift; extra=("$@"); break ;;
+    *) echo "verilator_run.sh: unknown argument $1" >&2; usage ;;
+  esac
+done
+
+[[ ${#filelists[@]} -gt 0 && -n "$top" && -n "$seed" && -n "$build_dir" ]] || usage
+for filelist in "${filelists[@]}"; do
+  if [[ ! -f "$filelist" ]]; then
+    echo "verilator_run.sh: missing file list $filelist" >&2
+    exit 2
+  fi
+done
+
+mkdir -p "$build_dir"
+build_dir="$(cd "$build_dir" && pwd)"
+obj_dir="$build_dir/obj_dir"
+
+args=()
+for filelist in "${filelists[@]}"; do
+  args+=(-F "$filelist")
+done
+
+# BUILD
+# Seeds of one test share the model. The lock makes later seeds wait for the
+# first build, after which Verilator finds its output up to date.
+set +e
+(
+  flock 9
+  verilator --binary --timing --assert --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -j "$threads" --top-module "$top" -Mdir "$obj_dir" -o sim \
+    "${args[@]}" "${defines[@]}" "${extra[@]}"
+) 9> "$build_dir/build.lock"
+rc=$?
+set -e
+if [[ "$rc" -ne 0 || ! -x "$obj_dir/sim" ]]; then
+  echo "verilator_run.sh: build refused (exit $rc)" >&2
+  exit 3
+fi
+
+# RUN
+reset_mode=0
+if [[ -n "$random_module" ]]; then
+  reset_mode=2
+fi
+
+log="$(mktemp)"
+trap 'rm -f "$log"' EXIT
+set +e
+"$obj_dir/sim" "+verilator+seed+$seed" "+verilator+rand+reset+$reset_mode" "${plusargs[@]}" 2>&1 | tee "$log"
+rc=${PIPESTATUS[0]}
+set -e
+
+if [[ "$rc" -ne 0 ]]; then
+  echo "verilator_run.sh: simulation failed (exit $rc)" >&2
+  exit 1
+fi
+
+# A run that stops for lack of events never reached the end of its test.
+if ! grep -q '^- Verilator: \$finish at' "$log"; then
+  echo "verilator_run.sh: simulation ended without \$finish" >&2
+  exit 1
+fi
+exit 0
