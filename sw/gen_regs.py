@@ -56,7 +56,7 @@ class Cfg:
 def evaluate(expr, cfg, index=0):
     if isinstance(expr, int):
         return expr
-    value = eval(str(expr), {"__builtins__": {}}, {"cfg": Cfg(cfg)})
+    value = eval(str(expr), {"__builtins__": {}}, {"cfg": Cfg(cfg), "i": index})
     if isinstance(value, list):
         return value[index]
     return int(value)
@@ -70,6 +70,7 @@ def sv_expr(expr, index=0):
     if text.startswith("["):
         return str(eval(text, {"__builtins__": {}})[index])
     text = text.replace("cfg.latency", "int'(nrx_pkg::nrx_latency(cfg))")
+    text = re.sub(r"\bi\b", str(index), text)
     text = text.replace("//", "/")
     return text
 
@@ -157,12 +158,16 @@ def reset_text(field, reg, configs):
     reset = field["reset"]
     msb, lsb = bits_of(field)
     width = msb - lsb + 1
+    if "reset_doc" in field:
+        return field["reset_doc"]
     if isinstance(reset, int):
         return f"0x{reset & ((1 << width) - 1):X}"
     text = str(reset)
     if text.startswith("["):
         values = eval(text, {"__builtins__": {}})
         return ", ".join(str(v) for v in values)
+    if re.search(r"\bi\b", text):
+        return text.replace("cfg.", "")
     values = {b: evaluate(reset, c) for b, c in configs.items()}
     return f"{values['lr']} (LR), {values['ll']} (LL)"
 
