@@ -255,28 +255,38 @@ package nrx_pkg;
     logic [NRX_MARGIN_W-1:0] margin;  // path-metric margin threshold
   } nrx_mlse_ctrl_t;
 
+  // Clock recovery. Frequency and phase are in code steps with
+  // NRX_CDR_FRAC_W fraction bits; the frequency is signed, in steps a word.
+  localparam int unsigned NRX_CDR_FRAC_W = 16;
+  localparam int unsigned NRX_CDR_REG_W = 24;  // phase, frequency and search step fields
+
   typedef struct packed {
-    logic                  manual;         // code from manual_code, loop held
-    logic [NRX_CODE_W-1:0] manual_code;
-    logic                  manual_load;    // strobe: load manual_code into the accumulator
-    logic                  freeze;         // detector gated, accumulator keeps the frequency
-    logic                  fast;           // fast gain setting
-    logic                  integral_en;    // integral path into the frequency accumulator
-    logic [3:0]            kp_fast;        // proportional gain shift
-    logic [3:0]            ki_fast;        // integral gain shift
-    logic [3:0]            kp_slow;
-    logic [3:0]            ki_slow;
-    logic [7:0]            density_floor;  // transitions per word below which the detector is gated
-    logic                  freq_write;     // strobe: load freq_value into the frequency accumulator
-    logic [23:0]           freq_value;
+    logic                     manual;         // code slews toward manual_code, loop held
+    logic [NRX_CODE_W-1:0]    manual_code;
+    logic                     freeze;         // detector gated, accumulator keeps the frequency
+    logic                     fast;           // fast gain setting
+    logic                     integral_en;    // integral path into the frequency accumulator
+    logic [3:0]               kp_fast;        // proportional gain shift
+    logic [3:0]               ki_fast;        // integral gain shift
+    logic [3:0]               kp_slow;
+    logic [3:0]               ki_slow;
+    logic [7:0]               density_floor;  // transitions per word below which the detector is gated
+    logic                     freq_write;     // strobe: load freq_value into the frequency accumulator
+    logic [NRX_CDR_REG_W-1:0] freq_value;
+    logic                     search;         // frequency search mode
+    logic [15:0]              search_step;    // grid spacing, frequency LSB
+    logic [15:0]              search_dwell;   // words per grid point
+    logic [7:0]               lock_error;     // slicer error counted as a lock failure, y LSB
+    logic [15:0]              lock_limit;     // failures allowed in the second half of a dwell
   } nrx_cdr_ctrl_t;
 
   typedef struct packed {
-    logic [NRX_CODE_W-1:0] code;
-    logic [23:0]           phase;        // accumulator, code in the top bits
-    logic [23:0]           freq;         // frequency accumulator, steps a word
-    logic                  wrap;         // a wrap on this edge
-    logic                  low_density;
+    logic [NRX_CODE_W-1:0]    code;
+    logic [NRX_CDR_REG_W-1:0] phase;          // accumulator, code in bits 21:16
+    logic [NRX_CDR_REG_W-1:0] freq;           // frequency accumulator, signed, steps a word
+    logic                     wrap;           // a wrap on this edge
+    logic                     low_density;
+    logic                     search_locked;  // the search holds a grid point that passed
   } nrx_cdr_stat_t;
 
   // Event strobes and counts of one edge, for the saturating counters

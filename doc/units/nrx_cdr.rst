@@ -1,0 +1,436 @@
+nrx_cdr
+=======
+
+The clock recovery turns the equalized samples y and the tentative decisions d
+of every word into the 6-bit interpolator code. A Mueller-Muller detector,
+referenced to the 1+aD target, is summed over all P slots of a word. A
+proportional path and an integral path feed a phase accumulator and a
+saturating frequency accumulator. The code is the integer part of the phase
+accumulator modulo 64, and a carry or borrow out of the code is a wrap. The
+code conventions, the slip rule and the loop bound are those of the
+architecture notes (Clock recovery and slips). This page gives the
+bit-accurate behaviour.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - word clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - synchronized port reset, active low
+   * - ``dp_rst_ni``
+     - in
+     - logic
+     - datapath reset, active low, synchronous to the clock
+   * - ``y_i``
+     - in
+     - ``y_word_t``
+     - equalized word, registered at edge 5
+   * - ``dec_i``
+     - in
+     - ``dec_word_t``
+     - tentative decisions, registered at edge 7
+   * - ``table_i``
+     - in
+     - ``nrx_level_table_t``
+     - level tables, of which only ``reference`` is used
+   * - ``ctrl_i``
+     - in
+     - ``nrx_cdr_ctrl_t``
+     - register fields
+   * - ``code_o``
+     - out
+     - 6 bits
+     - interpolator code, registered at edge 10
+   * - ``wrap_o``
+     - out
+     - ``nrx_wrap_t``
+     - wrap event, registered with the code
+   * - ``stat_o``
+     - out
+     - ``nrx_cdr_stat_t``
+     - status fields
+
+Pipeline
+--------
+
+Edges are counted from the edge that registers the ADC word (edge 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered result
+   * - 6, 7
+     - y and its valid bit delayed twice, ``table_i.reference`` delayed twice
+       (sampled at edge 6, the edge at which the DFE samples the speculative
+       thresholds of the same word)
+   * - 8
+     - detector terms summed in groups of G slots (G = 8, or P when P < 8),
+       slicer-error flags, transition count, word valid bit, the word's last
+       y, reference value and decision
+   * - 9
+     - detector sum, gating, proportional and integral terms, per-word count
+       of slicer-error flags
+   * - 10
+     - phase accumulator, code, wrap event, frequency accumulator, search state
+
+The loop therefore takes 9 edges from the ADC input register to the code
+register. With the front-end delay D the first ADC word sampled with a
+correction is 13 words after the word that produced it (10 edges plus D = 3),
+within the limit of 12 words from the ADC word to the changed code at the
+interpolator.
+
+Detector
+--------
+
+For slot k of a word, with r(k) the reference of the decision pair,
+
+.. code-block:: text
+
+   r(k) = reference[d(k-1)][d(k)]           10 bits signed, from the word's own table
+   e(k) = y(k-1) * r(k) - y(k) * r(k-1)     y 8 bits signed, products 18 bits, e 19 bits
+   S    = sum of e(k) over k = 0 .. P-1     19 + log2(P) bits, exact
+
+Slot 0 uses the last y, the last decision and the last reference value of the
+previous word, so r(-1) comes from the previous word's table. When the
+previous word was not valid, e(0) is 0 and slot 0 counts no transition. With
+this sign e is positive when the sampling instant is late, and a positive S
+raises the code, which moves the sampling instant earlier. All sums are exact
+two's complement, so the grouping into G-slot partial sums at edge 8 does not
+change S.
+
+The transition count T of a word is the number of slots k for which
+d(k) differs from d(k-1), with slot 0 counted only when the previous word was
+valid. The detector output of a word is
+
+.. code-block:: text
+
+   Sg = 0   if the word is not valid, or T < density_floor, or freeze, or manual
+   Sg = S   otherwise
+
+Loop filter
+-----------
+
+Both accumulators hold code steps with F = 16 fraction bits. The shifts are
+arithmetic right shifts (floor), with no rounding.
+
+.. code-block:: text
+
+   kp, ki    = fast ? (kp_fast, ki_fast) : (kp_slow, ki_slow)
+   PROP_MAX  = 4 * 2^16 - FREQ_MAX = 101083
+   FREQ_MAX  = floor(2.4576 * 2^16) = 161061
+   prop      = clamp(Sg >>> kp, -PROP_MAX, +PROP_MAX)
+   integ     = (integral_en and not search) ? (Sg >>> ki) : 0
+
+FREQ_MAX is the code equivalent of 300 ppm (128 UI x 300e-6 x 64 steps =
+2.4576 steps a word). Because the proportional term is clamped to
+4 - FREQ_MAX steps, the sum of the proportional term and any frequency value
+lies within plus or minus 4 steps, and the integer part of the phase
+accumulator can change by at most 4 a word. We clamp before the sum rather
+than after it so that edge 10 holds a single three-input add.
+
+At edge 10, with θ the 22-bit unsigned phase accumulator (code in bits 21:16)
+and f the signed frequency accumulator:
+
+.. code-block:: text
+
+   manual:   step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
+             inc  = step * 2^16
+   else:     inc  = prop + f
+   sum       = θ + inc                     exact, 24 bits signed
+   θ'        = sum mod 2^22
+   carry     = sum >= 2^22                 wrap with repeat_dir = 1
+   borrow    = sum < 0                     wrap with repeat_dir = 0
+   f'        = clamp(f + integ, -FREQ_MAX, +FREQ_MAX)
+
+In manual mode the fraction of θ is kept, so the code reaches ``manual_code``
+exactly, taking the shorter way round (a distance of 32 goes down). The frequency accumulator holds in manual mode.
+
+Precedence for the frequency accumulator at edge 10, highest first:
+
+#. datapath reset asserted: hold
+#. ``freq_write``: load ``clamp(freq_value, -FREQ_MAX, +FREQ_MAX)``, with
+   ``freq_value`` taken as 24 bits signed
+#. search mode: the grid value described below
+#. otherwise f' as above (the integral term is 0 when it is gated)
+
+A frequency write does not change θ on that edge beyond the normal add, which
+uses the old f.
+
+Frequency search
+----------------
+
+Plain proportional-integral pull-in from frequency 0 fails at -200 ppm in the
+loop model (see Loop design), so the unit has a frequency search that a
+sequencer or software drives with the ``search`` field. While ``search`` is
+set the integral term is 0, the proportional path runs, and the frequency
+accumulator steps through a grid centred on 0:
+
+.. code-block:: text
+
+   0, +s, -s, +2s, -2s, ... , +ns, -ns, 0, +s, ...     s = search_step, n.s <= FREQ_MAX < (n+1).s
+
+On the first edge 10 with ``search`` set the frequency loads 0 and a dwell
+starts. A dwell lasts ``search_dwell`` edges (a value of 0 counts as 1). In
+the second half of the dwell (dwell index at least ``search_dwell >> 1``) the
+unit adds, each edge, the number of slots of the word at edge 9 whose slicer
+error ``|y(k) - r(k)|`` is greater than ``lock_error``, or P for a word that
+is not valid. The failure counter is 24 bits and saturates. On the last edge
+of the dwell, if the count is at most ``lock_limit``, the grid point passes
+and ``search_locked`` is set, and the frequency then holds until ``search`` is
+cleared. Otherwise the next grid point loads and a new dwell starts. Clearing
+``search`` clears ``search_locked`` and the search state, and the frequency
+keeps its value, so the sequencer clears ``search`` and sets ``integral_en``
+after a lock. The search does not end by itself, and the sequencer bounds it
+with its own timer.
+
+The slicer error is ``y(k) - r(k)`` with y sign-extended to 10 bits, and its
+magnitude is compared with ``lock_error`` as an unsigned 8-bit value.
+
+Datapath reset and reset
+------------------------
+
+``rst_ni`` clears θ, f, the code, the wrap event, the search state and every
+valid bit. While ``dp_rst_ni`` is low the pipeline valid bits, the previous-word
+valid bit and the search state are cleared, and θ, f and the code hold, so the
+code does not step and no wrap is flagged. After ``dp_rst_ni`` rises the first
+words are not valid, so the accumulator adds the frequency alone until valid
+words reach edge 9. The y, reference and sum registers are not reset.
+
+Register timing
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Sampled at edge
+   * - ``lock_error``
+     - 8
+   * - ``freeze``, ``manual`` (gating), ``fast``, shifts, ``integral_en``,
+       ``density_floor``, ``search`` (integral gating)
+     - 9
+   * - ``manual``, ``manual_code``, ``freq_write``, ``freq_value``,
+       ``search``, ``search_step``, ``search_dwell``, ``lock_limit``
+     - 10
+
+A word that reaches edge 9 on the edge after a field is written uses the new
+value.
+
+Registers
+---------
+
+The control fields are in ``nrx_cdr_ctrl_t`` and the status fields in
+``nrx_cdr_stat_t`` of the package. The reset values below are what software
+finds after reset, and the register block holds them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - ``manual``
+     - 1
+     - RW
+     - 0
+     - code slews toward ``manual_code`` by at most 4 steps a word
+   * - ``manual_code``
+     - 6
+     - RW
+     - 0
+     - target code of manual mode
+   * - ``freeze``
+     - 1
+     - RW
+     - 0
+     - detector gated, the frequency is still added
+   * - ``fast``
+     - 1
+     - RW
+     - 1
+     - selects the fast shifts
+   * - ``integral_en``
+     - 1
+     - RW
+     - 0
+     - enables the integral path
+   * - ``kp_fast``
+     - 4
+     - RW
+     - 2
+     - proportional shift, fast
+   * - ``ki_fast``
+     - 4
+     - RW
+     - 9
+     - integral shift, fast
+   * - ``kp_slow``
+     - 4
+     - RW
+     - 2
+     - proportional shift, slow
+   * - ``ki_slow``
+     - 4
+     - RW
+     - 11
+     - integral shift, slow
+   * - ``density_floor``
+     - 8
+     - RW
+     - 16
+     - transitions a word below which the detector is gated
+   * - ``freq_write``
+     - 1
+     - W, strobe
+     - 0
+     - loads ``freq_value`` into the frequency accumulator
+   * - ``freq_value``
+     - 24
+     - RW
+     - 0
+     - signed, steps a word with 16 fraction bits
+   * - ``search``
+     - 1
+     - RW
+     - 0
+     - frequency search mode
+   * - ``search_step``
+     - 16
+     - RW
+     - 26843
+     - grid spacing (50 ppm)
+   * - ``search_dwell``
+     - 16
+     - RW
+     - 384
+     - words per grid point
+   * - ``lock_error``
+     - 8
+     - RW
+     - 24
+     - slicer error counted as a failure, y LSB
+   * - ``lock_limit``
+     - 16
+     - RW
+     - 1536
+     - failures allowed in the second half of a dwell
+   * - ``code``
+     - 6
+     - RO
+     - 0
+     - interpolator code
+   * - ``phase``
+     - 24
+     - RO
+     - 0
+     - θ, zero-extended from 22 bits
+   * - ``freq``
+     - 24
+     - RO
+     - 0
+     - f, sign-extended
+   * - ``wrap``
+     - 1
+     - RO
+     - 0
+     - a wrap on this edge, for the event counter
+   * - ``low_density``
+     - 1
+     - RO
+     - 0
+     - the last word at edge 9 had T below ``density_floor``
+   * - ``search_locked``
+     - 1
+     - RO
+     - 0
+     - the search holds a grid point that passed
+
+The status fields are registered outputs of the unit, so a read returns the
+state after the previous edge.
+
+Loop design
+-----------
+
+The loop was designed with a word-rate model in the fixed-point formats above
+(``dv/units/cdr/loop_design.py``, run by hand as
+``python3 dv/units/cdr/loop_design.py``). The detector curve comes from a
+Monte Carlo run of random PAM4 at the reset levels (plus or minus 32 and 96),
+a = 0.5, a raised-cosine pulse with a roll-off of 0.5 on the 1+aD target,
+30 dB SNR and a serial DFE. The loop has the full delay of 13 words from a
+word to the first word sampled with its correction.
+
+The linearized detector gain is 8,348 per slot per UI at the null, which is
+16,695 on the word sum per code step at P = 128. The detector curve peaks at
+178,000 per word at 0.17 UI late and is not symmetric about the null. The
+chosen shifts give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - kp
+     - ki
+     - Gain a word
+     - Crossover
+     - Phase margin
+     - Peaking
+     - Residual, 0.5 UI pp at 1 MHz
+     - Residual, 0.1 UI pp at 20 MHz
+   * - fast
+     - 2
+     - 9
+     - 0.064
+     - 4.3 MHz
+     - 37 degrees
+     - 4.8 dB
+     - 0.12 UI pp
+     - 0.087 UI pp
+   * - slow
+     - 2
+     - 11
+     - 0.064
+     - 4.2 MHz
+     - 43 degrees
+     - 3.8 dB
+     - 0.12 UI pp
+     - 0.088 UI pp
+
+The residuals are from the linear error transfer. In the time-domain model
+with detector noise the slow setting leaves 0.15 UI pp at 1 MHz and 0.11 UI pp
+at 20 MHz. The delay, not the gain, limits the bandwidth. A shift of 1 is
+unstable and a shift of 3 halves the bandwidth, which leaves 0.25 UI pp of the
+1 MHz jitter. Whether these residuals meet the BER criterion of the
+requirements (no more than twice the jitter-free BER) is not shown by this
+model and needs the closed-loop channel runs.
+
+Pull-in. We started the model with the frequency accumulator at 0, the fast
+setting and the integral path on, at plus and minus 200 ppm (1.64 steps a
+word, 0.0256 UI a word). The proportional path alone corrects at most 0.68
+steps a word, less than the drift. At +200 ppm the integral path pulled the
+loop in at about word 3,000 from each of three start phases. At -200 ppm it
+did not lock within 20,000 words from any of the three. The asymmetric
+detector curve gives the beat a mean of one sign, which helps one direction
+and opposes the other. Plain pull-in therefore does not meet the acquisition
+target, and acquisition uses the frequency search.
+
+With the search (50 ppm grid, 384-word dwell, lock error 24, limit 1,536) and
+the integral path turned on at the first passing grid point, the model
+settled (error within 0.1 UI for the last 2,000 of 20,000 words) from 8 start
+phases at each of -200, -100, +100 and +200 ppm, the latest at word 2,721,
+against the target of 20,000. The search visits at most 13 grid points, so a
+full pass takes 4,992 words.
