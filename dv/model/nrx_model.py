@@ -1,5 +1,4 @@
-import copy
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -89,24 +88,15 @@ CONFIGS = {
 }
 
 
-# TIMING ASSUMPTIONS
-# Points the unit documents had not settled when this model was written. Each
-# entry is the edge (counted from the ADC input register of the word, which is
-# edge 1) or the choice the model takes; change them here only.
+# MODEL ASSUMPTIONS
+# Choices where the documents leave room, kept in one place so that each can be
+# changed when the documents settle it.
 @dataclass
 class Timing:
     reset_sync_stages: int = 2       # port reset release synchronizer depth
-    correction_edge: int = 2         # offsets and gains read by the correction
-    bank_edge: int = 4               # active FFE bank read by the products
-    dfe_table_edge: int = 6          # speculative thresholds and DFE margin
-    mlse_table_edge: int = 6         # references read by the branch metrics
     mlse_margin_edge: int = 15       # MLSE margin threshold read by the flags
-    demap_edge_lr: int = 16          # precode_en and data_mode read by the demap
-    demap_edge_ll: int = 8
     strobe_delay: int = 1            # strobe fields act one edge after the write
     mlse_pair_order: str = "pq"      # boundary pair ties: lower p first, then lower q
-    precode_flag_carry: bool = True  # previous-slot flag carried with the symbol
-    slip_gated_by_valid: bool = False
 
 
 # FIXED-POINT HELPERS
@@ -344,8 +334,6 @@ class Outputs:
 
 
 # REGISTER FIELDS
-# The fields the datapath reads. Reset values not stated in the architecture
-# notes are assumptions (see Fields.assumed).
 @dataclass
 class Fields:
     offset: np.ndarray
@@ -354,18 +342,17 @@ class Fields:
     active: np.ndarray
     level: np.ndarray
     target: int = RESET_TARGET
-    dfe_margin: int = 0
-    mlse_margin: int = 0
+    dfe_margin: int = 4
+    mlse_margin: int = 8
     precode_en: int = 0
-    data_mode: int = 1
-    vga_code: int = 0
-    ctle_code: int = 0
-    interp_code: int = 0
+    data_mode: int = 0
     dp_reset: int = 0
-
-    assumed = ("offset", "gain", "shadow", "active", "dfe_margin", "mlse_margin",
-               "precode_en", "data_mode", "vga_code", "ctle_code", "interp_code",
-               "dp_reset")
+    irq_enable: int = 0
+    adc_ctrl: int = 0x000AAA07
+    agc_ctrl: int = 0x00000001
+    cdr_ctrl: int = 0xE6A4000C
+    cdr_density: int = 0x08
+    cdr_freq_load: int = 0
 
     @classmethod
     def reset(cls, cfg):
@@ -375,6 +362,212 @@ class Fields:
                    gain=np.full(cfg.sub_adcs, 512, dtype=np.int64),
                    shadow=bank.copy(), active=bank.copy(),
                    level=np.array(RESET_LEVELS, dtype=np.int64))
+
+    @property
+    def vga_code(self):
+        return (self.agc_ctrl >> 8) & 0x3F
+
+    @property
+    def ctle_code(self):
+        return (self.agc_ctrl >> 16) & 0xF
+
+    @property
+    def adc_loops_frozen(self):
+        return (self.adc_ctrl & 0x7) == 0x7
+
+
+# REGISTER MAP
+# Block bases and offsets of the register map (Registers, Register map).
+BLOCK_LANE = 0x000
+BLOCK_ADC_IF = 0x100
+BLOCK_AGC = 0x200
+BLOCK_FFE = 0x300
+BLOCK_LEVELS = 0x500
+BLOCK_MLSE = 0x600
+BLOCK_DFE = 0x700
+BLOCK_CDR = 0x800
+BLOCK_DEMAP = 0x900
+RESERVED_BLOCKS = (0x400, 0xA00, 0xB00)
+ID_VALUE = 0x4E520001
+
+
+class NotModelled(Exception):
+    pass
+
+
+def merge_strobe(old, data, strb):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask) | (data & mask)
+
+
+class Registers:
+    """Decode of the APB register map. read() gives (value or None, error)."""
+
+    def __init__(self, lane):
+        self.lane = lane
+
+    def _cfg_words(self):
+        cfg = self.lane.cfg
+        config0 = (cfg.build | cfg.afe_delay << 4 | cfg.par << 8 | cfg.taps << 16
+                   | cfg.pre_taps << 21 | cfg.sub_adcs << 24)
+        config1 = cfg.sub_block | cfg.latency << 8
+        return config0, config1
+
+    def read(self, addr):
+        lane = self.lane
+        f = lane.fields
+        cfg = lane.cfg
+        block, offset = addr & 0xF00, addr & 0xFF
+        if addr & 3 or block in RESERVED_BLOCKS:
+            return 0, 1
+        if block == BLOCK_LANE:
+            config0, config1 = self._cfg_words()
+            table = {0x000: ID_VALUE, 0x004: config0, 0x008: config1, 0x010: f.dp_reset,
+                     0x018: f.irq_enable, 0x01C: 0}
+            if offset in table:
+                return table[offset], 0
+            if offset in (0x014,) or 0x020 <= offset <= 0x030 or 0x040 <= offset <= 0x050:
+                return None, 0  # event status and counters
+            return 0, 1
+        if block == BLOCK_ADC_IF:
+            if offset == 0x000:
+                return f.adc_ctrl, 0
+            if 0x040 <= offset < 0x060:
+                return (0 if f.adc_loops_frozen and not lane.adc_loops_ran else None), 0
+            if 0x080 <= offset < 0x100:
+                index = (offset - 0x080) >> 2
+                if index >= cfg.sub_adcs:
+                    return 0, 0
+                if lane.adc_loops_ran:
+                    return None, 0
+                return (int(f.offset[index]) & 0xFF) | int(f.gain[index]) << 16, 0
+            return 0, 1
+        if block == BLOCK_AGC:
+            return (f.agc_ctrl, 0) if offset == 0 else (0, 1)
+        if block == BLOCK_FFE:
+            if offset == 0x000:
+                return 0, 0
+            if 0x020 <= offset < 0x020 + 4 * cfg.taps:
+                return int(f.shadow[(offset - 0x020) >> 2]) & 0x3FF, 0
+            if 0x080 <= offset < 0x080 + 4 * cfg.taps:
+                return int(f.active[(offset - 0x080) >> 2]) & 0x3FF, 0
+            return 0, 1
+        if block == BLOCK_LEVELS:
+            if offset < 0x010:
+                return int(f.level[offset >> 2]) & 0xFF, 0
+            if offset == 0x010:
+                return f.target & 0xFF, 0
+            if 0x020 <= offset < 0x02C:
+                return int(lane.table.threshold[(offset - 0x020) >> 2]) & 0xFF, 0
+            return 0, 1
+        if block == BLOCK_MLSE:
+            if cfg.has_mlse and offset == 0:
+                return f.mlse_margin, 0
+            return 0, 1
+        if block == BLOCK_DFE:
+            return (f.dfe_margin, 0) if offset == 0 else (0, 1)
+        if block == BLOCK_CDR:
+            if offset == 0x000:
+                return f.cdr_ctrl, 0
+            if offset == 0x004:
+                return f.cdr_density, 0
+            if offset == 0x008:
+                return 0, 0
+            if offset in (0x00C, 0x018):
+                if not lane.dp_rst_n:
+                    return 0, 1
+                return (f.cdr_freq_load, 0) if offset == 0x00C else (None, 0)
+            if offset in (0x010, 0x014):
+                return None, 0  # clock recovery state
+            return 0, 1
+        if block == BLOCK_DEMAP:
+            return (f.precode_en | f.data_mode << 1, 0) if offset == 0 else (0, 1)
+        return 0, 1
+
+    def write(self, addr, data, strb):
+        """Apply a write completing at this edge; returns the error bit."""
+        lane = self.lane
+        f = lane.fields
+        cfg = lane.cfg
+        value, error = self.read(addr)
+        if error:
+            return 1
+        block, offset = addr & 0xF00, addr & 0xFF
+        data = merge_strobe(value or 0, data, strb)
+
+        if block == BLOCK_LANE:
+            if offset == 0x010:
+                f.dp_reset = data & 1
+            elif offset == 0x018:
+                f.irq_enable = data & 0x1F
+            elif offset in (0x014, 0x01C):
+                lane.unmodelled("event status and counters")
+            else:
+                return 1
+            return 0
+        if block == BLOCK_ADC_IF:
+            if offset == 0x000:
+                f.adc_ctrl = data & 0x000FFF07
+                if not f.adc_loops_frozen:
+                    lane.adc_loops_ran = True
+                return 0
+            if 0x080 <= offset < 0x100:
+                index = (offset - 0x080) >> 2
+                if index < cfg.sub_adcs:
+                    off, gain = int(to_signed(data, OFF_W)), (data >> 16) & 0x3FF
+                    lane.strobe(lambda fl: (fl.offset.__setitem__(index, off),
+                                            fl.gain.__setitem__(index, gain)))
+                return 0
+            return 1
+        if block == BLOCK_AGC:
+            f.agc_ctrl = data & 0x000F3F01
+            return 0
+        if block == BLOCK_FFE:
+            if offset == 0x000:
+                if data & 1:
+                    lane.strobe(lambda fl: setattr(fl, "active", fl.shadow.copy()))
+                return 0
+            if 0x020 <= offset < 0x020 + 4 * cfg.taps:
+                tap, coef = (offset - 0x020) >> 2, int(to_signed(data, COEF_W))
+                lane.strobe(lambda fl: fl.shadow.__setitem__(tap, coef), first=True)
+                return 0
+            return 1
+        if block == BLOCK_LEVELS:
+            if offset < 0x010:
+                index, lvl = offset >> 2, int(to_signed(data, LVL_W))
+                lane.strobe(lambda fl: fl.level.__setitem__(index, lvl))
+                return 0
+            if offset == 0x010:
+                tgt = int(to_signed(data, A_W))
+                lane.strobe(lambda fl: setattr(fl, "target", tgt))
+                return 0
+            return 1
+        if block == BLOCK_MLSE:
+            f.mlse_margin = data & 0x3FF
+            return 0
+        if block == BLOCK_DFE:
+            f.dfe_margin = data & 0x3FF
+            return 0
+        if block == BLOCK_CDR:
+            if offset == 0x000:
+                f.cdr_ctrl = data
+            elif offset == 0x004:
+                f.cdr_density = data & 0xFF
+            elif offset == 0x008:
+                lane.unmodelled("clock recovery")
+            elif offset == 0x00C:
+                f.cdr_freq_load = data & 0xFFFFFF
+                lane.unmodelled("clock recovery")
+            else:
+                return 1
+            return 0
+        if block == BLOCK_DEMAP:
+            f.precode_en, f.data_mode = data & 1, data >> 1 & 1
+            return 0
+        return 1
 
 
 # WORD PIPELINE
@@ -388,60 +581,89 @@ INVALID = Word(False)
 
 
 class Lane:
-    """Cycle model of nrx_top: one call of step() is one rising clock edge."""
+    """Cycle model of nrx_top: one call of step() is one rising clock edge.
 
-    modelled = {"pcs_valid", "pcs_data", "pcs_flag", "pcs_slip", "pcs_slip_repeat"}
+    Outputs that the model cannot predict yet are None. The clock recovery is
+    not modelled, so interp_code, the slip bits and everything derived from
+    wraps are None; the offset, gain and skew loops are modelled only while
+    frozen.
+    """
 
-    def __init__(self, cfg, timing=None, fields=None):
+    def __init__(self, cfg, timing=None):
         if isinstance(cfg, str):
             cfg = CONFIGS[cfg]
         assert cfg.valid(), cfg.name
         self.cfg = cfg
         self.timing = timing or Timing()
-        self.reset_fields = fields
+        self.registers = Registers(self)
         self.cycle = 0
         self.port_reset()
 
     # RESETS
     def port_reset(self):
         cfg = self.cfg
-        self.fields = copy.deepcopy(self.reset_fields) if self.reset_fields else Fields.reset(cfg)
+        self.fields = Fields.reset(cfg)
         self.sync = [0] * self.timing.reset_sync_stages
         self.dp_rst_n = 0
-        self.pending = []  # strobes: (edges left, action)
+        self.pending = []
+        self.adc_loops_ran = False
+        self.unmodelled_reason = None
+        self.snapshot = (self.fields.level.copy(), self.fields.target)
+        self.table = level_tables(*self.snapshot)
+        zero = self._zero_metrics(self.table)
+        self.bm_line = [Word(False, zero)] * 3
         self.datapath_reset()
 
     def datapath_reset(self):
-        depth = 2 * self.cfg.latency + self.cfg.slip_delay + 4
-        self.stage = {}
-        self.history = [INVALID] * depth  # history[e] is the word registered e edges ago at edge 1
-        self.x_line = [INVALID] * 3       # corrected words, newest first
-        self.y_line = [INVALID] * 3
-        self.spec_line = [INVALID] * 2
-        self.dec_line = [INVALID] * 2
-        self.bm_line = [INVALID] * 3
+        par = self.cfg.par
+        self.adc_word = INVALID
+        self.x_line = [INVALID] * 3
+        self.y_line = [INVALID] * 2
+        self.spec_line = [INVALID]
+        self.dec_line = [INVALID]
         self.mlse_line = [INVALID] * 8
         self.dfe_last = 0
         self.precode_symbol = 0
         self.precode_flag = False
-        self.pcs = Word(False, (np.zeros(self.cfg.par, dtype=np.int64),
-                                np.zeros(self.cfg.par, dtype=bool)))
-        self.slip_line = [(0, 0)] * self.cfg.slip_delay
+        self.pcs = Word(False, (np.zeros(par, dtype=np.int64), np.zeros(par, dtype=bool)))
+
+    def unmodelled(self, reason):
+        self.unmodelled_reason = self.unmodelled_reason or reason
+
+    def strobe(self, action, first=False):
+        entry = (self.timing.strobe_delay, action)
+        if first:
+            self.pending.insert(0, entry)
+        else:
+            self.pending.append(entry)
+
+    def _zero_metrics(self, table):
+        if not self.cfg.has_mlse:
+            return None
+        zeros = np.zeros(self.cfg.par, dtype=np.int64)
+        return segment_trees(branch_metrics(zeros, table.reference), self.cfg.sub_block)
 
     @property
     def rst_sync_n(self):
         return self.sync[-1]
 
     # OUTPUTS
-    def outputs(self):
+    def outputs(self, apb=None):
         f = self.fields
         data, flag = self.pcs.data
-        slip, repeat = self.slip_line[-1]
-        return Outputs(interp_code=f.interp_code, vga_code=f.vga_code, ctle_code=f.ctle_code,
-                       skew_code=np.zeros(self.cfg.sub_adcs, dtype=np.int64),
-                       pcs_valid=int(self.pcs.valid), pcs_data=data, pcs_flag=flag,
-                       pcs_slip=slip, pcs_slip_repeat=repeat,
-                       pready=int(self.rst_sync_n), prdata=0, pslverr=0, irq=0)
+        ready = int(self.rst_sync_n)
+        prdata, pslverr = 0, 0
+        if apb is not None and apb.psel and apb.penable and ready:
+            value, pslverr = self.registers.read(apb.paddr)
+            prdata = value if not apb.pwrite and not pslverr else 0
+        skew = np.zeros(self.cfg.sub_adcs, dtype=np.int64)
+        unknown = self.unmodelled_reason is not None
+        return Outputs(interp_code=None, vga_code=f.vga_code, ctle_code=f.ctle_code,
+                       skew_code=None if self.adc_loops_ran else skew,
+                       pcs_valid=None if unknown else int(self.pcs.valid),
+                       pcs_data=data, pcs_flag=flag, pcs_slip=None, pcs_slip_repeat=None,
+                       pready=ready, prdata=prdata, pslverr=pslverr,
+                       irq=0 if f.irq_enable == 0 else None)
 
     # CLOCK EDGE
     def step(self, inputs):
@@ -449,21 +671,39 @@ class Lane:
         if not inputs.rst_n:
             self.port_reset()
             return self.outputs()
+        if self.adc_loops_ran:
+            self.unmodelled("sub-ADC calibration loops")
 
-        t = self.timing
         cfg = self.cfg
         f = self.fields
         dp_active = self.dp_rst_n == 1
+        apb = inputs.apb
+        completes = bool(self.rst_sync_n and apb.psel and apb.penable)
 
-        # strobes raised at earlier edges
+        # strobes registered at earlier edges
         due = [action for left, action in self.pending if left <= 1]
         self.pending = [(left - 1, action) for left, action in self.pending if left > 1]
 
+        # datapath and metric registers
+        y5 = self.y_line[1] if dp_active else INVALID
         if dp_active:
-            self._datapath_edge(inputs, f, t, cfg)
+            self._datapath_edge(inputs, f, self.timing, cfg)
+        if cfg.has_mlse:
+            y_bm = y5.data if y5.valid else np.zeros(cfg.par, dtype=np.int64)
+            bm_new = Word(y5.valid, segment_trees(branch_metrics(y_bm, self.table.reference),
+                                                  cfg.sub_block))
+            self.bm_line = [bm_new] + self.bm_line[:-1]
+
+        # level table pipeline
+        self.table = level_tables(*self.snapshot)
+        self.snapshot = (f.level.copy(), f.target)
 
         for action in due:
-            action(self.fields)
+            action(f)
+
+        # register write of this edge
+        if completes and apb.pwrite:
+            self.registers.write(apb.paddr, apb.pwdata, apb.pstrb)
 
         # reset synchronizer and datapath reset register
         sync_out = self.sync[-1]
@@ -472,20 +712,17 @@ class Lane:
         if not dp_active or not new_dp:
             self.datapath_reset()
         self.dp_rst_n = new_dp
-        return self.outputs()
+        return self.outputs(apb)
 
     def _datapath_edge(self, inputs, f, t, cfg):
         par = cfg.par
         zeros = np.zeros(par, dtype=np.int64)
 
-        # edge 1: ADC input register
-        adc = Word(bool(inputs.adc_valid), np.asarray(inputs.adc_data, dtype=np.int64).copy())
+        # edge 2: correction
+        src = self.adc_word
+        x_new = Word(True, correct(src.data, f.offset, f.gain, cfg.sub_adcs)) if src.valid else INVALID
 
-        # edge 2: correction of the word registered at edge 1
-        src = self.history[0]
-        x_new = Word(src.valid, correct(src.data, f.offset, f.gain, cfg.sub_adcs)) if src.valid else INVALID
-
-        # edge 4: FFE of the word in the look-ahead register (products and sums)
+        # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]
         if look.valid:
             y_data = ffe(hist.data if hist.valid else zeros, look.data,
@@ -494,16 +731,12 @@ class Lane:
         else:
             y_new = INVALID
 
-        # edge 6: speculative compare and branch metrics of the word at edge 5
+        # edge 6: speculative compare
         y5 = self.y_line[1]
-        table = level_tables(f.level, f.target)
         if y5.valid:
-            spec_new = Word(True, dfe_speculate(y5.data, table.spec_threshold, f.dfe_margin))
+            spec_new = Word(True, dfe_speculate(y5.data, self.table.spec_threshold, f.dfe_margin))
         else:
             spec_new = INVALID
-        if cfg.has_mlse:
-            y_bm = y5.data if y5.valid else zeros
-            bm_new = Word(y5.valid, segment_trees(branch_metrics(y_bm, table.reference), cfg.sub_block))
 
         # edge 7: DFE resolution
         spec = self.spec_line[0]
@@ -515,43 +748,38 @@ class Lane:
         else:
             dec_new = INVALID
 
-        # MLSE window of the word whose successor was registered at edge 6
+        # edge 8: MLSE window of the word whose successor reached edge 6
         if cfg.has_mlse:
             nb, cb, pb = self.bm_line
             if cb.valid:
                 dec, margin = mlse_word(pb.data, cb.data, nb.data, cfg.sub_block, t.mlse_pair_order)
-                mlse_new = Word(True, (dec, margin))
+                mlse_new = Word(True, (dec, np.minimum(margin, (1 << MARGIN_W) - 1)))
             else:
                 mlse_new = INVALID
 
-        # MLSE reliability flags
-        if cfg.has_mlse:
+            # edge 15: flags
             index = t.mlse_margin_edge - 9
             word = self.mlse_line[index]
             if word.valid:
                 dec, margin = word.data
                 self.mlse_line[index] = Word(True, (dec, margin < f.mlse_margin))
 
-        # demap and PCS output register
-        if cfg.has_mlse:
-            final = self.mlse_line[-1]
-        else:
-            final = self.dec_line[0]
+        # edge N+1: demap and PCS output register
+        final = self.mlse_line[-1] if cfg.has_mlse else self.dec_line[0]
         if final.valid:
             dec, flg = final.data
             data, flag = demap(dec, flg, f.precode_en, self.precode_symbol, self.precode_flag)
             self.precode_symbol = int(dec[-1])
-            self.precode_flag = bool(flg[-1]) if t.precode_flag_carry else False
+            self.precode_flag = bool(flg[-1])
             self.pcs = Word(bool(f.data_mode), (data, flag))
         else:
             self.pcs = Word(False, self.pcs.data)
 
-        # shift the pipeline
-        self.history = [adc] + self.history[:-1]
+        # edge 1: ADC input register, then shift
+        self.adc_word = Word(bool(inputs.adc_valid), np.asarray(inputs.adc_data, dtype=np.int64).copy())
         self.x_line = [x_new] + self.x_line[:-1]
         self.y_line = [y_new] + self.y_line[:-1]
-        self.spec_line = [spec_new] + self.spec_line[:-1]
-        self.dec_line = [dec_new] + self.dec_line[:-1]
+        self.spec_line = [spec_new]
+        self.dec_line = [dec_new]
         if cfg.has_mlse:
-            self.bm_line = [bm_new] + self.bm_line[:-1]
             self.mlse_line = [mlse_new] + self.mlse_line[:-1]

@@ -1,0 +1,218 @@
+import math
+from dataclasses import dataclass
+
+import numpy as np
+
+SYMBOL_VALUES = np.array([-3.0, -1.0, 1.0, 3.0])
+SYMBOL_POWER = 5.0
+COEF_ONE = 256
+COEF_W = 10
+A_ONE = 128
+A_W = 8
+LVL_W = 8
+
+
+# PAM4 THEORY
+def q_function(x):
+    return 0.5 * math.erfc(x / math.sqrt(2.0))
+
+
+def pam4_ser(spacing, sigma):
+    """Symbol error rate of a PAM4 slicer on a flat AWGN channel.
+
+    SER = 2 * (1 - 1/4) * Q(d / (2 sigma)) = 1.5 * Q(d / (2 sigma))
+
+    The levels are d apart and the thresholds lie halfway between them, so a
+    symbol is wrong when the noise carries it more than d/2 past a threshold.
+    Each of the two inner levels has a threshold on both sides and errs with
+    probability 2 Q(d/(2 sigma)). Each outer level has one threshold and errs
+    with Q(d/(2 sigma)). With equiprobable symbols the average is
+    (2*2 + 2*1)/4 * Q = 2 (1 - 1/M) Q for M = 4. The counted event is the
+    symbol decision, so errors across two thresholds are not counted twice.
+    """
+    return 2.0 * (1.0 - 1.0 / 4.0) * q_function(spacing / (2.0 * sigma))
+
+
+def sigma_for_ser(spacing, ser):
+    low, high = 1e-6 * spacing, 10.0 * spacing
+    for _ in range(200):
+        mid = math.sqrt(low * high)
+        if pam4_ser(spacing, mid) > ser:
+            high = mid
+        else:
+            low = mid
+    return math.sqrt(low * high)
+
+
+# SLICER
+def slicer(y, levels):
+    levels = np.asarray(levels, dtype=float)
+    thresholds = 0.5 * (levels[:-1] + levels[1:])
+    return (np.asarray(y, dtype=float)[..., None] > thresholds).sum(axis=-1)
+
+
+# FFE
+def ffe(x, taps, pre_taps):
+    """y(k) = sum over t of c(t) x(k + pre - t) on a sample stream, zeros outside it."""
+    x = np.asarray(x, dtype=float)
+    full = np.convolve(x, np.asarray(taps, dtype=float))
+    return full[pre_taps:pre_taps + x.size]
+
+
+# LOOK-AHEAD DFE FOR 1+aD
+def dfe(y, levels, a, last=0):
+    levels = np.asarray(levels, dtype=float)
+    thresholds = 0.5 * (levels[:-1] + levels[1:])
+    decisions = np.empty(len(y), dtype=np.int64)
+    for k, sample in enumerate(np.asarray(y, dtype=float)):
+        last = int((sample - a * levels[last] > thresholds).sum())
+        decisions[k] = last
+    return decisions
+
+
+# MLSE FOR 1+aD
+def _references(levels, a):
+    levels = np.asarray(levels, dtype=float)
+    return levels[None, :] + a * levels[:, None]  # [previous, current]
+
+
+def _metric(y, reference, metric):
+    diff = np.asarray(y, dtype=float)[..., None, None] - reference
+    return np.abs(diff) if metric == "abs" else diff * diff
+
+
+def viterbi(y, levels, a, metric="abs"):
+    """Full-sequence Viterbi with every start state allowed."""
+    reference = _references(levels, a)
+    branch = _metric(y, reference, metric)
+    path = np.zeros(4)
+    back = np.empty((len(y), 4), dtype=np.int64)
+    for k in range(len(y)):
+        total = path[:, None] + branch[k]
+        back[k] = total.argmin(axis=0)
+        path = total.min(axis=0)
+    decisions = np.empty(len(y), dtype=np.int64)
+    state = int(path.argmin())
+    for k in range(len(y) - 1, -1, -1):
+        decisions[k] = state
+        state = back[k, state]
+    return decisions
+
+
+def mlse_blocks(y, levels, a, sub_block, metric="abs"):
+    """Sliding-block Viterbi: each sub-block decided over itself and one sub-block either side.
+
+    The stream is padded with zero samples at both ends, as the lane does for
+    invalid neighbour words.
+    """
+    y = np.asarray(y, dtype=float)
+    count = y.size // sub_block
+    assert count * sub_block == y.size
+    padded = np.concatenate([np.zeros(sub_block), y, np.zeros(sub_block)])
+    index = np.arange(count)[:, None] * sub_block + np.arange(3 * sub_block)[None, :]
+    windows = padded[index]
+    branch = _metric(windows, _references(levels, a), metric)  # [block, slot, i, j]
+    path = np.zeros((count, 4))
+    back = np.empty((count, 3 * sub_block, 4), dtype=np.int64)
+    for k in range(3 * sub_block):
+        total = path[:, :, None] + branch[:, k]
+        back[:, k] = total.argmin(axis=1)
+        path = total.min(axis=1)
+    state = path.argmin(axis=1)
+    rows = np.arange(count)
+    decisions = np.empty((count, 3 * sub_block), dtype=np.int64)
+    for k in range(3 * sub_block - 1, -1, -1):
+        decisions[:, k] = state
+        state = back[rows, k, state]
+    return decisions[:, sub_block:2 * sub_block].reshape(-1)
+
+
+def precode(gray, last=0):
+    out = np.empty(len(gray), dtype=np.int64)
+    for k, value in enumerate(gray):
+        last = (int(value) - last) % 4
+        out[k] = last
+    return out
+
+
+def unprecode(decisions, last=0):
+    decisions = np.asarray(decisions, dtype=np.int64)
+    return (decisions + np.concatenate([[last], decisions[:-1]])) % 4
+
+
+# TAP DESIGN
+@dataclass
+class TapDesign:
+    taps: np.ndarray       # float, main cursor 1.0
+    taps_q: np.ndarray     # 10-bit, 1.0 = 256
+    a: float
+    target_q: int          # register value A, a = A/128
+    levels: np.ndarray     # float, y LSB
+    levels_q: np.ndarray   # 8-bit, y LSB
+    mse: float             # residual error power at the FFE output, y LSB squared
+
+
+def _clip_round(value, width):
+    low = -(1 << (width - 1))
+    return np.clip(np.floor(np.asarray(value, dtype=float) + 0.5), low, -low - 1).astype(np.int64)
+
+
+def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None):
+    """MMSE FFE to the 1+aD target.
+
+    pulse holds one sample a UI at the chosen phase, with the main cursor at
+    index cursor, in units of the symbol value. The ADC sees scale*pulse per
+    unit symbol (ADC LSB) plus white noise of sigma LSB. With a None the
+    target coefficient is chosen jointly with the taps: both minimize
+    E[(c'X(k) - s(k) - a s(k-1))^2]. The taps are then scaled so that the main
+    cursor is 1.0, and the levels become the symbol values divided by the main
+    cursor of the unscaled solution.
+    """
+    pulse = np.asarray(pulse, dtype=float) * scale
+    span = len(pulse) + taps
+    offsets = np.arange(-span, span + 1)  # symbol offset m against s(k)
+    column = {m: i for i, m in enumerate(offsets)}
+    matrix = np.zeros((taps, offsets.size))
+    for t in range(taps):
+        for j, value in enumerate(pulse):
+            m = pre_taps - t + cursor - j
+            matrix[t, column[m]] += value
+    cov = SYMBOL_POWER * matrix @ matrix.T + sigma ** 2 * np.eye(taps)
+    h0 = SYMBOL_POWER * matrix[:, column[0]]
+    h1 = SYMBOL_POWER * matrix[:, column[-1]]
+
+    if a is None:
+        system = np.zeros((taps + 1, taps + 1))
+        system[:taps, :taps] = cov
+        system[:taps, taps] = -h1
+        system[taps, :taps] = -h1
+        system[taps, taps] = SYMBOL_POWER
+        rhs = np.concatenate([h0, [0.0]])
+        solution = np.linalg.solve(system, rhs)
+        coef, a = solution[:taps], float(solution[taps])
+    else:
+        coef = np.linalg.solve(cov, h0 + a * h1)
+
+    # residual against the target, before normalization
+    desired_power = SYMBOL_POWER * (1.0 + a * a)
+    cross = coef @ (h0 + a * h1)
+    mse = float(coef @ cov @ coef - 2.0 * cross + desired_power)
+
+    main = coef[pre_taps]
+    normalized = coef / main
+    levels = SYMBOL_VALUES / main
+    return TapDesign(taps=normalized, taps_q=_clip_round(normalized * COEF_ONE, COEF_W),
+                     a=a, target_q=int(_clip_round(a * A_ONE, A_W)),
+                     levels=levels, levels_q=_clip_round(levels, LVL_W),
+                     mse=mse / main ** 2)
+
+
+# LANE
+def equalize_and_detect(x, design, pre_taps, detector="mlse", sub_block=16, metric="abs"):
+    """Float lane on a sample stream: FFE, then slicer, DFE or MLSE to the 1+aD target."""
+    y = ffe(x, design.taps, pre_taps)
+    if detector == "slicer":
+        return y, slicer(y, design.levels)
+    if detector == "dfe":
+        return y, dfe(y, design.levels, design.a)
+    return y, mlse_blocks(y, design.levels, design.a, sub_block, metric)

@@ -1,0 +1,288 @@
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import check_trace  # noqa: E402
+import float_model  # noqa: E402
+import mlse_serial  # noqa: E402
+import nrx_model as m  # noqa: E402
+
+LEVELS = np.array(m.RESET_LEVELS)
+
+
+# ARITHMETIC
+def test_correction_against_exact_rounding():
+    rng = np.random.default_rng(1)
+    samples = rng.integers(-128, 128, 64)
+    offset = rng.integers(-128, 128, 4)
+    gain = rng.integers(0, 1024, 4)
+    got = m.correct(samples, offset, gain, 4)
+    for k, s in enumerate(samples):
+        value = Fraction((4 * int(s) - int(offset[k % 4])) * int(gain[k % 4]), 2048)
+        rounded = int((value + Fraction(1, 2)).__floor__())
+        assert got[k] == max(-128, min(127, rounded))
+
+
+def test_ffe_against_convolution():
+    rng = np.random.default_rng(2)
+    for taps, pre in ((24, 3), (12, 3), (4, 1)):
+        coef = rng.integers(-512, 512, taps)
+        stream = rng.integers(-128, 128, 3 * 32)
+        words = stream.reshape(3, 32)
+        got = m.ffe(words[0], words[1], words[2], coef, pre)
+        full = np.convolve(stream, coef)
+        for k in range(32):
+            acc = int(full[32 + k + pre])
+            assert got[k] == max(-128, min(127, (acc + 128) >> 8))
+
+
+def test_level_tables_reset_values():
+    table = m.level_tables(m.RESET_LEVELS, 0)
+    assert list(table.threshold) == [-64, 0, 64]
+    assert np.array_equal(table.spec_threshold, np.tile(table.threshold, (4, 1)))
+    assert np.array_equal(table.reference, np.tile(LEVELS, (4, 1)))
+
+
+def test_dfe_prefix_against_serial():
+    rng = np.random.default_rng(3)
+    for trial in range(200):
+        levels = np.sort(rng.integers(-128, 128, 4)) if trial % 3 else LEVELS
+        table = m.level_tables(levels, int(rng.integers(-128, 128)))
+        y = rng.integers(-128, 128, 128)
+        margin = int(rng.integers(0, 40))
+        last = int(rng.integers(0, 4))
+        maps, flags = m.dfe_speculate(y, table.spec_threshold, margin)
+        got = m.dfe_resolve(maps, flags, last)
+        want = m.dfe_serial(y, table.spec_threshold, margin, last)
+        assert np.array_equal(got[0], want[0]) and np.array_equal(got[1], want[1])
+
+
+# MLSE
+def random_window(rng, sub_block, coarse):
+    target = int(rng.choice([0, 64, 32, -40, 90, 127]))
+    table = m.level_tables(LEVELS, target)
+    if coarse:
+        y = rng.choice(np.arange(-128, 128, 32), 3 * sub_block)
+    else:
+        symbols = rng.integers(0, 4, 3 * sub_block + 1)
+        y = LEVELS[symbols[1:]] + (target * LEVELS[symbols[:-1]] + 64 >> 7)
+        y = np.clip(y + np.round(rng.normal(0, 20, y.size)).astype(int), -128, 127)
+    return m.branch_metrics(y, table.reference)
+
+
+def test_mlse_tree_against_serial_viterbi():
+    rng = np.random.default_rng(4)
+    ties = 0
+    for sub_block in (4, 8, 16):
+        for trial in range(150):
+            metric = random_window(rng, sub_block, coarse=trial % 2 == 1)
+            trees = [m.segment_trees(metric[i * sub_block:(i + 1) * sub_block], sub_block)
+                     for i in range(3)]
+            decisions, margins = m.mlse_word(*trees, sub_block)
+            serial, _ = mlse_serial.viterbi_window(metric, sub_block)
+            assert list(decisions) == list(serial), (sub_block, trial)
+            assert list(margins) == mlse_serial.window_margins(metric, sub_block, serial)
+            ties += int((margins == 0).any())
+    assert ties > 50  # the coarse windows must exercise the tie order
+
+
+def test_mlse_tie_order_matters():
+    # A serial Viterbi that keeps the lower predecessor on ties must differ somewhere,
+    # otherwise the test above would not see a wrong tie order.
+    rng = np.random.default_rng(5)
+    differs = 0
+    for trial in range(200):
+        metric = random_window(rng, 4, coarse=True)
+        trees = [m.segment_trees(metric[i * 4:(i + 1) * 4], 4) for i in range(3)]
+        decisions, _ = m.mlse_word(*trees, 4)
+        path = np.zeros(4)
+        back = []
+        for t in range(12):
+            total = path[:, None] + metric[t]
+            back.append(total.argmin(axis=0))
+            path = total.min(axis=0)
+        state = int(path.argmin())
+        seq = []
+        for t in range(11, -1, -1):
+            seq.append(state)
+            state = int(back[t][state])
+        seq.reverse()
+        differs += list(seq[4:8]) != list(decisions)
+    assert differs > 0
+
+
+def test_mlse_key_for_four():
+    assert mlse_serial.tree_priority(4) == [3, 7, 5, 4, 6]
+
+
+# DEMAP
+def test_precoding_round_trip():
+    rng = np.random.default_rng(6)
+    gray = rng.integers(0, 4, 256)
+    line = float_model.precode(gray)
+    first, flag = m.demap(line[:128], np.zeros(128, bool), 1, 0, False)
+    second, _ = m.demap(line[128:], np.zeros(128, bool), 1, int(line[127]), False)
+    assert np.array_equal(np.concatenate([first, second]), m.GRAY_BITS[gray])
+
+
+def test_precoding_flag_spread():
+    flags = np.zeros(8, bool)
+    flags[3] = True
+    _, out = m.demap(np.zeros(8, np.int64), flags, 1, 0, True)
+    assert list(np.nonzero(out)[0]) == [0, 3, 4]
+
+
+# LANE
+def apb_write(addr, data):
+    return [m.Apb(1, 0, 1, addr, data, 0xF), m.Apb(1, 1, 1, addr, data, 0xF)]
+
+
+def run_lane(cfg, words, valid, setup=()):
+    lane = m.Lane(cfg)
+    outs = [lane.step(m.Inputs(0, 0, np.zeros(cfg.par)))]
+    schedule = [m.Apb()] * 4 + [apb for addr, data in setup for apb in apb_write(addr, data)]
+    for apb in schedule:
+        outs.append(lane.step(m.Inputs(1, 0, np.zeros(cfg.par), apb)))
+    start = len(outs)
+    for word, flag in zip(words, valid):
+        outs.append(lane.step(m.Inputs(1, int(flag), word)))
+    return outs, start
+
+
+def test_latency_marker():
+    for name in m.CONFIGS:
+        cfg = m.CONFIGS[name]
+        rng = np.random.default_rng(7)
+        symbols = rng.integers(0, 4, (40, cfg.par))
+        words = LEVELS[symbols]
+        valid = np.zeros(40, bool)
+        valid[10:30] = True
+        outs, start = run_lane(cfg, list(words) + [np.zeros(cfg.par)] * 20, list(valid) + [0] * 20,
+                               setup=[(0x904, 0), (0x900, 2)])
+        for index in range(60):
+            out = outs[start + index + cfg.latency] if start + index + cfg.latency < len(outs) else None
+            if out is None:
+                continue
+            word_in = index < 40 and valid[index]
+            assert out.pcs_valid == int(word_in), (name, index)
+            if word_in:
+                assert np.array_equal(out.pcs_data, m.GRAY_BITS[symbols[index]]), (name, index)
+
+
+def test_invalid_word_is_zero_to_neighbours():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    rng = np.random.default_rng(8)
+    coef = [40, 256, -60, 30]
+    words = [rng.integers(-100, 100, 8) for _ in range(12)]
+    valid = [1] * 12
+    valid[5] = 0
+    setup = [(0x320 + 4 * t, c & 0x3FF) for t, c in enumerate(coef)] + [(0x300, 1), (0x900, 2)]
+    outs, start = run_lane(cfg, words + [np.zeros(8)] * 10, valid + [0] * 10, setup)
+    zeros = np.zeros(8, np.int64)
+    x = [w if v else zeros for w, v in zip(words, valid)]
+    last = 0
+    for n in range(1, 11):
+        out = outs[start + n + cfg.latency]
+        assert out.pcs_valid == valid[n]
+        if not valid[n]:
+            continue
+        y = m.ffe(x[n - 1], x[n], x[n + 1], coef, cfg.pre_taps)
+        table = m.level_tables(m.RESET_LEVELS, 0)
+        d, _ = m.dfe_serial(y, table.spec_threshold, 4, last)
+        last = d[-1]
+        assert np.array_equal(out.pcs_data, m.GRAY_BITS[d]), n
+
+
+def test_model_speed():
+    import time
+    lane = m.Lane("NRX_CFG_LR")
+    rng = np.random.default_rng(9)
+    for _ in range(8):
+        lane.step(m.Inputs(1, 0, np.zeros(128)))
+    begin = time.perf_counter()
+    for _ in range(200):
+        lane.step(m.Inputs(1, 1, rng.integers(-128, 128, 128)))
+    rate = 200 / (time.perf_counter() - begin)
+    print(f"NRX_CFG_LR model: {rate:.0f} words/s")
+    assert rate > 100
+
+
+# TRACE CHECKER
+def write_trace(path, cfg, inputs, corrupt_at=None):
+    lane = m.Lane(cfg)
+    lines = [f"# nrx-trace v1 cfg={cfg.name} P={cfg.par}"]
+    for cycle, inp in enumerate(inputs):
+        if not inp.rst_n:
+            lane.port_reset()
+        out = lane.outputs(inp.apb)
+        data = out.pcs_data.copy()
+        if cycle == corrupt_at:
+            data[3] ^= 1
+        a = inp.apb
+        fields = [str(cycle), f"{inp.rst_n:x}", f"{inp.adc_valid:x}",
+                  f"{m.pack_bits(np.asarray(inp.adc_data) & 0xFF, 8):0{2 * cfg.par}x}",
+                  f"{a.psel:x}", f"{a.penable:x}", f"{a.pwrite:x}", f"{a.paddr:03x}",
+                  f"{a.pwdata:08x}", f"{a.pstrb:x}", f"{out.pready:x}", f"{out.prdata:08x}",
+                  f"{out.pslverr:x}", "00", f"{out.vga_code:02x}", f"{out.ctle_code:x}",
+                  "0" * ((6 * cfg.sub_adcs + 3) // 4), f"{out.pcs_valid:x}",
+                  f"{m.pack_bits(data, 2):0{cfg.par // 2}x}",
+                  f"{m.pack_bits(out.pcs_flag, 1):0{cfg.par // 4}x}", "0", "0", "0"]
+        lines.append(" ".join(fields))
+        lane.step(inp)
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def trace_inputs(cfg, count):
+    rng = np.random.default_rng(10)
+    inputs = [m.Inputs(0, 0, np.zeros(cfg.par, np.int64))] * 2
+    inputs += [m.Inputs(1, 0, np.zeros(cfg.par, np.int64))] * 4
+    for addr, data in ((0x900, 2), (0x700, 20)):
+        inputs += [m.Inputs(1, 0, np.zeros(cfg.par, np.int64), a) for a in apb_write(addr, data)]
+    inputs += [m.Inputs(1, 0, np.zeros(cfg.par, np.int64), m.Apb(1, 0, 0, 0x004, 0, 0)),
+               m.Inputs(1, 0, np.zeros(cfg.par, np.int64), m.Apb(1, 1, 0, 0x004, 0, 0))]
+    for _ in range(count):
+        inputs.append(m.Inputs(1, int(rng.random() < 0.9), rng.integers(-128, 128, cfg.par)))
+    return inputs
+
+
+def test_check_trace_pass_and_fail(tmp_path=None):
+    folder = Path(tmp_path or "/tmp")
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    inputs = trace_inputs(cfg, 60)
+    good = folder / "nrx_good.trace"
+    write_trace(good, cfg, inputs)
+    skip = ["--no-interp", "--no-slip"]
+    assert check_trace.main([str(good)] + skip) == 0
+    assert check_trace.main([str(good)]) == 1  # clock recovery outputs are not modelled
+
+    bad = folder / "nrx_bad.trace"
+    write_trace(bad, cfg, inputs, corrupt_at=40)
+    assert check_trace.main([str(bad)] + skip) == 1
+
+    empty = folder / "nrx_empty.trace"
+    empty.write_text("")
+    assert check_trace.main([str(empty)] + skip) == 1
+    garbled = folder / "nrx_garbled.trace"
+    text = good.read_text().splitlines()
+    text[20] = text[20].replace(" ", "  q", 1)
+    garbled.write_text("\n".join(text))
+    assert check_trace.main([str(garbled)] + skip) == 1
+    nowords = folder / "nrx_nowords.trace"
+    nowords.write_text("\n".join(good.read_text().splitlines()[:12]))
+    assert check_trace.main([str(nowords)] + skip) == 1
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, func in sorted(globals().items()):
+        if name.startswith("test_") and callable(func):
+            try:
+                func()
+                print(f"ok   {name}")
+            except Exception as error:  # report every failure, then exit non-zero
+                failed += 1
+                print(f"FAIL {name}: {error!r}")
+    sys.exit(1 if failed else 0)
