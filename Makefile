@@ -1,0 +1,126 @@
+# Lint, tests, elaboration, proofs and mutants of the lane. Every tool is
+# named in tools/flow.mk.
+include tools/flow.mk
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+TESTS     ?=
+TEST_LIST ?= dv/tests.list
+MUTANTS   ?= dv/mutants/mutants.csv
+PYTHON    ?= python3
+
+# BUILD TOPS AND PROOF CONFIGURATIONS
+BUILD_TOPS          := nrx_top_lr nrx_top_ll
+FILELIST_nrx_top_lr := rtl/nrx_lr.f
+FILELIST_nrx_top_ll := rtl/nrx_ll.f
+
+# Verilator's -G takes no struct, so the lint top picks the configuration by
+# number (see dv/lint/nrx_lint_top.sv).
+PROOF_CFGS                 := NRX_CFG_LR_P8 NRX_CFG_LL_P8 NRX_CFG_LL_P4
+CONFIG_INDEX_NRX_CFG_LR_P8 := 0
+CONFIG_INDEX_NRX_CFG_LL_P8 := 1
+CONFIG_INDEX_NRX_CFG_LL_P4 := 2
+
+.PHONY: all lint test test-verilator elab formal mutants mutants-ci clean
+.DEFAULT_GOAL := all
+
+all: lint test elab
+
+# LINT
+LINT_TARGETS := $(addprefix lint-verilator-,$(BUILD_TOPS) $(PROOF_CFGS)) \
+                $(addprefix lint-slang-,$(BUILD_TOPS) $(PROOF_CFGS))
+
+.PHONY: $(LINT_TARGETS)
+
+lint: $(LINT_TARGETS)
+	@echo "lint passed: $(words $(LINT_TARGETS)) runs"
+
+$(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint verilator $*"
+	@$(VERILATOR_LINT) lint/verilator.vlt -F $(FILELIST_$*) --top-module $* \
+	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
+
+$(addprefix lint-verilator-,$(PROOF_CFGS)): lint-verilator-%:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint verilator nrx_top $*"
+	@$(VERILATOR_LINT) lint/verilator.vlt -F rtl/nrx_common.f dv/lint/nrx_lint_top.sv \
+	  --top-module nrx_lint_top -GCONFIG=$(CONFIG_INDEX_$*) \
+	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
+
+$(addprefix lint-slang-,$(BUILD_TOPS)): lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint slang $*"
+	@$(SLANG_LINT) -F lint/slang.f -F $(FILELIST_$*) --top $* \
+	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
+
+$(addprefix lint-slang-,$(PROOF_CFGS)): lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint slang nrx_top $*"
+	@$(SLANG_LINT) -F lint/slang.f -F rtl/nrx_common.f --top nrx_top -G CFG=$* \
+	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
+
+# TESTS
+# Without a filter, the mutant rows marked for CI run after the test list.
+test:
+	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) \
+	  --out $(BUILD)/tests --jobs $(JOBS) --filter "$(TESTS)"
+ifeq ($(strip $(TESTS)),)
+	@$(MAKE) --no-print-directory mutants-ci
+endif
+
+test-verilator:
+	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
+	  --flavour verilator --out $(BUILD)/tests-verilator --jobs $(JOBS) --filter "$(TESTS)"
+
+# ELABORATION
+ELAB_TARGETS := $(addprefix elab-,$(BUILD_TOPS))
+
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+	@echo "elab passed: $(words $(ELAB_TARGETS)) tops"
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $*"
+	@$(SYNTH_LINT) --top $* -F $(FILELIST_$*) \
+	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+
+# FORMAL
+# Every task of every proof must end in PASS. A proof that fails, stays
+# undecided or cannot start fails the target, and so does finding none.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@proofs=$$(ls dv/formal/*/*.sby 2>/dev/null || true); \
+	if [ -z "$$proofs" ]; then echo "formal: no proof found under dv/formal"; exit 1; fi; \
+	passed=0; failed=0; \
+	for sby_file in $$proofs; do \
+	  name=$$(basename $$sby_file .sby); \
+	  work=$(CURDIR)/$(BUILD)/formal/$$name; \
+	  log=$(CURDIR)/$(BUILD)/formal/$$name.log; \
+	  echo "formal $$sby_file"; \
+	  if (cd $$(dirname $$sby_file) && $(SBY) -f --prefix $$work $$name.sby) > $$log 2>&1 \
+	     && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -qv 'DONE (PASS'; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$sby_file (log: $$log)"; grep 'DONE (' $$log || tail -20 $$log; \
+	  fi; \
+	done; \
+	echo "$$passed proved, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# MUTANTS
+mutants:
+	@$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list $(TEST_LIST) --sim $(SIM_RUN) \
+	  --out $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-ci:
+	@$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list $(TEST_LIST) --sim $(SIM_RUN) \
+	  --out $(BUILD)/mutants-ci --jobs $(JOBS) --ci
+
+clean:
+	rm -rf $(BUILD)

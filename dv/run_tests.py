@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Run the test list under one simulator wrapper, in parallel, and summarize."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+DEFAULT_TIMEOUT_S = 600
+OPTION_KEYS = {"pre", "check", "timeout", "random_init", "xfail", "xfail_verilator"}
+
+# Wrapper exit codes
+EXIT_PASS = 0
+EXIT_FAIL = 1
+EXIT_USAGE = 2
+EXIT_BUILD = 3
+
+
+class ListError(Exception):
+    pass
+
+
+@dataclass
+class Test:
+    name: str
+    filelists: list
+    top: str
+    seeds: list
+    defines: list = field(default_factory=list)
+    plusargs: list = field(default_factory=list)
+    pre: str = ""
+    check: str = ""
+    timeout: int = DEFAULT_TIMEOUT_S
+    random_init: str = ""
+    xfail: str = ""
+    xfail_verilator: str = ""
+    where: str = ""
+
+
+@dataclass
+class Result:
+    test: Test
+    seed: int
+    outcome: str  # pass, fail, build, timeout, missing
+    reason: str
+    seconds: float
+    log: Path
+
+
+# TEST LIST
+def parse_seeds(text, where):
+    seeds = []
+    for part in text.split(","):
+        try:
+            if "-" in part:
+                first, last = (int(value) for value in part.split("-", 1))
+                if last < first:
+                    raise ValueError
+                seeds.extend(range(first, last + 1))
+            else:
+                seeds.append(int(part))
+        except ValueError:
+            raise ListError(f"{where}: bad seed list '{text}'") from None
+    return seeds
+
+
+def logical_lines(path):
+    pending = ""
+    start = 0
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.rstrip()
+        if not pending:
+            start = number
+        if line.endswith("\\"):
+            pending += line[:-1] + " "
+            continue
+        yield start, pending + line
+        pending = ""
+    if pending:
+        raise ListError(f"{path}:{start}: line continues past the end of the file")
+
+
+def parse_list(path):
+    tests = []
+    names = set()
+    for number, line in logical_lines(path):
+        where = f"{path}:{number}"
+        try:
+            words = shlex.split(line, comments=True)
+        except ValueError as error:
+            raise ListError(f"{where}: {error}") from None
+        if not words:
+            continue
+        if len(words) < 4:
+            raise ListError(f"{where}: expected NAME FILELISTS TOP SEEDS [OPTIONS]")
+        name, filelists, top, seeds = words[:4]
+        if name in names:
+            raise ListError(f"{where}: test {name} is listed twice")
+        names.add(name)
+        test = Test(name=name, filelists=filelists.split(","), top=top,
+                    seeds=parse_seeds(seeds, where), where=where)
+        for word in words[4:]:
+            if word.startswith("+define+"):
+                test.defines.append(word[len("+define+"):])
+            elif word.startswith("+"):
+                test.plusargs.append(word)
+            elif "=" in word and word.split("=", 1)[0] in OPTION_KEYS:
+                key, value = word.split("=", 1)
+                if key == "timeout":
+                    try:
+                        value = int(value)
+                    except ValueError:
+                        raise ListError(f"{where}: bad timeout '{value}'") from None
+                setattr(test, key, value)
+            else:
+                raise ListError(f"{where}: cannot parse '{word}'")
+        tests.append(test)
+    return tests
+
+
+def select(tests, patterns):
+    if not patterns:
+        return tests
+    return [test for test in tests
+            if any(fnmatch.fnmatchcase(test.name, pattern) for pattern in patterns)]
+
+
+# RUNNING
+def expand(text, values):
+    for key, value in values.items():
+        text = text.replace("{" + key + "}", str(value))
+    return text
+
+
+def run_command(command, cwd, log, deadline, shell=False):
+    """Run one command into the log; return its exit code or None on time-out."""
+    remaining = deadline - time.monotonic()
+    if remaining <= 0:
+        return None
+    with open(log, "a") as stream:
+        stream.write(f"\n$ {command if shell else shlex.join(command)}\n")
+        stream.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT,
+                                   shell=shell, start_new_session=True)
+        try:
+            return process.wait(timeout=remaining)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def run_one(test, seed, args, root, threads):
+    test_dir = args.out / test.name
+    run_dir = test_dir / f"seed{seed}"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    log = test_dir / f"seed{seed}.log"
+    log.write_text(f"test {test.name} seed {seed} ({test.where})\n")
+    start = time.monotonic()
+    deadline = start + test.timeout
+
+    def result(outcome, reason):
+        return Result(test, seed, outcome, reason, time.monotonic() - start, log)
+
+    values = {"root": root, "dir": run_dir.resolve(), "seed": seed, "name": test.name,
+              "log": log.resolve()}
+
+    for filelist in test.filelists:
+        if not (root / filelist).is_file():
+            return result("missing", f"missing file list {filelist}")
+
+    if test.pre:
+        code = run_command(expand(test.pre, values), run_dir, log, deadline, shell=True)
+        if code is None:
+            return result("timeout", f"pre-command passed the {test.timeout} s limit")
+        if code != 0:
+            return result("fail", f"pre-command exit {code}")
+
+    command = [str(args.sim)]
+    for filelist in test.filelists:
+        command += ["-f", str(root / filelist)]
+    command += ["--top", test.top, "--seed", str(seed), "--build-dir", str(test_dir.resolve()),
+                "--threads", str(threads)]
+    for define in test.defines:
+        command += ["--define", expand(define, values)]
+    for plusarg in test.plusargs:
+        command += ["--plusarg", expand(plusarg, values)]
+    if test.random_init:
+        command += ["--random-init", test.random_init]
+
+    code = run_command(command, run_dir, log, deadline)
+    if code is None:
+        return result("timeout", f"simulation passed the {test.timeout} s limit")
+    if code == EXIT_BUILD:
+        return result("build", "build refused")
+    if code == EXIT_USAGE:
+        return result("missing", "wrapper refused its arguments or a file is missing")
+    if code != EXIT_PASS:
+        return result("fail", f"simulation failed (exit {code})")
+
+    if test.check:
+        code = run_command(expand(test.check, values), run_dir, log, deadline, shell=True)
+        if code is None:
+            return result("timeout", f"check passed the {test.timeout} s limit")
+        if code != 0:
+            return result("fail", f"check exit {code}")
+
+    return result("pass", "")
+
+
+def known_issue(test, flavour):
+    if test.xfail:
+        return test.xfail
+    if flavour == "verilator" and test.xfail_verilator:
+        return test.xfail_verilator
+    return ""
+
+
+def run_all(tests, args, root):
+    runs = [(test, seed) for test in tests for seed in test.seeds]
+    threads = max(1, args.jobs // max(1, len(runs)))
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, test, seed, args, root, threads) for test, seed in runs]
+        for future in concurrent.futures.as_completed(futures):
+            outcome = future.result()
+            results.append(outcome)
+            report(outcome, args.flavour)
+    return results
+
+
+def report(result, flavour):
+    label = f"{result.test.name} seed {result.seed}"
+    issue = known_issue(result.test, flavour)
+    # A missing file or a time-out is never a known issue
+    excusable = result.outcome in ("fail", "build")
+    if result.outcome == "pass":
+        tag = "XPASS" if issue else "PASS"
+        print(f"{tag:6} {label} ({result.seconds:.1f} s)", flush=True)
+    elif issue and excusable:
+        print(f"XFAIL  {label}: {result.reason} (known issue: {issue})", flush=True)
+    else:
+        print(f"FAIL   {label}: {result.reason} (log: {result.log})", flush=True)
+
+
+def summarize(results, flavour):
+    passed = failed = xfailed = 0
+    xpassed = []
+    for result in results:
+        issue = known_issue(result.test, flavour)
+        if result.outcome == "pass":
+            passed += 1
+            if issue:
+                xpassed.append(f"{result.test.name} seed {result.seed}")
+        elif issue and result.outcome in ("fail", "build"):
+            xfailed += 1
+        else:
+            failed += 1
+    for label in xpassed:
+        print(f"note: {label} passed although it is marked as a known issue")
+    print(f"{xfailed} known issues (xfail)")
+    print(f"{passed} passed, {failed} failed")
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", type=Path, required=True, help="test list")
+    parser.add_argument("--sim", type=Path, required=True, help="simulation wrapper script")
+    parser.add_argument("--out", type=Path, required=True, help="build folder for logs")
+    parser.add_argument("--root", type=Path, default=Path.cwd(), help="root of the file lists")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--filter", default="", help="test names or patterns, comma or space separated")
+    parser.add_argument("--flavour", default="default", help="selects the xfail_<flavour> markers")
+    args = parser.parse_args()
+
+    root = args.root.resolve()
+    args.sim = args.sim.resolve()
+    args.out = args.out.resolve()
+    args.jobs = max(1, args.jobs)
+    try:
+        tests = parse_list(args.list)
+    except (ListError, OSError) as error:
+        print(f"error: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    patterns = args.filter.replace(",", " ").split()
+    tests = select(tests, patterns)
+    if not tests:
+        print(f"error: no test selected from {args.list}" + (f" by '{args.filter}'" if patterns else ""))
+        print("0 passed, 0 failed")
+        return 1
+
+    results = run_all(tests, args, root)
+    failed = summarize(results, args.flavour)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

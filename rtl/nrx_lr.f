@@ -1,0 +1,2 @@
+-F nrx_common.f
+nrx_top_lr.sv
