@@ -342,7 +342,7 @@ class Fields:
     active: np.ndarray
     level: np.ndarray
     target: int = RESET_TARGET
-    dfe_margin: int = 4
+    dfe_margin: int = 0
     mlse_margin: int = 8
     precode_en: int = 0
     data_mode: int = 0
@@ -440,7 +440,7 @@ class Registers:
             if 0x080 <= offset < 0x100:
                 index = (offset - 0x080) >> 2
                 if index >= cfg.sub_adcs:
-                    return 0, 0
+                    return 0, 1
                 if lane.adc_loops_ran:
                     return None, 0
                 return (int(f.offset[index]) & 0xFF) | int(f.gain[index]) << 16, 0
@@ -516,10 +516,11 @@ class Registers:
                 return 0
             if 0x080 <= offset < 0x100:
                 index = (offset - 0x080) >> 2
-                if index < cfg.sub_adcs:
-                    off, gain = int(to_signed(data, OFF_W)), (data >> 16) & 0x3FF
-                    lane.strobe(lambda fl: (fl.offset.__setitem__(index, off),
-                                            fl.gain.__setitem__(index, gain)))
+                off, gain = int(to_signed(data, OFF_W)), (data >> 16) & 0x3FF
+                if strb & 0x1:
+                    lane.strobe(lambda fl: fl.offset.__setitem__(index, off))
+                if strb & 0xC:
+                    lane.strobe(lambda fl: fl.gain.__setitem__(index, gain))
                 return 0
             return 1
         if block == BLOCK_AGC:
@@ -532,17 +533,18 @@ class Registers:
                 return 0
             if 0x020 <= offset < 0x020 + 4 * cfg.taps:
                 tap, coef = (offset - 0x020) >> 2, int(to_signed(data, COEF_W))
-                lane.strobe(lambda fl: fl.shadow.__setitem__(tap, coef), first=True)
+                if strb & 0x3:
+                    lane.strobe(lambda fl: fl.shadow.__setitem__(tap, coef), first=True)
                 return 0
             return 1
         if block == BLOCK_LEVELS:
-            if offset < 0x010:
+            if offset < 0x010 and strb & 0x1:
                 index, lvl = offset >> 2, int(to_signed(data, LVL_W))
                 lane.strobe(lambda fl: fl.level.__setitem__(index, lvl))
-                return 0
-            if offset == 0x010:
+            if offset == 0x010 and strb & 0x1:
                 tgt = int(to_signed(data, A_W))
                 lane.strobe(lambda fl: setattr(fl, "target", tgt))
+            if offset <= 0x010:
                 return 0
             return 1
         if block == BLOCK_MLSE:
@@ -604,6 +606,7 @@ class Lane:
         cfg = self.cfg
         self.fields = Fields.reset(cfg)
         self.sync = [0] * self.timing.reset_sync_stages
+        self.ready = 0
         self.dp_rst_n = 0
         self.pending = []
         self.adc_loops_ran = False
@@ -651,7 +654,7 @@ class Lane:
     def outputs(self, apb=None):
         f = self.fields
         data, flag = self.pcs.data
-        ready = int(self.rst_sync_n)
+        ready = int(self.ready)
         prdata, pslverr = 0, 0
         if apb is not None and apb.psel and apb.penable and ready:
             value, pslverr = self.registers.read(apb.paddr)
@@ -678,7 +681,7 @@ class Lane:
         f = self.fields
         dp_active = self.dp_rst_n == 1
         apb = inputs.apb
-        completes = bool(self.rst_sync_n and apb.psel and apb.penable)
+        completes = bool(self.ready and apb.psel and apb.penable)
 
         # strobes registered at earlier edges
         due = [action for left, action in self.pending if left <= 1]
@@ -707,6 +710,7 @@ class Lane:
 
         # reset synchronizer and datapath reset register
         sync_out = self.sync[-1]
+        self.ready = sync_out
         self.sync = [1] + self.sync[:-1]
         new_dp = int(sync_out and not f.dp_reset)
         if not dp_active or not new_dp:
