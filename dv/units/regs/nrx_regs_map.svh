@@ -594,38 +594,43 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.CTRL", addr: 12'h800, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF3F0F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(1) & 32'h1) << 3) | ((32'(0) & 32'h3F) << 8) | ((32'(4) & 32'hF) << 16) | ((32'(10) & 32'hF) << 20) | ((32'(6) & 32'hF) << 24) | ((32'(14) & 32'hF) << 28),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF3F1F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3F) << 8) | ((32'(2) & 32'hF) << 16) | ((32'(9) & 32'hF) << 20) | ((32'(2) & 32'hF) << 24) | ((32'(11) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.DENSITY", addr: 12'h804, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(8) & 32'hFF) << 0),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(16) & 32'hFF) << 0) | ((32'(24) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
-  entry = '{name: "cdr.LOAD", addr: 12'h808, access: NRX_ACC_W1P,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000001,
-           reset: ((32'(0) & 32'h1) << 0),
+  entry = '{name: "cdr.SEARCH", addr: 12'h808, access: NRX_ACC_RW,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
+           reset: ((32'(26843) & 32'hFFFF) << 0) | ((32'(384) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
-  entry = '{name: "cdr.FREQ_LOAD", addr: 12'h80C, access: NRX_ACC_RW,
+  entry = '{name: "cdr.LOCK", addr: 12'h80C, access: NRX_ACC_RW,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(1536) & 32'hFFFF) << 0),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
+  entry = '{name: "cdr.FREQ_LOAD", addr: 12'h810, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b1, strobe: 1'b1, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
-  entry = '{name: "cdr.STATUS", addr: 12'h810, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000003F,
-           reset: ((32'(0) & 32'h3F) << 0),
+  entry = '{name: "cdr.STATUS", addr: 12'h814, access: NRX_ACC_RO,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000033F,
+           reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
-  entry = '{name: "cdr.PHASE", addr: 12'h814, access: NRX_ACC_RO,
+  entry = '{name: "cdr.PHASE", addr: 12'h818, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
-  entry = '{name: "cdr.FREQ", addr: 12'h818, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h80FFFFFF,
-           reset: ((32'(0) & 32'hFFFFFF) << 0) | ((32'(0) & 32'h1) << 31),
+  entry = '{name: "cdr.FREQ", addr: 12'h81C, access: NRX_ACC_RO,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
+           reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "demap.CTRL", addr: 12'h900, access: NRX_ACC_RW,

@@ -1,0 +1,37 @@
+// Reset synchronizer: asserts asynchronously, releases two edges after rst_ni.
+module nrx_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  localparam int unsigned Stages = 2;
+
+  logic [Stages-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[Stages-1];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!rst_ni) begin
+      a_async_assert :
+      assert (!rst_no)
+      else $error("nrx_rst_sync: output high while rst_ni is low");
+    end
+  end
+
+  a_release_in_order :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(sync_q[0]) && $past(!rst_no))
+  else $error("nrx_rst_sync: release skipped the first stage");
+`endif
+
+endmodule
