@@ -100,8 +100,8 @@ formal:
 	passed=0; failed=0; \
 	for sby_file in $$proofs; do \
 	  name=$$(basename $$sby_file .sby); \
-	  work=$(CURDIR)/$(BUILD)/formal/$$name; \
-	  log=$(CURDIR)/$(BUILD)/formal/$$name.log; \
+	  work=$(abspath $(BUILD))/formal/$$name; \
+	  log=$(abspath $(BUILD))/formal/$$name.log; \
 	  echo "formal $$sby_file"; \
 	  if (cd $$(dirname $$sby_file) && $(SBY) -f --prefix $$work $$name.sby) > $$log 2>&1 \
 	     && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -qv 'DONE (PASS'; then \
