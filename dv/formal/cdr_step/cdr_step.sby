@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -I rtl pkg/nrx_pkg.sv rtl/nrx_cdr.sv nrx_cdr_step_harness.sv --top nrx_cdr_step_harness
+prep -top nrx_cdr_step_harness
+async2sync
+
+[files]
+rtl/nrx_typedef.svh ../../../rtl/nrx_typedef.svh
+pkg/nrx_pkg.sv ../../../rtl/nrx_pkg.sv
+rtl/nrx_cdr.sv ../../../rtl/nrx_cdr.sv
+nrx_cdr_step_harness.sv nrx_cdr_step_harness.sv
