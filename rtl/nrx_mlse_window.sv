@@ -1,0 +1,284 @@
+// One MLSE sub-block window: boundary vectors, combine, margins and tree descent.
+module nrx_mlse_window
+  import nrx_pkg::*;
+#(
+    parameter int unsigned SubBlock = 16,
+    parameter int unsigned MetricW  = 12
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,  // word after edge 11 is valid
+    input logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][MetricW-1:0] warm_root_i,
+    input logic [SubBlock-1:0][NRX_LEVELS-1:0][NRX_LEVELS-1:0][MetricW-1:0] prefix_i,
+    input logic [SubBlock-1:0][NRX_LEVELS-1:0][NRX_LEVELS-1:0][MetricW-1:0] suffix_i,
+    input logic [SubBlock-2:0][NRX_LEVELS-1:0][NRX_LEVELS-1:0][NRX_SYM_W-1:0] arg_i,
+    input logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][MetricW-1:0] next_root_i,
+    input logic [NRX_MARGIN_W-1:0] threshold_i,  // read at edge 15
+    output logic [SubBlock-1:0][NRX_SYM_W-1:0] symbol_o,
+    output logic [SubBlock-1:0] flag_o
+);
+
+  localparam int unsigned States = NRX_LEVELS;
+  localparam int unsigned Depth = $clog2(SubBlock);
+  localparam int unsigned Nodes = SubBlock - 1;
+  localparam int unsigned Pairs = States * States;
+  localparam int unsigned PairW = 2 * NRX_SYM_W;
+  localparam int unsigned WindowMax = 3 * ((1 << NRX_BM_W) - 1) * SubBlock;
+  localparam int unsigned MarginMax = (1 << NRX_MARGIN_W) - 1;
+
+  typedef logic [MetricW-1:0] metric_t;
+  typedef logic [NRX_METRIC_W-1:0] window_t;
+  typedef logic [States-1:0][States-1:0][MetricW-1:0] matrix_t;
+  typedef logic [States-1:0][MetricW-1:0] vector_t;
+  typedef logic [SubBlock-1:0][States-1:0][States-1:0][MetricW-1:0] matrices_t;
+  typedef logic [Nodes-1:0][States-1:0][States-1:0][NRX_SYM_W-1:0] args_t;
+  typedef logic [SubBlock-1:0][States-1:0][NRX_METRIC_W-1:0] sums_t;
+
+  typedef struct packed {
+    window_t          value;
+    logic [PairW-1:0] index;
+  } pick_t;
+
+  if (WindowMax >= (1 << NRX_METRIC_W) || (1 << Depth) != SubBlock || States != 4) begin : g_param_check
+    $error("nrx_mlse_window: window metrics do not fit the metric width");
+  end
+
+  function automatic metric_t min2(metric_t first, metric_t second);
+    return (second < first) ? second : first;
+  endfunction
+
+  function automatic window_t wmin(window_t first, window_t second);
+    return (second < first) ? second : first;
+  endfunction
+
+  function automatic window_t wmax(window_t first, window_t second);
+    return (second < first) ? first : second;
+  endfunction
+
+  // The earlier index keeps a tie.
+  function automatic pick_t pick(pick_t first, pick_t second);
+    return (second.value < first.value) ? second : first;
+  endfunction
+
+  // VALID PIPELINE
+  logic valid_12_q;
+  logic valid_13_q;
+  logic valid_14_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_12_q <= 1'b0;
+      valid_13_q <= 1'b0;
+      valid_14_q <= 1'b0;
+    end else begin
+      valid_12_q <= valid_i;
+      valid_13_q <= valid_12_q;
+      valid_14_q <= valid_13_q;
+    end
+  end
+
+  // EDGE 12: BOUNDARY VECTORS
+  vector_t   alpha_d;
+  vector_t   beta_d;
+  vector_t   alpha_q;
+  vector_t   beta_q;
+  matrices_t prefix_12_q;
+  matrices_t suffix_12_q;
+  args_t     arg_12_q;
+
+  always_comb begin
+    for (int s = 0; s < States; s++) begin
+      alpha_d[s] = min2(min2(warm_root_i[0][s], warm_root_i[1][s]),
+                        min2(warm_root_i[2][s], warm_root_i[3][s]));
+      beta_d[s] = min2(min2(next_root_i[s][0], next_root_i[s][1]),
+                       min2(next_root_i[s][2], next_root_i[s][3]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alpha_q     <= alpha_d;
+    beta_q      <= beta_d;
+    prefix_12_q <= prefix_i;
+    suffix_12_q <= suffix_i;
+    arg_12_q    <= arg_i;
+  end
+
+  // EDGE 13: WINDOW SUMS
+  // sum[k][x] is the best window metric with symbol x at own slot k.
+  sums_t               sum_d;
+  sums_t               sum_q;
+  window_t [Pairs-1:0] pair_d;
+  window_t [Pairs-1:0] pair_q;
+  args_t               arg_13_q;
+
+  always_comb begin
+    window_t forward;
+    window_t backward;
+    window_t candidate;
+    for (int k = 0; k < SubBlock; k++) begin
+      for (int x = 0; x < States; x++) begin
+        forward = '1;
+        for (int p = 0; p < States; p++) begin
+          candidate = window_t'(alpha_q[p]) + window_t'(prefix_12_q[k][p][x]);
+          forward   = wmin(forward, candidate);
+        end
+        if (k == SubBlock - 1) begin
+          backward = window_t'(beta_q[x]);
+        end else begin
+          backward = '1;
+          for (int q = 0; q < States; q++) begin
+            candidate = window_t'(suffix_12_q[k+1][x][q]) + window_t'(beta_q[q]);
+            backward  = wmin(backward, candidate);
+          end
+        end
+        sum_d[k][x] = forward + backward;
+      end
+    end
+    for (int p = 0; p < States; p++) begin
+      for (int q = 0; q < States; q++) begin
+        pair_d[p*States+q] = window_t'(alpha_q[p]) + window_t'(prefix_12_q[SubBlock-1][p][q]) +
+            window_t'(beta_q[q]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_q    <= sum_d;
+    pair_q   <= pair_d;
+    arg_13_q <= arg_12_q;
+  end
+
+  // EDGE 14: MARGINS AND BEST PAIR
+  // The decision lies on a best path, so its margin is the second smallest
+  // of the four sums minus the smallest, whichever symbol wins a tie.
+  logic    [SubBlock-1:0][NRX_MARGIN_W-1:0] margin_d;
+  logic    [SubBlock-1:0][NRX_MARGIN_W-1:0] margin_q;
+  window_t [SubBlock-1:0]                   best_d;
+  pick_t                                    pair_best;
+  logic    [   PairW-1:0]                   pair_index_q;
+  window_t                                  best_q;
+  args_t                                    arg_14_q;
+
+  always_comb begin
+    window_t low_01;
+    window_t high_01;
+    window_t low_23;
+    window_t high_23;
+    window_t second;
+    window_t gap;
+    for (int k = 0; k < SubBlock; k++) begin
+      low_01 = wmin(sum_q[k][0], sum_q[k][1]);
+      high_01 = wmax(sum_q[k][0], sum_q[k][1]);
+      low_23 = wmin(sum_q[k][2], sum_q[k][3]);
+      high_23 = wmax(sum_q[k][2], sum_q[k][3]);
+      best_d[k] = wmin(low_01, low_23);
+      second = wmin(wmax(low_01, low_23), wmin(high_01, high_23));
+      gap = second - best_d[k];
+      margin_d[k] = (gap > window_t'(MarginMax)) ? NRX_MARGIN_W'(MarginMax) : gap[NRX_MARGIN_W-1:0];
+    end
+  end
+
+  always_comb begin
+    pick_t level[2*Pairs-1];
+    for (int n = 0; n < Pairs; n++) begin
+      level[Pairs-1+n] = '{value: pair_q[n], index: PairW'(n)};
+    end
+    for (int n = Pairs - 2; n >= 0; n--) begin
+      level[n] = pick(level[2*n+1], level[2*n+2]);
+    end
+    pair_best = level[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    margin_q     <= margin_d;
+    pair_index_q <= pair_best.index;
+    best_q       <= pair_best.value;
+    arg_14_q     <= arg_13_q;
+  end
+
+  // EDGE 15: TREE DESCENT AND FLAGS
+  // state[u+1] is the symbol of own slot u, state[0] the entry state p.
+  logic [  SubBlock:0][NRX_SYM_W-1:0] state;
+  logic [SubBlock-1:0][NRX_SYM_W-1:0] symbol_d;
+  logic [SubBlock-1:0]                flag_d;
+  logic [SubBlock-1:0][NRX_SYM_W-1:0] symbol_q;
+  logic [SubBlock-1:0]                flag_q;
+
+  always_comb begin
+    int unsigned span;
+    int unsigned middle;
+    state           = '0;
+    state[0]        = pair_index_q[PairW-1-:NRX_SYM_W];
+    state[SubBlock] = pair_index_q[NRX_SYM_W-1:0];
+    for (int l = Depth; l >= 1; l--) begin
+      span = 1 << l;
+      for (int base = 0; base < SubBlock; base++) begin
+        if (base % span == 0) begin
+          middle        = base + span / 2;
+          state[middle] = arg_14_q[middle-1][state[base]][state[base+span]];
+        end
+      end
+    end
+    for (int k = 0; k < SubBlock; k++) begin
+      symbol_d[k] = state[k+1];
+      flag_d[k]   = margin_q[k] < threshold_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    symbol_q <= symbol_d;
+    flag_q   <= flag_d;
+  end
+
+  assign symbol_o = symbol_q;
+  assign flag_o   = flag_q;
+
+  // ASSERTIONS
+  function automatic logic sums_in_range(sums_t sums);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < SubBlock; k++) begin
+      for (int x = 0; x < States; x++) begin
+        ok &= (sums[k][x] <= window_t'(WindowMax));
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic pairs_in_range(window_t [Pairs-1:0] pairs);
+    logic ok;
+    ok = 1'b1;
+    for (int n = 0; n < Pairs; n++) begin
+      ok &= (pairs[n] <= window_t'(WindowMax));
+    end
+    return ok;
+  endfunction
+
+  // Every slot sees the same best window metric as the combine.
+  function automatic logic best_agrees(window_t [SubBlock-1:0] best, window_t total);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < SubBlock; k++) begin
+      ok &= (best[k] == total);
+    end
+    return ok;
+  endfunction
+
+  window_t [SubBlock-1:0] best_14_q;
+
+  always_ff @(posedge clk_i) begin
+    best_14_q <= best_d;
+  end
+
+  sum_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_13_q || sums_in_range(sum_q));
+
+  pair_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_13_q || pairs_in_range(pair_q));
+
+  best_metric_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_14_q || best_agrees(
+      best_14_q, best_q
+  ));
+
+endmodule
