@@ -1,0 +1,92 @@
+// Serial add-compare-select Viterbi over one sub-block window with register-exchange survivors.
+module nrx_mlse_viterbi_ref #(
+    parameter int unsigned SubBlock = 4
+) (
+    input  logic [3*SubBlock-1:0][3:0][3:0][7:0] metric_i,  // [slot][previous][current]
+    output logic [  SubBlock-1:0][1:0]           symbol_o
+);
+
+  localparam int unsigned Slots = 3 * SubBlock;
+  localparam int unsigned Keys = SubBlock + 1;
+  localparam int unsigned SumW = 16;
+
+  typedef logic [Slots-1:0][1:0] path_t;
+  typedef int unsigned priority_t[Keys];
+
+  // KEY POSITIONS
+  // Window positions compared on a tie: the entry state, the last own state,
+  // then the tree midpoints root first and left to right within a level.
+  function automatic priority_t key_positions();
+    priority_t   order;
+    int unsigned count;
+    int unsigned span;
+    order[0] = SubBlock - 1;
+    order[1] = 2 * SubBlock - 1;
+    count = 2;
+    span = SubBlock;
+    while (span > 1) begin
+      for (int unsigned low = 0; low < SubBlock; low += span) begin
+        order[count] = SubBlock - 1 + low + span / 2;
+        count++;
+      end
+      span = span / 2;
+    end
+    return order;
+  endfunction
+
+  localparam priority_t Order = key_positions();
+
+  // Positions past the current slot are zero in both paths, so they compare equal.
+  function automatic logic key_less(path_t first, path_t second);
+    for (int n = 0; n < Keys; n++) begin
+      if (first[Order[n]] != second[Order[n]]) begin
+        return first[Order[n]] < second[Order[n]];
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    logic  [     3:0][SumW-1:0] metric;
+    path_t [     3:0]           path;
+    logic  [     3:0][SumW-1:0] next_metric;
+    path_t [     3:0]           next_path;
+    logic  [SumW-1:0]           candidate;
+    path_t                      candidate_path;
+    logic  [SumW-1:0]           best;
+    path_t                      survivor;
+    metric = '0;
+    path   = '0;
+    for (int t = 0; t < Slots; t++) begin
+      for (int j = 0; j < 4; j++) begin
+        next_metric[j] = '1;
+        next_path[j]   = '0;
+        for (int i = 0; i < 4; i++) begin
+          candidate         = metric[i] + SumW'(metric_i[t][i][j]);
+          candidate_path    = path[i];
+          candidate_path[t] = 2'(j);
+          if (i == 0 || candidate < next_metric[j] || (candidate == next_metric[j] && key_less(
+                  candidate_path, next_path[j]
+              ))) begin
+            next_metric[j] = candidate;
+            next_path[j]   = candidate_path;
+          end
+        end
+      end
+      metric = next_metric;
+      path   = next_path;
+    end
+    best     = metric[0];
+    survivor = path[0];
+    for (int j = 1; j < 4; j++) begin
+      if (metric[j] < best || (metric[j] == best && key_less(path[j], survivor))) begin
+        best     = metric[j];
+        survivor = path[j];
+      end
+    end
+    for (int k = 0; k < SubBlock; k++) begin
+      symbol_o[k] = survivor[SubBlock+k];
+    end
+  end
+
+endmodule
