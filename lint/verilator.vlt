@@ -2,4 +2,15 @@
 
 // The package holds the widths and every configuration of both builds, and
 // each build or proof configuration reads only part of them.
-lint_off -rule UNUSEDPARAM -file "*/rtl/nrx_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/nrx_pkg.sv"
+
+// Each configuration function reads only the fields of the struct it needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_pkg.sv" -match "*function variable*cfg*"
+
+// The field name only clashes with a word of the generated model's language,
+// and Verilator renames it there.
+lint_off -rule SYMRSVDWORD -file "*rtl/nrx_pkg.sv" -match "*reference*"
+
+// The synchronizer flops are cleared asynchronously and their last stage is
+// the asynchronous reset of the lane, which is the purpose of the wrapper.
+lint_off -rule SYNCASYNCNET -file "*rtl/nrx_rst_sync.sv"

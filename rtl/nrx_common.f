@@ -7,6 +7,8 @@ nrx_ffe_slot.sv
 nrx_ffe.sv
 nrx_levels.sv
 nrx_dfe_la.sv
+nrx_mlse_segment.sv
+nrx_mlse_window.sv
 nrx_mlse.sv
 nrx_cdr.sv
 nrx_demap.sv
