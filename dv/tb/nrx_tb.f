@@ -1,0 +1,5 @@
++incdir+.
++incdir+../units/regs
+nrx_tb_pkg.sv
+nrx_tb.sv
+nrx_tb_tops.sv

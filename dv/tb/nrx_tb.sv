@@ -1,0 +1,399 @@
+// Lane testbench: ADC, interpolator and front-end models, APB driver, trace and tests.
+`timescale 1ps / 1ps
+
+module nrx_tb #(
+    parameter nrx_pkg::nrx_cfg_t CFG  = nrx_pkg::NRX_CFG_LL,
+    parameter string             NAME = "NRX_CFG_LL"
+);
+  import nrx_pkg::*;
+  import nrx_tb_pkg::*;
+
+  localparam int unsigned P = CFG.par;
+  localparam int unsigned S = CFG.sub_adcs;
+  localparam int unsigned D = CFG.afe_delay;
+  localparam int unsigned N = nrx_latency(CFG);
+  localparam int unsigned PERIOD_PS = 2409;
+  localparam int unsigned POINTS_PER_UI = 64;
+  localparam int unsigned HISTORY = NRX_MAX_AFE_DELAY + 2;
+  localparam int unsigned LOG_DEPTH = 64;
+
+  // CLOCK AND PORTS
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          adc_valid = 1'b0;
+  logic         [         P-1:0][ NRX_ADC_W-1:0] adc_data;
+  logic         [NRX_CODE_W-1:0]                 interp_code;
+  logic         [ NRX_VGA_W-1:0]                 vga_code;
+  logic         [NRX_CTLE_W-1:0]                 ctle_code;
+  logic         [         S-1:0][NRX_SKEW_W-1:0] skew_code;
+  logic                                          pcs_valid;
+  logic         [       2*P-1:0]                 pcs_data;
+  logic         [         P-1:0]                 pcs_flag;
+  logic                                          pcs_slip;
+  logic                                          pcs_slip_repeat;
+  nrx_apb_req_t                                  apb_req = '0;
+  nrx_apb_rsp_t                                  apb_rsp;
+  logic                                          irq;
+
+  initial clk = 1'b0;
+  always #(PERIOD_PS / 2) clk = ~clk;
+
+  nrx_top #(
+      .CFG      (CFG),
+      .apb_req_t(nrx_apb_req_t),
+      .apb_rsp_t(nrx_apb_rsp_t)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .adc_valid_i      (adc_valid),
+      .adc_data_i       (adc_data),
+      .interp_code_o    (interp_code),
+      .vga_code_o       (vga_code),
+      .ctle_code_o      (ctle_code),
+      .skew_code_o      (skew_code),
+      .pcs_valid_o      (pcs_valid),
+      .pcs_data_o       (pcs_data),
+      .pcs_flag_o       (pcs_flag),
+      .pcs_slip_o       (pcs_slip),
+      .pcs_slip_repeat_o(pcs_slip_repeat),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .irq_o            (irq)
+  );
+
+  // EDGE COUNT AND WATCHDOG
+  // Edge e is the rising edge at which edge_count reads e before it updates,
+  // so every process that wakes on the edge sees the same number.
+  longint         edge_count = 0;
+  longint         max_cycles = 100000;
+  int             errors = 0;
+  nrx_reg_entry_t regs                [$];
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (edge_count >= max_cycles) begin
+      $fatal(1, "watchdog: cycle budget of %0d edges used up", max_cycles);
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("edge %0d: %s", edge_count, text);
+  endfunction
+
+  // TRACE
+  int trace_fd = 0;
+
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+              edge_count, rst_n, adc_valid, adc_data, apb_req.psel, apb_req.penable,
+              apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb, apb_rsp.pready,
+              apb_rsp.prdata, apb_rsp.pslverr, interp_code, vga_code, ctle_code, skew_code,
+              pcs_valid, pcs_data, pcs_flag, pcs_slip, pcs_slip_repeat, irq);
+    end
+  end
+
+  // FRONT END, INTERPOLATOR AND ADC
+  // adc_mode 0: no word, 1: direct_word, 2: sampled from the waveform
+  int adc_mode = 0;
+  logic [P-1:0][NRX_ADC_W-1:0] direct_word;
+  longint current_word = -1;  // stream index of the word on adc_data
+  longint next_stream_word = 0;
+  nrx_waveform wave;
+  nrx_symbols symbols;
+  real counts_per_lsb = 64.0;
+  real adc_offset_lsb[S];
+  real adc_gain[S];
+  real adc_skew_ui[S];
+  longint phase_now = 0;  // unwrapped code after the last edge
+  longint phase_history[HISTORY];
+  logic [NRX_CODE_W-1:0] last_code = '0;
+  longint clip_count = 0;
+
+  function automatic real vga_gain(logic [NRX_VGA_W-1:0] code);
+    return 10.0 ** (0.25 * real'(code) / 20.0);
+  endfunction
+
+  function automatic real ctle_boost(logic [NRX_CTLE_W-1:0] code);
+    return real'(code) / 16.0;
+  endfunction
+
+  function automatic logic [NRX_ADC_W-1:0] adc_sample(longint slot, int sub_adc, longint phase);
+    real position, value, early;
+    int level;
+    position = (real'(slot) - real'(phase) / POINTS_PER_UI + adc_skew_ui[sub_adc]) * POINTS_PER_UI;
+    value = wave.at(position);
+    early = wave.at(position - POINTS_PER_UI);
+    value = value + ctle_boost(ctle_code) * (value - early);
+    value = value * vga_gain(vga_code);
+    value = value * adc_gain[sub_adc] + adc_offset_lsb[sub_adc];
+    level = round_half_up(value);
+    if (level > 127 || level < -128) clip_count++;
+    if (level > 127) level = 127;
+    if (level < -128) level = -128;
+    return NRX_ADC_W'(level);
+  endfunction
+
+  task automatic track_code();
+    logic signed [NRX_CODE_W-1:0] delta;
+    delta = $signed(interp_code - last_code);
+    last_code = interp_code;
+    phase_now = phase_now + longint'(delta);
+    for (int i = HISTORY - 1; i > 0; i--) phase_history[i] = phase_history[i-1];
+    phase_history[0] = phase_now;
+  endtask
+
+  // Inputs change at the falling edge, half a cycle away from the edges that
+  // sample them. The code seen now was loaded at the last rising edge.
+  always @(negedge clk) begin
+    track_code();
+    case (adc_mode)
+      1: begin
+        adc_valid <= 1'b1;
+        adc_data <= direct_word;
+        current_word <= -2;
+      end
+      2: begin
+        for (int m = 0; m < P; m++) begin
+          adc_data[m] <= adc_sample(next_stream_word * P + m, m % S, phase_history[D]);
+        end
+        adc_valid <= 1'b1;
+        current_word <= next_stream_word;
+        next_stream_word <= next_stream_word + 1;
+      end
+      default: begin
+        adc_valid <= 1'b0;
+        current_word <= -1;
+      end
+    endcase
+  end
+
+  // PCS LOG
+  // What the ADC registered at each edge, and what left the PCS port, for the
+  // latency and symbol checks.
+  longint adc_word_at_edge[LOG_DEPTH];  // stream word registered at the edge, -1 for none
+
+  always @(posedge clk) begin
+    adc_word_at_edge[edge_count%LOG_DEPTH] <= adc_valid ? current_word : -1;
+  end
+
+  task automatic resync_code();
+    last_code = interp_code;
+    phase_now = 0;
+    for (int i = 0; i < HISTORY; i++) phase_history[i] = 0;
+  endtask
+
+  // APB DRIVER
+  task automatic apb_idle();
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite <= 1'b0;
+    apb_req.paddr <= '0;
+    apb_req.pprot <= '0;
+    apb_req.pwdata <= '0;
+    apb_req.pstrb <= '0;
+  endtask
+
+  // One transfer from its setup phase; done_edge is the edge W that completes it.
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                              output longint done_edge);
+    @(negedge clk);
+    apb_req.psel <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite <= write;
+    apb_req.paddr <= addr;
+    apb_req.pwdata <= write ? wdata : 32'h0;
+    apb_req.pstrb <= write ? strb : 4'h0;
+    @(negedge clk);
+    apb_req.penable <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (apb_rsp.pready === 1'b1) break;
+    end
+    rdata = apb_rsp.prdata;
+    err = apb_rsp.pslverr;
+    done_edge = edge_count;
+    // Leave the bus idle after W, so that a following call sets up at once
+    // and completes at W+2.
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata, output bit err,
+                           input logic [3:0] strb = 4'hF);
+    logic   [31:0] unused;
+    longint        at;
+    apb_transfer(1'b1, addr, wdata, strb, unused, err, at);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] rdata, output bit err);
+    longint at;
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, rdata, err, at);
+  endtask
+
+  // Checked forms for set-up writes that must succeed
+  task automatic reg_write(string name, logic [31:0] value);
+    bit err;
+    int index = find_reg(regs, name);
+    if (index < 0) $fatal(1, "no register %s in the map", name);
+    apb_write(regs[index].addr, value, err);
+    if (err) fail($sformatf("write %s = %h ended with PSLVERR", name, value));
+  endtask
+
+  task automatic reg_read(string name, output logic [31:0] value);
+    bit err;
+    int index = find_reg(regs, name);
+    if (index < 0) $fatal(1, "no register %s in the map", name);
+    apb_read(regs[index].addr, value, err);
+    if (err) fail($sformatf("read %s ended with PSLVERR", name));
+  endtask
+
+  // Writes listed in a file, one "ADDR DATA" pair in hex a line
+  task automatic run_setup_file(string path);
+    int          fd;
+    int          count;
+    logic [31:0] addr;
+    logic [31:0] data;
+    bit          err;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      count = $fscanf(fd, "%h %h\n", addr, data);
+      if (count != 2) break;
+      apb_write(addr[11:0], data, err);
+      if (err) fail($sformatf("set-up write %h = %h ended with PSLVERR", addr, data));
+    end
+    $fclose(fd);
+  endtask
+
+  // RESETS
+  longint port_release_edge = -1;  // first rising edge after rst_ni rose
+
+  task automatic port_reset_assert();
+    #(PERIOD_PS / 3);
+    rst_n = 1'b0;
+  endtask
+
+  // Releases rst_ni between edges and returns edge R, the second rising edge after it.
+  task automatic port_reset_release(output longint reset_edge);
+    @(negedge clk);
+    #(PERIOD_PS / 5);
+    rst_n = 1'b1;
+    @(posedge clk);
+    port_release_edge = edge_count;
+    reset_edge = edge_count + 1;
+    resync_code();
+  endtask
+
+  task automatic port_reset(int cycles);
+    longint reset_edge;
+    port_reset_assert();
+    repeat (cycles) @(posedge clk);
+    port_reset_release(reset_edge);
+    wait_edge(reset_edge + 1);
+  endtask
+
+  task automatic wait_edge(longint target);
+    while (edge_count < target) @(posedge clk);
+  endtask
+
+  task automatic dp_reset(bit value);
+    reg_write("lane.CTRL", 32'(value));
+  endtask
+
+  // MARKER LATENCY
+  // A word of random symbols among zero words enters at a known edge and must
+  // leave the PCS exactly N edges later. Needs data mode, reset levels and a
+  // target of 0, where the lane slices y = x directly.
+  task automatic check_marker_latency(longint seed);
+    nrx_draw           draw = new(seed);
+    logic    [    1:0] level            [P];
+    logic    [2*P-1:0] expected;
+    logic    [2*P-1:0] background;
+    longint            inject_edge;
+    longint            seen_edge;
+    bit                ones;
+    int                latency;
+
+    ones = 1'b1;
+    for (int m = 0; m < P; m++) begin
+      level[m] = draw.next() % 4;
+      if (m == 0 && level[m] == 2'd1) level[m] = 2'd3;
+      direct_word[m] = 8'(32 * (2 * int'(level[m]) - 3));
+      expected[2*m+:2] = bits_of_gray(level[m]);
+      background[2*m+:2] = bits_of_gray(2'd1);
+    end
+
+    // zero samples slice to level 1 (y = 0 is not above threshold 0)
+    @(negedge clk);
+    adc_mode = 1;
+    for (int m = 0; m < P; m++) direct_word[m] = '0;
+    repeat (2 * N + 8) @(posedge clk);
+    for (int m = 0; m < P; m++) direct_word[m] = 8'(32 * (2 * int'(level[m]) - 3));
+    inject_edge = edge_count + 1;
+    @(posedge clk);
+    for (int m = 0; m < P; m++) direct_word[m] = '0;
+
+    seen_edge = -1;
+    while (edge_count <= inject_edge + 3 * N + 4) begin
+      @(posedge clk);
+      if (pcs_valid === 1'b1 && pcs_data === expected) begin
+        seen_edge = edge_count;
+        break;
+      end
+    end
+    adc_mode = 0;
+    if (seen_edge < 0) begin
+      fail($sformatf("marker registered at edge %0d never reached the PCS", inject_edge));
+      return;
+    end
+    latency = int'(seen_edge - 1 - inject_edge);
+    if (latency != N) begin
+      fail($sformatf("marker latency %0d edges, expected N = %0d", latency, N));
+    end else begin
+      $display("marker latency %0d edges (N = %0d)", latency, N);
+    end
+  endtask
+
+  // TEST SELECTION
+  `include "nrx_tb_tests.svh"
+
+  initial begin
+    string  test;
+    string  path;
+    longint seed;
+
+    rst_n = 1'b1;  // port_reset() asserts it before the first edge
+    adc_valid = 1'b0;
+    adc_data = '0;
+    direct_word = '0;
+    apb_idle();
+    for (int i = 0; i < HISTORY; i++) phase_history[i] = 0;
+    for (int s = 0; s < S; s++) begin
+      adc_offset_lsb[s] = 0.0;
+      adc_gain[s] = 1.0;
+      adc_skew_ui[s] = 0.0;
+    end
+    nrx_regs_map_build(CFG, regs);
+
+    if (!$value$plusargs("test=%s", test)) $fatal(1, "no +test=NAME");
+    if (!$value$plusargs("stim_seed=%d", seed)) seed = 1;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("trace=%s", path)) begin
+      trace_fd = $fopen(path, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open %s", path);
+      $fwrite(trace_fd, "# nrx-trace v1 cfg=%s P=%0d\n", NAME, P);
+    end
+    $display("test %s on %s (P = %0d, N = %0d, D = %0d)", test, NAME, P, N, D);
+
+    run_test(test, seed);
+
+    if (trace_fd != 0) $fclose(trace_fd);
+    if (errors != 0) $fatal(1, "test %s: %0d errors", test, errors);
+    $display("test %s: PASS", test);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,175 @@
+// Register map types, file readers and helpers of the lane testbench.
+package nrx_tb_pkg;
+
+  // REGISTER MAP
+  typedef enum int {
+    NRX_ACC_RW,
+    NRX_ACC_RO,
+    NRX_ACC_W1C,
+    NRX_ACC_W1P,
+    NRX_ACC_RC
+  } nrx_reg_access_e;
+
+  typedef struct {
+    string                   name;
+    logic [11:0]             addr;
+    nrx_reg_access_e access;
+    bit                      mapped;
+    bit                      dp;
+    bit                      strobe;
+    logic [31:0]             mask;
+    logic [31:0]             reset;
+    logic [31:0]             owned[5];
+  } nrx_reg_entry_t;
+
+  `include "nrx_regs_map.svh"
+
+  function automatic int find_reg(ref nrx_reg_entry_t map[$], input string name);
+    foreach (map[i]) begin
+      if (map[i].name == name) return i;
+    end
+    return -1;
+  endfunction
+
+  // Byte lanes of a strobe as a bit mask
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // WINDOWED FILE READER
+  // The waveform of a long run does not fit in memory, so a window of the
+  // file is kept and reloaded when an access falls outside it.
+  localparam int unsigned WINDOW_BYTES = 1 << 20;
+
+  class nrx_file_window;
+    string        path;
+    int           fd;
+    longint       file_bytes;
+    longint       start;
+    int           valid_bytes;
+    logic   [7:0] data        [WINDOW_BYTES];
+
+    function new(string path);
+      this.path = path;
+      fd = $fopen(path, "rb");
+      if (fd == 0) $fatal(1, "cannot open %s", path);
+      void'($fseek(fd, 0, 2));
+      file_bytes = $ftell(fd);
+      start = -1;
+      valid_bytes = 0;
+    endfunction
+
+    function void load(longint offset);
+      int count;
+      if (offset < 0) offset = 0;
+      start = offset;
+      void'($fseek(fd, offset, 0));
+      count = $fread(data, fd);
+      valid_bytes = count;
+    endfunction
+
+    function logic [7:0] get_byte(longint offset);
+      if (offset < 0 || offset >= file_bytes) begin
+        $fatal(1, "%s: byte %0d beyond the file (%0d bytes)", path, offset, file_bytes);
+      end
+      if (start < 0 || offset < start || offset >= start + valid_bytes) begin
+        load(offset - WINDOW_BYTES / 8);
+      end
+      return data[offset-start];
+    endfunction
+  endclass
+
+  // Waveform of the channel model: int16 little endian, 64 points a UI
+  class nrx_waveform;
+    nrx_file_window file;
+    real            lsb_per_count;
+    longint         points;
+
+    function new(string path, real counts_per_lsb);
+      file = new(path);
+      lsb_per_count = 1.0 / counts_per_lsb;
+      points = file.file_bytes / 2;
+    endfunction
+
+    function real point(longint index);
+      logic [15:0] raw;
+      if (index < 0) index = 0;
+      if (index >= points) $fatal(1, "waveform exhausted at point %0d of %0d", index, points);
+      raw = {file.get_byte(2 * index + 1), file.get_byte(2 * index)};
+      return real'($signed(raw)) * lsb_per_count;
+    endfunction
+
+    // Linear interpolation between points
+    function real at(real position);
+      longint base;
+      real    frac;
+      base = longint'($floor(position));
+      frac = position - real'(base);
+      if (frac == 0.0) return point(base);
+      return point(base) * (1.0 - frac) + point(base + 1) * frac;
+    endfunction
+  endclass
+
+  // Transmitted symbols: bits 1:0 line level, bits 3:2 Gray value
+  class nrx_symbols;
+    nrx_file_window file;
+
+    function new(string path);
+      file = new(path);
+    endfunction
+
+    function longint count();
+      return file.file_bytes;
+    endfunction
+
+    function logic [1:0] gray(longint index);
+      logic [7:0] raw = file.get_byte(index);
+      return raw[3:2];
+    endfunction
+
+    function logic [1:0] level(longint index);
+      logic [7:0] raw = file.get_byte(index);
+      return raw[1:0];
+    endfunction
+  endclass
+
+  // PAM4 HELPERS
+  // Gray value 0..3 to its PCS bit pair, first bit in bit 1
+  function automatic logic [1:0] bits_of_gray(logic [1:0] gray);
+    case (gray)
+      2'd0: return 2'b00;
+      2'd1: return 2'b01;
+      2'd2: return 2'b11;
+      default: return 2'b10;
+    endcase
+  endfunction
+
+  function automatic int round_half_up(real value);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // Stimulus draws that are the same in every simulator
+  class nrx_draw;
+    logic [63:0] state;
+
+    function new(longint seed);
+      state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+      if (state == 0) state = 1;
+    endfunction
+
+    function logic [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    // Uniform in [-span, span]
+    function real uniform(real span);
+      return span * (2.0 * real'(next()) / 4294967295.0 - 1.0);
+    endfunction
+  endclass
+
+endpackage

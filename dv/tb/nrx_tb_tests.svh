@@ -1,0 +1,424 @@
+// Top-level tests, included in nrx_tb.
+
+// APB SMOKE
+function automatic bit is_mapped(logic [11:0] addr);
+  foreach (regs[i]) begin
+    if (regs[i].mapped && regs[i].addr == addr) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Fields that count events or follow the clock recovery once the test has
+// written the loop and FFE registers
+function automatic bit is_live(string name);
+  return name.substr(0, 3) == "cdr." || name == "lane.IRQ_STATUS" ||
+      (name.substr(0, 3) == "lane" && (name.substr(name.len() - 5, name.len() - 1) == "COUNT" ||
+                                       name.substr(name.len() - 4, name.len() - 1) == "SNAP"));
+endfunction
+
+task automatic check_reset_values(bit live_too);
+  logic [31:0] value;
+  bit          err;
+  foreach (regs[i]) begin
+    if (!regs[i].mapped || (!live_too && is_live(regs[i].name))) continue;
+    apb_read(regs[i].addr, value, err);
+    if (err) fail($sformatf("read %s ended with PSLVERR", regs[i].name));
+    else if (value !== (regs[i].reset & regs[i].mask)) begin
+      fail($sformatf(
+           "%s reads %h after reset, expected %h", regs[i].name, value, regs[i].reset & regs[i].mask
+           ));
+    end
+  end
+endtask
+
+task automatic test_apb_smoke(longint seed);
+  nrx_draw        draw = new(seed);
+  logic    [31:0] value;
+  logic    [31:0] wdata;
+  logic    [31:0] expected;
+  logic    [31:0] lanes;
+  logic    [ 3:0] strb;
+  bit             err;
+  int             accesses;
+  int             index;
+
+  max_cycles = 200000;
+  port_reset(4);
+
+  // Reset values
+  check_reset_values(1'b1);
+
+  // Read-only and read-to-clear registers refuse writes and keep their value
+  foreach (regs[i]) begin
+    if (!regs[i].mapped) continue;
+    if (regs[i].access != NRX_ACC_RO && regs[i].access != NRX_ACC_RC) continue;
+    apb_write(regs[i].addr, ~regs[i].reset, err);
+    if (!err) fail($sformatf("write to %s did not end with PSLVERR", regs[i].name));
+    apb_read(regs[i].addr, value, err);
+    if (value !== (regs[i].reset & regs[i].mask)) begin
+      fail($sformatf("%s reads %h after a refused write", regs[i].name, value));
+    end
+  end
+
+  // Read-write registers: full and partial strobes, then the reset value back
+  foreach (regs[i]) begin
+    if (!regs[i].mapped || regs[i].access != NRX_ACC_RW) continue;
+    for (int pass = 0; pass < 2; pass++) begin
+      apb_read(regs[i].addr, value, err);
+      wdata = draw.next();
+      strb  = (pass == 0) ? 4'hF : 4'(draw.next());
+      // keep the calibration loops frozen so that CORR stays writable
+      if (regs[i].name == "adc_if.CTRL") wdata[2:0] = 3'b111;
+      lanes = strobe_mask(strb);
+      expected = ((value & ~lanes) | (wdata & lanes)) & regs[i].mask;
+      apb_write(regs[i].addr, wdata, err, strb);
+      if (err) fail($sformatf("write %s strobe %h ended with PSLVERR", regs[i].name, strb));
+      apb_read(regs[i].addr, value, err);
+      if (err) fail($sformatf("read %s ended with PSLVERR", regs[i].name));
+      else if (value !== expected) begin
+        fail($sformatf(
+             "%s reads %h after writing %h with strobe %h, expected %h",
+             regs[i].name,
+             value,
+             wdata,
+             strb,
+             expected
+             ));
+      end
+      if (regs[i].name == "agc.CTRL") begin
+        @(posedge clk);
+        if (vga_code !== value[13:8] || ctle_code !== value[19:16]) begin
+          fail($sformatf("agc.CTRL %h but vga_code_o %h, ctle_code_o %h", value, vga_code, ctle_code
+               ));
+        end
+      end
+    end
+    apb_write(regs[i].addr, regs[i].reset, err);
+    if (err) fail($sformatf("restoring %s ended with PSLVERR", regs[i].name));
+  end
+
+  // A write with no strobe changes nothing
+  index = find_reg(regs, "cdr.DENSITY");
+  apb_write(regs[index].addr, 32'hFFFF_FFFF, err, 4'h0);
+  apb_read(regs[index].addr, value, err);
+  if (value !== (regs[index].reset & regs[index].mask))
+    fail("write with pstrb 0 changed cdr.DENSITY");
+
+  // W1C and W1P bits read 0 after a write of ones
+  foreach (regs[i]) begin
+    if (!regs[i].mapped) continue;
+    if (regs[i].access != NRX_ACC_W1C && regs[i].access != NRX_ACC_W1P) continue;
+    apb_write(regs[i].addr, regs[i].mask, err);
+    if (err) fail($sformatf("write to %s ended with PSLVERR", regs[i].name));
+    apb_read(regs[i].addr, value, err);
+    if (value !== 32'h0) fail($sformatf("%s reads %h after writing ones", regs[i].name, value));
+  end
+
+  // An owned offset: the offset loop runs once unfrozen with the datapath live
+  index = find_reg(regs, "adc_if.CTRL");
+  apb_write(regs[index].addr, regs[index].reset & ~32'h1, err);
+  index = find_reg(regs, "adc_if.CORR[0]");
+  apb_write(regs[index].addr, 32'h0000_0011, err, 4'h1);
+  if (!err) fail("write to adc_if.CORR[0].OFFSET with the offset loop running was accepted");
+  apb_write(regs[index].addr, 32'h0200_0000, err, 4'hC);
+  if (err) fail("write to adc_if.CORR[0].GAIN with only the offset loop running was refused");
+  apb_write(regs[find_reg(regs, "adc_if.CTRL")].addr, regs[find_reg(regs, "adc_if.CTRL")].reset,
+            err);
+  apb_write(regs[index].addr, regs[index].reset, err);
+
+  // Unmapped and misaligned addresses, read and write
+  accesses = 0;
+  for (int addr = 0; addr < 4096; addr += 4) begin
+    if (is_mapped(12'(addr))) continue;
+    apb_read(12'(addr), value, err);
+    if (!err || value !== 32'h0) begin
+      fail($sformatf("read of unmapped %h: pslverr %b prdata %h", addr, err, value));
+    end
+    apb_write(12'(addr), draw.next(), err);
+    if (!err) fail($sformatf("write to unmapped %h did not end with PSLVERR", addr));
+    accesses++;
+  end
+  foreach (regs[i]) begin
+    if (!regs[i].mapped) continue;
+    apb_read(regs[i].addr | 12'(1 + draw.next() % 3), value, err);
+    if (!err) fail($sformatf("misaligned read near %s did not end with PSLVERR", regs[i].name));
+  end
+  $display("unmapped addresses probed: %0d", accesses);
+
+  // Everything that the test wrote is back at its reset value
+  repeat (4) @(posedge clk);
+  check_reset_values(1'b0);
+endtask
+
+// RESETS UNDER TRAFFIC
+// A transfer in flight while rst_ni asserts, one started in reset that must
+// complete at R+2 and keep its write, and each reset alone with words flowing.
+task automatic test_resets(longint seed);
+  nrx_draw                  draw = new(seed);
+  logic    [          31:0] value;
+  logic    [          31:0] written;
+  logic    [          31:0] rdata;
+  bit                       err;
+  longint                   done_edge;
+  longint                   reset_edge;
+  longint                   write_edge;
+  longint                   first_valid;
+  logic    [NRX_CODE_W-1:0] held_code;
+
+  max_cycles = 20000;
+  port_reset(4);
+  reg_write("cdr.CTRL", 32'h1 | (32'(draw.next() % 64) << 8));
+  reg_write("demap.CTRL", 32'h2);
+  repeat (8) @(posedge clk);
+  check_marker_latency(seed);
+
+  // Datapath reset alone, words flowing
+  @(negedge clk);
+  adc_mode = 1;
+  for (int m = 0; m < P; m++) direct_word[m] = 8'(draw.next());
+  repeat (3 * N) @(posedge clk);
+  held_code = interp_code;
+  apb_transfer(1'b1, regs[find_reg(regs, "lane.CTRL")].addr, 32'h1, 4'hF, rdata, err, write_edge);
+  if (err) fail("setting DP_RESET ended with PSLVERR");
+  apb_transfer(1'b0, regs[find_reg(regs, "cdr.FREQ_LOAD")].addr, 32'h0, 4'h0, rdata, err,
+               done_edge);
+  if (done_edge != write_edge + 2) fail("back-to-back transfer did not complete at W+2");
+  if (!err)
+    fail($sformatf(
+         "cdr.FREQ_LOAD read at edge %0d, datapath reset from %0d, no PSLVERR",
+         done_edge,
+         write_edge + 1
+         ));
+  apb_read(regs[find_reg(regs, "lane.ID")].addr, value, err);
+  if (err || value !== regs[find_reg(regs, "lane.ID")].reset) begin
+    fail("lane.ID not readable during the datapath reset");
+  end
+  repeat (2 * N) begin
+    @(posedge clk);
+    if (pcs_valid !== 1'b0) fail("pcs_valid_o high during the datapath reset");
+    if (interp_code !== held_code) fail("interp_code_o moved during the datapath reset");
+  end
+  apb_transfer(1'b1, regs[find_reg(regs, "lane.CTRL")].addr, 32'h0, 4'hF, rdata, err, write_edge);
+  apb_transfer(1'b0, regs[find_reg(regs, "cdr.FREQ_LOAD")].addr, 32'h0, 4'h0, rdata, err,
+               done_edge);
+  if (err)
+    fail($sformatf(
+         "cdr.FREQ_LOAD read at edge %0d after the release at %0d ended with PSLVERR",
+         done_edge,
+         write_edge + 1
+         ));
+  // The first word accepted after the release is registered at W+2.
+  first_valid = -1;
+  while (edge_count < write_edge + N + 8) begin
+    @(posedge clk);
+    if (pcs_valid === 1'b1) begin
+      first_valid = edge_count;
+      break;
+    end
+  end
+  if (first_valid != write_edge + 2 + N + 1) begin
+    fail($sformatf(
+         "after the datapath release at W = %0d the first valid PCS word is seen at %0d, expected %0d",
+         write_edge,
+         first_valid,
+         write_edge + N + 3
+         ));
+  end
+  check_marker_latency(seed + 1);
+
+  // Port reset alone, words flowing and a transfer in flight
+  @(negedge clk);
+  adc_mode = 1;
+  for (int m = 0; m < P; m++) direct_word[m] = 8'(draw.next());
+  repeat (2 * N) @(posedge clk);
+  written = 32'h0000_0000 | (32'(1 + draw.next() % 63) << 8);
+  fork
+    begin
+      @(negedge clk);
+      apb_req.psel   <= 1'b1;
+      apb_req.pwrite <= 1'b1;
+      apb_req.paddr  <= regs[find_reg(regs, "agc.CTRL")].addr;
+      apb_req.pwdata <= written | 32'h1;
+      apb_req.pstrb  <= 4'hF;
+      @(negedge clk);
+      apb_req.penable <= 1'b1;
+    end
+    begin
+      @(posedge clk);
+      port_reset_assert();
+    end
+  join
+  #1;
+  if (apb_rsp.pready !== 1'b0) fail("pready high with rst_ni low");
+  if (pcs_valid !== 1'b0 || interp_code !== '0 || vga_code !== '0) begin
+    fail("outputs not at reset values while rst_ni is low");
+  end
+  repeat (5) begin
+    @(posedge clk);
+    if (apb_rsp.pready !== 1'b0) fail("pready high with rst_ni low");
+  end
+  port_reset_release(reset_edge);
+  done_edge = -1;
+  while (edge_count < reset_edge + 6) begin
+    @(posedge clk);
+    if (apb_req.psel && apb_req.penable && apb_rsp.pready === 1'b1) begin
+      done_edge = edge_count;
+      err = apb_rsp.pslverr;
+      break;
+    end
+  end
+  @(negedge clk);
+  apb_idle();
+  if (done_edge != reset_edge + 2) begin
+    fail($sformatf(
+         "transfer waiting in reset completed at edge %0d, expected R+2 = %0d",
+         done_edge,
+         reset_edge + 2
+         ));
+  end
+  if (err) fail("transfer waiting in reset ended with PSLVERR");
+  reg_read("agc.CTRL", value);
+  if (value !== (written | 32'h1))
+    fail($sformatf("agc.CTRL reads %h, the write in reset release was %h", value, written | 32'h1));
+  if (vga_code !== written[13:8]) fail("vga_code_o does not follow the write in reset release");
+  reg_write("agc.CTRL", 32'h1);
+
+  // Nothing else survived the port reset
+  @(negedge clk);
+  adc_mode = 0;
+  check_reset_values(1'b0);
+  reg_write("cdr.CTRL", 32'h1);
+  reg_write("demap.CTRL", 32'h2);
+  repeat (8) @(posedge clk);
+  check_marker_latency(seed + 2);
+endtask
+
+// MARKER LATENCY
+task automatic test_latency(longint seed);
+  max_cycles = 5000;
+  port_reset(4);
+  reg_write("cdr.CTRL", 32'h0000_0001);
+  reg_write("demap.CTRL", 32'h2);
+  repeat (8) @(posedge clk);
+  for (int i = 0; i < 4; i++) check_marker_latency(seed + i);
+endtask
+
+// LINK FROM THE WAVEFORM
+// Words sampled from the channel model's waveform through the front end, the
+// interpolator and the ADC, and PCS decisions counted against the transmitted
+// symbols. Set-up writes and limits come from files written with the waveform.
+real limit_value[string];
+
+task automatic read_limits(string path);
+  int    fd;
+  string key;
+  real   value;
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", path);
+  while ($fscanf(fd, "%s %f\n", key, value) == 2) limit_value[key] = value;
+  $fclose(fd);
+endtask
+
+function automatic real limit(string key, real default_value);
+  return limit_value.exists(key) ? limit_value[key] : default_value;
+endfunction
+
+task automatic test_link(longint seed);
+  nrx_draw       draw = new(seed);
+  string         path;
+  longint        words;
+  longint        skip_words;
+  longint        counted_words = 0;
+  longint        symbol_errors = 0;
+  longint        source;
+  longint        end_edge;
+  longint        start_edge;
+  real           ser;
+  real           theory;
+  real           tolerance;
+  real           half_width;
+  logic    [1:0] got;
+  logic    [1:0] want;
+  bit            precode;
+
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  if (!$value$plusargs("symbols=%s", path)) $fatal(1, "no +symbols=FILE");
+  symbols = new(path);
+  if ($value$plusargs("limits=%s", path)) read_limits(path);
+  words = longint'(limit("words", real'(wave.points / (P * POINTS_PER_UI) - 4)));
+  skip_words = longint'(limit("skip_words", 8.0));
+  precode = limit("precode", 0.0) != 0.0;
+  for (int s = 0; s < S; s++) begin
+    adc_offset_lsb[s] = draw.uniform(limit("adc_offset_lsb", 0.0));
+    adc_gain[s] = 1.0 + draw.uniform(limit("adc_gain_span", 0.0));
+    adc_skew_ui[s] = draw.uniform(limit("adc_skew_ui", 0.0));
+  end
+  max_cycles = words + 4000;
+
+  port_reset(4);
+  if ($value$plusargs("setup=%s", path)) run_setup_file(path);
+  repeat (16) @(posedge clk);
+  resync_code();
+
+  start_edge = edge_count;
+  @(negedge clk);
+  next_stream_word = 0;
+  adc_mode = 2;
+  end_edge = -1;
+  forever begin
+    @(posedge clk);
+    if (adc_mode == 2 && next_stream_word >= words) begin
+      adc_mode = 0;
+      end_edge = edge_count + N + 4;
+    end
+    if (end_edge >= 0 && edge_count >= end_edge) break;
+    if (pcs_valid !== 1'b1) continue;
+    source = adc_word_at_edge[(edge_count-1-N)%LOG_DEPTH];
+    if (source < skip_words) continue;
+    if (phase_history[0] > 31 || phase_history[0] < -32) begin
+      $fatal(1, "the code moved %0d steps; symbol counting assumes a fixed code", phase_history[0]);
+    end
+    counted_words++;
+    for (int m = 0; m < P; m++) begin
+      got  = pcs_data[2*m+:2];
+      want = bits_of_gray(precode ? symbols.gray(source * P + m) : symbols.level(source * P + m));
+      if (got !== want) symbol_errors++;
+    end
+  end
+
+  ser = real'(symbol_errors) / real'(counted_words * P);
+  $display("words %0d, counted %0d, symbols %0d, symbol errors %0d, SER %e", words, counted_words,
+           counted_words * P, symbol_errors, ser);
+  $display("edges simulated %0d", edge_count - start_edge);
+  if (clip_count != 0) $display("ADC clipped %0d samples", clip_count);
+  if (counted_words < words - skip_words - 2) begin
+    fail($sformatf("only %0d of %0d words reached the PCS", counted_words, words - skip_words));
+  end
+  if (limit_value.exists("max_ser") && ser > limit_value["max_ser"]) begin
+    fail($sformatf("SER %e above the limit %e", ser, limit_value["max_ser"]));
+  end
+  if (limit_value.exists("ser_theory")) begin
+    theory = limit_value["ser_theory"];
+    tolerance = limit("ser_tol", 0.1);
+    half_width = 1.96 / $sqrt(real'(symbol_errors > 0 ? symbol_errors : 1));
+    $display("SER %e, theory %e, ratio %f, 95%% interval of the count +-%0.1f%%", ser, theory,
+             ser / theory, 100.0 * half_width);
+    if (real'(symbol_errors) < limit("min_errors", 1000.0)) begin
+      fail($sformatf("%0d errors are too few to judge the SER", symbol_errors));
+    end
+    if (ser > theory * (1.0 + tolerance) || ser < theory * (1.0 - tolerance)) begin
+      fail($sformatf("SER %e is not within %0.0f%% of theory %e", ser, 100.0 * tolerance, theory));
+    end
+  end
+endtask
+
+task automatic run_test(string test, longint seed);
+  case (test)
+    "apb_smoke": test_apb_smoke(seed);
+    "resets": test_resets(seed);
+    "latency": test_latency(seed);
+    "link": test_link(seed);
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+endtask
