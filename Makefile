@@ -10,6 +10,7 @@ JOBS      ?= $(shell nproc)
 TESTS     ?=
 TEST_LIST ?= dv/tests.list
 MUTANTS   ?= dv/mutants/mutants.csv
+FORMAL_TIMEOUT ?= 3600
 PYTHON    ?= python3
 
 # BUILD TOPS AND PROOF CONFIGURATIONS
@@ -92,7 +93,8 @@ $(ELAB_TARGETS): elab-%:
 
 # FORMAL
 # Every task of every proof must end in PASS. A proof that fails, stays
-# undecided or cannot start fails the target, and so does finding none.
+# undecided, passes FORMAL_TIMEOUT seconds or cannot start fails the target,
+# and so does finding none.
 formal:
 	@mkdir -p $(BUILD)/formal
 	@proofs=$$(ls dv/formal/*/*.sby 2>/dev/null || true); \
@@ -103,7 +105,7 @@ formal:
 	  work=$(abspath $(BUILD))/formal/$$name; \
 	  log=$(abspath $(BUILD))/formal/$$name.log; \
 	  echo "formal $$sby_file"; \
-	  if (cd $$(dirname $$sby_file) && $(SBY) -f --prefix $$work $$name.sby) > $$log 2>&1 \
+	  if (cd $$(dirname $$sby_file) && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $$work $$name.sby) > $$log 2>&1 \
 	     && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -qv 'DONE (PASS'; then \
 	    passed=$$((passed + 1)); \
 	  else \

@@ -139,16 +139,18 @@ def expand(text, values):
     return text
 
 
-def run_command(command, cwd, log, deadline, shell=False):
+def run_command(command, cwd, log, deadline, root, shell=False):
     """Run one command into the log; return its exit code or None on time-out."""
     remaining = deadline - time.monotonic()
     if remaining <= 0:
         return None
+    # File lists written with ${NRX_ROOT} must see the tree under test
+    environment = dict(os.environ, NRX_ROOT=str(root))
     with open(log, "a") as stream:
         stream.write(f"\n$ {command if shell else shlex.join(command)}\n")
         stream.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT,
-                                   shell=shell, start_new_session=True)
+                                   shell=shell, env=environment, start_new_session=True)
         try:
             return process.wait(timeout=remaining)
         except subprocess.TimeoutExpired:
@@ -177,7 +179,7 @@ def run_one(test, seed, args, root, threads):
             return result("missing", f"missing file list {filelist}")
 
     if test.pre:
-        code = run_command(expand(test.pre, values), run_dir, log, deadline, shell=True)
+        code = run_command(expand(test.pre, values), run_dir, log, deadline, root, shell=True)
         if code is None:
             return result("timeout", f"pre-command passed the {test.timeout} s limit")
         if code != 0:
@@ -195,7 +197,7 @@ def run_one(test, seed, args, root, threads):
     if test.random_init:
         command += ["--random-init", test.random_init]
 
-    code = run_command(command, run_dir, log, deadline)
+    code = run_command(command, run_dir, log, deadline, root)
     if code is None:
         return result("timeout", f"simulation passed the {test.timeout} s limit")
     if code == EXIT_BUILD:
@@ -206,7 +208,7 @@ def run_one(test, seed, args, root, threads):
         return result("fail", f"simulation failed (exit {code})")
 
     if test.check:
-        code = run_command(expand(test.check, values), run_dir, log, deadline, shell=True)
+        code = run_command(expand(test.check, values), run_dir, log, deadline, root, shell=True)
         if code is None:
             return result("timeout", f"check passed the {test.timeout} s limit")
         if code != 0:
