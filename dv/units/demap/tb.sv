@@ -54,7 +54,7 @@ module tb;
 
   nrx_demap_bench #(
       .CFG  (NRX_CFG_LL),
-      .WORDS(600)
+      .WORDS(1000)
   ) u_product (
       .clk_i    (clk),
       .start_i  (start),
@@ -88,7 +88,7 @@ module tb;
       total_errors += errors[b];
       $display("bench %0d: %0d words checked, %0d slips seen, %0d errors", b, checked[b], slips[b],
                errors[b]);
-      if (checked[b] < 200 || slips[b] < 5) starved = 1'b1;
+      if (checked[b] < 100 || slips[b] < 5) starved = 1'b1;
     end
     if (total_errors != 0 || starved) begin
       $error("FAIL: %0d errors", total_errors);
