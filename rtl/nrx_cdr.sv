@@ -204,7 +204,12 @@ module nrx_cdr
       prop = PropW'(prop_shifted);
     end
 
-    integ_shifted = (ctrl_i.integral_en && !ctrl_i.search) ? (gated_sum >>> ki) : '0;
+    // Kept out of a conditional with an unsigned zero, which would turn the
+    // arithmetic shift into a logical one.
+    integ_shifted = gated_sum >>> ki;
+    if (!ctrl_i.integral_en || ctrl_i.search) begin
+      integ_shifted = '0;
+    end
   end
 
   always_ff @(posedge clk_i) begin

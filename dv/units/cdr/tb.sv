@@ -1,0 +1,698 @@
+// Unit testbench of the clock recovery against a word-level reference of its notes.
+`timescale 1ns / 1ps
+`include "nrx_typedef.svh"
+
+module tb;
+  import nrx_pkg::*;
+
+`ifdef TB_FULL_WIDTH
+  localparam nrx_cfg_t CFG = NRX_CFG_LR;
+`else
+  localparam nrx_cfg_t CFG = NRX_CFG_LR_P8;
+`endif
+  localparam int Par = CFG.par;
+  localparam int Frac = NRX_CDR_FRAC_W;
+  localparam int FreqMax = 161061;
+  localparam int PropMax = 4 * (1 << Frac) - FreqMax;
+  localparam int PhaseMod = 64 << Frac;
+  localparam int Cycles = 24000;
+  localparam int WatchdogCycles = Cycles + 1000;
+  localparam int AfeDelay = 3;  // the product's external delay, for the loop figure
+
+  `NRX_TYPEDEF_ALL(CFG)
+
+  // DESIGN
+  logic                              clk;
+  logic                              rst_n;
+  logic                              dp_rst_n;
+  nrx_eq_word_t                      y_word;
+  nrx_dec_word_t                     dec_word;
+  nrx_level_table_t                  level_table;
+  nrx_cdr_ctrl_t                     ctrl;
+  logic             [NRX_CODE_W-1:0] code;
+  nrx_wrap_t                         wrap;
+  nrx_cdr_stat_t                     stat;
+
+  nrx_cdr #(
+      .CFG       (CFG),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .dp_rst_ni(dp_rst_n),
+      .y_i      (y_word),
+      .dec_i    (dec_word),
+      .table_i  (level_table),
+      .ctrl_i   (ctrl),
+      .code_o   (code),
+      .wrap_o   (wrap),
+      .stat_o   (stat)
+  );
+
+  // STIMULUS STORE
+  // Word w is on y_i and table_i before edge w+1 and on dec_i before edge w+3.
+  // Register fields and resets are stored by the edge that samples them.
+  int            word_y        [    Cycles] [Par];
+  int            word_sym      [    Cycles] [Par];
+  bit            word_y_valid  [    Cycles];
+  bit            word_dec_valid[    Cycles];
+  int            word_ref      [    Cycles] [  4] [4];
+  nrx_cdr_ctrl_t edge_ctrl     [Cycles + 8];
+  bit            edge_rst      [Cycles + 8];
+  bit            edge_dp_rst   [Cycles + 8];
+
+  // Phases of the run, in cycles
+  localparam int RandomEnd = 9000;
+  localparam int LowDensityEnd = 12000;
+  localparam int ManualEnd = 14500;
+  localparam int SearchEnd = 19000;
+  localparam int LatencyStart = 20000;
+  localparam int LatencyStep = 21000;
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic void random_table(int word);
+    int level  [4];
+    int a_level[4];
+    int target;
+    target   = rand_range(0, 100);
+    level[0] = -rand_range(70, 120);
+    level[1] = -rand_range(15, 45);
+    level[2] = rand_range(15, 45);
+    level[3] = rand_range(70, 120);
+    for (int i = 0; i < 4; i++) begin
+      a_level[i] = (target * level[i] + 64) >>> 7;
+    end
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        word_ref[word][i][j] = level[j] + a_level[i];
+      end
+    end
+  endfunction
+
+  function automatic void copy_table(int word);
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        word_ref[word][i][j] = word_ref[word-1][i][j];
+      end
+    end
+  endfunction
+
+  // Samples near the references, with a chosen noise
+  function automatic void word_near_reference(int word, int noise);
+    int previous;
+    previous = (word > 0) ? word_sym[word-1][Par-1] : 0;
+    for (int k = 0; k < Par; k++) begin
+      int r;
+      word_sym[word][k] = rand_range(0, 3);
+      r = word_ref[word][previous][word_sym[word][k]];
+      word_y[word][k] = r + rand_range(-noise, noise);
+      if (word_y[word][k] > 127) word_y[word][k] = 127;
+      if (word_y[word][k] < -128) word_y[word][k] = -128;
+      previous = word_sym[word][k];
+    end
+  endfunction
+
+  // Detector sum of one word after a valid word, for choosing a test pattern
+  function automatic longint pattern_sum(int word);
+    int previous;
+    int r_before;
+    int r;
+    longint sum;
+    previous = word_sym[word-1][Par-1];
+    r_before = word_ref[word-1][word_sym[word-1][Par-2]][previous];
+    sum = 0;
+    for (int k = 0; k < Par; k++) begin
+      r = word_ref[word][previous][word_sym[word][k]];
+      if (k == 0) sum += longint'(word_y[word-1][Par-1]) * r - longint'(word_y[word][0]) * r_before;
+      else sum += longint'(word_y[word][k-1]) * r - longint'(word_y[word][k]) * r_before;
+      r_before = r;
+      previous = word_sym[word][k];
+    end
+    return sum;
+  endfunction
+
+  // A full-scale word whose detector sum moves the code by at least one step
+  function automatic void strong_word(int word);
+    int best_y[Par];
+    int best_sym[Par];
+    longint best;
+    longint sum;
+    best = 0;
+    for (int attempt = 0; attempt < 2000; attempt++) begin
+      for (int k = 0; k < Par; k++) begin
+        word_sym[word][k] = rand_range(0, 3);
+        word_y[word][k]   = ($urandom_range(1) != 0) ? 127 : -128;
+      end
+      sum = pattern_sum(word);
+      if (sum > best) begin
+        best = sum;
+        for (int k = 0; k < Par; k++) begin
+          best_y[k]   = word_y[word][k];
+          best_sym[k] = word_sym[word][k];
+        end
+      end
+    end
+    for (int k = 0; k < Par; k++) begin
+      word_y[word][k]   = best_y[k];
+      word_sym[word][k] = best_sym[k];
+    end
+    if (best < 70000)
+      $error("no latency pattern with a detector sum of 70000 found (best %0d)", best);
+  endfunction
+
+  function automatic void build_stimulus();
+    nrx_cdr_ctrl_t c;
+    c = '0;
+    c.fast = 1'b1;
+    c.kp_fast = 4'd2;
+    c.ki_fast = 4'd9;
+    c.kp_slow = 4'd2;
+    c.ki_slow = 4'd11;
+    c.density_floor = 8'd2;
+    c.search_step = 16'd26843;
+    c.search_dwell = 16'd64;
+    c.lock_error = 8'd24;
+    c.lock_limit = 16'd40;
+
+    for (int g = 0; g < Cycles + 8; g++) begin
+      c.freq_write = 1'b0;
+      edge_rst[g] = (g >= 3);
+      edge_dp_rst[g] = (g >= 6);
+
+      // Random traffic: gains, freeze, density floor, frequency writes and datapath resets
+      if (g < RandomEnd) begin
+        if (g % 150 == 0) begin
+          c.fast = 1'($urandom_range(1));
+          c.kp_fast = 4'($urandom_range(6));
+          c.kp_slow = 4'($urandom_range(15));
+          c.ki_fast = 4'($urandom_range(12));
+          c.ki_slow = 4'($urandom_range(15));
+          c.integral_en = ($urandom_range(3) != 0);
+          c.freeze = ($urandom_range(7) == 0);
+          c.density_floor = 8'($urandom_range(Par / 2));
+          c.lock_error = 8'($urandom_range(60));
+        end
+        if ($urandom_range(199) == 0) begin
+          c.freq_write = 1'b1;
+          c.freq_value = 24'($signed(rand_range(-300000, 300000)));
+        end
+        if (g > 100 && $urandom_range(499) == 0) begin
+          for (int j = g; j < g + 1 + int'($urandom_range(6)) && j < RandomEnd; j++) begin
+            edge_dp_rst[j] = 1'b0;
+          end
+        end
+      end
+
+      // Low density: one level under a frequency offset
+      if (g == RandomEnd) begin
+        c.freeze = 1'b0;
+        c.integral_en = 1'b1;
+        c.fast = 1'b1;
+        c.kp_fast = 4'd0;
+        c.ki_fast = 4'd4;
+        c.density_floor = 8'(Par / 4);
+        c.freq_write = 1'b1;
+        c.freq_value = 24'(FreqMax);
+      end
+      if (g == RandomEnd + 1500) begin
+        c.freq_write = 1'b1;
+        c.freq_value = 24'($signed(-FreqMax));
+      end
+
+      // Manual slew toward random codes
+      if (g >= LowDensityEnd && g < ManualEnd) begin
+        c.manual = 1'b1;
+        if (g % 40 == 0) c.manual_code = 6'($urandom_range(63));
+      end
+      if (g == ManualEnd) begin
+        c.manual = 1'b0;
+        c.freq_write = 1'b1;
+        c.freq_value = '0;
+      end
+
+      // Frequency search, first on noisy words, then on clean ones
+      if (g == ManualEnd + 10) begin
+        c.search = 1'b1;
+        c.lock_error = 8'd24;
+      end
+      if (g == SearchEnd) begin
+        c.search = 1'b0;
+        c.integral_en = 1'b0;
+        c.freeze = 1'b0;
+      end
+
+      // Latency: a quiet loop, then one word with a large detector output
+      if (g == LatencyStart) begin
+        c.fast = 1'b1;
+        c.kp_fast = 4'd0;
+        c.integral_en = 1'b0;
+        c.density_floor = 8'd0;
+        c.freq_write = 1'b1;
+        c.freq_value = '0;
+      end
+      if (edge_dp_rst[g] && g >= RandomEnd && $urandom_range(999) == 0 && g < LatencyStart) begin
+        edge_dp_rst[g] = 1'b0;
+      end
+      edge_ctrl[g] = c;
+    end
+
+    for (int w = 0; w < Cycles; w++) begin
+      if (w == 0 || w % 700 == 0) random_table(w);
+      else copy_table(w);
+      word_y_valid[w]   = 1'b1;
+      word_dec_valid[w] = 1'b1;
+
+      if (w < RandomEnd) begin
+        for (int k = 0; k < Par; k++) begin
+          word_sym[w][k] = rand_range(0, 3);
+          word_y[w][k]   = (w % 1000 < 500) ? rand_range(-128, 127) : rand_range(-20, 20);
+        end
+        word_y_valid[w]   = ($urandom_range(19) != 0);
+        word_dec_valid[w] = ($urandom_range(29) != 0);
+      end else if (w < LowDensityEnd) begin
+        int level;
+        level = (w % 2000 < 1000) ? 3 : 0;
+        for (int k = 0; k < Par; k++) begin
+          word_sym[w][k] = level;
+          word_y[w][k]   = rand_range(-128, 127);
+        end
+        if (w % 97 == 0) word_sym[w][Par/2] = 1;
+      end else if (w < ManualEnd) begin
+        word_near_reference(w, 60);
+      end else if (w < ManualEnd + 1500) begin
+        word_near_reference(w, 70);
+      end else if (w < SearchEnd) begin
+        word_near_reference(w, 4);
+      end else begin
+        for (int k = 0; k < Par; k++) begin
+          word_sym[w][k] = rand_range(0, 3);
+          word_y[w][k]   = 0;
+        end
+        if (w == LatencyStep) strong_word(w);
+      end
+    end
+  endfunction
+
+  // REFERENCE
+  // The clock recovery as its notes describe it, one word at a time: detector
+  // at edge w+3, gains at edge w+4, accumulators at edge w+5.
+  int     ref_sum          [Cycles];
+  int     ref_toggles      [Cycles];
+  int     ref_fails        [Cycles];
+  bit     ref_valid8       [Cycles];
+  int     ref_prop         [Cycles];
+  int     ref_integ        [Cycles];
+  bit     ref_valid9       [Cycles];
+  int     ref_fail_count   [Cycles];
+  int     last_y;
+  int     last_r;
+  int     last_sym;
+  bit     last_valid;
+  longint theta;
+  int     freq;
+  bit     wrap_valid;
+  bit     wrap_repeat;
+  bit     low_density_flag;
+  bit     search_active;
+  bit     search_locked;
+  int     dwell;
+  int     fail_total;
+  int     grid_mag;
+  bit     grid_neg;
+
+  function automatic int clamp(longint value, int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return int'(value);
+  endfunction
+
+  function automatic longint shift_floor(longint value, int shift);
+    return value >>> shift;
+  endfunction
+
+  function automatic void reference_reset();
+    theta = 0;
+    freq = 0;
+    wrap_valid = 0;
+    wrap_repeat = 0;
+    low_density_flag = 0;
+    last_valid = 0;
+    last_sym = 0;
+    search_active = 0;
+    search_locked = 0;
+    dwell = 0;
+    fail_total = 0;
+    grid_mag = 0;
+    grid_neg = 0;
+  endfunction
+
+  function automatic void reference_edge(int g);
+    int w10;
+    int w9;
+    int w8;
+    nrx_cdr_ctrl_t c;
+    c   = edge_ctrl[g];
+    w10 = g - 5;
+    w9  = g - 4;
+    w8  = g - 3;
+
+    // Accumulators, edge w+5
+    if (!edge_dp_rst[g]) begin
+      wrap_valid = 0;
+      search_active = 0;
+      search_locked = 0;
+      dwell = 0;
+      fail_total = 0;
+      grid_mag = 0;
+      grid_neg = 0;
+    end else begin
+      longint increment;
+      longint sum;
+      int prop;
+      int integ;
+      bit valid9;
+      int fail_count;
+      bit load;
+      int load_value;
+      prop = (w10 >= 0) ? ref_prop[w10] : 0;
+      integ = (w10 >= 0) ? ref_integ[w10] : 0;
+      valid9 = (w10 >= 0) ? ref_valid9[w10] : 0;
+      fail_count = (w10 >= 0) ? ref_fail_count[w10] : 0;
+      if (c.manual) begin
+        int distance;
+        distance  = ((int'(c.manual_code) - int'(theta >> Frac) + 32) % 64 + 64) % 64 - 32;
+        increment = longint'(clamp(distance, 4)) << Frac;
+      end else begin
+        increment = prop + freq;
+      end
+      sum = theta + increment;
+      wrap_valid = (sum >= PhaseMod) || (sum < 0);
+      wrap_repeat = (sum >= PhaseMod);
+      theta = (sum + PhaseMod) % PhaseMod;
+
+      // Search and frequency
+      load = 0;
+      load_value = 0;
+      if (!c.search) begin
+        search_active = 0;
+        search_locked = 0;
+        dwell = 0;
+        fail_total = 0;
+        grid_mag = 0;
+        grid_neg = 0;
+      end else if (!search_active) begin
+        search_active = 1;
+        load = 1;
+        load_value = 0;
+      end else if (!search_locked) begin
+        int last_index;
+        int add;
+        last_index = (c.search_dwell == 0) ? 0 : int'(c.search_dwell) - 1;
+        add = 0;
+        if (dwell >= int'(c.search_dwell) / 2) add = valid9 ? fail_count : Par;
+        if (longint'(fail_total) + add > 24'hffffff) fail_total = 24'hffffff;
+        else fail_total = fail_total + add;
+        if (dwell >= last_index) begin
+          if (fail_total <= int'(c.lock_limit)) begin
+            search_locked = 1;
+          end else begin
+            if (grid_mag == 0) begin
+              grid_mag = int'(c.search_step);
+              grid_neg = 0;
+            end else if (!grid_neg) begin
+              grid_neg = 1;
+            end else if (grid_mag + int'(c.search_step) > FreqMax) begin
+              grid_mag = 0;
+              grid_neg = 0;
+            end else begin
+              grid_mag = grid_mag + int'(c.search_step);
+              grid_neg = 0;
+            end
+            load = 1;
+            load_value = grid_neg ? -grid_mag : grid_mag;
+          end
+          dwell = 0;
+          fail_total = 0;
+        end else begin
+          dwell++;
+        end
+      end
+
+      if (c.freq_write) begin
+        freq = clamp(longint'($signed(c.freq_value)), FreqMax);
+      end else if (c.search) begin
+        if (load) freq = clamp(load_value, FreqMax);
+      end else begin
+        freq = clamp(longint'(freq) + integ, FreqMax);
+      end
+    end
+
+    // Gains, edge w+4
+    if (w9 >= 0) begin
+      if (!edge_dp_rst[g]) begin
+        ref_prop[w9] = 0;
+        ref_integ[w9] = 0;
+        ref_valid9[w9] = 0;
+        low_density_flag = 0;
+      end else begin
+        bit low;
+        bit gate;
+        longint gated;
+        int kp;
+        int ki;
+        low = ref_valid8[w9] && (ref_toggles[w9] < int'(c.density_floor));
+        gate = !ref_valid8[w9] || low || c.freeze || c.manual;
+        gated = gate ? 0 : ref_sum[w9];
+        kp = c.fast ? int'(c.kp_fast) : int'(c.kp_slow);
+        ki = c.fast ? int'(c.ki_fast) : int'(c.ki_slow);
+        ref_prop[w9] = clamp(shift_floor(gated, kp), PropMax);
+        ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_floor(gated, ki)) : 0;
+        ref_valid9[w9] = ref_valid8[w9];
+        ref_fail_count[w9] = ref_fails[w9];
+        low_density_flag = low;
+      end
+    end
+
+    // Detector, edge w+3
+    if (w8 >= 0) begin
+      int r[Par];
+      int previous;
+      longint sum;
+      int toggles;
+      int fails;
+      bit valid;
+      valid = word_y_valid[w8] && word_dec_valid[w8] && edge_dp_rst[w8+1] && edge_dp_rst[w8+2] &&
+          edge_dp_rst[g];
+      sum = 0;
+      toggles = 0;
+      fails = 0;
+      for (int k = 0; k < Par; k++) begin
+        previous = (k == 0) ? last_sym : word_sym[w8][k-1];
+        r[k] = word_ref[w8][previous][word_sym[w8][k]];
+        if (word_sym[w8][k] != previous && (k != 0 || last_valid)) toggles++;
+        if ((word_y[w8][k] - r[k] > int'(c.lock_error)) ||
+            (r[k] - word_y[w8][k] > int'(c.lock_error))) begin
+          fails++;
+        end
+        if (k == 0) begin
+          if (last_valid) sum += longint'(last_y) * r[0] - longint'(word_y[w8][0]) * last_r;
+        end else begin
+          sum += longint'(word_y[w8][k-1]) * r[k] - longint'(word_y[w8][k]) * r[k-1];
+        end
+      end
+      ref_sum[w8] = int'(sum);
+      ref_toggles[w8] = toggles;
+      ref_fails[w8] = fails;
+      ref_valid8[w8] = valid && edge_dp_rst[g];
+      last_y = word_y[w8][Par-1];
+      last_r = r[Par-1];
+      if (!edge_dp_rst[g]) begin
+        last_valid = 0;
+        last_sym   = 0;
+      end else begin
+        last_valid = valid;
+        if (valid) last_sym = word_sym[w8][Par-1];
+      end
+    end
+  endfunction
+
+  // CLOCK AND DRIVE
+  int cycle;
+  int errors;
+  int checks;
+  int wraps_repeat;
+  int wraps_drop;
+  int saturated_high;
+  int saturated_low;
+  int low_density_wraps;
+  int manual_steps;
+  int manual_max_step;
+  int search_locks;
+  int latency_edge;
+  int step_four;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic drive(int g);
+    int w;
+    nrx_eq_word_t y_next;
+    nrx_dec_word_t dec_next;
+    w = g - 1;
+    y_next = '0;
+    if (w >= 0 && w < Cycles) begin
+      y_next.valid = word_y_valid[w];
+      for (int k = 0; k < Par; k++) y_next.sample[k] = NRX_Y_W'(word_y[w][k]);
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) level_table.reference[i][j] = NRX_THR_W'(word_ref[w][i][j]);
+      end
+    end
+    dec_next = '0;
+    w = g - 3;
+    if (w >= 0 && w < Cycles) begin
+      dec_next.valid = word_dec_valid[w];
+      for (int k = 0; k < Par; k++) dec_next.symbol[k] = NRX_SYM_W'(word_sym[w][k]);
+    end
+    y_word   = y_next;
+    dec_word = dec_next;
+    ctrl     = edge_ctrl[g];
+    rst_n    = edge_rst[g];
+    dp_rst_n = edge_dp_rst[g];
+  endtask
+
+  function automatic void check_edge(int g, logic [NRX_CODE_W-1:0] code_before);
+    int expected_code;
+    logic [NRX_CODE_W-1:0] step;
+    checks++;
+    expected_code = int'(theta >> Frac);
+    if (code !== NRX_CODE_W'(expected_code) || stat.phase !== NRX_CDR_REG_W'(theta) || $signed(
+            stat.freq
+        ) != freq || wrap.event_valid !== wrap_valid ||
+            (wrap_valid && wrap.repeat_dir !== wrap_repeat) ||
+            stat.search_locked !== search_locked || stat.low_density !== low_density_flag) begin
+      errors++;
+      if (errors <= 10) begin
+        $error(
+            "edge %0d: code %0d phase %0d freq %0d wrap %b/%b locked %b low %b, expected %0d %0d %0d %b/%b %b %b",
+            g, code, stat.phase, $signed(stat.freq), wrap.event_valid, wrap.repeat_dir,
+            stat.search_locked, stat.low_density, expected_code, theta, freq, wrap_valid,
+            wrap_repeat, search_locked, low_density_flag);
+      end
+    end
+
+    // Step limit and wrap rule, from the code alone
+    step = code - code_before;
+    if (!(step <= 6'd4 || step >= 6'd60)) begin
+      errors++;
+      $error("edge %0d: code stepped from %0d to %0d", g, code_before, code);
+    end
+    if (wrap.event_valid !== (((step >= 6'd1 && step <= 6'd4) && code < code_before) ||
+                              (step >= 6'd60 && code > code_before))) begin
+      errors++;
+      $error("edge %0d: wrap %b for code %0d to %0d", g, wrap.event_valid, code_before, code);
+    end
+    if (step == 6'd4 || step == 6'd60) step_four++;
+  endfunction
+
+  initial begin
+    logic [NRX_CODE_W-1:0] code_before;
+    int code_at_step;
+    build_stimulus();
+    reference_reset();
+    errors = 0;
+    checks = 0;
+    latency_edge = -1;
+    manual_max_step = 0;
+    level_table = '0;
+    drive(0);
+
+    for (cycle = 1; cycle < Cycles; cycle++) begin
+      code_before = code;
+      @(posedge clk);
+      #0.1;
+      if (!edge_rst[cycle]) begin
+        reference_reset();
+      end else begin
+        reference_edge(cycle);
+        if (edge_rst[cycle-1]) check_edge(cycle, code_before);
+      end
+
+      // Scenario counts
+      if (wrap.event_valid && wrap.repeat_dir) wraps_repeat++;
+      if (wrap.event_valid && !wrap.repeat_dir) wraps_drop++;
+      if ($signed(stat.freq) == FreqMax) saturated_high++;
+      if ($signed(stat.freq) == -FreqMax) saturated_low++;
+      if (cycle >= RandomEnd && cycle < LowDensityEnd && wrap.event_valid) low_density_wraps++;
+      if (cycle >= LowDensityEnd && cycle < ManualEnd && code != code_before) begin
+        manual_steps++;
+      end
+      if (cycle > ManualEnd && cycle < SearchEnd && stat.search_locked) search_locks++;
+      if (cycle == LatencyStep + 1) code_at_step = code;
+      if (cycle > LatencyStep && cycle < LatencyStep + 20 && latency_edge < 0 &&
+          code != code_before) begin
+        latency_edge = cycle;
+      end
+
+      @(negedge clk);
+      drive(cycle + 1);
+    end
+
+    // Scenario checks
+    if (wraps_repeat == 0 || wraps_drop == 0) begin
+      errors++;
+      $error("wraps seen: %0d repeat, %0d drop; both directions must occur", wraps_repeat,
+             wraps_drop);
+    end
+    if (saturated_high == 0 || saturated_low == 0) begin
+      errors++;
+      $error("frequency never reached both limits (%0d, %0d)", saturated_high, saturated_low);
+    end
+    if (low_density_wraps < 40) begin
+      errors++;
+      $error("only %0d wraps in the one-level section", low_density_wraps);
+    end
+    if (manual_steps == 0) begin
+      errors++;
+      $error("manual mode never moved the code");
+    end
+    if (search_locks == 0) begin
+      errors++;
+      $error("the frequency search never locked");
+    end
+    // The word on y_i before edge LatencyStep+1 was registered at the ADC at edge LatencyStep-4.
+    if (latency_edge < 0) begin
+      errors++;
+      $error("no code change after the latency step");
+    end else if (latency_edge - (LatencyStep - 4) + AfeDelay > 12) begin
+      errors++;
+      $error("loop latency %0d words exceeds 12", latency_edge - (LatencyStep - 4) + AfeDelay);
+    end
+
+    $display("cdr tb P=%0d: %0d edges checked, %0d errors", Par, checks, errors);
+    $display("  wraps %0d repeat %0d drop, %0d in the one-level section, steps of 4: %0d",
+             wraps_repeat, wraps_drop, low_density_wraps, step_four);
+    $display(
+        "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d; search locked %0d edges",
+        saturated_high, saturated_low, manual_steps, search_locks);
+    $display(
+        "  latency: code changed at edge %0d for the word registered at the ADC at edge %0d: %0d edges, %0d words with D = %0d (limit 12)",
+        latency_edge, LatencyStep - 4, latency_edge - (LatencyStep - 4),
+        latency_edge - (LatencyStep - 4) + AfeDelay, AfeDelay);
+    if (errors == 0) $display("PASS");
+    else $error("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WatchdogCycles);
+    $error("watchdog: the run did not end within %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
+endmodule
