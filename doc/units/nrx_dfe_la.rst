@@ -138,3 +138,23 @@ Registers
      - read-write
      - reliability distance in y LSB, unsigned; a slot is flagged when y lies
        closer than this to any threshold of its chosen hypothesis
+
+Verification
+------------
+
+The proof in ``dv/formal/dfe_serial`` compares the unit with a serial DFE
+(``dv/common/nrx_dfe_serial_ref.sv``) on every input: any y, any 10-bit
+threshold table, any margin, any valid pattern and resets at any cycle. The
+harness registers the inputs on the edge at which the unit takes them, keeps
+its own seed, and asserts equal valid bits, seeds, symbols and flags. It is a
+k-induction proof of depth 3 with tasks at P = 8 and P = 4. The P = 4 task has
+passed. The P = 8 task had not finished after 8 minutes when these notes were
+written, so it is not yet a result.
+
+The same comparison runs in simulation as concurrent assertions in
+``nrx_dfe_la_serial_chk``, which the unit testbench instantiates. The unit
+testbench (``dfe_la_unit`` in the test list) runs at P = 128 against its own
+serial DFE, with chains that ripple through all 128 slots, inputs at and next
+to every threshold, the target from -128 to 127, unsorted levels, invalid
+words and a datapath reset under traffic. It fails unless every slot has been
+resolved under every hypothesis and every seed value has been used.
