@@ -103,9 +103,11 @@ For slot k of a word, with r(k) the reference of the decision pair,
    e(k) = y(k-1) * r(k) - y(k) * r(k-1)     y 8 bits signed, products 18 bits, e 19 bits
    S    = sum of e(k) over k = 0 .. P-1     19 + log2(P) bits, exact
 
-Slot 0 uses the last y, the last decision and the last reference value of the
-previous word, so r(-1) comes from the previous word's table. When the
-previous word was not valid, e(0) is 0 and slot 0 counts no transition. With
+Slot 0 uses the last y and the last reference value of the previous word, so
+r(-1) comes from the previous word's table. The decision d(-1) in r(0) is the
+last decision of the previous valid word, and 0 after a datapath reset, as in
+the DFE. When the previous word was not valid, e(0) is 0 and slot 0 counts no
+transition. With
 this sign e is positive when the sampling instant is late, and a positive S
 raises the code, which moves the sampling instant earlier. All sums are exact
 two's complement, so the grouping into G-slot partial sums at edge 8 does not
@@ -204,7 +206,7 @@ Datapath reset and reset
 
 ``rst_ni`` clears θ, f, the code, the wrap event, the search state and every
 valid bit. While ``dp_rst_ni`` is low the pipeline valid bits, the previous-word
-valid bit and the search state are cleared, and θ, f and the code hold, so the
+valid bit and decision, the wrap event and the search state are cleared, and θ, f and the code hold, so the
 code does not step and no wrap is flagged. After ``dp_rst_ni`` rises the first
 words are not valid, so the accumulator adds the frequency alone until valid
 words reach edge 9. The y, reference and sum registers are not reset.
@@ -423,9 +425,9 @@ setting and the integral path on, at plus and minus 200 ppm (1.64 steps a
 word, 0.0256 UI a word). The proportional path alone corrects at most 0.68
 steps a word, less than the drift. At +200 ppm the integral path pulled the
 loop in at about word 3,000 from each of three start phases. At -200 ppm it
-did not lock within 20,000 words from any of the three. The asymmetric
-detector curve gives the beat a mean of one sign, which helps one direction
-and opposes the other. Plain pull-in therefore does not meet the acquisition
+did not lock within 20,000 words from any of the three. We expect the
+asymmetric detector curve to be the cause, but have not analysed it further.
+Plain pull-in therefore does not meet the acquisition
 target, and acquisition uses the frequency search.
 
 With the search (50 ppm grid, 384-word dwell, lock error 24, limit 1,536) and
@@ -434,3 +436,52 @@ settled (error within 0.1 UI for the last 2,000 of 20,000 words) from 8 start
 phases at each of -200, -100, +100 and +200 ppm, the latest at word 2,721,
 against the target of 20,000. The search visits at most 13 grid points, so a
 full pass takes 4,992 words.
+
+Timing
+------
+
+Edge 8 holds the table selection, two 8 by 10 bit products per slot and three
+adder levels, and edge 9 the rest of the tree, the carry-propagate add, the
+shifts and the clamp. Edge 10 holds one three-input add of 24 bits and the
+frequency clamp. These are estimates from the adder figures of the reference
+flow. The unit has not been synthesized or timed yet.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is run
+     - Result
+   * - unit testbench at P = 8, seeds 1 to 4, and once from a random start
+       state
+     - ``make test TESTS=cdr_unit*``
+     - every edge matches the reference (code, phase, frequency, wrap, lock,
+       low density)
+   * - unit testbench at P = 128, seed 7
+     - ``make test TESTS=cdr_unit_full_width``
+     - every edge matches the reference
+   * - step limit, frequency range, wrap events, datapath-reset hold at P = 4
+     - ``make formal`` (``cdr_step``)
+     - proved by k-induction at depth 4, and each wrap direction and a step of
+       4 each way reached in the cover task
+   * - loop design figures in this page
+     - ``python3 dv/units/cdr/loop_design.py``, run by hand and not by a make
+       target
+     - as given in Loop design
+
+The testbench drives random words, register fields, frequency writes and
+datapath resets, then runs 3,000 words of one level under a frequency at the
+limit in each direction, a manual slew toward random codes, the frequency
+search on noisy and then clean words, and a latency step. Its reference is
+written from this page, one word at a time. It also checks the step limit and
+the wrap rule from the code alone, and it requires wraps in both directions,
+the frequency at both limits, wraps in the one-level section, manual steps and
+a search lock. The latency step changed the code 9 edges after the ADC input
+edge of the word, which with D = 3 is 12 words against the limit of 12.
+
+The proof harness ties the port reset low in the first cycle only and leaves
+every other input free, including the datapath reset and every register
+field. The same properties are concurrent assertions in the unit.

@@ -135,33 +135,25 @@ module tb;
     return sum;
   endfunction
 
-  // A full-scale word whose detector sum moves the code by at least one step
-  function automatic void strong_word(int word);
-    int best_y[Par];
-    int best_sym[Par];
-    longint best;
-    longint sum;
-    best = 0;
-    for (int attempt = 0; attempt < 2000; attempt++) begin
-      for (int k = 0; k < Par; k++) begin
-        word_sym[word][k] = rand_range(0, 3);
-        word_y[word][k]   = ($urandom_range(1) != 0) ? 127 : -128;
-      end
-      sum = pattern_sum(word);
-      if (sum > best) begin
-        best = sum;
-        for (int k = 0; k < Par; k++) begin
-          best_y[k]   = word_y[word][k];
-          best_sym[k] = word_sym[word][k];
-        end
-      end
+  // A full-scale word whose samples all push the detector sum one way: the
+  // sample of slot k enters the sum with the weight r(k+1) - r(k-1).
+  function automatic void extreme_word(int word, bit negative);
+    int previous;
+    int r[Par];
+    int r_before;
+    previous = word_sym[word-1][Par-1];
+    r_before = word_ref[word-1][word_sym[word-1][Par-2]][previous];
+    for (int k = 0; k < Par; k++) begin
+      word_sym[word][k] = rand_range(0, 3);
+      r[k] = word_ref[word][previous][word_sym[word][k]];
+      previous = word_sym[word][k];
     end
     for (int k = 0; k < Par; k++) begin
-      word_y[word][k]   = best_y[k];
-      word_sym[word][k] = best_sym[k];
+      int weight;
+      if (k == Par - 1) weight = -r[k-1];
+      else weight = r[k+1] - ((k == 0) ? r_before : r[k-1]);
+      word_y[word][k] = ((weight > 0) != negative) ? 127 : -128;
     end
-    if (best < 70000)
-      $error("no latency pattern with a detector sum of 70000 found (best %0d)", best);
   endfunction
 
   function automatic void build_stimulus();
@@ -271,6 +263,7 @@ module tb;
           word_sym[w][k] = rand_range(0, 3);
           word_y[w][k]   = (w % 1000 < 500) ? rand_range(-128, 127) : rand_range(-20, 20);
         end
+        if (w > 0 && $urandom_range(9) == 0) extreme_word(w, 1'($urandom_range(1)));
         word_y_valid[w]   = ($urandom_range(19) != 0);
         word_dec_valid[w] = ($urandom_range(29) != 0);
       end else if (w < LowDensityEnd) begin
@@ -292,7 +285,10 @@ module tb;
           word_sym[w][k] = rand_range(0, 3);
           word_y[w][k]   = 0;
         end
-        if (w == LatencyStep) strong_word(w);
+        if (w == LatencyStep) begin
+          extreme_word(w, 1'b0);
+          if (pattern_sum(w) < 70000) $error("latency word sum %0d is below 70000", pattern_sum(w));
+        end
       end
     end
   endfunction
