@@ -1,0 +1,182 @@
+// Parallel feed-forward equalizer with an active and a shadow coefficient bank.
+module nrx_ffe
+  import nrx_pkg::*;
+#(
+    parameter nrx_cfg_t CFG      = NRX_CFG_LR,
+    parameter type      x_word_t = logic,
+    parameter type      y_word_t = logic
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          dp_rst_ni,
+    input  x_word_t       x_i,
+    output y_word_t       y_o,
+    input  nrx_bank_req_t bank_apb_i,
+    input  nrx_bank_req_t bank_adapt_i,
+    input  logic          adapt_owns_i,
+    output nrx_ffe_stat_t stat_o
+);
+
+  localparam int unsigned Par = CFG.par;
+  localparam int unsigned Taps = CFG.taps;
+  localparam int unsigned Pre = CFG.pre_taps;
+  localparam int unsigned Post = nrx_post_taps(CFG);
+  localparam int unsigned Span = Post + Par + Pre;
+  localparam int unsigned TapW = $clog2(NRX_MAX_TAPS);
+  localparam logic [TapW-1:0] MainTap = TapW'(Pre);
+  localparam logic [TapW-1:0] FirstPreTap = TapW'(Pre - 1);
+
+  typedef logic [Taps-1:0][NRX_COEF_W-1:0] bank_t;
+
+  function automatic bank_t reset_bank();
+    bank_t bank;
+    bank = '0;
+    bank[Pre] = NRX_COEF_W'(1 << NRX_COEF_FRAC);
+    return bank;
+  endfunction
+
+  // WRITE SELECTION
+  // The owner alone writes the shadow bank. Swaps are not owned and merge.
+  logic                  write_en;
+  logic [      TapW-1:0] write_tap;
+  logic [NRX_COEF_W-1:0] write_value;
+  logic                  swap;
+  logic                  apb_write_ok;
+  logic                  adapt_write_ok;
+
+  assign apb_write_ok = bank_apb_i.write && !adapt_owns_i && (bank_apb_i.tap < TapW'(Taps));
+  assign adapt_write_ok = bank_adapt_i.write && adapt_owns_i &&
+      (bank_adapt_i.tap < TapW'(Taps)) && (bank_adapt_i.tap != MainTap) &&
+      (bank_adapt_i.tap != FirstPreTap);
+
+  assign write_en = apb_write_ok || adapt_write_ok;
+  assign write_tap = adapt_owns_i ? bank_adapt_i.tap : bank_apb_i.tap;
+  assign write_value = adapt_owns_i ? bank_adapt_i.value : bank_apb_i.value;
+  assign swap = bank_apb_i.swap || bank_adapt_i.swap;
+
+  // BANKS
+  bank_t shadow_d;
+  bank_t shadow_q;
+  bank_t active_q;
+  logic  swapped_q;
+
+  always_comb begin
+    shadow_d = shadow_q;
+    if (write_en) begin
+      shadow_d[write_tap] = write_value;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q  <= reset_bank();
+      active_q  <= reset_bank();
+      swapped_q <= 1'b0;
+    end else begin
+      shadow_q  <= shadow_d;
+      swapped_q <= swap;
+      if (swap) begin
+        active_q <= shadow_d;
+      end
+    end
+  end
+
+  // WORD AND HISTORY (EDGE 3)
+  logic [ Par-1:0][NRX_X_W-1:0] word_q;
+  logic [Post-1:0][NRX_X_W-1:0] history_q;
+  logic [ Pre-1:0][NRX_X_W-1:0] ahead;
+  logic                         word_valid_q;
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= x_i.valid;
+    end
+  end
+
+  // An invalid word reads as zeros to its neighbours, so its tail is not kept.
+  always_ff @(posedge clk_i) begin
+    word_q    <= x_i.sample;
+    history_q <= word_valid_q ? word_q[Par-Post+:Post] : '0;
+  end
+
+  // LOOK-AHEAD (EDGE 4)
+  // The next word is read straight from the input register.
+  assign ahead = x_i.valid ? x_i.sample[Pre-1:0] : '0;
+
+  logic [Span-1:0][NRX_X_W-1:0] window;
+
+  assign window = {ahead, word_q, history_q};
+
+  // VALID PIPELINE
+  logic product_valid_q;
+  logic y_valid_q;
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      product_valid_q <= 1'b0;
+      y_valid_q       <= 1'b0;
+    end else begin
+      product_valid_q <= word_valid_q;
+      y_valid_q       <= product_valid_q;
+    end
+  end
+
+  // SLOTS (EDGES 4 AND 5)
+  logic [Par-1:0][NRX_Y_W-1:0] y_sample;
+
+  for (genvar k = 0; k < Par; k++) begin : g_slot
+    nrx_ffe_slot #(
+        .CFG(CFG)
+    ) u_slot (
+        .clk_i   (clk_i),
+        .valid_i (product_valid_q),
+        .window_i(window[k+:Taps]),
+        .coef_i  (active_q),
+        .y_o     (y_sample[k])
+    );
+  end
+
+  assign y_o.valid  = y_valid_q;
+  assign y_o.sample = y_sample;
+
+  // STATUS
+  nrx_ffe_stat_t stat;
+
+  always_comb begin
+    stat = '0;
+    for (int t = 0; t < Taps; t++) begin
+      stat.shadow[t] = shadow_q[t];
+      stat.active[t] = active_q[t];
+    end
+    stat.swapped = swapped_q;
+  end
+
+  assign stat_o = stat;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  active_only_on_swap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !swap |=> $stable(active_q))
+  else $error("nrx_ffe: active bank changed without a swap");
+
+  swap_loads_shadow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap |=> active_q == shadow_q)
+  else $error("nrx_ffe: swap did not load the shadow bank");
+
+  shadow_only_on_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_en |=> $stable(shadow_q))
+  else $error("nrx_ffe: shadow bank changed without an accepted write");
+
+  held_taps_not_adapted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_en && adapt_owns_i |-> write_tap != MainTap && write_tap != FirstPreTap)
+  else $error("nrx_ffe: adaptation wrote the main cursor or the first pre-cursor tap");
+
+  valid_pipeline_a :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) ##3 y_o.valid == $past(x_i.valid, 3))
+  else $error("nrx_ffe: output valid does not follow the input valid by three edges");
+`endif
+
+endmodule
