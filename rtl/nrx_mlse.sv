@@ -36,12 +36,12 @@ module nrx_mlse
   end
 
   // BRANCH METRICS
-  function automatic logic [NRX_BM_W-1:0] branch_metric(logic signed [NRX_Y_W-1:0] sample,
+  function automatic logic [NRX_BM_W-1:0] branch_metric(logic signed [NRX_Y_W-1:0] value,
                                                         logic signed [NRX_THR_W-1:0] reference);
     logic signed [DiffW-1:0] diff;
     logic [DiffW-1:0] magnitude;
-    diff      = DiffW'(sample) - DiffW'(reference);
-    magnitude = diff[DiffW-1] ? DiffW'(-diff) : DiffW'(diff);
+    diff      = DiffW'(value) - DiffW'(reference);
+    magnitude = diff[DiffW-1] ? -diff : diff;
     return (magnitude > DiffW'(BranchMax)) ? NRX_BM_W'(BranchMax) : magnitude[NRX_BM_W-1:0];
   endfunction
 

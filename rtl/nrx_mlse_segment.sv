@@ -88,8 +88,13 @@ module nrx_mlse_segment
   // itself is the tree node and is formed once, on the prefix side.
   for (genvar l = 1; l <= Stages; l++) begin : g_level
     matrices_t prefix_in;
+    // The tree node of a span reuses the prefix product, so the suffix side
+    // never reads its own lower half there, and later levels overwrite some
+    // arg-mins of the level below.
+    /* verilator lint_off UNUSEDSIGNAL */
     matrices_t suffix_in;
     args_t     arg_in;
+    /* verilator lint_on UNUSEDSIGNAL */
     matrices_t prefix_d;
     matrices_t suffix_d;
     args_t     arg_d;
@@ -122,7 +127,9 @@ module nrx_mlse_segment
           assign prefix_d[k]       = prefix_in[k];
           assign suffix_d[k]       = prefix_product[Base+2*Half-1].matrix;
         end else begin : g_lower
+          /* verilator lint_off UNUSEDSIGNAL */  // suffix products keep no arg-min
           product_t suffix_product;
+          /* verilator lint_on UNUSEDSIGNAL */
           assign prefix_product[k] = '0;
           assign prefix_d[k]       = prefix_in[k];
           assign suffix_product    = min_plus(suffix_in[k], suffix_in[Base+Half]);

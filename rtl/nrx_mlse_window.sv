@@ -207,6 +207,8 @@ module nrx_mlse_window
   always_comb begin
     int unsigned span;
     int unsigned middle;
+    span            = 0;
+    middle          = 0;
     state           = '0;
     state[0]        = pair_index_q[PairW-1-:NRX_SYM_W];
     state[SubBlock] = pair_index_q[NRX_SYM_W-1:0];

@@ -266,6 +266,28 @@ Verification
 The unit testbench compares every decision with a serial add-compare-select
 Viterbi written in the testbench, with register-exchange survivors and the tie
 order above, and every flag with margins found by constrained serial passes
-over each window (one pass per slot and symbol). The decision equality is also
-proved for every input at a small configuration by the proof in
-``dv/formal/mlse_viterbi``, which states its configuration and depth.
+over each window (one pass per slot and symbol). It runs at P = 128 and at
+``NRX_CFG_LR_P8``, and drives these cases:
+
+- random samples with random 10-bit references, some words not valid,
+- PAM4 words at a = 0 to 127/128 with noise,
+- samples on a 16-LSB grid with the levels -96, -32, 32, 96 and a = 0.5, which
+  gives many equal path metrics,
+- two-slot error events whose samples lie midway between the two paths (an
+  exact tie) or one LSB off it (a near tie), placed at sub-block and word
+  boundaries,
+- saturated words in which every branch metric is 255, so the best window
+  metric reaches the bound of 765S,
+- a reset under traffic and margin thresholds changed between words.
+
+The testbench also instantiates the checker of the formal proof, so the proof
+property runs there as concurrent SVA.
+
+The proof (``make formal``, ``dv/formal/mlse_viterbi``) checks with a bounded
+model check of depth 14 that every decision equals the serial Viterbi over its
+window, for free samples, valid bits and all 16 references of every word (so
+the levels and the target are free as well). Task ``p4_s2`` runs P = 4 with
+S = 2, and task ``p8_s4`` runs ``NRX_CFG_LR_P8`` (P = 8, S = 4). The first two
+edges run in reset and the property is live from step 12. Every register that
+a checked window reads is a function of the inputs of the 11 edges before it,
+so the depth covers every input of every window.

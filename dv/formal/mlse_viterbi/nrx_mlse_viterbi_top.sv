@@ -1,0 +1,95 @@
+// Proof harness: the MLSE with free samples, references and valid bits against the serial Viterbi.
+`include "nrx_typedef.svh"
+
+module nrx_mlse_viterbi_top
+  import nrx_pkg::*;
+#(
+`ifdef NRX_PROOF_P8
+    parameter int unsigned Par      = 8,
+    parameter int unsigned SubBlock = 4
+`else
+    parameter int unsigned Par      = 4,
+    parameter int unsigned SubBlock = 2
+`endif
+) (
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic                                                y_valid_i,
+    input logic [         Par-1:0][NRX_Y_W-1:0]                y_sample_i,
+    input logic [             3:0][        3:0][NRX_THR_W-1:0] reference_i,
+    input logic [NRX_MARGIN_W-1:0]                             margin_i
+);
+
+  localparam nrx_cfg_t CFG = '{
+      build: NRX_BUILD_LR,
+      par: Par,
+      sub_adcs: 2,
+      adc_w: NRX_ADC_W,
+      y_w: NRX_Y_W,
+      coef_w: NRX_COEF_W,
+      taps: 4,
+      pre_taps: 1,
+      sub_block: SubBlock,
+      afe_delay: 0
+  };
+
+  `NRX_TYPEDEF_ALL(CFG)
+
+  nrx_eq_word_t     y_word;
+  nrx_level_table_t level_table;
+  nrx_mlse_ctrl_t   ctrl;
+  nrx_dec_word_t    dec_word;
+
+  always_comb begin
+    y_word                = '0;
+    y_word.valid          = y_valid_i;
+    y_word.sample         = y_sample_i;
+    level_table           = '0;
+    level_table.reference = reference_i;
+    ctrl                  = '0;
+    ctrl.margin           = margin_i;
+  end
+
+  nrx_mlse #(
+      .CFG       (CFG),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_mlse (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .y_i    (y_word),
+      .table_i(level_table),
+      .ctrl_i (ctrl),
+      .dec_o  (dec_word)
+  );
+
+  nrx_mlse_viterbi_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .y_valid_i   (y_valid_i),
+      .y_sample_i  (y_sample_i),
+      .reference_i (reference_i),
+      .dec_valid_i (dec_word.valid),
+      .dec_symbol_i(dec_word.symbol)
+  );
+
+  // START IN RESET
+  // The stage registers have no reset, so the first two edges run in reset
+  // and every register that a checked window reads was loaded from the inputs.
+  logic [1:0] steps = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (steps != 2'd3) begin
+      steps <= steps + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (steps < 2'd2) begin
+      assume (!rst_ni);
+    end
+  end
+
+endmodule
