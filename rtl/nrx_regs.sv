@@ -7,7 +7,10 @@ module nrx_regs
     parameter type      apb_rsp_t = nrx_apb_rsp_t
 ) (
     input  logic             clk_i,
+    // The reset assertions read rst_ni between edges, which is not a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input  logic             rst_ni,          // synchronized port reset
+    // verilator lint_on SYNCASYNCNET
     input  logic             dp_rst_ni,       // datapath reset as the datapath sees it
     input  apb_req_t         apb_req_i,
     output apb_rsp_t         apb_rsp_o,
@@ -682,8 +685,8 @@ module nrx_regs
       !(apb_req_i.psel && apb_req_i.penable && !apb_req_i.pwrite) |-> apb_rsp_o.prdata == '0)
   else $error("nrx_regs: PRDATA outside a read access");
 
-  // Reset is asynchronous, so these two are checked whenever it changes
-  always_comb begin
+  // Checked between edges because the flops clear a delta after rst_ni falls
+  always @(negedge clk_i) begin
     if (!rst_ni) begin
       a_ready_low_in_reset :
       assert (!apb_rsp_o.pready)

@@ -1,7 +1,10 @@
 // Reset synchronizer: asserts asynchronously, releases two edges after rst_ni.
 module nrx_rst_sync (
     input  logic clk_i,
+    // The reset assertion reads rst_ni between edges, which is not a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input  logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
     output logic rst_no
 );
 
@@ -21,7 +24,8 @@ module nrx_rst_sync (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  always_comb begin
+  // Checked between edges because the flops clear a delta after rst_ni falls
+  always @(negedge clk_i) begin
     if (!rst_ni) begin
       a_async_assert :
       assert (!rst_no)
