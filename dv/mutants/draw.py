@@ -26,7 +26,7 @@ OPERATORS = ["invert_if", "drop_not", "eq_ne", "compare", "add_sub", "and_or", "
 CONTROL_WORD = re.compile(
     r"(rst|reset|valid|enable|_en$|^en_|_en_|sel|select|state|fsm|count|cnt|ready|req|ack|"
     r"start|done|swap|write|lock|own|mode|bank|ptr|addr|wrap|slip|irq|event|strobe|busy|"
-    r"pending|first|last|hold|freeze|psel|penable|pwrite|pready)",
+    r"pending|first|last|hold|freeze|search|dwell|fail|timer|psel|penable|pwrite|pready)",
     re.IGNORECASE)
 
 TOKEN = re.compile(r"""
