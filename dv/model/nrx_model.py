@@ -27,6 +27,13 @@ LEVELS = 4
 MAX_AFE_DELAY = 3
 LATENCY_LR = 15
 LATENCY_LL = 7
+CDR_FRAC = 16
+CDR_PHASE_W = 22
+CDR_REG_W = 24
+CDR_FREQ_MAX = 161061  # floor(2.4576 * 2^16), 300 ppm in code steps a word
+CDR_PROP_MAX = 4 * (1 << CDR_FRAC) - CDR_FREQ_MAX
+CDR_MAX_STEP = 4
+CDR_FAIL_MAX = (1 << 24) - 1
 
 BUILD_LR = 0
 BUILD_LL = 1
@@ -97,6 +104,13 @@ class Timing:
     mlse_margin_edge: int = 15       # MLSE margin threshold read by the flags
     strobe_delay: int = 1            # strobe fields act one edge after the write
     mlse_pair_order: str = "pq"      # boundary pair ties: lower p first, then lower q
+    # STATUS.LOW_DENSITY after edge 9: "valid" is T < floor on a valid word and 0
+    # otherwise, "gated" is the detector gating, "hold" keeps it over invalid words
+    cdr_low_density: str = "valid"
+    search_counts_last_edge: bool = True  # the lock test includes the last edge's failures
+    # clipped sample: "adc" is a raw ADC code of -128 or +127, "correction" is a
+    # corrected sample that saturated
+    clip_rule: str = "adc"
 
 
 # FIXED-POINT HELPERS
@@ -115,12 +129,13 @@ def to_signed(value, width):
 
 
 # CORRECTION
-def correct(samples, offset, gain, sub_adcs):
+def correct(samples, offset, gain, sub_adcs, saturate=True):
     samples = np.asarray(samples, dtype=np.int64)
     index = np.arange(samples.size) % sub_adcs
     off = np.asarray(offset, dtype=np.int64)[index]
     gn = np.asarray(gain, dtype=np.int64)[index]
-    return sat(round_shift((4 * samples - off) * gn, 11), X_W)
+    value = round_shift((4 * samples - off) * gn, 11)
+    return sat(value, X_W) if saturate else value
 
 
 # FFE
@@ -350,8 +365,10 @@ class Fields:
     irq_enable: int = 0
     adc_ctrl: int = 0x000AAA07
     agc_ctrl: int = 0x00000001
-    cdr_ctrl: int = 0xE6A4000C
-    cdr_density: int = 0x08
+    cdr_ctrl: int = 0xB2920004
+    cdr_density: int = 0x1810
+    cdr_search: int = 0x018068DB
+    cdr_lock: int = 0x600
     cdr_freq_load: int = 0
 
     @classmethod
@@ -429,8 +446,10 @@ class Registers:
                      0x018: f.irq_enable, 0x01C: 0}
             if offset in table:
                 return table[offset], 0
-            if offset in (0x014,) or 0x020 <= offset <= 0x030 or 0x040 <= offset <= 0x050:
-                return None, 0  # event status and counters
+            if offset == 0x014:
+                return lane.events.status, 0
+            if 0x020 <= offset <= 0x030 or 0x040 <= offset <= 0x050:
+                return lane.events.read(offset), 0
             return 0, 1
         if block == BLOCK_ADC_IF:
             if offset == 0x000:
@@ -470,18 +489,14 @@ class Registers:
         if block == BLOCK_DFE:
             return (f.dfe_margin, 0) if offset == 0 else (0, 1)
         if block == BLOCK_CDR:
-            if offset == 0x000:
-                return f.cdr_ctrl, 0
-            if offset == 0x004:
-                return f.cdr_density, 0
-            if offset == 0x008:
-                return 0, 0
-            if offset in (0x00C, 0x018):
-                if not lane.dp_rst_n:
-                    return 0, 1
-                return (f.cdr_freq_load, 0) if offset == 0x00C else (None, 0)
-            if offset in (0x010, 0x014):
-                return None, 0  # clock recovery state
+            cdr = lane.cdr
+            table = {0x000: f.cdr_ctrl, 0x004: f.cdr_density, 0x008: f.cdr_search,
+                     0x00C: f.cdr_lock, 0x014: cdr.status, 0x018: cdr.theta,
+                     0x01C: cdr.freq & ((1 << CDR_REG_W) - 1)}
+            if offset in table:
+                return table[offset], 0
+            if offset == 0x010:
+                return (f.cdr_freq_load, 0) if lane.dp_rst_n else (0, 1)
             return 0, 1
         if block == BLOCK_DEMAP:
             return (f.precode_en | f.data_mode << 1, 0) if offset == 0 else (0, 1)
@@ -489,87 +504,357 @@ class Registers:
 
     def write(self, addr, data, strb):
         """Apply a write completing at this edge; returns the error bit."""
+        error, actions = self.decode_write(addr, data, strb)
+        for action in actions:
+            action()
+        return error
+
+    def write_error(self, addr, data, strb):
+        return self.decode_write(addr, data, strb)[0]
+
+    def decode_write(self, addr, data, strb):
+        """Error bit and the state changes of a write, without applying them."""
         lane = self.lane
         f = lane.fields
         cfg = lane.cfg
         value, error = self.read(addr)
         if error:
-            return 1
+            return 1, []
         block, offset = addr & 0xF00, addr & 0xFF
         data = merge_strobe(value or 0, data, strb)
 
+        def assign(name, new):
+            return lambda: setattr(f, name, new)
+
         if block == BLOCK_LANE:
             if offset == 0x010:
-                f.dp_reset = data & 1
-            elif offset == 0x018:
-                f.irq_enable = data & 0x1F
-            elif offset in (0x014, 0x01C):
-                lane.unmodelled("event status and counters")
-            else:
-                return 1
-            return 0
+                return 0, [assign("dp_reset", data & 1)]
+            if offset == 0x018:
+                return 0, [assign("irq_enable", data & 0x1F)]
+            if offset == 0x014:
+                bits = data & 0x1F if strb & 1 else 0
+                return 0, [lambda: lane.events.request(w1c=bits)]
+            if offset == 0x01C:
+                bits = data & 0x3 if strb & 1 else 0
+                return 0, [lambda: lane.events.request(capture=bits & 1, clear=bits >> 1 & 1)]
+            return 1, []
         if block == BLOCK_ADC_IF:
             if offset == 0x000:
-                f.adc_ctrl = data & 0x000FFF07
-                if not f.adc_loops_frozen:
-                    lane.adc_loops_ran = True
-                return 0
+                def control():
+                    f.adc_ctrl = data & 0x000FFF07
+                    if not f.adc_loops_frozen:
+                        lane.adc_loops_ran = True
+                return 0, [control]
             if 0x080 <= offset < 0x100:
                 index = (offset - 0x080) >> 2
+                offset_running = lane.dp_rst_n and not f.adc_ctrl & 1
+                gain_running = lane.dp_rst_n and not f.adc_ctrl & 2
+                if (strb & 0x1 and offset_running) or (strb & 0xC and gain_running):
+                    return 1, []
                 off, gain = int(to_signed(data, OFF_W)), (data >> 16) & 0x3FF
+                actions = []
                 if strb & 0x1:
-                    lane.strobe(lambda fl: fl.offset.__setitem__(index, off))
+                    actions.append(lambda: lane.strobe(lambda fl: fl.offset.__setitem__(index, off)))
                 if strb & 0xC:
-                    lane.strobe(lambda fl: fl.gain.__setitem__(index, gain))
-                return 0
-            return 1
+                    actions.append(lambda: lane.strobe(lambda fl: fl.gain.__setitem__(index, gain)))
+                return 0, actions
+            return 1, []
         if block == BLOCK_AGC:
-            f.agc_ctrl = data & 0x000F3F01
-            return 0
+            return 0, [assign("agc_ctrl", data & 0x000F3F01)]
         if block == BLOCK_FFE:
             if offset == 0x000:
-                if data & 1:
-                    lane.strobe(lambda fl: setattr(fl, "active", fl.shadow.copy()))
-                return 0
+                if data & 1 and strb & 1:
+                    return 0, [lambda: lane.strobe(lane.swap_banks)]
+                return 0, []
             if 0x020 <= offset < 0x020 + 4 * cfg.taps:
                 tap, coef = (offset - 0x020) >> 2, int(to_signed(data, COEF_W))
                 if strb & 0x3:
-                    lane.strobe(lambda fl: fl.shadow.__setitem__(tap, coef), first=True)
-                return 0
-            return 1
+                    return 0, [lambda: lane.strobe(lambda fl: fl.shadow.__setitem__(tap, coef),
+                                                   first=True)]
+                return 0, []
+            return 1, []
         if block == BLOCK_LEVELS:
-            if offset < 0x010 and strb & 0x1:
+            if offset < 0x010:
                 index, lvl = offset >> 2, int(to_signed(data, LVL_W))
-                lane.strobe(lambda fl: fl.level.__setitem__(index, lvl))
-            if offset == 0x010 and strb & 0x1:
+                if strb & 0x1:
+                    return 0, [lambda: lane.strobe(lambda fl: fl.level.__setitem__(index, lvl))]
+                return 0, []
+            if offset == 0x010:
                 tgt = int(to_signed(data, A_W))
-                lane.strobe(lambda fl: setattr(fl, "target", tgt))
-            if offset <= 0x010:
-                return 0
-            return 1
+                if strb & 0x1:
+                    return 0, [lambda: lane.strobe(lambda fl: setattr(fl, "target", tgt))]
+                return 0, []
+            return 1, []
         if block == BLOCK_MLSE:
-            f.mlse_margin = data & 0x3FF
-            return 0
+            return 0, [assign("mlse_margin", data & 0x3FF)]
         if block == BLOCK_DFE:
-            f.dfe_margin = data & 0x3FF
-            return 0
+            return 0, [assign("dfe_margin", data & 0x3FF)]
         if block == BLOCK_CDR:
-            if offset == 0x000:
-                f.cdr_ctrl = data
-            elif offset == 0x004:
-                f.cdr_density = data & 0xFF
-            elif offset == 0x008:
-                lane.unmodelled("clock recovery")
-            elif offset == 0x00C:
-                f.cdr_freq_load = data & 0xFFFFFF
-                lane.unmodelled("clock recovery")
-            else:
-                return 1
-            return 0
+            masks = {0x000: ("cdr_ctrl", 0xFFFF3F1F), 0x004: ("cdr_density", 0xFFFF),
+                     0x008: ("cdr_search", 0xFFFFFFFF), 0x00C: ("cdr_lock", 0xFFFF)}
+            if offset in masks:
+                name, mask = masks[offset]
+                return 0, [assign(name, data & mask)]
+            if offset == 0x010:
+                load = data & 0xFFFFFF
+                actions = [assign("cdr_freq_load", load)]
+                if strb & 0x7:
+                    actions.append(lambda: lane.strobe(load, kind="freq"))
+                return 0, actions
+            return 1, []
         if block == BLOCK_DEMAP:
-            f.precode_en, f.data_mode = data & 1, data >> 1 & 1
-            return 0
-        return 1
+            return 0, [assign("precode_en", data & 1), assign("data_mode", data >> 1 & 1)]
+        return 1, []
+
+
+# CLOCK RECOVERY
+def clamp(value, limit):
+    return max(-limit, min(limit, value))
+
+
+@dataclass(frozen=True)
+class CdrCtrl:
+    manual: int
+    freeze: int
+    integral_en: int
+    search: int
+    manual_code: int
+    kp: int
+    ki: int
+    density_floor: int
+    lock_error: int
+    search_step: int
+    search_dwell: int
+    lock_limit: int
+
+    @classmethod
+    def of(cls, fields):
+        ctrl = fields.cdr_ctrl
+        shifts = ctrl >> 16 if ctrl >> 2 & 1 else ctrl >> 24
+        return cls(manual=ctrl & 1, freeze=ctrl >> 1 & 1, integral_en=ctrl >> 3 & 1,
+                   search=ctrl >> 4 & 1, manual_code=ctrl >> 8 & 0x3F,
+                   kp=shifts & 0xF, ki=shifts >> 4 & 0xF,
+                   density_floor=fields.cdr_density & 0xFF,
+                   lock_error=fields.cdr_density >> 8 & 0xFF,
+                   search_step=fields.cdr_search & 0xFFFF,
+                   search_dwell=fields.cdr_search >> 16 & 0xFFFF,
+                   lock_limit=fields.cdr_lock & 0xFFFF)
+
+
+def cdr_detector(y, dec, reference, last, lock_error):
+    """Detector sum S, transition count T and slicer-error count of one word.
+
+    last is (valid, y, decision, reference) of slot P-1 of the previous word.
+    """
+    prev_valid, prev_y, prev_dec, prev_ref = last
+    y = np.asarray(y, dtype=np.int64)
+    dec = np.asarray(dec, dtype=np.int64)
+    dec_before = np.concatenate([[prev_dec], dec[:-1]])
+    ref = reference[dec_before, dec]
+    y_before = np.concatenate([[prev_y], y[:-1]])
+    ref_before = np.concatenate([[prev_ref], ref[:-1]])
+    term = y_before * ref - y * ref_before
+    moved = dec_before != dec
+    if not prev_valid:
+        term[0] = 0
+        moved[0] = False
+    errors = int(np.count_nonzero(np.abs(y - ref) > lock_error))
+    return int(term.sum()), int(np.count_nonzero(moved)), errors, (True, int(y[-1]), int(dec[-1]),
+                                                                    int(ref[-1]))
+
+
+@dataclass
+class Search:
+    active: bool = False
+    locked: bool = False
+    index: int = 0
+    failures: int = 0
+    magnitude: int = 0
+    negative: bool = False
+
+    @property
+    def value(self):
+        return -self.magnitude if self.negative else self.magnitude
+
+    def next_point(self, step):
+        if self.magnitude and not self.negative:
+            self.negative = True
+            return
+        magnitude = self.magnitude + step
+        self.magnitude = magnitude if magnitude <= CDR_FREQ_MAX else 0
+        self.negative = False
+
+
+class Cdr:
+    """nrx_cdr with the slip delay line of nrx_demap."""
+
+    def __init__(self, cfg, timing):
+        self.cfg = cfg
+        self.timing = timing
+        self.port_reset()
+
+    def port_reset(self):
+        self.theta = 0
+        self.freq = 0
+        self.wrap = (0, 0)  # (event, repeat) registered with the code
+        self.low_density = 0
+        self.last = (False, 0, 0, 0)
+        self.datapath_reset()
+
+    def datapath_reset(self):
+        self.stage = [INVALID, INVALID]  # y and reference at edges 6 and 7
+        self.detect = INVALID            # edge 8
+        self.terms = INVALID             # edge 9
+        self.last = (False,) + self.last[1:]
+        self.search = Search()
+        self.slip_line = [(0, 0)] * (self.cfg.slip_delay - 1)
+        self.slip = (0, 0)
+
+    @property
+    def code(self):
+        return self.theta >> CDR_FRAC
+
+    @property
+    def status(self):
+        return self.code | self.low_density << 8 | int(self.search.locked) << 9
+
+    def hold(self):
+        self.wrap = (0, 0)
+
+    def edge(self, y_word, dec_word, reference, ctrl, load):
+        cfg = self.cfg
+
+        # slip delay line into the PCS register
+        self.slip = self.slip_line[-1]
+        self.slip_line = [self.wrap] + self.slip_line[:-1]
+
+        # edge 10: phase, wrap, search and frequency
+        prop, integ, failures = self.terms.data if self.terms.valid else (0, 0, cfg.par)
+        if ctrl.manual:
+            step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
+            total = self.theta + (step << CDR_FRAC)
+        else:
+            total = self.theta + prop + self.freq
+        if total >= 1 << CDR_PHASE_W:
+            self.wrap = (1, 1)
+        elif total < 0:
+            self.wrap = (1, 0)
+        else:
+            self.wrap = (0, 0)
+        self.theta = total & ((1 << CDR_PHASE_W) - 1)
+
+        search = self.search
+        if not ctrl.search:
+            self.search = Search()
+        elif not search.active:
+            self.search = Search(active=True)
+        elif not search.locked:
+            dwell = max(ctrl.search_dwell, 1)
+            last = search.index >= dwell - 1
+            before = search.failures
+            if search.index >= dwell >> 1:
+                search.failures = min(search.failures + failures, CDR_FAIL_MAX)
+            tested = search.failures if self.timing.search_counts_last_edge else before
+            if not last:
+                search.index += 1
+            elif tested <= ctrl.lock_limit:
+                search.locked = True
+            else:
+                search.next_point(ctrl.search_step)
+                search.index = 0
+                search.failures = 0
+
+        if load is not None:
+            self.freq = clamp(int(to_signed(load, CDR_REG_W)), CDR_FREQ_MAX)
+        elif ctrl.search:
+            self.freq = self.search.value
+        else:
+            self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
+
+        # edge 9: gating and loop filter terms
+        valid = self.detect.valid
+        total, moves, errors = self.detect.data if valid else (0, 0, 0)
+        low = moves < ctrl.density_floor
+        gated = not valid or low or ctrl.freeze or ctrl.manual
+        detector = 0 if gated else total
+        prop = clamp(detector >> ctrl.kp, CDR_PROP_MAX)
+        integ = detector >> ctrl.ki if ctrl.integral_en and not ctrl.search else 0
+        self.terms = Word(valid, (prop, integ, errors if valid else cfg.par))
+        rule = self.timing.cdr_low_density
+        if rule == "valid":
+            self.low_density = int(valid and low)
+        elif rule == "gated":
+            self.low_density = int(gated)
+        elif valid:
+            self.low_density = int(low)
+
+        # edge 8: detector terms
+        word = self.stage[1]
+        if word.valid:
+            assert dec_word.valid, "decisions out of step with the delayed y"
+            y, ref = word.data
+            total, moves, errors, self.last = cdr_detector(y, dec_word.data[0], ref, self.last,
+                                                           ctrl.lock_error)
+            self.detect = Word(True, (total, moves, errors))
+        else:
+            self.detect = INVALID
+            self.last = (False,) + self.last[1:]
+
+        # edges 6 and 7
+        entry = Word(True, (y_word.data, reference)) if y_word.valid else INVALID
+        self.stage = [entry, self.stage[0]]
+
+
+# EVENT COUNTERS
+COUNT_MAX = (1 << 32) - 1
+EVENT_NAMES = ("clip", "swap", "wrap", "slip", "flag")
+IRQ_SATURATED = 1 << 4
+
+
+class Events:
+    """Saturating event counters, snapshots and IRQ_STATUS of the lane block."""
+
+    def __init__(self):
+        self.count = [0] * len(EVENT_NAMES)
+        self.snap = [0] * len(EVENT_NAMES)
+        self.status = 0
+        self.presented = [0] * len(EVENT_NAMES)  # events registered at the last edge
+        self.next = [0] * len(EVENT_NAMES)
+        self.requests = {}
+
+    def present(self, name, amount):
+        self.next[EVENT_NAMES.index(name)] += int(amount)
+
+    def request(self, **kwargs):
+        self.requests.update(kwargs)
+
+    def read(self, offset):
+        if 0x020 <= offset <= 0x030:
+            return self.count[(offset - 0x020) >> 2]
+        return self.snap[(offset - 0x040) >> 2]
+
+    def edge(self, read_index=None):
+        requests = self.requests
+        old = self.count
+        if requests.get("capture"):
+            self.snap = list(old)
+        status = 0
+        count = []
+        for index, (value, added) in enumerate(zip(old, self.presented)):
+            if requests.get("clear") or index == read_index:
+                value = 0
+            new = min(value + added, COUNT_MAX)
+            if new == COUNT_MAX and value < COUNT_MAX:
+                status |= IRQ_SATURATED
+            if added:
+                status |= 1 << index if index < 4 else 0
+            count.append(new)
+        self.count = count
+        self.status = (self.status & ~requests.get("w1c", 0)) | status
+        self.presented = self.next
+        self.next = [0] * len(EVENT_NAMES)
+        self.requests = {}
+
 
 
 # WORD PIPELINE
@@ -585,10 +870,9 @@ INVALID = Word(False)
 class Lane:
     """Cycle model of nrx_top: one call of step() is one rising clock edge.
 
-    Outputs that the model cannot predict yet are None. The clock recovery is
-    not modelled, so interp_code, the slip bits and everything derived from
-    wraps are None; the offset, gain and skew loops are modelled only while
-    frozen.
+    Outputs that the model cannot predict are None. The offset, gain and skew
+    loops are modelled only while frozen, so once one has run every output
+    that depends on the corrected samples is None.
     """
 
     def __init__(self, cfg, timing=None):
@@ -613,6 +897,8 @@ class Lane:
         self.unmodelled_reason = None
         self.snapshot = (self.fields.level.copy(), self.fields.target)
         self.table = level_tables(*self.snapshot)
+        self.cdr = Cdr(cfg, self.timing)
+        self.events = Events()
         zero = self._zero_metrics(self.table)
         self.bm_line = [Word(False, zero)] * 3
         self.datapath_reset()
@@ -629,16 +915,21 @@ class Lane:
         self.precode_symbol = 0
         self.precode_flag = False
         self.pcs = Word(False, (np.zeros(par, dtype=np.int64), np.zeros(par, dtype=bool)))
+        self.cdr.datapath_reset()
 
     def unmodelled(self, reason):
         self.unmodelled_reason = self.unmodelled_reason or reason
 
-    def strobe(self, action, first=False):
-        entry = (self.timing.strobe_delay, action)
+    def strobe(self, action, first=False, kind="field"):
+        entry = (self.timing.strobe_delay, kind, action)
         if first:
             self.pending.insert(0, entry)
         else:
             self.pending.append(entry)
+
+    def swap_banks(self, fields):
+        fields.active = fields.shadow.copy()
+        self.events.present("swap", 1)
 
     def _zero_metrics(self, table):
         if not self.cfg.has_mlse:
@@ -657,16 +948,20 @@ class Lane:
         ready = int(self.ready)
         prdata, pslverr = 0, 0
         if apb is not None and apb.psel and apb.penable and ready:
-            value, pslverr = self.registers.read(apb.paddr)
-            prdata = value if not apb.pwrite and not pslverr else 0
+            if apb.pwrite:
+                pslverr = self.registers.write_error(apb.paddr, apb.pwdata, apb.pstrb)
+            else:
+                value, pslverr = self.registers.read(apb.paddr)
+                prdata = value if not pslverr else 0
         skew = np.zeros(self.cfg.sub_adcs, dtype=np.int64)
         unknown = self.unmodelled_reason is not None
-        return Outputs(interp_code=None, vga_code=f.vga_code, ctle_code=f.ctle_code,
-                       skew_code=None if self.adc_loops_ran else skew,
+        slip, repeat = (None, None) if unknown else self.cdr.slip
+        return Outputs(interp_code=None if unknown else self.cdr.code, vga_code=f.vga_code,
+                       ctle_code=f.ctle_code, skew_code=None if self.adc_loops_ran else skew,
                        pcs_valid=None if unknown else int(self.pcs.valid),
-                       pcs_data=data, pcs_flag=flag, pcs_slip=None, pcs_slip_repeat=None,
+                       pcs_data=data, pcs_flag=flag, pcs_slip=slip, pcs_slip_repeat=repeat,
                        pready=ready, prdata=prdata, pslverr=pslverr,
-                       irq=0 if f.irq_enable == 0 else None)
+                       irq=None if unknown else int(self.events.status & f.irq_enable != 0))
 
     # CLOCK EDGE
     def step(self, inputs):
@@ -684,13 +979,22 @@ class Lane:
         completes = bool(self.ready and apb.psel and apb.penable)
 
         # strobes registered at earlier edges
-        due = [action for left, action in self.pending if left <= 1]
-        self.pending = [(left - 1, action) for left, action in self.pending if left > 1]
+        due = [(kind, action) for left, kind, action in self.pending if left <= 1]
+        self.pending = [(left - 1, kind, action) for left, kind, action in self.pending if left > 1]
+        loads = [action for kind, action in due if kind == "freq"]
+        self.freq_load = loads[-1] if loads else None
+        rc_read = None
+        if completes and not apb.pwrite and apb.paddr & 0xF00 == BLOCK_LANE:
+            offset = apb.paddr & 0xFF
+            if 0x020 <= offset <= 0x030 and not apb.paddr & 3:
+                rc_read = (offset - 0x020) >> 2
 
         # datapath and metric registers
         y5 = self.y_line[1] if dp_active else INVALID
         if dp_active:
             self._datapath_edge(inputs, f, self.timing, cfg)
+        else:
+            self.cdr.hold()
         if cfg.has_mlse:
             y_bm = y5.data if y5.valid else np.zeros(cfg.par, dtype=np.int64)
             bm_new = Word(y5.valid, segment_trees(branch_metrics(y_bm, self.table.reference),
@@ -701,8 +1005,9 @@ class Lane:
         self.table = level_tables(*self.snapshot)
         self.snapshot = (f.level.copy(), f.target)
 
-        for action in due:
-            action(f)
+        for kind, action in due:
+            if kind == "field":
+                action(f)
 
         # register write of this edge
         if completes and apb.pwrite:
@@ -716,15 +1021,24 @@ class Lane:
         if not dp_active or not new_dp:
             self.datapath_reset()
         self.dp_rst_n = new_dp
+        self.events.edge(rc_read)
         return self.outputs(apb)
 
     def _datapath_edge(self, inputs, f, t, cfg):
         par = cfg.par
         zeros = np.zeros(par, dtype=np.int64)
 
-        # edge 2: correction
+        # edge 2: correction and clip count
         src = self.adc_word
-        x_new = Word(True, correct(src.data, f.offset, f.gain, cfg.sub_adcs)) if src.valid else INVALID
+        if src.valid:
+            x_new = Word(True, correct(src.data, f.offset, f.gain, cfg.sub_adcs))
+            if t.clip_rule == "adc":
+                clipped = (src.data == -128) | (src.data == 127)
+            else:
+                clipped = correct(src.data, f.offset, f.gain, cfg.sub_adcs, saturate=False) != x_new.data
+            self.events.present("clip", np.count_nonzero(clipped))
+        else:
+            x_new = INVALID
 
         # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]
@@ -768,6 +1082,12 @@ class Lane:
                 dec, margin = word.data
                 self.mlse_line[index] = Word(True, (dec, margin < f.mlse_margin))
 
+        # edges 6 to 10: clock recovery, and the slip line into the PCS register
+        self.cdr.edge(self.y_line[1], self.dec_line[0], self.table.reference, CdrCtrl.of(f),
+                      self.freq_load)
+        if self.cdr.wrap[0]:
+            self.events.present("wrap", 1)
+
         # edge N+1: demap and PCS output register
         final = self.mlse_line[-1] if cfg.has_mlse else self.dec_line[0]
         if final.valid:
@@ -778,6 +1098,9 @@ class Lane:
             self.pcs = Word(bool(f.data_mode), (data, flag))
         else:
             self.pcs = Word(False, self.pcs.data)
+        if self.pcs.valid:
+            self.events.present("slip", self.cdr.slip[0])
+            self.events.present("flag", np.count_nonzero(self.pcs.data[1]))
 
         # edge 1: ADC input register, then shift
         self.adc_word = Word(bool(inputs.adc_valid), np.asarray(inputs.adc_data, dtype=np.int64).copy())

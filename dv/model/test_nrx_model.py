@@ -226,10 +226,12 @@ def write_trace(path, cfg, inputs, corrupt_at=None):
                   f"{m.pack_bits(np.asarray(inp.adc_data) & 0xFF, 8):0{2 * cfg.par}x}",
                   f"{a.psel:x}", f"{a.penable:x}", f"{a.pwrite:x}", f"{a.paddr:03x}",
                   f"{a.pwdata:08x}", f"{a.pstrb:x}", f"{out.pready:x}", f"{out.prdata:08x}",
-                  f"{out.pslverr:x}", "00", f"{out.vga_code:02x}", f"{out.ctle_code:x}",
+                  f"{out.pslverr:x}", f"{out.interp_code:02x}", f"{out.vga_code:02x}",
+                  f"{out.ctle_code:x}",
                   "0" * ((6 * cfg.sub_adcs + 3) // 4), f"{out.pcs_valid:x}",
                   f"{m.pack_bits(data, 2):0{cfg.par // 2}x}",
-                  f"{m.pack_bits(out.pcs_flag, 1):0{cfg.par // 4}x}", "0", "0", "0"]
+                  f"{m.pack_bits(out.pcs_flag, 1):0{cfg.par // 4}x}", f"{out.pcs_slip:x}",
+                  f"{out.pcs_slip_repeat:x}", f"{out.irq:x}"]
         lines.append(" ".join(fields))
         lane.step(inp)
     Path(path).write_text("\n".join(lines) + "\n")
@@ -256,7 +258,7 @@ def test_check_trace_pass_and_fail(tmp_path=None):
     write_trace(good, cfg, inputs)
     skip = ["--no-interp", "--no-slip"]
     assert check_trace.main([str(good)] + skip) == 0
-    assert check_trace.main([str(good)]) == 1  # clock recovery outputs are not modelled
+    assert check_trace.main([str(good)]) == 0
 
     bad = folder / "nrx_bad.trace"
     write_trace(bad, cfg, inputs, corrupt_at=40)

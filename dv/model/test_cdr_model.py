@@ -1,0 +1,692 @@
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import check_trace  # noqa: E402
+import nrx_model as m  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+LEVELS = [-96, -32, 32, 96]
+FREQ_LIMIT = int(2.4576 * 65536)
+PHASE_SPAN = 1 << 22
+
+
+# BENCH
+class Bench:
+    """Drives a lane one edge at a time and keeps what it showed after each edge."""
+
+    def __init__(self, cfg):
+        self.cfg = m.CONFIGS[cfg] if isinstance(cfg, str) else cfg
+        self.lane = m.Lane(self.cfg)
+        self.after = []
+        self.loop = []  # phase and frequency after each edge
+        self.adc_steps = []  # step index of every ADC word registered, with its data and valid bit
+        self.idle_word = np.zeros(self.cfg.par, np.int64)
+        self.edge(m.Inputs(0, 0, self.idle_word))
+        for _ in range(4):
+            self.edge()
+
+    def edge(self, inputs=None, word=None, valid=0):
+        if inputs is None:
+            data = self.idle_word if word is None else word
+            inputs = m.Inputs(1, valid, data)
+        self.after.append(self.lane.step(inputs))
+        self.loop.append((self.lane.cdr.theta, self.lane.cdr.freq))
+        self.adc_steps.append((len(self.after) - 1, inputs.adc_valid, inputs.adc_data))
+        return len(self.after) - 1
+
+    def write(self, addr, data, strb=0xF):
+        self.edge(m.Inputs(1, 0, self.idle_word, m.Apb(1, 0, 1, addr, data, strb)))
+        apb = m.Apb(1, 1, 1, addr, data, strb)
+        error = self.lane.outputs(apb).pslverr
+        return self.edge(m.Inputs(1, 0, self.idle_word, apb)), error
+
+    def read(self, addr):
+        self.edge(m.Inputs(1, 0, self.idle_word, m.Apb(1, 0, 0, addr, 0, 0)))
+        apb = m.Apb(1, 1, 0, addr, 0, 0)
+        seen = self.lane.outputs(apb)
+        self.edge(m.Inputs(1, 0, self.idle_word, apb))
+        return seen.prdata, seen.pslverr
+
+
+# SERIAL REFERENCE OF THE LOOP
+def grid_points(step):
+    points = [0]
+    k = 1
+    while step and k * step <= FREQ_LIMIT:
+        points += [k * step, -k * step]
+        k += 1
+    return points
+
+
+def word_terms(y, d, ref, before, carried, lock_error):
+    """Per-slot loop: detector sum, transitions and slicer errors of one word.
+
+    before is (y, d, r) of the previous word's last slot, or None when that word
+    was not valid; carried is the last decision of the last valid word.
+    """
+    total = 0
+    moves = 0
+    errors = 0
+    for k in range(len(y)):
+        if k == 0:
+            d_prev = before[1] if before else carried
+        else:
+            d_prev = int(d[k - 1])
+        r_k = int(ref[d_prev][int(d[k])])
+        if k == 0:
+            if before:
+                total += before[0] * r_k - int(y[0]) * before[2]
+                moves += int(d[0]) != before[1]
+        else:
+            r_prev = int(ref[int(d[k - 2]) if k >= 2 else (before[1] if before else carried)][int(d[k - 1])])
+            total += int(y[k - 1]) * r_k - int(y[k]) * r_prev
+            moves += int(d[k]) != int(d[k - 1])
+        errors += abs(int(y[k]) - r_k) > lock_error
+    last = int(d[-1])
+    r_last = int(ref[int(d[-2]) if len(d) > 1 else d_prev][last])
+    return total, moves, errors, (int(y[-1]), last, r_last)
+
+
+class SerialLoop:
+    """Code, wraps and frequency edge by edge, from the word terms two edges back."""
+
+    def __init__(self, par):
+        self.par = par
+        self.theta = 0
+        self.freq = 0
+        self.pending = [None, None]  # terms of the words at edges 8 and 9
+        self.search_on = False
+        self.locked = False
+        self.point = 0
+        self.age = 0
+        self.fails = 0
+
+    def clock(self, word, ctrl, load=None):
+        """word: None or (S, T, errors) registered at edge 8 on this edge."""
+        kp, ki = ctrl["kp"], ctrl["ki"]
+        oldest = self.pending[0]
+        if oldest is None:
+            prop = integ = 0
+            fails = self.par
+        else:
+            total, moves, errors, gate = oldest
+            signal = 0 if (moves < gate["floor"] or gate["freeze"] or gate["manual"]) else total
+            prop = max(-m.CDR_PROP_MAX, min(m.CDR_PROP_MAX, signal // 2 ** gate["kp"]))
+            integ = signal // 2 ** gate["ki"] if gate["integral"] and not gate["search"] else 0
+            fails = errors
+        self.pending = [self.pending[1], None if word is None else word + (dict(ctrl),)]
+
+        if ctrl["manual"]:
+            code = self.theta // 65536
+            diff = (ctrl["manual_code"] - code) % 64
+            move = diff if diff < 32 else diff - 64
+            move = max(-4, min(4, move))
+            new = self.theta + move * 65536
+        else:
+            new = self.theta + prop + self.freq
+        wrap = None
+        if new >= PHASE_SPAN:
+            wrap = 1
+        elif new < 0:
+            wrap = 0
+        self.theta = new % PHASE_SPAN
+
+        if ctrl["search"]:
+            if not self.search_on:
+                self.search_on, self.locked, self.point, self.age, self.fails = True, False, 0, 0, 0
+            elif not self.locked:
+                dwell = ctrl["dwell"] or 1
+                if self.age >= dwell // 2:
+                    self.fails = min(self.fails + fails, 2 ** 24 - 1)
+                if self.age == dwell - 1:
+                    if self.fails <= ctrl["limit"]:
+                        self.locked = True
+                    else:
+                        grid = grid_points(ctrl["step"])
+                        self.point = (self.point + 1) % len(grid)
+                        self.age = self.fails = 0
+                else:
+                    self.age += 1
+        else:
+            self.search_on = self.locked = False
+
+        if load is not None:
+            value = load - (1 << 24) if load >= 1 << 23 else load
+            self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
+        elif ctrl["search"]:
+            self.freq = grid_points(ctrl["step"])[self.point]
+        else:
+            self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
+        return wrap
+
+
+def default_ctrl(**changes):
+    ctrl = dict(kp=2, ki=9, floor=16, freeze=0, manual=0, manual_code=0, integral=0, search=0,
+                step=26843, dwell=384, limit=1536, lock_error=24)
+    ctrl.update(changes)
+    return ctrl
+
+
+def ctrl_word(ctrl):
+    value = (ctrl["manual"] | ctrl["freeze"] << 1 | 1 << 2 | ctrl["integral"] << 3
+             | ctrl["search"] << 4 | ctrl["manual_code"] << 8 | ctrl["kp"] << 16 | ctrl["ki"] << 20
+             | 2 << 24 | 11 << 28)
+    return value
+
+
+def equalized_words(cfg, words, valid, target):
+    """y and decisions of every word, from the FFE and serial DFE with an identity bank."""
+    zeros = np.zeros(cfg.par, np.int64)
+    x = [np.asarray(w, np.int64) if v else zeros for w, v in zip(words, valid)]
+    table = m.level_tables(LEVELS, target)
+    coef = np.zeros(cfg.taps, np.int64)
+    coef[cfg.pre_taps] = 256
+    out = []
+    last = 0
+    for n in range(len(words)):
+        if not valid[n]:
+            out.append(None)
+            continue
+        before = x[n - 1] if n else zeros
+        after = x[n + 1] if n + 1 < len(x) else zeros
+        y = m.ffe(before, x[n], after, coef, cfg.pre_taps)
+        d, _ = m.dfe_serial(y, table.spec_threshold, 0, last)
+        last = int(d[-1])
+        out.append((y, d))
+    return out, table.reference
+
+
+def channel_words(cfg, count, target, seed, quiet=(), lead=0.0):
+    """PAM4 on 1+aD with noise; lead adds a share of the next symbol, as an early sample does."""
+    rng = np.random.default_rng(seed)
+    symbols = rng.integers(0, 4, count * cfg.par + 2)
+    for n in quiet:
+        symbols[n * cfg.par + 1:(n + 1) * cfg.par + 1] = 2
+    lvl = np.array(LEVELS)
+    ahead = np.round(lead * lvl[symbols[2:]]).astype(int)
+    ahead[:ahead.size // 2] *= -1
+    line = lvl[symbols[1:-1]] + (target * lvl[symbols[:-2]] + 64 >> 7) + ahead
+    line = np.clip(line + np.round(rng.normal(0, 9, line.size)).astype(int), -128, 127)
+    return list(line.reshape(count, cfg.par))
+
+
+# CLOCK RECOVERY
+def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), target=40, lead=0.0):
+    bench = Bench(cfg_name)
+    cfg = bench.cfg
+    bench.write(0x510, target)
+    bench.write(0x900, 2)
+    bench.write(0x804, ctrl["floor"] | ctrl["lock_error"] << 8)
+    bench.write(0x808, ctrl["step"] | ctrl["dwell"] << 16)
+    bench.write(0x80C, ctrl["limit"])
+    bench.write(0x800, ctrl_word(ctrl))
+    start = len(bench.after)
+    load_step, _ = bench.write(0x810, load & 0xFFFFFF)
+    words = channel_words(cfg, count, target, seed, quiet, lead)
+    valid = [n not in invalid for n in range(count)]
+    first = len(bench.after)
+    for word, flag in zip(words, valid):
+        bench.edge(word=word, valid=int(flag))
+    for _ in range(cfg.slip_delay + 12):
+        bench.edge()
+
+    # serial reference from the step where the loop settings took effect
+    eq, reference = equalized_words(cfg, words, valid, target)
+    loop = SerialLoop(cfg.par)
+    loop.theta = bench.after[start - 1].interp_code << 16
+    before, carried = None, 0
+    wraps = {}
+    for step in range(start, len(bench.after)):
+        word_index = step - 7 - first
+        word = None
+        if 0 <= word_index < count and eq[word_index] is not None:
+            y, d = eq[word_index]
+            total, moves, errors, tail = word_terms(y, d, reference, before, carried, ctrl["lock_error"])
+            word = (total, moves, errors)
+            before, carried = tail, tail[1]
+        else:
+            before = None
+        wrap = loop.clock(word, ctrl, load if step == load_step + 1 else None)
+        if wrap is not None:
+            wraps[step] = wrap
+        assert bench.after[step].interp_code == loop.theta >> 16, (cfg_name, step, step - first)
+        assert bench.lane.cdr.theta == loop.theta or step != len(bench.after) - 1
+    slips = {step for step in range(len(bench.after)) if bench.after[step].pcs_slip}
+    assert slips == {step + cfg.slip_delay for step in wraps if step + cfg.slip_delay < len(bench.after)}
+    for step, direction in wraps.items():
+        if step + cfg.slip_delay < len(bench.after):
+            assert bench.after[step + cfg.slip_delay].pcs_slip_repeat == direction
+    for step in range(len(bench.after)):
+        if not bench.after[step].pcs_slip:
+            assert bench.after[step].pcs_slip_repeat == 0
+    return wraps, bench
+
+
+def test_cdr_loop_against_serial_reference():
+    total_wraps = 0
+    cases = [
+        ("NRX_CFG_LR", default_ctrl(integral=1), 70000, 1),
+        ("NRX_CFG_LL", default_ctrl(integral=1, ki=6), -120000, 2),
+        ("NRX_CFG_LR", default_ctrl(kp=0, integral=1, ki=4), 0, 3),
+        ("NRX_CFG_LL", default_ctrl(kp=5, floor=60), 150000, 4),
+        ("NRX_CFG_LR_P8", default_ctrl(floor=3, kp=0, integral=1, ki=2), 30000, 5),
+        ("NRX_CFG_LL_P4", default_ctrl(floor=1, kp=0, integral=1, ki=1), -(1 << 23), 6),
+    ]
+    for name, ctrl, load, seed in cases:
+        wraps, _ = run_loop_case(name, ctrl, load, 120, seed, invalid=(5, 6, 20), quiet=(30, 31))
+        total_wraps += len(wraps)
+    assert total_wraps > 12
+
+
+def test_detector_terms_against_slot_loop():
+    rng = np.random.default_rng(20)
+    for trial in range(400):
+        par = int(rng.choice([4, 8, 128]))
+        table = m.level_tables(np.sort(rng.integers(-128, 128, 4)), int(rng.integers(-128, 128)))
+        y = rng.integers(-128, 128, par)
+        d = rng.integers(0, 4, par) if trial % 4 else np.full(par, int(rng.integers(0, 4)))
+        lock_error = int(rng.integers(0, 256)) if trial % 3 else int(abs(y[1] - table.reference[d[0], d[1]]))
+        valid = bool(trial % 5)
+        tail = (int(rng.integers(-128, 128)), int(rng.integers(0, 4)), int(rng.integers(-256, 256)))
+        before = tail if valid else None
+        got = m.cdr_detector(y, d, table.reference, (valid,) + tail, lock_error)
+        want = word_terms(y, d, table.reference, before, tail[1], lock_error)
+        assert got[:3] == want[:3], trial
+        assert got[3][1:] == want[3], trial
+
+
+def test_cdr_clamps_hit():
+    # With kp and ki of 0 the word sums must reach both clamps, so the serial
+    # reference sees them too.
+    _, bench = run_loop_case("NRX_CFG_LR", default_ctrl(kp=0, integral=1, ki=0), 0, 40, 7, lead=0.3)
+    freqs = [freq for _, freq in bench.loop]
+    assert m.CDR_FREQ_MAX in freqs and -m.CDR_FREQ_MAX in freqs
+    props = set()
+    for (theta, freq), (new_theta, _) in zip(bench.loop, bench.loop[1:]):
+        step = (new_theta - theta - freq + PHASE_SPAN // 2) % PHASE_SPAN - PHASE_SPAN // 2
+        props.add(step)
+    assert m.CDR_PROP_MAX in props
+
+    # word sums placed straight into the edge-8 register of the unit
+    cfg = m.CONFIGS["NRX_CFG_LR"]
+    ctrl = m.CdrCtrl.of(m.Fields.reset(cfg))
+    for total, moves, expected in ((10 ** 7, 128, m.CDR_PROP_MAX), (-10 ** 7, 128, -m.CDR_PROP_MAX),
+                                   (-4 * 12345 - 3, 16, -12346), (-10 ** 7, 15, 0)):
+        cdr = m.Cdr(cfg, m.Timing())
+        cdr.theta = 1 << 21
+        cdr.detect = m.Word(True, (total, moves, 0))
+        idle = m.Word(False)
+        cdr.edge(idle, idle, None, ctrl, None)
+        cdr.edge(idle, idle, None, ctrl, None)
+        assert cdr.theta - (1 << 21) == expected, (total, moves)
+
+
+def test_cdr_manual_slew():
+    bench = Bench("NRX_CFG_LL")
+    bench.write(0x810, 45000)
+    for _ in range(37):
+        bench.edge()
+    for target in (61, 3, 35, 3):
+        begin = len(bench.after)
+        bench.write(0x800, ctrl_word(default_ctrl(manual=1, manual_code=target)))
+        for _ in range(20):
+            bench.edge()
+        codes = [out.interp_code for out in bench.after[begin - 1:]]
+        for old, new in zip(codes, codes[1:]):
+            assert new == old or (new - old) % 64 in (1, 2, 3, 4, 60, 61, 62, 63)
+        assert codes[-1] == target
+    # the frequency holds because the integral path is gated
+    assert bench.lane.cdr.freq == 45000
+    # a distance of exactly 32 goes down
+    bench.write(0x800, ctrl_word(default_ctrl(manual=1, manual_code=35)))
+    step = bench.edge()
+    assert (bench.after[step - 1].interp_code - bench.after[step].interp_code) % 64 == 4
+
+
+def test_cdr_search_grid_and_lock():
+    for step, dwell in ((26843, 6), (60000, 5), (26843, 1)):
+        bench = Bench("NRX_CFG_LL_P8")
+        bench.write(0x808, step | dwell << 16)
+        bench.write(0x80C, 0)
+        bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+        freqs = []
+        for _ in range(dwell * 30):
+            bench.edge()
+            freqs.append(bench.lane.cdr.freq)
+        grid = grid_points(step)
+        # invalid words fail every slot, so the search never locks with a limit of 0
+        expected = [grid[(k // dwell) % len(grid)] for k in range(len(freqs))]
+        assert freqs == expected, (step, dwell)
+        assert not bench.lane.cdr.search.locked
+
+    # with invalid words every edge of the second half adds P failures
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    dwell = 10
+    failures = cfg.par * (dwell - dwell // 2)
+    for limit, locks in ((failures, True), (failures - 1, False)):
+        bench = Bench(cfg)
+        bench.write(0x808, 1000 | dwell << 16)
+        bench.write(0x80C, limit)
+        bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+        for _ in range(dwell + 3):
+            bench.edge()
+        status, _ = bench.read(0x814)
+        assert bool(status >> 9 & 1) == locks
+        assert bench.lane.cdr.freq == (0 if locks else 1000)
+    # clearing search clears the lock and keeps the frequency
+    bench = Bench(cfg)
+    bench.write(0x808, 1000 | 2 << 16)
+    bench.write(0x80C, 10 ** 4)
+    bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+    bench.write(0x810, 5000)
+    for _ in range(6):
+        bench.edge()
+    assert bench.lane.cdr.search.locked and bench.lane.cdr.freq == 0
+    bench.write(0x800, ctrl_word(default_ctrl()))
+    bench.edge()
+    assert not bench.lane.cdr.search.locked and bench.lane.cdr.freq == 0
+
+
+def test_cdr_search_with_live_words():
+    # live words at P = 128: failures come from the slicer errors of real words
+    cfg = "NRX_CFG_LR"
+    for limit in (0, 40, 200, 100000):
+        ctrl = default_ctrl(search=1, dwell=8, step=20000, limit=limit, lock_error=10)
+        run_loop_case(cfg, ctrl, 0, 70, 11, invalid=(9,), quiet=(40,))
+
+
+def test_frequency_write_precedence_and_clamp():
+    bench = Bench("NRX_CFG_LL_P8")
+    for value, expected in ((0x7FFFFF, m.CDR_FREQ_MAX), (0x800000, -m.CDR_FREQ_MAX), (-5 & 0xFFFFFF, -5)):
+        step, error = bench.write(0x810, value)
+        assert not error
+        assert bench.lane.cdr.freq != expected or value == 0  # not yet at W
+        bench.edge()
+        assert bench.lane.cdr.freq == expected
+    # no field lane strobed, no load
+    bench.write(0x810, 1234, strb=0x8)
+    bench.edge()
+    assert bench.lane.cdr.freq == -5
+    assert bench.read(0x810) == ((-5 & 0xFFFFFF), 0)
+    # a write during search mode wins over the grid for one edge
+    bench.write(0x808, 1000 | 50 << 16)
+    bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+    bench.write(0x810, 777)
+    bench.edge()
+    assert bench.lane.cdr.freq == 777
+    bench.edge()
+    assert bench.lane.cdr.freq == 0
+
+
+def test_cdr_datapath_reset_holds_loop():
+    bench = Bench("NRX_CFG_LL_P4")
+    bench.write(0x810, 200000)
+    for _ in range(30):
+        bench.edge()
+    step, _ = bench.write(0x010, 1)
+    code = bench.after[step].interp_code
+    theta = bench.lane.cdr.theta
+    assert bench.read(0x810) == (0, 1)
+    assert bench.write(0x810, 5)[1] == 1
+    for _ in range(40):
+        bench.edge()
+        assert bench.after[-1].interp_code == code and not bench.after[-1].pcs_slip
+    assert bench.lane.cdr.theta == theta
+    step, _ = bench.write(0x010, 0)
+    bench.edge()
+    assert bench.lane.cdr.theta == (theta + bench.lane.cdr.freq) % PHASE_SPAN
+
+
+def test_register_reset_values_match_header():
+    text = (ROOT / "sw" / "nrx_regs.h").read_text()
+    resets = {}
+    shifts = dict(re.findall(r"#define (NRX_\w+)_SHIFT (\d+)u", text))
+    values = dict(re.findall(r"#define (NRX_\w+)_RESET (0x[0-9A-F]+)u", text))
+    addrs = dict(re.findall(r"#define (NRX_\w+)_ADDR (0x[0-9A-F]+)u", text))
+    checked = 0
+    bench = Bench("NRX_CFG_LR")
+    for reg, addr in addrs.items():
+        fields = [name for name in shifts if name.startswith(reg + "_") and name in values]
+        if not fields:
+            continue
+        resets[reg] = sum(int(values[name], 16) << int(shifts[name]) for name in fields)
+        seen, error = bench.read(int(addr, 16))
+        if reg.startswith("NRX_LANE_CONFIG") or reg.startswith("NRX_LANE_ID"):
+            continue
+        assert not error, reg
+        assert seen == resets[reg], (reg, hex(seen), hex(resets[reg]))
+        checked += 1
+    assert checked >= 20
+    assert resets["NRX_CDR_CTRL"] == 0xB2920004
+
+
+def test_cdr_status_reads():
+    bench = Bench("NRX_CFG_LL_P8")
+    bench.write(0x810, 0x10001)
+    for _ in range(5):
+        bench.edge()
+    # a read returns the state after the edge before the access edge
+    for addr, state in ((0x818, lambda cdr: cdr.theta), (0x814, lambda cdr: cdr.code),
+                        (0x81C, lambda cdr: cdr.freq)):
+        bench.edge(m.Inputs(1, 0, bench.idle_word, m.Apb(1, 0, 0, addr, 0, 0)))
+        expected = state(bench.lane.cdr)
+        apb = m.Apb(1, 1, 0, addr, 0, 0)
+        assert bench.lane.outputs(apb).prdata == expected
+        bench.edge(m.Inputs(1, 0, bench.idle_word, apb))
+        assert state(bench.lane.cdr) != expected or addr == 0x81C
+    for addr in (0x814, 0x818, 0x81C, 0x820):
+        assert bench.write(addr, 0)[1] == 1
+    bench.write(0x810, -3 & 0xFFFFFF)
+    bench.edge()
+    assert bench.read(0x81C) == ((-3) & 0xFFFFFF, 0)
+
+
+# EVENTS AND INTERRUPTS
+def inject(lane, **amounts):
+    """Events presented to the counters before the next edge."""
+    for name, amount in amounts.items():
+        lane.events.presented[m.EVENT_NAMES.index(name)] += amount
+
+
+def test_clip_counter_and_interrupt():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    bench = Bench(cfg)
+    bench.write(0x018, 0x01)
+    word = np.zeros(cfg.par, np.int64)
+    word[[0, 3, 5]] = [127, -128, 127]
+    step = bench.edge(word=word, valid=1)
+    bench.edge()
+    bench.edge()
+    # the count is registered at edge 2 and counted at the next edge
+    assert bench.after[step + 1].irq == 0 and bench.after[step + 2].irq == 1
+    bench.edge(word=word, valid=0)  # invalid words count nothing
+    for _ in range(3):
+        bench.edge()
+    assert bench.read(0x020) == (3, 0)
+    assert bench.read(0x020) == (0, 0)
+    bench.write(0x014, 1)
+    assert bench.after[-1].irq == 0
+    assert bench.read(0x014) == (0, 0)
+
+
+def test_counter_read_and_snapshot_edges():
+    lane = m.Lane("NRX_CFG_LL_P4")
+    lane.step(m.Inputs(0, 0, np.zeros(4)))
+    for _ in range(4):
+        lane.step(m.Inputs(1, 0, np.zeros(4)))
+    events = lane.events
+    idle = np.zeros(4)
+
+    def access(addr, data=0, write=0):
+        inject(lane, swap=2, flag=5)
+        lane.step(m.Inputs(1, 0, idle, m.Apb(1, 0, write, addr, data, 0xF)))
+        inject(lane, swap=2, flag=5)
+        apb = m.Apb(1, 1, write, addr, data, 0xF)
+        seen = lane.outputs(apb)
+        lane.step(m.Inputs(1, 0, idle, apb))
+        return seen.prdata
+
+    # events presented before the setup edge and before the access edge W
+    assert access(0x024) == 2
+    assert events.count[1] == 2  # the read at W restarted from the increment of W
+    assert access(0x024) == 4
+    assert events.count[1] == 2
+    access(0x01C, 1, write=1)  # capture
+    assert events.snap[1] == 4 and events.count[1] == 6
+    access(0x01C, 3, write=1)  # capture and clear
+    assert events.snap[1] == 8 and events.count[1] == 2
+    assert events.snap[4] == 35 and events.count[4] == 5
+    assert lane.registers.read(0x044) == (8, 0)
+    assert lane.registers.write_error(0x024, 0, 0xF) == 1
+    assert lane.registers.write_error(0x044, 0, 0xF) == 1
+    assert lane.registers.write_error(0x034, 0, 0xF) == 1
+
+
+def test_status_clear_loses_to_event():
+    lane = m.Lane("NRX_CFG_LL_P4")
+    lane.step(m.Inputs(0, 0, np.zeros(4)))
+    for _ in range(4):
+        lane.step(m.Inputs(1, 0, np.zeros(4)))
+    inject(lane, wrap=1)
+    lane.step(m.Inputs(1, 0, np.zeros(4)))
+    assert lane.events.status == 0b100
+    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 0, 1, 0x014, 0x4, 0xF)))
+    inject(lane, wrap=1)
+    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 1, 1, 0x014, 0x4, 0xF)))
+    assert lane.events.status == 0b100  # the event on the clearing edge wins
+    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 0, 1, 0x014, 0x4, 0x2)))
+    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 1, 1, 0x014, 0x4, 0x2)))
+    assert lane.events.status == 0b100  # lane 0 not strobed
+    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 0, 1, 0x014, 0x4, 0x1)))
+    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 1, 1, 0x014, 0x4, 0x1)))
+    assert lane.events.status == 0
+
+
+def test_counter_saturation():
+    lane = m.Lane("NRX_CFG_LL_P4")
+    lane.step(m.Inputs(0, 0, np.zeros(4)))
+    for _ in range(4):
+        lane.step(m.Inputs(1, 0, np.zeros(4)))
+    lane.events.count[4] = m.COUNT_MAX - 3
+    inject(lane, flag=2)
+    lane.step(m.Inputs(1, 0, np.zeros(4)))
+    assert lane.events.count[4] == m.COUNT_MAX - 1 and lane.events.status == 0
+    inject(lane, flag=7)
+    lane.step(m.Inputs(1, 0, np.zeros(4)))
+    assert lane.events.count[4] == m.COUNT_MAX and lane.events.status == 0x10
+
+
+def code_wraps(codes):
+    """Steps at which the code passed between 63 and 0, from the code alone."""
+    steps = []
+    for step in range(1, len(codes)):
+        forward = (codes[step] - codes[step - 1]) % 64
+        if forward and forward <= 4 and codes[step] < codes[step - 1]:
+            steps.append(step)
+        elif forward >= 60 and codes[step] > codes[step - 1]:
+            steps.append(step)
+    return steps
+
+
+def test_event_counts_of_a_run():
+    cfg = m.CONFIGS["NRX_CFG_LR"]
+    _, bench = run_loop_case("NRX_CFG_LR", default_ctrl(integral=1), 150000, 50, 12, invalid=(7,))
+    bench.write(0x700, 12)  # flag every slot within 12 of a threshold
+    bench.write(0x018, 0x1F)
+    for word in channel_words(cfg, 20, 40, 13):
+        bench.edge(word=word, valid=1)
+    for _ in range(cfg.latency + 3):
+        bench.edge()
+    flags = sum(int(np.count_nonzero(out.pcs_flag)) for out in bench.after if out.pcs_valid)
+    slips = sum(1 for out in bench.after if out.pcs_valid and out.pcs_slip)
+    assert flags > 0 and slips > 0
+    assert bench.read(0x030) == (flags, 0)
+    assert bench.read(0x02C) == (slips, 0)
+    count, _ = bench.read(0x028)
+    last = len(bench.after) - 1
+    wraps = code_wraps([out.interp_code for out in bench.after[:last - 1]])
+    assert count == len(wraps) > 0
+    assert bench.after[-1].irq == 1
+
+
+def test_corr_write_refused_while_loop_runs():
+    bench = Bench("NRX_CFG_LL_P8")
+    bench.write(0x100, 0x000AAA06)  # offset loop running
+    assert bench.write(0x184, 0x5, strb=0x1)[1] == 1
+    assert bench.write(0x184, 0x3000000, strb=0xC)[1] == 0
+    bench.write(0x010, 1)  # loops do not run in the datapath reset
+    assert bench.write(0x184, 0x5, strb=0x1)[1] == 0
+
+
+# TRACE CHECKER
+def test_trace_checker_compares_clock_recovery(tmp_path=None):
+    folder = Path(tmp_path or "/tmp")
+    cfg = m.CONFIGS["NRX_CFG_LL"]
+    bench = Bench(cfg)
+    inputs = [m.Inputs(0, 0, np.zeros(cfg.par, np.int64))] + [m.Inputs(1, 0, np.zeros(cfg.par, np.int64))] * 4
+    for addr, data in ((0x900, 2), (0x810, 150000), (0x800, ctrl_word(default_ctrl(integral=1))),
+                       (0x018, 0x1F)):
+        for phase in (0, 1):
+            inputs.append(m.Inputs(1, 0, np.zeros(cfg.par, np.int64), m.Apb(1, phase, 1, addr, data, 0xF)))
+    for word in channel_words(cfg, 80, 0, 14):
+        inputs.append(m.Inputs(1, 1, word))
+    for addr in (0x814, 0x818, 0x81C, 0x028, 0x014):
+        for phase in (0, 1):
+            inputs.append(m.Inputs(1, 0, np.zeros(cfg.par, np.int64), m.Apb(1, phase, 0, addr, 0, 0)))
+    del bench
+
+    def write(path, corrupt):
+        lane = m.Lane(cfg)
+        lines = [f"# nrx-trace v1 cfg={cfg.name} P={cfg.par}"]
+        slips = 0
+        for cycle, inp in enumerate(inputs):
+            if not inp.rst_n:
+                lane.port_reset()
+            out = lane.outputs(inp.apb)
+            code, slip = out.interp_code, out.pcs_slip
+            slips += slip
+            if corrupt == "code" and cycle == 60:
+                code ^= 1
+            if corrupt == "slip" and slip and slips == 2:
+                slip = 0
+            a = inp.apb
+            lines.append(" ".join([
+                str(cycle), f"{inp.rst_n:x}", f"{inp.adc_valid:x}",
+                f"{m.pack_bits(np.asarray(inp.adc_data) & 0xFF, 8):0{2 * cfg.par}x}",
+                f"{a.psel:x}", f"{a.penable:x}", f"{a.pwrite:x}", f"{a.paddr:03x}", f"{a.pwdata:08x}",
+                f"{a.pstrb:x}", f"{out.pready:x}", f"{out.prdata:08x}", f"{out.pslverr:x}",
+                f"{code:02x}", f"{out.vga_code:02x}", f"{out.ctle_code:x}",
+                "0" * ((6 * cfg.sub_adcs + 3) // 4), f"{out.pcs_valid:x}",
+                f"{m.pack_bits(out.pcs_data, 2):0{cfg.par // 2}x}",
+                f"{m.pack_bits(out.pcs_flag, 1):0{cfg.par // 4}x}", f"{slip:x}",
+                f"{out.pcs_slip_repeat:x}", f"{out.irq:x}"]))
+            lane.step(inp)
+        Path(path).write_text("\n".join(lines) + "\n")
+        return slips
+
+    good = folder / "nrx_cdr_good.trace"
+    assert write(good, None) >= 2
+    assert check_trace.main([str(good)]) == 0
+    for corrupt in ("code", "slip"):
+        bad = folder / f"nrx_cdr_bad_{corrupt}.trace"
+        write(bad, corrupt)
+        assert check_trace.main([str(bad)]) == 1
+        group = "--no-interp" if corrupt == "code" else "--no-slip"
+        assert check_trace.main([str(bad), group]) == 0
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, func in sorted(globals().items()):
+        if name.startswith("test_") and callable(func):
+            try:
+                func()
+                print(f"ok   {name}")
+            except Exception as error:  # report every failure, then exit non-zero
+                failed += 1
+                print(f"FAIL {name}: {error!r}")
+    sys.exit(1 if failed else 0)
