@@ -34,9 +34,13 @@ all: lint test elab
 LINT_TARGETS := $(addprefix lint-verilator-,$(BUILD_TOPS) $(PROOF_CFGS)) \
                 $(addprefix lint-slang-,$(BUILD_TOPS) $(PROOF_CFGS))
 
-.PHONY: $(LINT_TARGETS)
+.PHONY: $(LINT_TARGETS) lint-all
 
-lint: $(LINT_TARGETS)
+# The runs are independent, so they share the machine's cores.
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint-all
+
+lint-all: $(LINT_TARGETS)
 	@echo "lint passed: $(words $(LINT_TARGETS)) runs"
 
 $(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
