@@ -281,27 +281,31 @@ module nrx_adc_if
   logic        [Subs-1:0][GainAccW-1:0] gain_acc_next;
   logic signed [Subs-1:0][SkewAccW-1:0] skew_acc_next;
 
+  typedef logic signed [SumW+3:0] acc_sum_t;
+
+  localparam acc_sum_t OffMax = (acc_sum_t'(1) <<< (OffAccW - 1)) - 1;
+  localparam acc_sum_t OffMin = -(acc_sum_t'(1) <<< (OffAccW - 1));
+  localparam acc_sum_t GainMax = (acc_sum_t'(1) <<< GainAccW) - 1;
+  localparam acc_sum_t SkewMax = (acc_sum_t'(1) <<< (SkewAccW - 1)) - 1;
+  localparam acc_sum_t SkewMin = -(acc_sum_t'(1) <<< (SkewAccW - 1));
+
   always_comb begin
-    logic signed [SumW+3:0] sum;
+    acc_sum_t sum;
     for (int j = 0; j < Subs; j++) begin
-      sum = (SumW + 4)'($signed(offset_acc_q[j])) + step_delta(offset_dir_q[j], ctrl_i.offset_step);
-      if (sum > (SumW + 4)'({1'b0, {(OffAccW - 1) {1'b1}}}))
-        offset_acc_next[j] = {1'b0, {(OffAccW - 1) {1'b1}}};
-      else if (sum < -(SumW + 4)'({1'b1, {(OffAccW - 1) {1'b0}}}))
-        offset_acc_next[j] = {1'b1, {(OffAccW - 1) {1'b0}}};
-      else offset_acc_next[j] = sum[OffAccW-1:0];
+      sum = acc_sum_t'($signed(offset_acc_q[j])) + step_delta(offset_dir_q[j], ctrl_i.offset_step);
+      if (sum > OffMax) sum = OffMax;
+      if (sum < OffMin) sum = OffMin;
+      offset_acc_next[j] = sum[OffAccW-1:0];
 
-      sum = (SumW + 4)'({1'b0, gain_acc_q[j]}) + step_delta(gain_dir_q[j], ctrl_i.gain_step);
-      if (sum > (SumW + 4)'({GainAccW{1'b1}})) gain_acc_next[j] = '1;
-      else if (sum < 0) gain_acc_next[j] = '0;
-      else gain_acc_next[j] = sum[GainAccW-1:0];
+      sum = acc_sum_t'({1'b0, gain_acc_q[j]}) + step_delta(gain_dir_q[j], ctrl_i.gain_step);
+      if (sum > GainMax) sum = GainMax;
+      if (sum < 0) sum = '0;
+      gain_acc_next[j] = sum[GainAccW-1:0];
 
-      sum = (SumW + 4)'($signed(skew_acc_q[j])) + step_delta(skew_dir_delay_q[j], ctrl_i.skew_step);
-      if (sum > (SumW + 4)'({1'b0, {(SkewAccW - 1) {1'b1}}}))
-        skew_acc_next[j] = {1'b0, {(SkewAccW - 1) {1'b1}}};
-      else if (sum < -(SumW + 4)'({1'b1, {(SkewAccW - 1) {1'b0}}}))
-        skew_acc_next[j] = {1'b1, {(SkewAccW - 1) {1'b0}}};
-      else skew_acc_next[j] = sum[SkewAccW-1:0];
+      sum = acc_sum_t'($signed(skew_acc_q[j])) + step_delta(skew_dir_delay_q[j], ctrl_i.skew_step);
+      if (sum > SkewMax) sum = SkewMax;
+      if (sum < SkewMin) sum = SkewMin;
+      skew_acc_next[j] = sum[SkewAccW-1:0];
     end
   end
 
