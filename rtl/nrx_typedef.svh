@@ -6,30 +6,30 @@
 `define NRX_TYPEDEF_SAMPLE_WORD(name, cfg) \
   typedef struct packed { \
     logic valid; \
-    logic [(cfg).par-1:0][nrx_pkg::NRX_X_W-1:0] sample; \
+    logic [cfg.par-1:0][nrx_pkg::NRX_X_W-1:0] sample; \
   } name;
 
 // Equalized word y
 `define NRX_TYPEDEF_EQ_WORD(name, cfg) \
   typedef struct packed { \
     logic valid; \
-    logic [(cfg).par-1:0][nrx_pkg::NRX_Y_W-1:0] sample; \
+    logic [cfg.par-1:0][nrx_pkg::NRX_Y_W-1:0] sample; \
   } name;
 
 // Decided symbols (level index 0..3 for -3, -1, +1, +3) with reliability flags
 `define NRX_TYPEDEF_DEC_WORD(name, cfg) \
   typedef struct packed { \
     logic valid; \
-    logic [(cfg).par-1:0][nrx_pkg::NRX_SYM_W-1:0] symbol; \
-    logic [(cfg).par-1:0] flag; \
+    logic [cfg.par-1:0][nrx_pkg::NRX_SYM_W-1:0] symbol; \
+    logic [cfg.par-1:0] flag; \
   } name;
 
 // PCS word: two Gray bits a slot, slot m in bits 2m+1 (msb) and 2m
 `define NRX_TYPEDEF_PCS_WORD(name, cfg) \
   typedef struct packed { \
     logic valid; \
-    logic [2*(cfg).par-1:0] data; \
-    logic [(cfg).par-1:0] flag; \
+    logic [2*cfg.par-1:0] data; \
+    logic [cfg.par-1:0] flag; \
     logic slip; \
     logic slip_repeat; \
   } name;
