@@ -108,9 +108,6 @@ class Timing:
     # otherwise, "gated" is the detector gating, "hold" keeps it over invalid words
     cdr_low_density: str = "valid"
     search_counts_last_edge: bool = True  # the lock test includes the last edge's failures
-    # clipped sample: "adc" is a raw ADC code of -128 or +127, "correction" is a
-    # corrected sample that saturated
-    clip_rule: str = "adc"
 
 
 # FIXED-POINT HELPERS
@@ -129,13 +126,12 @@ def to_signed(value, width):
 
 
 # CORRECTION
-def correct(samples, offset, gain, sub_adcs, saturate=True):
+def correct(samples, offset, gain, sub_adcs):
     samples = np.asarray(samples, dtype=np.int64)
     index = np.arange(samples.size) % sub_adcs
     off = np.asarray(offset, dtype=np.int64)[index]
     gn = np.asarray(gain, dtype=np.int64)[index]
-    value = round_shift((4 * samples - off) * gn, 11)
-    return sat(value, X_W) if saturate else value
+    return sat(round_shift((4 * samples - off) * gn, 11), X_W)
 
 
 # FFE
@@ -388,9 +384,6 @@ class Fields:
     def ctle_code(self):
         return (self.agc_ctrl >> 16) & 0xF
 
-    @property
-    def adc_loops_frozen(self):
-        return (self.adc_ctrl & 0x7) == 0x7
 
 
 # REGISTER MAP
@@ -455,13 +448,14 @@ class Registers:
             if offset == 0x000:
                 return f.adc_ctrl, 0
             if 0x040 <= offset < 0x060:
-                return (0 if f.adc_loops_frozen and not lane.adc_loops_ran else None), 0
+                first = (offset - 0x040) >> 2 << 2
+                codes = [int(lane.adc.skew[j]) & 0x3F if j < cfg.sub_adcs else 0
+                         for j in range(first, first + 4)]
+                return codes[0] | codes[1] << 8 | codes[2] << 16 | codes[3] << 24, 0
             if 0x080 <= offset < 0x100:
                 index = (offset - 0x080) >> 2
                 if index >= cfg.sub_adcs:
                     return 0, 1
-                if lane.adc_loops_ran:
-                    return None, 0
                 return (int(f.offset[index]) & 0xFF) | int(f.gain[index]) << 16, 0
             return 0, 1
         if block == BLOCK_AGC:
@@ -540,11 +534,7 @@ class Registers:
             return 1, []
         if block == BLOCK_ADC_IF:
             if offset == 0x000:
-                def control():
-                    f.adc_ctrl = data & 0x000FFF07
-                    if not f.adc_loops_frozen:
-                        lane.adc_loops_ran = True
-                return 0, [control]
+                return 0, [assign("adc_ctrl", data & 0x000FFF07)]
             if 0x080 <= offset < 0x100:
                 index = (offset - 0x080) >> 2
                 offset_running = lane.dp_rst_n and not f.adc_ctrl & 1
@@ -605,6 +595,65 @@ class Registers:
         if block == BLOCK_DEMAP:
             return 0, [assign("precode_en", data & 1), assign("data_mode", data >> 1 & 1)]
         return 1, []
+
+
+# SUB-ADC CALIBRATION
+ADC_LOOPS = (  # name, freeze bit, step field shift, accumulator low and high end
+    ("offset", 0, 8, -(1 << (OFF_W + 15)), (1 << (OFF_W + 15)) - 1),
+    ("gain", 1, 12, 0, (1 << (GAIN_W + 16)) - 1),
+    ("skew", 2, 16, -(1 << (SKEW_W + 15)), (1 << (SKEW_W + 15)) - 1),
+)
+
+
+def adc_directions(x, before, sub_adcs):
+    """Offset, gain and skew directions of every sub-ADC for one corrected word.
+
+    before is the word x held one edge earlier, which gives x(-1) when valid.
+    """
+    x = np.asarray(x, dtype=np.int64)
+    columns = x.reshape(-1, sub_adcs)
+    level = columns.sum(axis=0)
+    magnitude = np.abs(columns).sum(axis=0)
+    previous = np.concatenate([[before.data[-1] if before.valid else 0], x[:-1]])
+    pair = previous * x
+    second = pair.reshape(-1, sub_adcs).sum(axis=0)  # pairs whose later sample is from j
+    skew = np.roll(second, -1) - second
+    return (np.sign(sub_adcs * level - level.sum()), np.sign(magnitude.sum() - sub_adcs * magnitude),
+            np.sign(skew))
+
+
+class AdcLoops:
+    """Background offset, gain and skew loops of nrx_adc_if."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.skew = np.zeros(cfg.sub_adcs, dtype=np.int64)
+        self.accumulator = {name: np.zeros(cfg.sub_adcs, dtype=np.int64) for name, *_ in ADC_LOOPS}
+        self.datapath_reset()
+
+    def datapath_reset(self):
+        self.line = [INVALID] * 3  # directions registered at edges 3, 4 and 5
+        self.run = {name: False for name, *_ in ADC_LOOPS}
+
+    def values(self, fields):
+        return {"offset": fields.offset, "gain": fields.gain, "skew": self.skew}
+
+    def edge(self, x_word, x_before, fields):
+        word = self.line[-1]
+        values = self.values(fields)
+        for index, (name, freeze_bit, step_shift, low, high) in enumerate(ADC_LOOPS):
+            frozen = fields.adc_ctrl >> freeze_bit & 1
+            if not frozen and not self.run[name]:
+                self.accumulator[name] = values[name] << 16
+            elif not frozen and word.valid:
+                step = 1 << (fields.adc_ctrl >> step_shift & 0xF)
+                total = np.clip(self.accumulator[name] + word.data[index] * step, low, high)
+                self.accumulator[name] = total
+                values[name][:] = total >> 16
+            self.run[name] = not frozen
+
+        entry = Word(True, adc_directions(x_word.data, x_before, self.cfg.sub_adcs)) if x_word.valid else INVALID
+        self.line = [entry] + self.line[:-1]
 
 
 # CLOCK RECOVERY
@@ -870,9 +919,7 @@ INVALID = Word(False)
 class Lane:
     """Cycle model of nrx_top: one call of step() is one rising clock edge.
 
-    Outputs that the model cannot predict are None. The offset, gain and skew
-    loops are modelled only while frozen, so once one has run every output
-    that depends on the corrected samples is None.
+    Outputs that the model cannot predict are None.
     """
 
     def __init__(self, cfg, timing=None):
@@ -893,11 +940,11 @@ class Lane:
         self.ready = 0
         self.dp_rst_n = 0
         self.pending = []
-        self.adc_loops_ran = False
         self.unmodelled_reason = None
         self.snapshot = (self.fields.level.copy(), self.fields.target)
         self.table = level_tables(*self.snapshot)
         self.cdr = Cdr(cfg, self.timing)
+        self.adc = AdcLoops(cfg)
         self.events = Events()
         zero = self._zero_metrics(self.table)
         self.bm_line = [Word(False, zero)] * 3
@@ -916,6 +963,7 @@ class Lane:
         self.precode_flag = False
         self.pcs = Word(False, (np.zeros(par, dtype=np.int64), np.zeros(par, dtype=bool)))
         self.cdr.datapath_reset()
+        self.adc.datapath_reset()
 
     def unmodelled(self, reason):
         self.unmodelled_reason = self.unmodelled_reason or reason
@@ -953,11 +1001,11 @@ class Lane:
             else:
                 value, pslverr = self.registers.read(apb.paddr)
                 prdata = value if not pslverr else 0
-        skew = np.zeros(self.cfg.sub_adcs, dtype=np.int64)
+        skew = self.adc.skew & 0x3F
         unknown = self.unmodelled_reason is not None
         slip, repeat = (None, None) if unknown else self.cdr.slip
         return Outputs(interp_code=None if unknown else self.cdr.code, vga_code=f.vga_code,
-                       ctle_code=f.ctle_code, skew_code=None if self.adc_loops_ran else skew,
+                       ctle_code=f.ctle_code, skew_code=skew,
                        pcs_valid=None if unknown else int(self.pcs.valid),
                        pcs_data=data, pcs_flag=flag, pcs_slip=slip, pcs_slip_repeat=repeat,
                        pready=ready, prdata=prdata, pslverr=pslverr,
@@ -969,9 +1017,6 @@ class Lane:
         if not inputs.rst_n:
             self.port_reset()
             return self.outputs()
-        if self.adc_loops_ran:
-            self.unmodelled("sub-ADC calibration loops")
-
         cfg = self.cfg
         f = self.fields
         dp_active = self.dp_rst_n == 1
@@ -1032,13 +1077,13 @@ class Lane:
         src = self.adc_word
         if src.valid:
             x_new = Word(True, correct(src.data, f.offset, f.gain, cfg.sub_adcs))
-            if t.clip_rule == "adc":
-                clipped = (src.data == -128) | (src.data == 127)
-            else:
-                clipped = correct(src.data, f.offset, f.gain, cfg.sub_adcs, saturate=False) != x_new.data
+            clipped = (src.data == -128) | (src.data == 127)
             self.events.present("clip", np.count_nonzero(clipped))
         else:
             x_new = INVALID
+
+        # edges 3 to 6: calibration loops, after the correction of this edge
+        self.adc.edge(self.x_line[0], self.x_line[1], f)
 
         # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]
