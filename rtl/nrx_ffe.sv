@@ -131,7 +131,6 @@ module nrx_ffe
         .CFG(CFG)
     ) u_slot (
         .clk_i   (clk_i),
-        .valid_i (product_valid_q),
         .window_i(window[k+:Taps]),
         .coef_i  (active_q),
         .y_o     (y_sample[k])
@@ -173,6 +172,13 @@ module nrx_ffe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_en && adapt_owns_i |-> write_tap != MainTap && write_tap != FirstPreTap)
   else $error("nrx_ffe: adaptation wrote the main cursor or the first pre-cursor tap");
+
+  for (genvar k = 0; k < Par; k++) begin : g_sum_range
+    sum_in_range_a :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        product_valid_q |-> g_slot[k].u_slot.sum_in_range)
+    else $error("nrx_ffe: tap sum of slot %0d outside the accumulator range", k);
+  end
 
   valid_pipeline_a :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) ##3 y_o.valid == $past(x_i.valid, 3))

@@ -5,7 +5,6 @@ module nrx_ffe_slot
     parameter nrx_cfg_t CFG = NRX_CFG_LR
 ) (
     input  logic                                clk_i,
-    input  logic                                valid_i,   // group sums hold a valid word
     input  logic [CFG.taps-1:0][   NRX_X_W-1:0] window_i,  // window_i[j] is x(k - post + j)
     input  logic [CFG.taps-1:0][NRX_COEF_W-1:0] coef_i,
     output logic [ NRX_Y_W-1:0]                 y_o
@@ -76,12 +75,13 @@ module nrx_ffe_slot
 
   assign y_o = y_q;
 
-  // ASSERTIONS
+  // RANGE FLAG
+  // The parent asserts on it, because only the parent knows when the group
+  // sums hold a valid word.
 `ifndef SYNTHESIS
-  sum_in_range_a :
-  assert property (@(posedge clk_i) valid_i |-> (sum - Half <= SumBound) &&
-                                                               (sum - Half >= -SumBound))
-  else $error("nrx_ffe_slot: tap sum outside the accumulator range");
+  logic sum_in_range;
+
+  assign sum_in_range = (sum - Half <= SumBound) && (sum - Half >= -SumBound);
 `endif
 
 endmodule

@@ -174,3 +174,29 @@ as zero.
      - active tap t (``stat.active``)
 
 The swap count is kept with the other event counters from ``stat.swapped``.
+
+Verification
+------------
+
+The unit testbench (``make test``, tests ``ffe_unit`` and
+``ffe_unit_random_init``) runs the long-reach and low-latency configurations
+at P=128 and ``NRX_CFG_LR_P8`` side by side. Its reference is a direct
+convolution of the slot stream written in the testbench, with its own model of
+both banks. It checks every output word and both banks on every cycle, under
+random words with invalid gaps, random writes from both sources with ownership
+changes, swaps from either source and from both on one edge, saturation
+corners, a datapath reset and a port reset in mid-traffic. The run fails if a
+counted case (a swap under traffic, a same-edge swap, each kind of refused
+write, saturation at both limits) was never reached.
+
+The proof ``ffe_no_mix`` (``make formal``) runs at ``NRX_CFG_LL_P8`` with free
+words, bank requests, ownership and datapath reset. Its checker keeps the two
+banks from the requests alone and asserts on every edge that both banks match,
+and that every valid output word equals the direct convolution of that word
+and its neighbours with the one bank active between the word's edges 3 and 4.
+Bounded model checking runs to depth 10 and k-induction at depth 6 proves the
+properties for every depth. The proof merges the checker's copies of the
+sample registers with the design's, so that the solver sees the products as
+shared terms. Both copies load the same input on every edge and neither is read
+before the first edge after reset, so no reachable behaviour is lost. The same
+checker runs as concurrent assertions in the unit testbench.

@@ -146,3 +146,14 @@ The register block builds these fields on ``nrx_levels_ctrl_t`` and
    * - ``THRESHOLD[m].VALUE``, m = 0 to 2
      - R
      - ``stat.threshold[m]``
+
+Verification
+------------
+
+The unit testbench (``make test``, test ``levels_unit``) writes random levels
+and targets from both sources, often on consecutive edges and on the same
+field at one edge, and includes the extreme products (a.L(h) of +128). On every
+cycle it compares all 31 table values, the copies of L and A and the status
+with the formulas above, applied to its own model of the registers two edges
+earlier, so a table that mixes two snapshots or switches on another edge
+fails. A port reset in mid-run is included.
