@@ -83,9 +83,14 @@ module nrx_tb #(
 
   // TRACE
   int trace_fd = 0;
+  bit trace_armed = 1'b0;
 
+  // The trace starts one edge into the first port reset. From a random start
+  // the synchronized reset can already be low, so it sees no falling edge and
+  // the flops behind it reset only at the first rising edge.
   always @(posedge clk) begin
-    if (trace_fd != 0) begin
+    if (rst_n === 1'b0) trace_armed <= 1'b1;
+    if (trace_fd != 0 && trace_armed) begin
       $fwrite(trace_fd, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
               edge_count, rst_n, adc_valid, adc_data, apb_req.psel, apb_req.penable,
               apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb, apb_rsp.pready,

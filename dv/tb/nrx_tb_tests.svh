@@ -148,6 +148,12 @@ task automatic test_apb_smoke(longint seed);
   // Everything that the test wrote is back at its reset value
   repeat (4) @(posedge clk);
   check_reset_values(1'b0);
+
+  // The lane still carries words
+  reg_write("cdr.CTRL", 32'h1);
+  reg_write("demap.CTRL", 32'h2);
+  repeat (8) @(posedge clk);
+  check_marker_latency(seed);
 endtask
 
 // RESETS UNDER TRAFFIC
