@@ -27,3 +27,19 @@ SBY             ?= sby
 # SYNTHESIS, PLACE AND ROUTE, EQUIVALENCE
 PNR             ?= laypnr
 EQUIV           ?= eqcheck
+
+# SYNTHESIS
+# Slow corner of the ASAP7 kit, regular threshold cells. The barred cells are
+# the kit's own list for the flow: fractional drive strengths, scan flip-flops
+# and clock gates.
+SYNTH_LIB_DIR   ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS      ?= $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+                     AO_RVT_SS_nldm_211120.lib.gz \
+                     INVBUF_RVT_SS_nldm_220122.lib.gz \
+                     OA_RVT_SS_nldm_211120.lib.gz \
+                     SEQ_RVT_SS_nldm_220123.lib \
+                     SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS   ?= 8
+SYNTH_RUN       := SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+                   SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) $(TOOLS_DIR)/synth.tcl
