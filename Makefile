@@ -1,4 +1,4 @@
-# Lint, tests, elaboration, proofs and mutants of the lane. Every tool is
+# Lint, tests, elaboration, synthesis, proofs and mutants of the lane. Every tool is
 # named in tools/flow.mk.
 include tools/flow.mk
 
@@ -25,7 +25,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-verilator elab formal mutants mutants-ci clean
+.PHONY: all lint test test-verilator elab synth synth-unit formal mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -94,6 +94,37 @@ $(ELAB_TARGETS): elab-%:
 	@echo "elab $*"
 	@$(SYNTH_LINT) --top $* -F $(FILELIST_$*) \
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+
+# SYNTHESIS
+# Each run writes its netlist and reports to $(BUILD)/syn/TOP and fails on a
+# negative slack. Units run alone at P = 128 inside a top of port registers
+# (syn/nrx_syn_UNIT.sv), for example make synth-unit UNIT=nrx_ffe.
+SYN_DIR     := $(BUILD)/syn
+SYNTH_SDC   := syn/nrx.sdc
+SYNTH_UNITS := nrx_adc_if nrx_ffe nrx_levels nrx_dfe_la nrx_mlse nrx_cdr nrx_demap nrx_regs
+SYNTH_TOP_TARGETS := $(addprefix synth-,$(BUILD_TOPS))
+
+.PHONY: $(SYNTH_TOP_TARGETS)
+
+synth: $(SYNTH_TOP_TARGETS)
+	@echo "synth passed: $(words $(SYNTH_TOP_TARGETS)) tops"
+
+$(SYNTH_TOP_TARGETS): synth-%:
+	@mkdir -p $(SYN_DIR)/$*
+	@echo "synth $*"
+	@$(SYNTH_RUN) $* $(SYN_DIR)/$* $(SYNTH_SDC) $(FILELIST_$*) \
+	  > $(SYN_DIR)/$*/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
+	@cat $(SYN_DIR)/$*/summary.txt
+
+synth-unit:
+	@if [ -z "$(filter $(UNIT),$(SYNTH_UNITS))" ]; then \
+	  echo "synth-unit: UNIT must be one of $(SYNTH_UNITS)"; exit 1; fi
+	@mkdir -p $(SYN_DIR)/$(UNIT)
+	@echo "synth $(UNIT) alone"
+	@$(SYNTH_RUN) nrx_syn_$(UNIT:nrx_%=%) $(SYN_DIR)/$(UNIT) $(SYNTH_SDC) \
+	  rtl/nrx_common.f syn/nrx_syn_$(UNIT:nrx_%=%).sv \
+	  > $(SYN_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$(UNIT)/synth.log; exit 1; }
+	@cat $(SYN_DIR)/$(UNIT)/summary.txt
 
 # FORMAL
 # Every task of every proof must end in PASS. A proof that fails, stays

@@ -1,0 +1,21 @@
+# WORD CLOCK
+set clock_period 2409
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# PORT BUDGET
+# Inputs and outputs take 30% of the period at most and 50 ps at least.
+set max_port_delay [expr {0.30 * $clock_period}]
+set min_port_delay 50
+
+set_input_delay -max $max_port_delay -clock clk [all_inputs -no_clocks]
+set_input_delay -min $min_port_delay -clock clk [all_inputs -no_clocks]
+set_output_delay -max $max_port_delay -clock clk [all_outputs]
+set_output_delay -min $min_port_delay -clock clk [all_outputs]
+
+# RESETS
+# Before placement only data pins are timed. The reset nets are unbuffered
+# until the layout builds their trees, so the port reset and every recovery
+# and removal check at an asynchronous reset pin are cut here and are timed
+# after placement instead.
+set_false_path -from [get_ports rst_ni]
+set_false_path -to [all_registers -async_pins]

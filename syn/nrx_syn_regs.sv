@@ -1,0 +1,116 @@
+// Register block alone at P of 128 between port registers, for unit synthesis.
+`include "nrx_typedef.svh"
+
+module nrx_syn_regs
+  import nrx_pkg::*;
+#(
+    localparam nrx_cfg_t Cfg = NRX_CFG_LR
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input nrx_apb_req_t apb_req_i,
+    input nrx_adcif_stat_t adcif_stat_i,
+    input nrx_ffe_stat_t ffe_stat_i,
+    input logic ffe_owned_i,
+    input nrx_levels_stat_t levels_stat_i,
+    input logic levels_owned_i,
+    input logic target_owned_i,
+    input nrx_cdr_stat_t cdr_stat_i,
+    input nrx_event_t event_i,
+    output nrx_apb_rsp_t apb_rsp_o,
+    output logic dp_reset_o,
+    output logic irq_o,
+    output nrx_adcif_ctrl_t adcif_ctrl_o,
+    output nrx_agc_ctrl_t agc_ctrl_o,
+    output nrx_ffe_ctrl_t ffe_ctrl_o,
+    output nrx_levels_ctrl_t levels_ctrl_o,
+    output nrx_dfe_ctrl_t dfe_ctrl_o,
+    output nrx_mlse_ctrl_t mlse_ctrl_o,
+    output nrx_cdr_ctrl_t cdr_ctrl_o,
+    output nrx_demap_ctrl_t demap_ctrl_o
+);
+
+  `NRX_TYPEDEF_ALL(Cfg)
+
+  // INPUT REGISTERS
+  nrx_apb_req_t apb_req_q;
+  nrx_adcif_stat_t adcif_stat_q;
+  nrx_ffe_stat_t ffe_stat_q;
+  logic ffe_owned_q;
+  nrx_levels_stat_t levels_stat_q;
+  logic levels_owned_q;
+  logic target_owned_q;
+  nrx_cdr_stat_t cdr_stat_q;
+  nrx_event_t event_q;
+
+  always_ff @(posedge clk_i) begin
+    apb_req_q <= apb_req_i;
+    adcif_stat_q <= adcif_stat_i;
+    ffe_stat_q <= ffe_stat_i;
+    ffe_owned_q <= ffe_owned_i;
+    levels_stat_q <= levels_stat_i;
+    levels_owned_q <= levels_owned_i;
+    target_owned_q <= target_owned_i;
+    cdr_stat_q <= cdr_stat_i;
+    event_q <= event_i;
+  end
+
+  // UNIT
+  nrx_apb_rsp_t unit_apb_rsp;
+  logic unit_dp_reset;
+  logic unit_irq;
+  nrx_adcif_ctrl_t unit_adcif_ctrl;
+  nrx_agc_ctrl_t unit_agc_ctrl;
+  nrx_ffe_ctrl_t unit_ffe_ctrl;
+  nrx_levels_ctrl_t unit_levels_ctrl;
+  nrx_dfe_ctrl_t unit_dfe_ctrl;
+  nrx_mlse_ctrl_t unit_mlse_ctrl;
+  nrx_cdr_ctrl_t unit_cdr_ctrl;
+  nrx_demap_ctrl_t unit_demap_ctrl;
+
+  nrx_regs #(
+      .CFG(Cfg),
+      .apb_req_t(nrx_apb_req_t),
+      .apb_rsp_t(nrx_apb_rsp_t)
+  ) u_unit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .dp_rst_ni(rst_ni),
+      .apb_req_i(apb_req_q),
+      .adcif_stat_i(adcif_stat_q),
+      .ffe_stat_i(ffe_stat_q),
+      .ffe_owned_i(ffe_owned_q),
+      .levels_stat_i(levels_stat_q),
+      .levels_owned_i(levels_owned_q),
+      .target_owned_i(target_owned_q),
+      .cdr_stat_i(cdr_stat_q),
+      .event_i(event_q),
+      .apb_rsp_o(unit_apb_rsp),
+      .dp_reset_o(unit_dp_reset),
+      .irq_o(unit_irq),
+      .adcif_ctrl_o(unit_adcif_ctrl),
+      .agc_ctrl_o(unit_agc_ctrl),
+      .ffe_ctrl_o(unit_ffe_ctrl),
+      .levels_ctrl_o(unit_levels_ctrl),
+      .dfe_ctrl_o(unit_dfe_ctrl),
+      .mlse_ctrl_o(unit_mlse_ctrl),
+      .cdr_ctrl_o(unit_cdr_ctrl),
+      .demap_ctrl_o(unit_demap_ctrl)
+  );
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk_i) begin
+    apb_rsp_o <= unit_apb_rsp;
+    dp_reset_o <= unit_dp_reset;
+    irq_o <= unit_irq;
+    adcif_ctrl_o <= unit_adcif_ctrl;
+    agc_ctrl_o <= unit_agc_ctrl;
+    ffe_ctrl_o <= unit_ffe_ctrl;
+    levels_ctrl_o <= unit_levels_ctrl;
+    dfe_ctrl_o <= unit_dfe_ctrl;
+    mlse_ctrl_o <= unit_mlse_ctrl;
+    cdr_ctrl_o <= unit_cdr_ctrl;
+    demap_ctrl_o <= unit_demap_ctrl;
+  end
+
+endmodule
