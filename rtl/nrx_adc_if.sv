@@ -233,12 +233,20 @@ module nrx_adc_if
     end
   end
 
-  // A sub-ADC above the lane average needs more offset and less gain
+  // A sub-ADC above the lane average needs more offset and less gain. Sub-ADC 0
+  // is never stepped, because the loops compare against the lane average and
+  // would otherwise let the common mode of all values walk away.
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < Subs; j++) begin
-      offset_dir_q[j]     <= compare(level_own_q[j], level_total_q);
-      gain_dir_q[j]       <= compare(magnitude_total_q, magnitude_own_q[j]);
-      skew_dir_delay_q[j] <= skew_dir_q[j];
+      if (j == 0) begin
+        offset_dir_q[j]     <= '0;
+        gain_dir_q[j]       <= '0;
+        skew_dir_delay_q[j] <= '0;
+      end else begin
+        offset_dir_q[j]     <= compare(level_own_q[j], level_total_q);
+        gain_dir_q[j]       <= compare(magnitude_total_q, magnitude_own_q[j]);
+        skew_dir_delay_q[j] <= skew_dir_q[j];
+      end
     end
   end
 

@@ -112,12 +112,12 @@ module nrx_regs
   } irq_e;
 
   // Word index inside a block, with its array bounds checked against the build
-  function automatic decode_t array_entry(reg_e kind, logic [7:0] offset, logic [7:0] base,
+  function automatic decode_t array_entry(reg_e entry_kind, logic [7:0] offset, logic [7:0] base,
                                           int unsigned count);
     decode_t    result;
     logic [7:0] word;
     word = (offset - base) >> 2;
-    result.kind = (32'(word) < count) ? kind : RegNone;
+    result.kind = (32'(word) < count) ? entry_kind : RegNone;
     result.index = word[IndexW-1:0];
     return result;
   endfunction
@@ -130,7 +130,7 @@ module nrx_regs
     offset = addr[7:0];
     result = '{kind: RegNone, index: '0};
     if (addr[1:0] == 2'b00) begin
-      unique case (block)
+      case (block)
         BlockLane: begin
           if (offset == 8'h00) result.kind = RegId;
           else if (offset == 8'h04) result.kind = RegConfig0;
@@ -196,13 +196,13 @@ module nrx_regs
     return result;
   endfunction
 
-  function automatic logic read_only(reg_e kind);
-    return kind inside {RegId, RegConfig0, RegConfig1, RegCount, RegSnap, RegAdcSkew,
+  function automatic logic read_only(reg_e reg_kind);
+    return reg_kind inside {RegId, RegConfig0, RegConfig1, RegCount, RegSnap, RegAdcSkew,
                         RegFfeActive, RegThreshold, RegCdrStatus, RegCdrPhase, RegCdrFreq};
   endfunction
 
-  function automatic logic datapath_held(reg_e kind);
-    return kind inside {RegCdrFreqLoad};
+  function automatic logic datapath_held(reg_e reg_kind);
+    return reg_kind inside {RegCdrFreqLoad};
   endfunction
 
   function automatic logic [DataW-1:0] saturating_add(logic [DataW-1:0] count, logic [7:0] inc);
@@ -281,7 +281,7 @@ module nrx_regs
   // READ MUX
   always_comb begin
     read_value = '0;
-    unique case (kind)
+    case (kind)
       RegId:          read_value = {IdMagic, IdVersion};
       RegConfig0: begin
         read_value[0]     = CFG.build;
@@ -374,7 +374,7 @@ module nrx_regs
 
   always_comb begin
     owned_hit = 1'b0;
-    unique case (kind)
+    case (kind)
       RegAdcCorr: owned_hit = (offset_running && strobe[0]) || (gain_running && |strobe[3:2]);
       RegFfeShadow: owned_hit = ffe_owned_i && |strobe[1:0];
       RegLevel: owned_hit = levels_owned_i && strobe[0];

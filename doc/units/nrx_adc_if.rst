@@ -111,6 +111,13 @@ Edge 5 forms one direction a loop and sub-ADC, each +1, 0 or -1:
      - ``sign(E(j))``
      - sub-ADC j is closer to its later neighbour, so it samples late
 
+Sub-ADC 0 is the reference of all three loops, and its three directions are
+always 0. The loops compare every sub-ADC with the lane average, so without a
+reference the common mode of the values would take a random walk (in the gain
+loop it climbs while one sub-ADC is above the average and drives the lane into
+clipping). Sub-ADC 0 keeps the value last written or reset, and the others
+converge to it.
+
 Each value has an accumulator with 16 more bits below its LSB. At edge 6, if
 the loop runs and the word is valid, every accumulator of the loop adds its
 direction times 2^step, where step is the loop's step field (0 to 15), and

@@ -121,6 +121,7 @@ module tb;
       dir[j][1] = sign_of(magnitude_total - Subs * magnitude[j]);
       dir[j][2] = sign_of(skew[j]);
     end
+    dir[0] = '{0, 0, 0};  // the reference sub-ADC
   endtask
 
   function automatic int signed_field(logic [31:0] value, int width);
@@ -282,7 +283,7 @@ module tb;
   real adc_offset[Subs];  // ADC LSB
   real adc_gain[Subs];
   real adc_late[Subs];  // UI
-  real tone_frequency[3] = '{0.0731, 0.1913, 0.3127};
+  real tone_frequency[3] = '{0.0709, 0.1718, 0.2965};  // away from multiples of 1/32
   real tone_phase[3] = '{0.3, 1.7, 4.1};
   longint word_index = 0;
   bit tone_mode = 0;
@@ -393,7 +394,7 @@ module tb;
     // Loop directions against known sub-ADC errors
     tone_mode = 1;
     close_skew = 1;
-    adc_offset[0] = 3.0;  // reads high: its offset must rise
+    adc_offset[Subs-1] = 3.0;  // reads high: its offset must rise
     adc_gain[Subs-1] = 1.25;  // too much gain: its gain must fall
     adc_late[Subs/2] = 0.05;  // samples late: its code must rise
     run_words(LoopWords / 2, 100);
@@ -406,11 +407,11 @@ module tb;
     run_words(LoopWords / 2, 95);
 
     others = 0.0;
-    for (int j = 1; j < Subs; j++) others += real'(signed_field(32'(stat.offset[j]), 8));
+    for (int j = 0; j < Subs - 1; j++) others += real'(signed_field(32'(stat.offset[j]), 8));
     others /= real'(Subs - 1);
-    relative = signed_field(32'(stat.offset[0]), 8) - $rtoi(others);
-    $display("tb: offset of sub-ADC 0 is %0d above the others (model error 12 quarter LSB)",
-             relative);
+    relative = signed_field(32'(stat.offset[Subs-1]), 8) - $rtoi(others);
+    $display("tb: offset of sub-ADC %0d is %0d above the others (model error 12 quarter LSB)",
+             Subs - 1, relative);
     if (relative < 6) fail("offset loop did not move toward the sub-ADC error");
 
     others = 0.0;
@@ -430,6 +431,10 @@ module tb;
     $display("tb: skew code of sub-ADC %0d is %0d above the others (model error %0.1f codes)",
              Subs / 2, relative, adc_late[Subs/2] / SkewStep);
     if (relative < 4) fail("skew loop did not move toward the sub-ADC error");
+
+    if (signed_field(32'(stat.offset[0]), 8) != 0 || stat.gain[0] != 512 || skew_code[0] != 0) begin
+      fail("the reference sub-ADC moved");
+    end
 
     // Freeze: values hold
     @(negedge clk);
