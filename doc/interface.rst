@@ -182,10 +182,12 @@ A transfer ends with PSLVERR, and changes nothing, in each of these cases:
 * a write reaches a register of access RO or RC;
 * a write strobes a byte lane holding a field owned by a running group, see
   below;
-* the register is marked DP in the register map and the datapath is in reset.
+* the register is marked DP in the register map and the datapath is in reset
+  (``cdr.FREQ_LOAD``, because the frequency accumulator holds in that reset).
 
 A read has no side effect except on an RC register, and a read that ends with
-PSLVERR has none.
+PSLVERR has none. Status registers return the unit's state after the previous
+edge.
 
 Byte strobes
 ~~~~~~~~~~~~
@@ -254,13 +256,13 @@ notes give the word that first uses a field.
    * - ``lane.SNAPSHOT``, reading an RC counter
      - at W
    * - ``adc_if.CTRL``, ``agc.CTRL``, ``dfe.MARGIN``, ``mlse.MARGIN``,
-       ``cdr.CTRL``, ``cdr.DENSITY``, ``demap.CTRL``
+       ``cdr.CTRL``, ``cdr.DENSITY``, ``cdr.SEARCH``, ``cdr.LOCK``,
+       ``demap.CTRL``
      - at the unit's input after W, so the unit first uses them at W+1
    * - ``vga_code_o``, ``ctle_code_o``
      - change at W
    * - ``adc_if.CORR[i]``, ``ffe.SHADOW[t]``, ``ffe.SWAP``,
-       ``levels.LEVEL[m]``, ``levels.TARGET``, ``cdr.LOAD``,
-       ``cdr.FREQ_LOAD``
+       ``levels.LEVEL[m]``, ``levels.TARGET``, ``cdr.FREQ_LOAD``
      - strobe in the cycle after W, state changes at W+1
 
 Event counters
