@@ -115,7 +115,7 @@ def pulse_response(params):
         peak = np.max(pulse)
         cursor = int(np.round(np.mean(np.flatnonzero(pulse >= 0.999 * peak))))
         start = max(cursor - 16 * POINTS_PER_UI, 0)
-        stop = min(cursor + 96 * POINTS_PER_UI, n)
+        stop = min(cursor + 256 * POINTS_PER_UI, n)
         pulse = pulse[start:stop]
         cursor -= start
 
