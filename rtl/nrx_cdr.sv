@@ -112,7 +112,7 @@ module nrx_cdr
       toggle[k] = (dec_i.symbol[k] != sym_before) && ((k != 0) || last_valid_q);
 
       slicer_error = (RefW + 1)'(y_cur[k]) - (RefW + 1)'(ref_cur[k]);
-      error_mag = slicer_error[RefW] ? (RefW + 1)'(-slicer_error) : (RefW + 1)'(slicer_error);
+      error_mag = slicer_error[RefW] ? $unsigned(-slicer_error) : $unsigned(slicer_error);
       slicer_fail[k] = error_mag > (RefW + 1)'(ctrl_i.lock_error);
     end
 
