@@ -183,10 +183,12 @@ module nrx_tb #(
     adc_word_at_edge[edge_count%LOG_DEPTH] <= adc_valid ? current_word : -1;
   end
 
+  // Restart the unwrapped code from the code on the port, taken within half a
+  // UI of the symbol centres
   task automatic resync_code();
     last_code = interp_code;
-    phase_now = 0;
-    for (int i = 0; i < HISTORY; i++) phase_history[i] = 0;
+    phase_now = longint'($signed(interp_code));
+    for (int i = 0; i < HISTORY; i++) phase_history[i] = phase_now;
   endtask
 
   // APB DRIVER
