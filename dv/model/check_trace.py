@@ -152,8 +152,6 @@ def check(path, skip, out=sys.stdout):
             where = f" slot {slot}" if slot is not None else ""
             print(f"FAIL {path}: cycle {row['cycle']} (line {lineno}) PCS word {word_index + 1}: "
                   f"{field}{where} expected {want} seen {seen}", file=out)
-            if lane.unmodelled_reason:
-                print(f"  model: {lane.unmodelled_reason} not modelled", file=out)
             for prev in recent:
                 print(f"  before: cycle {prev['cycle']} rst_n {prev['rst_n']} adc_valid "
                       f"{prev['adc_valid']} psel {prev['psel']} penable {prev['penable']} "

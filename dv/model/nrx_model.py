@@ -113,7 +113,7 @@ class Timing:
 # FIXED-POINT HELPERS
 def sat(value, width):
     low = -(1 << (width - 1))
-    return np.clip(value, low, -low - 1)
+    return np.minimum(np.maximum(value, low), -low - 1)
 
 
 def round_shift(value, shift):
@@ -127,11 +127,9 @@ def to_signed(value, width):
 
 # CORRECTION
 def correct(samples, offset, gain, sub_adcs):
-    samples = np.asarray(samples, dtype=np.int64)
-    index = np.arange(samples.size) % sub_adcs
-    off = np.asarray(offset, dtype=np.int64)[index]
-    gn = np.asarray(gain, dtype=np.int64)[index]
-    return sat(round_shift((4 * samples - off) * gn, 11), X_W)
+    columns = np.asarray(samples, dtype=np.int64).reshape(-1, sub_adcs)
+    value = (4 * columns - np.asarray(offset, dtype=np.int64)) * np.asarray(gain, dtype=np.int64)
+    return sat(round_shift(value.reshape(-1), 11), X_W)
 
 
 # FFE
@@ -142,11 +140,8 @@ def ffe(x_prev, x_cur, x_next, coef, pre_taps):
     par = x_cur.size
     parts = [x_prev[par - post:] if post else x_prev[:0], x_cur, x_next[:pre_taps]]
     stream = np.concatenate(parts).astype(np.int64)
-    acc = np.zeros(par, dtype=np.int64)
-    base = post + pre_taps
-    for tap in range(taps):
-        start = base - tap
-        acc += coef[tap] * stream[start:start + par]
+    acc = np.convolve(stream, coef, mode="valid")
+    assert acc.size == par
     return sat(round_shift(acc, COEF_FRAC), Y_W)
 
 
@@ -158,9 +153,21 @@ class LevelTable:
     threshold: np.ndarray
     spec_threshold: np.ndarray  # [h, m]
     reference: np.ndarray       # [i, j] = L(j) + a.L(i)
+    key: tuple = ()
+
+
+_TABLES = {}
 
 
 def level_tables(levels, target):
+    key = (tuple(int(v) for v in levels), int(target))
+    if key not in _TABLES:
+        _TABLES[key] = _level_tables(*key)
+        _TABLES[key].key = key
+    return _TABLES[key]
+
+
+def _level_tables(levels, target):
     lvl = np.asarray(levels, dtype=np.int64)
     a_lvl = (int(target) * lvl + 64) >> A_FRAC
     thr = (lvl[:-1] + lvl[1:]) >> 1
@@ -177,19 +184,43 @@ def dfe_speculate(y, spec_threshold, margin):
     return maps, flags  # [k, h]
 
 
+# A 4-to-4 map is coded as four 2-bit entries, entry h in bits 2h+1:2h.
+# COMPOSE[first, second] is the map that applies first and then second.
+_MAP_ENTRIES = (np.arange(256)[:, None] >> (2 * np.arange(LEVELS))[None, :]) & 3
+MAP_WEIGHTS = 1 << (2 * np.arange(LEVELS))
+COMPOSE = (np.take_along_axis(_MAP_ENTRIES[None, :, :].repeat(256, axis=0),
+                              _MAP_ENTRIES[:, None, :].repeat(256, axis=1), axis=2)
+           << (2 * np.arange(LEVELS))).sum(axis=2)
+COMPOSE_FLAT = COMPOSE.reshape(-1)
+MAP_FLAG_WEIGHTS = 1 << np.arange(LEVELS)
+
+
 def dfe_resolve(maps, flags, last):
+    return dfe_resolve_codes(maps @ MAP_WEIGHTS, flags @ MAP_FLAG_WEIGHTS, last)
+
+
+def dfe_resolve_codes(codes, flag_bits, last):
     # Hillis-Steele composition of the 4-to-4 maps, as the prefix tree does
-    composed = maps.copy()
+    composed = codes.copy()
     span = 1
     while span < composed.shape[0]:
-        head = composed[:span]
-        tail = np.take_along_axis(composed[span:], composed[:-span], axis=1)
-        composed = np.concatenate([head, tail])
+        composed[span:] = COMPOSE_FLAT.take(composed[:-span] << 8 | composed[span:])
         span *= 2
-    decisions = composed[:, last]
+    decisions = (composed >> (2 * last)) & 3
     previous = np.concatenate([[last], decisions[:-1]])
-    flag = flags[np.arange(flags.shape[0]), previous]
-    return decisions, flag
+    return decisions, (flag_bits >> previous & 1).astype(bool)
+
+
+_DFE_LOOKUP = {}
+
+
+def dfe_lookup(table, margin):
+    """Map codes and flag bits of the speculative compare for every y value."""
+    key = (table.key, int(margin))
+    if key not in _DFE_LOOKUP:
+        maps, flags = dfe_speculate(np.arange(-128, 128), table.spec_threshold, margin)
+        _DFE_LOOKUP[key] = (maps @ MAP_WEIGHTS, flags @ MAP_FLAG_WEIGHTS)
+    return _DFE_LOOKUP[key]
 
 
 def dfe_serial(y, spec_threshold, margin, last):
@@ -210,9 +241,29 @@ def branch_metrics(y, reference):
 
 
 def min_plus(left, right):
-    total = left[..., :, :, None] + right[..., None, :, :]
-    arg = total.argmin(axis=-2)
-    return total.min(axis=-2), arg
+    # Lowest middle state first on ties, as argmin would give.
+    best = left[..., :, 0, None] + right[..., None, 0, :]
+    arg = np.zeros(best.shape, dtype=np.int8)
+    for middle in range(1, LEVELS):
+        total = left[..., :, middle, None] + right[..., None, middle, :]
+        better = total < best
+        np.minimum(best, total, out=best)
+        np.putmask(arg, better, middle)
+    return best, arg
+
+
+def vector_times_matrix(vector, matrix):
+    best = vector[..., 0, None] + matrix[..., 0, :]
+    for state in range(1, LEVELS):
+        np.minimum(best, vector[..., state, None] + matrix[..., state, :], out=best)
+    return best
+
+
+def matrix_times_vector(matrix, vector):
+    best = matrix[..., :, 0] + vector[..., 0, None]
+    for state in range(1, LEVELS):
+        np.minimum(best, matrix[..., :, state] + vector[..., state, None], out=best)
+    return best
 
 
 @dataclass
@@ -220,16 +271,19 @@ class SegmentTrees:
     metric: np.ndarray  # [k, i, j] branch metrics of the word
     root: np.ndarray    # [segment, i, j]
     args: list          # per tree level, [segment, node, i, j]
+    nodes: list         # per tree level from the slots up, [segment, node, i, j]
 
 
 def segment_trees(metric, sub_block):
     segments = metric.shape[0] // sub_block
     nodes = metric.reshape(segments, sub_block, LEVELS, LEVELS)
     args = []
+    levels = [nodes]
     while nodes.shape[1] > 1:
         nodes, arg = min_plus(nodes[:, 0::2], nodes[:, 1::2])
         args.append(arg)
-    return SegmentTrees(metric, nodes[:, 0], args)
+        levels.append(nodes)
+    return SegmentTrees(metric, nodes[:, 0], args, levels)
 
 
 def mlse_word(prev, cur, nxt, sub_block, pair_order="pq"):
@@ -247,40 +301,102 @@ def mlse_word(prev, cur, nxt, sub_block, pair_order="pq"):
     first, second = pick // LEVELS, pick % LEVELS
     p, q = (first, second) if pair_order == "pq" else (second, first)
 
-    # tree descent
+    # tree descent, one tree level at a time over every node of the level
     states = np.zeros((segments, sub_block + 1), dtype=np.int64)
     states[:, 0] = p
     states[:, sub_block] = q
-    rows = np.arange(segments)
+    rows = np.arange(segments)[:, None]
     for level in range(len(cur.args) - 1, -1, -1):
         span = 2 << level
         starts = np.arange(0, sub_block, span)
-        arg = cur.args[level]
-        for node, start in enumerate(starts):
-            states[:, start + span // 2] = arg[rows, node, states[:, start], states[:, start + span]]
+        nodes = np.arange(starts.size)[None, :]
+        states[:, starts + span // 2] = cur.args[level][rows, nodes, states[:, starts],
+                                                        states[:, starts + span]]
     decisions = states[:, 1:]
 
-    # forward and backward metrics
-    metric = cur.metric.reshape(segments, sub_block, LEVELS, LEVELS)
-    forward = np.zeros((segments, sub_block, LEVELS), dtype=np.int64)
-    backward = np.zeros((segments, sub_block, LEVELS), dtype=np.int64)
-    state = alpha
-    for k in range(sub_block):
-        state = (state[:, :, None] + metric[:, k]).min(axis=1)
-        forward[:, k] = state
-    state = beta
-    for k in range(sub_block - 1, -1, -1):
-        backward[:, k] = state
-        state = (metric[:, k] + state[:, None, :]).min(axis=2)
-    window = forward + backward
+    # forward metric into every tree node and backward metric out of it, from
+    # the root down: a left child starts where its parent starts and a right
+    # child ends where its parent ends
+    start = alpha[:, None, :]
+    end = beta[:, None, :]
+    for level in range(len(cur.nodes) - 2, -1, -1):
+        nodes = cur.nodes[level]
+        child_start = np.empty((segments, nodes.shape[1], LEVELS), dtype=np.int64)
+        child_end = np.empty_like(child_start)
+        child_start[:, 0::2] = start
+        child_start[:, 1::2] = vector_times_matrix(start, nodes[:, 0::2])
+        child_end[:, 1::2] = end
+        child_end[:, 0::2] = matrix_times_vector(nodes[:, 1::2], end)
+        start, end = child_start, child_end
+    forward = vector_times_matrix(start, cur.nodes[0])
+    window = forward + end
     best = window.min(axis=2)
     chosen = np.take_along_axis(window, decisions[:, :, None], axis=2)[:, :, 0]
     assert np.array_equal(chosen, best), "descended path is not optimal"
     others = np.where(np.arange(LEVELS)[None, None, :] == decisions[:, :, None],
-                      np.iinfo(np.int64).max, window)
+                      1 << 62, window)
     margin = others.min(axis=2) - best
     assert best.max() < 1 << METRIC_W
     return decisions.reshape(-1), margin.reshape(-1)
+
+
+class MlseBatch:
+    """Branch metrics of every word, and MLSE windows worked out several words at a time.
+
+    The windows are pure functions of the metrics, so the model runs one
+    window over a run of consecutive words when the first of them is needed.
+    """
+
+    def __init__(self, cfg, pair_order, reference):
+        self.cfg = cfg
+        self.pair_order = pair_order
+        self.words = {}    # index -> (y, reference)
+        self.results = {}  # index -> (decisions, capped margins)
+        zeros = np.zeros(cfg.par, dtype=np.int64)
+        self.count = 0
+        for _ in range(3):
+            self.add(zeros, reference)
+
+    def add(self, y, reference):
+        self.words[self.count] = (y, reference)
+        self.count += 1
+
+    def result(self, index):
+        if index not in self.results:
+            self._window(index, self.count - 1)
+        for old in [key for key in self.results if key < index]:
+            del self.results[old]
+        for old in [key for key in self.words if key < index - 1]:
+            del self.words[old]
+        return self.results[index]
+
+    def _window(self, first, last):
+        cfg = self.cfg
+        span = range(first - 1, last + 1)
+        y = np.stack([self.words[i][0] for i in span])
+        reference = np.stack([self.words[i][1] for i in span])
+        diff = y[:, :, None, None] - reference[:, None, :, :]
+        metric = np.minimum(np.abs(diff), (1 << BM_W) - 1).reshape(-1, LEVELS, LEVELS)
+        metric = metric.astype(np.int32)  # path metrics stay below 2^14
+
+        # only the last segment of the word before and the first of the word after count
+        edge = cfg.par - cfg.sub_block
+        trees = segment_trees(metric[edge:metric.shape[0] - edge], cfg.sub_block)
+        segments = len(trees.root)
+        cur = trees_slice(trees, 1, segments - 1, cfg.sub_block)
+        prev = trees_slice(trees, 0, 1, cfg.sub_block)
+        nxt = trees_slice(trees, segments - 1, segments, cfg.sub_block)
+        dec, margin = mlse_word(prev, cur, nxt, cfg.sub_block, self.pair_order)
+        margin = np.minimum(margin, (1 << MARGIN_W) - 1)
+        for offset, index in enumerate(range(first, last)):
+            part = slice(offset * cfg.par, (offset + 1) * cfg.par)
+            self.results[index] = (dec[part], margin[part])
+
+
+def trees_slice(trees, first, last, sub_block):
+    return SegmentTrees(trees.metric[first * sub_block:last * sub_block], trees.root[first:last],
+                        [arg[first:last] for arg in trees.args],
+                        [nodes[first:last] for nodes in trees.nodes])
 
 
 # DEMAP
@@ -360,7 +476,7 @@ class Fields:
     dp_reset: int = 0
     irq_enable: int = 0
     adc_ctrl: int = 0x000AAA07
-    agc_ctrl: int = 0x00000001
+    agc_ctrl: int = 0x00000000
     cdr_ctrl: int = 0xB2920004
     cdr_density: int = 0x1810
     cdr_search: int = 0x018068DB
@@ -399,10 +515,6 @@ BLOCK_CDR = 0x800
 BLOCK_DEMAP = 0x900
 RESERVED_BLOCKS = (0x400, 0xA00, 0xB00)
 ID_VALUE = 0x4E520001
-
-
-class NotModelled(Exception):
-    pass
 
 
 def merge_strobe(old, data, strb):
@@ -550,7 +662,7 @@ class Registers:
                 return 0, actions
             return 1, []
         if block == BLOCK_AGC:
-            return 0, [assign("agc_ctrl", data & 0x000F3F01)]
+            return 0, [assign("agc_ctrl", data & 0x000F3F00)]
         if block == BLOCK_FFE:
             if offset == 0x000:
                 if data & 1 and strb & 1:
@@ -639,20 +751,24 @@ class AdcLoops:
         return {"offset": fields.offset, "gain": fields.gain, "skew": self.skew}
 
     def edge(self, x_word, x_before, fields):
+        # The directions of a word are worked out only when a loop uses them.
         word = self.line[-1]
+        directions = None
         values = self.values(fields)
         for index, (name, freeze_bit, step_shift, low, high) in enumerate(ADC_LOOPS):
             frozen = fields.adc_ctrl >> freeze_bit & 1
             if not frozen and not self.run[name]:
                 self.accumulator[name] = values[name] << 16
             elif not frozen and word.valid:
+                if directions is None:
+                    directions = adc_directions(*word.data, self.cfg.sub_adcs)
                 step = 1 << (fields.adc_ctrl >> step_shift & 0xF)
-                total = np.clip(self.accumulator[name] + word.data[index] * step, low, high)
+                total = np.clip(self.accumulator[name] + directions[index] * step, low, high)
                 self.accumulator[name] = total
                 values[name][:] = total >> 16
             self.run[name] = not frozen
 
-        entry = Word(True, adc_directions(x_word.data, x_before, self.cfg.sub_adcs)) if x_word.valid else INVALID
+        entry = Word(True, (x_word.data, x_before)) if x_word.valid else INVALID
         self.line = [entry] + self.line[:-1]
 
 
@@ -940,14 +1056,14 @@ class Lane:
         self.ready = 0
         self.dp_rst_n = 0
         self.pending = []
-        self.unmodelled_reason = None
         self.snapshot = (self.fields.level.copy(), self.fields.target)
         self.table = level_tables(*self.snapshot)
         self.cdr = Cdr(cfg, self.timing)
         self.adc = AdcLoops(cfg)
         self.events = Events()
-        zero = self._zero_metrics(self.table)
-        self.bm_line = [Word(False, zero)] * 3
+        if cfg.has_mlse:
+            self.mlse = MlseBatch(cfg, self.timing.mlse_pair_order, self.table.reference)
+            self.bm_valid = [False] * 3
         self.datapath_reset()
 
     def datapath_reset(self):
@@ -965,9 +1081,6 @@ class Lane:
         self.cdr.datapath_reset()
         self.adc.datapath_reset()
 
-    def unmodelled(self, reason):
-        self.unmodelled_reason = self.unmodelled_reason or reason
-
     def strobe(self, action, first=False, kind="field"):
         entry = (self.timing.strobe_delay, kind, action)
         if first:
@@ -978,12 +1091,6 @@ class Lane:
     def swap_banks(self, fields):
         fields.active = fields.shadow.copy()
         self.events.present("swap", 1)
-
-    def _zero_metrics(self, table):
-        if not self.cfg.has_mlse:
-            return None
-        zeros = np.zeros(self.cfg.par, dtype=np.int64)
-        return segment_trees(branch_metrics(zeros, table.reference), self.cfg.sub_block)
 
     @property
     def rst_sync_n(self):
@@ -1002,14 +1109,11 @@ class Lane:
                 value, pslverr = self.registers.read(apb.paddr)
                 prdata = value if not pslverr else 0
         skew = self.adc.skew & 0x3F
-        unknown = self.unmodelled_reason is not None
-        slip, repeat = (None, None) if unknown else self.cdr.slip
-        return Outputs(interp_code=None if unknown else self.cdr.code, vga_code=f.vga_code,
-                       ctle_code=f.ctle_code, skew_code=skew,
-                       pcs_valid=None if unknown else int(self.pcs.valid),
-                       pcs_data=data, pcs_flag=flag, pcs_slip=slip, pcs_slip_repeat=repeat,
-                       pready=ready, prdata=prdata, pslverr=pslverr,
-                       irq=None if unknown else int(self.events.status & f.irq_enable != 0))
+        slip, repeat = self.cdr.slip
+        return Outputs(interp_code=self.cdr.code, vga_code=f.vga_code, ctle_code=f.ctle_code,
+                       skew_code=skew, pcs_valid=int(self.pcs.valid), pcs_data=data, pcs_flag=flag,
+                       pcs_slip=slip, pcs_slip_repeat=repeat, pready=ready, prdata=prdata,
+                       pslverr=pslverr, irq=int(self.events.status & f.irq_enable != 0))
 
     # CLOCK EDGE
     def step(self, inputs):
@@ -1042,9 +1146,8 @@ class Lane:
             self.cdr.hold()
         if cfg.has_mlse:
             y_bm = y5.data if y5.valid else np.zeros(cfg.par, dtype=np.int64)
-            bm_new = Word(y5.valid, segment_trees(branch_metrics(y_bm, self.table.reference),
-                                                  cfg.sub_block))
-            self.bm_line = [bm_new] + self.bm_line[:-1]
+            self.mlse.add(y_bm, self.table.reference)
+            self.bm_valid = [y5.valid] + self.bm_valid[:-1]
 
         # level table pipeline
         self.table = level_tables(*self.snapshot)
@@ -1097,15 +1200,17 @@ class Lane:
         # edge 6: speculative compare
         y5 = self.y_line[1]
         if y5.valid:
-            spec_new = Word(True, dfe_speculate(y5.data, self.table.spec_threshold, f.dfe_margin))
+            codes, flag_bits = dfe_lookup(self.table, f.dfe_margin)
+            index = y5.data + 128
+            spec_new = Word(True, (codes.take(index), flag_bits.take(index)))
         else:
             spec_new = INVALID
 
         # edge 7: DFE resolution
         spec = self.spec_line[0]
         if spec.valid:
-            maps, flags = spec.data
-            decisions, dflag = dfe_resolve(maps, flags, self.dfe_last)
+            codes, flag_bits = spec.data
+            decisions, dflag = dfe_resolve_codes(codes, flag_bits, self.dfe_last)
             dec_new = Word(True, (decisions, dflag))
             self.dfe_last = int(decisions[-1])
         else:
@@ -1113,18 +1218,14 @@ class Lane:
 
         # edge 8: MLSE window of the word whose successor reached edge 6
         if cfg.has_mlse:
-            nb, cb, pb = self.bm_line
-            if cb.valid:
-                dec, margin = mlse_word(pb.data, cb.data, nb.data, cfg.sub_block, t.mlse_pair_order)
-                mlse_new = Word(True, (dec, np.minimum(margin, (1 << MARGIN_W) - 1)))
-            else:
-                mlse_new = INVALID
+            # the window of metric word count-2, between count-3 and count-1
+            mlse_new = Word(True, self.mlse.count - 2) if self.bm_valid[1] else INVALID
 
             # edge 15: flags
             index = t.mlse_margin_edge - 9
             word = self.mlse_line[index]
             if word.valid:
-                dec, margin = word.data
+                dec, margin = self.mlse.result(word.data)
                 self.mlse_line[index] = Word(True, (dec, margin < f.mlse_margin))
 
         # edges 6 to 10: clock recovery, and the slip line into the PCS register

@@ -60,6 +60,20 @@ def test_dfe_prefix_against_serial():
         assert np.array_equal(got[0], want[0]) and np.array_equal(got[1], want[1])
 
 
+def test_dfe_lookup_against_serial():
+    rng = np.random.default_rng(11)
+    for trial in range(100):
+        levels = np.sort(rng.integers(-128, 128, 4)) if trial % 2 else LEVELS
+        table = m.level_tables(levels, int(rng.integers(-128, 128)))
+        margin = int(rng.integers(0, 60))
+        y = rng.integers(-128, 128, 64)
+        last = int(rng.integers(0, 4))
+        codes, flag_bits = m.dfe_lookup(table, margin)
+        got = m.dfe_resolve_codes(codes[y + 128], flag_bits[y + 128], last)
+        want = m.dfe_serial(y, table.spec_threshold, margin, last)
+        assert np.array_equal(got[0], want[0]) and np.array_equal(got[1], want[1])
+
+
 # MLSE
 def random_window(rng, sub_block, coarse):
     target = int(rng.choice([0, 64, 32, -40, 90, 127]))
@@ -196,18 +210,72 @@ def test_invalid_word_is_zero_to_neighbours():
         assert np.array_equal(out.pcs_data, m.GRAY_BITS[d]), n
 
 
+def test_lane_mlse_against_word_windows():
+    # Noisy words through an identity FFE, with invalid words, a target change
+    # and a margin that flags some slots. Every PCS word must equal the window
+    # of its own word between its neighbours, worked out one word at a time.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    rng = np.random.default_rng(12)
+    count = 60
+    words = [np.clip(LEVELS[rng.integers(0, 4, cfg.par)] + rng.integers(-30, 31, cfg.par), -128, 127)
+             for _ in range(count)]
+    valid = [int(n not in (7, 8, 30)) for n in range(count)]
+    lane = m.Lane(cfg)
+    lane.step(m.Inputs(0, 0, np.zeros(cfg.par)))
+    for _ in range(4):
+        lane.step(m.Inputs(1, 0, np.zeros(cfg.par)))
+    for addr, data in ((0x900, 2), (0x600, 20)):
+        for apb in apb_write(addr, data):
+            lane.step(m.Inputs(1, 0, np.zeros(cfg.par), apb))
+    outs = []
+    change = 25
+    for n in range(count + 20):
+        word = words[n] if n < count else np.zeros(cfg.par)
+        apb = m.Apb()
+        if n in (change - 1, change):
+            apb = apb_write(0x510, 48)[n - change + 1]
+        outs.append(lane.step(m.Inputs(1, valid[n] if n < count else 0, word, apb)))
+
+    zeros = np.zeros(cfg.par, np.int64)
+    x = [w if v else zeros for w, v in zip(words, valid)] + [zeros]
+    # words whose y reaches edge 6 after the level tables took the new target
+    targets = [0 if n + 5 <= change + 3 else 48 for n in range(count + 1)]
+    trees = []
+    for n in range(count + 1):
+        y = m.ffe(x[n - 1] if n else zeros, x[n], x[n + 1] if n + 1 < len(x) else zeros,
+                  [0, 256, 0, 0, 0, 0], cfg.pre_taps) if n < count and valid[n] else zeros
+        reference = m.level_tables(m.RESET_LEVELS, targets[n]).reference
+        trees.append(m.segment_trees(m.branch_metrics(y, reference), cfg.sub_block))
+    flagged = 0
+    for n in range(1, count):
+        out = outs[n + cfg.latency]
+        assert out.pcs_valid == valid[n], n
+        if not valid[n]:
+            continue
+        dec, margin = m.mlse_word(trees[n - 1], trees[n], trees[n + 1], cfg.sub_block)
+        assert np.array_equal(out.pcs_data, m.GRAY_BITS[dec]), n
+        assert np.array_equal(out.pcs_flag, margin < 20), n
+        flagged += int(out.pcs_flag.sum())
+    assert flagged > 0
+
+
 def test_model_speed():
+    # The best of several short runs, so that other jobs on the machine count
+    # for less than they would over one long run.
     import time
     lane = m.Lane("NRX_CFG_LR")
     rng = np.random.default_rng(9)
+    words = [rng.integers(-128, 128, 128) for _ in range(40)]
     for _ in range(8):
         lane.step(m.Inputs(1, 0, np.zeros(128)))
-    begin = time.perf_counter()
-    for _ in range(200):
-        lane.step(m.Inputs(1, 1, rng.integers(-128, 128, 128)))
-    rate = 200 / (time.perf_counter() - begin)
+    rate = 0
+    for _ in range(10):
+        begin = time.perf_counter()
+        for word in words:
+            lane.step(m.Inputs(1, 1, word))
+        rate = max(rate, len(words) / (time.perf_counter() - begin))
     print(f"NRX_CFG_LR model: {rate:.0f} words/s")
-    assert rate > 100
+    assert rate > 1000
 
 
 # TRACE CHECKER
