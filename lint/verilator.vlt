@@ -14,3 +14,11 @@ lint_off -rule SYMRSVDWORD -file "*rtl/nrx_pkg.sv" -match "*reference*"
 // The synchronizer flops are cleared asynchronously and their last stage is
 // the asynchronous reset of the lane, which is the purpose of the wrapper.
 lint_off -rule SYNCASYNCNET -file "*rtl/nrx_rst_sync.sv"
+
+// The datapath reset is a registered, clock-synchronous signal. Most units use
+// it as their asynchronous reset, and the clock recovery also reads it as a
+// hold condition for its accumulators, which stay on the port reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/nrx_top.sv" -match "*dp_rst_n*"
+
+// The low-latency build has no MLSE, so its register bundle has no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_top.sv" -match "*'mlse_ctrl'*"

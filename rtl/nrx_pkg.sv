@@ -299,7 +299,6 @@ package nrx_pkg;
   } nrx_event_t;
 
   typedef struct packed {
-    logic                  manual;     // codes from the registers
     logic [NRX_VGA_W-1:0]  vga_code;
     logic [NRX_CTLE_W-1:0] ctle_code;
   } nrx_agc_ctrl_t;

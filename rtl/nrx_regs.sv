@@ -320,7 +320,6 @@ module nrx_regs
         read_value[16+:NRX_GAIN_W] = adcif_stat_i.gain[index];
       end
       RegAgcCtrl: begin
-        read_value[0]              = agc_ctrl_q.manual;
         read_value[8+:NRX_VGA_W]   = agc_ctrl_q.vga_code;
         read_value[16+:NRX_CTLE_W] = agc_ctrl_q.ctle_code;
       end
@@ -529,9 +528,8 @@ module nrx_regs
   // FRONT-END CODES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      agc_ctrl_q <= '{manual: 1'b1, vga_code: '0, ctle_code: '0};
+      agc_ctrl_q <= '{vga_code: '0, ctle_code: '0};
     end else if (write_en && kind == RegAgcCtrl) begin
-      agc_ctrl_q.manual    <= write_value[0];
       agc_ctrl_q.vga_code  <= write_value[8+:NRX_VGA_W];
       agc_ctrl_q.ctle_code <= write_value[16+:NRX_CTLE_W];
     end

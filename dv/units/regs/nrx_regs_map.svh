@@ -294,8 +294,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.CTRL", addr: 12'h200, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000F3F01,
-           reset: ((32'(1) & 32'h1) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'hF) << 16),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000F3F00,
+           reset: ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'hF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SWAP", addr: 12'h300, access: NRX_ACC_W1P,
