@@ -1,0 +1,229 @@
+Synthesis and timing
+====================
+
+The lane is synthesized at the slow corner of the ASAP7 kit, with its regular
+threshold cells, against one clock, the 415.04 MHz word clock (2409 ps). The
+constraints are in ``syn/nrx.sdc`` and the settings of the run are described
+in ``tools/README.rst``.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock ``clk`` on ``clk_i``
+     - 2409 ps
+   * - input and output delay, maximum
+     - 30% of the period (722.7 ps)
+   * - input and output delay, minimum
+     - 50 ps
+   * - ``rst_ni``
+     - false path
+   * - recovery and removal at asynchronous reset pins
+     - false path
+
+Every port, resets included, carries a minimum and a maximum delay. Before
+placement only data pins are timed, because the reset nets have no buffer
+tree until the layout builds one. Both false paths are written for that reason
+and hold for synthesis alone. Synthesis does not time hold, so the minimum
+delays act only in the router's flow.
+
+Measurement
+-----------
+
+``make synth`` synthesizes each shipped build top (``nrx_top_lr`` and
+``nrx_top_ll``) at full size. ``make synth-unit UNIT=nrx_ffe`` synthesizes one
+unit alone at P = 128 inside a top of port registers (``syn/nrx_syn_*.sv``).
+The unit tops bind ``NRX_CFG_LR``, the larger configuration, except the
+look-ahead DFE, which binds ``NRX_CFG_LL`` because it drives the PCS there.
+Netlists and reports go to ``build/syn/TOP``.
+
+Each run gives two setup slacks:
+
+- endpoint timing, which times the netlist as it stands with ideal clocks and
+  wires by fan-out, including nets that still drive a hundred loads or more
+- the layout estimate, which adds wires by area, the clock tree and port
+  buffers, and takes wide nets as buffered by the layout
+
+Synthesis sizes the logic against the layout estimate and spends any time left
+over on area, so the estimate of a large block ends a few picoseconds above
+zero. The endpoint timing of such a block is then 100 to 200 ps worse wherever
+a late path starts on a wide net. A run fails if either slack is negative, and
+names the path.
+
+A stage below is a register named without its indexes, for example
+``partial_q`` for every bit of ``partial_q[k][h]``. The port registers of the
+unit tops meet the clock in every run and are not listed.
+
+Unit results
+------------
+
+Look-ahead DFE (``make synth-unit UNIT=nrx_dfe_la``): 102,756 cells, 3,464
+registers, 13,853 um2. Layout estimate +127.8 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage (edge)
+     - Register
+     - Worst slack (ps)
+   * - speculative compare, prefix levels 1 to 4 (6)
+     - ``partial_q``, ``flag_q``
+     - +281.8, +603.8
+   * - prefix levels 5 to 7, resolution (7)
+     - ``symbol_q``, ``out_flag_q``, ``seed_q``
+     - +1071.1, +952.1, +1184.9
+
+The edge 6 stage had been reported at -351 ps before this run, with the layout
+estimate at +51 ps at the time. The run here meets it on both figures, so the
+prefix split is unchanged. Its estimate margin (+127.8 ps) is the smallest of
+the units that pass.
+
+FFE (``make synth-unit UNIT=nrx_ffe``): 452,508 cells, 20,618 registers,
+67,504 um2. Layout estimate +15.1 ps. **Fails** on endpoint timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage (edge)
+     - Register
+     - Worst slack (ps)
+   * - word and history (3)
+     - ``word_q``, ``history_q``
+     - +2239.8, +1798.9
+   * - products, group sums of four taps (4)
+     - ``group_q``
+     - -195.8
+   * - group sum, rounding, saturation (5)
+     - ``y_q``
+     - +709.9
+   * - coefficient banks
+     - ``shadow_q``, ``active_q``
+     - +1430.3, +1390.9
+
+The failing path runs from ``history_q[47]`` to ``g_slot[4].u_slot.group_q``.
+About 1.1 ns of it is the fan-out of the sample register (69 loads, then 108
+through one inverter, at slews of 300 to 460 ps, above the library limit of
+320 ps), and the rest is a ripple carry chain that synthesis chose under the
+estimate.
+
+Sub-ADC correction (``make synth-unit UNIT=nrx_adc_if``): 79,563 cells, 10,737
+registers, 11,427 um2. Layout estimate +12.8 ps. **Fails** on endpoint timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage (edge)
+     - Register
+     - Worst slack (ps)
+   * - offset and gain correction (2)
+     - ``x_sample_q``
+     - -110.8
+   * - gain, offset and skew loops
+     - ``gain_acc_q``, ``gain_q``, ``offset_acc_q``, ``offset_q``,
+       ``skew_sum_q``, ``skew_acc_q``, ``skew_q``
+     - +5.4, +32.8, +177.7, +150.7, +119.3, +123.1, +123.4
+   * - level and magnitude sums
+     - ``level_total_q``, ``magnitude_total_q``
+     - +699.9, +830.5
+
+The failing path runs from ``gain_q[302]`` through the gain product to
+``x_sample_q[497]``.
+
+Clock recovery (``make synth-unit UNIT=nrx_cdr``): 56,935 cells, 4,641
+registers, 7,740 um2. Layout estimate +25.7 ps. **Fails** on endpoint timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register
+     - Worst slack (ps)
+   * - detector group sums
+     - ``group_q``
+     - -129.1
+   * - loop filter
+     - ``prop_q``, ``integ_q``, ``freq_q``, ``phase_q``
+     - +128.3, +287.5, +81.0, +620.6
+   * - frequency search
+     - ``grid_mag_q``, ``search_locked_q``
+     - +206.1, +446.9
+   * - slicer and density
+     - ``slicer_fail_q``, ``toggles_q``
+     - +589.5, +816.8
+
+The failing path runs from ``dec_q[275]`` (the port register of the tentative
+decisions) to ``group_q[9][20]``.
+
+Level tables (``make synth-unit UNIT=nrx_levels``): 2,709 cells, 910
+registers, 471 um2. Worst slack +672.4 ps (``snap_scaled_q``), layout estimate
++723.5 ps. Every other stage has more than 1.6 ns.
+
+Demap (``make synth-unit UNIT=nrx_demap``): 2,922 cells, 1,202 registers,
+502 um2. Worst slack of the unit's own registers +1778.1 ps (``data_q``),
+layout estimate +1395.3 ps.
+
+Register block (``make synth-unit UNIT=nrx_regs``): 6,334 cells, 2,387
+registers, 1,120 um2. Worst slack +23.0 ps (``irq_status_q``, from the address
+decode), then +63.1 ps (``count_q``), layout estimate +29.9 ps. Every other
+stage has more than 950 ps.
+
+MLSE (``make synth-unit UNIT=nrx_mlse``) had not finished when this note was
+written, and has no figures here.
+
+Full builds
+-----------
+
+Low-latency build (``make synth-nrx_top_ll``, part of ``make synth``): 452,765
+cells, 23,721 registers, 63,637 um2. Layout estimate +61.9 ps. **Fails** on
+endpoint timing. The stages under 300 ps are listed below, and every other
+stage has more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Register
+     - Worst slack (ps)
+   * - ``nrx_cdr``
+     - ``group_q``, ``freq_q``, ``prop_q``
+     - -272.1, -25.1, +196.9
+   * - ``nrx_regs``
+     - ``irq_status_q``, ``count_q``
+     - -188.7, -5.2
+   * - ``nrx_adc_if``
+     - ``x_sample_q``, ``gain_acc_q``, ``gain_q``, ``offset_q``,
+       ``skew_sum_q``, ``offset_acc_q``, ``skew_acc_q``, ``skew_q``
+     - -4.0, +27.7, +29.5, +97.4, +99.4, +121.4, +249.5, +250.5
+   * - ``nrx_ffe``
+     - ``group_q`` (12 taps)
+     - +67.4
+   * - ``nrx_dfe_la``
+     - ``partial_q``
+     - +281.3
+
+The worst path runs from the DFE output register ``u_dfe_la.symbol_q[138]``
+into the phase detector sums ``u_cdr.group_q[8][20]``. The low-latency build is
+about 450,000 cells, not a million.
+
+The long-reach build (``make synth-nrx_top_lr``) had not finished when this
+note was written, and has no figures here.
+
+Open timing work
+----------------
+
+No RTL was changed for timing. The stages that fail on endpoint timing meet
+the layout estimate, and their late paths begin on wide nets that synthesis
+leaves unbuffered (slews above the library limit of 320 ps). They must still be
+closed in the RTL, or shown to close once the nets are buffered, before a
+release:
+
+- FFE products and group sums (edge 4), -195.8 ps in the unit run
+- sub-ADC correction (edge 2), -110.8 ps in the unit run
+- clock recovery detector sums, -129.1 ps in the unit run and -272.1 ps in the
+  low-latency build, where the DFE output register feeds them
+- register block interrupt status, +23.0 ps alone and -188.7 ps in the
+  low-latency build
