@@ -560,6 +560,8 @@ class Registers:
             if offset == 0x000:
                 return f.adc_ctrl, 0
             if 0x040 <= offset < 0x060:
+                if (offset - 0x040) >> 2 >= (cfg.sub_adcs + 3) // 4:
+                    return 0, 1
                 first = (offset - 0x040) >> 2 << 2
                 codes = [int(lane.adc.skew[j]) & 0x3F if j < cfg.sub_adcs else 0
                          for j in range(first, first + 4)]
@@ -1157,7 +1159,9 @@ class Lane:
             if kind == "field":
                 action(f)
 
-        # register write of this edge
+        # register write of this edge, after the datapath reset register has
+        # sampled the field (the reset is registered once more)
+        dp_reset_field = f.dp_reset
         if completes and apb.pwrite:
             self.registers.write(apb.paddr, apb.pwdata, apb.pstrb)
 
@@ -1165,7 +1169,7 @@ class Lane:
         sync_out = self.sync[-1]
         self.ready = sync_out
         self.sync = [1] + self.sync[:-1]
-        new_dp = int(sync_out and not f.dp_reset)
+        new_dp = int(sync_out and not dp_reset_field)
         if not dp_active or not new_dp:
             self.datapath_reset()
         self.dp_rst_n = new_dp

@@ -188,6 +188,7 @@ def test_datapath_reset_stops_and_reloads():
     for word in raws[:30]:
         lane.step(m.Inputs(1, 1, word))
     write(0x010, 1, raws[0])
+    lane.step(m.Inputs(1, 1, raws[0]))  # the reset register follows the field one edge later
     held = (lane.fields.offset.copy(), lane.fields.gain.copy(), lane.adc.skew.copy())
     assert not any(lane.adc.run.values())
     for word in raws[30:40]:
@@ -199,6 +200,8 @@ def test_datapath_reset_stops_and_reloads():
     assert lane.fields.offset[0] == 5
     write(0x010, 0, raws[0])
     lane.step(m.Inputs(1, 1, raws[40]))
+    assert not any(lane.adc.run.values())
+    lane.step(m.Inputs(1, 1, raws[41]))
     # the first edge after release reloads, so nothing has moved yet
     assert lane.fields.offset[0] == 5 and all(lane.adc.run.values())
     assert all(lane.adc.accumulator["offset"] == lane.fields.offset << 16)
@@ -209,7 +212,7 @@ def test_skew_and_corr_reads():
     codes = [int(c) & 0x3F for c in lane.adc.skew]
     value, error = lane.registers.read(0x140)
     assert not error and value == codes[0] | codes[1] << 8 | codes[2] << 16 | codes[3] << 24
-    assert lane.registers.read(0x144) == (0, 0)
+    assert lane.registers.read(0x144) == (0, 1)  # one SKEW register for four sub-ADCs
     for j in range(4):
         value, error = lane.registers.read(0x180 + 4 * j)
         assert value == (int(lane.fields.offset[j]) & 0xFF) | int(lane.fields.gain[j]) << 16

@@ -423,22 +423,31 @@ def test_frequency_write_precedence_and_clamp():
 
 
 def test_cdr_datapath_reset_holds_loop():
+    # The reset register samples the field one edge after the write, so the
+    # loop still adds at W+1, holds from W+2 and adds again from W'+2.
     bench = Bench("NRX_CFG_LL_P4")
     bench.write(0x810, 200000)
     for _ in range(30):
         bench.edge()
+    freq = bench.lane.cdr.freq
     step, _ = bench.write(0x010, 1)
-    code = bench.after[step].interp_code
-    theta = bench.lane.cdr.theta
+    theta = [theta for theta, _ in bench.loop]
+    assert theta[step] == (theta[step - 1] + freq) % PHASE_SPAN
+    bench.edge()
+    assert bench.loop[-1][0] == (theta[step] + freq) % PHASE_SPAN
+    held = bench.loop[-1][0]
+    code = bench.after[-1].interp_code
     assert bench.read(0x810) == (0, 1)
     assert bench.write(0x810, 5)[1] == 1
     for _ in range(40):
         bench.edge()
         assert bench.after[-1].interp_code == code and not bench.after[-1].pcs_slip
-    assert bench.lane.cdr.theta == theta
-    step, _ = bench.write(0x010, 0)
+        assert bench.loop[-1] == (held, freq)
+    bench.write(0x010, 0)
     bench.edge()
-    assert bench.lane.cdr.theta == (theta + bench.lane.cdr.freq) % PHASE_SPAN
+    assert bench.loop[-1][0] == held
+    bench.edge()
+    assert bench.loop[-1][0] == (held + freq) % PHASE_SPAN
 
 
 def test_register_reset_values_match_header():
