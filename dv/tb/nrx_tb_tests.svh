@@ -419,12 +419,21 @@ task automatic test_link(longint seed);
   end
 endtask
 
+`include "nrx_tb_cdr_tests.svh"
+
 task automatic run_test(string test, longint seed);
   case (test)
     "apb_smoke": test_apb_smoke(seed);
     "resets": test_resets(seed);
     "latency": test_latency(seed);
     "link": test_link(seed);
+    "cdr_acquire": test_cdr_acquire(seed);
+    "cdr_wrap": test_cdr_wrap(seed);
+    "cdr_one_level": test_cdr_one_level(seed);
+    "cdr_target": test_cdr_target(seed);
+    "cdr_loop_latency": test_cdr_loop_latency(seed);
+    "cdr_jitter": test_cdr_jitter(seed);
+    "cdr_slew_wraps": test_cdr_slew_wraps(seed);
     default: $fatal(1, "unknown test %s", test);
   endcase
 endtask

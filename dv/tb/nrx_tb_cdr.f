@@ -1,0 +1,1 @@
+nrx_tb_cdr_tops.sv

@@ -1,0 +1,683 @@
+// Clock-recovery tests at the top level, included in nrx_tb.
+
+// LINE MODEL
+// The testbench keeps the unwrapped phase that sampled every stream word, so
+// it knows which transmitted symbol each sample lands on and where the code
+// wrapped. The line events come from the limits file written with the waveform.
+localparam int unsigned CDR_DEPTH = 256;
+localparam real CDR_BAUD = 53.125e9;
+localparam real CDR_PI = 3.14159265358979;
+
+longint cdr_word_phase         [CDR_DEPTH];
+longint cdr_code_base = 0;
+longint cdr_words = 0;
+real    cdr_ppm = 0.0;
+int     cdr_steps = 0;
+real    cdr_step_ui            [        8];
+real    cdr_step_amount        [        8];
+real    cdr_jitter_start = 0.0;
+real    cdr_jitter_pp = 0.0;
+real    cdr_jitter_freq = 0.0;
+
+function automatic real cdr_line(real x);
+  real u;
+  u = x * (1.0 + cdr_ppm * 1.0e-6);
+  for (int i = 0; i < cdr_steps; i++) begin
+    if (x >= cdr_step_ui[i]) u += cdr_step_amount[i];
+  end
+  if (cdr_jitter_pp != 0.0 && x >= cdr_jitter_start) begin
+    u += 0.5 * cdr_jitter_pp *
+        $sin(2.0 * CDR_PI * cdr_jitter_freq * (x - cdr_jitter_start) / CDR_BAUD);
+  end
+  return u;
+endfunction
+
+function automatic longint cdr_floor64(longint value);
+  return (value >= 0) ? value / 64 : -((-value + 63) / 64);
+endfunction
+
+// Offset of the sampling instant from the eye centre for the word sampled last,
+// in UI, positive when late
+function automatic real cdr_offset_now();
+  real u;
+  u = cdr_line(real'(current_word * P) - real'(phase_history[D]) / POINTS_PER_UI);
+  return u - $floor(u + 0.5);
+endfunction
+
+// PCS MONITOR
+bit cdr_monitor_on = 1'b0;
+bit cdr_strict = 1'b0;  // slips, symbols and continuity are failures
+longint cdr_strict_from = 0;  // first stream word under the strict checks
+int cdr_window = 4;  // slots next to a slip whose errors are counted apart
+longint cdr_last_word = -1;  // source word of the last PCS word seen
+int cdr_word_errors[CDR_DEPTH];
+longint cdr_prev_symbol = 0;
+longint cdr_prev_slot = -2;
+int cdr_prev_tail_errors = 0;
+longint cdr_slips_expected = 0;
+longint cdr_slips_seen = 0;
+longint cdr_slips_repeat = 0;
+longint cdr_slip_mismatches = 0;
+longint cdr_slip_step[3];  // symbol step at slot 0 of each slip word: 0, 1, 2
+longint cdr_jumps = 0;  // lost or repeated symbols with no slip
+longint cdr_symbols = 0;
+longint cdr_symbol_errors = 0;
+longint cdr_window_errors = 0;
+longint cdr_bit_errors = 0;
+
+task automatic cdr_clear_counts();
+  cdr_slips_expected = 0;
+  cdr_slips_seen = 0;
+  cdr_slips_repeat = 0;
+  cdr_slip_mismatches = 0;
+  for (int i = 0; i < 3; i++) cdr_slip_step[i] = 0;
+  cdr_jumps = 0;
+  cdr_symbols = 0;
+  cdr_symbol_errors = 0;
+  cdr_window_errors = 0;
+  cdr_bit_errors = 0;
+endtask
+
+task automatic cdr_check_pcs();
+  longint       word;
+  longint       phase;
+  longint       previous;
+  longint       slot;
+  longint       symbol;
+  bit           slip_expected;
+  bit           repeat_expected;
+  bit           strict;
+  int           errors;
+  int           tail_errors;
+  real          u;
+  logic   [1:0] got;
+  logic   [1:0] want;
+
+  word = adc_word_at_edge[(edge_count-1-N)%LOG_DEPTH];
+  if (word < 0) return;
+  phase = cdr_word_phase[word%CDR_DEPTH];
+  previous = (word > 0) ? cdr_word_phase[(word-1)%CDR_DEPTH] : phase;
+  slip_expected = cdr_floor64(cdr_code_base + phase) != cdr_floor64(cdr_code_base + previous);
+  repeat_expected = phase > previous;
+  strict = cdr_strict && word > cdr_strict_from;
+
+  // Slip indication against the wraps the interpolator applied
+  if (word > cdr_strict_from && slip_expected) cdr_slips_expected++;
+  if (word > cdr_strict_from && pcs_slip === 1'b1) begin
+    cdr_slips_seen++;
+    if (pcs_slip_repeat === 1'b1) cdr_slips_repeat++;
+  end
+  if (word > cdr_strict_from &&
+      (pcs_slip !== slip_expected || (slip_expected && pcs_slip_repeat !== repeat_expected))) begin
+    cdr_slip_mismatches++;
+    if (strict && cdr_slip_mismatches <= 10) begin
+      fail($sformatf(
+           "PCS word of stream word %0d: slip %b repeat %b, the interpolator applied %s",
+           word,
+           pcs_slip,
+           pcs_slip_repeat,
+           slip_expected ? (repeat_expected ? "a carry" : "a borrow") : "no wrap"
+           ));
+    end
+  end
+
+  // Symbols against the ones the samples landed on
+  errors = 0;
+  tail_errors = 0;
+  if (pcs_valid === 1'b1) begin
+    for (int m = 0; m < P; m++) begin
+      slot = word * P + m;
+      u = cdr_line(real'(slot) - real'(phase) / POINTS_PER_UI);
+      symbol = longint'($floor(u + 0.5));
+      if (symbol < 0 || symbol >= symbols.count()) begin
+        cdr_prev_slot = -2;
+        continue;
+      end
+      if (cdr_prev_slot == slot - 1 && word > cdr_strict_from) begin
+        if (m == 0 && slip_expected) begin
+          if (symbol - cdr_prev_symbol >= 0 && symbol - cdr_prev_symbol <= 2)
+            cdr_slip_step[symbol-cdr_prev_symbol]++;
+        end else if (symbol - cdr_prev_symbol != 1) begin
+          cdr_jumps++;
+          if (strict && cdr_jumps <= 10) begin
+            fail($sformatf(
+                 "stream slot %0d: sampled symbol %0d after %0d with no slip on the word",
+                 slot,
+                 symbol,
+                 cdr_prev_symbol
+                 ));
+          end
+        end
+      end
+      cdr_prev_symbol = symbol;
+      cdr_prev_slot = slot;
+      got = pcs_data[2*m+:2];
+      want = bits_of_gray(symbols.level(symbol));
+      if (word > cdr_strict_from) cdr_symbols++;
+      if (got !== want) begin
+        errors++;
+        if (m >= P - cdr_window) tail_errors++;
+        if (word > cdr_strict_from) begin
+          cdr_symbol_errors++;
+          cdr_bit_errors += $countones(got ^ want);
+          if (slip_expected && m < cdr_window) cdr_window_errors++;
+        end
+      end
+    end
+  end else begin
+    cdr_prev_slot = -2;
+  end
+  if (slip_expected && word > cdr_strict_from) cdr_window_errors += cdr_prev_tail_errors;
+  cdr_prev_tail_errors = tail_errors;
+  cdr_word_errors[word%CDR_DEPTH] = (pcs_valid === 1'b1) ? errors : P;
+  cdr_last_word = word;
+endtask
+
+always @(posedge clk) begin
+  if (adc_valid === 1'b1 && current_word >= 0) begin
+    cdr_word_phase[current_word%CDR_DEPTH] <= phase_history[D];
+  end
+  if (cdr_monitor_on) begin
+    cdr_check_pcs();
+    if (adc_mode == 2 && next_stream_word >= cdr_words) begin
+      fail($sformatf("the test ran past the %0d words of the waveform", cdr_words));
+      adc_mode = 0;
+      cdr_monitor_on = 1'b0;
+    end
+  end
+end
+
+// SET-UP AND LOOP CONTROL
+function automatic logic [31:0] cdr_ctrl(bit manual, bit fast, bit integral, bit search,
+                                         logic [5:0] code);
+  logic [31:0] value;
+  value = regs[find_reg(regs, "cdr.CTRL")].reset & 32'hFFFF_0000;
+  value[0] = manual;
+  value[2] = fast;
+  value[3] = integral;
+  value[4] = search;
+  value[13:8] = code;
+  return value;
+endfunction
+
+function automatic logic [31:0] cdr_freq_value(real ppm);
+  real steps;
+  steps = ppm * 1.0e-6 * P * POINTS_PER_UI * 65536.0;
+  if (steps > 161061.0) steps = 161061.0;
+  if (steps < -161061.0) steps = -161061.0;
+  return 32'(longint'($floor(steps + 0.5))) & 32'h00FF_FFFF;
+endfunction
+
+// Loads the waveform and limits, sets the lane up with the code held, and
+// starts the stream at word 0
+task automatic cdr_start(longint extra_cycles);
+  string path;
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  if (!$value$plusargs("symbols=%s", path)) $fatal(1, "no +symbols=FILE");
+  symbols = new(path);
+  if (!$value$plusargs("limits=%s", path)) $fatal(1, "no +limits=FILE");
+  read_limits(path);
+  cdr_words = longint'(limit("words", 0.0));
+  cdr_ppm   = limit("ppm", 0.0);
+  cdr_steps = int'(limit("steps", 0.0));
+  for (int i = 0; i < cdr_steps; i++) begin
+    cdr_step_ui[i] = limit($sformatf("step%0d_ui", i), 0.0);
+    cdr_step_amount[i] = limit($sformatf("step%0d_amount", i), 0.0);
+  end
+  cdr_jitter_pp = limit("jitter_ui_pp", 0.0);
+  cdr_jitter_freq = limit("jitter_freq_hz", 0.0);
+  cdr_jitter_start = limit("jitter_start_ui", 0.0);
+  cdr_window = int'(limit("slip_window", 4.0));
+  max_cycles = cdr_words + extra_cycles;
+
+  port_reset(4);
+  if (!$value$plusargs("setup=%s", path)) $fatal(1, "no +setup=FILE");
+  run_setup_file(path);
+  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'd0));
+  repeat (16) @(posedge clk);
+  cdr_rewind();
+endtask
+
+// Restarts the stream at word 0 with the code held, so that one waveform
+// serves several acquisitions
+task automatic cdr_rewind();
+  @(posedge clk);
+  cdr_monitor_on = 1'b0;
+  resync_code();
+  cdr_code_base = longint'(interp_code);
+  for (int i = 0; i < CDR_DEPTH; i++) cdr_word_phase[i] = 0;
+  cdr_prev_slot = -2;
+  cdr_last_word = -1;
+  next_stream_word = 0;
+  adc_mode = 2;
+  cdr_monitor_on = 1'b1;
+endtask
+
+task automatic cdr_wait_word(longint word);
+  while (cdr_last_word < word && cdr_monitor_on) @(posedge clk);
+endtask
+
+task automatic cdr_report(string label);
+  $display(
+      "%s: words %0d, symbols %0d, symbol errors %0d (%0d within %0d slots of a slip), bit errors %0d",
+      label, cdr_symbols / P, cdr_symbols, cdr_symbol_errors, cdr_window_errors, cdr_window,
+      cdr_bit_errors);
+  $display("%s: wraps applied %0d, slips seen %0d (%0d repeat), slip mismatches %0d", label,
+           cdr_slips_expected, cdr_slips_seen, cdr_slips_repeat, cdr_slip_mismatches);
+  $display(
+      "%s: symbol step at slot 0 of a slip word: 0 (repeat) %0d, 1 %0d, 2 (drop) %0d; unflagged lost or repeated symbols %0d",
+      label, cdr_slip_step[0], cdr_slip_step[1], cdr_slip_step[2], cdr_jumps);
+endtask
+
+// Tracking from a loaded frequency, used where acquisition is not under test.
+// With release_at_rewind the stream restarts as the code starts moving, so the
+// loop starts near the eye centre. Without it the line drifts for the few
+// words of the register writes and the loop delay first.
+task automatic cdr_track_from_frequency(real ppm, longint settle_words);
+  reg_write("cdr.FREQ_LOAD", cdr_freq_value(ppm));
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
+  if (limit("release_at_rewind", 0.0) != 0.0) cdr_rewind();
+  cdr_wait_word(cdr_last_word + settle_words);
+endtask
+
+// ACQUISITION
+// Each start holds the code, rewinds the stream, waits for the eye to drift
+// to the start phase and then runs the search and tracking as the sequencer
+// would. Lock is the first word from which every block of 16 PCS words has a
+// symbol error rate below lock_ser, held for hold_words words and for at
+// least half of them with the search done and the integral path on.
+task automatic test_cdr_acquire(longint seed);
+  int            starts;
+  longint        hold;
+  longint        budget;
+  real           lock_ser;
+  real           target;
+  real           offset;
+  longint        release_word;
+  longint        switch_word;
+  longint        clean_since;
+  longint        block_errors;
+  longint        next_word;
+  longint        lock_words   [$];
+  longint        worst;
+  logic   [31:0] status;
+  int            delta;
+  int            waited;
+  bit            locked;
+
+  cdr_start(longint'(limit("cycle_budget", 2.0e6)));
+  starts = int'(limit("starts", 16.0));
+  hold = longint'(limit("hold_words", 1000.0));
+  budget = longint'(limit("lock_budget", 20000.0));
+  lock_ser = limit("lock_ser", 1.0e-3);
+  worst = 0;
+
+  for (int start = 0; start < starts; start++) begin
+    // hold the code and the frequency, then restart the stream
+    reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, interp_code));
+    reg_write("cdr.FREQ_LOAD", 32'h0);
+    repeat (2 * D + 4) @(posedge clk);
+    cdr_rewind();
+    cdr_wait_word(4);
+
+    // move the instant near the start phase, then let the line drift onto it
+    target = -0.5 + (real'(start) + 0.5) / real'(starts);
+    offset = cdr_offset_now();
+    delta  = int'($floor((offset - target) * 64.0 + 0.5));
+    if (delta > 31) delta -= 64;
+    if (delta < -32) delta += 64;
+    reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'(int'(interp_code) + delta)));
+    repeat (2 * D + 24) @(posedge clk);
+    waited = 0;
+    forever begin
+      offset = cdr_offset_now();
+      if ($abs(offset - target) <= 0.5 / real'(starts) || waited > 400) break;
+      @(posedge clk);
+      waited++;
+    end
+
+    // search, then tracking with the integral path
+    reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0));
+    release_word = current_word;
+    switch_word = -1;
+    clean_since = -1;
+    block_errors = 0;
+    next_word = release_word;
+    locked = 1'b0;
+    while (!locked && cdr_monitor_on) begin
+      repeat (8) @(posedge clk);
+      if (switch_word < 0) begin
+        reg_read("cdr.STATUS", status);
+        if (status[9]) begin
+          reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
+          switch_word = current_word;
+        end
+      end
+      while (next_word <= cdr_last_word) begin
+        block_errors += cdr_word_errors[next_word%CDR_DEPTH];
+        if ((next_word - release_word) % 16 == 15) begin
+          if (real'(block_errors) >= lock_ser * 16.0 * P) clean_since = -1;
+          else if (clean_since < 0) clean_since = next_word - 15;
+          block_errors = 0;
+        end
+        if (clean_since >= 0 && switch_word >= 0 && next_word - clean_since >= hold &&
+            next_word - switch_word >= hold / 2) begin
+          locked = 1'b1;
+          break;
+        end
+        next_word++;
+      end
+      if (!locked && cdr_last_word - release_word > budget + hold) break;
+    end
+    if (!locked) begin
+      fail($sformatf(
+           "start %0d at %0.3f UI (%0.0f ppm): no lock within %0d words (search %s)",
+           start,
+           offset,
+           cdr_ppm,
+           budget,
+           switch_word >= 0 ? "passed" : "never passed"
+           ));
+      lock_words.push_back(-1);
+      continue;
+    end
+    lock_words.push_back(clean_since - release_word);
+    if (clean_since - release_word > worst) worst = clean_since - release_word;
+    if (clean_since - release_word > budget) begin
+      fail($sformatf(
+           "start %0d: lock after %0d words, above %0d", start, clean_since - release_word, budget
+           ));
+    end
+    $display("start %0d: phase %+0.3f UI, search passed after %0d words, lock after %0d words",
+             start, offset, switch_word - release_word, clean_since - release_word);
+  end
+  $display("acquisition at %0.0f ppm: %0d starts, worst lock %0d words against %0d", cdr_ppm,
+           starts, worst, budget);
+endtask
+
+// WRAPS WHILE TRACKING
+// The loop tracks a frequency offset from a loaded frequency. Every wrap the
+// interpolator applied must come out as exactly one slip on the PCS word whose
+// slot 0 was the first symbol sampled with the new code, in its direction, and
+// the PCS symbols must equal the symbols the samples landed on.
+task automatic test_cdr_wrap(longint seed);
+  longint settle;
+  longint run;
+  longint wraps_read;
+  longint slips_read;
+  logic [31:0] value;
+
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  settle = longint'(limit("settle_words", 400.0));
+  run = longint'(limit("run_words", 2000.0));
+  cdr_track_from_frequency(cdr_ppm, settle);
+  reg_read("cdr.FREQ", value);
+  $display("wrap: frequency register %0d after settling, %0d loaded for %0.0f ppm",
+           $signed(value[23:0]), $signed(cdr_freq_value(cdr_ppm) [23:0]), cdr_ppm);
+  reg_write("lane.SNAPSHOT", 32'h2);
+  reg_write("lane.SNAPSHOT", 32'h1);
+  reg_read("lane.WRAP_SNAP", value);
+  wraps_read = value;
+  reg_read("lane.SLIP_SNAP", value);
+  slips_read = value;
+
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_strict = 1'b1;
+  cdr_wait_word(cdr_strict_from + run);
+  cdr_strict = 1'b0;
+  cdr_report("wrap");
+  if (cdr_slips_expected < longint'(limit("min_wraps", 4.0))) begin
+    fail($sformatf("only %0d wraps in %0d words", cdr_slips_expected, run));
+  end
+  if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
+  if (cdr_jumps != 0) fail($sformatf("%0d lost or repeated symbols with no slip", cdr_jumps));
+  if (cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
+    fail($sformatf("%0d symbol errors away from slips", cdr_symbol_errors - cdr_window_errors));
+  end
+endtask
+
+// ONE LEVEL
+// After lock the line carries one level for a run of words. The detector is
+// gated, but the code must keep moving with the frequency, so no symbol is
+// lost or repeated without a slip and the data after the run is clean.
+task automatic test_cdr_one_level(longint seed);
+  longint run_word;
+  longint run_length;
+  longint code_moves;
+  logic [5:0] code_before;
+
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  run_word   = longint'(limit("level_run0_word", 0.0));
+  run_length = longint'(limit("level_run0_length", 0.0));
+  cdr_track_from_frequency(cdr_ppm, longint'(limit("settle_words", 400.0)));
+  if (cdr_last_word >= run_word - 50) fail("the level run starts before the loop settled");
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_strict = 1'b1;
+
+  // the code must move through the run
+  cdr_wait_word(run_word + 20);
+  code_before = interp_code;
+  code_moves  = 0;
+  while (cdr_last_word < run_word + run_length - 20 && cdr_monitor_on) begin
+    @(posedge clk);
+    if (interp_code !== code_before) code_moves++;
+    code_before = interp_code;
+  end
+  cdr_wait_word(run_word + run_length + longint'(limit("after_words", 300.0)));
+  cdr_strict = 1'b0;
+  cdr_report("one level");
+  $display("one level: the code changed on %0d edges during the run of %0d words", code_moves,
+           run_length);
+  if (code_moves < run_length / 2) fail($sformatf("the code moved on only %0d edges", code_moves));
+  if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
+  if (cdr_jumps != 0) fail($sformatf("%0d lost or repeated symbols with no slip", cdr_jumps));
+  if (cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
+    fail($sformatf("%0d symbol errors away from slips", cdr_symbol_errors - cdr_window_errors));
+  end
+endtask
+
+// STAY PUT AT A 1+aD TARGET
+// From the code held at 0 and no frequency, the loop tracks a clean channel
+// equalized to a target of at least 0.5. The phase and frequency registers
+// are sampled through the run and must stay within the stated bounds.
+task automatic test_cdr_target(longint seed);
+  longint        settle;
+  longint        run;
+  longint        phase_min;
+  longint        phase_max;
+  longint        freq_min;
+  longint        freq_max;
+  longint        freq;
+  longint        unwrapped;
+  logic   [31:0] value;
+  int            samples;
+
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  settle = longint'(limit("settle_words", 1000.0));
+  run = longint'(limit("run_words", 10000.0));
+  reg_read("levels.TARGET", value);
+  $display("target register %0d (a = %0.3f)", $signed(value[7:0]), real'($signed(value[7:0])
+           ) / 128.0);
+  if ($signed(value[7:0]) < 64) fail("target register below 64");
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
+  cdr_wait_word(settle);
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_strict = 1'b1;
+  phase_min = phase_now;
+  phase_max = phase_now;
+  freq_min = 1 << 30;
+  freq_max = -(1 << 30);
+  samples = 0;
+  while (cdr_last_word < settle + run && cdr_monitor_on) begin
+    repeat (64) @(posedge clk);
+    reg_read("cdr.FREQ", value);
+    freq = longint'($signed(value[23:0]));
+    if (freq < freq_min) freq_min = freq;
+    if (freq > freq_max) freq_max = freq;
+    unwrapped = phase_now;
+    if (unwrapped < phase_min) phase_min = unwrapped;
+    if (unwrapped > phase_max) phase_max = unwrapped;
+    samples++;
+  end
+  cdr_strict = 1'b0;
+  cdr_report("target");
+  $display(
+      "target: %0d samples over %0d words, code (unwrapped) %0d to %0d, frequency %0d to %0d (%0.2f to %0.2f ppm)",
+      samples, run, phase_min, phase_max, freq_min, freq_max,
+      real'(freq_min) / (P * POINTS_PER_UI * 65536.0e-6),
+      real'(freq_max) / (P * POINTS_PER_UI * 65536.0e-6));
+  if (phase_max - phase_min > longint'(limit("max_code_wander", 16.0))) begin
+    fail($sformatf("the code wandered over %0d steps", phase_max - phase_min));
+  end
+  if (real'(freq_max) / (P * POINTS_PER_UI * 65536.0e-6) > limit(
+          "max_freq_ppm", 10.0
+      ) || real'(freq_min) / (P * POINTS_PER_UI * 65536.0e-6) < -limit(
+          "max_freq_ppm", 10.0
+      )) begin
+    fail("the frequency left its bound");
+  end
+  if (cdr_symbol_errors > longint'(limit("max_errors", 0.0))) begin
+    fail($sformatf("%0d symbol errors", cdr_symbol_errors));
+  end
+endtask
+
+// LOOP LATENCY
+// The waveform carries phase steps in front of known stream words. For each
+// one the edge that registered the stepped word and the first edge that loads
+// a code moved in the direction of the correction are found, with a quiet
+// stretch before the step so that the change belongs to it.
+task automatic test_cdr_loop_latency(longint seed);
+  longint       step_word;
+  longint       input_edge;
+  longint       code_edge;
+  longint       latency;
+  longint       best;
+  int           quiet;
+  int           direction;
+  int           used;
+  logic   [5:0] previous;
+
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b0, 1'b0, 6'd0));
+  best = 1 << 30;
+  used = 0;
+  for (int i = 0; i < cdr_steps; i++) begin
+    step_word = longint'($floor((cdr_step_ui[i] + 0.5) / P + 0.5));
+    direction = (cdr_step_amount[i] > 0.0) ? 1 : -1;  // a late instant raises the code
+    while (current_word < step_word - 40 && cdr_monitor_on) @(posedge clk);
+    quiet = 0;
+    input_edge = -1;
+    code_edge = -1;
+    previous = interp_code;
+    while (cdr_monitor_on && code_edge < 0) begin
+      @(posedge clk);
+      // interp_code now shows the value loaded at the last edge
+      if (interp_code !== previous) begin
+        if ($signed(6'(interp_code - previous)) * direction > 0) begin
+          if (input_edge >= 0) code_edge = edge_count - 1;
+          else quiet = 0;
+        end
+      end else if (input_edge < 0) begin
+        quiet++;
+      end
+      previous = interp_code;
+      if (input_edge < 0 && adc_valid === 1'b1 && current_word == step_word) begin
+        input_edge = edge_count;
+      end
+      if (input_edge >= 0 && edge_count > input_edge + 80) break;
+    end
+    if (code_edge < 0) begin
+      fail($sformatf("step %0d at word %0d: no code change within 80 edges", i, step_word));
+      continue;
+    end
+    latency = code_edge - input_edge;
+    $display(
+        "step %0d at word %0d (%+0.2f UI): input edge %0d, code loaded at edge %0d, %0d edges, quiet %0d edges before",
+        i, step_word, cdr_step_amount[i], input_edge, code_edge, latency, quiet);
+    if (quiet >= 16) begin
+      used++;
+      if (latency < best) best = latency;
+    end
+  end
+  if (used < 2) fail($sformatf("only %0d steps had a quiet code before them", used));
+  else begin
+    $display(
+        "loop latency %0d edges from the ADC input edge to the code register, plus D = %0d: %0d words against 12",
+        best, D, best + D);
+    if (best + D > 12) fail($sformatf("loop latency %0d words above 12", best + D));
+  end
+endtask
+
+// JITTER TOLERANCE
+// One channel, tracked from word 0; the jitter switches on at a known word.
+// The bit error rate with jitter is compared with the one before it.
+task automatic test_cdr_jitter(longint seed);
+  longint settle;
+  longint jitter_word;
+  longint last_word;
+  longint clean_bits;
+  longint clean_errors;
+  real    clean_ber;
+  real    jitter_ber;
+
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  settle = longint'(limit("settle_words", 1000.0));
+  jitter_word = longint'($floor(cdr_jitter_start / P + 0.5));
+  last_word = longint'(limit("last_word", real'(cdr_words - 40)));
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
+  cdr_wait_word(settle);
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_wait_word(jitter_word);
+  clean_bits   = 2 * cdr_symbols;
+  clean_errors = cdr_bit_errors;
+  cdr_report("jitter-free");
+  cdr_clear_counts();
+  cdr_strict_from = jitter_word + longint'(limit("jitter_settle_words", 100.0));
+  cdr_wait_word(last_word);
+  cdr_report("jitter");
+  clean_ber  = real'(clean_errors) / real'(clean_bits);
+  jitter_ber = real'(cdr_bit_errors) / real'(2 * cdr_symbols);
+  $display(
+      "jitter %0.2f UI pp at %0.1f MHz: BER %e against %e jitter-free (%0d and %0d bit errors), ratio %0.2f against 2",
+      cdr_jitter_pp, cdr_jitter_freq / 1.0e6, jitter_ber, clean_ber, cdr_bit_errors, clean_errors,
+      clean_errors > 0 ? jitter_ber / clean_ber : 0.0);
+  if (clean_errors < longint'(limit("min_errors", 100.0))) begin
+    fail($sformatf("%0d jitter-free bit errors are too few to judge the ratio", clean_errors));
+  end else if (jitter_ber > 2.0 * clean_ber) begin
+    fail($sformatf("BER with jitter %e is above twice the jitter-free %e", jitter_ber, clean_ber));
+  end
+endtask
+
+// WRAPS FROM A MANUAL SLEW
+// With the loop held, the code slews up and then down across several UI
+// boundaries, and every wrap must land on the right PCS word for this
+// configuration's front-end delay. The symbols are not checked because the
+// instant crosses the eye edges.
+task automatic test_cdr_slew_wraps(longint seed);
+  longint wraps;
+  int     sweeps;
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  sweeps = int'(limit("sweeps", 3.0));
+  cdr_wait_word(8);
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  for (int direction = 1; direction >= -1; direction -= 2) begin
+    for (int i = 0; i < sweeps * 64 / 8; i++) begin
+      reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'(int'(interp_code) + 16 * direction)
+                ));
+      repeat (4) @(posedge clk);
+    end
+  end
+  cdr_wait_word(current_word + 4);
+  cdr_report("slew");
+  if (cdr_slips_expected < 2 * sweeps - 1) fail($sformatf("only %0d wraps", cdr_slips_expected));
+  if (cdr_slips_repeat == 0 || cdr_slips_repeat == cdr_slips_seen) begin
+    fail("the slew did not wrap in both directions");
+  end
+  if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
+endtask

@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Write the waveform, register set-up and limits of one clock-recovery test case.
+
+The case file takes the link case keys (words, channel, design, target,
+limits) and adds events that the channel model has no option for: phase steps,
+a gated sinusoidal jitter and runs of one level. The same events go into the
+limits file, so the testbench can work out which symbol each sample lands on.
+"""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import channel  # noqa: E402
+import float_model  # noqa: E402
+from link_prep import CONFIGS, register_addresses, to_field  # noqa: E402
+
+
+def channel_params(arguments, par, words):
+    parser = argparse.ArgumentParser(prog="channel")
+    parser.add_argument("--source", default="random")
+    parser.add_argument("--amplitude", type=float, default=32.0)
+    parser.add_argument("--loss-db", type=float, default=0.0)
+    parser.add_argument("--bw-ghz", type=float, default=None)
+    parser.add_argument("--snr-db", type=float, default=None)
+    parser.add_argument("--ppm", type=float, default=0.0)
+    options = parser.parse_args(arguments)
+    bw = options.bw_ghz
+    if bw is None and options.loss_db != 0:
+        bw = 45.0
+    if bw is not None and bw <= 0:
+        bw = None
+    params = {
+        "format_version": channel.FORMAT_VERSION, "baud": channel.BAUD,
+        "points_per_ui": channel.POINTS_PER_UI, "scale_counts_per_lsb": channel.SCALE,
+        "par": par, "words": words, "block_words": 64, "source": options.source,
+        "precode": False, "seeds": dict(channel.SEEDS), "amplitude_lsb": options.amplitude,
+        "loss_db": options.loss_db, "skin_fraction": 0.4, "bw_ghz": bw, "bw_order": 2,
+        "reflections": [], "snr_db": options.snr_db, "sj_ui_pp": 0.0, "sj_freq_hz": 0.0,
+        "ppm": options.ppm,
+    }
+    return channel.finish_params(params)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, type=Path)
+    parser.add_argument("--cfg", required=True, choices=sorted(CONFIGS))
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--ppm", type=float, help="overrides the case's frequency offset")
+    args = parser.parse_args()
+
+    case = json.loads(args.case.read_text())
+    par, taps, pre_taps = CONFIGS[args.cfg]
+    args.out.mkdir(parents=True, exist_ok=True)
+    prefix = str(args.out / "channel")
+    words = case["words"]
+    channel_args = list(case.get("channel", []))
+    if args.ppm is not None:
+        channel_args += ["--ppm", str(args.ppm)]
+    events = case.get("events", {})
+
+    # The read position runs ahead of the word count by the offset at negative ppm
+    probe = channel_params(channel_args, par, words)
+    spare = 16 + int(math.ceil(words * abs(probe["ppm"]) * 1e-6)) + 1
+    params = channel_params(channel_args, par, words + spare)
+
+    # Events in receiver UI: steps in the line phase, gated jitter, level runs
+    steps = [(word * par - 0.5, float(amount)) for word, amount in events.get("steps", [])]
+    jitter = events.get("jitter")
+    if jitter:
+        jitter_start = jitter["start_word"] * par
+        jitter_pp = float(jitter["ui_pp"])
+        jitter_freq = float(jitter["freq_hz"])
+
+    def warp(params, t_ui):
+        u = t_ui * (1 + params["ppm"] * 1e-6)
+        for start, amount in steps:
+            u = u + np.where(t_ui >= start, amount, 0.0)
+        if jitter:
+            phase = 2 * np.pi * jitter_freq * (t_ui - jitter_start) / channel.BAUD
+            u = u + np.where(t_ui >= jitter_start, 0.5 * jitter_pp * np.sin(phase), 0.0)
+        return u
+
+    pulse, cursor = channel.pulse_response(params)
+    lead = (pulse.size - cursor) // channel.POINTS_PER_UI + 2 + 4
+    plain_symbols = channel.gray_symbols
+
+    def gray_symbols(params, count):
+        gray = plain_symbols(params, count)
+        for first_word, length, level in events.get("level_runs", []):
+            gray[lead + first_word * par:lead + (first_word + length) * par] = level
+        return gray
+
+    channel.warp = warp
+    channel.gray_symbols = gray_symbols
+    params["result"] = channel.generate(params, prefix)
+    with open(prefix + ".json", "w") as handle:
+        json.dump(params, handle, indent=2)
+        handle.write("\n")
+
+    # Equalizer: main cursor only, or the float model's design to the 1+aD target
+    if case.get("design", "main") == "main":
+        coef = [256 if t == pre_taps else 0 for t in range(taps)]
+        target = 0
+        levels = [-96, -32, 32, 96]
+    else:
+        samples = channel.cursor_taps(pulse, cursor, pre=pre_taps + 2, post=taps + 8)
+        sigma = max(params["result"]["noise_sigma_lsb"], 0.5)
+        design = float_model.design_taps(samples, pre_taps + 2, taps, pre_taps,
+                                         params["amplitude_lsb"], sigma, a=case.get("target"))
+        coef = [int(value) for value in design.taps_q]
+        target = design.target_q
+        levels = [int(value) for value in design.levels_q]
+    if target < case.get("min_target", -128):
+        sys.exit(f"target register {target} below the case's minimum {case['min_target']}")
+
+    # Set-up: taps, swap, levels, target, code held at 0 by manual mode, data mode
+    addresses = register_addresses()
+    writes = [(addresses[f"ffe.SHADOW[{t}]"], to_field(value, 10)) for t, value in enumerate(coef)]
+    writes.append((addresses["ffe.SWAP"], 1))
+    writes += [(addresses[f"levels.LEVEL[{m}]"], to_field(value, 8))
+               for m, value in enumerate(levels)]
+    writes.append((addresses["levels.TARGET"], to_field(target, 8)))
+    writes.append((addresses["cdr.CTRL"], 0x1))
+    writes.append((addresses["agc.CTRL"], 0x1))
+    writes.append((addresses["demap.CTRL"], 0x2))
+    with open(args.out / "setup.txt", "w") as handle:
+        for addr, data in writes:
+            handle.write(f"{addr:03x} {data:08x}\n")
+
+    # Limits, and the line events for the testbench's symbol tracking
+    limits = dict(case.get("limits", {}))
+    limits["words"] = words
+    limits["ppm"] = params["ppm"]
+    limits["target"] = target
+    for index, (start, amount) in enumerate(steps):
+        limits[f"step{index}_ui"] = start
+        limits[f"step{index}_amount"] = amount
+    limits["steps"] = len(steps)
+    if jitter:
+        limits["jitter_start_ui"] = jitter_start
+        limits["jitter_ui_pp"] = jitter_pp
+        limits["jitter_freq_hz"] = jitter_freq
+    for index, (first_word, length, level) in enumerate(events.get("level_runs", [])):
+        limits[f"level_run{index}_word"] = first_word
+        limits[f"level_run{index}_length"] = length
+    with open(args.out / "limits.txt", "w") as handle:
+        for key, value in limits.items():
+            handle.write(f"{key} {float(value)!r}\n")
+
+    summary = {"cfg": args.cfg, "words": words, "coef": coef, "target": target,
+               "levels": levels, "limits": limits}
+    (args.out / "prep.json").write_text(json.dumps(summary, indent=2) + "\n")
+    print(json.dumps(summary))
+
+
+if __name__ == "__main__":
+    main()
