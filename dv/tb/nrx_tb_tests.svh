@@ -244,7 +244,7 @@ task automatic test_resets(longint seed);
       apb_req.psel   <= 1'b1;
       apb_req.pwrite <= 1'b1;
       apb_req.paddr  <= regs[find_reg(regs, "agc.CTRL")].addr;
-      apb_req.pwdata <= written | 32'h1;
+      apb_req.pwdata <= written;
       apb_req.pstrb  <= 4'hF;
       @(negedge clk);
       apb_req.penable <= 1'b1;
@@ -284,10 +284,11 @@ task automatic test_resets(longint seed);
   end
   if (err) fail("transfer waiting in reset ended with PSLVERR");
   reg_read("agc.CTRL", value);
-  if (value !== (written | 32'h1))
-    fail($sformatf("agc.CTRL reads %h, the write in reset release was %h", value, written | 32'h1));
+  if (value !== (written & regs[find_reg(regs, "agc.CTRL")].mask)) begin
+    fail($sformatf("agc.CTRL reads %h, the write in reset release was %h", value, written));
+  end
   if (vga_code !== written[13:8]) fail("vga_code_o does not follow the write in reset release");
-  reg_write("agc.CTRL", 32'h1);
+  reg_write("agc.CTRL", regs[find_reg(regs, "agc.CTRL")].reset);
 
   // Nothing else survived the port reset
   @(negedge clk);

@@ -92,7 +92,7 @@ def main():
     writes.append((addresses["cdr.CTRL"], 0x1 | (code << 8)))
     vga = case.get("vga", 0)
     ctle = case.get("ctle", 0)
-    writes.append((addresses["agc.CTRL"], 0x1 | (vga << 8) | (ctle << 16)))
+    writes.append((addresses["agc.CTRL"], (vga << 8) | (ctle << 16)))
     precode = 1 if params["precode"] else 0
     writes.append((addresses["demap.CTRL"], 0x2 | precode))
     with open(args.out / "setup.txt", "w") as handle:
