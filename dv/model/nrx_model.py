@@ -732,8 +732,10 @@ def adc_directions(x, before, sub_adcs):
     pair = previous * x
     second = pair.reshape(-1, sub_adcs).sum(axis=0)  # pairs whose later sample is from j
     skew = np.roll(second, -1) - second
-    return (np.sign(sub_adcs * level - level.sum()), np.sign(magnitude.sum() - sub_adcs * magnitude),
-            np.sign(skew))
+    directions = np.stack([np.sign(sub_adcs * level - level.sum()),
+                           np.sign(magnitude.sum() - sub_adcs * magnitude), np.sign(skew)])
+    directions[:, 0] = 0  # sub-ADC 0 is the reference of every loop
+    return directions
 
 
 class AdcLoops:

@@ -39,9 +39,10 @@ def word_directions(x, last, sub_adcs):
     def sign(value):
         return (value > 0) - (value < 0)
 
-    return {"offset": [sign(sub_adcs * v - sum(level)) for v in level],
-            "gain": [sign(sum(size) - sub_adcs * v) for v in size],
-            "skew": [sign(v) for v in skew]}
+    # sub-ADC 0 is the reference and never moves
+    return {"offset": [0] + [sign(sub_adcs * v - sum(level)) for v in level[1:]],
+            "gain": [0] + [sign(sum(size) - sub_adcs * v) for v in size[1:]],
+            "skew": [0] + [sign(v) for v in skew[1:]]}
 
 
 def reference_run(cfg, raws, valids, ctrl_before):
@@ -168,6 +169,7 @@ def test_offset_loop_removes_a_known_offset():
     # quarter-LSB offsets: sub-ADC 0 reads 3 LSB above the others
     spread = lane.fields.offset[0] - np.mean(lane.fields.offset[1:])
     assert 9 <= spread <= 15, lane.fields.offset
+    assert lane.fields.offset[0] == 0
     x = m.correct(word, lane.fields.offset, lane.fields.gain, 4)
     assert x.max() - x.min() <= 1
 
