@@ -24,6 +24,8 @@ Constraints
      - false path
    * - recovery and removal at asynchronous reset pins
      - false path
+   * - maximum transition
+     - 320 ps (the library's default limit)
 
 Every port, resets included, carries a minimum and a maximum delay. Before
 placement only data pins are timed, because the reset nets have no buffer
@@ -215,13 +217,23 @@ note was written, and has no figures here.
 Open timing work
 ----------------
 
+All figures above were measured before the transition limit was added to the
+constraints. With the limit, and with no change to the RTL, the FFE unit run
+(``make synth-unit UNIT=nrx_ffe``) gives 454,503 cells and 68,082 um2, and
+meets on both figures: endpoint timing +29.2 ps (``group_q``), layout estimate
++8.9 ps, ``y_q`` +708.8 ps. The other units and both builds must be measured
+again under the limit.
+
+We also tried group sums of two taps in place of four in the FFE, without the
+limit. That left the edge 4 stage at -22.5 ps with 67% more registers, so it
+was not kept.
+
 No RTL was changed for timing. The stages that fail on endpoint timing meet
 the layout estimate, and their late paths begin on wide nets that synthesis
-leaves unbuffered (slews above the library limit of 320 ps). They must still be
-closed in the RTL, or shown to close once the nets are buffered, before a
-release:
+leaves unbuffered (slews above the library limit of 320 ps). Those still open
+until a run under the limit shows them met (or they are closed in the RTL)
+are:
 
-- FFE products and group sums (edge 4), -195.8 ps in the unit run
 - sub-ADC correction (edge 2), -110.8 ps in the unit run
 - clock recovery detector sums, -129.1 ps in the unit run and -272.1 ps in the
   low-latency build, where the DFE output register feeds them

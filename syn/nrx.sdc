@@ -19,3 +19,9 @@ set_output_delay -min $min_port_delay -clock clk [all_outputs]
 # after placement instead.
 set_false_path -from [get_ports rst_ni]
 set_false_path -to [all_registers -async_pins]
+
+# DESIGN RULES
+# The library's own transition limit. Without it synthesis leaves wide nets
+# unbuffered for the layout, and the netlist times up to 200 ps worse than
+# its layout estimate.
+set_max_transition 320 [current_design]
