@@ -236,6 +236,8 @@ are:
 
 - sub-ADC correction (edge 2), -110.8 ps in the unit run
 - clock recovery detector sums, -129.1 ps in the unit run and -272.1 ps in the
-  low-latency build, where the DFE output register feeds them
+  low-latency build, where the DFE output register feeds them. Under the
+  limit the unit run gives -198.1 ps (from ``dec_q[272]`` to
+  ``group_q[9][20]``, layout estimate +35 ps), so this stage needs an RTL fix.
 - register block interrupt status, +23.0 ps alone and -188.7 ps in the
   low-latency build
