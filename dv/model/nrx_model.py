@@ -748,7 +748,7 @@ class AdcLoops:
         self.datapath_reset()
 
     def datapath_reset(self):
-        self.line = [INVALID] * 3  # directions registered at edges 3, 4 and 5
+        self.line = [INVALID] * 3  # words at edges 3, 4 and 5, with x(-1)
         self.run = {name: False for name, *_ in ADC_LOOPS}
 
     def values(self, fields):

@@ -635,7 +635,6 @@ def test_corr_write_refused_while_loop_runs():
 def test_trace_checker_compares_clock_recovery(tmp_path=None):
     folder = Path(tmp_path or "/tmp")
     cfg = m.CONFIGS["NRX_CFG_LL"]
-    bench = Bench(cfg)
     inputs = [m.Inputs(0, 0, np.zeros(cfg.par, np.int64))] + [m.Inputs(1, 0, np.zeros(cfg.par, np.int64))] * 4
     for addr, data in ((0x900, 2), (0x810, 150000), (0x800, ctrl_word(default_ctrl(integral=1))),
                        (0x018, 0x1F)):
@@ -646,7 +645,6 @@ def test_trace_checker_compares_clock_recovery(tmp_path=None):
     for addr in (0x814, 0x818, 0x81C, 0x028, 0x014):
         for phase in (0, 1):
             inputs.append(m.Inputs(1, 0, np.zeros(cfg.par, np.int64), m.Apb(1, phase, 0, addr, 0, 0)))
-    del bench
 
     def write(path, corrupt):
         lane = m.Lane(cfg)
