@@ -371,13 +371,17 @@ task automatic test_cdr_acquire(longint seed);
       if (!locked && cdr_last_word - release_word > budget + hold) break;
     end
     if (!locked) begin
+      block_errors = 0;
+      for (int w = 0; w < 128; w++) block_errors += cdr_word_errors[(cdr_last_word-w)%CDR_DEPTH];
       fail($sformatf(
-           "start %0d at %0.3f UI (%0.0f ppm): no lock within %0d words (search %s)",
+           "start %0d at %+0.3f UI (%0.0f ppm): no lock within %0d words (search %s), SER %0.3f over the last 128 words, eye offset %+0.3f UI",
            start,
            offset,
            cdr_ppm,
            budget,
-           switch_word >= 0 ? "passed" : "never passed"
+           switch_word >= 0 ? "passed" : "never passed",
+           real'(block_errors) / (128.0 * P),
+           cdr_offset_now()
            ));
       lock_words.push_back(-1);
       continue;
