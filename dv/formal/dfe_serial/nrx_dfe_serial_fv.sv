@@ -18,6 +18,12 @@ module nrx_dfe_serial_fv
 
   `NRX_TYPEDEF_ALL(CFG)
 
+  // At P of 16 or less the whole prefix tree sits in front of edge 6, which
+  // the edge 6 invariants below rely on.
+  if ($clog2(PAR) > 4) begin : g_par_check
+    $error("nrx_dfe_serial_fv: the edge 6 invariants need P of 16 or less");
+  end
+
   // START IN RESET
   logic started_q = 1'b0;
 
@@ -54,25 +60,45 @@ module nrx_dfe_serial_fv
   );
 
   // SERIAL REFERENCE
-  // The word, table and margin are taken on the edge at which the design
-  // takes them, and the serial result is registered one edge later.
-  logic [         PAR-1:0][7:0]      y_q;
-  logic [             3:0][2:0][9:0] threshold_q;
-  logic [NRX_MARGIN_W-1:0]           margin_q;
-  logic                              valid_q;
-  logic [             1:0]           seed_q;
-  logic [         PAR-1:0][1:0]      symbol;
-  logic [         PAR-1:0]           flag;
-  logic [         PAR-1:0][1:0]      symbol_q;
-  logic [         PAR-1:0]           flag_q;
-  logic                              out_valid_q;
+  // The word is run through a serial DFE once for every seed, on the edge at
+  // which the design takes it. The seed is known one edge later and picks
+  // one of the four results, which is the serial DFE of the word.
+  logic [3:0][PAR-1:0][1:0] hypothesis_symbol;
+  logic [3:0][PAR-1:0]      hypothesis_flag;
+
+  for (genvar h = 0; h < 4; h++) begin : g_hypothesis
+    nrx_dfe_serial_ref #(
+        .PAR(PAR)
+    ) u_ref (
+        .seed_i          (2'(h)),
+        .y_i             (y_i),
+        .spec_threshold_i(table_i.spec_threshold),
+        .margin_i        (margin_i),
+        .symbol_o        (hypothesis_symbol[h]),
+        .flag_o          (hypothesis_flag[h])
+    );
+  end
+
+  logic [    3:0][PAR-1:0][1:0] hypothesis_symbol_q;
+  logic [    3:0][PAR-1:0]      hypothesis_flag_q;
+  logic [PAR-1:0][    3:0]      near_q;
+  logic                         valid_q;
+  logic [    1:0]               seed_q;
+  logic [PAR-1:0][    1:0]      symbol;
+  logic [PAR-1:0]               flag;
+  logic [PAR-1:0][    1:0]      symbol_q;
+  logic [PAR-1:0]               flag_q;
+  logic                         out_valid_q;
+
+  assign symbol = hypothesis_symbol_q[seed_q];
+  assign flag   = hypothesis_flag_q[seed_q];
 
   always_ff @(posedge clk_i) begin
-    y_q         <= y_i;
-    threshold_q <= table_i.spec_threshold;
-    margin_q    <= margin_i;
-    symbol_q    <= symbol;
-    flag_q      <= flag;
+    hypothesis_symbol_q <= hypothesis_symbol;
+    hypothesis_flag_q   <= hypothesis_flag;
+    near_q              <= g_hypothesis[0].u_ref.near;
+    symbol_q            <= symbol;
+    flag_q              <= flag;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,16 +115,46 @@ module nrx_dfe_serial_fv
     end
   end
 
-  nrx_dfe_serial_ref #(
-      .PAR(PAR)
-  ) u_ref (
-      .seed_i          (seed_q),
-      .y_i             (y_q),
-      .spec_threshold_i(threshold_q),
-      .margin_i        (margin_q),
-      .symbol_o        (symbol),
-      .flag_o          (flag)
-  );
+  // SLOT LEMMA
+  // Every slot and hypothesis of the speculative compare equals the serial
+  // slicer on the same inputs. The lemma tasks prove it for every input and
+  // the main tasks assume it, so that the solver of the main tasks shares the
+  // comparator terms and only has to match the prefix tree to the chain.
+  logic slot_lemma;
+
+  always_comb begin
+    slot_lemma = 1'b1;
+    for (int k = 0; k < PAR; k++) begin
+      for (int h = 0; h < 4; h++) begin
+        slot_lemma = slot_lemma && (u_dut.slot_map[k][h] == g_hypothesis[0].u_ref.level[k][h]) &&
+            (u_dut.slot_flag[k][h] == g_hypothesis[0].u_ref.near[k][h]);
+      end
+    end
+  end
+
+`ifdef NRX_DFE_SLOT_LEMMA
+  always_comb begin
+    assert (slot_lemma);
+  end
+`else
+  always_comb begin
+    assume (slot_lemma);
+  end
+
+  // EDGE 6 INVARIANTS
+  // Entry h of partial_q[k] is slot k of the serial DFE seeded with h. These
+  // make the equality below inductive at depth 1.
+  always_comb begin
+    if (started_q && rst_ni) begin
+      assert (u_dut.valid_q == valid_q);
+      for (int k = 0; k < PAR; k++) begin
+        for (int h = 0; h < 4; h++) begin
+          assert (u_dut.partial_q[k][h] == hypothesis_symbol_q[h][k]);
+          assert (u_dut.flag_q[k][h] == near_q[k][h]);
+        end
+      end
+    end
+  end
 
   // EQUALITY
   always_comb begin
@@ -111,5 +167,6 @@ module nrx_dfe_serial_fv
       end
     end
   end
+`endif
 
 endmodule
