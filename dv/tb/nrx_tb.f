@@ -3,3 +3,5 @@
 nrx_tb_pkg.sv
 nrx_tb.sv
 nrx_tb_tops.sv
+../formal/latency/nrx_latency_check.sv
+../formal/latency/nrx_latency_bind.sv

@@ -1,0 +1,37 @@
+[tasks]
+ll_p4
+lr_p8
+
+[options]
+mode prove
+ll_p4: depth 10
+lr_p8: depth 18
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+ll_p4: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LL_P4
+lr_p8: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LR_P8
+prep -top nrx_latency_fv
+flatten
+
+# Only the latency check is proved here. The unit assertions that SYNTHESIS
+# does not remove (the MLSE ranges) belong to the unit proofs.
+select -set latency_checks t:$check a:src=*nrx_latency_check* %i
+chformal -remove t:$check @latency_checks %d
+
+# The datapath reset request and the demap controls are cut loose from the
+# register block, so the proof covers every sequence of them and not only the
+# ones a bus can produce.
+cutpoint w:u_top.dp_reset_req w:u_top.demap_ctrl
+
+# The datapath loops keep themselves alive in opt_clean, so everything outside
+# the input cone of the check is deleted explicitly.
+delete t:* t:$check %ci* %d
+opt_clean -purge
+
+[files]
+rtl ../../../rtl
+nrx_latency_check.sv
+nrx_latency_fv.sv
