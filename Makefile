@@ -10,7 +10,8 @@ JOBS      ?= $(shell nproc)
 TESTS     ?=
 TEST_LIST ?= dv/tests.list
 MUTANTS   ?= dv/mutants/mutants.csv
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 1200
+FORMAL_JOBS    ?= 2
 PYTHON    ?= python3
 
 # BUILD TOPS AND PROOF CONFIGURATIONS
@@ -25,7 +26,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-verilator elab synth synth-unit formal mutants mutants-ci clean
+.PHONY: all lint test test-model model-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -70,12 +71,27 @@ $(addprefix lint-slang-,$(PROOF_CFGS)): lint-slang-%:
 
 # TESTS
 # Without a filter, the mutant rows marked for CI run after the test list.
-test:
+# The model's own tests run first: a wrong model makes every trace check moot.
+MODEL_TESTS := $(sort $(wildcard dv/model/test_*.py))
+
+test: test-model
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) \
 	  --out $(BUILD)/tests --jobs $(JOBS) --filter "$(TESTS)"
 ifeq ($(strip $(TESTS)),)
 	@$(MAKE) --no-print-directory mutants-ci
 endif
+
+test-model:
+	@mkdir -p $(BUILD)
+	@for test in $(MODEL_TESTS); do \
+	  echo "model test $$test"; \
+	  $(PYTHON) $$test > $(BUILD)/model_$$(basename $$test .py).log 2>&1 \
+	    || { cat $(BUILD)/model_$$(basename $$test .py).log; exit 1; }; \
+	done
+	@echo "model tests passed: $(words $(MODEL_TESTS)) files"
+
+model-speed:
+	@$(PYTHON) dv/model/bench_speed.py
 
 test-verilator:
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
@@ -127,28 +143,19 @@ synth-unit:
 	@cat $(SYN_DIR)/$(UNIT)/summary.txt
 
 # FORMAL
-# Every task of every proof must end in PASS. A proof that fails, stays
-# undecided, passes FORMAL_TIMEOUT seconds or cannot start fails the target,
-# and so does finding none.
+# Every task of every proof runs on its own under a time bound of
+# FORMAL_TIMEOUT seconds. A task passes only on PASS; a failure, an error or
+# a task without a result by its bound (undecided) fails the target.
+# formal-NAME runs the proofs of dv/formal/NAME alone.
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	@proofs=$$(ls dv/formal/*/*.sby 2>/dev/null || true); \
-	if [ -z "$$proofs" ]; then echo "formal: no proof found under dv/formal"; exit 1; fi; \
-	passed=0; failed=0; \
-	for sby_file in $$proofs; do \
-	  name=$$(basename $$sby_file .sby); \
-	  work=$(abspath $(BUILD))/formal/$$name; \
-	  log=$(abspath $(BUILD))/formal/$$name.log; \
-	  echo "formal $$sby_file"; \
-	  if (cd $$(dirname $$sby_file) && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $$work $$name.sby) > $$log 2>&1 \
-	     && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -qv 'DONE (PASS'; then \
-	    passed=$$((passed + 1)); \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$sby_file (log: $$log)"; grep 'DONE (' $$log || tail -20 $$log; \
-	  fi; \
-	done; \
-	echo "$$passed proved, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@$(PYTHON) dv/formal/run_proofs.py --sby $(SBY) --out $(BUILD)/formal \
+	  --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
+formal-%:
+	@$(PYTHON) dv/formal/run_proofs.py --sby $(SBY) --out $(BUILD)/formal \
+	  --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) $(sort $(wildcard dv/formal/$*/*.sby))
 
 # MUTANTS
 mutants:
