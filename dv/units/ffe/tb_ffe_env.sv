@@ -165,10 +165,10 @@ module tb_ffe_env
       endcase
     end
     // mostly small taps, so that most outputs are not saturated
-    if ($urandom_range(3) == 0) begin
+    if ($urandom_range(15) == 0) begin
       return NRX_COEF_W'($urandom);
     end
-    return NRX_COEF_W'($signed(7'($urandom)));
+    return NRX_COEF_W'($signed(6'($urandom)));
   endfunction
 
   // MODEL STEP
