@@ -20,19 +20,9 @@ module nrx_mlse_viterbi_check
 
   typedef logic [3:0][3:0][7:0] branch_t;
 
-  // WORD HISTORY
-  // Entry d holds the samples and table that met at the branch-metric edge
-  // d+1 edges before the current one.
-  logic [Depth-1:0][Par-1:0][NRX_Y_W-1:0] sample_q;
-  logic [Depth-1:0][3:0][3:0][NRX_THR_W-1:0] reference_q;
-  logic [Depth-1:0] valid_q;
-
-  always_ff @(posedge clk_i) begin
-    sample_q    <= {sample_q[Depth-2:0], y_sample_i};
-    reference_q <= {reference_q[Depth-2:0], reference_i};
-    valid_q     <= {valid_q[Depth-2:0], y_valid_i};
-  end
-
+  // BRANCH METRICS
+  // The metrics are formed as the word enters, so a proof can hold them
+  // against the design's own branch register.
   function automatic branch_t branches(logic [NRX_Y_W-1:0] sample, logic valid,
                                        logic [3:0][3:0][NRX_THR_W-1:0] reference);
     branch_t result;
@@ -47,16 +37,27 @@ module nrx_mlse_viterbi_check
     return result;
   endfunction
 
-  // The window stream: previous word, own word, next word.
-  branch_t [3*Par-1:0] stream;
+  branch_t [Par-1:0] branch_now;
 
   always_comb begin
     for (int k = 0; k < Par; k++) begin
-      stream[k]       = branches(sample_q[10][k], valid_q[10], reference_q[10]);
-      stream[Par+k]   = branches(sample_q[9][k], valid_q[9], reference_q[9]);
-      stream[2*Par+k] = branches(sample_q[8][k], valid_q[8], reference_q[8]);
+      branch_now[k] = branches(y_sample_i[k], y_valid_i, reference_i);
     end
   end
+
+  // WORD HISTORY
+  // Entry d holds the metrics of the word that met the branch-metric edge
+  // d+1 edges before the current one.
+  branch_t [Depth-1:0][Par-1:0] branch_q;
+
+  always_ff @(posedge clk_i) begin
+    branch_q <= {branch_q[Depth-2:0], branch_now};
+  end
+
+  // The window stream: previous word, own word, next word.
+  branch_t [3*Par-1:0] stream;
+
+  assign stream = {branch_q[8], branch_q[9], branch_q[10]};
 
   logic [Par-1:0][NRX_SYM_W-1:0] expected;
 

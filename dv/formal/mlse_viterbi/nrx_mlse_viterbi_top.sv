@@ -92,4 +92,29 @@ module nrx_mlse_viterbi_top
     end
   end
 
+  // BRANCH LEMMA
+  // The design's branch metrics equal the check's for every input. The lemma
+  // tasks prove it, and the decision tasks assume it, so their solver shares
+  // the metric terms and only has to match the trees to the serial Viterbi.
+  logic branch_lemma;
+
+  assign branch_lemma = (u_mlse.branch_d == u_check.branch_now);
+
+`ifdef NRX_MLSE_BRANCH_LEMMA
+  always_comb begin
+    assert (branch_lemma);
+  end
+`else
+  always_comb begin
+    assume (branch_lemma);
+  end
+
+  // The check's history starts at the design's branch register.
+  always_comb begin
+    if (steps != 2'd0) begin
+      assert (u_mlse.branch_q == u_check.branch_q[0]);
+    end
+  end
+`endif
+
 endmodule
