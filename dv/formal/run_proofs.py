@@ -33,7 +33,10 @@ def list_tasks(sby, sby_file):
 
 def run_task(sby, sby_file, task, out_dir, time_bound):
     name = sby_file.stem + (f"_{task}" if task else "")
-    work = out_dir / sby_file.stem
+    # Tasks of one file run at once, so each gets a folder of its own for the
+    # status database that sby keeps beside its work folder.
+    work = out_dir / name / sby_file.stem
+    work.parent.mkdir(parents=True, exist_ok=True)
     log = out_dir / f"{name}.log"
     command = [sby, "-f", "--prefix", str(work.resolve()), sby_file.name]
     if task:
