@@ -216,15 +216,20 @@ Clock recovery and slips
 ------------------------
 
 The interpolator code is six bits at 64 steps a UI. A code step of +1 moves
-the sampling instant 1/64 UI earlier. The code register loads at an edge C,
+the sampling instant 1/64 UI later, so slot m of a word is sampled code/64 UI
+after its nominal instant, with the code taken modulo 64. The code register
+loads at an edge C,
 and the ADC word registered at edge C+1+D is the first sampled with the new
 code, where D is the exact front-end delay ``afe_delay`` of the configuration
 (0 to 3 words, 3 in the shipped builds).
 
 The code is the integer part of the phase accumulator modulo 64. A carry out
-of the code moves the sampling instant one UI earlier, so one transmitted
-symbol is sampled twice (a repeat). A borrow moves it one UI later, so one
-transmitted symbol is never sampled (a drop). The wrap is registered with the
+of the code (63 to 0) puts the first sample with the new code 1/64 UI after
+the last sample with the old code, so one transmitted symbol is sampled twice
+(a repeat). A borrow (0 to 63) leaves almost two UI between the two samples,
+so one transmitted symbol is never sampled (a drop). A transmitter slower than
+the local clock drives the code up and gives repeats, and a faster one drives
+it down and gives drops. The wrap is registered with the
 code at edge C and runs down a delay line of 1+D+N edges, so the slip
 indication and its direction appear on the PCS word whose slot 0 is the first
 symbol sampled with the new code. No other event moves the slot alignment.
@@ -257,3 +262,68 @@ high, and a register field holds its new value after W. Strobe fields (a bank
 swap, a tap or level write) are registered, so the state behind them changes
 at edge W+1. Each unit section gives the edge at which a word samples the
 fields it uses.
+
+Ownership of shared values
+--------------------------
+
+The FFE shadow bank, the levels and the target each have one owner at a time.
+A group belongs to the adaptation engine while it runs, that is while neither
+its software freeze bit nor the sequencer's freeze holds it. An APB write to a
+value owned by the engine ends with PSLVERR and changes nothing. When a group
+is unfrozen, its accumulators load from the active values with their fractions
+cleared, so an unfreeze never steps a coefficient. An APB swap and an
+adaptation swap on the same edge make one swap. A bank swap and a relock on
+the same word both take effect, because a relock never touches the banks.
+
+The adaptation engine is not built yet, so every group belongs to APB and the
+ownership inputs of the FFE and the register block are tied low in
+``nrx_top``.
+
+Gain control and signal detect
+------------------------------
+
+The gain loop (``nrx_agc``) is not built yet. Until it is, the VGA and CTLE
+codes come from register fields. It will follow these rules.
+
+- The VGA code moves by at most one step per update, toward the amplitude
+  target, and the CTLE code comes from its register or table.
+- In data mode the gain loop and the sub-ADC offset and gain updates hold on
+  every word whose transition density is below the clock-recovery floor. A
+  long run of one level then changes neither the gain nor the corrections.
+- Signal detect asserts after the amplitude has stayed above its threshold for
+  the programmed time. Loss of signal needs the amplitude below the lower
+  threshold for more than 2,048 words, which is longer than the 2,000-word
+  run of one level the lane must ride through.
+
+Sequencer
+---------
+
+The sequencer (``nrx_seq``) is not built yet. Until it is, the clock-recovery
+mode, the data mode and the freezes come from register fields. It will follow
+these rules.
+
+- It runs signal detect, gain, frequency acquisition, phase acquisition, FFE
+  adaptation, levels, target and then data mode. Each step ends on its own
+  condition or on its timeout, and a step whose adaptation group is frozen by
+  software ends at once.
+- Loss of signal in any acquisition or data state starts a relock at signal
+  detect, and wins over a step timeout on the same edge.
+- An acquisition timer starts when acquisition starts, is not cleared by a
+  relock and is cleared in data mode. Its expiry is a failure and raises the
+  interrupt. Expiry wins over loss of signal on the same edge.
+- Failure is held whatever loss of signal does. It is left by a software
+  restart or by a new assertion of signal detect (a rising edge seen while in
+  failure), and both clear the acquisition timer. A transmitter that starts
+  late therefore relocks the lane without a reset.
+- Relock never resets the datapath pipeline, so the latency does not move.
+
+Monitor
+-------
+
+The monitor (``nrx_mon``) is not built yet. The histogram store will be a
+1R1W RAM behind a wrapper with read-modify-write forwarding. An APB read of a
+bin takes the read port for one cycle and that word's histogram sample is
+skipped. The reference slicer for eye margin will offset the speculative
+thresholds selected by the previous tentative decision, because the plain
+thresholds disagree with the decisions on a large share of symbols once a is
+above zero.

@@ -122,7 +122,7 @@ module nrx_cdr
       if (k == 0 && !last_valid_q) begin
         term[k] = '0;
       end else begin
-        term[k] = TermW'(y_prev[k] * ref_cur[k]) - TermW'(y_cur[k] * ref_prev[k]);
+        term[k] = TermW'(y_cur[k] * ref_prev[k]) - TermW'(y_prev[k] * ref_cur[k]);
       end
     end
 

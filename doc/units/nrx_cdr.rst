@@ -100,7 +100,7 @@ For slot k of a word, with r(k) the reference of the decision pair,
 .. code-block:: text
 
    r(k) = reference[d(k-1)][d(k)]           10 bits signed, from the word's own table
-   e(k) = y(k-1) * r(k) - y(k) * r(k-1)     y 8 bits signed, products 18 bits, e 19 bits
+   e(k) = y(k) * r(k-1) - y(k-1) * r(k)     y 8 bits signed, products 18 bits, e 19 bits
    S    = sum of e(k) over k = 0 .. P-1     19 + log2(P) bits, exact
 
 Slot 0 uses the last y and the last reference value of the previous word, so
@@ -108,8 +108,8 @@ r(-1) comes from the previous word's table. The decision d(-1) in r(0) is the
 last decision of the previous valid word, and 0 after a datapath reset, as in
 the DFE. When the previous word was not valid, e(0) is 0 and slot 0 counts no
 transition. With
-this sign e is positive when the sampling instant is late, and a positive S
-raises the code, which moves the sampling instant earlier. All sums are exact
+this sign e is positive when the sampling instant is early, and a positive S
+raises the code, which moves the sampling instant later. All sums are exact
 two's complement, so the grouping into G-slot partial sums at edge 8 does not
 change S.
 

@@ -822,7 +822,7 @@ def cdr_detector(y, dec, reference, last, lock_error):
     ref = reference[dec_before, dec]
     y_before = np.concatenate([[prev_y], y[:-1]])
     ref_before = np.concatenate([[prev_ref], ref[:-1]])
-    term = y_before * ref - y * ref_before
+    term = y * ref_before - y_before * ref
     moved = dec_before != dec
     if not prev_valid:
         term[0] = 0

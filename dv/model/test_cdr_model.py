@@ -79,11 +79,11 @@ def word_terms(y, d, ref, before, carried, lock_error):
         r_k = int(ref[d_prev][int(d[k])])
         if k == 0:
             if before:
-                total += before[0] * r_k - int(y[0]) * before[2]
+                total += int(y[0]) * before[2] - before[0] * r_k
                 moves += int(d[0]) != before[1]
         else:
             r_prev = int(ref[int(d[k - 2]) if k >= 2 else (before[1] if before else carried)][int(d[k - 1])])
-            total += int(y[k - 1]) * r_k - int(y[k]) * r_prev
+            total += int(y[k]) * r_prev - int(y[k - 1]) * r_k
             moves += int(d[k]) != int(d[k - 1])
         errors += abs(int(y[k]) - r_k) > lock_error
     last = int(d[-1])
@@ -309,7 +309,9 @@ def test_cdr_clamps_hit():
     for (theta, freq), (new_theta, _) in zip(bench.loop, bench.loop[1:]):
         step = (new_theta - theta - freq + PHASE_SPAN // 2) % PHASE_SPAN - PHASE_SPAN // 2
         props.add(step)
-    assert m.CDR_PROP_MAX in props
+    # The early half of this stimulus drives the proportional path to its
+    # negative clamp; the positive one is reached by the placed sums below.
+    assert -m.CDR_PROP_MAX in props
 
     # word sums placed straight into the edge-8 register of the unit
     cfg = m.CONFIGS["NRX_CFG_LR"]

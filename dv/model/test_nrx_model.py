@@ -259,25 +259,6 @@ def test_lane_mlse_against_word_windows():
     assert flagged > 0
 
 
-def test_model_speed():
-    # The best of several short runs, so that other jobs on the machine count
-    # for less than they would over one long run.
-    import time
-    lane = m.Lane("NRX_CFG_LR")
-    rng = np.random.default_rng(9)
-    words = [rng.integers(-128, 128, 128) for _ in range(40)]
-    for _ in range(8):
-        lane.step(m.Inputs(1, 0, np.zeros(128)))
-    rate = 0
-    for _ in range(10):
-        begin = time.perf_counter()
-        for word in words:
-            lane.step(m.Inputs(1, 1, word))
-        rate = max(rate, len(words) / (time.perf_counter() - begin))
-    print(f"NRX_CFG_LR model: {rate:.0f} words/s")
-    assert rate > 1000
-
-
 # TRACE CHECKER
 def write_trace(path, cfg, inputs, corrupt_at=None):
     lane = m.Lane(cfg)

@@ -113,6 +113,7 @@ module nrx_tb #(
   real adc_skew_ui[S];
   longint phase_now = 0;  // unwrapped code after the last edge
   longint phase_history[HISTORY];
+  logic [NRX_CODE_W-1:0] code_history[HISTORY];  // code as the front end applies it
   logic [NRX_CODE_W-1:0] last_code = '0;
   longint clip_count = 0;
 
@@ -124,10 +125,14 @@ module nrx_tb #(
     return real'(code) / 16.0;
   endfunction
 
-  function automatic logic [NRX_ADC_W-1:0] adc_sample(longint slot, int sub_adc, longint phase);
+  // The interpolator turns only within one UI: slot m is sampled code/64 UI
+  // after its nominal instant. A wrap of the code therefore repeats or drops a
+  // symbol against the line, as a real phase interpolator does.
+  function automatic logic [NRX_ADC_W-1:0] adc_sample(longint slot, int sub_adc,
+                                                      logic [NRX_CODE_W-1:0] code);
     real position, value, early;
     int level;
-    position = (real'(slot) - real'(phase) / POINTS_PER_UI + adc_skew_ui[sub_adc]) * POINTS_PER_UI;
+    position = (real'(slot) + real'(code) / POINTS_PER_UI + adc_skew_ui[sub_adc]) * POINTS_PER_UI;
     value = wave.at(position);
     early = wave.at(position - POINTS_PER_UI);
     value = value + ctle_boost(ctle_code) * (value - early);
@@ -145,8 +150,12 @@ module nrx_tb #(
     delta = $signed(interp_code - last_code);
     last_code = interp_code;
     phase_now = phase_now + longint'(delta);
-    for (int i = HISTORY - 1; i > 0; i--) phase_history[i] = phase_history[i-1];
+    for (int i = HISTORY - 1; i > 0; i--) begin
+      phase_history[i] = phase_history[i-1];
+      code_history[i]  = code_history[i-1];
+    end
     phase_history[0] = phase_now;
+    code_history[0]  = interp_code;
   endtask
 
   // Inputs change at the falling edge, half a cycle away from the edges that
@@ -161,7 +170,7 @@ module nrx_tb #(
       end
       2: begin
         for (int m = 0; m < P; m++) begin
-          adc_data[m] <= adc_sample(next_stream_word * P + m, m % S, phase_history[D]);
+          adc_data[m] <= adc_sample(next_stream_word * P + m, m % S, code_history[D]);
         end
         adc_valid <= 1'b1;
         current_word <= next_stream_word;
@@ -188,7 +197,10 @@ module nrx_tb #(
   task automatic resync_code();
     last_code = interp_code;
     phase_now = longint'($signed(interp_code));
-    for (int i = 0; i < HISTORY; i++) phase_history[i] = phase_now;
+    for (int i = 0; i < HISTORY; i++) begin
+      phase_history[i] = phase_now;
+      code_history[i]  = interp_code;
+    end
   endtask
 
   // APB DRIVER
@@ -377,7 +389,10 @@ module nrx_tb #(
     adc_data = '0;
     direct_word = '0;
     apb_idle();
-    for (int i = 0; i < HISTORY; i++) phase_history[i] = 0;
+    for (int i = 0; i < HISTORY; i++) begin
+      phase_history[i] = 0;
+      code_history[i]  = '0;
+    end
     for (int s = 0; s < S; s++) begin
       adc_offset_lsb[s] = 0.0;
       adc_gain[s] = 1.0;

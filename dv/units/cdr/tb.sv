@@ -127,8 +127,8 @@ module tb;
     sum = 0;
     for (int k = 0; k < Par; k++) begin
       r = word_ref[word][previous][word_sym[word][k]];
-      if (k == 0) sum += longint'(word_y[word-1][Par-1]) * r - longint'(word_y[word][0]) * r_before;
-      else sum += longint'(word_y[word][k-1]) * r - longint'(word_y[word][k]) * r_before;
+      if (k == 0) sum += longint'(word_y[word][0]) * r_before - longint'(word_y[word-1][Par-1]) * r;
+      else sum += longint'(word_y[word][k]) * r_before - longint'(word_y[word][k-1]) * r;
       r_before = r;
       previous = word_sym[word][k];
     end
@@ -136,7 +136,7 @@ module tb;
   endfunction
 
   // A full-scale word whose samples all push the detector sum one way: the
-  // sample of slot k enters the sum with the weight r(k+1) - r(k-1).
+  // sample of slot k enters the sum with the weight r(k-1) - r(k+1).
   function automatic void extreme_word(int word, bit negative);
     int previous;
     int r[Par];
@@ -150,8 +150,8 @@ module tb;
     end
     for (int k = 0; k < Par; k++) begin
       int weight;
-      if (k == Par - 1) weight = -r[k-1];
-      else weight = r[k+1] - ((k == 0) ? r_before : r[k-1]);
+      if (k == Par - 1) weight = r[k-1];
+      else weight = ((k == 0) ? r_before : r[k-1]) - r[k+1];
       word_y[word][k] = ((weight > 0) != negative) ? 127 : -128;
     end
   endfunction
@@ -495,9 +495,9 @@ module tb;
           fails++;
         end
         if (k == 0) begin
-          if (last_valid) sum += longint'(last_y) * r[0] - longint'(word_y[w8][0]) * last_r;
+          if (last_valid) sum += longint'(word_y[w8][0]) * last_r - longint'(last_y) * r[0];
         end else begin
-          sum += longint'(word_y[w8][k-1]) * r[k] - longint'(word_y[w8][k]) * r[k-1];
+          sum += longint'(word_y[w8][k]) * r[k-1] - longint'(word_y[w8][k-1]) * r[k];
         end
       end
       ref_sum[w8] = int'(sum);
