@@ -1,18 +1,21 @@
 [tasks]
-ll_p4
-lr_p8
+ll_p4 ll prove
+lr_p8 lr prove
+ll_p4_cover ll cover
+lr_p8_cover lr cover
 
 [options]
-mode prove
-ll_p4: depth 10
-lr_p8: depth 18
+prove: mode prove
+cover: mode cover
+ll: depth 10
+lr: depth 18
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-ll_p4: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LL_P4
-lr_p8: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LR_P8
+ll: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LL_P4
+lr: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LR_P8
 prep -top nrx_latency_fv
 flatten
 

@@ -65,6 +65,11 @@ module nrx_latency_check
       assert (!pcs_valid_i);
     end
   end
+
+  always_comb begin
+    cover (dp_rst_ni && owed && pcs_valid_i);
+    cover (dp_rst_ni && known_q && !owed && expected_q && !pcs_valid_i);
+  end
 `else
   latency_owed_a :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) owed |-> pcs_valid_i == expected_q)
