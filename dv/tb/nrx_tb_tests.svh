@@ -421,6 +421,7 @@ task automatic test_link(longint seed);
 endtask
 
 `include "nrx_tb_cdr_tests.svh"
+`include "nrx_tb_dyn_tests.svh"
 
 task automatic run_test(string test, longint seed);
   case (test)
@@ -428,6 +429,9 @@ task automatic run_test(string test, longint seed);
     "resets": test_resets(seed);
     "latency": test_latency(seed);
     "link": test_link(seed);
+    "bank_swap": test_bank_swap(seed);
+    "bank_burst": test_bank_burst(seed);
+    "levels_traffic": test_levels_traffic(seed);
     "cdr_acquire": test_cdr_acquire(seed);
     "cdr_wrap": test_cdr_wrap(seed);
     "cdr_one_level": test_cdr_one_level(seed);
