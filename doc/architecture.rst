@@ -234,6 +234,14 @@ code at edge C and runs down a delay line of 1+D+N edges, so the slip
 indication and its direction appear on the PCS word whose slot 0 is the first
 symbol sampled with the new code. No other event moves the slot alignment.
 
+The equalizer and the decision path treat the repeated or the missing symbol
+as an ordinary neighbour, so the decision in slot 0 of the slip word sees
+intersymbol interference that the target does not describe and can be wrong,
+and an error there can propagate through the decision feedback. The expected
+error burst of a slip is the last 4 slots of the word in front of it and the
+first 4 slots of the slip word. Outside this window the PCS stream, aligned by
+the slips, carries the transmitted symbols as it does without a slip.
+
 The loop from the ADC input register to a new code takes at most 9 edges
 (code at edge 10), against the limit of 12 words.
 

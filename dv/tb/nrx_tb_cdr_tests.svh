@@ -1,23 +1,25 @@
 // Clock-recovery tests at the top level, included in nrx_tb.
 
 // LINE MODEL
-// The testbench keeps the unwrapped phase that sampled every stream word, so
-// it knows which transmitted symbol each sample lands on and where the code
-// wrapped. The line events come from the limits file written with the waveform.
+// Every stream word keeps the wrapped code that sampled it. Slot m of word n
+// is sampled at receiver time n P + m + code/64 + skew UI, and the line time
+// of that instant (channel ppm, phase steps, jitter) falls in the eye of one
+// transmitted symbol. The line events come from the limits file written with
+// the waveform.
 localparam int unsigned CDR_DEPTH = 256;
+localparam int unsigned CDR_SPAN = 64;  // slots either side of a slip in the error histogram
 localparam real CDR_BAUD = 53.125e9;
 localparam real CDR_PI = 3.14159265358979;
 
-longint cdr_word_phase         [CDR_DEPTH];
-longint cdr_code_base = 0;
-longint cdr_words = 0;
-real    cdr_ppm = 0.0;
-int     cdr_steps = 0;
-real    cdr_step_ui            [        8];
-real    cdr_step_amount        [        8];
-real    cdr_jitter_start = 0.0;
-real    cdr_jitter_pp = 0.0;
-real    cdr_jitter_freq = 0.0;
+logic   [NRX_CODE_W-1:0] cdr_word_code          [CDR_DEPTH];
+longint                  cdr_words = 0;
+real                     cdr_ppm = 0.0;
+int                      cdr_steps = 0;
+real                     cdr_step_ui            [        8];
+real                     cdr_step_amount        [        8];
+real                     cdr_jitter_start = 0.0;
+real                     cdr_jitter_pp = 0.0;
+real                     cdr_jitter_freq = 0.0;
 
 function automatic real cdr_line(real x);
   real u;
@@ -32,150 +34,216 @@ function automatic real cdr_line(real x);
   return u;
 endfunction
 
-function automatic longint cdr_floor64(longint value);
-  return (value >= 0) ? value / 64 : -((-value + 63) / 64);
+// Sampling instant of slot m of a stream word, in receiver UI
+function automatic real cdr_instant(longint word, int m, logic [NRX_CODE_W-1:0] code);
+  return real'(word * P + m) + real'(code) / POINTS_PER_UI + adc_skew_ui[m%S];
 endfunction
 
-// Offset of the sampling instant from the eye centre for the word sampled last,
-// in UI, positive when late
+function automatic longint cdr_symbol_at(longint word, int m, logic [NRX_CODE_W-1:0] code);
+  return longint'($floor(cdr_line(cdr_instant(word, m, code)) + 0.5));
+endfunction
+
+// Offset of slot 0 of the word on the ADC port from its eye centre, in UI,
+// positive when late
 function automatic real cdr_offset_now();
   real u;
-  u = cdr_line(real'(current_word * P) - real'(phase_history[D]) / POINTS_PER_UI);
+  u = cdr_line(cdr_instant(current_word, 0, code_history[D]));
   return u - $floor(u + 0.5);
+endfunction
+
+// +1 for a carry, -1 for a borrow and 0 for none between the codes of two
+// consecutive words, taking the step the short way round
+function automatic int cdr_wrap_of(logic [NRX_CODE_W-1:0] old_code,
+                                   logic [NRX_CODE_W-1:0] new_code);
+  int step;
+  step = int'($signed(NRX_CODE_W'(new_code - old_code)));
+  if (int'(old_code) + step > 63) return 1;
+  if (int'(old_code) + step < 0) return -1;
+  return 0;
 endfunction
 
 // PCS MONITOR
 bit cdr_monitor_on = 1'b0;
 bit cdr_strict = 1'b0;  // slips, symbols and continuity are failures
 longint cdr_strict_from = 0;  // first stream word under the strict checks
-int cdr_window = 4;  // slots next to a slip whose errors are counted apart
+int cdr_window = 4;  // slots either side of a slip whose errors are counted apart
 longint cdr_last_word = -1;  // source word of the last PCS word seen
 int cdr_word_errors[CDR_DEPTH];
 longint cdr_prev_symbol = 0;
 longint cdr_prev_slot = -2;
-int cdr_prev_tail_errors = 0;
-longint cdr_slips_expected = 0;
+logic [P-1:0] cdr_prev_error_map = '0;
+longint cdr_wraps = 0;  // wraps applied by the interpolator
+longint cdr_carries = 0;
 longint cdr_slips_seen = 0;
 longint cdr_slips_repeat = 0;
-longint cdr_slip_mismatches = 0;
-longint cdr_slip_step[3];  // symbol step at slot 0 of each slip word: 0, 1, 2
-longint cdr_jumps = 0;  // lost or repeated symbols with no slip
+longint cdr_slip_mismatches = 0;  // slip flag or direction against the wrap
+longint cdr_repeats = 0;  // symbols sampled twice
+longint cdr_drops = 0;  // symbols never sampled
+longint cdr_other_steps = 0;  // symbol steps other than 0, 1 and 2
+longint cdr_unflagged = 0;  // lost or repeated symbols with no slip of that direction
+longint cdr_spurious = 0;  // slips with no lost or repeated symbol of that direction
+longint cdr_wrap_symbol_mismatches = 0;  // carry not a repeat, or borrow not a drop
+longint cdr_invalid_words = 0;
 longint cdr_symbols = 0;
 longint cdr_symbol_errors = 0;
 longint cdr_window_errors = 0;
 longint cdr_bit_errors = 0;
+longint cdr_slip_histogram[2*CDR_SPAN];  // errors by slot offset from a slip
+int cdr_errors_shown = 0;
 
 task automatic cdr_clear_counts();
-  cdr_slips_expected = 0;
+  cdr_wraps = 0;
+  cdr_carries = 0;
   cdr_slips_seen = 0;
   cdr_slips_repeat = 0;
   cdr_slip_mismatches = 0;
-  for (int i = 0; i < 3; i++) cdr_slip_step[i] = 0;
-  cdr_jumps = 0;
+  cdr_repeats = 0;
+  cdr_drops = 0;
+  cdr_other_steps = 0;
+  cdr_unflagged = 0;
+  cdr_spurious = 0;
+  cdr_wrap_symbol_mismatches = 0;
+  cdr_invalid_words = 0;
   cdr_symbols = 0;
   cdr_symbol_errors = 0;
   cdr_window_errors = 0;
   cdr_bit_errors = 0;
+  for (int i = 0; i < 2 * CDR_SPAN; i++) cdr_slip_histogram[i] = 0;
 endtask
 
+// One PCS word against the line. The symbol a slot carries comes from its
+// sampling instant. The slips alone say which symbol follows the last one
+// (the next, the same one for a repeat, one further for a drop), and any
+// difference from the sampled symbol is an unflagged or a spurious slip.
 task automatic cdr_check_pcs();
-  longint       word;
-  longint       phase;
-  longint       previous;
-  longint       slot;
-  longint       symbol;
-  bit           slip_expected;
-  bit           repeat_expected;
-  bit           strict;
-  int           errors;
-  int           tail_errors;
-  real          u;
-  logic   [1:0] got;
-  logic   [1:0] want;
+  longint                  word;
+  logic   [NRX_CODE_W-1:0] code;
+  int                      wrap;
+  bit                      counted;
+  bit                      strict;
+  bit                      slip;
+  bit                      boundary;
+  longint                  slot;
+  longint                  symbol;
+  longint                  expected;
+  longint                  step;
+  int                      errors;
+  logic   [         P-1:0] error_map;
+  logic   [           1:0] got;
+  logic   [           1:0] want;
 
   word = adc_word_at_edge[(edge_count-1-N)%LOG_DEPTH];
   if (word < 0) return;
-  phase = cdr_word_phase[word%CDR_DEPTH];
-  previous = (word > 0) ? cdr_word_phase[(word-1)%CDR_DEPTH] : phase;
-  slip_expected = cdr_floor64(cdr_code_base + phase) != cdr_floor64(cdr_code_base + previous);
-  repeat_expected = phase > previous;
-  strict = cdr_strict && word > cdr_strict_from;
+  code = cdr_word_code[word%CDR_DEPTH];
+  wrap = (word > 0) ? cdr_wrap_of(cdr_word_code[(word-1)%CDR_DEPTH], code) : 0;
+  counted = word > cdr_strict_from;
+  strict = cdr_strict && counted;
+  slip = pcs_slip === 1'b1;
 
-  // Slip indication against the wraps the interpolator applied
-  if (word > cdr_strict_from && slip_expected) cdr_slips_expected++;
-  if (word > cdr_strict_from && pcs_slip === 1'b1) begin
-    cdr_slips_seen++;
-    if (pcs_slip_repeat === 1'b1) cdr_slips_repeat++;
-  end
-  if (word > cdr_strict_from &&
-      (pcs_slip !== slip_expected || (slip_expected && pcs_slip_repeat !== repeat_expected))) begin
-    cdr_slip_mismatches++;
-    if (strict && cdr_slip_mismatches <= 10) begin
-      fail($sformatf(
-           "PCS word of stream word %0d: slip %b repeat %b, the interpolator applied %s",
-           word,
-           pcs_slip,
-           pcs_slip_repeat,
-           slip_expected ? (repeat_expected ? "a carry" : "a borrow") : "no wrap"
-           ));
+  // Slip indication against the wrap the interpolator applied
+  if (counted) begin
+    if (wrap != 0) cdr_wraps++;
+    if (wrap > 0) cdr_carries++;
+    if (slip) cdr_slips_seen++;
+    if (slip && pcs_slip_repeat === 1'b1) cdr_slips_repeat++;
+    if (slip != (wrap != 0) || (slip && pcs_slip_repeat !== (wrap > 0))) begin
+      cdr_slip_mismatches++;
+      if (strict && cdr_slip_mismatches <= 10) begin
+        fail($sformatf(
+             "PCS word of stream word %0d: slip %b repeat %b, the interpolator applied %s",
+             word,
+             pcs_slip,
+             pcs_slip_repeat,
+             wrap > 0 ? "a carry" : (wrap < 0 ? "a borrow" : "no wrap")
+             ));
+      end
     end
   end
 
-  // Symbols against the ones the samples landed on
-  errors = 0;
-  tail_errors = 0;
-  if (pcs_valid === 1'b1) begin
-    for (int m = 0; m < P; m++) begin
-      slot = word * P + m;
-      u = cdr_line(real'(slot) - real'(phase) / POINTS_PER_UI);
-      symbol = longint'($floor(u + 0.5));
-      if (symbol < 0 || symbol >= symbols.count()) begin
-        cdr_prev_slot = -2;
-        continue;
-      end
-      if (cdr_prev_slot == slot - 1 && word > cdr_strict_from) begin
-        if (m == 0 && slip_expected) begin
-          if (symbol - cdr_prev_symbol >= 0 && symbol - cdr_prev_symbol <= 2)
-            cdr_slip_step[symbol-cdr_prev_symbol]++;
-        end else if (symbol - cdr_prev_symbol != 1) begin
-          cdr_jumps++;
-          if (strict && cdr_jumps <= 10) begin
-            fail($sformatf(
-                 "stream slot %0d: sampled symbol %0d after %0d with no slip on the word",
-                 slot,
-                 symbol,
-                 cdr_prev_symbol
-                 ));
-          end
-        end
-      end
-      cdr_prev_symbol = symbol;
-      cdr_prev_slot = slot;
-      got = pcs_data[2*m+:2];
-      want = bits_of_gray(symbols.level(symbol));
-      if (word > cdr_strict_from) cdr_symbols++;
-      if (got !== want) begin
-        errors++;
-        if (m >= P - cdr_window) tail_errors++;
-        if (word > cdr_strict_from) begin
-          cdr_symbol_errors++;
-          cdr_bit_errors += $countones(got ^ want);
-          if (slip_expected && m < cdr_window) cdr_window_errors++;
-        end
-      end
-    end
-  end else begin
+  if (pcs_valid !== 1'b1) begin
+    if (counted) cdr_invalid_words++;
+    if (strict) fail($sformatf("PCS word of stream word %0d not valid", word));
     cdr_prev_slot = -2;
+    cdr_prev_error_map = '0;
+    cdr_word_errors[word%CDR_DEPTH] = P;
+    cdr_last_word = word;
+    return;
   end
-  if (slip_expected && word > cdr_strict_from) cdr_window_errors += cdr_prev_tail_errors;
-  cdr_prev_tail_errors = tail_errors;
-  cdr_word_errors[word%CDR_DEPTH] = (pcs_valid === 1'b1) ? errors : P;
+
+  // Symbols against the ones the slips place them on
+  errors = 0;
+  error_map = '0;
+  boundary = slip || wrap != 0;
+  for (int m = 0; m < P; m++) begin
+    slot   = word * P + m;
+    symbol = cdr_symbol_at(word, m, code);
+    if (symbol < 0 || symbol >= symbols.count()) begin
+      cdr_prev_slot = -2;
+      continue;
+    end
+    if (cdr_prev_slot == slot - 1 && counted) begin
+      step = symbol - cdr_prev_symbol;
+      expected = cdr_prev_symbol + 1;
+      if (m == 0 && slip)
+        expected = (pcs_slip_repeat === 1'b1) ? cdr_prev_symbol : cdr_prev_symbol + 2;
+      if (step == 0) cdr_repeats++;
+      else if (step == 2) cdr_drops++;
+      else if (step != 1) cdr_other_steps++;
+      if (step != 1 && m == 0) boundary = 1'b1;
+      if (m == 0 && wrap != 0 && step != ((wrap > 0) ? 0 : 2)) cdr_wrap_symbol_mismatches++;
+      if (symbol != expected) begin
+        if (m == 0 && slip) cdr_spurious++;
+        if (step != 1) cdr_unflagged++;
+        if (strict && cdr_unflagged + cdr_spurious <= 10) begin
+          fail($sformatf(
+               "stream slot %0d: sampled symbol %0d after %0d, the slips place symbol %0d",
+               slot,
+               symbol,
+               cdr_prev_symbol,
+               expected
+               ));
+        end
+      end
+    end
+    cdr_prev_symbol = symbol;
+    cdr_prev_slot = slot;
+    got = pcs_data[2*m+:2];
+    want = bits_of_gray(symbols.level(symbol));
+    if (counted) cdr_symbols++;
+    if (got !== want) begin
+      errors++;
+      error_map[m] = 1'b1;
+      if (counted) begin
+        cdr_symbol_errors++;
+        cdr_bit_errors += $countones(got ^ want);
+      end
+      if (strict && cdr_errors_shown < 10) begin
+        cdr_errors_shown++;
+        $display("symbol error: stream word %0d slot %0d (line symbol %0d), PCS %b, line %b%s",
+                 word, m, symbol, got, want, boundary ? ", slip word" : "");
+      end
+    end
+  end
+
+  // Errors next to a slip, on both sides of slot 0
+  if (counted) begin
+    for (int m = 0; m < P; m++) begin
+      if (error_map[m] && boundary && m < cdr_window) cdr_window_errors++;
+      if (cdr_prev_error_map[m] && boundary && m >= P - cdr_window) cdr_window_errors++;
+      if (error_map[m] && boundary && m < CDR_SPAN) cdr_slip_histogram[CDR_SPAN+m]++;
+      if (cdr_prev_error_map[m] && boundary && m >= P - CDR_SPAN) begin
+        cdr_slip_histogram[CDR_SPAN+m-P]++;
+      end
+    end
+  end
+  cdr_prev_error_map = error_map;
+  cdr_word_errors[word%CDR_DEPTH] = errors;
   cdr_last_word = word;
 endtask
 
 always @(posedge clk) begin
   if (adc_valid === 1'b1 && current_word >= 0) begin
-    cdr_word_phase[current_word%CDR_DEPTH] <= phase_history[D];
+    cdr_word_code[current_word%CDR_DEPTH] <= code_history[D];
   end
   if (cdr_monitor_on) begin
     cdr_check_pcs();
@@ -200,9 +268,11 @@ function automatic logic [31:0] cdr_ctrl(bit manual, bit fast, bit integral, bit
   return value;
 endfunction
 
+// A fast line (positive ppm) needs an earlier instant every word, so the
+// code falls.
 function automatic logic [31:0] cdr_freq_value(real ppm);
   real steps;
-  steps = ppm * 1.0e-6 * P * POINTS_PER_UI * 65536.0;
+  steps = -ppm * 1.0e-6 * P * POINTS_PER_UI * 65536.0;
   if (steps > 161061.0) steps = 161061.0;
   if (steps < -161061.0) steps = -161061.0;
   return 32'(longint'($floor(steps + 0.5))) & 32'h00FF_FFFF;
@@ -245,9 +315,9 @@ task automatic cdr_rewind();
   @(posedge clk);
   cdr_monitor_on = 1'b0;
   resync_code();
-  cdr_code_base = longint'(interp_code);
-  for (int i = 0; i < CDR_DEPTH; i++) cdr_word_phase[i] = 0;
+  for (int i = 0; i < CDR_DEPTH; i++) cdr_word_code[i] = interp_code;
   cdr_prev_slot = -2;
+  cdr_prev_error_map = '0;
   cdr_last_word = -1;
   next_stream_word = 0;
   adc_mode = 2;
@@ -259,15 +329,41 @@ task automatic cdr_wait_word(longint word);
 endtask
 
 task automatic cdr_report(string label);
+  string histogram;
   $display(
-      "%s: words %0d, symbols %0d, symbol errors %0d (%0d within %0d slots of a slip), bit errors %0d",
+      "%s: words %0d, symbols %0d, symbol errors %0d (%0d within %0d slots of a slip), bit errors %0d, invalid words %0d",
       label, cdr_symbols / P, cdr_symbols, cdr_symbol_errors, cdr_window_errors, cdr_window,
-      cdr_bit_errors);
-  $display("%s: wraps applied %0d, slips seen %0d (%0d repeat), slip mismatches %0d", label,
-           cdr_slips_expected, cdr_slips_seen, cdr_slips_repeat, cdr_slip_mismatches);
+      cdr_bit_errors, cdr_invalid_words);
+  $display("%s: wraps applied %0d (%0d carries), slips seen %0d (%0d repeat), slip mismatches %0d",
+           label, cdr_wraps, cdr_carries, cdr_slips_seen, cdr_slips_repeat, cdr_slip_mismatches);
   $display(
-      "%s: symbol step at slot 0 of a slip word: 0 (repeat) %0d, 1 %0d, 2 (drop) %0d; unflagged lost or repeated symbols %0d",
-      label, cdr_slip_step[0], cdr_slip_step[1], cdr_slip_step[2], cdr_jumps);
+      "%s: repeated symbols %0d, dropped symbols %0d, other steps %0d, unflagged %0d, spurious slips %0d, wraps not matching their symbol step %0d",
+      label, cdr_repeats, cdr_drops, cdr_other_steps, cdr_unflagged, cdr_spurious,
+      cdr_wrap_symbol_mismatches);
+  histogram = "";
+  for (int i = 0; i < 2 * CDR_SPAN; i++) begin
+    if (cdr_slip_histogram[i] != 0) begin
+      histogram = {histogram, $sformatf(" %0d:%0d", i - int'(CDR_SPAN), cdr_slip_histogram[i])};
+    end
+  end
+  $display("%s: errors by slot offset from slot 0 of a slip word:%s", label,
+           histogram == "" ? " none" : histogram);
+endtask
+
+// Failures common to the tracking tests
+task automatic cdr_check_tracking();
+  if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
+  if (cdr_unflagged != 0)
+    fail($sformatf("%0d lost or repeated symbols with no slip", cdr_unflagged));
+  if (cdr_spurious != 0) fail($sformatf("%0d slips with no lost or repeated symbol", cdr_spurious));
+  if (cdr_other_steps != 0) fail($sformatf("%0d symbol steps beyond one symbol", cdr_other_steps));
+  if (cdr_wrap_symbol_mismatches != 0) begin
+    fail($sformatf("%0d wraps without their repeat or drop", cdr_wrap_symbol_mismatches));
+  end
+  if (cdr_invalid_words != 0) fail($sformatf("%0d PCS words not valid", cdr_invalid_words));
+  if (cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
+    fail($sformatf("%0d symbol errors away from slips", cdr_symbol_errors - cdr_window_errors));
+  end
 endtask
 
 // Tracking from a loaded frequency, used where acquisition is not under test.
@@ -275,10 +371,18 @@ endtask
 // loop starts near the eye centre. Without it the line drifts for the few
 // words of the register writes and the loop delay first.
 task automatic cdr_track_from_frequency(real ppm, longint settle_words);
+  longint release_word;
   reg_write("cdr.FREQ_LOAD", cdr_freq_value(ppm));
   reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
   if (limit("release_at_rewind", 0.0) != 0.0) cdr_rewind();
+  release_word = current_word;
+  $display("loop released at stream word %0d, eye offset %+0.3f UI", release_word,
+           cdr_offset_now());
+  // the first word sampled with a correction
+  repeat (D + 10) @(posedge clk);
+  $display("first corrected word %0d, eye offset %+0.3f UI", current_word, cdr_offset_now());
   cdr_wait_word(cdr_last_word + settle_words);
+  $display("settled at stream word %0d, eye offset %+0.3f UI", current_word, cdr_offset_now());
 endtask
 
 // ACQUISITION
@@ -324,7 +428,7 @@ task automatic test_cdr_acquire(longint seed);
     // move the instant near the start phase, then let the line drift onto it
     target = -0.5 + (real'(start) + 0.5) / real'(starts);
     offset = cdr_offset_now();
-    delta  = int'($floor((offset - target) * 64.0 + 0.5));
+    delta  = int'($floor((target - offset) * 64.0 + 0.5));
     if (delta > 31) delta -= 64;
     if (delta < -32) delta += 64;
     reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'(int'(interp_code) + delta)));
@@ -403,8 +507,9 @@ endtask
 // WRAPS WHILE TRACKING
 // The loop tracks a frequency offset from a loaded frequency. Every wrap the
 // interpolator applied must come out as exactly one slip on the PCS word whose
-// slot 0 was the first symbol sampled with the new code, in its direction, and
-// the PCS symbols must equal the symbols the samples landed on.
+// slot 0 was the first symbol sampled with the new code, in its direction.
+// Every repeated or dropped symbol must sit behind such a slip, and the PCS
+// symbols placed by the slips must equal the line's.
 task automatic test_cdr_wrap(longint seed);
   longint settle;
   longint run;
@@ -432,14 +537,13 @@ task automatic test_cdr_wrap(longint seed);
   cdr_wait_word(cdr_strict_from + run);
   cdr_strict = 1'b0;
   cdr_report("wrap");
-  if (cdr_slips_expected < longint'(limit("min_wraps", 4.0))) begin
-    fail($sformatf("only %0d wraps in %0d words", cdr_slips_expected, run));
+  if (cdr_wraps < longint'(limit("min_wraps", 4.0))) begin
+    fail($sformatf("only %0d wraps in %0d words", cdr_wraps, run));
   end
-  if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
-  if (cdr_jumps != 0) fail($sformatf("%0d lost or repeated symbols with no slip", cdr_jumps));
-  if (cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
-    fail($sformatf("%0d symbol errors away from slips", cdr_symbol_errors - cdr_window_errors));
+  if (cdr_ppm != 0.0 && (cdr_carries != 0) != (cdr_ppm < 0.0)) begin
+    fail($sformatf("%0d carries of %0d wraps at %0.0f ppm", cdr_carries, cdr_wraps, cdr_ppm));
   end
+  cdr_check_tracking();
 endtask
 
 // ONE LEVEL
@@ -476,11 +580,7 @@ task automatic test_cdr_one_level(longint seed);
   $display("one level: the code changed on %0d edges during the run of %0d words", code_moves,
            run_length);
   if (code_moves < run_length / 2) fail($sformatf("the code moved on only %0d edges", code_moves));
-  if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
-  if (cdr_jumps != 0) fail($sformatf("%0d lost or repeated symbols with no slip", cdr_jumps));
-  if (cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
-    fail($sformatf("%0d symbol errors away from slips", cdr_symbol_errors - cdr_window_errors));
-  end
+  cdr_check_tracking();
 endtask
 
 // STAY PUT AT A 1+aD TARGET
@@ -571,7 +671,7 @@ task automatic test_cdr_loop_latency(longint seed);
   used = 0;
   for (int i = 0; i < cdr_steps; i++) begin
     step_word = longint'($floor((cdr_step_ui[i] + 0.5) / P + 0.5));
-    direction = (cdr_step_amount[i] > 0.0) ? 1 : -1;  // a late instant raises the code
+    direction = (cdr_step_amount[i] > 0.0) ? -1 : 1;  // a forward step leaves the instant late
     while (current_word < step_word - 40 && cdr_monitor_on) @(posedge clk);
     quiet = 0;
     input_edge = -1;
@@ -660,8 +760,9 @@ endtask
 // WRAPS FROM A MANUAL SLEW
 // With the loop held, the code slews up and then down across several UI
 // boundaries, and every wrap must land on the right PCS word for this
-// configuration's front-end delay. The symbols are not checked because the
-// instant crosses the eye edges.
+// configuration's front-end delay, and its boundary must show the repeat or
+// drop. The other symbols are not checked because the instant crosses the
+// eye edges, and the code is 0 at the eye centre, so the wraps fall near it.
 task automatic test_cdr_slew_wraps(longint seed);
   longint wraps;
   int     sweeps;
@@ -679,9 +780,12 @@ task automatic test_cdr_slew_wraps(longint seed);
   end
   cdr_wait_word(current_word + 4);
   cdr_report("slew");
-  if (cdr_slips_expected < 2 * sweeps - 1) fail($sformatf("only %0d wraps", cdr_slips_expected));
-  if (cdr_slips_repeat == 0 || cdr_slips_repeat == cdr_slips_seen) begin
+  if (cdr_wraps < 2 * sweeps - 1) fail($sformatf("only %0d wraps", cdr_wraps));
+  if (cdr_carries == 0 || cdr_carries == cdr_wraps)
     fail("the slew did not wrap in both directions");
-  end
   if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
+  if (cdr_spurious != 0) fail($sformatf("%0d slips with no lost or repeated symbol", cdr_spurious));
+  if (cdr_wrap_symbol_mismatches != 0) begin
+    fail($sformatf("%0d wraps without their repeat or drop", cdr_wrap_symbol_mismatches));
+  end
 endtask

@@ -55,6 +55,7 @@ def main():
     parser.add_argument("--cfg", required=True, choices=sorted(CONFIGS))
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--ppm", type=float, help="overrides the case's frequency offset")
+    parser.add_argument("--snr-db", type=float, help="overrides the case's SNR")
     args = parser.parse_args()
 
     case = json.loads(args.case.read_text())
@@ -65,6 +66,8 @@ def main():
     channel_args = list(case.get("channel", []))
     if args.ppm is not None:
         channel_args += ["--ppm", str(args.ppm)]
+    if args.snr_db is not None:
+        channel_args += ["--snr-db", str(args.snr_db)]
     events = case.get("events", {})
 
     # The read position runs ahead of the word count by the offset at negative ppm
