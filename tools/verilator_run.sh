@@ -6,7 +6,7 @@ usage() {
   cat >&2 <<'USAGE'
 usage: verilator_run.sh -f FILELIST [-f FILELIST ...] --top TOP --seed N --build-dir DIR
                         [--define NAME[=VALUE]] [--plusarg +ARG] [--random-init MODULE]
-                        [--threads N] [-- EXTRA_BUILD_ARGS ...]
+                        [--threads N] [--build-only | --run-only] [-- EXTRA_BUILD_ARGS ...]
 exit: 0 pass, 1 test failed, 2 bad arguments or missing file, 3 build refused
 USAGE
   exit 2
@@ -21,6 +21,8 @@ seed=""
 build_dir=""
 random_module=""
 threads=1
+build_only=0
+run_only=0
 
 while [[ $# -gt 0 ]]; do
   case "$1" in
@@ -32,12 +34,15 @@ while [[ $# -gt 0 ]]; do
     --plusarg) plusargs+=("$2"); shift 2 ;;
     --random-init) random_module="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
+    --build-only) build_only=1; shift ;;
+    --run-only) run_only=1; shift ;;
     --) shift; extra=("$@"); break ;;
     *) echo "verilator_run.sh: unknown argument $1" >&2; usage ;;
   esac
 done
 
-[[ ${#filelists[@]} -gt 0 && -n "$top" && -n "$seed" && -n "$build_dir" ]] || usage
+[[ -n "$seed" || "$build_only" -eq 1 ]] || usage
+[[ ${#filelists[@]} -gt 0 && -n "$top" && -n "$build_dir" ]] || usage
 for filelist in "${filelists[@]}"; do
   if [[ ! -f "$filelist" ]]; then
     echo "verilator_run.sh: missing file list $filelist" >&2
@@ -56,20 +61,28 @@ done
 
 # BUILD
 # Seeds of one test share the model. The lock makes later seeds wait for the
-# first build, after which Verilator finds its output up to date.
-set +e
-(
-  flock 9
-  verilator --binary --timing --assert --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style \
-    -j "$threads" --top-module "$top" -Mdir "$obj_dir" -o sim \
-    "${args[@]}" "${defines[@]}" "${extra[@]}"
-) 9> "$build_dir/build.lock"
-rc=$?
-set -e
+# first build, after which Verilator finds its output up to date. A run-only
+# call takes the model that an earlier --build-only call left, even if a
+# source has changed since.
+rc=0
+if [[ "$run_only" -eq 0 ]]; then
+  set +e
+  (
+    flock 9
+    verilator --binary --timing --assert --x-initial unique \
+      -Wno-fatal -Wno-lint -Wno-style \
+      -j "$threads" --top-module "$top" -Mdir "$obj_dir" -o sim \
+      "${args[@]}" "${defines[@]}" "${extra[@]}"
+  ) 9> "$build_dir/build.lock"
+  rc=$?
+  set -e
+fi
 if [[ "$rc" -ne 0 || ! -x "$obj_dir/sim" ]]; then
   echo "verilator_run.sh: build refused (exit $rc)" >&2
   exit 3
+fi
+if [[ "$build_only" -eq 1 ]]; then
+  exit 0
 fi
 
 # RUN
