@@ -278,6 +278,11 @@ function automatic logic [31:0] cdr_freq_value(real ppm);
   return 32'(longint'($floor(steps + 0.5))) & 32'h00FF_FFFF;
 endfunction
 
+// Line offset in ppm that a frequency register value tracks
+function automatic real cdr_freq_ppm(logic [31:0] value);
+  return -real'($signed(value[23:0])) / (P * POINTS_PER_UI * 65536.0e-6);
+endfunction
+
 // Loads the waveform and limits, sets the lane up with the code held, and
 // starts the stream at word 0
 task automatic cdr_start(longint extra_cycles);
@@ -409,6 +414,7 @@ task automatic test_cdr_acquire(longint seed);
   int            delta;
   int            waited;
   bit            locked;
+  real           search_ppm;
 
   cdr_start(longint'(limit("cycle_budget", 2.0e6)));
   starts = int'(limit("starts", 16.0));
@@ -416,6 +422,15 @@ task automatic test_cdr_acquire(longint seed);
   budget = longint'(limit("lock_budget", 20000.0));
   lock_ser = limit("lock_ser", 1.0e-3);
   worst = 0;
+
+  // The slicer error of a wrong decision stays below half the level spacing,
+  // so the search counts errors above a quarter of it, as a sequencer would
+  // set it for the levels it wrote.
+  status = regs[find_reg(regs, "cdr.DENSITY")].reset;
+  status[15:8] = 8'(int'(limit("level_spacing", 64.0)) / 4);
+  reg_write("cdr.DENSITY", status);
+  $display("search lock error %0d for a level spacing of %0d", status[15:8], int'(limit(
+           "level_spacing", 64.0)));
 
   for (int start = 0; start < starts; start++) begin
     // hold the code and the frequency, then restart the stream
@@ -445,6 +460,7 @@ task automatic test_cdr_acquire(longint seed);
     reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0));
     release_word = current_word;
     switch_word = -1;
+    search_ppm = 0.0;
     clean_since = -1;
     block_errors = 0;
     next_word = release_word;
@@ -456,6 +472,8 @@ task automatic test_cdr_acquire(longint seed);
         if (status[9]) begin
           reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
           switch_word = current_word;
+          reg_read("cdr.FREQ", status);
+          search_ppm = cdr_freq_ppm(status);
         end
       end
       while (next_word <= cdr_last_word) begin
@@ -475,15 +493,20 @@ task automatic test_cdr_acquire(longint seed);
       if (!locked && cdr_last_word - release_word > budget + hold) break;
     end
     if (!locked) begin
+      reg_read("cdr.FREQ", status);
       block_errors = 0;
       for (int w = 0; w < 128; w++) block_errors += cdr_word_errors[(cdr_last_word-w)%CDR_DEPTH];
       fail($sformatf(
-           "start %0d at %+0.3f UI (%0.0f ppm): no lock within %0d words (search %s), SER %0.3f over the last 128 words, eye offset %+0.3f UI",
+           "start %0d at %+0.3f UI (%0.0f ppm): no lock within %0d words (search %s at %+0.1f ppm, frequency now %+0.1f ppm), SER %0.3f over the last 128 words, eye offset %+0.3f UI",
            start,
            offset,
            cdr_ppm,
            budget,
            switch_word >= 0 ? "passed" : "never passed",
+           search_ppm,
+           cdr_freq_ppm(
+               status
+           ),
            real'(block_errors) / (128.0 * P),
            cdr_offset_now()
            ));
@@ -497,8 +520,9 @@ task automatic test_cdr_acquire(longint seed);
            "start %0d: lock after %0d words, above %0d", start, clean_since - release_word, budget
            ));
     end
-    $display("start %0d: phase %+0.3f UI, search passed after %0d words, lock after %0d words",
-             start, offset, switch_word - release_word, clean_since - release_word);
+    $display(
+        "start %0d: phase %+0.3f UI, search passed after %0d words at %+0.1f ppm, lock after %0d words",
+        start, offset, switch_word - release_word, search_ppm, clean_since - release_word);
   end
   $display("acquisition at %0.0f ppm: %0d starts, worst lock %0d words against %0d", cdr_ppm,
            starts, worst, budget);

@@ -144,6 +144,7 @@ def main():
     limits["words"] = words
     limits["ppm"] = params["ppm"]
     limits["target"] = target
+    limits["level_spacing"] = levels[2] - levels[1]
     for index, (start, amount) in enumerate(steps):
         limits[f"step{index}_ui"] = start
         limits[f"step{index}_amount"] = amount
