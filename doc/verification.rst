@@ -1,0 +1,96 @@
+Verification
+============
+
+Clock recovery at the top level
+-------------------------------
+
+The closed-loop tests run ``nrx_top`` through the testbench interpolator and
+ADC on a 12 dB channel. Every PCS slot is placed on the transmitted symbol
+whose eye holds its sampling instant, computed from the wrapped code, the
+sub-ADC skew and the channel's time warp. A repeat or a drop must sit in front
+of slot 0 of a PCS word that carries a slip of its direction, every slip must
+have one, and every wrap of the code must give one. Symbol errors in the error
+window of a slip (4 slots either side of slot 0 of the slip word, see the
+architecture notes) are counted apart, and no other error is allowed on a
+noise-free channel. Every test that writes a trace replays it through the
+bit-accurate model with no output group skipped.
+
+The quick tests run with ``make test TESTS='top_cdr_*'`` and the long ones
+with ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_*'``. The figures
+below come from single seeds while other jobs shared the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_cdr_wrap_ll_p300``, ``top_cdr_wrap_lr_p300``
+     - passed
+     - 2,400 words, 92 borrows, 92 dropped symbols, 92 slips with repeat 0,
+       no mismatch, 26 (LL) and 25 (LR) symbol errors, all in slot 0 of a
+       slip word, frequency register -161,061
+   * - ``top_cdr_wrap_ll_m300``, ``top_cdr_wrap_lr_m300``
+     - passed
+     - 2,400 words, 92 carries, 92 repeated symbols, 92 slips with repeat 1,
+       no mismatch, 41 (LL) and 42 (LR) symbol errors, all in slot 0 of a
+       slip word
+   * - ``top_cdr_wrap_ll_p300_late``, ``top_cdr_wrap_lr_p300_late``
+     - passed
+     - start from the held code with the line drifting, as the wrap tests
+       above, no false lock
+   * - ``top_cdr_one_level_ll_p200_inner``, ``_ll_p300_outer``,
+       ``_lr_p300_inner``
+     - passed
+     - code changed on 1,960 of the 2,000 words of the run, 66 wraps at
+       +200 ppm, all flagged, no unflagged repeat or drop
+   * - ``top_cdr_one_level_lr_p200_outer``
+     - known issue
+     - 2 symbol errors after the run (see below)
+   * - ``top_cdr_loop_latency_ll``, ``top_cdr_loop_latency_lr``
+     - passed
+     - 9 edges from the ADC input edge to the code register, 12 words with
+       D = 3, against 12
+   * - ``top_cdr_slew_wraps_*`` (D = 0 to 3)
+     - passed
+     - every wrap flagged on the right word with its direction, each carry a
+       repeat and each borrow a drop
+   * - ``top_cdr_jitter_lr_1mhz``
+     - known issue
+     - BER 1.2e-2 with 0.5 UI pp at 1 MHz against 5.3e-4 jitter-free
+       (547 errors at 17.5 dB SNR), ratio 22 against 2
+
+The loop latency is the shortest of eight steps of 0.25 UI. A step that leaves
+the instant early (-0.25 UI) moves the code up 9 or 10 edges after the ADC
+input edge. A step that leaves it late moves the code down only after 20 to
+41 edges, because the detector gives a smaller sum on the late side and the
+proportional path needs several words to carry the phase accumulator over a
+code step.
+
+The off-centre start (``_late``) settled 0.39 UI late with a symbol error rate
+of 0.45 before the detector sign and the testbench frequency were corrected.
+It now locks, so it is a normal test.
+
+Known issues
+~~~~~~~~~~~~
+
+- ``top_cdr_one_level_lr_p200_outer``: long reach, 12 dB, no noise,
+  +200 ppm, 2,000 words of the outer level (gray 3) from word 600. The first
+  symbol after the run and the tenth (line symbols 332,800 and 332,809, gray
+  01) come out as 11. The bit-accurate model gives the same words, so the
+  specified detector, not the RTL, makes the errors. The code kept moving and
+  no symbol was lost.
+- ``top_cdr_jitter_lr_1mhz``: the ratio is 22 against a target of 2.
+- At 0 ppm the eye centre lies at code 0, so the code dithers across the wrap
+  and the PCS sees pairs of a repeat and a drop (53 wraps in the 4,000
+  jitter-free words of the jitter test), each with an error burst.
+
+The acquisition tests (``top_cdr_acquire_*``), the jitter tests other than
+``top_cdr_jitter_lr_1mhz`` and the 1+aD stay-put tests (``top_cdr_target_*``)
+were not run after the change of the code convention. In a reduced
+acquisition at +200 ppm (LL) with the register reset of
+``DENSITY.LOCK_ERROR`` (24), the search passed at its first grid point
+(0 ppm), because a slicer error never exceeds half the level spacing (23.5 for
+the levels of this channel), and the loop did not lock. The acquisition test
+now sets the lock error to a quarter of the level spacing, and with it the
+search stopped at +200 ppm.
