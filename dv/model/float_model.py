@@ -141,6 +141,10 @@ def unprecode(decisions, last=0):
 
 
 # TAP DESIGN
+TAP_MAX = (1 << (COEF_W - 1)) - 1
+REFERENCE_MAX = 112  # outermost MLSE reference, y LSB, with room for noise above it
+
+
 @dataclass
 class TapDesign:
     taps: np.ndarray       # float, main cursor 1.0
@@ -150,6 +154,7 @@ class TapDesign:
     levels: np.ndarray     # float, y LSB
     levels_q: np.ndarray   # 8-bit, y LSB
     mse: float             # residual error power at the FFE output, y LSB squared
+    mse_q: float = float("nan")  # the same for taps_q against levels_q and target_q
 
 
 def _clip_round(value, width):
@@ -157,7 +162,29 @@ def _clip_round(value, width):
     return np.clip(np.floor(np.asarray(value, dtype=float) + 0.5), low, -low - 1).astype(np.int64)
 
 
-def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None):
+def _main_for_range(coef, a, pre_taps):
+    """Largest main cursor at which no tap clips and the outermost reference fits in y."""
+    ratio = np.abs(coef / coef[pre_taps]).max()
+    by_taps = (TAP_MAX + 0.5) / ratio
+    by_levels = REFERENCE_MAX * COEF_ONE * coef[pre_taps] / (3.0 * (1.0 + abs(a)))
+    return int(min(by_taps, by_levels, TAP_MAX))
+
+
+def _quantize_in_loop(cov, rhs, start):
+    """Round the taps largest first, and solve the taps not yet rounded again after each."""
+    values = np.array(start, dtype=float)
+    done = np.zeros(values.size, dtype=bool)
+    for t in np.argsort(-np.abs(values), kind="stable"):
+        values[t] = _clip_round(values[t], COEF_W)
+        done[t] = True
+        free = ~done
+        if free.any():
+            values[free] = np.linalg.solve(cov[np.ix_(free, free)],
+                                           rhs[free] - cov[np.ix_(free, done)] @ values[done])
+    return values.astype(np.int64)
+
+
+def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None, fixed_point=False):
     """MMSE FFE to the 1+aD target.
 
     pulse holds one sample a UI at the chosen phase, with the main cursor at
@@ -167,6 +194,12 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None):
     E[(c'X(k) - s(k) - a s(k-1))^2]. The taps are then scaled so that the main
     cursor is 1.0, and the levels become the symbol values divided by the main
     cursor of the unscaled solution.
+
+    The float fields are the same with fixed_point set. Only the register
+    values change: the taps are scaled to the largest main cursor at which
+    none clips and the outermost MLSE reference stays within REFERENCE_MAX,
+    they are rounded largest first with the rest solved again after each, and
+    the levels and target are fitted to the rounded taps.
     """
     pulse = np.asarray(pulse, dtype=float) * scale
     span = len(pulse) + taps
@@ -181,6 +214,7 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None):
     h0 = SYMBOL_POWER * matrix[:, column[0]]
     h1 = SYMBOL_POWER * matrix[:, column[-1]]
 
+    fixed_a = a
     if a is None:
         system = np.zeros((taps + 1, taps + 1))
         system[:taps, :taps] = cov
@@ -201,10 +235,32 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None):
     main = coef[pre_taps]
     normalized = coef / main
     levels = SYMBOL_VALUES / main
-    return TapDesign(taps=normalized, taps_q=_clip_round(normalized * COEF_ONE, COEF_W),
-                     a=a, target_q=int(_clip_round(a * A_ONE, A_W)),
-                     levels=levels, levels_q=_clip_round(levels, LVL_W),
-                     mse=mse / main ** 2)
+    design = TapDesign(taps=normalized, taps_q=_clip_round(normalized * COEF_ONE, COEF_W),
+                       a=a, target_q=int(_clip_round(a * A_ONE, A_W)),
+                       levels=levels, levels_q=_clip_round(levels, LVL_W),
+                       mse=mse / main ** 2)
+    if not fixed_point:
+        return design
+
+    # Register scale: c_q X / COEF_ONE is y in LSB
+    main_q = _main_for_range(coef, a, pre_taps)
+    gain = main_q / main
+    taps_q = _quantize_in_loop(cov, gain * (h0 + a * h1), gain * coef)
+
+    # Levels and target fitted to the rounded taps
+    level = taps_q @ h0 / (SYMBOL_POWER * COEF_ONE)
+    a_q = a if fixed_a is not None else taps_q @ h1 / (SYMBOL_POWER * COEF_ONE) / level
+    design.taps_q = taps_q
+    design.target_q = int(_clip_round(a_q * A_ONE, A_W))
+    design.levels_q = _clip_round(level * SYMBOL_VALUES, LVL_W)
+
+    # residual of the register values, level and target rounding included
+    step = (design.levels_q[3] - design.levels_q[0]) / 6.0
+    a_step = np.floor((design.target_q * design.levels_q[3] + A_ONE // 2) / A_ONE) / 3.0
+    taps_y = taps_q / COEF_ONE
+    design.mse_q = float(taps_y @ cov @ taps_y - 2.0 * taps_y @ (step * h0 + a_step * h1)
+                         + SYMBOL_POWER * (step ** 2 + a_step ** 2))
+    return design
 
 
 # LANE

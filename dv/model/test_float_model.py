@@ -4,6 +4,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import channel  # noqa: E402
 import float_model as fm  # noqa: E402
 
 
@@ -36,6 +37,46 @@ def test_tap_design_on_a_lossy_pulse():
     assert np.mean(decisions[settled] != symbols[settled]) < 1e-3
     _, mlse = fm.equalize_and_detect(x, design, pre, detector="mlse", sub_block=16)
     assert np.mean(mlse[settled] != symbols[settled]) < 1e-3
+
+
+def fixed_point_residual(design, x, symbols, pre):
+    acc = np.convolve(x, design.taps_q)[pre:pre + x.size]
+    y = np.clip(np.floor((acc + 128) / 256), -128, 127)
+    levels = design.levels_q.astype(float)
+    a_levels = np.floor((design.target_q * levels + 64) / 128)
+    error = y - (levels[symbols] + a_levels[np.roll(symbols, 1)])
+    return np.mean(error[100:-100] ** 2), np.mean(np.abs(y) >= 127)
+
+
+def test_fixed_point_scale_on_a_30_db_channel():
+    rng = np.random.default_rng(15)
+    params = {"loss_db": 30.0, "bw_ghz": None, "skin_fraction": 0.4, "bw_order": 2,
+              "reflections": []}
+    pulse, cursor = channel.pulse_response(params)
+    samples = np.array(channel.cursor_taps(pulse, cursor, pre=5, post=32))
+    taps, pre, scale, sigma = 24, 3, 12.0, 1.5
+    unit = fm.design_taps(samples, 5, taps, pre, scale, sigma)
+    fixed = fm.design_taps(samples, 5, taps, pre, scale, sigma, fixed_point=True)
+
+    # the design at main cursor 1.0 needs taps beyond the register range
+    assert np.abs(unit.taps).max() * fm.COEF_ONE > fm.TAP_MAX + 1
+    assert np.array_equal(fixed.taps, unit.taps) and fixed.a == unit.a
+    assert np.abs(fixed.taps_q).max() <= fm.TAP_MAX and fixed.taps_q[pre] < fm.COEF_ONE
+    assert fixed.levels_q[3] * (1.0 + fixed.target_q / 128) <= fm.REFERENCE_MAX + 1
+
+    # the residual of the register values, measured against the predicted one
+    symbols = rng.integers(0, 4, 200_000)
+    x = np.convolve(fm.SYMBOL_VALUES[symbols], samples * scale)[5:5 + symbols.size]
+    x = np.clip(np.floor(x + rng.normal(0, sigma, x.size) + 0.5), -128, 127)
+    measured, saturated = fixed_point_residual(fixed, x, symbols, pre)
+    print(f"fixed-point residual {measured:.2f}, predicted {fixed.mse_q:.2f} + 1/12, "
+          f"float {unit.mse * (fixed.levels_q[3] / unit.levels[3]) ** 2:.2f}")
+    assert abs(measured / (fixed.mse_q + 1.0 / 12) - 1) < 0.1
+    assert saturated < 1e-3
+
+    # against the clipped design, relative to the level spacing of each
+    clipped, _ = fixed_point_residual(unit, x, symbols, pre)
+    assert measured / fixed.levels_q[3] ** 2 < 0.85 * clipped / unit.levels_q[3] ** 2
 
 
 def test_block_mlse_equals_full_viterbi_on_clean_input():
