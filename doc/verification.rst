@@ -55,6 +55,11 @@ below come from single seeds while other jobs shared the machine.
      - passed
      - every wrap flagged on the right word with its direction, each carry a
        repeat and each borrow a drop
+   * - ``top_cdr_acquire_ll_p200``, ``_ll_m200``, ``_lr_p200``
+     - passed
+     - 16 starts each, every one locked, worst 13,072 words (LL +200 ppm),
+       7,760 (LL -200 ppm) and 13,088 (LR +200 ppm) against 20,000, search
+       stopped at the line's frequency every time
    * - ``top_cdr_jitter_lr_1mhz``
      - known issue
      - BER 1.2e-2 with 0.5 UI pp at 1 MHz against 5.3e-4 jitter-free
@@ -85,12 +90,11 @@ Known issues
   and the PCS sees pairs of a repeat and a drop (53 wraps in the 4,000
   jitter-free words of the jitter test), each with an error burst.
 
-The acquisition tests (``top_cdr_acquire_*``), the jitter tests other than
+``top_cdr_acquire_lr_m200``, the jitter tests other than
 ``top_cdr_jitter_lr_1mhz`` and the 1+aD stay-put tests (``top_cdr_target_*``)
-were not run after the change of the code convention. In a reduced
-acquisition at +200 ppm (LL) with the register reset of
-``DENSITY.LOCK_ERROR`` (24), the search passed at its first grid point
-(0 ppm), because a slicer error never exceeds half the level spacing (23.5 for
-the levels of this channel), and the loop did not lock. The acquisition test
-now sets the lock error to a quarter of the level spacing, and with it the
-search stopped at +200 ppm.
+were not run after the change of the code convention. With the register
+reset of ``DENSITY.LOCK_ERROR`` (24) the search passed at its first grid point
+(0 ppm) at +200 ppm, because a slicer error never exceeds half the level
+spacing (23.5 for the levels of this channel), and no start locked. The
+acquisition test therefore sets the lock error to a quarter of the level
+spacing (11), as a sequencer would for the levels it writes.
