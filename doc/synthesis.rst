@@ -135,30 +135,44 @@ registers, 11,427 um2. Layout estimate +12.8 ps. **Fails** on endpoint timing.
 The failing path runs from ``gain_q[302]`` through the gain product to
 ``x_sample_q[497]``.
 
-Clock recovery (``make synth-unit UNIT=nrx_cdr``): 56,935 cells, 4,641
-registers, 7,740 um2. Layout estimate +25.7 ps. **Fails** on endpoint timing.
+Clock recovery (``make synth-unit UNIT=nrx_cdr``), under the transition
+limit: 67,950 cells, 5,797 registers, 9,003 um2. Worst slack +75.8 ps
+(``prop_q``), layout estimate +140.1 ps.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
+   * - Stage (edge)
      - Register
      - Worst slack (ps)
-   * - detector group sums
+   * - slot weights (7)
+     - ``weight_q``
+     - +1742.2
+   * - detector rows, carry-save group sums (8)
      - ``group_q``
-     - -129.1
-   * - loop filter
+     - +127.5
+   * - loop filter (9, 10)
      - ``prop_q``, ``integ_q``, ``freq_q``, ``phase_q``
-     - +128.3, +287.5, +81.0, +620.6
+     - +75.8, +188.3, +139.5, +642.7
    * - frequency search
      - ``grid_mag_q``, ``search_locked_q``
-     - +206.1, +446.9
+     - +387.9, +597.5
    * - slicer and density
      - ``slicer_fail_q``, ``toggles_q``
-     - +589.5, +816.8
+     - +517.1, +864.8
 
-The failing path runs from ``dec_q[275]`` (the port register of the tentative
-decisions) to ``group_q[9][20]``.
+Before the RTL change below the same run gave -198.1 ps at ``group_q`` (from
+``dec_q[272]``, the port register of the tentative decisions) and -49.9 ps at
+``freq_q``, with 56,969 cells, 4,641 registers and 7,753 um2. Edge 8 then held
+the table selection, two 8 by 10 bit products per slot and a 16-term group
+sum that synthesis built as a ripple of full adders. The sum is now regrouped
+by reference (see the clock recovery unit page, Timing), so edge 8 holds one
+product per slot, with the early weight as the radix-4 digits, and a
+full-adder tree that ends in carry-save rows. The weights add 1,152
+registers, and the unit grew by 19% in cells and 16% in area, while the
+number of products per word fell from 2P to P + 1. The frequency candidates
+are now clamped before the search decision selects one, which took that
+decision off the clamp compare.
 
 Level tables (``make synth-unit UNIT=nrx_levels``): 2,709 cells, 910
 registers, 471 um2. Worst slack +672.4 ps (``snap_scaled_q``), layout estimate
@@ -235,9 +249,7 @@ until a run under the limit shows them met (or they are closed in the RTL)
 are:
 
 - sub-ADC correction (edge 2), -110.8 ps in the unit run
-- clock recovery detector sums, -129.1 ps in the unit run and -272.1 ps in the
-  low-latency build, where the DFE output register feeds them. Under the
-  limit the unit run gives -198.1 ps (from ``dec_q[272]`` to
-  ``group_q[9][20]``, layout estimate +35 ps), so this stage needs an RTL fix.
+- clock recovery detector sums, -272.1 ps in the low-latency build, where
+  the DFE output register feeds them. The unit run now meets (see above).
 - register block interrupt status, +23.0 ps alone and -188.7 ps in the
   low-latency build

@@ -20,12 +20,17 @@ module nrx_cdr
 
   // WIDTHS AND LIMITS
   localparam int unsigned P = CFG.par;
-  localparam int unsigned Group = (P < 8) ? P : 8;
+  localparam int unsigned Group = (P < 16) ? P : 16;
   localparam int unsigned Groups = P / Group;
   localparam int unsigned RefW = NRX_THR_W;
   localparam int unsigned TermW = NRX_Y_W + RefW + 1;
-  localparam int unsigned GroupW = TermW + $clog2(Group);
   localparam int unsigned SumW = TermW + $clog2(P);
+  localparam int unsigned WeightW = NRX_Y_W + 1;
+  localparam int unsigned MultipleW = RefW + 1;
+  localparam int unsigned Digits = (WeightW + 1) / 2;  // radix-4 digits of a weight
+  localparam int unsigned TermRows = Digits + 1;  // digit rows and their negation bits
+  localparam int unsigned GroupRows = (Group + 1) * TermRows + 1;  // and the bias row
+  localparam int unsigned WorkRows = 3 * ((GroupRows + 2) / 3);
   localparam int unsigned CountW = $clog2(P + 1);
   localparam int unsigned FracW = NRX_CDR_FRAC_W;
   localparam int unsigned PhaseW = NRX_CODE_W + FracW;
@@ -42,10 +47,106 @@ module nrx_cdr
 
   typedef logic signed [RefW-1:0] ref_t;
   typedef logic signed [NRX_Y_W-1:0] y_t;
-  typedef logic signed [TermW-1:0] term_t;
-  typedef logic signed [GroupW-1:0] group_t;
+  typedef logic signed [WeightW-1:0] weight_t;
+  typedef logic signed [MultipleW-1:0] multiple_t;
+  typedef logic [SumW-1:0] row_t;
+  typedef row_t [TermRows-1:0] term_rows_t;
+  typedef row_t [GroupRows-1:0] group_rows_t;
+  typedef row_t [WorkRows-1:0] work_rows_t;
+  typedef row_t [1:0] row_pair_t;
   typedef logic [NRX_SYM_W-1:0] sym_t;
   typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][RefW-1:0] ref_table_t;
+
+  // CARRY-SAVE ARITHMETIC
+  // Every row is taken modulo 2^SumW. S fits in SumW bits, so the sum of the
+  // rows of all groups is S exactly.
+  function automatic int unsigned compress_levels(int unsigned rows);
+    int unsigned count;
+    int unsigned levels;
+    count  = rows;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned CompressLevels = compress_levels(GroupRows);
+
+  // Each digit row holds its multiple with the sign bit inverted, which adds
+  // 2^(MultipleW-1) at the row's place. The bias row of a group takes these
+  // back, so no row needs a sign extension.
+  function automatic row_t digit_bias();
+    row_t bias;
+    bias = '0;
+    for (int i = 0; i < Digits; i++) begin
+      bias = bias + (row_t'(1) << (MultipleW - 1 + 2 * i));
+    end
+    return bias;
+  endfunction
+
+  localparam row_t DigitBias = digit_bias();
+  localparam row_t FirstBias = row_t'(0) - row_t'(Group + 1) * DigitBias;  // with the boundary
+  localparam row_t GroupBias = row_t'(0) - row_t'(Group) * DigitBias;
+
+  // Radix-4 digits of the early weight choose the multiples of the late
+  // reference.
+  function automatic term_rows_t booth_rows(weight_t factor, ref_t reference);
+    logic       [2*Digits:0] bits;
+    multiple_t               single;
+    multiple_t               double;
+    multiple_t               multiple;
+    logic       [       2:0] triple;
+    term_rows_t              rows;
+    bits   = {{(2 * Digits - WeightW) {factor[WeightW-1]}}, factor, 1'b0};
+    single = multiple_t'(reference);
+    double = single <<< 1;
+    rows   = '0;
+    for (int i = 0; i < Digits; i++) begin
+      triple = bits[2*i+:3];
+      case (triple)
+        3'b001, 3'b010: multiple = single;
+        3'b011: multiple = double;
+        3'b100: multiple = ~double;
+        3'b101, 3'b110: multiple = ~single;
+        default: multiple = '0;
+      endcase
+      rows[i] = row_t'({~multiple[MultipleW-1], multiple[MultipleW-2:0]}) << (2 * i);
+      rows[Digits][2*i] = triple[2] && !(triple[1] && triple[0]);
+    end
+    return rows;
+  endfunction
+
+  // Wallace reduction by full adders to a sum and a carry row
+  function automatic row_pair_t compress(work_rows_t rows, int unsigned rows_in);
+    work_rows_t  work;
+    work_rows_t  next;
+    int unsigned count;
+    int unsigned next_count;
+    work  = rows;
+    count = rows_in;
+
+    for (int level = 0; level < CompressLevels; level++) begin
+      next       = '0;
+      next_count = 0;
+      for (int t = 0; t < WorkRows / 3; t++) begin
+        if (3 * t + 2 < count) begin
+          next[2*t] = work[3*t] ^ work[3*t+1] ^ work[3*t+2];
+          next[2*t+1] = ((work[3*t] & work[3*t+1]) | (work[3*t] & work[3*t+2]) |
+                         (work[3*t+1] & work[3*t+2])) << 1;
+          next_count = next_count + 2;
+        end else if (3 * t < count) begin
+          next[2*t]   = work[3*t];
+          next[2*t+1] = work[3*t+1];
+          next_count  = next_count + count - 3 * t;
+        end
+      end
+      work  = next;
+      count = next_count;
+    end
+    return {work[1], work[0]};
+  endfunction
 
   // The flags and the other level tables are not used here.
   logic unused_inputs;
@@ -78,25 +179,44 @@ module nrx_cdr
     end
   end
 
-  // DETECTOR TERMS (EDGE 8)
-  logic                last_valid_q;
-  y_t                  last_y_q;
-  ref_t                last_ref_q;
-  sym_t                last_sym_q;  // last decision of the previous valid word
-  logic                word_valid;
-  y_t                  y_cur                                                   [     P];
-  y_t                  y_prev                                                  [     P];
-  ref_t                ref_cur                                                 [     P];
-  ref_t                ref_prev                                                [     P];
-  term_t               term                                                    [     P];
-  logic   [     P-1:0] toggle;
-  logic   [     P-1:0] slicer_fail;
-  group_t              group_sum                                               [Groups];
-  logic   [CountW-1:0] toggles;
-  group_t              group_q                                                 [Groups];
-  logic   [CountW-1:0] toggles_q;
-  logic   [     P-1:0] slicer_fail_q;
-  logic                valid_s8_q;
+  // SLOT WEIGHTS (EDGE 7)
+  // The detector sum is regrouped by reference: r(k) is weighed by
+  // y(k+1) - y(k-1), and r(P-1) by -y(P-2), which leaves a single product per
+  // slot behind the decisions. Slot 0 holds y(1) only, because whether y(-1)
+  // counts is known at edge 8.
+  weight_t weight_q[P];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      if (k == 0) begin
+        weight_q[k] <= weight_t'(y_t'(y_d1_q[k+1]));
+      end else if (k == P - 1) begin
+        weight_q[k] <= -weight_t'(y_t'(y_d1_q[k-1]));
+      end else begin
+        weight_q[k] <= weight_t'(y_t'(y_d1_q[k+1])) - weight_t'(y_t'(y_d1_q[k-1]));
+      end
+    end
+  end
+
+  // DETECTOR ROWS (EDGE 8)
+  logic                     last_valid_q;
+  y_t                       last_y_q;
+  ref_t                     last_ref_q;
+  sym_t                     last_sym_q;  // last decision of the previous valid word
+  logic                     word_valid;
+  y_t                       y_cur                                                   [     P];
+  ref_t                     ref_cur                                                 [     P];
+  weight_t                  weight                                                  [     P];
+  weight_t                  boundary_weight;
+  group_rows_t              group_rows                                              [Groups];
+  row_pair_t                group_pair                                              [Groups];
+  logic        [     P-1:0] toggle;
+  logic        [     P-1:0] slicer_fail;
+  logic        [CountW-1:0] toggles;
+  row_pair_t                group_q                                                 [Groups];
+  logic        [CountW-1:0] toggles_q;
+  logic        [     P-1:0] slicer_fail_q;
+  logic                     valid_s8_q;
 
   assign word_valid = y_valid_d2_q && dec_i.valid;
 
@@ -116,21 +236,30 @@ module nrx_cdr
       slicer_fail[k] = error_mag > (RefW + 1)'(ctrl_i.lock_error);
     end
 
+    // A word after an invalid one has e(0) = 0: y(-1) and the boundary
+    // product y(0) * r(-1) both drop out.
     for (int k = 0; k < P; k++) begin
-      y_prev[k]   = (k == 0) ? last_y_q : y_cur[k-1];
-      ref_prev[k] = (k == 0) ? last_ref_q : ref_cur[k-1];
-      if (k == 0 && !last_valid_q) begin
-        term[k] = '0;
-      end else begin
-        term[k] = TermW'(y_cur[k] * ref_prev[k]) - TermW'(y_prev[k] * ref_cur[k]);
-      end
+      weight[k] = weight_q[k];
+    end
+    if (last_valid_q) begin
+      weight[0] = weight_q[0] - weight_t'(last_y_q);
+      boundary_weight = weight_t'(y_cur[0]);
+    end else begin
+      boundary_weight = '0;
     end
 
     for (int g = 0; g < Groups; g++) begin
-      group_sum[g] = '0;
+      group_rows[g] = '0;
       for (int k = 0; k < Group; k++) begin
-        group_sum[g] = group_sum[g] + GroupW'(term[g*Group+k]);
+        group_rows[g][k*TermRows+:TermRows] = booth_rows(weight[g*Group+k], ref_cur[g*Group+k]);
       end
+      if (g == 0) begin
+        group_rows[g][Group*TermRows+:TermRows] = booth_rows(boundary_weight, last_ref_q);
+        group_rows[g][GroupRows-1] = FirstBias;
+      end else begin
+        group_rows[g][GroupRows-1] = GroupBias;
+      end
+      group_pair[g] = compress(work_rows_t'(group_rows[g]), GroupRows);
     end
 
     toggles = '0;
@@ -140,7 +269,7 @@ module nrx_cdr
   end
 
   always_ff @(posedge clk_i) begin
-    group_q       <= group_sum;
+    group_q       <= group_pair;
     toggles_q     <= toggles;
     slicer_fail_q <= slicer_fail;
     last_y_q      <= y_cur[P-1];
@@ -162,6 +291,8 @@ module nrx_cdr
   end
 
   // SUM, GATING AND GAINS (EDGE 9)
+  work_rows_t               detector_rows;
+  row_pair_t                detector_pair;
   logic signed [  SumW-1:0] detector_sum;
   logic signed [  SumW-1:0] gated_sum;
   logic signed [  SumW-1:0] prop_shifted;
@@ -179,10 +310,13 @@ module nrx_cdr
   logic                     low_density_q;
 
   always_comb begin
-    detector_sum = '0;
+    detector_rows = '0;
     for (int g = 0; g < Groups; g++) begin
-      detector_sum = detector_sum + SumW'(group_q[g]);
+      detector_rows[2*g]   = group_q[g][0];
+      detector_rows[2*g+1] = group_q[g][1];
     end
+    detector_pair = compress(detector_rows, 2 * Groups);
+    detector_sum = $signed(detector_pair[0] + detector_pair[1]);
 
     fail_count = '0;
     for (int k = 0; k < P; k++) begin
@@ -317,19 +451,26 @@ module nrx_cdr
   end
 
   // PHASE AND FREQUENCY ACCUMULATORS (EDGE 10)
-  logic        [       PhaseW-1:0] phase_q;
-  logic signed [        FreqW-1:0] freq_q;
-  logic        [   NRX_CODE_W-1:0] code_distance;
-  logic signed [   NRX_CODE_W-1:0] distance;
-  logic signed [              3:0] manual_step;
-  logic signed [         IncW-1:0] increment;
-  logic signed [    PhaseSumW-1:0] phase_sum;
-  logic signed [     FreqSumW-1:0] freq_sum;
-  logic signed [        FreqW-1:0] freq_next;
-  logic                            freq_load;
-  logic signed [NRX_CDR_REG_W-1:0] freq_load_value;
-  nrx_wrap_t                       wrap_next;
-  nrx_wrap_t                       wrap_q;
+  function automatic logic signed [FreqW-1:0] clamp_freq(logic signed [NRX_CDR_REG_W-1:0] value);
+    if (value > NRX_CDR_REG_W'(FreqMax)) return FreqW'(FreqMax);
+    if (value < -NRX_CDR_REG_W'(FreqMax)) return -FreqW'(FreqMax);
+    return FreqW'(value);
+  endfunction
+
+  logic        [    PhaseW-1:0] phase_q;
+  logic signed [     FreqW-1:0] freq_q;
+  logic        [NRX_CODE_W-1:0] code_distance;
+  logic signed [NRX_CODE_W-1:0] distance;
+  logic signed [           3:0] manual_step;
+  logic signed [      IncW-1:0] increment;
+  logic signed [ PhaseSumW-1:0] phase_sum;
+  logic signed [  FreqSumW-1:0] freq_sum;
+  logic signed [     FreqW-1:0] freq_next;
+  logic signed [     FreqW-1:0] freq_write_next;
+  logic signed [     FreqW-1:0] grid_next;
+  logic signed [     FreqW-1:0] freq_hold_next;
+  nrx_wrap_t                    wrap_next;
+  nrx_wrap_t                    wrap_q;
 
   always_comb begin
     code_distance = ctrl_i.manual_code - phase_q[PhaseW-1-:NRX_CODE_W];
@@ -353,33 +494,28 @@ module nrx_cdr
     wrap_next.repeat_dir = !phase_sum[PhaseSumW-1];
 
     // Grid values pass through the same clamp as a register write, so the
-    // frequency stays in range from any search state.
+    // frequency stays in range from any search state. Every candidate is
+    // clamped before the choice, so the late search decision only selects.
+    freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
+    grid_next = clamp_freq(search_active_q ? NRX_CDR_REG_W'(grid_value) : '0);
+
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q);
-    freq_load = ctrl_i.freq_write || (ctrl_i.search && search_load);
-    if (ctrl_i.freq_write) begin
-      freq_load_value = $signed(ctrl_i.freq_value);
-    end else if (search_active_q) begin
-      freq_load_value = NRX_CDR_REG_W'(grid_value);
+    if (ctrl_i.search) begin
+      freq_hold_next = freq_q;
+    end else if (freq_sum > FreqSumW'(FreqMax)) begin
+      freq_hold_next = FreqW'(FreqMax);
+    end else if (freq_sum < -FreqSumW'(FreqMax)) begin
+      freq_hold_next = -FreqW'(FreqMax);
     end else begin
-      freq_load_value = '0;
+      freq_hold_next = FreqW'(freq_sum);
     end
 
-    if (freq_load) begin
-      if (freq_load_value > NRX_CDR_REG_W'(FreqMax)) begin
-        freq_next = FreqW'(FreqMax);
-      end else if (freq_load_value < -NRX_CDR_REG_W'(FreqMax)) begin
-        freq_next = -FreqW'(FreqMax);
-      end else begin
-        freq_next = FreqW'(freq_load_value);
-      end
-    end else if (ctrl_i.search) begin
-      freq_next = freq_q;
-    end else if (freq_sum > FreqSumW'(FreqMax)) begin
-      freq_next = FreqW'(FreqMax);
-    end else if (freq_sum < -FreqSumW'(FreqMax)) begin
-      freq_next = -FreqW'(FreqMax);
+    if (ctrl_i.freq_write) begin
+      freq_next = freq_write_next;
+    end else if (ctrl_i.search && search_load) begin
+      freq_next = grid_next;
     end else begin
-      freq_next = FreqW'(freq_sum);
+      freq_next = freq_hold_next;
     end
   end
 

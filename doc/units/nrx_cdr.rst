@@ -72,14 +72,17 @@ Edges are counted from the edge that registers the ADC word (edge 1).
 
    * - Edge
      - Registered result
-   * - 6, 7
-     - y and its valid bit delayed twice, ``table_i.reference`` delayed twice
-       (sampled at edge 6, the edge at which the DFE samples the speculative
-       thresholds of the same word)
+   * - 6
+     - y and its valid bit delayed once, ``table_i.reference`` (sampled at
+       edge 6, the edge at which the DFE samples the speculative thresholds of
+       the same word)
+   * - 7
+     - y, its valid bit and the reference table delayed again, slot weights
+       formed from y alone
    * - 8
-     - detector terms summed in groups of G slots (G = 8, or P when P < 8),
-       slicer-error flags, transition count, word valid bit, the word's last
-       y, reference value and decision
+     - detector sum of each group of G slots (G = 16, or P when P < 16) as a
+       sum row and a carry row, slicer-error flags, transition count, word
+       valid bit, the word's last y, reference value and decision
    * - 9
      - detector sum, gating, proportional and integral terms, per-word count
        of slicer-error flags
@@ -110,8 +113,7 @@ the DFE. When the previous word was not valid, e(0) is 0 and slot 0 counts no
 transition. With
 this sign e is positive when the sampling instant is early, and a positive S
 raises the code, which moves the sampling instant later. All sums are exact
-two's complement, so the grouping into G-slot partial sums at edge 8 does not
-change S.
+two's complement, so the regrouping described under Timing does not change S.
 
 The transition count T of a word is the number of slots k for which
 d(k) differs from d(k-1), with slot 0 counted only when the previous word was
@@ -440,11 +442,28 @@ full pass takes 4,992 words.
 Timing
 ------
 
-Edge 8 holds the table selection, two 8 by 10 bit products per slot and three
-adder levels, and edge 9 the rest of the tree, the carry-propagate add, the
-shifts and the clamp. Edge 10 holds one three-input add of 24 bits and the
-frequency clamp. These are estimates from the adder figures of the reference
-flow. The unit has not been synthesized or timed yet.
+The decisions reach the unit two edges after y, so the sum is regrouped by
+reference to leave a single product per slot behind the decisions:
+
+.. code-block:: text
+
+   S = v * y(0) * r(-1) + sum of w(k) * r(k) over k = 0 .. P-1
+   w(k)   = y(k+1) - y(k-1)      for 0 < k < P-1
+   w(0)   = y(1) - v * y(-1)
+   w(P-1) = -y(P-2)
+
+where v is 1 when the previous word was valid. Edge 7 forms the weights w(k)
+from y (slot 0 holds y(1), and y(-1) is taken off at edge 8). Edge 8 selects
+r(k) from the decisions, multiplies it by w(k) with radix-4 digits of the
+weight, and reduces the digit rows of each group of G slots, with the boundary
+product in group 0, by full adders to a sum row and a carry row. No
+carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
+to two the same way, adds them, and applies the gate, the shifts and the
+clamp. Edge 10 holds one three-input add of 24 bits and the frequency clamp.
+The candidate frequencies (written value, grid value, accumulated value) are
+each clamped before the search decision selects one of them.
+
+The measured figures are in the synthesis notes (Synthesis and timing).
 
 Verification
 ------------
