@@ -1,34 +1,47 @@
-# The decision tasks prove by k-induction at depth 12 that every MLSE
-# sub-block decision equals a serial Viterbi over the sub-block and its two
-# neighbours (P = 4 with sub-block 2, P = 8 with sub-block 4; free samples,
-# references, margin and valid bits, reset free after the first two edges).
-# They assume the branch lemma, which the branch tasks prove for every input
-# at depth 1.
+# Every MLSE sub-block decision equals a serial Viterbi over the sub-block and
+# its two neighbours, for free samples, references, margin and valid bits, at
+# P = 4 with sub-block 2 and at P = 8 with sub-block 4. The proof has three
+# parts for each size:
+#   _branch  the branch lemma, by k-induction at depth 1 (smtbmc bitwuzla)
+#   _base    the decisions from reset, reset free after the first two edges,
+#            by bounded model check to depth 13 (steps 0 to 12)
+#   _step    the decisions after 12 edges from any state with the reset free,
+#            by bounded model check to depth 13 (btor btormc)
+# _base and _step together are a k-induction at k = 12 whose step needs no
+# hypothesis, so the decisions hold at every depth. The unit's own range
+# assertions are not part of this proof.
 [tasks]
-p4_s2_branch
-p4_s2
-p8_s4_branch
-p8_s4
+p4_s2_branch branch
+p4_s2_base base
+p4_s2_step step
+p8_s4_branch branch
+p8_s4_base base
+p8_s4_step step
 
 [options]
-mode prove
-p4_s2_branch: depth 1
-p8_s4_branch: depth 1
-p4_s2: depth 12
-p8_s4: depth 12
+branch: mode prove
+branch: depth 1
+base: mode bmc
+base: depth 13
+step: mode bmc
+step: depth 13
 
 [engines]
-smtbmc bitwuzla
+branch: smtbmc bitwuzla
+base: btor btormc
+step: btor btormc
 
 [script]
 p4_s2_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p4_s2: read_slang --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
 p8_s4_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p8_s4: read_slang -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p4_s2_base: read_slang --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p8_s4_base: read_slang -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p4_s2_step: read_slang -D NRX_MLSE_ANY_STATE --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p8_s4_step: read_slang -D NRX_MLSE_ANY_STATE -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
 prep -top nrx_mlse_viterbi_top
-# The branch tasks check the lemma alone.
-p4_s2_branch: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
-p8_s4_branch: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
+branch: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
+step: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
+base: chformal -remove t:$check a:src=*nrx_mlse_viterbi_* %d
 
 [files]
 ../../../rtl/nrx_pkg.sv

@@ -75,6 +75,29 @@ module nrx_mlse_viterbi_top
       .dec_symbol_i(dec_word.symbol)
   );
 
+`ifdef NRX_MLSE_ANY_STATE
+  // ANY START STATE
+  // Every register, the check's history included, starts in any state and
+  // the reset is free. A decision after Age edges reads only registers loaded
+  // from the inputs of those edges, so checking it there covers every
+  // reachable state from edge Age on. The reset-start tasks cover the edges
+  // before it.
+  localparam int unsigned Age = 12;
+
+  logic [3:0] age_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (age_q != 4'd15) begin
+      age_q <= age_q + 4'd1;
+    end
+  end
+
+  always_comb begin
+    if (age_q >= 4'(Age)) begin
+      assert (!rst_ni || !dec_word.valid || dec_word.symbol == u_check.expected);
+    end
+  end
+`else
   // START IN RESET
   // The stage registers have no reset, so the first two edges run in reset
   // and every register that a checked window reads was loaded from the inputs.
@@ -92,6 +115,16 @@ module nrx_mlse_viterbi_top
     end
   end
 
+`ifndef NRX_MLSE_BRANCH_LEMMA
+  // The check's history starts at the design's branch register.
+  always_comb begin
+    if (steps != 2'd0) begin
+      assert (u_mlse.branch_q == u_check.branch_q[0]);
+    end
+  end
+`endif
+`endif
+
   // BRANCH LEMMA
   // The design's branch metrics equal the check's for every input. The lemma
   // tasks prove it, and the decision tasks assume it, so their solver shares
@@ -107,13 +140,6 @@ module nrx_mlse_viterbi_top
 `else
   always_comb begin
     assume (branch_lemma);
-  end
-
-  // The check's history starts at the design's branch register.
-  always_comb begin
-    if (steps != 2'd0) begin
-      assert (u_mlse.branch_q == u_check.branch_q[0]);
-    end
   end
 `endif
 
