@@ -573,12 +573,16 @@ endtask
 // ONE LEVEL
 // After lock the line carries one level for a run of words. The detector is
 // gated, but the code must keep moving with the frequency, so no symbol is
-// lost or repeated without a slip and the data after the run is clean.
+// lost or repeated without a slip and the data after the run is clean. The
+// phase drifts over the run by the frequency error it starts with, so the
+// frequency and the eye offset at both ends of the run are reported.
 task automatic test_cdr_one_level(longint seed);
   longint run_word;
   longint run_length;
   longint code_moves;
   logic [5:0] code_before;
+  logic [31:0] value;
+  real offset;
 
   cdr_start(longint'(limit("cycle_budget", 20000.0)));
   run_word   = longint'(limit("level_run0_word", 0.0));
@@ -589,6 +593,14 @@ task automatic test_cdr_one_level(longint seed);
   cdr_strict_from = cdr_last_word;
   cdr_strict = 1'b1;
 
+  // frequency and eye offset as the run reaches the ADC port
+  while (current_word < run_word && cdr_monitor_on) @(posedge clk);
+  offset = cdr_offset_now();
+  reg_read("cdr.FREQ", value);
+  $display(
+      "one level: run starts at stream word %0d, frequency %+0.3f ppm for a line at %+0.1f ppm, eye offset %+0.3f UI",
+      run_word, cdr_freq_ppm(value), cdr_ppm, offset);
+
   // the code must move through the run
   cdr_wait_word(run_word + 20);
   code_before = interp_code;
@@ -598,6 +610,8 @@ task automatic test_cdr_one_level(longint seed);
     if (interp_code !== code_before) code_moves++;
     code_before = interp_code;
   end
+  while (current_word < run_word + run_length - 1 && cdr_monitor_on) @(posedge clk);
+  $display("one level: last word of the run at eye offset %+0.3f UI", cdr_offset_now());
   cdr_wait_word(run_word + run_length + longint'(limit("after_words", 300.0)));
   cdr_strict = 1'b0;
   cdr_report("one level");
@@ -609,8 +623,9 @@ endtask
 
 // STAY PUT AT A 1+aD TARGET
 // From the code held at 0 and no frequency, the loop tracks a clean channel
-// equalized to a target of at least 0.5. The phase and frequency registers
-// are sampled through the run and must stay within the stated bounds.
+// equalized to a target of at least 0.5. The phase, frequency and target
+// registers are sampled through the run and must stay within the stated
+// bounds. The target belongs to APB, so it must keep the value written.
 task automatic test_cdr_target(longint seed);
   longint        settle;
   longint        run;
@@ -620,6 +635,10 @@ task automatic test_cdr_target(longint seed);
   longint        freq_max;
   longint        freq;
   longint        unwrapped;
+  longint        target_start;
+  longint        target_min;
+  longint        target_max;
+  longint        target;
   logic   [31:0] value;
   int            samples;
 
@@ -627,9 +646,13 @@ task automatic test_cdr_target(longint seed);
   settle = longint'(limit("settle_words", 1000.0));
   run = longint'(limit("run_words", 10000.0));
   reg_read("levels.TARGET", value);
-  $display("target register %0d (a = %0.3f)", $signed(value[7:0]), real'($signed(value[7:0])
-           ) / 128.0);
-  if ($signed(value[7:0]) < 64) fail("target register below 64");
+  target_start = longint'($signed(value[7:0]));
+  target_min   = target_start;
+  target_max   = target_start;
+  $display("target register %0d (a = %0.3f), %0d written", target_start,
+           real'(target_start) / 128.0, longint'(limit("target", 0.0)));
+  if (target_start != longint'(limit("target", 0.0))) fail("target register not the value written");
+  if (target_start < 64) fail("target register below 64");
   reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
   cdr_wait_word(settle);
   cdr_clear_counts();
@@ -649,10 +672,23 @@ task automatic test_cdr_target(longint seed);
     unwrapped = phase_now;
     if (unwrapped < phase_min) phase_min = unwrapped;
     if (unwrapped > phase_max) phase_max = unwrapped;
+    reg_read("levels.TARGET", value);
+    target = longint'($signed(value[7:0]));
+    if (target < target_min) target_min = target;
+    if (target > target_max) target_max = target;
     samples++;
   end
   cdr_strict = 1'b0;
   cdr_report("target");
+  $display("target: target register %0d to %0d over the run", target_min, target_max);
+  if (target_min != target_start || target_max != target_start) begin
+    fail($sformatf(
+         "the target register moved from %0d to between %0d and %0d",
+         target_start,
+         target_min,
+         target_max
+         ));
+  end
   $display(
       "target: %0d samples over %0d words, code (unwrapped) %0d to %0d, frequency %0d to %0d (%0.2f to %0.2f ppm)",
       samples, run, phase_min, phase_max, freq_min, freq_max,
