@@ -195,11 +195,12 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None, fixed_point
     cursor is 1.0, and the levels become the symbol values divided by the main
     cursor of the unscaled solution.
 
-    The float fields are the same with fixed_point set. Only the register
-    values change: the taps are scaled to the largest main cursor at which
-    none clips and the outermost MLSE reference stays within REFERENCE_MAX,
-    they are rounded largest first with the rest solved again after each, and
-    the levels and target are fitted to the rounded taps.
+    With fixed_point set, the levels and the target are fitted to the taps,
+    which removes the MMSE bias (the float taps keep main cursor 1.0). The
+    register taps are scaled to the largest main cursor at which none clips
+    and the outermost MLSE reference stays within REFERENCE_MAX, rounded
+    largest first with the rest solved again after each, and the register
+    levels and target are fitted to the rounded taps in the same way.
     """
     pulse = np.asarray(pulse, dtype=float) * scale
     span = len(pulse) + taps
@@ -241,6 +242,14 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None, fixed_point
                        mse=mse / main ** 2)
     if not fixed_point:
         return design
+
+    # Unbiased levels and target of the float taps
+    level = coef @ h0 / SYMBOL_POWER
+    a_fit = a if fixed_a is not None else float(coef @ h1 / SYMBOL_POWER / level)
+    design.a = a_fit
+    design.levels = level * SYMBOL_VALUES / main
+    design.mse = float(coef @ cov @ coef - 2.0 * level * (coef @ (h0 + a_fit * h1))
+                       + SYMBOL_POWER * level ** 2 * (1.0 + a_fit ** 2)) / main ** 2
 
     # Register scale: c_q X / COEF_ONE is y in LSB
     main_q = _main_for_range(coef, a, pre_taps)

@@ -60,7 +60,7 @@ def test_fixed_point_scale_on_a_30_db_channel():
 
     # the design at main cursor 1.0 needs taps beyond the register range
     assert np.abs(unit.taps).max() * fm.COEF_ONE > fm.TAP_MAX + 1
-    assert np.array_equal(fixed.taps, unit.taps) and fixed.a == unit.a
+    assert np.array_equal(fixed.taps, unit.taps) and fixed.a > unit.a
     assert np.abs(fixed.taps_q).max() <= fm.TAP_MAX and fixed.taps_q[pre] < fm.COEF_ONE
     assert fixed.levels_q[3] * (1.0 + fixed.target_q / 128) <= fm.REFERENCE_MAX + 1
 
@@ -69,9 +69,14 @@ def test_fixed_point_scale_on_a_30_db_channel():
     x = np.convolve(fm.SYMBOL_VALUES[symbols], samples * scale)[5:5 + symbols.size]
     x = np.clip(np.floor(x + rng.normal(0, sigma, x.size) + 0.5), -128, 127)
     measured, saturated = fixed_point_residual(fixed, x, symbols, pre)
-    print(f"fixed-point residual {measured:.2f}, predicted {fixed.mse_q:.2f} + 1/12, "
-          f"float {unit.mse * (fixed.levels_q[3] / unit.levels[3]) ** 2:.2f}")
+    print(f"fixed-point residual {measured:.2f}, predicted {fixed.mse_q:.2f} + 1/12")
     assert abs(measured / (fixed.mse_q + 1.0 / 12) - 1) < 0.1
+
+    # the unbiased float levels and target, measured in the same way
+    y = fm.ffe(x, fixed.taps, pre)
+    error = y - (fixed.levels[symbols] + fixed.a * fixed.levels[np.roll(symbols, 1)])
+    print(f"float residual {np.mean(error[100:-100] ** 2):.4f}, predicted {fixed.mse:.4f}")
+    assert abs(np.mean(error[100:-100] ** 2) / fixed.mse - 1) < 0.1
     assert saturated < 1e-3
 
     # against the clipped design, relative to the level spacing of each
