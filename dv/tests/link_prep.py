@@ -62,7 +62,8 @@ def main():
     subprocess.run(command, check=True)
     params = json.loads(Path(prefix + ".json").read_text())
 
-    # Equalizer: main cursor only on the flat channel, else the float model's design
+    # Equalizer: main cursor only on the flat channel, else the float model's design,
+    # at main cursor 1.0 or at the scale that fits the register widths
     if case.get("design", "main") == "main":
         coef = [256 if t == pre_taps else 0 for t in range(taps)]
         target = 0
@@ -73,7 +74,8 @@ def main():
         sigma = max(params["result"]["noise_sigma_lsb"], 0.5)
         fixed_a = case.get("target")
         design = float_model.design_taps(samples, pre_taps + 2, taps, pre_taps,
-                                         params["amplitude_lsb"], sigma, a=fixed_a)
+                                         params["amplitude_lsb"], sigma, a=fixed_a,
+                                         fixed_point=case.get("fixed_point", False))
         coef = [int(value) for value in design.taps_q]
         target = design.target_q
         levels = [int(value) for value in design.levels_q]
@@ -109,7 +111,7 @@ def main():
             handle.write(f"{key} {value!r}\n")
 
     summary = {"cfg": args.cfg, "words": words, "coef": coef, "target": target,
-               "levels": levels, "limits": limits}
+               "levels": levels, "fixed_point": case.get("fixed_point", False), "limits": limits}
     (args.out / "prep.json").write_text(json.dumps(summary, indent=2) + "\n")
     print(json.dumps(summary))
 

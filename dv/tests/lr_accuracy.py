@@ -77,11 +77,12 @@ def sigma_of_snr(snr_db, amplitude):
     return math.sqrt(5.0 * amplitude * amplitude / 10.0 ** (snr_db / 10.0))
 
 
-def design_for(params, sigma, target):
+def design_for(params, sigma, target, fixed_point=False):
     pulse, cursor = channel.pulse_response(params)
     samples = channel.cursor_taps(pulse, cursor, pre=PRE_TAPS + 2, post=TAPS + 8)
     return float_model.design_taps(samples, PRE_TAPS + 2, TAPS, PRE_TAPS,
-                                   params["amplitude_lsb"], max(sigma, 0.5), a=target)
+                                   params["amplitude_lsb"], max(sigma, 0.5), a=target,
+                                   fixed_point=fixed_point)
 
 
 def adc_samples(params, levels, sigma, rng):
@@ -119,7 +120,8 @@ def sweep(args):
     params = channel_params(args.loss_db, args.amplitude)
     points = []
     for snr_db in np.arange(args.snr_low, args.snr_high + 1e-9, args.snr_step):
-        design = design_for(params, sigma_of_snr(snr_db, args.amplitude), args.target)
+        design = design_for(params, sigma_of_snr(snr_db, args.amplitude), args.target,
+                            args.fixed_point)
         ber, errors, clipped = float_ber(params, design, float(snr_db), args.symbols, args.seed)
         points.append((float(snr_db), ber))
         print(f"loss {args.loss_db} dB, SNR {snr_db:.2f} dB: float BER {ber:.3e} "
@@ -181,7 +183,8 @@ def check(args):
 
     # float lane on the same ADC words, counted over the same words
     sigma = params["result"]["noise_sigma_lsb"]
-    design = design_for(params, sigma, prep.get("target_a"))
+    fixed_point = prep.get("fixed_point", False)
+    design = design_for(params, sigma, prep.get("target_a"), fixed_point)
     decided = float_lane(x, design)
     keep = slice(args.skip_words * PAR, (words - 1) * PAR)
     float_errors = bit_errors(decided[keep], sent[keep])
@@ -200,7 +203,7 @@ def check(args):
     for step in np.arange(-1.0, 1.01, 0.25):
         ber, _, _ = float_ber(params, design_for(params, sigma_of_snr(snr_db + step,
                                                                           params["amplitude_lsb"]),
-                                                 prep.get("target_a")),
+                                                 prep.get("target_a"), fixed_point),
                               snr_db + step, args.sweep_symbols, args.seed)
         points.append((snr_db + step, ber))
     float_snr = snr_at_ber(points, rtl)
@@ -227,6 +230,8 @@ def main():
     one.add_argument("--loss-db", type=float, required=True)
     one.add_argument("--amplitude", type=float, default=24.0)
     one.add_argument("--target", type=float, default=None)
+    one.add_argument("--fixed-point", action="store_true",
+                     help="levels and target fitted to the taps, as the long-reach cases use")
     one.add_argument("--snr-low", type=float, default=20.0)
     one.add_argument("--snr-high", type=float, default=30.0)
     one.add_argument("--snr-step", type=float, default=1.0)
