@@ -95,7 +95,8 @@ model-speed:
 
 test-verilator:
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
-	  --flavour verilator --out $(BUILD)/tests-verilator --jobs $(JOBS) --filter "$(TESTS)"
+	  --flavour verilator --shared-builds $(if $(VERILATOR_ALL),--no-skip) \
+	  --out $(BUILD)/tests-verilator --jobs $(JOBS) --filter "$(TESTS)"
 
 # ELABORATION
 ELAB_TARGETS := $(addprefix elab-,$(BUILD_TOPS))

@@ -4,6 +4,8 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import hashlib
+import json
 import os
 import shlex
 import signal
@@ -14,7 +16,9 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 DEFAULT_TIMEOUT_S = 600
-OPTION_KEYS = {"pre", "check", "timeout", "random_init", "xfail", "xfail_verilator"}
+DEFAULT_BUILD_TIMEOUT_S = 3600
+OPTION_KEYS = {"pre", "check", "timeout", "random_init", "xfail", "xfail_verilator",
+               "skip_verilator"}
 
 # Wrapper exit codes
 EXIT_PASS = 0
@@ -41,7 +45,18 @@ class Test:
     random_init: str = ""
     xfail: str = ""
     xfail_verilator: str = ""
+    skip_verilator: str = ""
     where: str = ""
+
+
+@dataclass
+class Build:
+    folder: Path
+    tests: list
+    outcome: str = ""  # pass, build, timeout, missing
+    reason: str = ""
+    seconds: float = 0.0
+    log: Path = None
 
 
 @dataclass
@@ -159,7 +174,46 @@ def run_command(command, cwd, log, deadline, root, shell=False):
             return None
 
 
-def run_one(test, seed, args, root, threads):
+def build_key(test, root):
+    """Folder name of the model that a test line builds: top and a digest of its inputs."""
+    defines = [expand(define, {"root": root}) for define in test.defines]
+    digest = hashlib.sha1(json.dumps([test.filelists, test.top, defines]).encode()).hexdigest()
+    return f"{test.top}_{digest[:10]}"
+
+
+def build_one(build, args, root, threads):
+    """Build one shared model with the wrapper's --build-only."""
+    test = build.tests[0]
+    build.folder.mkdir(parents=True, exist_ok=True)
+    build.log = build.folder / "build.log"
+    names = " ".join(other.name for other in build.tests)
+    build.log.write_text(f"build {build.folder.name} for {names}\n")
+    start = time.monotonic()
+    for filelist in test.filelists:
+        if not (root / filelist).is_file():
+            build.outcome, build.reason = "missing", f"missing file list {filelist}"
+            return build
+    command = [str(args.sim)]
+    for filelist in test.filelists:
+        command += ["-f", str(root / filelist)]
+    command += ["--top", test.top, "--build-dir", str(build.folder.resolve()),
+                "--threads", str(threads), "--build-only"]
+    for define in test.defines:
+        command += ["--define", expand(define, {"root": root})]
+    code = run_command(command, build.folder, build.log, start + args.build_timeout, root)
+    build.seconds = time.monotonic() - start
+    if code is None:
+        build.outcome, build.reason = "timeout", f"build passed the {args.build_timeout} s limit"
+    elif code == EXIT_PASS:
+        build.outcome = "pass"
+    elif code == EXIT_USAGE:
+        build.outcome, build.reason = "missing", "wrapper refused its arguments or a file is missing"
+    else:
+        build.outcome, build.reason = "build", f"build refused (exit {code})"
+    return build
+
+
+def run_one(test, seed, args, root, threads, build=None):
     test_dir = args.out / test.name
     run_dir = test_dir / f"seed{seed}"
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -178,6 +232,12 @@ def run_one(test, seed, args, root, threads):
         if not (root / filelist).is_file():
             return result("missing", f"missing file list {filelist}")
 
+    build_dir = test_dir
+    if build is not None:
+        if build.outcome != "pass":
+            return result(build.outcome, f"{build.reason} (log: {build.log})")
+        build_dir = build.folder
+
     if test.pre:
         code = run_command(expand(test.pre, values), run_dir, log, deadline, root, shell=True)
         if code is None:
@@ -188,7 +248,7 @@ def run_one(test, seed, args, root, threads):
     command = [str(args.sim)]
     for filelist in test.filelists:
         command += ["-f", str(root / filelist)]
-    command += ["--top", test.top, "--seed", str(seed), "--build-dir", str(test_dir.resolve()),
+    command += ["--top", test.top, "--seed", str(seed), "--build-dir", str(build_dir.resolve()),
                 "--threads", str(threads)]
     for define in test.defines:
         command += ["--define", expand(define, values)]
@@ -196,6 +256,8 @@ def run_one(test, seed, args, root, threads):
         command += ["--plusarg", expand(plusarg, values)]
     if test.random_init:
         command += ["--random-init", test.random_init]
+    if build is not None:
+        command.append("--run-only")
 
     code = run_command(command, run_dir, log, deadline, root)
     if code is None:
@@ -225,12 +287,36 @@ def known_issue(test, flavour):
     return ""
 
 
+def build_all(tests, args, root):
+    """Build every distinct model once; return the build of each test by name."""
+    builds = {}
+    for test in tests:
+        key = build_key(test, root)
+        if key not in builds:
+            builds[key] = Build(folder=args.out / "builds" / key, tests=[])
+        builds[key].tests.append(test)
+    threads = max(1, args.jobs // max(1, len(builds)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(build_one, build, args, root, threads) for build in builds.values()]
+        for future in concurrent.futures.as_completed(futures):
+            build = future.result()
+            names = ", ".join(test.name for test in build.tests)
+            if build.outcome == "pass":
+                print(f"BUILT  {build.folder.name} ({build.seconds:.1f} s) for {names}", flush=True)
+            else:
+                print(f"NOBLD  {build.folder.name}: {build.reason} (log: {build.log}) for {names}",
+                      flush=True)
+    return {test.name: build for build in builds.values() for test in build.tests}
+
+
 def run_all(tests, args, root):
+    builds = build_all(tests, args, root) if args.shared_builds else {}
     runs = [(test, seed) for test in tests for seed in test.seeds]
     threads = max(1, args.jobs // max(1, len(runs)))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, seed, args, root, threads) for test, seed in runs]
+        futures = [pool.submit(run_one, test, seed, args, root, threads, builds.get(test.name))
+                   for test, seed in runs]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             results.append(outcome)
@@ -252,7 +338,13 @@ def report(result, flavour):
         print(f"FAIL   {label}: {result.reason} (log: {result.log})", flush=True)
 
 
-def summarize(results, flavour):
+def skip_reason(test, flavour):
+    if flavour == "verilator":
+        return test.skip_verilator
+    return ""
+
+
+def summarize(results, flavour, skipped):
     passed = failed = xfailed = 0
     xpassed = []
     for result in results:
@@ -267,6 +359,8 @@ def summarize(results, flavour):
             failed += 1
     for label in xpassed:
         print(f"note: {label} passed although it is marked as a known issue")
+    if skipped:
+        print(f"{len(skipped)} skipped (skip_{flavour})")
     print(f"{xfailed} known issues (xfail)")
     print(f"{passed} passed, {failed} failed")
     return failed
@@ -280,7 +374,14 @@ def main():
     parser.add_argument("--root", type=Path, default=Path.cwd(), help="root of the file lists")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--filter", default="", help="test names or patterns, comma or space separated")
-    parser.add_argument("--flavour", default="default", help="selects the xfail_<flavour> markers")
+    parser.add_argument("--flavour", default="default",
+                        help="selects the xfail_<flavour> and skip_<flavour> markers")
+    parser.add_argument("--shared-builds", action="store_true",
+                        help="build each distinct model once with the wrapper's --build-only")
+    parser.add_argument("--build-timeout", type=int, default=DEFAULT_BUILD_TIMEOUT_S,
+                        help="wall-clock limit of one shared build in seconds")
+    parser.add_argument("--no-skip", action="store_true",
+                        help="run the lines marked skip_<flavour> as well")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -301,8 +402,18 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
+    skipped = [] if args.no_skip else [test for test in tests if skip_reason(test, args.flavour)]
+    for test in skipped:
+        print(f"SKIP   {test.name}: {skip_reason(test, args.flavour)}", flush=True)
+    tests = [test for test in tests if test not in skipped]
+    if not tests:
+        print(f"error: every selected test is marked skip_{args.flavour}")
+        print(f"{len(skipped)} skipped (skip_{args.flavour})")
+        print("0 passed, 0 failed")
+        return 1
+
     results = run_all(tests, args, root)
-    failed = summarize(results, args.flavour)
+    failed = summarize(results, args.flavour, skipped)
     return 1 if failed else 0
 
 
