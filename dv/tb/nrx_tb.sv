@@ -18,8 +18,10 @@ module nrx_tb #(
   localparam int unsigned LOG_DEPTH = 64;
 
   // CLOCK AND PORTS
-  logic                                          clk;
-  logic                                          rst_n;
+  // Both start from their declarations so that a random start of the whole
+  // model, as Verilator gives it, makes no edge on them at time 0.
+  logic                                          clk = 1'b0;
+  logic                                          rst_n = 1'b1;
   logic                                          adc_valid = 1'b0;
   logic         [         P-1:0][ NRX_ADC_W-1:0] adc_data;
   logic         [NRX_CODE_W-1:0]                 interp_code;
@@ -35,7 +37,6 @@ module nrx_tb #(
   nrx_apb_rsp_t                                  apb_rsp;
   logic                                          irq;
 
-  initial clk = 1'b0;
   always #(PERIOD_PS / 2) clk = ~clk;
 
   nrx_top #(

@@ -420,7 +420,29 @@ task automatic test_link(longint seed);
   end
 endtask
 
+// The clock-recovery tests use $abs and the %+ format, which the coverage
+// build refuses, so that build leaves them out and stops on their names.
+`ifndef VERILATOR
 `include "nrx_tb_cdr_tests.svh"
+
+task automatic run_cdr_test(string test, longint seed);
+  case (test)
+    "cdr_acquire": test_cdr_acquire(seed);
+    "cdr_wrap": test_cdr_wrap(seed);
+    "cdr_one_level": test_cdr_one_level(seed);
+    "cdr_target": test_cdr_target(seed);
+    "cdr_loop_latency": test_cdr_loop_latency(seed);
+    "cdr_jitter": test_cdr_jitter(seed);
+    "cdr_slew_wraps": test_cdr_slew_wraps(seed);
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+endtask
+`else
+task automatic run_cdr_test(string test, longint seed);
+  $fatal(1, "unknown test %s (clock-recovery tests are left out of this build)", test);
+endtask
+`endif
+
 `include "nrx_tb_dyn_tests.svh"
 
 task automatic run_test(string test, longint seed);
@@ -432,13 +454,6 @@ task automatic run_test(string test, longint seed);
     "bank_swap": test_bank_swap(seed);
     "bank_burst": test_bank_burst(seed);
     "levels_traffic": test_levels_traffic(seed);
-    "cdr_acquire": test_cdr_acquire(seed);
-    "cdr_wrap": test_cdr_wrap(seed);
-    "cdr_one_level": test_cdr_one_level(seed);
-    "cdr_target": test_cdr_target(seed);
-    "cdr_loop_latency": test_cdr_loop_latency(seed);
-    "cdr_jitter": test_cdr_jitter(seed);
-    "cdr_slew_wraps": test_cdr_slew_wraps(seed);
-    default: $fatal(1, "unknown test %s", test);
+    default: run_cdr_test(test, seed);
   endcase
 endtask
