@@ -1,3 +1,5 @@
+# No FFE word is equalized with a mix of the two banks, at NRX_CFG_LL_P8 with
+# smtbmc bitwuzla: bounded model check to depth 10 and k-induction at depth 6.
 [tasks]
 bmc
 prove

@@ -1,3 +1,8 @@
+# A word taken by the ADC input register leaves as a PCS word exactly N edges
+# later, and no other PCS word leaves, with every input, the port reset, the
+# datapath reset and the data mode free on every edge. k-induction with smtbmc
+# bitwuzla at NRX_CFG_LL_P4 (N = 7, depth 10) and NRX_CFG_LR_P8 (N = 15,
+# depth 18). The cover tasks reach a delivered word and a word lost to a reset.
 [tasks]
 ll_p4 ll prove
 lr_p8 lr prove
