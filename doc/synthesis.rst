@@ -182,10 +182,21 @@ Demap (``make synth-unit UNIT=nrx_demap``): 2,922 cells, 1,202 registers,
 502 um2. Worst slack of the unit's own registers +1778.1 ps (``data_q``),
 layout estimate +1395.3 ps.
 
-Register block (``make synth-unit UNIT=nrx_regs``): 6,334 cells, 2,387
-registers, 1,120 um2. Worst slack +23.0 ps (``irq_status_q``, from the address
-decode), then +63.1 ps (``count_q``), layout estimate +29.9 ps. Every other
-stage has more than 950 ps.
+Register block (``make synth-unit UNIT=nrx_regs``), under the transition
+limit: 6,350 cells, 2,385 registers, 1,116 um2. Worst slack +707.5 ps
+(``snap_q``), then +722.2 ps (``irq_status_q``) and +749.0 ps (``count_q``),
+layout estimate +597.2 ps.
+
+Before the RTL change the same run gave +181.3 ps at ``irq_status_q`` and
++242.6 ps at ``count_q``. In the low-latency build these paths start at the
+APB port, and the clear of a counter by a read (decoded from the bus) ran
+through the 32-bit saturating add and the maximum compare. The clear now only
+selects the increment at the end, the saturation interrupt is decided from
+the low byte and the all-ones prefix of the upper bits, and the saturating add
+carries the low byte's carry into the upper bits through a prefix taken from
+the register alone. A first version without the last step left ``count_q`` at
+-12.6 ps in the unit run, because synthesis built the 32-bit add as a ripple
+with the saturation at its end.
 
 MLSE (``make synth-unit UNIT=nrx_mlse``) had not finished when this note was
 written, and has no figures here.

@@ -40,6 +40,7 @@ module nrx_regs
   localparam int unsigned IndexW = 5;
   localparam int unsigned Counters = 5;
   localparam int unsigned IrqBits = 5;
+  localparam int unsigned IncW = 8;  // counter increment a word
   localparam bit HasMlse = (CFG.build == NRX_BUILD_LR);
   localparam int unsigned SkewRegs = (CFG.sub_adcs + 3) / 4;
 
@@ -205,10 +206,22 @@ module nrx_regs
     return reg_kind inside {RegCdrFreqLoad};
   endfunction
 
-  function automatic logic [DataW-1:0] saturating_add(logic [DataW-1:0] count, logic [7:0] inc);
-    logic [DataW:0] sum;
-    sum = {1'b0, count} + {{(DataW - 7) {1'b0}}, inc};
-    return sum[DataW] ? '1 : sum[DataW-1:0];
+  // The increment reaches the upper bits only as the carry of the low byte.
+  // Their all-ones prefix is taken from the register alone, so the carry
+  // passes a single gate on its way to each bit.
+  function automatic logic [DataW-1:0] saturating_add(logic [DataW-1:0] count,
+                                                      logic [IncW-1:0] inc);
+    logic [   IncW:0] low_sum;
+    logic [DataW-1:0] sum;
+    logic             ones;
+    low_sum = {1'b0, count[IncW-1:0]} + {1'b0, inc};
+    sum[IncW-1:0] = low_sum[IncW-1:0];
+    ones = 1'b1;
+    for (int b = IncW; b < DataW; b++) begin
+      sum[b] = count[b] ^ (low_sum[IncW] && ones);
+      ones   = ones && count[b];
+    end
+    return (low_sum[IncW] && ones) ? '1 : sum;
   endfunction
 
   // STATE
@@ -219,7 +232,7 @@ module nrx_regs
   logic             [         IrqBits-1:0]            irq_enable_q;
   logic             [        Counters-1:0][DataW-1:0] count_q;
   logic             [        Counters-1:0][DataW-1:0] snap_q;
-  logic             [        Counters-1:0][      7:0] count_inc;
+  logic             [        Counters-1:0][ IncW-1:0] count_inc;
 
   logic                                               offset_freeze_q;
   logic                                               gain_freeze_q;
@@ -428,12 +441,23 @@ module nrx_regs
   assign count_inc[CountSlip] = 8'(event_i.slip);
   assign count_inc[CountFlag] = event_i.flag;
 
-  // A cleared counter restarts from the increment of the same edge
+  // A cleared counter restarts from the increment of the same edge. The clear
+  // comes late from the bus, so it only selects at the end: an increment alone
+  // never saturates, and a counter reaches its maximum only from its top 256
+  // values.
   always_comb begin
     for (int c = 0; c < Counters; c++) begin
+      logic [IncW:0] low_sum;
+      logic          reaches_max;
+
       count_clear[c] = snapshot_clear || (read_en && kind == RegCount && index == IndexW'(c));
-      count_next[c] = saturating_add(count_clear[c] ? '0 : count_q[c], count_inc[c]);
-      count_reached_max[c] = (count_next[c] == '1) && (count_q[c] != '1);
+      count_next[c] = count_clear[c] ? DataW'(count_inc[c]) :
+          saturating_add(count_q[c], count_inc[c]);
+
+      low_sum = {1'b0, count_q[c][IncW-1:0]} + {1'b0, count_inc[c]};
+      reaches_max = (&count_q[c][DataW-1:IncW]) && (count_q[c][IncW-1:0] != '1) &&
+          (low_sum >= (IncW + 1)'({IncW{1'b1}}));
+      count_reached_max[c] = !count_clear[c] && reaches_max;
     end
   end
 
