@@ -625,7 +625,9 @@ endtask
 // From the code held at 0 and no frequency, the loop tracks a clean channel
 // equalized to a target of at least 0.5. The phase, frequency and target
 // registers are sampled through the run and must stay within the stated
-// bounds. The target belongs to APB, so it must keep the value written.
+// bounds. The target belongs to APB, so it must keep the value written. At
+// 0 ppm the code can cross the wrap, so errors next to a slip are counted
+// apart as in the other tracking tests.
 task automatic test_cdr_target(longint seed);
   longint        settle;
   longint        run;
@@ -704,9 +706,7 @@ task automatic test_cdr_target(longint seed);
       )) begin
     fail("the frequency left its bound");
   end
-  if (cdr_symbol_errors > longint'(limit("max_errors", 0.0))) begin
-    fail($sformatf("%0d symbol errors", cdr_symbol_errors));
-  end
+  cdr_check_tracking();
 endtask
 
 // LOOP LATENCY
