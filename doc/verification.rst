@@ -1,6 +1,89 @@
 Verification
 ============
 
+Long-reach accuracy
+-------------------
+
+The long-reach build runs 6,000 words (1.53 million counted bits) on the
+12, 22 and 30 dB channels with the manual interpolator code at 0. The taps come
+from the floating-point model's joint MMSE design, scaled for the register
+widths before they are rounded:
+
+- The main cursor is the largest value at which no tap clips and the
+  outermost MLSE reference, ``3 L (1 + a)`` with L the inner level, stays at
+  or below 112 y LSB. The levels carry the gain, so the main cursor need not
+  be 256.
+- The taps are rounded largest first, and the taps not yet rounded are solved
+  again after each one.
+- The levels and the target are fitted to the rounded taps, which also
+  removes the MMSE bias of the levels.
+
+The floating-point model of the same architecture (FFE with the unrounded
+taps, MLSE over three sub-blocks of 16 with the absolute metric, levels and
+target fitted to its own taps in the same way) decodes the same ADC words.
+Every trace is also checked against the bit-accurate model. The SNR difference
+is the SNR of the RTL run minus the SNR at which the floating-point model
+reaches the RTL's BER, interpolated over a sweep of 2 million symbols a point
+in steps of 0.25 dB on its own noise draws. The requirement is 1e-4 within
+0.3 dB of the floating-point model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Amplitude
+     - SNR
+     - Main cursor, largest tap
+     - Levels, target A
+     - RTL BER (bit errors)
+     - Float BER on the same words
+     - SNR difference
+   * - 12 dB
+     - 24 LSB
+     - 18.5 dB
+     - 289, 289
+     - +-26, +-79, 51
+     - 1.26e-4 (193)
+     - 1.19e-4 (182)
+     - 0.02 dB
+   * - 22 dB
+     - 12 LSB
+     - 20.7 dB
+     - 511, 511
+     - +-21, +-62, 87
+     - 9.1e-5 (140)
+     - 9.2e-5 (141)
+     - -0.06 dB
+   * - 30 dB
+     - 12 LSB
+     - 25.0 dB
+     - 241, 511
+     - +-18, +-55, 127
+     - 9.7e-5 (149)
+     - 1.04e-4 (159)
+     - 0.06 dB
+
+The figures come from ``make test TEST_LIST=dv/tests_slow.list
+TESTS='top_lr_ber_*'``, and all three runs pass. With the main cursor held at
+256, the 30 dB design clipped taps 4 and 5 (2.12 times the main cursor) to
+511 and -512, and the same command gave an SNR difference of 0.91 dB (RTL BER
+8.0e-4 with 1227 bit errors). The 30 dB target sits at 127, the top of its
+register, so a channel that needs a above 127/128 can not be programmed.
+
+The amplitudes keep ADC clipping below 0.1% of the samples (1134 samples at
+12 dB, 230 at 30 dB, none at 22 dB). A bit-accurate lane in Python on the
+30 dB channel gave the same result at 10 LSB, while 14 LSB clipped 0.4% of the
+samples and raised the float BER eightfold, so the 30 dB case stays at 12 LSB.
+With 140 to 190 errors a run, the BER figures carry a 95% interval of about
++-15%, so the three differences are all within the noise of one run.
+
+On the flat channel with the main cursor alone and target 0, the long-reach
+build counts 2,010 symbol errors in 2,046,976 symbols (SER 9.82e-4, 0.982 of
+PAM4 theory, limit 10%), from ``make test TESTS='top_ser_lr_flat'``. It uses
+the noise seed of ``top_ser_ll_flat`` and makes the same decisions, so it
+checks the MLSE path against the slicer figure rather than adding an
+independent measurement.
+
 Clock recovery at the top level
 -------------------------------
 
