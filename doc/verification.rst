@@ -71,8 +71,8 @@ TESTS='top_lr_ber_*'``, and all three runs pass. With the main cursor held at
 register, so a channel that needs a above 127/128 can not be programmed.
 
 The amplitudes keep ADC clipping below 0.1% of the samples (1134 samples at
-12 dB, 230 at 30 dB, none at 22 dB). A bit-accurate lane in Python on the
-30 dB channel gave the same result at 10 LSB, while 14 LSB clipped 0.4% of the
+12 dB, 230 at 30 dB, none at 22 dB). A fixed-point lane in Python on the
+30 dB channel gave a similar result at 10 LSB, while 14 LSB clipped 0.4% of the
 samples and raised the float BER eightfold, so the 30 dB case stays at 12 LSB.
 With 140 to 190 errors a run, the BER figures carry a 95% interval of about
 +-15%, so the three differences are all within the noise of one run.
