@@ -88,65 +88,127 @@ Clock recovery at the top level
 -------------------------------
 
 The closed-loop tests run ``nrx_top`` through the testbench interpolator and
-ADC on a 12 dB channel. Every PCS slot is placed on the transmitted symbol
-whose eye holds its sampling instant, computed from the wrapped code, the
-sub-ADC skew and the channel's time warp. A repeat or a drop must sit in front
-of slot 0 of a PCS word that carries a slip of its direction, every slip must
-have one, and every wrap of the code must give one. Symbol errors in the error
-window of a slip (4 slots either side of slot 0 of the slip word, see the
-architecture notes) are counted apart, and no other error is allowed on a
-noise-free channel. Every test that writes a trace replays it through the
-bit-accurate model with no output group skipped.
+ADC on a 12 dB channel, and the stay-put tests on a 22 dB channel. Every PCS
+slot is placed on the transmitted symbol whose eye holds its sampling instant,
+computed from the wrapped code, the sub-ADC skew and the channel's time warp.
+A repeat or a drop must sit in front of slot 0 of a PCS word that carries a
+slip of its direction, every slip must have one, and every wrap of the code
+must give one. Symbol errors in the error window of a slip (4 slots either
+side of slot 0 of the slip word, see the architecture notes) are counted
+apart, and no other error is allowed on a noise-free channel. Every test that
+writes a trace replays it through the bit-accurate model with no output group
+skipped.
 
-The quick tests run with ``make test TESTS='top_cdr_*'`` and the long ones
-with ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_*'``. The figures
-below come from single seeds while other jobs shared the machine.
+The tests marked CI in the table run with ``make test TESTS=<name>`` and the
+ones marked slow with ``make test TEST_LIST=dv/tests_slow.list TESTS=<name>``.
+The figures come from single seeds while other jobs shared the machine. The
+rows of ``top_cdr_acquire_lr_m200``, the stay-put runs, the jitter runs other
+than ``top_cdr_jitter_lr_1mhz`` and the two long-reach one-level runs at
++200 ppm on the outer level were measured with the regrouped detector sum. The
+other rows come from earlier runs and were not repeated.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - List
      - Result
      - Figures
    * - ``top_cdr_wrap_ll_p300``, ``top_cdr_wrap_lr_p300``
+     - CI
      - passed
      - 2,400 words, 92 borrows, 92 dropped symbols, 92 slips with repeat 0,
        no mismatch, 26 (LL) and 25 (LR) symbol errors, all in slot 0 of a
        slip word, frequency register -161,061
    * - ``top_cdr_wrap_ll_m300``, ``top_cdr_wrap_lr_m300``
+     - CI
      - passed
      - 2,400 words, 92 carries, 92 repeated symbols, 92 slips with repeat 1,
        no mismatch, 41 (LL) and 42 (LR) symbol errors, all in slot 0 of a
        slip word
    * - ``top_cdr_wrap_ll_p300_late``, ``top_cdr_wrap_lr_p300_late``
+     - CI
      - passed
      - start from the held code with the line drifting, as the wrap tests
        above, no false lock
    * - ``top_cdr_one_level_ll_p200_inner``, ``_ll_p300_outer``,
        ``_lr_p300_inner``
+     - CI
      - passed
      - code changed on 1,960 of the 2,000 words of the run, 66 wraps at
        +200 ppm, all flagged, no unflagged repeat or drop
    * - ``top_cdr_one_level_lr_p200_outer``
+     - CI
      - known issue
-     - 2 symbol errors after the run (see below)
+     - run from word 600, frequency register +200.614 ppm at its start, eye
+       offset -0.015 UI at its start and -0.169 UI at its end, 2 symbol
+       errors after the run (see below)
+   * - ``top_cdr_one_level_lr_p200_outer_settled``
+     - CI
+     - passed
+     - run from word 4,000, frequency register +200.458 ppm at its start,
+       eye offset -0.006 UI at its start and -0.129 UI at its end, 66 wraps,
+       all flagged, 6 symbol errors, all in slip windows
    * - ``top_cdr_loop_latency_ll``, ``top_cdr_loop_latency_lr``
+     - CI
      - passed
      - 9 edges from the ADC input edge to the code register, 12 words with
        D = 3, against 12
    * - ``top_cdr_slew_wraps_*`` (D = 0 to 3)
+     - CI
      - passed
      - every wrap flagged on the right word with its direction, each carry a
        repeat and each borrow a drop
    * - ``top_cdr_acquire_ll_p200``, ``_ll_m200``, ``_lr_p200``
+     - slow
      - passed
      - 16 starts each, every one locked, worst 13,072 words (LL +200 ppm),
        7,760 (LL -200 ppm) and 13,088 (LR +200 ppm) against 20,000, search
        stopped at the line's frequency every time
+   * - ``top_cdr_acquire_lr_m200``
+     - slow
+     - passed
+     - 16 starts, every one locked, worst 12,768 words against 20,000, search
+       passed at -200 ppm after 3,082 words (10 starts) or 13,062 words
+       (6 starts)
+   * - ``top_cdr_target_ll``, ``top_cdr_target_lr``
+     - slow
+     - known issue
+     - target register 64 at every sample, code -2 to -1, frequency -0.61 to
+       -0.34 ppm (LL) and -0.61 to -0.36 ppm (LR), against 16 steps and
+       10 ppm, but 217,151 (LL) and 199,460 (LR) symbol errors in 1,383,936
+       because the case clips the ADC
+   * - ``top_cdr_target_ll_unclipped``
+     - slow
+     - known issue
+     - target register 64 at every sample, code -1 to 0, frequency -0.52 to
+       -0.36 ppm, 421 wraps, 315 symbol errors in slip windows and 1 away
+       from them
+   * - ``top_cdr_target_lr_unclipped``
+     - slow
+     - passed
+     - target register 64 at every sample, code -1 to 0, frequency -0.65 to
+       -0.50 ppm, 307 wraps, 197 symbol errors, all in slip windows
    * - ``top_cdr_jitter_lr_1mhz``
+     - slow
      - known issue
      - BER 1.2e-2 with 0.5 UI pp at 1 MHz against 5.3e-4 jitter-free
        (547 errors at 17.5 dB SNR), ratio 22 against 2
+   * - ``top_cdr_jitter_lr_20mhz``
+     - slow
+     - passed
+     - BER 7.9e-4 with 0.1 UI pp at 20 MHz against 5.3e-4 jitter-free
+       (547 errors at 17.5 dB SNR), ratio 1.48 against 2
+   * - ``top_cdr_jitter_ll_1mhz``
+     - slow
+     - known issue
+     - BER 6.2e-3 with 0.5 UI pp at 1 MHz against 2.2e-4 jitter-free
+       (226 errors at 18.5 dB SNR), ratio 28 against 2
+   * - ``top_cdr_jitter_ll_20mhz``
+     - slow
+     - passed
+     - BER 3.2e-4 with 0.1 UI pp at 20 MHz against 2.2e-4 jitter-free
+       (226 errors at 18.5 dB SNR), ratio 1.44 against 2
 
 The loop latency is the shortest of eight steps of 0.25 UI. A step that leaves
 the instant early (-0.25 UI) moves the code up 9 or 10 edges after the ADC
@@ -159,25 +221,82 @@ The off-centre start (``_late``) settled 0.39 UI late with a symbol error rate
 of 0.45 before the detector sign and the testbench frequency were corrected.
 It now locks, so it is a normal test.
 
+The acquisition test sets ``DENSITY.LOCK_ERROR`` to a quarter of the level
+spacing (11), as a sequencer would for the levels it writes. With the register
+reset (24) the search passed at its first grid point (0 ppm) at +200 ppm,
+because a slicer error never exceeds half the level spacing (23.5 for the
+levels of this channel), and no start locked. A start counts as locked from
+the first word of its clean stretch, which can precede the end of the search.
+
+Drift over a run of one level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the detector is gated, the phase accumulator moves by the frequency
+register alone, so the instant drifts by the frequency error the run starts
+with. The integral shift floors, so it adds half an LSB less than the exact
+quotient on average. The loop makes up for it with a mean detector sum of about
+2^(ki-1) and carries the difference in the proportional path, which leaves the
+frequency register 2^(ki-kp-1) = 256 LSB below the line at the slow setting
+(0.48 ppm, with the instant drifting early). This matches the register in the
+stay-put runs at 0 ppm (-182 to -351 LSB) and in the settled one-level run
+(+200.458 ppm for a line at +200 ppm). Over 2,000 gated words it moves the
+instant 7.8 code steps (0.12 UI) early whatever the line's frequency.
+
+``top_cdr_one_level_lr_p200_outer`` starts its run 596 words after the loop
+was released with a +0.10 UI offset. The integral path has not settled by
+then, so the register is 0.61 ppm off and the instant ends the run 0.15 UI
+early. The first symbols after the run are sampled on the falling edge from
+the outer level. We replayed the trace through the model and refitted the
+channel to the ADC words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line symbol (after level 3)
+     - y as sampled
+     - y at the eye centre
+     - Reference for 01, and the threshold
+   * - 332,800
+     - 30
+     - 16.5
+     - 5, 28
+   * - 332,809
+     - 25
+     - 11.3
+     - 5, 28
+
+The MLSE decides 11 on both sampled values, and the DFE on the first. Sampled
+at the eye centre, the same symbols give 01 with at least 11 LSB of margin, so
+neither the MLSE window nor the FFE history after the run is the cause. Of the 11.5 LSB between the
+centre value of symbol 332,800 and its reference, about 6 LSB come from the
+ADC clipping the run (150 LSB at the ADC) and about 6 LSB from the channel
+tail beyond the FFE span. The settled variant starts the same run at word 4,000
+with only the floor bias left, ends it 0.12 UI early and passes.
+
 Known issues
 ~~~~~~~~~~~~
 
 - ``top_cdr_one_level_lr_p200_outer``: long reach, 12 dB, no noise,
   +200 ppm, 2,000 words of the outer level (gray 3) from word 600. The first
   symbol after the run and the tenth (line symbols 332,800 and 332,809, gray
-  01) come out as 11. The bit-accurate model gives the same words, so the
-  specified detector, not the RTL, makes the errors. The code kept moving and
-  no symbol was lost.
-- ``top_cdr_jitter_lr_1mhz``: the ratio is 22 against a target of 2.
+  01) come out as 11, as the bit-accurate model predicts, from the drift
+  described above. The code kept moving and no symbol was lost.
+- The floor of the integral shift leaves a frequency bias of 0.48 ppm, which
+  costs 0.12 UI over a 2,000-word run of one level. Rounding the integral
+  term would remove it. The design is unchanged.
+- ``top_cdr_jitter_lr_1mhz`` and ``top_cdr_jitter_ll_1mhz``: the ratios are
+  22 and 28 against a target of 2. Both 20 MHz runs pass.
+- ``top_cdr_target_ll`` and ``top_cdr_target_lr``: the case drives 36 LSB a
+  level into the 22 dB channel, so 25% of the ADC samples clip. The model of
+  the FFE and DFE at the eye centre gives a symbol error rate of 0.16 on these
+  samples and none with amplitude 12 and no clipping. The code, the frequency
+  and the target stayed within their bounds. The ``_unclipped`` variants use
+  amplitude 12.
+- ``top_cdr_target_ll_unclipped``: one symbol error away from slips (stream
+  word 1,134, slot 127, line symbol 145,280, PCS 11 for 10). The trace
+  replays through the model with no difference, so the model gives the same
+  error. Its cause has not been analysed.
 - At 0 ppm the eye centre lies at code 0, so the code dithers across the wrap
   and the PCS sees pairs of a repeat and a drop (53 wraps in the 4,000
-  jitter-free words of the jitter test), each with an error burst.
-
-``top_cdr_acquire_lr_m200``, the jitter tests other than
-``top_cdr_jitter_lr_1mhz`` and the 1+aD stay-put tests (``top_cdr_target_*``)
-were not run after the change of the code convention. With the register
-reset of ``DENSITY.LOCK_ERROR`` (24) the search passed at its first grid point
-(0 ppm) at +200 ppm, because a slicer error never exceeds half the level
-spacing (23.5 for the levels of this channel), and no start locked. The
-acquisition test therefore sets the lock error to a quarter of the level
-spacing (11), as a sequencer would for the levels it writes.
+  jitter-free words of the jitter test, 421 and 307 in the 10,800 words of
+  the unclipped stay-put runs), each with an error burst.
