@@ -26,7 +26,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-model model-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
+.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -92,6 +92,9 @@ test-model:
 
 model-speed:
 	@$(PYTHON) dv/model/bench_speed.py
+
+sim-speed:
+	@$(PYTHON) dv/tests/sim_speed.py --sim $(SIM_RUN) --out $(BUILD)/speed
 
 test-verilator:
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
