@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A later reading of the plan and the requirements added the cases in the
+second table. Each row gives the failing case, its severity, the fix taken
+into the architecture and the test or run that covers it. A covering test
+marked "owed" does not exist yet, and the reason is given.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 32 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A plain Mueller-Muller detector averages a.E[L^2] per slot at the
+       trained phase (about +327,000 a word at a = 0.5 with levels of 32 and
+       96), so the integral path runs to its clamp and a adapts towards 0.
+     - high
+     - The detector uses the target values r(k) = L(d(k)) + a.L(d(k-1)), so it
+       rests at the 1+aD target. The first pre-cursor tap is held like the
+       main cursor.
+     - ``top_cdr_target_lr_unclipped`` and ``top_cdr_target_ll_unclipped`` (slow list) at a = 0.5: the code stays within one step of its start, the frequency within 0.7 ppm and the target unchanged. The LL run has one decision error away from the slips, which the model also predicts, and is listed as a known issue
+   * - At +200 ppm the code moves 1.64 steps a word. Holding the whole loop for
+       2,000 one-level words stops the code, the line drifts 51 UI and 51
+       symbols are lost with no slip flag.
+     - high
+     - On low-density words only the detector output is gated. The phase
+       accumulator keeps adding the frequency and every wrap is flagged.
+     - ``top_cdr_one_level_*``: 2,000 words of one level at +200 and +300 ppm, every repeat or drop matched to one slip flag
+   * - Signal detect asserts and loss of signal returns before each step
+       ends. Relock restarts every timer, so the sequencer reaches neither
+       data mode nor failure.
+     - high
+     - An acquisition timer that a relock does not clear, whose expiry is a
+       failure. See also the second table for leaving failure.
+     - Owed: the sequencer is not built. The rule is in the architecture notes and the bounded-progress proof is in the test plan.
+   * - Two paths tie (levels 32 and 96, a = 0.5, a two-slot event of cost 64
+       either way). The tree picks one at its root and a serial Viterbi with
+       lower-index ties picks the other.
+     - high
+     - One tie order (boundary pair, then tree order, lower state first),
+       applied by the RTL, the bit-accurate model and the serial reference.
+     - ``mlse_unit`` and ``mlse_unit_p8`` against a serial Viterbi with register-exchange survivors, with thousands of tied decisions a run, and the ``mlse_viterbi`` proof (bounded to 13 edges from reset)
+   * - A two-symbol event of true margin 2 LSB shows a gap of 34 at the leaf
+       deciding the slot, so the slot is not flagged at a threshold of 8.
+     - high
+     - Forward and backward metrics at every slot from prefix and suffix
+       products, and the margin as the best metric with a different symbol
+       minus the best metric. LR latency becomes N = 15.
+     - ``mlse_unit``: near-tie two-symbol events against margins found by exhaustive search of the window, and ``top_latency_lr`` at N = 15
+   * - An APB write completing on the edge before the synchronized reset
+       releases is lost. A datapath reset returns the code from 37 to 0 in one
+       edge. APB writes reach logic held in the datapath reset with no stated
+       outcome.
+     - high
+     - PREADY low until the synchronized reset releases. Codes, banks, levels
+       and target on ``rst_ni`` only. Accesses to state held in the datapath
+       reset end with PSLVERR. The datapath reset asserts and releases at an
+       edge.
+     - ``top_resets_*`` (each reset alone in mid-traffic, an access on the first edge after each), ``regs_unit`` (PREADY during reset release), the step-limit assertion of ``nrx_cdr`` and the ``cdr_step`` proof, which hold through a datapath reset
+   * - APB writes a level while the level group runs and the engine
+       overwrites it. Software writes a tap with the group frozen and
+       unfreezes, and the engine writes its old value back, a 28 LSB step.
+     - medium
+     - A running group owns its values and APB writes to them end with
+       PSLVERR. Unfreezing loads the accumulators from the active values with
+       the fractions cleared.
+     - ``regs_unit`` (PSLVERR on writes to owned values) and ``ffe_unit`` (writes ignored while owned). Unfreezing is tested on the sub-ADC loops in ``adc_if_unit``. The adaptation engine is not built, so the engine's side is owed.
+   * - A zero-wait APB read of a histogram bin needs the 1R1W RAM's read port
+       on the edge the histogram update uses it.
+     - medium
+     - The APB read takes the port and that word's histogram sample is
+       skipped.
+     - Owed: the monitor is not built. The rule is in the interface and architecture notes.
+   * - With the loop at 10 edges plus the external delay, a loop with 45
+       degrees of margin crosses near 4 MHz and leaves about 0.13 UI pp of the
+       1 MHz jitter untracked.
+     - medium
+     - Proportional and integral paths merged into the accumulator edge (code
+       at edge 10), the external delay bounded at 3 words, gains chosen from
+       the fixed-point loop model on the 30 dB channel.
+     - ``top_cdr_jitter_*`` (slow list). The 20 MHz runs pass in both builds. The 1 MHz runs miss and are listed as known issues.
+   * - The target runs need at least 135,000 words at P = 128, well beyond the
+       CI aim if each run acquires afresh.
+     - medium
+     - Acquire once per channel and sweep within the run, stream the waveform
+       in blocks, run channels in parallel, measure words per second.
+     - ``make sim-speed`` and ``make model-speed`` measure the rates, and the long runs live in ``dv/tests_slow.list`` outside CI (Verification notes, Clock recovery at the top level)
+   * - The 2^14 metric bound needs a fixed metric and y width. A squared
+       distance overflows.
+     - medium
+     - Absolute distance with the branch metric saturated at 255, widths fixed
+       in the package, so a 48-slot window stays below 12,240.
+     - ``mlse_unit``: saturated inputs reach the bound of 12,240, and the metric range assertions of the MLSE stay silent
+   * - A reference slicer on the plain thresholds disagrees with the decisions
+       on about 37% of noiseless symbols at a = 0.5.
+     - medium
+     - The reference slicer offsets the speculative thresholds selected by the
+       previous decision.
+     - Owed: the monitor is not built. The rule is in the architecture notes.
+   * - At P = 8 a 16-slot sub-block or 32 sub-ADCs do not fit, and a shallower
+       prefix tree would change N.
+     - medium
+     - Elaboration checks the configuration, and the pipeline depth does not
+       depend on P.
+     - ``make lint`` on the three proof configurations, ``top_latency_*_p8`` and ``top_latency_ll_p4``, and the latency proof at P = 4 and P = 8
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 32 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The loop starts with the frequency accumulator at 0 and a 200 ppm
+       offset. A 12-word loop delay turns the beat by about 111 degrees, so
+       the mean detector output pushes the integral path the wrong way, and a
+       stable proportional gain cannot follow the drift.
+     - high
+     - A frequency search in the clock recovery steps the frequency across the range on a 50 ppm grid with a bounded dwell and a slicer-error lock check, with the integral path off until it locks.
+     - ``top_cdr_acquire_*`` (slow list): 16 start phases at +200 and -200 ppm in both builds, worst lock at 13,088 words against 20,000
+   * - The far transmitter is off at power-up and the acquisition timer
+       expires. Loss of signal restarts acquisition from failure, the timer is
+       still expired, and every later attempt fails at once, so the lane
+       stays down until a reset.
+     - high
+     - Failure is held whatever loss of signal does. It is left only by a
+       software restart or a new signal-detect assertion, and that exit
+       clears the acquisition timer. Timer expiry wins over loss of signal on
+       the same edge.
+     - Owed: the sequencer is not built. The rule is in the architecture
+       notes and the case is in the test plan.
+   * - A run of 2,000 words of level +1 halves the mean amplitude. The gain
+       loop raises the VGA code about 15 times, so the outer levels clip when
+       data returns, and a signal-detect threshold above half the amplitude
+       raises loss of signal on a good link.
+     - medium
+     - In data mode the gain loop and the sub-ADC corrections hold on
+       low-density words, and loss of signal needs low amplitude for more
+       than 2,000 words.
+     - Owed: the gain loop is not built. The rule is in the architecture
+       notes and the case is in the test plan.
+   * - The slip delay line uses the worst-case front-end delay of 3 words. An
+       integrator's front end that applies the code after 1 word gets every
+       slip flag two words late and the PCS realigns at the wrong boundary.
+     - high
+     - The exact front-end delay (0 to 3 words) is a field of the
+       configuration struct, and the slip delay is 1 + D + N edges.
+     - ``demap_unit`` at every delay from 0 to 3, and ``top_cdr_slew_wraps_*`` at every delay, each slip on the word the delay line gives
