@@ -1,6 +1,279 @@
 Verification
 ============
 
+The lane is verified by unit and lane testbenches in simulation (see the test
+list in ``dv/tests.list`` and ``dv/README.rst``) and by SymbiYosys proofs of
+the properties that random stimulus reaches least easily. Every proof runs at
+small P, where the solver can cover every input, and every proved property is
+also written as concurrent SVA in a checker that the testbenches bind or
+instantiate.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal`` on
+its own, ``FORMAL_JOBS`` at a time (2 by default), each under a time bound of ``FORMAL_TIMEOUT`` seconds
+(1200 by default). ``make formal-NAME`` runs the proofs of ``dv/formal/NAME``
+alone. Each task is reported as passed, failed or undecided, and the target
+fails unless every task passed. A task that is still running at its bound is
+undecided and is never counted as a pass. The proofs are not part of CI
+(``make lint test elab``) yet.
+
+Yosys reads the harnesses through ``read_slang`` and takes immediate
+assertions or a clocked ``assert property`` of one expression. The harnesses
+use those forms. The latency and FFE checkers switch to concurrent SVA outside
+``FORMAL``, the MLSE check runs its clocked assertion unchanged in the unit
+testbench, and the DFE comparison runs in simulation as
+``nrx_dfe_la_serial_chk``.
+
+The runtimes below come from one ``make formal`` run with ``FORMAL_JOBS=3`` on
+the 8-core build machine while other jobs were running. A k-induction task at depth k checks
+the base case for k steps and proves the induction step from k steps, so its
+result holds for every depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 14 16 6 8 7 9
+
+   * - Proof (task)
+     - Property
+     - Configuration
+     - Method
+     - Depth
+     - Result
+     - Runtime
+     - Make target
+   * - ``dfe_serial`` (``p8``)
+     - decisions, flags, valid bit and seed of ``nrx_dfe_la`` equal a serial
+       DFE, assuming the slot lemma
+     - P = 8 (``NRX_CFG_LL_P8``)
+     - k-induction, smtbmc bitwuzla
+     - 2
+     - passed
+     - 100 s
+     - ``formal-dfe_serial``
+   * - ``dfe_serial`` (``p4``)
+     - as ``p8``
+     - P = 4 (``NRX_CFG_LL_P4``)
+     - k-induction, smtbmc bitwuzla
+     - 2
+     - passed
+     - 36 s
+     - ``formal-dfe_serial``
+   * - ``dfe_serial`` (``p8_slot``)
+     - slot lemma: every slot and hypothesis of the speculative compare equals
+       the serial slicer
+     - P = 8
+     - k-induction, smtbmc bitwuzla
+     - 1
+     - passed
+     - 180 s
+     - ``formal-dfe_serial``
+   * - ``dfe_serial`` (``p4_slot``)
+     - slot lemma
+     - P = 4
+     - k-induction, smtbmc bitwuzla
+     - 1
+     - passed
+     - 50 s
+     - ``formal-dfe_serial``
+   * - ``mlse_viterbi`` (``p4_s2_base``)
+     - every sub-block decision equals a serial Viterbi over the sub-block and
+       its two neighbours, from reset, assuming the branch lemma
+     - P = 4, S = 2
+     - bounded model check, btor btormc
+     - 13
+     - passed (bounded)
+     - 113 s
+     - ``formal-mlse_viterbi``
+   * - ``mlse_viterbi`` (``p8_s4_base``)
+     - as ``p4_s2_base``
+     - P = 8, S = 4 (``NRX_CFG_LR_P8`` sizes)
+     - bounded model check, btor btormc
+     - 13
+     - passed (bounded)
+     - 190 s
+     - ``formal-mlse_viterbi``
+   * - ``mlse_viterbi`` (``p4_s2_step``)
+     - the same decisions 12 edges after any state, with the reset free
+     - P = 4, S = 2
+     - bounded model check, btor btormc
+     - 13
+     - undecided (steps 0 to 11 passed)
+     - over 1200 s
+     - ``formal-mlse_viterbi``
+   * - ``mlse_viterbi`` (``p8_s4_step``)
+     - as ``p4_s2_step``
+     - P = 8, S = 4
+     - bounded model check, btor btormc
+     - 13
+     - undecided (steps 0 to 11 passed)
+     - over 1200 s
+     - ``formal-mlse_viterbi``
+   * - ``mlse_viterbi`` (``p4_s2_branch``)
+     - branch lemma: the branch metrics of ``nrx_mlse`` equal those of the
+       check
+     - P = 4, S = 2
+     - k-induction, smtbmc bitwuzla
+     - 1
+     - passed
+     - 112 s
+     - ``formal-mlse_viterbi``
+   * - ``mlse_viterbi`` (``p8_s4_branch``)
+     - branch lemma
+     - P = 8, S = 4
+     - k-induction, smtbmc bitwuzla
+     - 1
+     - passed
+     - 234 s
+     - ``formal-mlse_viterbi``
+   * - ``latency`` (``ll_p4``)
+     - a word taken by the ADC input register leaves as a PCS word exactly N
+       edges later, and no other PCS word leaves
+     - ``NRX_CFG_LL_P4``, N = 7
+     - k-induction, smtbmc bitwuzla
+     - 10
+     - passed
+     - 16 s
+     - ``formal-latency``
+   * - ``latency`` (``lr_p8``)
+     - as ``ll_p4``
+     - ``NRX_CFG_LR_P8``, N = 15
+     - k-induction, smtbmc bitwuzla
+     - 18
+     - passed
+     - 50 s
+     - ``formal-latency``
+   * - ``latency`` (``ll_p4_cover``, ``lr_p8_cover``)
+     - a delivered word and a word lost to a datapath reset are reachable
+     - ``NRX_CFG_LL_P4``, ``NRX_CFG_LR_P8``
+     - cover, smtbmc bitwuzla
+     - 10, 18
+     - passed
+     - 9 s, 26 s
+     - ``formal-latency``
+   * - ``ffe_no_mix`` (``prove``)
+     - no word is equalized with a mix of the two banks, and both banks follow
+       the requests
+     - ``NRX_CFG_LL_P8``
+     - k-induction, smtbmc bitwuzla
+     - 6
+     - passed
+     - 16 s
+     - ``formal-ffe_no_mix``
+   * - ``ffe_no_mix`` (``bmc``)
+     - as ``prove``
+     - ``NRX_CFG_LL_P8``
+     - bounded model check, smtbmc bitwuzla
+     - 10
+     - passed
+     - 70 s
+     - ``formal-ffe_no_mix``
+   * - ``cdr_step`` (``prove``)
+     - the code steps by at most 4 a word, the frequency stays in range, wrap
+       events match the code steps
+     - ``NRX_CFG_LL_P4``
+     - k-induction, smtbmc bitwuzla
+     - 4
+     - passed
+     - 12 s
+     - ``formal-cdr_step``
+   * - ``cdr_step`` (``cover``)
+     - each wrap direction and a step of 4 each way are reachable
+     - ``NRX_CFG_LL_P4``
+     - cover, smtbmc bitwuzla
+     - 16
+     - passed
+     - 19 s
+     - ``formal-cdr_step``
+
+Look-ahead DFE
+~~~~~~~~~~~~~~
+
+The harness runs every word through the serial DFE of ``dv/common`` once for
+each of the four seeds, on the edge at which ``nrx_dfe_la`` takes the word,
+and registers the four results. One edge later the harness seed picks one of
+them, which is the serial DFE of the word. Words, thresholds, margin and valid
+bits are free on every edge, and the reset is free after the first edge.
+
+Two changes make the proof close at P = 8. The edge 6 registers of the design
+are asserted equal to the registered serial results (entry h of
+``partial_q[k]`` is slot k under seed h, and ``flag_q[k][h]`` is the slicer
+flag), so the equality is inductive at depth 2. The comparators are split off
+into a slot lemma, which the ``_slot`` tasks prove on every input, and which the
+main tasks assume. With the lemma assumed, the solver sees the design's
+comparators and the reference's as one set of terms and only has to match the
+prefix tree to the serial chain. Neither change narrows the inputs, because
+the lemma is a combinational identity that holds for every input.
+
+MLSE decisions
+~~~~~~~~~~~~~~
+
+The check forms the branch metrics of every word as it enters and keeps them
+for 11 edges. Each sub-block decision is compared with a serial Viterbi over
+the sub-block and its two neighbours, with the tie order given in the MLSE
+unit notes. Samples, all 16 references, margin and valid bits are free on
+every edge. The branch lemma (proved by the ``_branch`` tasks) lets the other
+tasks share the metric terms with the design's branch register.
+
+The proof is meant as a k-induction at k = 12 in two parts. The ``_base``
+tasks start in reset (the first two edges) and check every step up to 12. The
+``_step`` tasks start from any state, the check's history included, leave the
+reset free and check the decisions after 12 edges. Every register that such
+a decision reads is loaded within those 12 edges, so the step part needs no
+induction hypothesis, and once it passes the two parts cover every depth.
+The age is one more than the check's history of 11 words. With an age of
+nine the step part fails, because the history still holds words from before
+the start, which shows that the step part is not vacuous.
+
+The base tasks pass. Step 12 is the first at which a decision is valid, so
+each sub-block window is checked once, for every input of that window. The
+step tasks are still undecided. They reach step 11 at once, but the solver
+does not finish step 12 within the bound, and the base tasks do not finish
+step 13 either (both were left running for over 15 minutes). k-induction
+with smtbmc (bitwuzla, depth 12) did not finish its base case in 12 minutes,
+and ``abc pdr`` had not proved the equality after 5 minutes. The MLSE decision
+property is therefore proved only to depth 13 from reset. The unit testbench
+runs the same check in simulation. The unit's own range assertions are not
+part of these tasks and run in simulation only.
+
+Latency
+~~~~~~~
+
+The lane harness instantiates ``nrx_top`` with free ADC words, bus requests
+and port reset on every edge. The datapath reset request and the demap
+controls are cut loose from the register block (a Yosys ``cutpoint``), so the
+datapath reset and data mode are free on every edge. The check
+``nrx_latency_check`` asserts three things:
+
+- after N + 1 edges out of datapath reset, the PCS valid bit after edge
+  e + N equals the ADC valid bit taken at edge e, gated by the data mode at
+  edge e + N,
+- once a datapath reset or N + 1 quiet edges have passed, no PCS word leaves
+  without a valid ADC word N edges earlier,
+- no PCS word leaves while the datapath is in reset.
+
+The marker is the ADC valid bit, and every word is a marker at once, so the
+proof covers a single marker at any cycle. It says nothing about the data of
+the word, which the lane tests check against the model. The proof starts from
+any state, so it also shows that the valid path settles from any power-up
+state within N + 1 edges.
+
+Only the cone of the check is kept. The unit assertions that ``SYNTHESIS``
+does not remove (the MLSE ranges) are dropped from this proof. The lane
+testbenches bind the same check into every
+``nrx_top`` (``dv/formal/latency/nrx_latency_bind.sv``).
+
+Limits
+~~~~~~
+
+- The proofs run at P = 4 and P = 8. The shipped P = 128 builds are covered by
+  simulation only.
+- The latency proof frees the datapath reset and data mode, so it does not
+  check the register block's side of them.
+- The MLSE decision property is proved only to depth 13 from reset, which
+  checks one window of each sub-block.
+
 Long-reach accuracy
 -------------------
 

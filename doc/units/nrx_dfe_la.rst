@@ -144,12 +144,14 @@ Verification
 
 The proof in ``dv/formal/dfe_serial`` compares the unit with a serial DFE
 (``dv/common/nrx_dfe_serial_ref.sv``) on every input: any y, any 10-bit
-threshold table, any margin, any valid pattern and resets at any cycle. The
-harness registers the inputs on the edge at which the unit takes them, keeps
-its own seed, and asserts equal valid bits, seeds, symbols and flags. It is a
-k-induction proof of depth 3 with tasks at P = 8 and P = 4. The P = 4 task has
-passed. The P = 8 task had not finished after 8 minutes when these notes were
-written, so it is not yet a result.
+threshold table, any margin, any valid pattern and resets at any cycle after
+the first. The harness runs every word through the serial DFE under each of
+the four seeds on the edge at which the unit takes it, keeps its own seed, and
+asserts equal valid bits, seeds, symbols and flags. The edge 6 registers are
+held to the four serial results, and the comparators are split off into a
+slot lemma with tasks of its own. Every task passes by k-induction at P = 8
+and P = 4 (depth 2, and depth 1 for the lemma). The Formal proofs section of
+the verification notes gives the runtimes.
 
 The same comparison runs in simulation as concurrent assertions in
 ``nrx_dfe_la_serial_chk``, which the unit testbench instantiates. The unit

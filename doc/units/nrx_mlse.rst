@@ -283,11 +283,13 @@ over each window (one pass per slot and symbol). It runs at P = 128 and at
 The testbench also instantiates the checker of the formal proof, so the proof
 property runs there as concurrent SVA.
 
-The proof (``make formal``, ``dv/formal/mlse_viterbi``) checks with a bounded
-model check of depth 14 that every decision equals the serial Viterbi over its
-window, for free samples, valid bits and all 16 references of every word (so
-the levels and the target are free as well). Task ``p4_s2`` runs P = 4 with
-S = 2, and task ``p8_s4`` runs ``NRX_CFG_LR_P8`` (P = 8, S = 4). The first two
-edges run in reset and the property is live from step 12. Every register that
-a checked window reads is a function of the inputs of the 11 edges before it,
-so the depth covers every input of every window.
+The proof (``make formal``, ``dv/formal/mlse_viterbi``) compares every
+decision with the serial Viterbi over its window, for free samples, valid bits
+and all 16 references of every word (so the levels and the target are free as
+well), at P = 4 with S = 2 and at the ``NRX_CFG_LR_P8`` sizes (P = 8, S = 4).
+The check forms the branch metrics as the word enters, and the ``_branch``
+tasks prove that they equal the unit's. The ``_base`` tasks check every step
+from reset to step 12, the first at which a decision is valid, and pass. The
+``_step`` tasks, which would extend the result to every depth, are still
+undecided at step 12. The Formal proofs section of the verification notes
+gives the details.
