@@ -274,6 +274,46 @@ Limits
 - The MLSE decision property is proved only to depth 13 from reset, which
   checks one window of each sub-block.
 
+Registers under traffic
+-----------------------
+
+We write the FFE banks, the levels and the target over APB while a link runs
+from the channel model's waveform, and check every trace against the model.
+The testbench also decodes every PCS word under the symbol map of the setting
+that the register timing gives it (see the top-level testbench notes), so a
+bank, a level table or a target that switches one word early or late fails
+without the model. A write that completes at edge W reaches edge 3 (FFE) and
+edge 5 (level tables) of the word registered at the ADC at edge W-1. Shifting
+that word by one edge in the testbench makes the burst test fail on 17 words,
+which shows that the decoding sees the boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Result
+   * - ``top_bank_swap_*``
+     - LR, LL (12 dB channel, MMSE design), LR P=8, LL P=8 (flat)
+     - pass, every word bit-exact, 160 words decoded under the negated bank
+       at P=128, PSLVERR on every shadow address from tap T to 0x380
+   * - ``top_bank_burst_*``
+     - LR, LL, LR P=8, LL P=4 (flat, main tap alone)
+     - pass, 114 writes and swaps, 710 words decoded under the negated bank
+   * - ``top_levels_traffic_*``
+     - LR, LL (12 dB), LR P=8, LL P=4 (flat)
+     - pass, 56 words decoded under the shifted levels, 60 words of other
+       targets checked by the trace alone
+
+The results come from ``make test TESTS='top_bank_*,top_levels_*'``.
+
+Transfers on the APB port complete at most every second edge, and the
+adaptation engine is not built, so two writes can not take effect on one edge
+or on consecutive edges at the top level. The nearest case is covered: a
+write completes one edge after a swap takes effect, and it is in its setup
+phase on that edge. Same-edge and consecutive-edge cases are left to the unit
+testbenches of the FFE and the levels.
+
 Long-reach accuracy
 -------------------
 
