@@ -112,8 +112,9 @@ through one inverter, at slews of 300 to 460 ps, above the library limit of
 320 ps), and the rest is a ripple carry chain that synthesis chose under the
 estimate.
 
-Sub-ADC correction (``make synth-unit UNIT=nrx_adc_if``): 79,563 cells, 10,737
-registers, 11,427 um2. Layout estimate +12.8 ps. **Fails** on endpoint timing.
+Sub-ADC correction (``make synth-unit UNIT=nrx_adc_if``), under the
+transition limit: 99,535 cells, 10,675 registers, 13,730 um2. Worst slack
++51.0 ps (``gain_q``), layout estimate +14.2 ps.
 
 .. list-table::
    :header-rows: 1
@@ -123,17 +124,28 @@ registers, 11,427 um2. Layout estimate +12.8 ps. **Fails** on endpoint timing.
      - Worst slack (ps)
    * - offset and gain correction (2)
      - ``x_sample_q``
-     - -110.8
+     - +77.0
    * - gain, offset and skew loops
      - ``gain_acc_q``, ``gain_q``, ``offset_acc_q``, ``offset_q``,
        ``skew_sum_q``, ``skew_acc_q``, ``skew_q``
-     - +5.4, +32.8, +177.7, +150.7, +119.3, +123.1, +123.4
+     - +84.6, +51.0, +226.4, +199.9, +163.7, +53.8, +53.9
    * - level and magnitude sums
      - ``level_total_q``, ``magnitude_total_q``
-     - +699.9, +830.5
+     - +671.9, +790.3
 
-The failing path runs from ``gain_q[302]`` through the gain product to
-``x_sample_q[497]``.
+Before the RTL change the same run gave -86.3 ps at ``x_sample_q`` (from
+``gain_q[2]``), with 79,929 cells and 11,456 um2. Synthesis had taken the
+gain as the recoded operand of the product, so each gain bit reached the
+partial products of its four slots through nets of 50 loads, and then added
+the product with a ripple. Synthesis joins registers that hold equal values,
+so copies of the gain register do not survive. The correction is now written
+as rows: the radix-4 digits of the sample and of the offset choose multiples
+of the gain (4 x gain and -gain), and the rows, the rounding half and the
+sign corrections are reduced to a sum and a carry row before one add. No
+subtraction precedes the product. This costs 25% more cells and 20% more
+area in the unit. Two variants were slower and were not kept: the offset
+rows formed once per sub-ADC (-75.2 ps at ``x_sample_q``, 4% fewer cells)
+and a carry-select final add (-118.0 ps).
 
 Clock recovery (``make synth-unit UNIT=nrx_cdr``), under the transition
 limit: 67,950 cells, 5,797 registers, 9,003 um2. Worst slack +75.8 ps
@@ -259,7 +271,8 @@ leaves unbuffered (slews above the library limit of 320 ps). Those still open
 until a run under the limit shows them met (or they are closed in the RTL)
 are:
 
-- sub-ADC correction (edge 2), -110.8 ps in the unit run
+- sub-ADC correction (edge 2), met in the unit run, see the low-latency
+  build below
 - clock recovery detector sums, -272.1 ps in the low-latency build, where
   the DFE output register feeds them. The unit run now meets (see above).
 - register block interrupt status, +23.0 ps alone and -188.7 ps in the

@@ -28,7 +28,25 @@ module nrx_adc_if
   localparam int unsigned SkewAccW = NRX_SKEW_W + Frac;
   localparam int unsigned GainReset = 512;
 
+  localparam int unsigned RoundShift = 11;  // gain 1.0 = 512 on a quarter-LSB difference
+  localparam int unsigned MultipleW = NRX_GAIN_W + 2;  // twice the gain, signed
+  localparam int unsigned SampleDigits = NRX_ADC_W / 2;
+  localparam int unsigned OffsetDigits = NRX_OFF_W / 2;
+  localparam int unsigned ProductRows = SampleDigits + OffsetDigits + 3;
+  localparam int unsigned WorkRows = 3 * ((ProductRows + 2) / 3);
+
   typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [MultipleW-1:0] multiple_t;
+  typedef logic [DiffW-1:0] row_t;
+  typedef row_t [ProductRows-1:0] product_rows_t;
+  typedef row_t [WorkRows-1:0] work_rows_t;
+  typedef row_t [1:0] row_pair_t;
+
+  // One radix-4 digit times the gain, negated on request
+  typedef struct packed {
+    multiple_t multiple;
+    logic      negative;
+  } digit_row_t;
 
   // Up or down request of one loop for one sub-ADC
   typedef struct packed {
@@ -37,15 +55,112 @@ module nrx_adc_if
   } step_dir_t;
 
   // ARITHMETIC
+  function automatic int unsigned compress_levels(int unsigned rows);
+    int unsigned count;
+    int unsigned levels;
+    count  = rows;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned CompressLevels = compress_levels(ProductRows);
+
+  // Each digit row holds its multiple with the sign bit inverted, which adds
+  // 2^(MultipleW-1) at the row's place. The bias row takes these back and
+  // adds the rounding half.
+  function automatic row_t correction_bias();
+    row_t bias;
+    bias = row_t'(1) << (RoundShift - 1);
+    for (int i = 0; i < SampleDigits; i++) begin
+      bias = bias - (row_t'(1) << (MultipleW - 1 + 2 * i + 2));
+    end
+    for (int i = 0; i < OffsetDigits; i++) begin
+      bias = bias - (row_t'(1) << (MultipleW - 1 + 2 * i));
+    end
+    return bias;
+  endfunction
+
+  localparam row_t CorrectionBias = correction_bias();
+
+  function automatic digit_row_t digit_row(logic [2:0] triple, logic negate,
+                                           logic [NRX_GAIN_W-1:0] gain);
+    multiple_t  single;
+    digit_row_t row;
+    single = multiple_t'({1'b0, gain});
+    case (triple)
+      3'b001, 3'b010: row = '{multiple: single, negative: negate};
+      3'b011:         row = '{multiple: single <<< 1, negative: negate};
+      3'b100:         row = '{multiple: single <<< 1, negative: !negate};
+      3'b101, 3'b110: row = '{multiple: single, negative: !negate};
+      default:        row = '{multiple: '0, negative: 1'b0};
+    endcase
+    if (row.negative) row.multiple = ~row.multiple;
+    return row;
+  endfunction
+
+  // Wallace reduction by full adders to a sum and a carry row
+  function automatic row_pair_t compress(product_rows_t rows);
+    work_rows_t  work;
+    work_rows_t  next;
+    int unsigned count;
+    int unsigned next_count;
+    work  = work_rows_t'(rows);
+    count = ProductRows;
+    for (int level = 0; level < CompressLevels; level++) begin
+      next       = '0;
+      next_count = 0;
+      for (int t = 0; t < WorkRows / 3; t++) begin
+        if (3 * t + 2 < count) begin
+          next[2*t] = work[3*t] ^ work[3*t+1] ^ work[3*t+2];
+          next[2*t+1] = ((work[3*t] & work[3*t+1]) | (work[3*t] & work[3*t+2]) |
+                         (work[3*t+1] & work[3*t+2])) << 1;
+          next_count = next_count + 2;
+        end else if (3 * t < count) begin
+          next[2*t]   = work[3*t];
+          next[2*t+1] = work[3*t+1];
+          next_count  = next_count + count - 3 * t;
+        end
+      end
+      work  = next;
+      count = next_count;
+    end
+    return {work[1], work[0]};
+  endfunction
+
+  // (4s - off) * gain + 1024 is summed in carry-save form: the digits of the
+  // sample weigh 4 * gain and those of the offset weigh -gain. No subtraction
+  // comes before the product, and only the gain fans out to the rows.
   function automatic logic signed [NRX_X_W-1:0] correct(logic signed [NRX_ADC_W-1:0] sample,
                                                         logic signed [NRX_OFF_W-1:0] offset,
                                                         logic [NRX_GAIN_W-1:0] gain);
-    logic signed [NRX_ADC_W+2:0] shifted;
-    logic signed [   DiffW-1:0] product;
-    logic signed [   DiffW-1:0] rounded;
-    shifted = (NRX_ADC_W + 3)'(sample) * 4 - (NRX_ADC_W + 3)'(offset);
-    product = DiffW'(shifted) * $signed({1'b0, gain});
-    rounded = (product + DiffW'(1024)) >>> 11;
+    logic          [NRX_ADC_W:0] sample_bits;
+    logic          [NRX_OFF_W:0] offset_bits;
+    digit_row_t                  digit;
+    product_rows_t               rows;
+    row_pair_t                   pair;
+    logic signed   [  DiffW-1:0] rounded;
+    sample_bits = {sample, 1'b0};
+    offset_bits = {offset, 1'b0};
+    rows = '0;
+    for (int i = 0; i < SampleDigits; i++) begin
+      digit = digit_row(sample_bits[2*i+:3], 1'b0, gain);
+      rows[i] = row_t'({~digit.multiple[MultipleW-1], digit.multiple[MultipleW-2:0]}) << (2 * i + 2);
+      rows[ProductRows-3][2*i+2] = digit.negative;
+    end
+    for (int i = 0; i < OffsetDigits; i++) begin
+      digit = digit_row(offset_bits[2*i+:3], 1'b1, gain);
+      rows[SampleDigits+i] = row_t'({~digit.multiple[MultipleW-1], digit.multiple[MultipleW-2:0]})
+          << (2 * i);
+      rows[ProductRows-2][2*i] = digit.negative;
+    end
+    rows[ProductRows-1] = CorrectionBias;
+
+    pair = compress(rows);
+    rounded = $signed(pair[0] + pair[1]) >>> RoundShift;
     if (rounded > DiffW'(127)) return 8'sd127;
     if (rounded < -DiffW'(128)) return -8'sd128;
     return rounded[NRX_X_W-1:0];
