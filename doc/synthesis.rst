@@ -148,8 +148,9 @@ rows formed once per sub-ADC (-75.2 ps at ``x_sample_q``, 4% fewer cells)
 and a carry-select final add (-118.0 ps).
 
 Clock recovery (``make synth-unit UNIT=nrx_cdr``), under the transition
-limit: 67,950 cells, 5,797 registers, 9,003 um2. Worst slack +75.8 ps
-(``prop_q``), layout estimate +140.1 ps.
+limit: 68,254 cells, 5,797 registers, 9,030 um2. Worst slack -56.7 ps
+(``prop_q``), layout estimate +22.2 ps. **Fails** on endpoint timing at
+edge 9.
 
 .. list-table::
    :header-rows: 1
@@ -159,21 +160,21 @@ limit: 67,950 cells, 5,797 registers, 9,003 um2. Worst slack +75.8 ps
      - Worst slack (ps)
    * - slot weights (7)
      - ``weight_q``
-     - +1742.2
+     - +1744.4
    * - detector rows, carry-save group sums (8)
      - ``group_q``
-     - +127.5
+     - +70.3
    * - loop filter (9, 10)
      - ``prop_q``, ``integ_q``, ``freq_q``, ``phase_q``
-     - +75.8, +188.3, +139.5, +642.7
+     - -56.7, -14.4, +336.0, +620.1
    * - frequency search
      - ``grid_mag_q``, ``search_locked_q``
-     - +387.9, +597.5
+     - +814.0, +1409.2
    * - slicer and density
      - ``slicer_fail_q``, ``toggles_q``
-     - +517.1, +864.8
+     - +533.8, +850.0
 
-Before the RTL change below the same run gave -198.1 ps at ``group_q`` (from
+Before the RTL change the same run gave -198.1 ps at ``group_q`` (from
 ``dec_q[272]``, the port register of the tentative decisions) and -49.9 ps at
 ``freq_q``, with 56,969 cells, 4,641 registers and 7,753 um2. Edge 8 then held
 the table selection, two 8 by 10 bit products per slot and a 16-term group
@@ -181,10 +182,26 @@ sum that synthesis built as a ripple of full adders. The sum is now regrouped
 by reference (see the clock recovery unit page, Timing), so edge 8 holds one
 product per slot, with the early weight as the radix-4 digits, and a
 full-adder tree that ends in carry-save rows. The weights add 1,152
-registers, and the unit grew by 19% in cells and 16% in area, while the
-number of products per word fell from 2P to P + 1. The frequency candidates
-are now clamped before the search decision selects one, which took that
-decision off the clamp compare.
+registers, and the unit grew by 20% in cells and 16% in area, while the
+number of products per word fell from 2P to P + 1.
+
+The frequency accumulator failed in the low-latency build (see below) on the
+grid step and on the lock test of the search. The candidates are now clamped
+before the search decision selects one, the grid value is clamped case by
+case, and the lock test compares the unsaturated failure sum beside the dwell
+compares. With the grid change alone the unit run left ``freq_q`` at
+-168.6 ps (from ``dwell_q`` through the lock test), and with all three it
+gives +336.0 ps.
+
+Edge 9 adds the 16 carry-save rows of the groups, then shifts and clamps.
+Its slack moved between runs with small changes elsewhere in the unit: +75.8
+ps with the first version of the change, then -144.1, -8.7 and -56.7 ps
+(the last with the proportional clamp compared on the unshifted sum).
+Synthesis builds the 16-row sum as a chain of full adders sized against the
+layout estimate, so the stage has no margin of its own. It stays open in the
+unit run. A fix that leaves the loop length alone is to register the gated
+sum with kp, ki and the integral enable at edge 9, and shift and clamp at
+edge 10, where ``phase_q`` has about 600 ps to spare.
 
 Level tables (``make synth-unit UNIT=nrx_levels``): 2,709 cells, 910
 registers, 471 um2. Worst slack +672.4 ps (``snap_scaled_q``), layout estimate
@@ -216,10 +233,10 @@ written, and has no figures here.
 Full builds
 -----------
 
-Low-latency build (``make synth-nrx_top_ll``, part of ``make synth``): 452,765
-cells, 23,721 registers, 63,637 um2. Layout estimate +61.9 ps. **Fails** on
-endpoint timing. The stages under 300 ps are listed below, and every other
-stage has more.
+Low-latency build (``make synth-nrx_top_ll``, part of ``make synth``), under
+the transition limit: 481,383 cells, 24,812 registers, 67,202 um2. Worst slack
++16.2 ps (``u_adc_if.skew_sum_q``), layout estimate +33.3 ps. The stages under
+300 ps are listed below, and every other stage has more.
 
 .. list-table::
    :header-rows: 1
@@ -227,26 +244,34 @@ stage has more.
    * - Unit
      - Register
      - Worst slack (ps)
-   * - ``nrx_cdr``
-     - ``group_q``, ``freq_q``, ``prop_q``
-     - -272.1, -25.1, +196.9
-   * - ``nrx_regs``
-     - ``irq_status_q``, ``count_q``
-     - -188.7, -5.2
    * - ``nrx_adc_if``
-     - ``x_sample_q``, ``gain_acc_q``, ``gain_q``, ``offset_q``,
-       ``skew_sum_q``, ``offset_acc_q``, ``skew_acc_q``, ``skew_q``
-     - -4.0, +27.7, +29.5, +97.4, +99.4, +121.4, +249.5, +250.5
+     - ``skew_sum_q``, ``gain_acc_q``, ``gain_q``, ``x_sample_q``,
+       ``skew_q``, ``skew_acc_q``, ``offset_q``, ``offset_acc_q``
+     - +16.2, +24.0, +25.4, +57.1, +128.1, +129.1, +258.1, +261.4
+   * - ``nrx_cdr``
+     - ``group_q``, ``prop_q``, ``integ_q``, ``fail_q``, ``freq_q``
+     - +121.4, +188.0, +202.0, +248.9, +276.8
    * - ``nrx_ffe``
      - ``group_q`` (12 taps)
-     - +67.4
+     - +124.6
    * - ``nrx_dfe_la``
      - ``partial_q``
-     - +281.3
+     - +188.9
 
-The worst path runs from the DFE output register ``u_dfe_la.symbol_q[138]``
-into the phase detector sums ``u_cdr.group_q[8][20]``. The low-latency build is
-about 450,000 cells, not a million.
+The register block has +355.5 ps at ``count_q`` and +646.4 ps at
+``irq_status_q``. The cells and area include the changes to the clock
+recovery, the sub-ADC correction and the register block described under the
+unit results.
+
+Before those changes, and without the transition limit, the build gave
+-272.1 ps from the DFE output register ``u_dfe_la.symbol_q[138]`` into
+``u_cdr.group_q[8][20]``, -188.7 ps at ``u_regs.irq_status_q``, -25.1 ps at
+``u_cdr.freq_q``, -5.2 ps at ``u_regs.count_q`` and -4.0 ps at
+``u_adc_if.x_sample_q``, with 452,765 cells and 63,637 um2. A build with all
+changes but the lock test of the search gave +49.1 ps (``x_sample_q``), and one
+before the grid change gave -111.9 ps at ``u_cdr.freq_q`` (from the register
+block's control fields through the grid step). The low-latency build is
+about 480,000 cells, not a million.
 
 The long-reach build (``make synth-nrx_top_lr``) had not finished when this
 note was written, and has no figures here.
@@ -254,26 +279,25 @@ note was written, and has no figures here.
 Open timing work
 ----------------
 
-All figures above were measured before the transition limit was added to the
-constraints. With the limit, and with no change to the RTL, the FFE unit run
-(``make synth-unit UNIT=nrx_ffe``) gives 454,503 cells and 68,082 um2, and
-meets on both figures: endpoint timing +29.2 ps (``group_q``), layout estimate
-+8.9 ps, ``y_q`` +708.8 ps. The other units and both builds must be measured
-again under the limit.
+The results of the sub-ADC correction, the clock recovery, the register block
+and the low-latency build were measured under the transition limit. The
+others were measured before it was added. With the limit, and with no change
+to the RTL, the FFE unit run (``make synth-unit UNIT=nrx_ffe``) gives 454,503
+cells and 68,082 um2, and meets on both figures: endpoint timing +29.2 ps
+(``group_q``), layout estimate +8.9 ps, ``y_q`` +708.8 ps. The look-ahead
+DFE, level tables, demap and MLSE units and the long-reach build must still
+be measured under the limit.
 
 We also tried group sums of two taps in place of four in the FFE, without the
 limit. That left the edge 4 stage at -22.5 ps with 67% more registers, so it
 was not kept.
 
-No RTL was changed for timing. The stages that fail on endpoint timing meet
-the layout estimate, and their late paths begin on wide nets that synthesis
-leaves unbuffered (slews above the library limit of 320 ps). Those still open
-until a run under the limit shows them met (or they are closed in the RTL)
-are:
+Synthesis sizes every stage against the layout estimate, so a stage whose
+late path starts on a wide net, or whose sums synthesis builds as a chain,
+can move by 100 ps or more between runs after small changes elsewhere in the
+unit. Still open:
 
-- sub-ADC correction (edge 2), met in the unit run, see the low-latency
-  build below
-- clock recovery detector sums, -272.1 ps in the low-latency build, where
-  the DFE output register feeds them. The unit run now meets (see above).
-- register block interrupt status, +23.0 ps alone and -188.7 ps in the
-  low-latency build
+- clock recovery edge 9 (``prop_q``, ``integ_q``), -56.7 ps in the unit run
+  and +188.0 ps in the low-latency build, with a proposed fix under the unit
+  results
+- the long-reach build, not yet synthesized

@@ -39,6 +39,7 @@ module nrx_cdr
   localparam int signed PropMax = MaxStep * (2 ** FracW) - FreqMax;
   localparam int unsigned FreqW = $clog2(FreqMax + 1) + 1;
   localparam int unsigned PropW = $clog2(PropMax + 1) + 1;
+  localparam int unsigned LimitW = PropW + 16;  // a limit shifted by the largest kp
   localparam int unsigned IncW = $clog2(MaxStep * (2 ** FracW)) + 2;
   localparam int unsigned PhaseSumW = PhaseW + 2;
   localparam int unsigned FreqSumW = SumW + 2;
@@ -55,6 +56,7 @@ module nrx_cdr
   typedef row_t [WorkRows-1:0] work_rows_t;
   typedef row_t [1:0] row_pair_t;
   typedef logic [NRX_SYM_W-1:0] sym_t;
+  typedef logic signed [LimitW-1:0] limit_t;
   typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][RefW-1:0] ref_table_t;
 
   // CARRY-SAVE ARITHMETIC
@@ -295,7 +297,9 @@ module nrx_cdr
   row_pair_t                detector_pair;
   logic signed [  SumW-1:0] detector_sum;
   logic signed [  SumW-1:0] gated_sum;
-  logic signed [  SumW-1:0] prop_shifted;
+  logic signed [ PropW-1:0] prop_shifted;
+  limit_t                   upper_limit;
+  limit_t                   lower_limit;
   logic signed [  SumW-1:0] integ_shifted;
   logic signed [ PropW-1:0] prop;
   logic        [CountW-1:0] fail_count;
@@ -329,13 +333,18 @@ module nrx_cdr
     gate = !valid_s8_q || low_density || ctrl_i.freeze || ctrl_i.manual;
     gated_sum = gate ? '0 : detector_sum;
 
-    prop_shifted = gated_sum >>> kp;
-    if (prop_shifted > SumW'(PropMax)) begin
+    // The clamp compares the unshifted sum with limits shifted by kp, which
+    // is the same test because the shift rounds down: floor(S / 2^kp) passes
+    // PropMax exactly when S >= (PropMax + 1) * 2^kp. It runs beside the shift.
+    upper_limit = (limit_t'(PropMax) + limit_t'(1)) <<< kp;
+    lower_limit = -(limit_t'(PropMax) <<< kp);
+    prop_shifted = PropW'(gated_sum >>> kp);
+    if (!gate && (limit_t'(detector_sum) >= upper_limit)) begin
       prop = PropW'(PropMax);
-    end else if (prop_shifted < -SumW'(PropMax)) begin
+    end else if (!gate && (limit_t'(detector_sum) < lower_limit)) begin
       prop = -PropW'(PropMax);
     end else begin
-      prop = PropW'(prop_shifted);
+      prop = prop_shifted;
     end
 
     // Kept out of a conditional with an unsigned zero, which would turn the
@@ -363,51 +372,56 @@ module nrx_cdr
   end
 
   // FREQUENCY SEARCH
-  logic                     search_active_q;
-  logic                     search_locked_q;
-  logic        [DwellW-1:0] dwell_q;
-  logic        [ FailW-1:0] fail_q;
-  logic        [ FreqW-2:0] grid_mag_q;
-  logic                     grid_neg_q;
-  logic        [DwellW-1:0] dwell_last;
-  logic        [ FailW-1:0] fail_add;
-  logic        [   FailW:0] fail_sum;
-  logic        [ FailW-1:0] fail_next;
-  logic                     dwell_done;
-  logic        [ FreqW-1:0] grid_next_mag;
-  logic                     grid_next_neg;
-  logic signed [ FreqW-1:0] grid_value;
-  logic                     search_load;
+  logic              search_active_q;
+  logic              search_locked_q;
+  logic [DwellW-1:0] dwell_q;
+  logic [ FailW-1:0] fail_q;
+  logic [ FreqW-2:0] grid_mag_q;
+  logic              grid_neg_q;
+  logic [DwellW-1:0] dwell_last;
+  logic              fail_half;
+  logic [ FailW-1:0] fail_word;
+  logic [ FailW-1:0] fail_add;
+  logic              fail_over;
+  logic [   FailW:0] fail_sum;
+  logic [ FailW-1:0] fail_next;
+  logic              dwell_done;
+  logic [ FreqW-2:0] grid_next_mag;
+  logic              grid_next_neg;
+  logic              search_load;
 
   always_comb begin
     dwell_last = (ctrl_i.search_dwell == '0) ? '0 : ctrl_i.search_dwell - 1'b1;
     dwell_done = (dwell_q >= dwell_last);
 
-    fail_add   = '0;
-    if (dwell_q >= (ctrl_i.search_dwell >> 1)) begin
-      fail_add = valid_s9_q ? FailW'(fail_count_q) : FailW'(P);
-    end
+    fail_half = dwell_q >= (ctrl_i.search_dwell >> 1);
+    fail_word = valid_s9_q ? FailW'(fail_count_q) : FailW'(P);
+    fail_add = fail_half ? fail_word : '0;
     fail_sum = {1'b0, fail_q} + {1'b0, fail_add};
     fail_next = fail_sum[FailW] ? '1 : fail_sum[FailW-1:0];
 
-    grid_next_mag = {1'b0, grid_mag_q};
+    // The limit is below the saturated count, so the lock test can use the
+    // unsaturated sum. Both outcomes are formed beside the dwell compares.
+    fail_over = fail_half ?
+        ({1'b0, fail_q} + {1'b0, fail_word}) > (FailW + 1)'(ctrl_i.lock_limit) :
+        fail_q > FailW'(ctrl_i.lock_limit);
+
+    grid_next_mag = grid_mag_q;
     grid_next_neg = 1'b0;
     if (grid_mag_q == '0) begin
-      grid_next_mag = FreqW'(ctrl_i.search_step);
+      grid_next_mag = (FreqW - 1)'(ctrl_i.search_step);
     end else if (!grid_neg_q) begin
       grid_next_neg = 1'b1;
     end else if (grid_mag_q + FreqW'(ctrl_i.search_step) > FreqW'(FreqMax)) begin
       grid_next_mag = '0;
     end else begin
-      grid_next_mag = grid_mag_q + FreqW'(ctrl_i.search_step);
+      grid_next_mag = grid_mag_q + (FreqW - 1)'(ctrl_i.search_step);
     end
-    grid_value  = grid_next_neg ? -$signed(grid_next_mag) : $signed(grid_next_mag);
 
     search_load = 1'b0;
     if (ctrl_i.search && !search_active_q) begin
       search_load = 1'b1;
-    end else if (ctrl_i.search && !search_locked_q && dwell_done &&
-                 (fail_next > FailW'(ctrl_i.lock_limit))) begin
+    end else if (ctrl_i.search && !search_locked_q && dwell_done && fail_over) begin
       search_load = 1'b1;
     end
   end
@@ -437,10 +451,10 @@ module nrx_cdr
       if (dwell_done) begin
         dwell_q <= '0;
         fail_q  <= '0;
-        if (fail_next <= FailW'(ctrl_i.lock_limit)) begin
+        if (!fail_over) begin
           search_locked_q <= 1'b1;
         end else begin
-          grid_mag_q <= grid_next_mag[FreqW-2:0];
+          grid_mag_q <= grid_next_mag;
           grid_neg_q <= grid_next_neg;
         end
       end else begin
@@ -468,6 +482,7 @@ module nrx_cdr
   logic signed [     FreqW-1:0] freq_next;
   logic signed [     FreqW-1:0] freq_write_next;
   logic signed [     FreqW-1:0] grid_next;
+  logic        [     FreqW-1:0] grid_step_sum;
   logic signed [     FreqW-1:0] freq_hold_next;
   nrx_wrap_t                    wrap_next;
   nrx_wrap_t                    wrap_q;
@@ -497,7 +512,21 @@ module nrx_cdr
     // frequency stays in range from any search state. Every candidate is
     // clamped before the choice, so the late search decision only selects.
     freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
-    grid_next = clamp_freq(search_active_q ? NRX_CDR_REG_W'(grid_value) : '0);
+    // The next grid point, clamped case by case: a first step is below the
+    // limit, and a step up is taken only when it stays within it, so only
+    // the flipped point needs the clamp, and that from the register alone.
+    grid_step_sum = {1'b0, grid_mag_q} + FreqW'(ctrl_i.search_step);
+    if (!search_active_q) begin
+      grid_next = '0;
+    end else if (grid_mag_q == '0) begin
+      grid_next = FreqW'(ctrl_i.search_step);
+    end else if (!grid_neg_q) begin
+      grid_next = clamp_freq(-NRX_CDR_REG_W'(grid_mag_q));
+    end else if (grid_step_sum > FreqW'(FreqMax)) begin
+      grid_next = '0;
+    end else begin
+      grid_next = grid_step_sum;
+    end
 
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q);
     if (ctrl_i.search) begin

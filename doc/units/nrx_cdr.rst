@@ -459,9 +459,13 @@ weight, and reduces the digit rows of each group of G slots, with the boundary
 product in group 0, by full adders to a sum row and a carry row. No
 carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
 to two the same way, adds them, and applies the gate, the shifts and the
-clamp. Edge 10 holds one three-input add of 24 bits and the frequency clamp.
-The candidate frequencies (written value, grid value, accumulated value) are
-each clamped before the search decision selects one of them.
+clamp. The clamp of the proportional term compares the unshifted sum with
+the limits shifted by kp, which is the same test because the shift rounds
+down, so it runs beside the shift. Edge 10 holds one three-input add of 24
+bits and the frequency clamp. The candidate frequencies (written value, grid
+value, accumulated value) are each clamped before the search decision selects
+one of them, and the lock test of the search compares the unsaturated failure
+sum with ``lock_limit``, for both increments, beside the dwell compares.
 
 The measured figures are in the synthesis notes (Synthesis and timing).
 
