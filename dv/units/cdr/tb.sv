@@ -596,6 +596,22 @@ module tb;
     if (step == 6'd4 || step == 6'd60) step_four++;
   endfunction
 
+  // The port reset must hold every output at the reference's reset state
+  function automatic void check_reset(int g);
+    checks++;
+    if (code !== NRX_CODE_W'(theta >> Frac) || stat.phase !== NRX_CDR_REG_W'(theta) || $signed(
+            stat.freq
+        ) !== freq || wrap.event_valid !== wrap_valid || stat.search_locked !== search_locked ||
+            (!edge_dp_rst[g] && stat.low_density !== low_density_flag)) begin
+      errors++;
+      if (errors <= 10) begin
+        $error("edge %0d in port reset: code %0d phase %0d freq %0d wrap %b locked %b low %b", g,
+               code, stat.phase, $signed(stat.freq), wrap.event_valid, stat.search_locked,
+               stat.low_density);
+      end
+    end
+  endfunction
+
   initial begin
     logic [NRX_CODE_W-1:0] code_before;
     int code_at_step;
@@ -614,6 +630,7 @@ module tb;
       #0.1;
       if (!edge_rst[cycle]) begin
         reference_reset();
+        check_reset(cycle);
       end else begin
         reference_edge(cycle);
         if (edge_rst[cycle-1]) check_edge(cycle, code_before);
