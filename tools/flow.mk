@@ -23,6 +23,7 @@ SYNTH_LINT      := $(SYNTH) lint --rules chip --no-latches --portable
 
 # FORMAL
 SBY             ?= sby
+EQY             ?= eqy
 
 # SYNTHESIS, PLACE AND ROUTE, EQUIVALENCE
 PNR             ?= laypnr
