@@ -164,11 +164,11 @@ formal-%:
 # MUTANTS
 mutants:
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list $(TEST_LIST) --sim $(SIM_RUN) \
-	  --out $(BUILD)/mutants --jobs $(JOBS)
+	  --out $(BUILD)/mutants --jobs $(JOBS) --eqy $(EQY)
 
 mutants-ci:
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list $(TEST_LIST) --sim $(SIM_RUN) \
-	  --out $(BUILD)/mutants-ci --jobs $(JOBS) --ci
+	  --out $(BUILD)/mutants-ci --jobs $(JOBS) --eqy $(EQY) --ci
 
 clean:
 	rm -rf $(BUILD)

@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 from types import SimpleNamespace
@@ -33,7 +35,35 @@ def make_tree(root, tree):
             (tree / entry.name).symlink_to(entry)
 
 
-def apply(tree, row):
+def drawn_text(root, table, row):
+    """The row's file as it was when the row was drawn, or None without history."""
+    key = ",".join(row[column] for column in ("id", "unit", "file", "line")) + ","
+    try:
+        relative = table.resolve().relative_to(root).as_posix()
+        commits = subprocess.run(["git", "log", "--reverse", "--format=%H", f"-S{key}", "--",
+                                  relative], cwd=root, capture_output=True, text=True,
+                                 check=True).stdout.split()
+        if not commits:
+            return None
+        return subprocess.run(["git", "show", f"{commits[0]}:{row['file']}"], cwd=root,
+                              capture_output=True, text=True, check=True).stdout
+    except (ValueError, subprocess.CalledProcessError):
+        return None
+
+
+def moved_line(drawn, lines, number, old):
+    """Follow the drawn line through the edits since the draw."""
+    before = drawn.splitlines()
+    after = [line.rstrip("\n") for line in lines]
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, start, end, new_start, _ in matcher.get_opcodes():
+        if tag == "equal" and start < number <= end:
+            moved = new_start + number - start
+            return moved if after[moved - 1].strip() == old else None
+    return None
+
+
+def apply(tree, row, drawn=None):
     """Plant the fault; return a note, or raise LookupError if the line is gone."""
     path = tree / row["file"]
     if not path.is_file():
@@ -43,6 +73,10 @@ def apply(tree, row):
     note = ""
     if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
         matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        # Several lines hold the same text, so the edits since the draw decide
+        if len(matches) > 1 and drawn is not None:
+            moved = moved_line(drawn, lines, number, row["old"])
+            matches = [moved] if moved else []
         if len(matches) != 1:
             raise LookupError(f"{row['file']}:{number} no longer holds the old text"
                               + (f" ({len(matches)} matches elsewhere)" if matches else ""))
@@ -66,14 +100,33 @@ def run_test(test, tree, out, sim, jobs):
     return result
 
 
-def judge(row, tests, root, out, sim):
+def prove(row, proof, gold, gate, out, eqy, timeout):
+    """Run the row's equivalence proof of the unchanged against the planted tree."""
+    folder = out / row["id"] / "equiv"
+    folder.mkdir(parents=True, exist_ok=True)
+    text = proof.read_text().format(gold=gold, gate=gate, equiv=gate / "dv" / "mutants" / "equiv")
+    config = folder / "proof.eqy"
+    config.write_text(text)
+    log = folder / "eqy.log"
+    with open(log, "w") as stream:
+        try:
+            code = subprocess.run([eqy, "-f", "-d", str(folder / "work"), str(config)], cwd=folder,
+                                  stdout=stream, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return False, f"equivalence proof passed the {timeout} s limit (log: {log})"
+    proved = code == 0 and "Successfully proved designs equivalent" in log.read_text()
+    return proved, f"equivalence {'proved' if proved else 'not proved'} (log: {log})"
+
+
+def judge(row, tests, root, out, sim, proofs):
     test = tests.get(row["test"])
     if test is None:
         return "no-test", f"test '{row['test']}' is not in the test list"
     tree = out / row["id"] / "tree"
     make_tree(root, tree)
     try:
-        note = apply(tree, row)
+        note = apply(tree, row, drawn_text(root, proofs.table, row))
     except LookupError as error:
         return "line-gone", str(error)
     result = run_test(test, tree, (out / row["id"] / "tests").resolve(), sim, 1)
@@ -82,6 +135,14 @@ def judge(row, tests, root, out, sim):
         detail = f"{note}; {detail}" if detail else note
     outcome = {"pass": "survived", "fail": "killed", "build": "build-error",
                "timeout": "timeout", "missing": "error"}[result.outcome]
+
+    # A survivor with a proof is equivalent only if the proof passes in this run
+    proof = root / "dv" / "mutants" / "equiv" / f"{row['id']}.eqy"
+    if outcome == "survived" and proof.is_file():
+        proved, detail = prove(row, proof, out / "baseline" / "tree", tree, out, proofs.eqy,
+                               proofs.timeout)
+        if proved:
+            outcome = "equivalent"
     return outcome, detail
 
 
@@ -93,6 +154,8 @@ def main():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--eqy", default="eqy", help="equivalence checker for the proofs")
+    parser.add_argument("--proof-timeout", type=int, default=1800)
     parser.add_argument("--ci", action="store_true", help="only rows with in_ci set")
     parser.add_argument("--ids", default="", help="only these ids, comma separated")
     args = parser.parse_args()
@@ -139,7 +202,9 @@ def main():
         if row not in runnable:
             results[row["id"]] = ("baseline-fail", f"test {row['test']} fails unchanged")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {row["id"]: pool.submit(judge, row, tests, root, out, sim) for row in runnable}
+        proofs = SimpleNamespace(eqy=args.eqy, timeout=args.proof_timeout, table=args.table)
+        futures = {row["id"]: pool.submit(judge, row, tests, root, out, sim, proofs)
+                   for row in runnable}
         for row in runnable:
             results[row["id"]] = futures[row["id"]].result()
 
@@ -151,13 +216,13 @@ def main():
         waived = outcome == "survived" and row["waiver"].strip()
         label = "survived (waived)" if waived else outcome
         counts[label] = counts.get(label, 0) + 1
-        if outcome != "killed" and not waived:
+        if outcome not in ("killed", "equivalent") and not waived:
             failed += 1
         text = f"{label:17} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']} {row['operator']}"
         print(text + (f": {detail}" if detail and outcome != "killed" else ""))
         if waived:
             print(f"    waiver: {row['waiver']}")
-    order = ["killed", "survived", "survived (waived)", "build-error", "timeout", "line-gone",
+    order = ["killed", "equivalent", "survived", "survived (waived)", "build-error", "timeout", "line-gone",
              "no-test", "baseline-fail", "error"]
     print(", ".join(f"{counts.get(name, 0)} {name}" for name in order if counts.get(name) or
                     name in ("killed", "survived")))
