@@ -381,13 +381,13 @@ task automatic cdr_track_from_frequency(real ppm, longint settle_words);
   reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
   if (limit("release_at_rewind", 0.0) != 0.0) cdr_rewind();
   release_word = current_word;
-  $display("loop released at stream word %0d, eye offset %+0.3f UI", release_word,
+  $display("loop released at stream word %0d, eye offset %0.3f UI", release_word,
            cdr_offset_now());
   // the first word sampled with a correction
   repeat (D + 10) @(posedge clk);
-  $display("first corrected word %0d, eye offset %+0.3f UI", current_word, cdr_offset_now());
+  $display("first corrected word %0d, eye offset %0.3f UI", current_word, cdr_offset_now());
   cdr_wait_word(cdr_last_word + settle_words);
-  $display("settled at stream word %0d, eye offset %+0.3f UI", current_word, cdr_offset_now());
+  $display("settled at stream word %0d, eye offset %0.3f UI", current_word, cdr_offset_now());
 endtask
 
 // ACQUISITION
@@ -451,7 +451,7 @@ task automatic test_cdr_acquire(longint seed);
     waited = 0;
     forever begin
       offset = cdr_offset_now();
-      if ($abs(offset - target) <= 0.5 / real'(starts) || waited > 400) break;
+      if (((offset > target) ? offset - target : target - offset) <= 0.5 / real'(starts) || waited > 400) break;
       @(posedge clk);
       waited++;
     end
@@ -497,7 +497,7 @@ task automatic test_cdr_acquire(longint seed);
       block_errors = 0;
       for (int w = 0; w < 128; w++) block_errors += cdr_word_errors[(cdr_last_word-w)%CDR_DEPTH];
       fail($sformatf(
-           "start %0d at %+0.3f UI (%0.0f ppm): no lock within %0d words (search %s at %+0.1f ppm, frequency now %+0.1f ppm), SER %0.3f over the last 128 words, eye offset %+0.3f UI",
+           "start %0d at %0.3f UI (%0.0f ppm): no lock within %0d words (search %s at %0.1f ppm, frequency now %0.1f ppm), SER %0.3f over the last 128 words, eye offset %0.3f UI",
            start,
            offset,
            cdr_ppm,
@@ -521,7 +521,7 @@ task automatic test_cdr_acquire(longint seed);
            ));
     end
     $display(
-        "start %0d: phase %+0.3f UI, search passed after %0d words at %+0.1f ppm, lock after %0d words",
+        "start %0d: phase %0.3f UI, search passed after %0d words at %0.1f ppm, lock after %0d words",
         start, offset, switch_word - release_word, search_ppm, clean_since - release_word);
   end
   $display("acquisition at %0.0f ppm: %0d starts, worst lock %0d words against %0d", cdr_ppm,
@@ -598,7 +598,7 @@ task automatic test_cdr_one_level(longint seed);
   offset = cdr_offset_now();
   reg_read("cdr.FREQ", value);
   $display(
-      "one level: run starts at stream word %0d, frequency %+0.3f ppm for a line at %+0.1f ppm, eye offset %+0.3f UI",
+      "one level: run starts at stream word %0d, frequency %0.3f ppm for a line at %0.1f ppm, eye offset %0.3f UI",
       run_word, cdr_freq_ppm(value), cdr_ppm, offset);
 
   // the code must move through the run
@@ -611,7 +611,7 @@ task automatic test_cdr_one_level(longint seed);
     code_before = interp_code;
   end
   while (current_word < run_word + run_length - 1 && cdr_monitor_on) @(posedge clk);
-  $display("one level: last word of the run at eye offset %+0.3f UI", cdr_offset_now());
+  $display("one level: last word of the run at eye offset %0.3f UI", cdr_offset_now());
   cdr_wait_word(run_word + run_length + longint'(limit("after_words", 300.0)));
   cdr_strict = 1'b0;
   cdr_report("one level");
@@ -760,7 +760,7 @@ task automatic test_cdr_loop_latency(longint seed);
     end
     latency = code_edge - input_edge;
     $display(
-        "step %0d at word %0d (%+0.2f UI): input edge %0d, code loaded at edge %0d, %0d edges, quiet %0d edges before",
+        "step %0d at word %0d (%0.2f UI): input edge %0d, code loaded at edge %0d, %0d edges, quiet %0d edges before",
         i, step_word, cdr_step_amount[i], input_edge, code_edge, latency, quiet);
     if (quiet >= 16) begin
       used++;

@@ -420,9 +420,6 @@ task automatic test_link(longint seed);
   end
 endtask
 
-// The clock-recovery tests use $abs and the %+ format, which the coverage
-// build refuses, so that build leaves them out and stops on their names.
-`ifndef VERILATOR
 `include "nrx_tb_cdr_tests.svh"
 
 task automatic run_cdr_test(string test, longint seed);
@@ -437,11 +434,6 @@ task automatic run_cdr_test(string test, longint seed);
     default: $fatal(1, "unknown test %s", test);
   endcase
 endtask
-`else
-task automatic run_cdr_test(string test, longint seed);
-  $fatal(1, "unknown test %s (clock-recovery tests are left out of this build)", test);
-endtask
-`endif
 
 `include "nrx_tb_dyn_tests.svh"
 
