@@ -28,11 +28,10 @@ module nrx_mlse_window
 
   typedef logic [MetricW-1:0] metric_t;
   typedef logic [NRX_METRIC_W-1:0] window_t;
-  typedef logic [States-1:0][States-1:0][MetricW-1:0] matrix_t;
   typedef logic [States-1:0][MetricW-1:0] vector_t;
-  typedef logic [SubBlock-1:0][States-1:0][States-1:0][MetricW-1:0] matrices_t;
   typedef logic [Nodes-1:0][States-1:0][States-1:0][NRX_SYM_W-1:0] args_t;
   typedef logic [SubBlock-1:0][States-1:0][NRX_METRIC_W-1:0] sums_t;
+  typedef logic [SubBlock-1:0][States-1:0][States-1:0][MetricW-1:0] matrices_t;
 
   typedef struct packed {
     window_t          value;
@@ -51,13 +50,16 @@ module nrx_mlse_window
     return (second < first) ? second : first;
   endfunction
 
-  function automatic window_t wmax(window_t first, window_t second);
-    return (second < first) ? first : second;
-  endfunction
-
-  // The earlier index keeps a tie.
-  function automatic pick_t pick(pick_t first, pick_t second);
-    return (second.value < first.value) ? second : first;
+  function automatic logic exactly_one(logic [States-1:0] bits);
+    logic seen;
+    logic twice;
+    seen  = 1'b0;
+    twice = 1'b0;
+    for (int i = 0; i < States; i++) begin
+      twice |= seen & bits[i];
+      seen |= bits[i];
+    end
+    return seen & !twice;
   endfunction
 
   // VALID PIPELINE
@@ -103,35 +105,34 @@ module nrx_mlse_window
     arg_12_q    <= arg_i;
   end
 
-  // EDGE 13: WINDOW SUMS
-  // sum[k][x] is the best window metric with symbol x at own slot k.
-  sums_t               sum_d;
-  sums_t               sum_q;
+  // EDGE 13: FORWARD AND BACKWARD METRICS
+  // The two metrics are registered apart and summed at edge 14. An add after
+  // the minima does not fit in edge 13, while at edge 14 its carry chain
+  // overlaps the one of the margin differences.
+  sums_t               forward_d;
+  sums_t               backward_d;
+  sums_t               forward_q;
+  sums_t               backward_q;
   window_t [Pairs-1:0] pair_d;
   window_t [Pairs-1:0] pair_q;
   args_t               arg_13_q;
 
   always_comb begin
-    window_t forward;
-    window_t backward;
-    window_t candidate;
+    window_t [States-1:0] head;
+    window_t [States-1:0] tail;
     for (int k = 0; k < SubBlock; k++) begin
       for (int x = 0; x < States; x++) begin
-        forward = '1;
-        for (int p = 0; p < States; p++) begin
-          candidate = window_t'(alpha_q[p]) + window_t'(prefix_12_q[k][p][x]);
-          forward   = wmin(forward, candidate);
+        for (int m = 0; m < States; m++) begin
+          head[m] = window_t'(alpha_q[m]) + window_t'(prefix_12_q[k][m][x]);
+          tail[m] = (k == SubBlock - 1) ? window_t'(0) :
+              window_t'(suffix_12_q[k+1][x][m]) + window_t'(beta_q[m]);
         end
+        forward_d[k][x] = wmin(wmin(head[0], head[1]), wmin(head[2], head[3]));
         if (k == SubBlock - 1) begin
-          backward = window_t'(beta_q[x]);
+          backward_d[k][x] = window_t'(beta_q[x]);
         end else begin
-          backward = '1;
-          for (int q = 0; q < States; q++) begin
-            candidate = window_t'(suffix_12_q[k+1][x][q]) + window_t'(beta_q[q]);
-            backward  = wmin(backward, candidate);
-          end
+          backward_d[k][x] = wmin(wmin(tail[0], tail[1]), wmin(tail[2], tail[3]));
         end
-        sum_d[k][x] = forward + backward;
       end
     end
     for (int p = 0; p < States; p++) begin
@@ -143,50 +144,104 @@ module nrx_mlse_window
   end
 
   always_ff @(posedge clk_i) begin
-    sum_q    <= sum_d;
-    pair_q   <= pair_d;
-    arg_13_q <= arg_12_q;
+    forward_q  <= forward_d;
+    backward_q <= backward_d;
+    pair_q     <= pair_d;
+    arg_13_q   <= arg_12_q;
   end
 
   // EDGE 14: MARGINS AND BEST PAIR
   // The decision lies on a best path, so its margin is the second smallest
-  // of the four sums minus the smallest, whichever symbol wins a tie.
-  logic    [SubBlock-1:0][NRX_MARGIN_W-1:0] margin_d;
-  logic    [SubBlock-1:0][NRX_MARGIN_W-1:0] margin_q;
-  window_t [SubBlock-1:0]                   best_d;
-  pick_t                                    pair_best;
-  logic    [   PairW-1:0]                   pair_index_q;
-  window_t                                  best_q;
-  args_t                                    arg_14_q;
+  // of the four sums minus the smallest, whichever symbol wins a tie. All
+  // differences are formed at once and the ranks only steer the result.
+  sums_t                                  sum;
+  logic  [SubBlock-1:0][NRX_MARGIN_W-1:0] margin_d;
+  logic  [SubBlock-1:0][NRX_MARGIN_W-1:0] margin_q;
 
+  // sum[k][x] is the best window metric with symbol x at own slot k.
   always_comb begin
-    window_t low_01;
-    window_t high_01;
-    window_t low_23;
-    window_t high_23;
-    window_t second;
-    window_t gap;
     for (int k = 0; k < SubBlock; k++) begin
-      low_01 = wmin(sum_q[k][0], sum_q[k][1]);
-      high_01 = wmax(sum_q[k][0], sum_q[k][1]);
-      low_23 = wmin(sum_q[k][2], sum_q[k][3]);
-      high_23 = wmax(sum_q[k][2], sum_q[k][3]);
-      best_d[k] = wmin(low_01, low_23);
-      second = wmin(wmax(low_01, low_23), wmin(high_01, high_23));
-      gap = second - best_d[k];
-      margin_d[k] = (gap > window_t'(MarginMax)) ? NRX_MARGIN_W'(MarginMax) : gap[NRX_MARGIN_W-1:0];
+      for (int x = 0; x < States; x++) begin
+        sum[k][x] = forward_q[k][x] + backward_q[k][x];
+      end
     end
   end
 
   always_comb begin
-    pick_t level[2*Pairs-1];
-    for (int n = 0; n < Pairs; n++) begin
-      level[Pairs-1+n] = '{value: pair_q[n], index: PairW'(n)};
+    logic [States-1:0][States-1:0][NRX_METRIC_W:0] diff;
+    logic [States-1:0][States-1:0] precede;
+    logic [States-1:0] first;
+    logic [States-1:0] second;
+    logic [States-1:0] ahead;
+    window_t gap;
+    for (int k = 0; k < SubBlock; k++) begin
+      diff = '0;
+      precede = '0;
+      for (int i = 0; i < States; i++) begin
+        for (int j = 0; j < States; j++) begin
+          if (i != j) begin
+            diff[i][j] = {1'b0, sum[k][i]} - {1'b0, sum[k][j]};
+          end
+        end
+      end
+
+      // ranks, the lower symbol first on a tie
+      for (int i = 0; i < States; i++) begin
+        for (int j = 0; j < States; j++) begin
+          if (i < j) begin
+            precede[i][j] = !diff[j][i][NRX_METRIC_W];
+          end else if (i > j) begin
+            precede[i][j] = diff[i][j][NRX_METRIC_W];
+          end
+        end
+      end
+      for (int i = 0; i < States; i++) begin
+        for (int j = 0; j < States; j++) begin
+          ahead[j] = (i != j) && precede[j][i];
+        end
+        first[i]  = (ahead == '0);
+        second[i] = exactly_one(ahead);
+      end
+
+      gap = '0;
+      for (int i = 0; i < States; i++) begin
+        for (int j = 0; j < States; j++) begin
+          if (i != j && second[i] && first[j]) begin
+            gap |= diff[i][j][NRX_METRIC_W-1:0];
+          end
+        end
+      end
+      margin_d[k] = (gap > window_t'(MarginMax)) ? NRX_MARGIN_W'(MarginMax) : gap[NRX_MARGIN_W-1:0];
     end
-    for (int n = Pairs - 2; n >= 0; n--) begin
-      level[n] = pick(level[2*n+1], level[2*n+2]);
+  end
+
+  // A pair wins when it is below every earlier pair and no later pair is
+  // below it, so the earlier index keeps a tie.
+  logic    [Pairs-1:0] pair_win;
+  pick_t               pair_best;
+  logic    [PairW-1:0] pair_index_q;
+  window_t             best_q;
+  args_t               arg_14_q;
+
+  always_comb begin
+    pair_win  = '0;
+    pair_best = '0;
+    for (int i = 0; i < Pairs; i++) begin
+      pair_win[i] = 1'b1;
+      for (int j = 0; j < Pairs; j++) begin
+        if (j < i) begin
+          pair_win[i] &= (pair_q[i] < pair_q[j]);
+        end else if (j > i) begin
+          pair_win[i] &= !(pair_q[j] < pair_q[i]);
+        end
+      end
     end
-    pair_best = level[0];
+    for (int i = 0; i < Pairs; i++) begin
+      if (pair_win[i]) begin
+        pair_best.value |= pair_q[i];
+        pair_best.index |= PairW'(i);
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -256,6 +311,10 @@ module nrx_mlse_window
     return ok;
   endfunction
 
+  function automatic logic single_win(logic [Pairs-1:0] wins);
+    return (wins != '0) && ((wins & (wins - 1'b1)) == '0);
+  endfunction
+
   // Every slot sees the same best window metric as the combine.
   function automatic logic best_agrees(window_t [SubBlock-1:0] best, window_t total);
     logic ok;
@@ -266,17 +325,27 @@ module nrx_mlse_window
     return ok;
   endfunction
 
+  window_t [SubBlock-1:0] best_d;
   window_t [SubBlock-1:0] best_14_q;
+
+  always_comb begin
+    for (int k = 0; k < SubBlock; k++) begin
+      best_d[k] = wmin(wmin(sum[k][0], sum[k][1]), wmin(sum[k][2], sum[k][3]));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     best_14_q <= best_d;
   end
 
   sum_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_13_q || sums_in_range(sum_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_13_q || sums_in_range(sum));
 
   pair_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_13_q || pairs_in_range(pair_q));
+
+  pair_win_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_13_q || single_win(pair_win));
 
   best_metric_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_14_q || best_agrees(

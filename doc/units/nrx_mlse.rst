@@ -224,11 +224,18 @@ architecture notes (section Words, slots and latency).
    * - 12
      - alpha and beta of every sub-block
    * - 13
-     - C(p, q), and F(k, x) + G(k, x) for every own slot
+     - C(p, q), and F(k, x) and G(k, x) for every own slot
    * - 14
      - margins (saturated at 1023) and the best pair (p, q)
    * - 15
      - decisions from the tree descent, flags, valid
+
+F and G are registered apart and summed at edge 14. There the margin of a
+slot is taken from all twelve differences of its four sums at once, and the
+ranks of the sums only select the difference of the second smallest and the
+smallest. The best pair is found the same way from the 120 comparisons of the
+16 values of C. A pair is taken when it is below every earlier pair and no
+later pair is below it, which is the tie order of the combine.
 
 For S below 16 the tree levels log2(S)+1 to 4 only pass the results on, so N
 does not depend on P or S. ``ctrl_i.margin`` is read at edge 15. The valid bit
