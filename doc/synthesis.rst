@@ -227,8 +227,46 @@ the register alone. A first version without the last step left ``count_q`` at
 -12.6 ps in the unit run, because synthesis built the 32-bit add as a ripple
 with the saturation at its end.
 
-MLSE (``make synth-unit UNIT=nrx_mlse``) had not finished when this note was
-written, and has no figures here.
+MLSE (``make synth-unit UNIT=nrx_mlse``), under the transition limit:
+1,891,857 cells, 291,766 registers, 252,313 um2. Worst slack +67.3 ps
+(``u_window.backward_q``), layout estimate +1.0 ps (``alpha_q`` to
+``forward_q``). The window and segment stages are listed below, and every
+other stage has more than 800 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Register
+     - Worst slack (ps)
+   * - 7 to 10
+     - segment ``suffix_q``, ``prefix_q``, ``arg_q``
+     - +144.9, +151.8, +184.0
+   * - 12
+     - ``beta_q``, ``alpha_q``
+     - +893.1, +897.7
+   * - 13
+     - ``backward_q``, ``forward_q``, ``pair_q``
+     - +67.3, +79.1, +945.9
+   * - 14
+     - ``margin_q``, ``pair_index_q``
+     - +295.1, +1136.2
+   * - 15
+     - ``symbol_q``, ``flag_q``
+     - +1078.8, +1771.8
+
+Before the window change the same run gave 1,895,521 cells, -136.0 ps at
+``margin_q`` (from ``sum_q``), -124.1 ps at ``pair_index_q`` and -43.5 ps at
+``sum_q`` (from ``alpha_q`` and ``beta_q``), with a layout estimate of
++1.1 ps. In this unit synthesis builds the compares and adds as ripple
+chains, so every compare or add in series costs a whole chain. The forward
+and backward metrics are now registered apart at edge 13 and summed at edge
+14, where the margins come from all differences of the four sums at once and
+the best pair from all its comparisons at once. A first version that added alpha and beta to the prefix
+and suffix entries at edge 12 and kept the sums at edge 13 left ``sum_q`` at
+-152.4 ps (from the new edge 12 registers through the minima and the add),
+so it was not kept. The long-reach build under Full builds was run before the
+window change.
 
 Full builds
 -----------
@@ -292,8 +330,8 @@ others were measured before it was added. With the limit, and with no change
 to the RTL, the FFE unit run (``make synth-unit UNIT=nrx_ffe``) gives 454,503
 cells and 68,082 um2, and meets on both figures: endpoint timing +29.2 ps
 (``group_q``), layout estimate +8.9 ps, ``y_q`` +708.8 ps. The look-ahead
-DFE, level tables, demap and MLSE units and the long-reach build must still
-be measured under the limit.
+DFE, level tables and demap units and the long-reach build must still be
+measured under the limit.
 
 We also tried group sums of two taps in place of four in the FFE, without the
 limit. That left the edge 4 stage at -22.5 ps with 67% more registers, so it
