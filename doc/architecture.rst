@@ -155,10 +155,10 @@ gives the edge at which each step registers its result.
    * - MLSE boundary vectors
      - 12
      -
-   * - MLSE forward and backward metrics, window sums
+   * - MLSE forward and backward metrics
      - 13
      -
-   * - MLSE margins, best boundary pair
+   * - MLSE window sums, margins, best boundary pair
      - 14
      -
    * - MLSE tree descent, reliability flags
