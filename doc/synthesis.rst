@@ -311,15 +311,20 @@ before the grid change gave -111.9 ps at ``u_cdr.freq_q`` (from the register
 block's control fields through the grid step). The low-latency build is
 about 480,000 cells, not a million.
 
-Long-reach build (``make synth-nrx_top_lr``), under the transition limit:
-2,561,222 cells, 316,274 registers, 346,906 um2. Worst slack -149.4 ps
-(``g_mlse.u_mlse.g_window[5].u_window.margin_q``, from its ``sum_q``), layout
-estimate -8.1 ps (MLSE window ``beta_q`` to ``sum_q``). **Fails** on both
-figures. The stages under 0 ps are the MLSE window (``margin_q`` -149.4,
-``pair_index_q`` -146.0, ``sum_q`` -85.7) and the sub-ADC gain loop
-(``gain_q`` -36.9 and ``gain_acc_q`` -5.8, from ``gain_dir_q``). The clock
-recovery has +142.9 ps at ``group_q`` and +165.1 ps at ``prop_q``,
-``x_sample_q`` has +44.9 ps, and the register block has more than 370 ps.
+Long-reach build (``make synth-nrx_top_lr``), under the transition limit,
+after the MLSE window change: 2,551,835 cells, 322,388 registers,
+347,041 um2. Worst slack -122.7 ps (``u_adc_if.gain_q``, from
+``gain_dir_q``), layout estimate +0.5 ps. **Fails** on the endpoint figure.
+The stages under 0 ps are the sub-ADC gain loop (``gain_q`` -122.7,
+``gain_acc_q`` -69.1), the sub-ADC skew sum (``skew_sum_q`` -11.1) and the
+clock-recovery edge 9 (``integ_q`` -22.2, ``prop_q`` -17.7). The MLSE window
+meets, with +81.8 ps at ``forward_q`` as its worst stage, and
+``x_sample_q`` has +22.7 ps.
+
+The run before the MLSE window change gave 2,561,222 cells and -149.4 ps at
+``g_mlse.u_mlse.g_window[5].u_window.margin_q``, with the gain loop at
+-36.9 ps. The gain loop moves by about 90 ps between the two runs without any
+change to its RTL.
 
 Open timing work
 ----------------
@@ -345,6 +350,7 @@ unit. Still open:
 - clock recovery edge 9 (``prop_q``, ``integ_q``), -56.7 ps in the unit run
   and +188.0 ps in the low-latency build, with a proposed fix under the unit
   results
-- the long-reach build: the MLSE window stages and the sub-ADC gain loop
-  (see Full builds). The gain loop path was not changed, and it also failed
-  once in a low-latency run (-34.8 ps) that met in the later ones.
+- the long-reach build: the sub-ADC gain loop, the skew sum and the
+  clock-recovery edge 9 (see Full builds). The gain loop path was not
+  changed, and it also failed once in a low-latency run (-34.8 ps) that met
+  in the later ones.
