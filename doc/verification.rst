@@ -416,9 +416,10 @@ The tests marked CI in the table run with ``make test TESTS=<name>`` and the
 ones marked slow with ``make test TEST_LIST=dv/tests_slow.list TESTS=<name>``.
 The figures come from single seeds while other jobs shared the machine. The
 rows of ``top_cdr_acquire_lr_m200``, the stay-put runs, the jitter runs other
-than ``top_cdr_jitter_lr_1mhz`` and the two long-reach one-level runs at
-+200 ppm on the outer level were measured with the regrouped detector sum. The
-other rows come from earlier runs and were not repeated.
+than ``top_cdr_jitter_lr_1mhz`` were measured with the regrouped detector sum,
+and the two long-reach one-level runs at +200 ppm on the outer level with the
+rounded integral term. The other rows come from earlier runs and were not
+repeated.
 
 .. list-table::
    :header-rows: 1
@@ -452,15 +453,15 @@ other rows come from earlier runs and were not repeated.
        +200 ppm, all flagged, no unflagged repeat or drop
    * - ``top_cdr_one_level_lr_p200_outer``
      - CI
-     - known issue
-     - run from word 600, frequency register +200.614 ppm at its start, eye
-       offset -0.015 UI at its start and -0.169 UI at its end, 2 symbol
-       errors after the run (see below)
+     - passed
+     - run from word 600, frequency register +200.270 ppm at its start, eye
+       offset -0.015 UI at its start and -0.075 UI at its end, 66 wraps,
+       all flagged, 2 symbol errors, both in slip windows
    * - ``top_cdr_one_level_lr_p200_outer_settled``
      - CI
      - passed
-     - run from word 4,000, frequency register +200.458 ppm at its start,
-       eye offset -0.006 UI at its start and -0.129 UI at its end, 66 wraps,
+     - run from word 4,000, frequency register +200.007 ppm at its start,
+       eye offset -0.006 UI at its start and -0.019 UI at its end, 66 wraps,
        all flagged, 6 symbol errors, all in slip windows
    * - ``top_cdr_loop_latency_ll``, ``top_cdr_loop_latency_lr``
      - CI
@@ -546,57 +547,28 @@ Drift over a run of one level
 
 While the detector is gated, the phase accumulator moves by the frequency
 register alone, so the instant drifts by the frequency error the run starts
-with. The integral shift floors, so it adds half an LSB less than the exact
-quotient on average. The loop makes up for it with a mean detector sum of about
-2^(ki-1) and carries the difference in the proportional path, which leaves the
-frequency register 2^(ki-kp-1) = 256 LSB below the line at the slow setting
-(0.48 ppm, with the instant drifting early). This matches the register in the
-stay-put runs at 0 ppm (-182 to -351 LSB) and in the settled one-level run
-(+200.458 ppm for a line at +200 ppm). Over 2,000 gated words it moves the
-instant 7.8 code steps (0.12 UI) early whatever the line's frequency.
+with. With a floored integral shift the loop settled with the register
+2^(ki-kp-1) = 256 LSB below the line at the slow setting (0.48 ppm), which
+moved the instant 0.12 UI early over 2,000 gated words. That matched the
+stay-put runs at 0 ppm (-182 to -351 LSB) and the settled one-level run
+(+200.458 ppm for a line at +200 ppm). The integral term now rounds half up.
+The settled run starts at +200.007 ppm and drifts 0.013 UI. The stay-put runs
+were not repeated.
 
 ``top_cdr_one_level_lr_p200_outer`` starts its run 596 words after the loop
 was released with a +0.10 UI offset. The integral path has not settled by
-then, so the register is 0.61 ppm off and the instant ends the run 0.15 UI
-early. The first symbols after the run are sampled on the falling edge from
-the outer level. We replayed the trace through the model and refitted the
-channel to the ADC words:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Line symbol (after level 3)
-     - y as sampled
-     - y at the eye centre
-     - Reference for 01, and the threshold
-   * - 332,800
-     - 30
-     - 16.5
-     - 5, 28
-   * - 332,809
-     - 25
-     - 11.3
-     - 5, 28
-
-The MLSE decides 11 on both sampled values, and the DFE on the first. Sampled
-at the eye centre, the same symbols give 01 with at least 11 LSB of margin, so
-neither the MLSE window nor the FFE history after the run is the cause. Of the 11.5 LSB between the
-centre value of symbol 332,800 and its reference, about 6 LSB come from the
-ADC clipping the run (150 LSB at the ADC) and about 6 LSB from the channel
-tail beyond the FFE span. The settled variant starts the same run at word 4,000
-with only the floor bias left, ends it 0.12 UI early and passes.
+then, so the register is 0.27 ppm fast and the instant ends the run 0.075 UI
+early. With the floor the register was 0.61 ppm fast, the instant ended the
+run 0.17 UI early, and the first symbol after the run and the tenth (line
+symbols 332,800 and 332,809, gray 01) came out as 11. Sampled at the eye
+centre, those symbols give 01 with at least 11 LSB of margin. Of the 11.5 LSB
+between the centre value of symbol 332,800 and its reference, about 6 LSB
+come from the ADC clipping the run (150 LSB at the ADC) and about 6 LSB from
+the channel tail beyond the FFE span, so the test has little margin for drift.
 
 Known issues
 ~~~~~~~~~~~~
 
-- ``top_cdr_one_level_lr_p200_outer``: long reach, 12 dB, no noise,
-  +200 ppm, 2,000 words of the outer level (gray 3) from word 600. The first
-  symbol after the run and the tenth (line symbols 332,800 and 332,809, gray
-  01) come out as 11, as the bit-accurate model predicts, from the drift
-  described above. The code kept moving and no symbol was lost.
-- The floor of the integral shift leaves a frequency bias of 0.48 ppm, which
-  costs 0.12 UI over a 2,000-word run of one level. Rounding the integral
-  term would remove it. The design is unchanged.
 - ``top_cdr_jitter_lr_1mhz`` and ``top_cdr_jitter_ll_1mhz``: the ratios are
   22 and 28 against a target of 2. Both 20 MHz runs pass.
 - ``top_cdr_target_ll`` and ``top_cdr_target_lr``: the case drives 36 LSB a

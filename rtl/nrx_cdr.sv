@@ -300,7 +300,9 @@ module nrx_cdr
   logic signed [ PropW-1:0] prop_shifted;
   limit_t                   upper_limit;
   limit_t                   lower_limit;
-  logic signed [  SumW-1:0] integ_shifted;
+  logic signed [    SumW:0] integ_twice;
+  logic signed [  SumW-1:0] integ_floor;
+  logic                     integ_round;
   logic signed [ PropW-1:0] prop;
   logic        [CountW-1:0] fail_count;
   logic        [       3:0] kp;
@@ -309,6 +311,7 @@ module nrx_cdr
   logic                     gate;
   logic signed [ PropW-1:0] prop_q;
   logic signed [  SumW-1:0] integ_q;
+  logic                     integ_round_q;  // carry into the frequency sum
   logic        [CountW-1:0] fail_count_q;
   logic                     valid_s9_q;
   logic                     low_density_q;
@@ -347,18 +350,25 @@ module nrx_cdr
       prop = prop_shifted;
     end
 
-    // Kept out of a conditional with an unsigned zero, which would turn the
-    // arithmetic shift into a logical one.
-    integ_shifted = gated_sum >>> ki;
+    // Round half up. The bit below the shift point is kept apart and enters
+    // the frequency sum as its carry, so no add sits ahead of the shift. With
+    // a zero ki the appended zero is that bit. Kept out of a conditional with
+    // an unsigned zero, which would turn the arithmetic shift into a logical
+    // one.
+    integ_twice = $signed({gated_sum, 1'b0}) >>> ki;
+    integ_floor = integ_twice[SumW:1];
+    integ_round = integ_twice[0];
     if (!ctrl_i.integral_en || ctrl_i.search) begin
-      integ_shifted = '0;
+      integ_floor = '0;
+      integ_round = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    prop_q       <= prop;
-    integ_q      <= integ_shifted;
-    fail_count_q <= fail_count;
+    prop_q        <= prop;
+    integ_q       <= integ_floor;
+    integ_round_q <= integ_round;
+    fail_count_q  <= fail_count;
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -528,7 +538,7 @@ module nrx_cdr
       grid_next = grid_step_sum;
     end
 
-    freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q);
+    freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
     if (ctrl_i.search) begin
       freq_hold_next = freq_q;
     end else if (freq_sum > FreqSumW'(FreqMax)) begin

@@ -127,8 +127,9 @@ valid. The detector output of a word is
 Loop filter
 -----------
 
-Both accumulators hold code steps with F = 16 fraction bits. The shifts are
-arithmetic right shifts (floor), with no rounding.
+Both accumulators hold code steps with F = 16 fraction bits. The
+proportional shift is an arithmetic right shift (floor). The integral term
+rounds half up, which for ki = 0 is Sg itself.
 
 .. code-block:: text
 
@@ -136,7 +137,9 @@ arithmetic right shifts (floor), with no rounding.
    PROP_MAX  = 4 * 2^16 - FREQ_MAX = 101083
    FREQ_MAX  = floor(2.4576 * 2^16) = 161061
    prop      = clamp(Sg >>> kp, -PROP_MAX, +PROP_MAX)
-   integ     = (integral_en and not search) ? (Sg >>> ki) : 0
+   integ     = (integral_en and not search) ? round(Sg, ki) : 0
+   round     = (Sg + 2^(ki-1)) >>> ki       ki >= 1
+             = Sg                           ki = 0
 
 FREQ_MAX is the code equivalent of 300 ppm (128 UI x 300e-6 x 64 steps =
 2.4576 steps a word). Because the proportional term is clamped to
@@ -144,6 +147,15 @@ FREQ_MAX is the code equivalent of 300 ppm (128 UI x 300e-6 x 64 steps =
 lies within plus or minus 4 steps, and the integer part of the phase
 accumulator can change by at most 4 a word. We clamp before the sum rather
 than after it so that edge 10 holds a single three-input add.
+
+The integral term accumulates, so a floor there would add half an LSB a
+word less to f on average. The loop would then settle with f about
+2^(ki-kp-1) LSB low (0.48 ppm at the slow setting), and the phase would
+drift by that bias while the detector is gated on low-density words. We keep
+the floor on the proportional term because it does not accumulate. Its bias
+of half an LSB is taken up by f, which settles half an LSB high, and that
+drifts the phase by only 2^-17 steps a word while the detector is gated.
+Rounding it would also put an add ahead of the clamp at edge 9.
 
 At edge 10, with θ the 22-bit unsigned phase accumulator (code in bits 21:16)
 and f the signed frequency accumulator:
@@ -461,8 +473,10 @@ carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
 to two the same way, adds them, and applies the gate, the shifts and the
 clamp. The clamp of the proportional term compares the unshifted sum with
 the limits shifted by kp, which is the same test because the shift rounds
-down, so it runs beside the shift. Edge 10 holds one three-input add of 24
-bits and the frequency clamp. The candidate frequencies (written value, grid
+down, so it runs beside the shift. The integral term is registered as
+Sg >>> ki and bit ki-1 of Sg, and edge 10 adds that bit as the carry of the
+frequency sum, so the rounding puts no add at edge 9. Edge 10 holds one
+three-input add of 24 bits and the frequency clamp. The candidate frequencies (written value, grid
 value, accumulated value) are each clamped before the search decision selects
 one of them, and the lock test of the search compares the unsaturated failure
 sum with ``lock_limit``, for both increments, beside the dwell compares.

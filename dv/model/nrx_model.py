@@ -947,7 +947,9 @@ class Cdr:
         gated = not valid or low or ctrl.freeze or ctrl.manual
         detector = 0 if gated else total
         prop = clamp(detector >> ctrl.kp, CDR_PROP_MAX)
-        integ = detector >> ctrl.ki if ctrl.integral_en and not ctrl.search else 0
+        # the integral term rounds half up so that the frequency settles unbiased
+        half = 1 << ctrl.ki >> 1
+        integ = detector + half >> ctrl.ki if ctrl.integral_en and not ctrl.search else 0
         self.terms = Word(valid, (prop, integ, errors if valid else cfg.par))
         rule = self.timing.cdr_low_density
         if rule == "valid":

@@ -116,7 +116,8 @@ class SerialLoop:
             total, moves, errors, gate = oldest
             signal = 0 if (moves < gate["floor"] or gate["freeze"] or gate["manual"]) else total
             prop = max(-m.CDR_PROP_MAX, min(m.CDR_PROP_MAX, signal // 2 ** gate["kp"]))
-            integ = signal // 2 ** gate["ki"] if gate["integral"] and not gate["search"] else 0
+            integ = ((2 * signal + 2 ** gate["ki"]) // 2 ** (gate["ki"] + 1)
+                     if gate["integral"] and not gate["search"] else 0)
             fails = errors
         self.pending = [self.pending[1], None if word is None else word + (dict(ctrl),)]
 

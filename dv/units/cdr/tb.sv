@@ -330,6 +330,11 @@ module tb;
     return value >>> shift;
   endfunction
 
+  function automatic longint shift_round(longint value, int shift);
+    if (shift == 0) return value;
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
   function automatic void reference_reset();
     theta = 0;
     freq = 0;
@@ -466,7 +471,7 @@ module tb;
         kp = c.fast ? int'(c.kp_fast) : int'(c.kp_slow);
         ki = c.fast ? int'(c.ki_fast) : int'(c.ki_slow);
         ref_prop[w9] = clamp(shift_floor(gated, kp), PropMax);
-        ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_floor(gated, ki)) : 0;
+        ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_round(gated, ki)) : 0;
         ref_valid9[w9] = ref_valid8[w9];
         ref_fail_count[w9] = ref_fails[w9];
         low_density_flag = low;
