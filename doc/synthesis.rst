@@ -148,8 +148,8 @@ rows formed once per sub-ADC (-75.2 ps at ``x_sample_q``, 4% fewer cells)
 and a carry-select final add (-118.0 ps).
 
 Clock recovery (``make synth-unit UNIT=nrx_cdr``), under the transition
-limit: 68,254 cells, 5,797 registers, 9,030 um2. Worst slack -56.7 ps
-(``prop_q``), layout estimate +22.2 ps. **Fails** on endpoint timing at
+limit: 68,233 cells, 5,798 registers, 9,037 um2. Worst slack -51.6 ps
+(``prop_q``), layout estimate +41.0 ps. **Fails** on endpoint timing at
 edge 9.
 
 .. list-table::
@@ -163,16 +163,22 @@ edge 9.
      - +1744.4
    * - detector rows, carry-save group sums (8)
      - ``group_q``
-     - +70.3
+     - +87.8
    * - loop filter (9, 10)
      - ``prop_q``, ``integ_q``, ``freq_q``, ``phase_q``
-     - -56.7, -14.4, +336.0, +620.1
+     - -51.6, -2.6, +198.1, +701.0
    * - frequency search
      - ``grid_mag_q``, ``search_locked_q``
-     - +814.0, +1409.2
+     - +838.4, +1402.4
    * - slicer and density
      - ``slicer_fail_q``, ``toggles_q``
-     - +533.8, +850.0
+     - +476.6, +855.2
+
+These figures include the rounded integral term. The bit below the integral
+shift is registered at edge 9 beside ``integ_q`` and enters the frequency sum
+at edge 10 as its carry. The run before it gave -56.7 ps at ``prop_q``,
+-14.4 ps at ``integ_q``, +336.0 ps at ``freq_q`` and +620.1 ps at
+``phase_q``, with 68,254 cells, 5,797 registers and 9,030 um2.
 
 Before the RTL change the same run gave -198.1 ps at ``group_q`` (from
 ``dec_q[272]``, the port register of the tentative decisions) and -49.9 ps at
@@ -199,9 +205,24 @@ ps with the first version of the change, then -144.1, -8.7 and -56.7 ps
 (the last with the proportional clamp compared on the unshifted sum).
 Synthesis builds the 16-row sum as a chain of full adders sized against the
 layout estimate, so the stage has no margin of its own. It stays open in the
-unit run. A fix that leaves the loop length alone is to register the gated
-sum with kp, ki and the integral enable at edge 9, and shift and clamp at
-edge 10, where ``phase_q`` has about 600 ps to spare.
+unit run.
+
+We tried to register the gated sum with kp, ki and the integral enable at
+edge 9, and shift and clamp at edge 10, which leaves the loop length alone.
+Edge 9 then gave between -6.1 and +28.1 ps (``gated_sum_q``), but edge 10
+failed in every variant, so none was kept:
+
+- shift and clamp at edge 10 as they were: -157.6 ps at ``wrap_q`` from
+  ``kp_q``, through the limit shift, the clamp compare and the phase add
+- the clamp limits shifted at edge 9 and registered: -165.6 ps at
+  ``freq_q`` from ``ki_q``, through the integral shift and the frequency add
+- the shifts also selected by one-hot registers: -79.1 ps at ``phase_q``,
+  from the clamp compare
+- a phase sum formed for each clamp outcome and selected by the compare:
+  -119.4 ps at ``wrap_q``
+
+Synthesis built the clamp compare and the phase add as carry chains in
+series, so the 600 ps that ``phase_q`` had to spare did not cover them.
 
 Level tables (``make synth-unit UNIT=nrx_levels``): 2,709 cells, 910
 registers, 471 um2. Worst slack +672.4 ps (``snap_scaled_q``), layout estimate
@@ -347,9 +368,10 @@ late path starts on a wide net, or whose sums synthesis builds as a chain,
 can move by 100 ps or more between runs after small changes elsewhere in the
 unit. Still open:
 
-- clock recovery edge 9 (``prop_q``, ``integ_q``), -56.7 ps in the unit run
-  and +188.0 ps in the low-latency build, with a proposed fix under the unit
-  results
+- clock recovery edge 9 (``prop_q``, ``integ_q``), -51.6 ps in the unit run
+  and +188.0 ps in the low-latency build before the integral term was
+  rounded. Moving the shift and clamp to edge 10 failed there (see the unit
+  results)
 - the long-reach build: the sub-ADC gain loop, the skew sum and the
   clock-recovery edge 9 (see Full builds). The gain loop path was not
   changed, and it also failed once in a low-latency run (-34.8 ps) that met
