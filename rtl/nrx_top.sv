@@ -256,4 +256,30 @@ module nrx_top
     events.flag = 8'(pcs_word.valid ? $countones(pcs_word.flag) : 0);
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  control_outputs_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !$isunknown(
+      {
+        interp_code_o,
+        vga_code_o,
+        ctle_code_o,
+        pcs_valid_o,
+        pcs_slip_o,
+        pcs_slip_repeat_o,
+        apb_rsp_o.pready,
+        apb_rsp_o.pslverr,
+        irq_o
+      }
+  ));
+
+  // The antecedent samples the synchronized reset too, because the datapath
+  // reset register sees the release one edge after the disable does.
+  datapath_reset_follows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) rst_sync_n && dp_reset_req |=> !dp_rst_n);
+
+  datapath_reset_release_a :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) rst_sync_n && !dp_reset_req |=> dp_rst_n);
+`endif
+
 endmodule
