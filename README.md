@@ -99,7 +99,7 @@ the CI list. The verification and synthesis notes in `doc/` give the details.
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +16.2 ps. Long-reach build -122.7 ps (sub-ADC gain loop): missed. Every unit alone meets except the clock recovery, -51.6 ps at edge 9 | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
 | Simulation speed at P = 128 | | 792 words/s (LL), 443 words/s (LR) | `make sim-speed` |
 | Bit-accurate model speed at P = 128 | | 2,117 words/s (LL), 867 words/s (LR) | `make model-speed` |
-| CI (`make lint test elab`) on a clean clone | aim of 10 minutes | 661 s | `.ci/run` |
+| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 626 s | `.ci/run` |
 
 ## Known issues
 
