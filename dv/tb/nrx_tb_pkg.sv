@@ -2,26 +2,7 @@
 package nrx_tb_pkg;
 
   // REGISTER MAP
-  typedef enum int {
-    NRX_ACC_RW,
-    NRX_ACC_RO,
-    NRX_ACC_W1C,
-    NRX_ACC_W1P,
-    NRX_ACC_RC
-  } nrx_reg_access_e;
-
-  typedef struct {
-    string                   name;
-    logic [11:0]             addr;
-    nrx_reg_access_e access;
-    bit                      mapped;
-    bit                      dp;
-    bit                      strobe;
-    logic [31:0]             mask;
-    logic [31:0]             reset;
-    logic [31:0]             owned[5];
-  } nrx_reg_entry_t;
-
+  `include "nrx_reg_entry.svh"
   `include "nrx_regs_map.svh"
 
   function automatic int find_reg(ref nrx_reg_entry_t map[$], input string name);
