@@ -113,6 +113,15 @@ def parse_list(path):
             raise ListError(f"{where}: {error}") from None
         if not words:
             continue
+        if words[0] == "include":
+            if len(words) != 2:
+                raise ListError(f"{where}: expected include PATH")
+            for test in parse_list(path.parent / words[1]):
+                if test.name in names:
+                    raise ListError(f"{test.where}: test {test.name} is listed twice")
+                names.add(test.name)
+                tests.append(test)
+            continue
         if len(words) < 4:
             raise ListError(f"{where}: expected NAME FILELISTS TOP SEEDS [OPTIONS]")
         name, filelists, top, seeds = words[:4]

@@ -298,9 +298,149 @@ package nrx_pkg;
     logic [7:0] flag;  // reliability flags set in the PCS word
   } nrx_event_t;
 
+  // ADAPTATION
+  localparam int unsigned NRX_GROUPS = 3;
+
+  typedef enum int unsigned {
+    NRX_GROUP_FFE    = 0,  // FFE taps but the main cursor and the first pre-cursor
+    NRX_GROUP_TARGET = 1,  // MLSE target (LR) or DFE tap (LL)
+    NRX_GROUP_LEVELS = 2   // the four level estimates
+  } nrx_group_e;
+
+  typedef struct packed {
+    logic [NRX_GROUPS-1:0]      freeze;         // software freeze per group
+    logic [NRX_GROUPS-1:0][3:0] step;           // step size per group, a right shift
+    logic [15:0]                bank_interval;  // words between bank writes of the engine
+  } nrx_adapt_ctrl_t;
+
+  typedef struct packed {
+    logic [NRX_GROUPS-1:0]                   running;  // effective freeze low
+    logic [NRX_GROUPS-1:0]                   settled;  // group converged, for the sequencer
+    logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] tap;      // accumulator integer parts
+    logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0]    level;
+    nrx_target_t                             target;
+  } nrx_adapt_stat_t;
+
+  // GAIN LOOP AND SIGNAL DETECT
+  localparam int unsigned NRX_CTLE_TABLE = 8;  // CTLE table entries, by the VGA code's top bits
+
+  typedef struct packed {
+    logic                                       enable;       // gain loop runs
+    logic                                       vga_manual;   // vga_code drives the port
+    logic                                       ctle_manual;  // ctle_code drives the port
+    logic [NRX_VGA_W-1:0]                       vga_code;
+    logic [NRX_CTLE_W-1:0]                      ctle_code;
+    logic [NRX_CTLE_TABLE-1:0][NRX_CTLE_W-1:0]  ctle_table;
+    logic [7:0]                                 target;       // mean absolute sample, ADC LSB
+    logic [3:0]                                 window;       // log2 of the words a measurement spans
+    logic [7:0]                                 clip_limit;   // clipped samples a window that step the gain down
+    logic [7:0]                                 detect_level; // signal-detect amplitude
+    logic [7:0]                                 loss_level;   // loss-of-signal amplitude, below detect_level
+    logic [15:0]                                detect_time;  // words above detect_level to assert signal detect
+    logic [15:0]                                loss_time;    // words below loss_level to deassert it
+  } nrx_agc_ctrl_t;
+
   typedef struct packed {
     logic [NRX_VGA_W-1:0]  vga_code;
     logic [NRX_CTLE_W-1:0] ctle_code;
-  } nrx_agc_ctrl_t;
+    logic [15:0]           amplitude;      // last window mean absolute sample, 8 fraction bits
+    logic [15:0]           clips;          // clipped samples in the last window
+    logic                  signal_detect;
+    logic                  settled;        // amplitude within the target band
+  } nrx_agc_stat_t;
+
+  // SEQUENCER
+  typedef enum logic [3:0] {
+    NRX_SEQ_IDLE   = 4'd0,
+    NRX_SEQ_DETECT = 4'd1,
+    NRX_SEQ_AGC    = 4'd2,
+    NRX_SEQ_FREQ   = 4'd3,
+    NRX_SEQ_PHASE  = 4'd4,
+    NRX_SEQ_FFE    = 4'd5,
+    NRX_SEQ_LEVELS = 4'd6,
+    NRX_SEQ_TARGET = 4'd7,
+    NRX_SEQ_DATA   = 4'd8,
+    NRX_SEQ_FAIL   = 4'd9
+  } nrx_seq_state_e;
+
+  localparam int unsigned NRX_SEQ_STEPS = 7;  // DETECT to TARGET, each with its own timeout
+
+  typedef struct packed {
+    logic                                enable;     // the sequencer drives modes, freezes and data mode
+    logic                                restart;    // strobe: leave any state for DETECT, timer cleared
+    logic [NRX_SEQ_STEPS-1:0][15:0]      timeout;    // words allowed in each step
+    logic [31:0]                         acq_limit;  // words from the start of acquisition to failure
+  } nrx_seq_ctrl_t;
+
+  // What the sequencer drives while it is enabled
+  typedef struct packed {
+    logic                  data_mode;
+    logic                  agc_run;
+    logic [NRX_GROUPS-1:0] adapt_freeze;
+    logic                  update_hold;  // gain and sub-ADC updates held on this word
+  } nrx_seq_cmd_t;
+
+  typedef struct packed {
+    nrx_seq_state_e state;
+    logic [15:0]    step_timer;
+    logic [31:0]    acq_timer;
+    logic [3:0]     fail_cause;  // state whose timeout or the acquisition limit failed the lane
+    logic           failed;
+    logic           fail_event;  // strobe, to the interrupt
+    logic           relock;      // strobe: loss of signal started a relock
+  } nrx_seq_stat_t;
+
+  // MONITOR
+  localparam int unsigned NRX_PRBS_W = 31;       // highest polynomial degree
+  localparam int unsigned NRX_MON_COUNTERS = 9;  // bit, symbol, word errors, slips, flags, clips, swaps, wraps, eye
+  localparam int unsigned NRX_HIST_BINS = 256;   // 4 levels of 64 bins
+  localparam int unsigned NRX_HIST_W = 24;       // saturating bin count
+
+  typedef enum int unsigned {
+    NRX_COUNT_BIT_ERR  = 0,
+    NRX_COUNT_SYM_ERR  = 1,
+    NRX_COUNT_WORD_ERR = 2,
+    NRX_COUNT_SLIP     = 3,
+    NRX_COUNT_FLAG     = 4,
+    NRX_COUNT_CLIP     = 5,
+    NRX_COUNT_SWAP     = 6,
+    NRX_COUNT_WRAP     = 7,
+    NRX_COUNT_EYE      = 8
+  } nrx_count_e;
+
+  typedef struct packed {
+    logic                  prbs_enable;
+    logic [NRX_PRBS_W-1:0] prbs_poly;     // bit e-1 set for each nonzero exponent e
+    logic                  prbs_invert;
+    logic [7:0]            lock_words;    // error-free words to lock
+    logic [7:0]            unlock_errors; // bit errors in one word that drop lock
+    logic                  hist_enable;
+    logic [6:0]            hist_slot;     // slot sampled into the histograms
+    logic                  hist_clear;    // strobe
+    logic [4:0]            snr_window;    // log2 of the words summed
+    logic                  snr_start;     // strobe
+    logic signed [7:0]     eye_offset;    // reference slicer offset, y LSB
+  } nrx_mon_ctrl_t;
+
+  // Register-side accesses to the monitor, all one-cycle strobes
+  typedef struct packed {
+    logic [NRX_MON_COUNTERS-1:0]      read_clear;  // counter read on this edge, cleared behind it
+    logic                             capture;     // copy every counter to its snapshot
+    logic                             clear;       // clear every counter
+    logic                             hist_read;   // read port taken, this word's sample skipped
+    logic [$clog2(NRX_HIST_BINS)-1:0] hist_addr;
+  } nrx_mon_access_t;
+
+  typedef struct packed {
+    logic [NRX_MON_COUNTERS-1:0][NRX_CNT_W-1:0] count;
+    logic [NRX_MON_COUNTERS-1:0][NRX_CNT_W-1:0] snap;
+    logic [NRX_MON_COUNTERS-1:0]                saturated;
+    logic                                       prbs_locked;
+    logic                                       prbs_lost;       // strobe: lock dropped
+    logic [NRX_HIST_W-1:0]                      hist_data;       // bin read one edge after hist_read
+    logic [47:0]                                signal_power;
+    logic [47:0]                                error_power;
+    logic                                       snr_done;
+  } nrx_mon_stat_t;
 
 endpackage

@@ -552,7 +552,7 @@ module nrx_regs
   // FRONT-END CODES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      agc_ctrl_q <= '{vga_code: '0, ctle_code: '0};
+      agc_ctrl_q <= '0;
     end else if (write_en && kind == RegAgcCtrl) begin
       agc_ctrl_q.vga_code  <= write_value[8+:NRX_VGA_W];
       agc_ctrl_q.ctle_code <= write_value[16+:NRX_CTLE_W];
