@@ -175,9 +175,8 @@ PREADY are high. ``pprot`` is ignored.
 
 A transfer ends with PSLVERR, and changes nothing, in each of these cases:
 
-* the address lies in a reserved block (``adapt``, ``mon``, ``seq``), beyond
-  0xBFF, in a gap between registers, at an array entry beyond the build's
-  count, or in the ``mlse`` block of the LL build;
+* the address lies beyond 0xCFF, in a gap between registers, at an array
+  entry beyond the build's count, or in the ``mlse`` block of the LL build;
 * the address is not word aligned (``paddr[1:0]`` not 0);
 * a write reaches a register of access RO or RC;
 * a write strobes a byte lane holding a field owned by a running group, see
