@@ -13,6 +13,7 @@ module nrx_adc_if
     output logic [CFG.sub_adcs-1:0][NRX_SKEW_W-1:0] skew_code_o,
     output logic [7:0] clip_o,
     input nrx_adcif_ctrl_t ctrl_i,
+    input logic hold_i,  // skip the loop updates of this edge
     output nrx_adcif_stat_t stat_o
 );
 
@@ -393,9 +394,9 @@ module nrx_adc_if
   assign offset_load   = !ctrl_i.offset_freeze && !offset_run_q;
   assign gain_load     = !ctrl_i.gain_freeze && !gain_run_q;
   assign skew_load     = !ctrl_i.skew_freeze && !skew_run_q;
-  assign offset_update = !ctrl_i.offset_freeze && offset_run_q && dir_valid_q;
-  assign gain_update   = !ctrl_i.gain_freeze && gain_run_q && dir_valid_q;
-  assign skew_update   = !ctrl_i.skew_freeze && skew_run_q && dir_valid_q;
+  assign offset_update = !ctrl_i.offset_freeze && offset_run_q && dir_valid_q && !hold_i;
+  assign gain_update   = !ctrl_i.gain_freeze && gain_run_q && dir_valid_q && !hold_i;
+  assign skew_update   = !ctrl_i.skew_freeze && skew_run_q && dir_valid_q && !hold_i;
 
   logic signed [Subs-1:0][ OffAccW-1:0] offset_acc_q;
   logic        [Subs-1:0][GainAccW-1:0] gain_acc_q;

@@ -11,6 +11,7 @@ module nrx_syn_adc_if
     input logic adc_valid_i,
     input logic [Cfg.par-1:0][NRX_X_W-1:0] adc_sample_i,
     input nrx_adcif_ctrl_t ctrl_i,
+    input logic hold_i,
     output logic x_valid_o,
     output logic [Cfg.par-1:0][NRX_X_W-1:0] x_sample_o,
     output logic [Cfg.sub_adcs-1:0][NRX_SKEW_W-1:0] skew_code_o,
@@ -23,11 +24,13 @@ module nrx_syn_adc_if
   // INPUT REGISTERS
   nrx_sample_word_t adc_q;
   nrx_adcif_ctrl_t  ctrl_q;
+  logic             hold_q;
 
   always_ff @(posedge clk_i) begin
     adc_q.valid <= adc_valid_i;
     adc_q.sample <= adc_sample_i;
     ctrl_q <= ctrl_i;
+    hold_q <= hold_i;
   end
 
   // UNIT
@@ -45,6 +48,7 @@ module nrx_syn_adc_if
       .dp_rst_ni(rst_ni),
       .adc_i(adc_q),
       .ctrl_i(ctrl_q),
+      .hold_i(hold_q),
       .x_o(unit_x),
       .skew_code_o(unit_skew_code),
       .clip_o(unit_clip),

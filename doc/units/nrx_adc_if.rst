@@ -56,6 +56,10 @@ Ports
      - in
      - ``nrx_adcif_ctrl_t``
      - freezes, step sizes, written values and their strobes
+   * - ``hold_i``
+     - in
+     - logic
+     - high: the loop updates of this edge are skipped
    * - ``stat_o``
      - out
      - ``nrx_adcif_stat_t``
@@ -119,7 +123,7 @@ clipping). Sub-ADC 0 keeps the value last written or reset, and the others
 converge to it.
 
 Each value has an accumulator with 16 more bits below its LSB. At edge 6, if
-the loop runs and the word is valid, every accumulator of the loop adds its
+the loop runs, the word is valid and ``hold_i`` is low, every accumulator of the loop adds its
 direction times 2^step, where step is the loop's step field (0 to 15), and
 saturates:
 

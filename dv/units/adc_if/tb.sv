@@ -33,6 +33,7 @@ module tb;
   logic             [     7:0]                 clip;
   nrx_adcif_ctrl_t                             ctrl;
   nrx_adcif_stat_t                             stat;
+  logic                                        hold;
 
   nrx_adc_if #(
       .CFG   (CFG),
@@ -46,6 +47,7 @@ module tb;
       .skew_code_o(skew_code),
       .clip_o     (clip),
       .ctrl_i     (ctrl),
+      .hold_i     (hold),
       .stat_o     (stat)
   );
 
@@ -224,7 +226,7 @@ module tb;
             if (g == 1) ref_gain_acc[j] = longint'(ref_gain[j]) <<< 16;
             if (g == 2) ref_skew_acc[j] = longint'(ref_skew[j]) <<< 16;
           end
-        end else if (!freeze[g] && valid_pipe[2]) begin
+        end else if (!freeze[g] && valid_pipe[2] && !hold) begin
           updates++;
           for (int j = 0; j < Subs; j++) begin
             automatic longint delta = longint'(dir_pipe[2][j][g]) <<< step[g];
@@ -344,6 +346,7 @@ module tb;
     rst_n              = 1'b0;
     dp_rst_n           = 1'b0;
     adc_word           = '0;
+    hold               = 1'b0;
     ctrl               = '0;
     ctrl.offset_freeze = 1'b1;
     ctrl.gain_freeze   = 1'b1;
