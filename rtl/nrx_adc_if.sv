@@ -476,7 +476,8 @@ module nrx_adc_if
   // Strobes of the sub-ADCs the build does not have
   logic unused_ctrl;
 
-  assign unused_ctrl = ^{ctrl_i.offset, ctrl_i.gain, ctrl_i.offset_write, ctrl_i.gain_write};
+  assign unused_ctrl = ^{ctrl_i.offset, ctrl_i.gain, ctrl_i.offset_write, ctrl_i.gain_write,
+                       ctrl_i.gain_target};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
