@@ -366,6 +366,12 @@ package nrx_pkg;
 
   localparam int unsigned NRX_SEQ_STEPS = 7;  // DETECT to TARGET, each with its own timeout
 
+  typedef enum logic [1:0] {
+    NRX_FAIL_NONE  = 2'd0,
+    NRX_FAIL_STEP  = 2'd1,  // a step timeout
+    NRX_FAIL_LIMIT = 2'd2   // the acquisition limit
+  } nrx_seq_fail_e;
+
   typedef struct packed {
     logic                                enable;     // the sequencer drives modes, freezes and data mode
     logic                                restart;    // strobe: leave any state for DETECT, timer cleared
@@ -385,7 +391,8 @@ package nrx_pkg;
     nrx_seq_state_e state;
     logic [15:0]    step_timer;
     logic [31:0]    acq_timer;
-    logic [3:0]     fail_cause;  // state whose timeout or the acquisition limit failed the lane
+    nrx_seq_state_e fail_state;  // state of the last failure
+    nrx_seq_fail_e  fail_cause;
     logic           failed;
     logic           fail_event;  // strobe, to the interrupt
     logic           relock;      // strobe: loss of signal started a relock

@@ -1,0 +1,328 @@
+nrx_agc
+=======
+
+The gain loop measures the raw ADC word, drives the VGA and CTLE codes of the
+front end and decides signal detect. It sums the magnitudes and the clipped
+samples of every word, accumulates them over a window of words, and at the end
+of each window steps the VGA code by at most one toward the amplitude target.
+The CTLE code follows the VGA code through a programmed table. Signal detect
+is decided word by word from the mean magnitude of the word, with two levels
+and two run lengths for hysteresis.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - word clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - synchronized port reset, active low, resets everything
+   * - ``dp_rst_ni``
+     - in
+     - logic
+     - datapath reset, active low, synchronous, resets the statistics and
+       signal detect and keeps the codes
+   * - ``adc_i``
+     - in
+     - ``word_t``
+     - raw ADC word and its valid bit, the value that the input register of
+       the lane takes at edge 1
+   * - ``run_i``
+     - in
+     - logic
+     - the loop may step the VGA code (from the sequencer)
+   * - ``hold_i``
+     - in
+     - logic
+     - the word at edge 10 is left out of the window (from the sequencer)
+   * - ``ctrl_i``
+     - in
+     - ``nrx_agc_ctrl_t``
+     - register fields
+   * - ``vga_code_o``
+     - out
+     - 6 bits
+     - VGA code
+   * - ``ctle_code_o``
+     - out
+     - 4 bits
+     - CTLE code
+   * - ``stat_o``
+     - out
+     - ``nrx_agc_stat_t``
+     - status fields
+
+Pipeline
+--------
+
+Edges are counted from edge 1, the edge at which the lane registers the ADC
+word. The unit takes its own copy of the word at edge 1. G is 16, or P when P
+is below 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered result
+   * - 1
+     - valid bit, magnitude ``|s(k)|`` of every slot (8 bits unsigned, 0 to
+       128) and clip flag (``s(k)`` equal to -128 or +127)
+   * - 2
+     - magnitude sum and clip count of every group of G slots
+   * - 3
+     - word sum ``A`` (log2(P) + 8 bits) and word clip count ``C``
+       (log2(P) + 1 bits)
+   * - 4 to 9
+     - delay line of the valid bit, A and C
+   * - 10
+     - window accumulators, window count, window totals, signal detect
+   * - 11
+     - amplitude and clip status, settled flag, VGA code
+
+The delay line puts the word at edge 10 beside the low-density flag that the
+clock recovery registers for the same word at edge 9, which the sequencer turns
+into ``hold_i``. A word that is not valid changes nothing at edge 10. A valid
+word at edge 10 always updates signal detect, and enters the window only when
+``hold_i`` is low.
+
+Window and update rule
+----------------------
+
+The window is ``2^window`` words, with ``window`` sampled at edge 10. At each
+edge 10 with a valid word and ``hold_i`` low:
+
+.. code-block:: text
+
+   Asum' = Asum + A          30 bits, exact
+   Csum' = Csum + C          23 bits, exact
+   n'    = n + 1             16 bits
+   end   = n' >= 2^window
+
+On an edge with ``end`` set, the totals ``Asum'`` and ``Csum'`` and the value
+of ``window`` are registered as the window result, and ``Asum``, ``Csum`` and
+``n`` restart from 0. A word left out by ``hold_i`` or not valid neither
+accumulates nor counts. Changing ``window`` in mid-window takes effect at the
+next edge 10, so a smaller value ends the window at once.
+
+At the edge after a window end (edge 11 of its last word) the result is used:
+
+.. code-block:: text
+
+   amplitude = floor(Asum_total * 2^8 / 2^(window + log2(P)))    16 bits, 8 fraction bits
+   clips     = min(Csum_total, 65535)
+   band      = target * 8                                       target/32 in amplitude units
+   high      = amplitude > target * 256 + band
+   low       = amplitude < target * 256 - band
+   over      = Csum_total > clip_limit
+   down      = over or high
+   up        = low and not over
+   settled'  = not down and not up
+
+``stat_o.amplitude`` and ``stat_o.clips`` load at that edge. The settled flag
+and the VGA code then follow these rules, in order:
+
+#. If ``skip`` is set, it clears, and neither the code nor the settled flag
+   changes. This leaves out the window in which the previous step reached the
+   front end.
+#. Otherwise the settled flag loads ``settled'``.
+#. If the loop runs (``enable`` high, ``vga_manual`` low, ``run_i`` high at
+   this edge), ``down`` lowers the code by one and ``up`` raises it by one,
+   clamped to 0 and 63. When the code changes, ``skip`` is set.
+
+A higher VGA code is a higher gain. Clipping wins over a low mean, so an
+overshoot that clips is stepped down even when the mean magnitude is below the
+target, one step every second window until the clip count is within
+``clip_limit``. The band of plus or minus target/32 is wider than one VGA step
+(0.25 dB, 2.9%), so a steady signal does not dither between two codes. The
+skipped window covers the loop delay (10 edges and the front-end delay) only
+when ``window`` is at least 4.
+
+Codes
+-----
+
+.. code-block:: text
+
+   vga_manual_eff  = not enable or vga_manual
+   ctle_manual_eff = not enable or ctle_manual
+   vga_code_o      = vga_manual_eff  ? ctrl.vga_code  : vga_q
+   ctle_code_o     = ctle_manual_eff ? ctrl.ctle_code : ctle_table[vga_code_o[5:3]]
+
+Both outputs are combinational from the register fields and the code register
+``vga_q``, so a manual code follows its field at the same edge as the field.
+While ``vga_manual_eff`` is high, ``vga_q`` loads ``ctrl.vga_code`` at every
+edge, so the loop starts from the manual code when it takes over and the code
+does not step. While the loop is enabled and ``run_i`` is low, ``vga_q``
+holds. The CTLE table entry is chosen by the top three bits of the VGA code on
+the port, so the CTLE code can only change with the VGA code or with a write of
+the table, and it holds whenever the VGA code holds.
+
+Signal detect
+-------------
+
+Each valid word at edge 10 is compared with the two levels, scaled by P so
+that no divide is needed:
+
+.. code-block:: text
+
+   high_word = A >= detect_level * P
+   low_word  = A <  loss_level * P
+   high_run' = high_word ? min(high_run + 1, 65535)  : 0     16 bits
+   low_run'  = low_word  ? min(low_run + 1, 131071)  : 0     17 bits
+   loss      = low_word and low_run' > max(loss_time, 2048)
+   detect    = high_word and high_run' >= detect_time
+   sd'       = loss ? 0 : detect ? 1 : sd
+
+Signal detect asserts on the word that completes a run of ``detect_time``
+words at or above ``detect_level`` (a value of 0 acts as 1), and deasserts on
+the word that makes a run of words below ``loss_level`` longer than both
+``loss_time`` and 2,048 words. A word between the two levels breaks both runs.
+The lower bound of 2,048 is fixed, so a run of one inner level for 2,000 words
+never deasserts signal detect whatever the registers hold. If ``loss_level``
+is set above ``detect_level``, loss wins on a word that meets both. Signal
+detect does not depend on ``hold_i``, ``run_i`` or ``enable``.
+
+Hold in data mode
+-----------------
+
+The sequencer drives ``hold_i`` in data mode for every word whose transition
+density was below the clock-recovery floor (the low-density flag of that
+word). Such a word is left out of the window, so a long run of one level
+neither moves the window nor changes the amplitude total, and the VGA and CTLE
+codes cannot move during it. The code can only change at edge 11 of a word
+that entered the window.
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``rst_ni`` low
+     - ``dp_rst_ni`` low
+   * - ``vga_q``
+     - 0
+     - holds
+   * - pipeline valid bits, window accumulators and count, window result
+       strobe, ``skip``
+     - 0
+     - 0
+   * - ``high_run``, ``low_run``, signal detect, settled flag
+     - 0
+     - 0
+   * - ``stat_o.amplitude``, ``stat_o.clips``
+     - 0
+     - 0
+   * - magnitude, group and word sums
+     - not reset (qualified by the valid bits)
+     - not reset
+
+While ``dp_rst_ni`` is low no word enters the statistics and ``vga_q`` only
+follows a manual code, so the codes hold unless software writes them.
+
+Registers
+---------
+
+The fields are in ``nrx_agc_ctrl_t`` and ``nrx_agc_stat_t``. The register
+block holds the reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Description
+   * - ``enable``
+     - 1
+     - 0
+     - the loop drives the codes that are not manual
+   * - ``vga_manual``
+     - 1
+     - 1
+     - ``vga_code`` drives the VGA port
+   * - ``ctle_manual``
+     - 1
+     - 1
+     - ``ctle_code`` drives the CTLE port
+   * - ``vga_code``
+     - 6
+     - 0
+     - manual VGA code
+   * - ``ctle_code``
+     - 4
+     - 0
+     - manual CTLE code
+   * - ``ctle_table``
+     - 8 x 4
+     - 0
+     - CTLE code for each value of the VGA code's top three bits
+   * - ``target``
+     - 8
+     - 64
+     - mean magnitude target, ADC LSB
+   * - ``window``
+     - 4
+     - 6
+     - log2 of the words in a window
+   * - ``clip_limit``
+     - 8
+     - 16
+     - clipped samples a window above which the code steps down
+   * - ``detect_level``
+     - 8
+     - 16
+     - mean magnitude of a detect word, ADC LSB
+   * - ``loss_level``
+     - 8
+     - 8
+     - mean magnitude below which a word is low, ADC LSB
+   * - ``detect_time``
+     - 16
+     - 256
+     - run of detect words that asserts signal detect
+   * - ``loss_time``
+     - 16
+     - 4096
+     - run of low words that deasserts it (at least 2,049 words apply)
+   * - ``stat_o.vga_code``, ``stat_o.ctle_code``
+     - 6, 4
+     - 0
+     - the codes on the ports
+   * - ``stat_o.amplitude``
+     - 16
+     - 0
+     - mean magnitude of the last window, 8 fraction bits
+   * - ``stat_o.clips``
+     - 16
+     - 0
+     - clipped samples of the last window, saturated
+   * - ``stat_o.signal_detect``
+     - 1
+     - 0
+     - signal detect
+   * - ``stat_o.settled``
+     - 1
+     - 0
+     - the last decided window needed no step, or the VGA code is manual
+
+The status fields are registered except the codes and the manual case of
+``settled``, which follow the fields at once.
+
+Timing
+------
+
+The magnitude at edge 1 is an inversion and an increment of one sample. The
+group sums at edge 2 are a four-level adder tree of 8 to 12 bits, and edge 3
+adds at most 8 group sums. The 30-bit window add at edge 10 is the longest
+carry chain, and the shift and the band compares of edge 11 follow a register.

@@ -1,0 +1,408 @@
+nrx_seq
+=======
+
+The sequencer brings the lane from power-up or from a loss of signal to data
+mode without software. It walks through signal detect, gain, frequency
+acquisition, phase acquisition, FFE adaptation, levels and target, and then
+holds data mode. In each state it drives the clock-recovery mode fields, the
+adaptation freezes, the gain loop's run bit and the data mode. Each step ends
+on its own condition or, after its programmed time, in failure. An
+acquisition timer that a relock does not clear bounds the whole acquisition,
+so the lane reaches data mode or failure within a programmed number of words
+whatever the signal does.
+
+While ``ctrl.enable`` is low the sequencer stays in ``IDLE`` and passes the
+register fields through, so software drives the lane as before.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - word clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - synchronized port reset, active low
+   * - ``dp_rst_ni``
+     - in
+     - logic
+     - datapath reset, active low, synchronous
+   * - ``ctrl_i``
+     - in
+     - ``nrx_seq_ctrl_t``
+     - register fields
+   * - ``cdr_ctrl_i``
+     - in
+     - ``nrx_cdr_ctrl_t``
+     - clock-recovery register fields
+   * - ``manual_data_mode_i``
+     - in
+     - logic
+     - data mode field, used while the sequencer is disabled
+   * - ``adapt_freeze_i``
+     - in
+     - 3 bits
+     - software freeze bit of each adaptation group
+   * - ``agc_stat_i``
+     - in
+     - ``nrx_agc_stat_t``
+     - signal detect and the settled flag of the gain loop
+   * - ``cdr_stat_i``
+     - in
+     - ``nrx_cdr_stat_t``
+     - ``search_locked`` of the clock recovery
+   * - ``adapt_stat_i``
+     - in
+     - ``nrx_adapt_stat_t``
+     - ``settled`` of each adaptation group
+   * - ``table_i``
+     - in
+     - ``nrx_level_table_t``
+     - the learned levels, for the lock error
+   * - ``low_density_i``
+     - in
+     - logic
+     - low-density flag of the word at the clock recovery's edge 9
+   * - ``cdr_ctrl_o``
+     - out
+     - ``nrx_cdr_ctrl_t``
+     - clock-recovery control in use
+   * - ``cmd_o``
+     - out
+     - ``nrx_seq_cmd_t``
+     - data mode, gain loop run, adaptation freezes, update hold
+   * - ``stat_o``
+     - out
+     - ``nrx_seq_stat_t``
+     - state, timers, failure
+
+States
+------
+
+Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
+(0 for ``DETECT`` to 6 for ``TARGET``) has the timeout ``ctrl.timeout[i]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Ends when
+     - Next
+   * - ``IDLE``
+     - 0
+     - at the first edge with ``enable`` high
+     - ``DETECT``
+   * - ``DETECT``
+     - 1
+     - ``agc_stat_i.signal_detect``
+     - ``AGC``
+   * - ``AGC``
+     - 2
+     - ``agc_stat_i.settled``
+     - ``FREQ``
+   * - ``FREQ``
+     - 3
+     - ``cdr_stat_i.search_locked``
+     - ``PHASE``
+   * - ``PHASE``
+     - 4
+     - the step timer reaches ``timeout[3]``
+     - ``FFE``
+   * - ``FFE``
+     - 5
+     - ``adapt_stat_i.settled[FFE]`` or ``adapt_freeze_i[FFE]``
+     - ``LEVELS``
+   * - ``LEVELS``
+     - 6
+     - ``adapt_stat_i.settled[LEVELS]`` or ``adapt_freeze_i[LEVELS]``
+     - ``TARGET``
+   * - ``TARGET``
+     - 7
+     - ``adapt_stat_i.settled[TARGET]`` or ``adapt_freeze_i[TARGET]``
+     - ``DATA``
+   * - ``DATA``
+     - 8
+     - loss of signal
+     - ``DETECT``
+   * - ``FAIL``
+     - 9
+     - a new assertion of signal detect
+     - ``DETECT``
+
+The clock recovery gives no indication that phase acquisition is complete, so
+``PHASE`` is a dwell of ``timeout[3]`` words and never fails by itself. A step
+whose group is frozen by software ends at the first edge after it was entered,
+because its condition holds at once. The adaptation engine clears a group's
+settled flag while the group is frozen, so a flag from an earlier visit cannot
+end a step. The gain loop's settled flag is high while its VGA code is manual,
+so ``AGC`` ends at once then.
+
+Transitions
+-----------
+
+All inputs are sampled at the edge. The first rule that applies, in the order
+below, decides the next state. "Acquiring" means the states ``DETECT`` to
+``TARGET``, and ``sd`` is ``agc_stat_i.signal_detect``.
+
+#. ``enable`` low: ``IDLE``.
+#. ``restart`` high: ``DETECT``, both timers cleared.
+#. ``IDLE``: ``DETECT``, both timers cleared.
+#. ``FAIL``: ``DETECT`` with both timers cleared if ``sd`` is high and
+   ``rearm`` is set, else stay.
+#. ``DATA``: ``DETECT`` (a relock) if ``sd`` is low, else stay.
+#. Acquiring, acquisition timer expired (``acq_timer >= acq_limit``):
+   ``FAIL``, cause ``LIMIT``.
+#. Acquiring but ``DETECT``, ``sd`` low: ``DETECT`` (a relock).
+#. Acquiring, the step's condition holds: the next state of the table.
+#. Acquiring but ``PHASE``, the step's timeout is not 0 and
+   ``step_timer >= timeout[i]``: ``FAIL``, cause ``STEP``.
+#. Otherwise stay.
+
+A step entered at edge E with a timeout T other than 0 therefore fails at edge
+E+T+1 at the latest, and ``PHASE`` moves on at edge E+T+1. A timeout of 0
+turns the step's own timeout off, and the acquisition limit still bounds the
+step. ``PHASE`` with a timeout of 0 ends at edge E+1.
+
+``rearm`` is set when signal detect was low at some sample from the one before
+the failing edge on:
+
+.. code-block:: text
+
+   rearm' = not sd or (rearm and next state is FAIL)
+
+so a signal that returns on the failing edge itself, or at any later edge,
+leaves ``FAIL``, while a signal that stayed present through the failure must
+drop and return first. Loss of signal alone never leaves ``FAIL``.
+
+Timers
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timer
+     - Width
+     - Rule at each edge
+   * - ``step_timer``
+     - 16
+     - 0 on an edge that enters a state (any change of state, a relock, a
+       restart), else plus one, saturating at 65535
+   * - ``acq_timer``
+     - 32
+     - 0 when the next state is ``IDLE`` or ``DATA``, on a restart and on
+       leaving ``FAIL``; plus one, saturating, when the state before and
+       after the edge is acquiring (a relock included); else it holds
+
+The acquisition timer holds in ``FAIL``, so it shows the count at the failure
+until the lane leaves. It is 0 throughout ``DATA``, so a relock from data mode
+gets the whole limit again.
+
+Bound. Acquisition entered at edge E0 with the timer cleared reaches ``DATA``
+or ``FAIL`` by edge E0+``acq_limit``+1, whatever signal detect, the settled
+flags and the lock indication do, unless software restarts or disables the
+sequencer or a reset intervenes. A relock from data mode starts a new bound
+from its own edge.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests on one edge
+     - Outcome
+   * - restart and acquisition expiry
+     - restart, no failure, no interrupt
+   * - restart and loss of signal
+     - restart, no relock strobe
+   * - restart in ``FAIL``
+     - ``DETECT``, timers cleared, ``failed`` clears
+   * - acquisition expiry and loss of signal
+     - ``FAIL`` with cause ``LIMIT``, interrupt, no relock strobe
+   * - acquisition expiry and a step's end
+     - ``FAIL`` with cause ``LIMIT``
+   * - loss of signal and a step timeout
+     - relock to ``DETECT``, no failure
+   * - a step's end and its timeout
+     - the next step
+   * - loss of signal in ``FAIL``
+     - no change
+   * - signal detect rising in ``FAIL`` (or on the failing edge)
+     - ``DETECT`` at the first edge in ``FAIL`` with ``sd`` high,
+       acquisition timer cleared
+   * - ``enable`` low and anything
+     - ``IDLE``
+   * - relock and a bank swap
+     - both take effect, because the sequencer never touches the banks
+
+What each state drives
+----------------------
+
+While ``enable`` is high the outputs are combinational from the state
+register, so they change at the edge that enters a state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - data mode
+     - agc run
+     - freeze (FFE, TARGET, LEVELS)
+     - CDR freeze
+     - CDR fast
+     - CDR integral
+     - CDR search
+   * - ``IDLE``, ``DETECT``, ``FAIL``
+     - 0
+     - 0
+     - 1, 1, 1
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``AGC``
+     - 0
+     - 1
+     - 1, 1, 1
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``FREQ``
+     - 0
+     - 1
+     - 1, 1, 1
+     - 0
+     - 1
+     - 0
+     - 1
+   * - ``PHASE``
+     - 0
+     - 1
+     - 1, 1, 1
+     - 0
+     - 1
+     - 1
+     - 0
+   * - ``FFE``
+     - 0
+     - 1
+     - 0, 1, 1
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``LEVELS``
+     - 0
+     - 1
+     - 0, 1, 0
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``TARGET``, ``DATA``
+     - state is ``DATA``
+     - 1
+     - 0, 0, 0
+     - 0
+     - 0
+     - 1
+     - 0
+
+Every group keeps running once its step is passed. The CDR field ``manual`` is
+0 and ``lock_error`` is the derived value below in every state. The other CDR
+fields (gains, density floor, frequency write, search grid, dwell and lock
+limit) always come from ``cdr_ctrl_i``. The update hold is
+
+.. code-block:: text
+
+   update_hold = enable and state is DATA and low_density_i
+
+and goes to the gain loop and the sub-ADC loops, so their updates hold on the
+words that the clock recovery found below its density floor.
+
+While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i``, data mode is
+``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the
+adaptation freezes are all set and ``update_hold`` is 0. The existing
+behaviour of the lane is then unchanged.
+
+Lock error
+----------
+
+The frequency search counts a slicer error larger than ``lock_error`` as a
+failure. A fixed value passes every grid point on a small signal, so the
+sequencer derives it from the learned levels L(0..3) of ``table_i``:
+
+.. code-block:: text
+
+   spacing    = max(0, min(L(1) - L(0), L(2) - L(1), L(3) - L(2)))    9 bits
+   lock_error = (3 * spacing) >> 3                                    8 bits
+
+The value is registered at every edge from the table before the edge, reset to
+24 by ``rst_ni`` (the value of the reset levels -96, -32, 32 and 96, whose
+spacing is 64), and drives ``cdr_ctrl_o.lock_error`` while ``enable`` is high.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Description
+   * - ``state``
+     - 4
+     - state code
+   * - ``step_timer``, ``acq_timer``
+     - 16, 32
+     - timers
+   * - ``fail_state``
+     - 4
+     - state in which the last failure happened
+   * - ``fail_cause``
+     - 2
+     - 0 none, 1 a step timeout (``STEP``), 2 the acquisition limit
+       (``LIMIT``)
+   * - ``failed``
+     - 1
+     - the state is ``FAIL``
+   * - ``fail_event``
+     - 1
+     - high for one cycle after the edge that enters ``FAIL``, to the
+       interrupt
+   * - ``relock``
+     - 1
+     - high for one cycle after an edge at which loss of signal caused a
+       relock
+
+Every status field is a register, so a read shows the state after the
+previous edge. ``fail_state`` and ``fail_cause`` keep the last failure until
+the next one or a reset.
+
+Reset
+-----
+
+``rst_ni`` low, or ``dp_rst_ni`` low, puts the sequencer in ``IDLE`` with both
+timers, ``rearm``, the failure fields and the strobes at 0. The datapath reset
+holds the sequencer there until it is released. ``lock_error`` is reset to 24
+by ``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks,
+the levels or the codes, so a relock or a failure never moves the latency and
+never loses a bank swap.
+
+Verification
+------------
+
+The progress bound is proved with SymbiYosys at small timer values and run as
+a concurrent assertion in the unit testbench. The results are recorded here
+once they have been run.
