@@ -2,6 +2,7 @@
 nrx_pkg.sv
 nrx_rst_sync.sv
 nrx_regs.sv
+nrx_csa_sum.sv
 nrx_adc_if.sv
 nrx_ffe_slot.sv
 nrx_ffe.sv

@@ -1,0 +1,4 @@
++incdir+../../../rtl
+../../../rtl/nrx_csa_sum.sv
+tb_csa_case.sv
+tb.sv

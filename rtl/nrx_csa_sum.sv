@@ -1,0 +1,152 @@
+// Sum of radix-4 products, an addend and a constant, reduced to carry-save form.
+module nrx_csa_sum #(
+    parameter int unsigned Terms = 1,
+    parameter int unsigned FactorW = 8,  // signed, recoded to radix-4 digits
+    parameter int unsigned MultiplicandW = 10,
+    parameter bit MultiplicandSigned = 1'b1,
+    parameter logic [Terms-1:0] Negate = '0,  // terms that are subtracted
+    parameter bit UseAddend = 1'b0,
+    parameter int unsigned SumW = 24,
+    parameter logic [SumW-1:0] Constant = '0
+) (
+    input  logic [Terms-1:0][      FactorW-1:0] factor_i,
+    input  logic [Terms-1:0][MultiplicandW-1:0] multiplicand_i,
+    input  logic [ SumW-1:0]                    addend_i,
+    output logic [ SumW-1:0]                    sum_o,
+    output logic [ SumW-1:0]                    carry_o
+);
+
+  // WIDTHS
+  localparam int unsigned Digits = (FactorW + 1) / 2;
+  localparam int unsigned RecodeW = 2 * Digits + 1;  // factor, its sign extension and a zero below
+  localparam int unsigned MultipleW = MultiplicandW + (MultiplicandSigned ? 1 : 2);
+  localparam int unsigned TermRows = Digits + 1;  // digit rows and one row of negation bits
+  localparam int unsigned Rows = Terms * TermRows + 1 + (UseAddend ? 1 : 0);
+  localparam int unsigned WorkRows = 3 * ((Rows + 2) / 3);
+
+  typedef logic signed [MultipleW-1:0] multiple_t;
+  typedef logic [SumW-1:0] row_t;
+  typedef row_t [WorkRows-1:0] work_rows_t;
+
+  // CONSTANT ROW
+  // A digit row holds its multiple with the sign bit inverted, which is the
+  // multiple plus 2^(MultipleW-1) at the row's place, so no row needs a sign
+  // extension. The constant row takes these offsets back.
+  function automatic row_t constant_row();
+    row_t row;
+    row = Constant;
+    for (int t = 0; t < Terms; t++) begin
+      for (int i = 0; i < Digits; i++) begin
+        row = row - (row_t'(1) << (MultipleW - 1 + 2 * i));
+      end
+    end
+    return row;
+  endfunction
+
+  localparam row_t ConstantRow = constant_row();
+
+  function automatic int unsigned compress_levels(int unsigned row_count);
+    int unsigned count;
+    int unsigned levels;
+    count  = row_count;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned CompressLevels = compress_levels(Rows);
+
+  // DIGIT ROWS
+  // Digit i of a term chooses 0, 1 or 2 times the multiplicand at place 2i.
+  // A negative choice is written as the inverted multiple, and its +1 goes to
+  // bit 2i of the term's negation row.
+  work_rows_t rows;
+
+  always_comb begin
+    logic      [RecodeW-1:0] recoded;
+    logic      [        2:0] triple;
+    multiple_t               single;
+    multiple_t               double;
+    multiple_t               multiple;
+    logic                    negative;
+
+    rows = '0;
+    for (int t = 0; t < Terms; t++) begin
+      recoded = '0;
+      for (int b = 0; b < RecodeW - 1; b++) begin
+        if (b < FactorW) recoded[b+1] = factor_i[t][b];
+        else recoded[b+1] = factor_i[t][FactorW-1];
+      end
+      if (MultiplicandSigned) single = multiple_t'($signed(multiplicand_i[t]));
+      else single = multiple_t'($unsigned(multiplicand_i[t]));
+      double = single <<< 1;
+
+      for (int i = 0; i < Digits; i++) begin
+        triple = recoded[2*i+:3];
+        case (triple)
+          3'b001, 3'b010, 3'b101, 3'b110: multiple = single;
+          3'b011, 3'b100: multiple = double;
+          default: multiple = '0;
+        endcase
+        negative = (triple inside {3'b100, 3'b101, 3'b110}) ^
+            (Negate[t] && !(triple inside {3'b000, 3'b111}));
+        if (negative) multiple = ~multiple;
+
+        rows[t*TermRows+i] = row_t'({~multiple[MultipleW-1], multiple[MultipleW-2:0]}) << (2 * i);
+        rows[t*TermRows+Digits][2*i] = negative;
+      end
+    end
+
+    rows[Terms*TermRows] = ConstantRow;
+    if (UseAddend) rows[Rows-1] = addend_i;
+  end
+
+  // WALLACE REDUCTION
+  // Full adders take the rows three at a time until a sum and a carry row
+  // are left.
+  row_t [CompressLevels:0][WorkRows-1:0] level_rows;
+
+  always_comb begin
+    int unsigned count;
+    int unsigned next_count;
+
+    level_rows    = '0;
+    level_rows[0] = rows;
+    count         = Rows;
+    for (int level = 0; level < CompressLevels; level++) begin
+      next_count = 0;
+      for (int t = 0; t < WorkRows / 3; t++) begin
+        if (3 * t + 2 < count) begin
+          level_rows[level+1][2*t] = level_rows[level][3*t] ^ level_rows[level][3*t+1] ^
+              level_rows[level][3*t+2];
+          level_rows[level+1][2*t+1] = ((level_rows[level][3*t] & level_rows[level][3*t+1]) |
+                                        (level_rows[level][3*t] & level_rows[level][3*t+2]) |
+                                        (level_rows[level][3*t+1] & level_rows[level][3*t+2])) << 1;
+          next_count = next_count + 2;
+        end else if (3 * t < count) begin
+          level_rows[level+1][2*t]   = level_rows[level][3*t];
+          level_rows[level+1][2*t+1] = level_rows[level][3*t+1];
+          next_count                 = next_count + count - 3 * t;
+        end
+      end
+      count = next_count;
+    end
+  end
+
+  assign sum_o   = level_rows[CompressLevels][0];
+  assign carry_o = level_rows[CompressLevels][1];
+
+  // Inputs the configuration leaves out
+  logic unused_addend;
+
+  assign unused_addend = UseAddend ? 1'b0 : ^addend_i;
+
+  // ASSERTIONS
+  if (SumW < MultipleW || FactorW < 2 || Terms < 1) begin : g_width_check
+    $error("nrx_csa_sum: a row must hold one multiple");
+  end
+
+endmodule
