@@ -80,21 +80,42 @@ FFE acts at E = W+1.
 Ownership
 ---------
 
-The adaptation engine owns the shadow bank while ``adapt_owns_i`` is high. The
-value of ``adapt_owns_i`` before edge E decides which writes are accepted at E.
+The adaptation engine owns the shadow bank while ``adapt_owns_i`` is high.
+The register block judges an APB write by the ownership before its
+completing edge W, and the write reaches the FFE at E = W+1, so the FFE keeps
+a copy of ``adapt_owns_i`` one edge old and judges APB writes by it. An
+adaptation write at E is accepted only when ``adapt_owns_i`` was high both
+before E and before E-1.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``adapt_owns_i``
-     - APB writes
-     - Adaptation writes
+   * - ``adapt_owns_i`` before E-1
+     - ``adapt_owns_i`` before E
+     - APB write at E
+     - Adaptation write at E
    * - low
+     - low
+     - accepted
+     - ignored
+   * - low
+     - high
      - accepted
      - ignored
    * - high
-     - ignored (the registers end them with PSLVERR)
+     - low
+     - ignored
+     - ignored
+   * - high
+     - high
+     - ignored (the registers ended it with PSLVERR)
      - accepted, except to the main cursor and the first pre-cursor tap
+
+So at most one source writes the shadow bank at an edge, and an APB write that
+the registers accepted is never lost when ownership rises behind it. The
+adaptation engine waits four edges after taking ownership before it writes,
+and stops writing when ownership falls, so neither ignored case drops a write
+in the lane.
 
 The main cursor and the first pre-cursor tap are never adapted, because the
 levels carry the gain and the clock recovery alone sets h(-1), so an
@@ -105,8 +126,8 @@ Reset
 -----
 
 ``rst_ni`` loads both banks with the main cursor at 256 and every other tap at
-0, and clears ``stat_o.swapped``. The datapath reset ``dp_rst_ni`` clears the
-valid pipeline and keeps both banks. Bank writes and swaps are taken during a
+0, and clears ``stat_o.swapped`` and the ownership copy. The datapath reset
+``dp_rst_ni`` clears the valid pipeline and keeps both banks. Bank writes and swaps are taken during a
 datapath reset.
 
 Ports

@@ -9,7 +9,9 @@ one ``nrx_level_table_t``, and the whole struct changes at one edge.
 Table formulas
 --------------
 
-All values are two's complement and exact in their widths.
+All values are two's complement and exact in their widths. L is 8 bits
+signed and A is 9 bits signed, so a covers -2 to 255/128. ``aL(h)`` lies in
+-255 to 256, and a threshold or reference stays within 384 in magnitude.
 
 .. list-table::
    :header-rows: 1
@@ -19,7 +21,7 @@ All values are two's complement and exact in their widths.
      - Width
    * - ``aL(h)``, h = 0 to 3
      - ``(A * L(h) + 64) >>> 7``
-     - 9 (internal)
+     - 10 (internal)
    * - ``threshold[m]``, m = 0 to 2
      - ``(L(m) + L(m+1)) >>> 1``
      - 8
@@ -152,8 +154,8 @@ Verification
 
 The unit testbench (``make test``, test ``levels_unit``) writes random levels
 and targets from both sources, often on consecutive edges and on the same
-field at one edge, and includes the extreme products (a.L(h) of +128). On every
-cycle it compares all 31 table values, the copies of L and A and the status
-with the formulas above, applied to its own model of the registers two edges
-earlier, so a table that mixes two snapshots or switches on another edge
-fails. A port reset in mid-run is included.
+field at one edge, and includes the extreme products (a.L(h) of +256 and
+-255). On every cycle it compares all 31 table values, the copies of L and A
+and the status with the formulas above, applied to its own model of the
+registers two edges earlier, so a table that mixes two snapshots or switches
+on another edge fails. A port reset in mid-run is included.

@@ -200,7 +200,9 @@ most 255S = 4080 for S = 16, in 12 bits. Every window quantity (C, F + G,
 Mbest and the margins) is the metric of a set of paths over 3S slots, or the
 difference of two such metrics, so it lies in 0 to 765S = 12240, below
 2^14 = 16384. The bound needs neither |a| < 1 nor any property of the
-levels, because the saturation of the branch metric alone gives it. No
+levels, because the saturation of the branch metric alone gives it. The
+target covers -2 to 255/128 (A of 9 bits), so the references stay within 384
+in magnitude and fit their 10 bits. No
 metric is normalized and no sum wraps. Every module asserts the range of its
 metrics.
 

@@ -1,0 +1,451 @@
+nrx_adapt
+=========
+
+The adaptation engine is one sign-sign LMS loop shared in time by three
+groups: the FFE taps, the target A and the four levels. Every word gives it
+one slot, at a position that moves by one slot a word, and one group, in a
+fixed rotation. From that slot it forms the error of the equalized sample
+against the reference of the tentative decisions, and the group of the word
+takes one sign-sign step in its accumulators. The FFE taps reach the shadow
+bank in bursts at a programmed interval, each ending with a swap request, and
+every level or target step is written to ``nrx_levels``. The engine never
+stalls the datapath and takes a new word on every edge.
+
+The engine is the same in both builds. In LR the target is the MLSE target,
+in LL it is the DFE tap, and in both it is the one register A of
+``nrx_levels`` (a = A/128).
+
+Notation
+--------
+
+T is ``CFG.taps``, pre is ``CFG.pre_taps``, post = T-1-pre and P is
+``CFG.par``. Tap t of the FFE multiplies x(k+pre-t). Tap pre is the main cursor
+and tap pre-1 the first pre-cursor tap. These two are the held taps and every
+other tap below T is an adapted tap. The adapted taps, in increasing index,
+are numbered i = 0 to M-1 with M = T-2 (22 in LR, 10 in LL).
+
+For a value v, ``sgn(v)`` is +1 when v > 0, 0 when v = 0 and -1 when v < 0.
+
+Edges are counted per word as in the architecture notes: the corrected word x
+of word n is on ``x_i`` before its edge 3, y is on ``y_i`` after edge 5, the
+tentative decisions d are on ``dec_i`` after edge 7, and
+``low_density_i`` describes word n after its edge 9.
+
+Slot and group of a word
+------------------------
+
+Two counters advance at every edge at which ``dp_rst_ni`` is high and are
+held at 0 while it is low: the slot counter s, modulo P, and the turn counter
+g, modulo 3. Word n takes the values they hold before its edge 4, and keeps
+them to the end of the pipeline. The group of turn 0 is the FFE group, turn 1
+the target group and turn 2 the level group (``nrx_group_e``). After a
+datapath reset, the word whose edge 4 is the first edge with ``dp_rst_ni``
+high has slot 0 and the FFE group. Because 3 and P have no common factor,
+each group sees every slot once in 3P words.
+
+Both counters advance on invalid words too. A turn that falls on an invalid
+or low-density word, or on a group that is not loaded, is lost, and the
+group waits for its next turn.
+
+Error and x signs
+-----------------
+
+For word n with slot k = s(n):
+
+.. code-block:: text
+
+   d1    = d(k)                 tentative decision of the slot
+   d0    = d(k-1)               for k = 0, the seed below
+   r     = reference[d0][d1]    10 bits signed, the table held after edge 8
+   e     = y(k) - r             11 bits signed, exact
+   lsign = sgn(level[d0])       the level of the same table
+   xs(t) = sgn(x(k+pre-t))      for every tap t, from the x words of n-1, n, n+1
+
+``reference`` and ``level`` are the fields of ``table_i`` held in the cycle
+before edge 9 of the word, so r is L(d1) + ((A·L(d0) + 64) >>> 7) of that
+table. The seed for k = 0 is the last decision d(P-1) of the last valid word
+on ``dec_i`` since the datapath reset, and 0 if there was none, as in the DFE.
+
+The x history is the word as the FFE takes it. A sample of a word whose
+``x_i.valid`` was low, and every sample before the first valid word after a
+datapath reset, counts as 0, so its sign is 0. The x samples of slot k come
+from word n-1 (the last post samples), word n and word n+1 (the first pre
+samples), exactly the samples that the FFE multiplied into y(k).
+
+Update
+------
+
+The update of word n is applied at its edge 10. It is applied when all of
+these hold:
+
+- ``dec_i.valid`` of word n was high,
+- ``low_density_i`` was low before edge 10 (word n had enough transitions),
+- the group of the word is loaded (see Ownership and loading) and still runs
+  before edge 10.
+
+An applied update changes the group of the word as follows, where ``step`` is
+``2^(15 - ctrl_i.step[g])`` accumulator LSBs (1/2^step of one coefficient LSB):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Accumulators changed
+   * - FFE
+     - every adapted tap t: ``C(t) = sat(C(t) - sgn(e)·xs(t)·step)``
+   * - target
+     - ``Acc_A = sat(Acc_A + sgn(e)·lsign·step)``
+   * - levels
+     - the level of the decision only: ``Acc_L(d1) = sat(Acc_L(d1) + sgn(e)·step)``
+
+A word with e = 0, or a tap with xs(t) = 0, changes nothing, but the update
+still counts as applied (it counts toward the settle window and, for the
+levels and the target, is written to ``nrx_levels``). ``step`` is read before
+edge 10.
+
+Accumulators
+------------
+
+Every accumulator is signed two's complement with 15 fraction bits on top of
+the integer coefficient, and saturates at the limits of its width. The
+integer part is ``floor(Acc / 2^15)``, which is what the engine writes and
+reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Accumulator
+     - Integer width
+     - Total width
+     - Range of the integer part
+   * - C(t), one per adapted tap
+     - 10 (coefficient LSB, 1.0 = 256)
+     - 25
+     - -512 to 511
+   * - Acc_A
+     - 9 (A LSB, a = A/128)
+     - 24
+     - -256 to 255
+   * - Acc_L(m), m = 0 to 3
+     - 8 (y LSB)
+     - 23
+     - -128 to 127
+
+``sat`` clamps the exact sum to the accumulator's range, -2^(W-1) to
+2^(W-1)-1 for total width W, so the top value has an all-ones fraction.
+
+Freeze and ownership
+--------------------
+
+Group g runs while ``run(g) = dp_rst_ni and not ctrl_i.freeze[g] and not
+seq_freeze_i[g]`` holds. ``owns_o[g]`` is registered: after edge E it is
+``run(g)`` as it stood before E. The register block refuses an APB write to
+the values of group g (shadow-bank taps for the FFE group, ``LEVEL[m]`` for
+the levels, ``TARGET`` for the target) whose transfer completes at an edge W
+with ``owns_o[g]`` high before W. ``stat_o.running`` equals ``owns_o``.
+
+Let U be the edge after which ``owns_o[g]`` rises. The group waits four edges
+so that every APB write and swap accepted before it has reached the unit's
+state and its tables, and at edge U+4 (the load edge) it loads:
+
+- C(t) from ``active_i[t]`` (the active bank held after U+3),
+- Acc_A from ``table_i.target`` and Acc_L(m) from ``table_i.level[m]`` (the
+  table held after U+3),
+
+each as the integer value with a zero fraction. From then on the group is
+loaded. An update of the group that falls on the load edge is dropped, so the
+first update applied is at U+5 or later. Because the first value written
+back is the loaded value plus at most one step, and the loaded values are the
+ones in use, an unfreeze never steps a coefficient.
+
+When ``run(g)`` is low before an edge F, the group is unloaded at F: no
+update is applied at F, ``owns_o[g]`` falls after F, every strobe of the
+group presented after F is low and a bank burst in progress ends without its
+swap. The accumulators keep their values while frozen and are not read again
+until the next load.
+
+A datapath reset (``dp_rst_ni`` low) holds every group frozen. So a datapath
+reset asserted after edge R drops ownership after R+1, and the load after its
+release happens four edges after ownership returns.
+
+Bank writes and swap
+--------------------
+
+While the FFE group is loaded, a bank timer counts edges. It is 0 after the
+load edge and after every burst start, and otherwise adds one at every edge
+(saturating at 65535). With ``I = max(ctrl_i.bank_interval, M)``, a burst
+starts at edge B when the timer before B is I-1 or more, that is I edges
+after the load or after the previous start. ``bank_interval`` is read before
+each edge.
+
+At B the engine copies the integer parts of all C(t) as they stood before B
+(an update applied at B is not in the copy). It then presents one write on
+``bank_o`` after each edge B to B+M-1: after edge B+i it presents
+``write = 1``, ``tap`` = the adapted tap number i and ``value`` = its copied
+integer part. With the last write (after B+M-1) it also presents ``swap =
+1``. The FFE therefore writes the adapted taps at edges B+1 to B+M and loads
+the active bank from the shadow bank at B+M, the last write included. The
+first word equalized with the new bank is the word whose edge 3 is B+M. The
+held taps are never written, so they keep the shadow values software wrote.
+With I = M a new burst starts at B+M, on the edge that takes the previous
+swap.
+
+A burst is cut when the FFE group is unloaded (see above). The taps already
+written stay in the shadow bank and no swap is requested. ``bank_o`` is all
+zero whenever no burst runs.
+
+An APB swap and the engine's swap on the same edge make one swap in the FFE.
+An APB swap while the group runs is taken and copies the shadow bank as it
+stands, which holds the engine's last writes.
+
+Level and target writes
+-----------------------
+
+Every applied update of the level group presents, after its edge 10,
+``level_write[d1] = 1`` and ``level_value`` = the new integer part of
+Acc_L(d1). Every applied update of the target group presents
+``target_write = 1`` and ``target_value`` = the new integer part of Acc_A.
+All other fields of ``levels_o`` are zero. ``nrx_levels`` registers the value
+at the next edge S (edge 11 of the word), and its whole table changes after
+S+2, so the first word whose decisions use it is the word whose edge 6 is S+3.
+Only one group updates per word, so a level and the target are never written
+on one edge.
+
+Settle status
+-------------
+
+``stat_o.settled[g]`` tells the sequencer that group g has stopped moving.
+While the group is loaded, every applied update of the group counts. The
+settle window is ``2^ctrl_i.settle_window`` applied updates. At the load
+edge the count is 0, the reference copy holds the loaded integer parts and
+``settled`` is 0. The edge after the update that completes a window (the
+count reaching the window length) sets ``settled`` if no integer part of the
+group (every adapted tap, A, or all four levels) differs from its reference
+copy by more than ``ctrl_i.settle_limit``, and clears it otherwise. At the
+same edge the reference copy takes the present integer parts and the count
+restarts at 0. ``settled`` is cleared whenever the group is unloaded. The
+window fields are read at the edge that closes the window.
+
+Reset
+-----
+
+``rst_ni`` (the synchronized port reset) clears every control register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - After ``rst_ni``
+     - During a datapath reset
+   * - ``owns_o``, loaded flags, load counters, bank timer, burst
+     - 0, no burst
+     - cleared one edge after ``dp_rst_ni`` falls
+   * - C(t)
+     - integer 0, fraction 0 (the reset bank)
+     - kept
+   * - Acc_A
+     - 0
+     - kept
+   * - Acc_L(0..3)
+     - -96, -32, 32, 96, fraction 0
+     - kept
+   * - settle counts, reference copies, ``settled``
+     - 0
+     - cleared one edge after ``dp_rst_ni`` falls
+   * - slot and turn counters, valid pipeline, seed
+     - 0
+     - 0 while ``dp_rst_ni`` is low
+   * - ``bank_o``, ``levels_o`` strobes
+     - 0
+     - 0 from one edge after ``dp_rst_ni`` falls
+
+The register block resets ``freeze`` to all ones, so every group is frozen
+after reset and the lane behaves as it did without the engine until software
+or the sequencer releases a group.
+
+Target range
+------------
+
+A is 9 bits signed with 7 fraction bits, so a covers -2 to 255/128. The joint
+design of taps and target in the floating-point model puts the optimum a of
+the 30 dB channel near 1 and above 1 at high SNR, past the old 8-bit range
+that ended at 127/128. The table widths of ``nrx_levels`` follow. a·L(h)
+needs 10 bits and the references and speculative thresholds stay within
+their 10 bits (at most 384 in magnitude). The MLSE metric bound rests on the
+branch metric saturation alone, so ``NRX_BM_W`` and ``NRX_METRIC_W`` are
+unchanged.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - word clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - synchronized port reset
+   * - ``dp_rst_ni``
+     - in
+     - logic
+     - datapath reset, asserted and released at an edge
+   * - ``x_i``
+     - in
+     - ``x_word_t``
+     - corrected word as the FFE takes it, word n before its edge 3
+   * - ``y_i``
+     - in
+     - ``y_word_t``
+     - equalized word, after edge 5
+   * - ``dec_i``
+     - in
+     - ``dec_word_t``
+     - tentative decisions of ``nrx_dfe_la``, after edge 7
+   * - ``table_i``
+     - in
+     - ``nrx_level_table_t``
+     - level tables of ``nrx_levels``
+   * - ``low_density_i``
+     - in
+     - logic
+     - ``cdr_stat.low_density``, the word after its edge 9
+   * - ``active_i``
+     - in
+     - logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0]
+     - ``ffe_stat.active``
+   * - ``ctrl_i``
+     - in
+     - ``nrx_adapt_ctrl_t``
+     - register fields
+   * - ``seq_freeze_i``
+     - in
+     - logic [NRX_GROUPS-1:0]
+     - sequencer freeze per group
+   * - ``bank_o``
+     - out
+     - ``nrx_bank_req_t``
+     - to ``nrx_ffe`` ``bank_adapt_i``
+   * - ``levels_o``
+     - out
+     - ``nrx_levels_ctrl_t``
+     - to ``nrx_levels`` ``adapt_i``
+   * - ``owns_o``
+     - out
+     - logic [NRX_GROUPS-1:0]
+     - group runs and owns its values; bit FFE to ``nrx_ffe`` ``adapt_owns_i``
+   * - ``stat_o``
+     - out
+     - ``nrx_adapt_stat_t``
+     - status
+
+Registers
+---------
+
+The register block builds these fields on ``nrx_adapt_ctrl_t`` and
+``nrx_adapt_stat_t``. Every status field is a registered output of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Reset
+     - Access
+     - Description
+   * - ``freeze[g]``
+     - 1 each
+     - 1
+     - RW
+     - software freeze of group g
+   * - ``step[g]``
+     - 4 each
+     - 8
+     - RW
+     - step shift of group g, a step of 2^-step coefficient LSB
+   * - ``bank_interval``
+     - 16
+     - 256
+     - RW
+     - edges between bank burst starts, at least M
+   * - ``settle_window``
+     - 4
+     - 10
+     - RW
+     - log2 of the applied updates in a settle window
+   * - ``settle_limit``
+     - 4
+     - 1
+     - RW
+     - largest integer move in a window that counts as settled
+   * - ``running[g]``
+     - 1 each
+     - 0
+     - R
+     - ``owns_o[g]``
+   * - ``settled[g]``
+     - 1 each
+     - 0
+     - R
+     - group g settled in its last window
+   * - ``tap[t]``
+     - 10 each
+     - 0
+     - R
+     - integer part of C(t); 0 for the held taps and for t of T or above
+   * - ``level[m]``
+     - 8 each
+     - -96, -32, 32, 96
+     - R
+     - integer part of Acc_L(m)
+   * - ``target``
+     - 9
+     - 0
+     - R
+     - integer part of Acc_A
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered
+   * - 3
+     - signs of x of word n
+   * - 4
+     - s(n), g(n), the T signs xs(t) of the slot (word n+1 read from ``x_i``)
+   * - 6
+     - y(k)
+   * - 8
+     - d(k), d(k-1), valid, seed
+   * - 9
+     - sgn(e), lsign
+   * - 10
+     - accumulators, ``levels_o``, settle count
+
+Verification
+------------
+
+The unit testbench (``make test``, tests ``adapt_unit*`` in
+``dv/units/adapt/tests.list``) keeps its own reference of the engine written
+from this note, and compares ``bank_o``, ``levels_o``, ``owns_o`` and the
+whole status on every edge, at ``NRX_CFG_LR_P8``, ``NRX_CFG_LL_P8`` and
+P = 128. Its stimulus drives x, y, d, the table and the low-density input
+directly, with random freezes from both sources, random intervals and steps,
+invalid words and both resets. It also runs the engine in a closed loop with
+``nrx_ffe`` and ``nrx_levels`` on an ISI channel generated in the testbench
+and checks that the decisions become error-free. Directed cases cover an APB
+write refused on each group, an unfreeze with no coefficient step, the held
+taps never written and an APB swap on the engine's swap edge.
+
+The proof ``ffe_no_mix`` runs with the engine as the adaptation writer of
+the FFE (``make formal-ffe_no_mix``).
