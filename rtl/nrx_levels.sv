@@ -13,7 +13,7 @@ module nrx_levels
   localparam int unsigned Levels = NRX_LEVELS;
   localparam int unsigned Thresholds = NRX_LEVELS - 1;
   localparam int unsigned ProductW = NRX_LVL_W + NRX_A_W;
-  localparam int unsigned ScaledW = NRX_LVL_W + 1;  // a.L(h) reaches +128
+  localparam int unsigned ScaledW = NRX_LVL_W + NRX_A_W - NRX_A_FRAC;  // a.L(h) reaches +256
   localparam logic signed [ProductW-1:0] Half = ProductW'(1) <<< (NRX_A_FRAC - 1);
 
   typedef logic [Levels-1:0][NRX_LVL_W-1:0] level_set_t;

@@ -30,7 +30,7 @@ package nrx_pkg;
   localparam int unsigned NRX_COEF_W = 10;
   localparam int unsigned NRX_COEF_FRAC = 8;
   localparam int unsigned NRX_LVL_W = 8;
-  localparam int unsigned NRX_A_W = 8;
+  localparam int unsigned NRX_A_W = 9;  // a from -2 to 255/128
   localparam int unsigned NRX_A_FRAC = 7;
   localparam int unsigned NRX_THR_W = NRX_Y_W + 2;  // speculative thresholds and references
   localparam int unsigned NRX_BM_W = 8;  // saturated branch metric
@@ -308,10 +308,14 @@ package nrx_pkg;
     NRX_GROUP_LEVELS = 2   // the four level estimates
   } nrx_group_e;
 
+  localparam int unsigned NRX_ADAPT_FRAC = 15;  // accumulator fraction bits of every group
+
   typedef struct packed {
     logic [NRX_GROUPS-1:0]      freeze;         // software freeze per group
     logic [NRX_GROUPS-1:0][3:0] step;           // step size per group, a right shift
     logic [15:0]                bank_interval;  // words between bank writes of the engine
+    logic [3:0]                 settle_window;  // log2 of the updates in a settle window
+    logic [3:0]                 settle_limit;   // integer move in a window still counted as settled
   } nrx_adapt_ctrl_t;
 
   typedef struct packed {
@@ -403,6 +407,7 @@ package nrx_pkg;
   localparam int unsigned NRX_MON_COUNTERS = 9;  // bit, symbol, word errors, slips, flags, clips, swaps, wraps, eye
   localparam int unsigned NRX_HIST_BINS = 256;   // 4 levels of 64 bins
   localparam int unsigned NRX_HIST_W = 24;       // saturating bin count
+  localparam int unsigned NRX_SNR_W = 48;        // saturating power sums
 
   typedef enum int unsigned {
     NRX_COUNT_BIT_ERR  = 0,
@@ -442,12 +447,16 @@ package nrx_pkg;
   typedef struct packed {
     logic [NRX_MON_COUNTERS-1:0][NRX_CNT_W-1:0] count;
     logic [NRX_MON_COUNTERS-1:0][NRX_CNT_W-1:0] snap;
-    logic [NRX_MON_COUNTERS-1:0]                saturated;
+    logic [NRX_MON_COUNTERS-1:0]                saturated;       // count is all ones
+    logic                                       saturate_event;  // strobe: a counter saturated
     logic                                       prbs_locked;
     logic                                       prbs_lost;       // strobe: lock dropped
+    logic                                       prbs_building;   // reference masks being built
     logic [NRX_HIST_W-1:0]                      hist_data;       // bin read one edge after hist_read
-    logic [47:0]                                signal_power;
-    logic [47:0]                                error_power;
+    logic                                       hist_busy;       // clear running
+    logic [NRX_SNR_W-1:0]                       signal_power;
+    logic [NRX_SNR_W-1:0]                       error_power;
+    logic                                       snr_running;
     logic                                       snr_done;
   } nrx_mon_stat_t;
 

@@ -75,7 +75,7 @@ module tb;
     for (int i = 0; i < 4; i++) begin
       check_field($sformatf("level %0d", i), NRX_THR_W'(table_out.level[i]), 8, regs.level[i]);
     end
-    check_field("target", NRX_THR_W'(table_out.target), 8, regs.target);
+    check_field("target", NRX_THR_W'(table_out.target), NRX_A_W, regs.target);
     for (int m = 0; m < 3; m++) begin
       check_field($sformatf("threshold %0d", m), NRX_THR_W'(table_out.threshold[m]), 8,
                   threshold[m]);
@@ -104,6 +104,16 @@ module tb;
     endcase
   endfunction
 
+  function automatic nrx_target_t random_target();
+    case ($urandom_range(
+        5
+    ))
+      0: return nrx_target_t'(-(1 << (NRX_A_W - 1)));
+      1: return nrx_target_t'((1 << (NRX_A_W - 1)) - 1);
+      default: return nrx_target_t'($urandom);
+    endcase
+  endfunction
+
   // Registers after the last edge (age 0) and the two before.
   regs_t history[3];
 
@@ -111,6 +121,7 @@ module tb;
   int conflicts;
   int back_to_back;
   int extreme_products;
+  int extreme_negative;
   bit wrote_last;
 
   initial begin
@@ -133,7 +144,7 @@ module tb;
         check_field($sformatf("stat level %0d", i), NRX_THR_W'(stat.level[i]), 8,
                     history[0].level[i]);
       end
-      check_field("stat target", NRX_THR_W'(stat.target), 8, history[0].target);
+      check_field("stat target", NRX_THR_W'(stat.target), NRX_A_W, history[0].target);
 
       // DRIVE
       rst_n = !((cycle < 3) || (cycle >= PortResetAt && cycle < PortResetAt + 3));
@@ -148,9 +159,9 @@ module tb;
         adapt.target_write = ($urandom_range(1) == 0);
       end
       apb.level_value = random_value();
-      apb.target_value = random_value();
+      apb.target_value = random_target();
       adapt.level_value = random_value();
-      adapt.target_value = random_value();
+      adapt.target_value = random_target();
 
       // MODEL EDGE
       next = history[0];
@@ -179,7 +190,8 @@ module tb;
       if (wrote && wrote_last) back_to_back++;
       wrote_last = wrote;
       for (int h = 0; h < 4; h++) begin
-        if (next.target * next.level[h] == 16384) extreme_products++;
+        if (next.target * next.level[h] == 32768) extreme_products++;
+        if (next.target * next.level[h] == -32640) extreme_negative++;
       end
       if (!rst_n) begin
         // the whole pipeline resets to the table of the reset values
@@ -195,7 +207,8 @@ module tb;
     if (writes < Cycles / 4) fail("too few writes");
     if (conflicts == 0) fail("no same-edge write from both sources");
     if (back_to_back == 0) fail("no writes on consecutive edges");
-    if (extreme_products == 0) fail("a.L(h) never reached +128");
+    if (extreme_products == 0) fail("a.L(h) never reached +256");
+    if (extreme_negative == 0) fail("a.L(h) never reached -255");
     $display(
         "tb levels: %0d cycles, %0d writes, %0d same-field conflicts, %0d back to back, %0d errors",
         cycle, writes, conflicts, back_to_back, errors);
