@@ -1,0 +1,163 @@
+from dataclasses import dataclass
+
+# STATES
+IDLE, DETECT, AGC, FREQ, PHASE, FFE, LEVELS, TARGET, DATA, FAIL = range(10)
+STATE_NAMES = ("IDLE", "DETECT", "AGC", "FREQ", "PHASE", "FFE", "LEVELS", "TARGET", "DATA", "FAIL")
+ACQUIRING = range(DETECT, TARGET + 1)
+STEPS = 7
+
+FAIL_NONE, FAIL_STEP, FAIL_LIMIT = 0, 1, 2
+
+GROUP_FFE, GROUP_TARGET, GROUP_LEVELS = 0, 1, 2
+GROUP_OF_STEP = {FFE: GROUP_FFE, LEVELS: GROUP_LEVELS, TARGET: GROUP_TARGET}
+
+STEP_TIMER_MAX = (1 << 16) - 1
+ACQ_TIMER_MAX = (1 << 32) - 1
+RESET_LOCK_ERROR = 24
+
+
+@dataclass(frozen=True)
+class SeqCmd:
+    """What the sequencer drives, from its state register and the enable field."""
+    data_mode: int
+    agc_run: int
+    adapt_freeze: int   # bit g for group g (FFE 0, target 1, levels 2)
+    cdr_freeze: int
+    cdr_fast: int
+    cdr_integral: int
+    cdr_search: int
+
+
+# data mode, agc run, freezes (bits FFE, TARGET, LEVELS), CDR freeze, fast, integral, search
+_DRIVE = {
+    IDLE: (0, 0, 0b111, 1, 1, 0, 0),
+    DETECT: (0, 0, 0b111, 1, 1, 0, 0),
+    FAIL: (0, 0, 0b111, 1, 1, 0, 0),
+    AGC: (0, 1, 0b111, 1, 1, 0, 0),
+    FREQ: (0, 1, 0b111, 0, 1, 0, 1),
+    PHASE: (0, 1, 0b111, 0, 1, 1, 0),
+    FFE: (0, 1, 0b110, 0, 0, 1, 0),
+    LEVELS: (0, 1, 0b010, 0, 0, 1, 0),
+    TARGET: (0, 1, 0b000, 0, 0, 1, 0),
+    DATA: (1, 1, 0b000, 0, 0, 1, 0),
+}
+DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
+
+
+def lock_error_of(levels):
+    """Lock error of the frequency search from the learned levels."""
+    spacing = max(0, min(int(levels[1]) - int(levels[0]), int(levels[2]) - int(levels[1]),
+                         int(levels[3]) - int(levels[2])))
+    return (3 * (spacing & 0x1FF)) >> 3 & 0xFF
+
+
+@dataclass
+class SeqInputs:
+    """Everything the sequencer samples at an edge."""
+    enable: int = 0
+    restart: int = 0
+    signal_detect: int = 0
+    agc_settled: int = 0
+    search_locked: int = 0
+    adapt_settled: int = 0    # bit g for group g
+    software_freeze: int = 0  # bit g for group g
+    timeout: tuple = (16384, 4096, 32768, 8192, 16384, 8192, 8192)
+    acq_limit: int = 200000
+
+
+class Seq:
+    """nrx_seq: startup, relock and failure."""
+
+    def __init__(self):
+        self.port_reset()
+
+    def port_reset(self):
+        self.lock_error = RESET_LOCK_ERROR
+        self.datapath_reset()
+
+    def datapath_reset(self):
+        self.state = IDLE
+        self.step_timer = 0
+        self.acq_timer = 0
+        self.rearm = 0
+        self.fail_state = IDLE
+        self.fail_cause = FAIL_NONE
+        self.fail_event = 0
+        self.relock = 0
+        self.entered_data = 0
+
+    @property
+    def failed(self):
+        return int(self.state == FAIL)
+
+    def command(self, enable):
+        if enable:
+            return DRIVE[self.state]
+        return None  # the register fields drive the lane
+
+    def update_hold(self, enable, low_density):
+        return int(bool(enable) and self.state == DATA and bool(low_density))
+
+    def step_condition(self, state, inputs):
+        if state == DETECT:
+            return inputs.signal_detect
+        if state == AGC:
+            return inputs.agc_settled
+        if state == FREQ:
+            return inputs.search_locked
+        if state == PHASE:
+            return self.step_timer >= inputs.timeout[PHASE - 1]
+        group = GROUP_OF_STEP[state]
+        return (inputs.adapt_settled >> group & 1) or (inputs.software_freeze >> group & 1)
+
+    def next_state(self, inputs):
+        """(next state, clear both timers, relock, failure cause)."""
+        state = self.state
+        sd = inputs.signal_detect
+        if not inputs.enable:
+            return IDLE, False, False, FAIL_NONE
+        if inputs.restart:
+            return DETECT, True, False, FAIL_NONE
+        if state == IDLE:
+            return DETECT, True, False, FAIL_NONE
+        if state == FAIL:
+            if sd and self.rearm:
+                return DETECT, True, False, FAIL_NONE
+            return FAIL, False, False, FAIL_NONE
+        if state == DATA:
+            return (DETECT, False, True, FAIL_NONE) if not sd else (DATA, False, False, FAIL_NONE)
+        if self.acq_timer >= inputs.acq_limit:
+            return FAIL, False, False, FAIL_LIMIT
+        if state != DETECT and not sd:
+            return DETECT, False, True, FAIL_NONE
+        if self.step_condition(state, inputs):
+            return state + 1, False, False, FAIL_NONE
+        timeout = inputs.timeout[state - 1]
+        if state != PHASE and timeout and self.step_timer >= timeout:
+            return FAIL, False, False, FAIL_STEP
+        return state, False, False, FAIL_NONE
+
+    def edge(self, dp_active, inputs, levels):
+        """One edge. levels are the learned levels of the table held before it."""
+        self.lock_error = lock_error_of(levels)
+        if not dp_active:
+            self.datapath_reset()
+            return
+        state = self.state
+        nxt, clear, relock, cause = self.next_state(inputs)
+        entered = nxt != state or relock or clear
+
+        if clear or nxt in (IDLE, DATA) or (state == FAIL and nxt != FAIL):
+            self.acq_timer = 0
+        elif state in ACQUIRING and nxt in ACQUIRING:
+            self.acq_timer = min(self.acq_timer + 1, ACQ_TIMER_MAX)
+        self.step_timer = 0 if entered else min(self.step_timer + 1, STEP_TIMER_MAX)
+
+        self.rearm = int(not inputs.signal_detect or (self.rearm and nxt == FAIL))
+        self.fail_event = int(cause != FAIL_NONE)
+        if cause != FAIL_NONE:
+            self.fail_state = state
+            self.fail_cause = cause
+        self.relock = int(relock)
+        self.entered_data = int(nxt == DATA and state != DATA)
+        self.state = nxt

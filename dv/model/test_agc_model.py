@@ -1,0 +1,198 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import agc_model as a  # noqa: E402
+import nrx_model as m  # noqa: E402
+
+CFG = m.CONFIGS["NRX_CFG_LL_P8"]  # P = 8, so log2(P) = 3
+
+
+def word(magnitude, clipped=0):
+    samples = np.array([magnitude, -magnitude] * 4, dtype=np.int64)
+    samples[:clipped] = 127
+    return samples
+
+
+class Bench:
+    def __init__(self, **fields):
+        self.agc = a.Agc(CFG)
+        self.ctrl = a.AgcCtrl(**fields)
+        self.run = 1
+        self.hold = 0
+        self.trace = []
+
+    def edge(self, samples=None, dp_active=True):
+        self.agc.edge(dp_active, samples, self.ctrl, self.run, self.hold)
+        self.trace.append((self.agc.vga_q, self.agc.amplitude, self.agc.settled_q,
+                           self.agc.signal_detect))
+
+    def idle(self, count):
+        for _ in range(count):
+            self.edge()
+
+
+def test_window_mean_and_timing():
+    # 4-word windows of magnitude 64 at P = 8: A = 512 a word, Asum = 2048 and
+    # amplitude = 2048 * 256 / 2^(2 + 3) = 16384, exactly the target of 64.
+    bench = Bench(window=2, target=64)
+    for _ in range(4):
+        bench.edge(word(64))
+    bench.idle(12)
+    # word 4 reaches edge 10 at its 10th edge and the result loads at edge 11
+    amplitudes = [row[1] for row in bench.trace]
+    assert amplitudes[12] == 0 and amplitudes[13] == 16384
+    assert bench.agc.clips == 0 and bench.agc.settled_q == 1
+
+
+def test_amplitude_rounds_down():
+    # 64-word windows of 8 samples of 7 at P = 8: Asum = 3584 and amplitude =
+    # Asum * 256 / 2^9 = Asum / 2, rounded down
+    for extra, amplitude in ((0, 1792), (1, 1792), (2, 1793), (3, 1793)):
+        bench = Bench(window=6, target=7)
+        for index in range(64):
+            samples = np.full(8, 7, dtype=np.int64)
+            samples[0] = -8 if index == 0 and extra == 1 else 7
+            if index == 0 and extra > 1:
+                samples[1] += extra - 1
+                samples[0] += 1
+            bench.edge(samples)
+        bench.idle(12)
+        assert bench.agc.amplitude == amplitude, (extra, bench.agc.amplitude)
+
+
+def test_band_edges():
+    # target 16: band = 128, so the band is [3968, 4224] in amplitude units.
+    # A window of one word at log2(P) = 8 gives amplitude = Asum.
+    cases = ((3967, False, True), (3968, False, False), (4224, False, False), (4225, True, False))
+    for amplitude, down, up in cases:
+        got = a.window_decision(amplitude, 0, 0, 8, 16, 16)
+        assert got == (amplitude, 0, down, up), (amplitude, got)
+    # clips above the limit step down even below the band
+    assert a.window_decision(3000, 17, 0, 8, 16, 16)[2:] == (True, False)
+    assert a.window_decision(3000, 16, 0, 8, 16, 16)[2:] == (False, True)
+    assert a.window_decision(0, 70000, 0, 8, 16, 16)[1] == 65535
+
+
+def test_loop_steps_every_second_window():
+    # Magnitude 32 against a target of 64 is low: the code rises at the end of
+    # one window, the next window is skipped, and it rises again after the one after.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=64)
+    for _ in range(12):
+        bench.edge(word(32))
+    bench.idle(12)
+    codes = [row[0] for row in bench.trace]
+    # windows end at edge 10 of words 2, 4, 6, ... (steps 11, 13, 15, ...),
+    # the result is used one edge later (steps 12, 14, 16, ...)
+    changes = [index + 1 for index in range(1, len(codes)) if codes[index] != codes[index - 1]]
+    assert changes == [12, 16, 20], changes
+    assert codes[-1] == 3
+
+
+def test_clipping_steps_down_below_target():
+    # The mean is low but 2 clipped samples a word exceed a clip limit of 3 over a
+    # two-word window, so the code steps down.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
+    bench.agc.vga_q = 10
+    for _ in range(2):
+        bench.edge(word(20, clipped=2))
+    bench.idle(10)
+    assert bench.agc.vga_q == 9 and bench.agc.clips == 4
+
+
+def test_run_low_holds_code_but_settles():
+    bench = Bench(enable=1, vga_manual=0, window=0, target=64)
+    bench.run = 0
+    bench.agc.vga_q = 5
+    bench.edge(word(64))
+    bench.idle(10)
+    assert bench.agc.vga_q == 5 and bench.agc.settled_q == 1
+
+
+def test_manual_codes_and_table():
+    ctrl = a.AgcCtrl(enable=1, vga_manual=0, ctle_manual=0, vga_code=9,
+                     ctle_table=(1, 2, 3, 4, 5, 6, 7, 8))
+    agc = a.Agc(CFG)
+    agc.vga_q = 45
+    assert agc.codes(ctrl) == (45, 6)          # 45 >> 3 = 5
+    assert agc.settled(ctrl) == 0
+    manual = a.AgcCtrl(enable=0, vga_code=9, ctle_code=3, ctle_table=ctrl.ctle_table)
+    assert agc.codes(manual) == (9, 3) and agc.settled(manual) == 1
+    # while manual, the code register follows the field at every edge
+    agc.edge(True, None, manual, 1, 0)
+    assert agc.vga_q == 9
+    assert agc.codes(a.AgcCtrl(enable=1, vga_manual=0, ctle_manual=1, ctle_code=7)) == (9, 7)
+
+
+def test_fields_from_register_words():
+    ctrl = a.AgcCtrl.of_words(0x06000006, 0x1040, 0x0810, 0x10000100, 0x87654321)
+    assert ctrl == a.AgcCtrl(enable=0, vga_manual=1, ctle_manual=1, window=6, target=64,
+                             clip_limit=16, detect_level=16, loss_level=8, detect_time=256,
+                             loss_time=4096, ctle_table=(1, 2, 3, 4, 5, 6, 7, 8))
+
+
+def test_signal_detect_run_lengths():
+    # detect level 16 at P = 8 needs A >= 128, loss level 8 needs A < 64
+    bench = Bench(detect_time=3, loss_time=10)
+    for _ in range(3):
+        bench.edge(word(16))
+    bench.idle(9)
+    assert [row[3] for row in bench.trace] == [0] * 11 + [1]
+    # a word between the levels breaks the run but keeps signal detect
+    bench.edge(word(10))
+    # loss needs a run longer than max(loss time, 2048) = 2048
+    for _ in range(2048):
+        bench.edge(word(4))
+    bench.idle(9)
+    assert bench.agc.signal_detect == 1 and bench.agc.low_run == 2048
+    bench.edge(word(4))
+    bench.idle(8)
+    assert bench.agc.signal_detect == 1
+    bench.edge()
+    assert bench.agc.signal_detect == 0
+
+
+def test_signal_detect_needs_a_fresh_run():
+    bench = Bench(detect_time=2)
+    for samples in (word(16), word(8), word(16), word(8), word(16), word(16)):
+        bench.edge(samples)
+    bench.idle(9)
+    detects = [row[3] for row in bench.trace]
+    assert detects.index(1) == 5 + 9
+
+
+def test_hold_leaves_words_out_of_the_window():
+    bench = Bench(window=1, target=64)
+    bench.edge(word(64))
+    bench.edge(word(10))
+    bench.edge(word(64))
+    for step in range(12):
+        # the second word reaches edge 10 at step index 10
+        bench.hold = int(step == 7)
+        bench.edge()
+    assert bench.agc.amplitude == 16384
+
+
+def test_datapath_reset_keeps_loop_code():
+    bench = Bench(enable=1, vga_manual=0, window=0, target=64)
+    bench.agc.vga_q = 20
+    bench.edge(word(64))
+    bench.edge(dp_active=False)
+    assert bench.agc.vga_q == 20 and bench.agc.line == [None] * a.AGC_DELAY
+    bench.idle(12)
+    assert bench.agc.amplitude == 0 and bench.agc.vga_q == 20
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, func in sorted(globals().items()):
+        if name.startswith("test_") and callable(func):
+            try:
+                func()
+                print(f"ok   {name}")
+            except Exception as error:  # report every failure, then exit non-zero
+                failed += 1
+                print(f"FAIL {name}: {error!r}")
+    sys.exit(1 if failed else 0)
