@@ -12,5 +12,7 @@ nrx_mlse_segment.sv
 nrx_mlse_window.sv
 nrx_mlse.sv
 nrx_cdr.sv
+nrx_agc.sv
+nrx_seq.sv
 nrx_demap.sv
 nrx_top.sv

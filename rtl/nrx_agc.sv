@@ -1,0 +1,375 @@
+// Digital gain loop and signal detect on the raw ADC word.
+module nrx_agc
+  import nrx_pkg::*;
+#(
+    parameter nrx_cfg_t CFG    = NRX_CFG_LR,
+    parameter type      word_t = logic
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,       // keeps nothing
+    input  logic                  dp_rst_ni,    // statistics and signal detect, the codes hold
+    input  word_t                 adc_i,
+    input  logic                  run_i,
+    input  logic                  hold_i,
+    input  nrx_agc_ctrl_t         ctrl_i,
+    output logic [ NRX_VGA_W-1:0] vga_code_o,
+    output logic [NRX_CTLE_W-1:0] ctle_code_o,
+    output nrx_agc_stat_t         stat_o
+);
+
+  localparam int unsigned Par = CFG.par;
+  localparam int unsigned ParLog = $clog2(Par);
+  localparam int unsigned Group = (Par < 16) ? Par : 16;
+  localparam int unsigned Groups = Par / Group;
+  localparam int unsigned MagW = NRX_ADC_W;  // |s| up to 128
+  localparam int unsigned GroupAmpW = MagW + $clog2(Group);
+  localparam int unsigned GroupClipW = $clog2(Group) + 1;
+  localparam int unsigned AmpW = MagW + ParLog;
+  localparam int unsigned ClipW = ParLog + 1;
+  localparam int unsigned WindowMax = 15;
+  localparam int unsigned AmpAccW = AmpW + WindowMax;
+  localparam int unsigned ClipAccW = ClipW + WindowMax;
+  localparam int unsigned CountW = WindowMax + 1;
+  localparam int unsigned DelayStages = 6;  // edges 4 to 9
+  localparam int unsigned HighRunW = 16;
+  localparam int unsigned LowRunW = 17;
+  localparam int unsigned LossMinimum = 2048;
+  localparam int unsigned StatW = 16;
+  localparam int unsigned TableLog = $clog2(NRX_CTLE_TABLE);
+  localparam int unsigned ShiftedW = AmpAccW + 8;
+  localparam int unsigned BandW = 18;
+
+  typedef logic [MagW-1:0] magnitude_t;
+  typedef logic [GroupAmpW-1:0] group_amp_t;
+  typedef logic [GroupClipW-1:0] group_clip_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [AmpW-1:0]  amp;
+    logic [ClipW-1:0] clip;
+  } word_stat_t;
+
+  // EDGE 1: MAGNITUDES AND CLIP FLAGS
+  magnitude_t [Par-1:0] magnitude;
+  logic       [Par-1:0] clip;
+  logic                 valid_s1_q;
+  magnitude_t [Par-1:0] magnitude_s1_q;
+  logic       [Par-1:0] clip_s1_q;
+
+  always_comb begin
+    for (int k = 0; k < Par; k++) begin
+      magnitude[k] = adc_i.sample[k][NRX_ADC_W-1] ? magnitude_t'(-adc_i.sample[k]) :
+          magnitude_t'(adc_i.sample[k]);
+      clip[k] = (adc_i.sample[k] == 8'h80) || (adc_i.sample[k] == 8'h7f);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s1_q <= 1'b0;
+    end else begin
+      valid_s1_q <= dp_rst_ni && adc_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    magnitude_s1_q <= magnitude;
+    clip_s1_q      <= clip;
+  end
+
+  // EDGE 2: GROUP SUMS
+  group_amp_t  [Groups-1:0] group_amp;
+  group_clip_t [Groups-1:0] group_clip;
+  logic                     valid_s2_q;
+  group_amp_t  [Groups-1:0] group_amp_s2_q;
+  group_clip_t [Groups-1:0] group_clip_s2_q;
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      group_amp[g]  = '0;
+      group_clip[g] = '0;
+      for (int k = 0; k < Group; k++) begin
+        group_amp[g]  = group_amp[g] + group_amp_t'(magnitude_s1_q[g*Group+k]);
+        group_clip[g] = group_clip[g] + group_clip_t'(clip_s1_q[g*Group+k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s2_q <= 1'b0;
+    end else begin
+      valid_s2_q <= dp_rst_ni && valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_amp_s2_q  <= group_amp;
+    group_clip_s2_q <= group_clip;
+  end
+
+  // EDGE 3: WORD SUMS
+  logic [AmpW-1:0]  word_amp;
+  logic [ClipW-1:0] word_clip;
+
+  always_comb begin
+    word_amp  = '0;
+    word_clip = '0;
+    for (int g = 0; g < Groups; g++) begin
+      word_amp  = word_amp + AmpW'(group_amp_s2_q[g]);
+      word_clip = word_clip + ClipW'(group_clip_s2_q[g]);
+    end
+  end
+
+  // EDGES 3 TO 9: ALIGN WITH THE LOW-DENSITY FLAG
+  // Stage 0 is edge 3, and the last stage is the word beside the clock
+  // recovery's low-density flag of edge 9.
+  logic [DelayStages:0]             delay_valid_q;
+  logic [DelayStages:0][ AmpW-1:0] delay_amp_q;
+  logic [DelayStages:0][ClipW-1:0] delay_clip_q;
+  word_stat_t                       word_s9;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[DelayStages-1:0], valid_s2_q} & {(DelayStages + 1) {dp_rst_ni}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_amp_q  <= {delay_amp_q[DelayStages-1:0], word_amp};
+    delay_clip_q <= {delay_clip_q[DelayStages-1:0], word_clip};
+  end
+
+  assign word_s9.valid = delay_valid_q[DelayStages];
+  assign word_s9.amp   = delay_amp_q[DelayStages];
+  assign word_s9.clip  = delay_clip_q[DelayStages];
+
+  // EDGE 10: WINDOW
+  logic                  counted;
+  logic [ AmpAccW-1:0]   amp_sum;
+  logic [ClipAccW-1:0]   clip_sum;
+  logic [  CountW-1:0]   count_next;
+  logic                  window_end;
+  logic [ AmpAccW-1:0]   amp_acc_q;
+  logic [ClipAccW-1:0]   clip_acc_q;
+  logic [  CountW-1:0]   count_q;
+  logic [ AmpAccW-1:0]   amp_total_q;
+  logic [ClipAccW-1:0]   clip_total_q;
+  logic [         3:0]   window_total_q;
+  logic                  window_end_q;
+
+  assign counted    = dp_rst_ni && word_s9.valid && !hold_i;
+  assign amp_sum    = amp_acc_q + AmpAccW'(word_s9.amp);
+  assign clip_sum   = clip_acc_q + ClipAccW'(word_s9.clip);
+  assign count_next = count_q + CountW'(1);
+  assign window_end = counted && (count_next >= (CountW'(1) << ctrl_i.window));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_acc_q      <= '0;
+      clip_acc_q     <= '0;
+      count_q        <= '0;
+      window_end_q   <= 1'b0;
+      amp_total_q    <= '0;
+      clip_total_q   <= '0;
+      window_total_q <= '0;
+    end else if (!dp_rst_ni) begin
+      amp_acc_q    <= '0;
+      clip_acc_q   <= '0;
+      count_q      <= '0;
+      window_end_q <= 1'b0;
+    end else begin
+      window_end_q <= window_end;
+      if (window_end) begin
+        amp_acc_q      <= '0;
+        clip_acc_q     <= '0;
+        count_q        <= '0;
+        amp_total_q    <= amp_sum;
+        clip_total_q   <= clip_sum;
+        window_total_q <= ctrl_i.window;
+      end else if (counted) begin
+        amp_acc_q  <= amp_sum;
+        clip_acc_q <= clip_sum;
+        count_q    <= count_next;
+      end
+    end
+  end
+
+  // EDGE 10: SIGNAL DETECT
+  logic                high_word;
+  logic                low_word;
+  logic [HighRunW-1:0] high_run_next;
+  logic [ LowRunW-1:0] low_run_next;
+  logic [ LowRunW-1:0] loss_words;
+  logic                detect;
+  logic                loss;
+  logic [HighRunW-1:0] high_run_q;
+  logic [ LowRunW-1:0] low_run_q;
+  logic                signal_detect_q;
+
+  assign high_word = word_s9.amp >= (AmpW'(ctrl_i.detect_level) << ParLog);
+  assign low_word = word_s9.amp < (AmpW'(ctrl_i.loss_level) << ParLog);
+  assign high_run_next = (high_run_q == '1) ? high_run_q : high_run_q + HighRunW'(1);
+  assign low_run_next = (low_run_q == '1) ? low_run_q : low_run_q + LowRunW'(1);
+  assign loss_words = (ctrl_i.loss_time > 16'(LossMinimum)) ? LowRunW'(ctrl_i.loss_time) :
+      LowRunW'(LossMinimum);
+  assign detect = high_word && (high_run_next >= ctrl_i.detect_time);
+  assign loss = low_word && (low_run_next > loss_words);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_run_q      <= '0;
+      low_run_q       <= '0;
+      signal_detect_q <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      high_run_q      <= '0;
+      low_run_q       <= '0;
+      signal_detect_q <= 1'b0;
+    end else if (word_s9.valid) begin
+      high_run_q <= high_word ? high_run_next : '0;
+      low_run_q  <= low_word ? low_run_next : '0;
+      if (loss) begin
+        signal_detect_q <= 1'b0;
+      end else if (detect) begin
+        signal_detect_q <= 1'b1;
+      end
+    end
+  end
+
+  // EDGE 11: DECISION
+  logic [ShiftedW-1:0] shifted;
+  logic [   StatW-1:0] amplitude;
+  logic [   StatW-1:0] clips;
+  logic [   BandW-1:0] target_high;
+  logic [   BandW-1:0] target_low;
+  logic                over;
+  logic                step_down;
+  logic                step_up;
+  logic                decide;
+  logic [   StatW-1:0] amplitude_q;
+  logic [   StatW-1:0] clips_q;
+  logic                settled_q;
+  logic                skip_q;
+
+  assign shifted = {amp_total_q, 8'b0} >> (5'(window_total_q) + 5'(ParLog));
+  assign amplitude = (shifted > ShiftedW'({StatW{1'b1}})) ? '1 : StatW'(shifted);
+  assign clips = (clip_total_q > ClipAccW'({StatW{1'b1}})) ? '1 : StatW'(clip_total_q);
+  assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
+  assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
+  assign over = clip_total_q > ClipAccW'(ctrl_i.clip_limit);
+  assign step_down = over || (BandW'(amplitude) > target_high);
+  assign step_up = !over && (BandW'(amplitude) < target_low);
+  assign decide = dp_rst_ni && window_end_q && !skip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amplitude_q <= '0;
+      clips_q     <= '0;
+      settled_q   <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      amplitude_q <= '0;
+      clips_q     <= '0;
+      settled_q   <= 1'b0;
+    end else if (window_end_q) begin
+      amplitude_q <= amplitude;
+      clips_q     <= clips;
+      if (!skip_q) begin
+        settled_q <= !step_down && !step_up;
+      end
+    end
+  end
+
+  // CODES
+  logic                  vga_manual;
+  logic                  ctle_manual;
+  logic                  loop_step;
+  logic [ NRX_VGA_W-1:0] vga_q;
+  logic [ NRX_VGA_W-1:0] vga_next;
+
+  assign vga_manual  = !ctrl_i.enable || ctrl_i.vga_manual;
+  assign ctle_manual = !ctrl_i.enable || ctrl_i.ctle_manual;
+
+  always_comb begin
+    vga_next = vga_q;
+    if (step_down && (vga_q != '0)) begin
+      vga_next = vga_q - NRX_VGA_W'(1);
+    end else if (step_up && (vga_q != '1)) begin
+      vga_next = vga_q + NRX_VGA_W'(1);
+    end
+  end
+
+  assign loop_step = decide && run_i && !vga_manual && (vga_next != vga_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vga_q <= '0;
+    end else if (vga_manual) begin
+      vga_q <= ctrl_i.vga_code;
+    end else if (loop_step) begin
+      vga_q <= vga_next;
+    end
+  end
+
+  // The window that ends first after a step holds words sampled with the old
+  // code, so it is measured but not decided on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      skip_q <= 1'b0;
+    end else if (loop_step) begin
+      skip_q <= 1'b1;
+    end else if (window_end_q) begin
+      skip_q <= 1'b0;
+    end
+  end
+
+  assign vga_code_o = vga_manual ? ctrl_i.vga_code : vga_q;
+  assign ctle_code_o = ctle_manual ? ctrl_i.ctle_code :
+      ctrl_i.ctle_table[vga_code_o[NRX_VGA_W-1-:TableLog]];
+
+  // STATUS
+  always_comb begin
+    stat_o               = '0;
+    stat_o.vga_code      = vga_code_o;
+    stat_o.ctle_code     = ctle_code_o;
+    stat_o.amplitude     = amplitude_q;
+    stat_o.clips         = clips_q;
+    stat_o.signal_detect = signal_detect_q;
+    stat_o.settled       = vga_manual || settled_q;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  vga_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vga_manual && $past(
+      !vga_manual
+  ) |-> (vga_q == $past(
+      vga_q
+  )) || (vga_q == $past(
+      vga_q
+  ) + NRX_VGA_W'(1)) || (vga_q == $past(
+      vga_q
+  ) - NRX_VGA_W'(1)));
+
+  vga_steps_after_window_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vga_manual && $past(
+      !vga_manual
+  ) && (vga_q != $past(
+      vga_q
+  )) |-> $past(
+      window_end_q && run_i && dp_rst_ni
+  ));
+
+  window_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q < (CountW'(1) << WindowMax));
+
+  codes_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {vga_code_o, ctle_code_o, signal_detect_q}
+  ));
+`endif
+
+endmodule

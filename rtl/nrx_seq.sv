@@ -1,0 +1,350 @@
+// Startup and relock sequencer with a bounded acquisition.
+module nrx_seq
+  import nrx_pkg::*;
+#(
+    parameter nrx_cfg_t CFG = NRX_CFG_LR
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             dp_rst_ni,
+    input  nrx_seq_ctrl_t                    ctrl_i,
+    input  nrx_cdr_ctrl_t                    cdr_ctrl_i,
+    input  logic                             manual_data_mode_i,
+    input  logic             [NRX_GROUPS-1:0] adapt_freeze_i,
+    input  nrx_agc_stat_t                    agc_stat_i,
+    input  nrx_cdr_stat_t                    cdr_stat_i,
+    input  nrx_adapt_stat_t                  adapt_stat_i,
+    input  nrx_level_table_t                 table_i,
+    input  logic                             low_density_i,
+    output nrx_cdr_ctrl_t                    cdr_ctrl_o,
+    output nrx_seq_cmd_t                     cmd_o,
+    output nrx_seq_stat_t                    stat_o
+);
+
+  localparam int unsigned StepW = 16;
+  localparam int unsigned AcqW = 32;
+  localparam int unsigned SpacingW = NRX_LVL_W + 1;
+  localparam logic [7:0] LockErrorReset = 8'd24;
+  localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
+
+  if (!nrx_cfg_valid(CFG)) begin : g_cfg_check
+    $error("nrx_seq: configuration fails nrx_cfg_valid");
+  end
+
+  // STATE
+  nrx_seq_state_e                   state_q;
+  logic           [      StepW-1:0] step_timer_q;
+  logic           [       AcqW-1:0] acq_timer_q;
+  logic                             rearm_q;
+  nrx_seq_state_e                   fail_state_q;
+  nrx_seq_fail_e                    fail_cause_q;
+  logic                             fail_event_q;
+  logic                             relock_q;
+
+  logic                             signal;
+  logic                             acquiring;
+  logic           [      StepW-1:0] timeout;
+  logic                             timeout_on;
+  logic                             step_done;
+  nrx_seq_state_e                   step_next;
+  logic                             acq_expired;
+
+  function automatic logic is_acquiring(nrx_seq_state_e state);
+    return (state >= NRX_SEQ_DETECT) && (state <= NRX_SEQ_TARGET);
+  endfunction
+
+  assign signal = agc_stat_i.signal_detect;
+  assign acquiring = is_acquiring(state_q);
+  assign acq_expired = acq_timer_q >= ctrl_i.acq_limit;
+
+  // STEP END CONDITIONS
+  always_comb begin
+    timeout   = '0;
+    step_done = 1'b0;
+    step_next = state_q;
+    if (acquiring) begin
+      timeout = ctrl_i.timeout[3'(state_q-NRX_SEQ_DETECT)];
+    end
+    case (state_q)
+      NRX_SEQ_DETECT: begin
+        step_done = signal;
+        step_next = NRX_SEQ_AGC;
+      end
+      NRX_SEQ_AGC: begin
+        step_done = agc_stat_i.settled;
+        step_next = NRX_SEQ_FREQ;
+      end
+      NRX_SEQ_FREQ: begin
+        step_done = cdr_stat_i.search_locked;
+        step_next = NRX_SEQ_PHASE;
+      end
+      NRX_SEQ_PHASE: begin
+        step_done = step_timer_q >= timeout;
+        step_next = NRX_SEQ_FFE;
+      end
+      NRX_SEQ_FFE: begin
+        step_done = adapt_stat_i.settled[NRX_GROUP_FFE] || adapt_freeze_i[NRX_GROUP_FFE];
+        step_next = NRX_SEQ_LEVELS;
+      end
+      NRX_SEQ_LEVELS: begin
+        step_done = adapt_stat_i.settled[NRX_GROUP_LEVELS] || adapt_freeze_i[NRX_GROUP_LEVELS];
+        step_next = NRX_SEQ_TARGET;
+      end
+      NRX_SEQ_TARGET: begin
+        step_done = adapt_stat_i.settled[NRX_GROUP_TARGET] || adapt_freeze_i[NRX_GROUP_TARGET];
+        step_next = NRX_SEQ_DATA;
+      end
+      default: ;
+    endcase
+  end
+
+  // PHASE is a dwell and never times out.
+  assign timeout_on = acquiring && (state_q != NRX_SEQ_PHASE) && (timeout != '0) &&
+      (step_timer_q >= timeout);
+
+  // TRANSITIONS
+  nrx_seq_state_e state_d;
+  logic           restart;
+  logic           enter;
+  logic           fail;
+  nrx_seq_fail_e  cause;
+  logic           relock;
+  logic           acq_clear;
+
+  assign restart = ctrl_i.enable && ctrl_i.restart;
+
+  always_comb begin
+    state_d   = state_q;
+    fail      = 1'b0;
+    cause     = NRX_FAIL_NONE;
+    relock    = 1'b0;
+    acq_clear = 1'b0;
+    if (!ctrl_i.enable) begin
+      state_d = NRX_SEQ_IDLE;
+    end else if (restart) begin
+      state_d   = NRX_SEQ_DETECT;
+      acq_clear = 1'b1;
+    end else begin
+      case (state_q)
+        NRX_SEQ_IDLE: begin
+          state_d   = NRX_SEQ_DETECT;
+          acq_clear = 1'b1;
+        end
+        NRX_SEQ_FAIL: begin
+          if (signal && rearm_q) begin
+            state_d   = NRX_SEQ_DETECT;
+            acq_clear = 1'b1;
+          end
+        end
+        NRX_SEQ_DATA: begin
+          if (!signal) begin
+            state_d = NRX_SEQ_DETECT;
+            relock  = 1'b1;
+          end
+        end
+        default: begin
+          if (acq_expired) begin
+            state_d = NRX_SEQ_FAIL;
+            fail    = 1'b1;
+            cause   = NRX_FAIL_LIMIT;
+          end else if ((state_q != NRX_SEQ_DETECT) && !signal) begin
+            state_d = NRX_SEQ_DETECT;
+            relock  = 1'b1;
+          end else if (step_done) begin
+            state_d = step_next;
+          end else if (timeout_on) begin
+            state_d = NRX_SEQ_FAIL;
+            fail    = 1'b1;
+            cause   = NRX_FAIL_STEP;
+          end
+        end
+      endcase
+    end
+    if ((state_d == NRX_SEQ_IDLE) || (state_d == NRX_SEQ_DATA)) begin
+      acq_clear = 1'b1;
+    end
+  end
+
+  assign enter = (state_d != state_q) || restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= NRX_SEQ_IDLE;
+      step_timer_q <= '0;
+      acq_timer_q  <= '0;
+      rearm_q      <= 1'b0;
+      fail_state_q <= NRX_SEQ_IDLE;
+      fail_cause_q <= NRX_FAIL_NONE;
+      fail_event_q <= 1'b0;
+      relock_q     <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      state_q      <= NRX_SEQ_IDLE;
+      step_timer_q <= '0;
+      acq_timer_q  <= '0;
+      rearm_q      <= 1'b0;
+      fail_state_q <= NRX_SEQ_IDLE;
+      fail_cause_q <= NRX_FAIL_NONE;
+      fail_event_q <= 1'b0;
+      relock_q     <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      if (enter) begin
+        step_timer_q <= '0;
+      end else if (step_timer_q != '1) begin
+        step_timer_q <= step_timer_q + StepW'(1);
+      end
+
+      if (acq_clear) begin
+        acq_timer_q <= '0;
+      end else if (acquiring && is_acquiring(state_d) && (acq_timer_q != '1)) begin
+        acq_timer_q <= acq_timer_q + 1'b1;
+      end
+
+      rearm_q <= !signal || (rearm_q && (state_d == NRX_SEQ_FAIL));
+
+      if (fail) begin
+        fail_state_q <= state_q;
+        fail_cause_q <= cause;
+      end
+      fail_event_q <= fail;
+      relock_q     <= relock;
+    end
+  end
+
+  // LOCK ERROR FROM THE LEVEL SPACING
+  logic signed [SpacingW-1:0] spacing [NRX_LEVELS-1];
+  logic signed [SpacingW-1:0] spacing_min;
+  logic        [         7:0] lock_error;
+  logic        [         7:0] lock_error_q;
+
+  always_comb begin
+    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
+      spacing[m] = SpacingW'($signed(table_i.level[m+1])) - SpacingW'($signed(table_i.level[m]));
+    end
+    spacing_min = spacing[0];
+    for (int m = 1; m < NRX_LEVELS - 1; m++) begin
+      if (spacing[m] < spacing_min) begin
+        spacing_min = spacing[m];
+      end
+    end
+    if (spacing_min < 0) begin
+      spacing_min = '0;
+    end
+    lock_error = 8'((10'(spacing_min) * 10'd3) >> 3);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_error_q <= LockErrorReset;
+    end else begin
+      lock_error_q <= lock_error;
+    end
+  end
+
+  // COMMANDS
+  always_comb begin
+    cdr_ctrl_o = cdr_ctrl_i;
+    cmd_o      = '0;
+    if (!ctrl_i.enable) begin
+      cmd_o.data_mode    = manual_data_mode_i;
+      cmd_o.agc_run      = 1'b1;
+      cmd_o.adapt_freeze = FreezeAll;
+    end else begin
+      cdr_ctrl_o.manual      = 1'b0;
+      cdr_ctrl_o.freeze      = 1'b0;
+      cdr_ctrl_o.fast        = 1'b0;
+      cdr_ctrl_o.integral_en = 1'b1;
+      cdr_ctrl_o.search      = 1'b0;
+      cdr_ctrl_o.lock_error  = lock_error_q;
+      cmd_o.agc_run          = 1'b1;
+      cmd_o.adapt_freeze     = FreezeAll;
+      case (state_q)
+        NRX_SEQ_AGC: begin
+          cdr_ctrl_o.freeze      = 1'b1;
+          cdr_ctrl_o.fast        = 1'b1;
+          cdr_ctrl_o.integral_en = 1'b0;
+        end
+        NRX_SEQ_FREQ: begin
+          cdr_ctrl_o.fast        = 1'b1;
+          cdr_ctrl_o.integral_en = 1'b0;
+          cdr_ctrl_o.search      = 1'b1;
+        end
+        NRX_SEQ_PHASE: begin
+          cdr_ctrl_o.fast = 1'b1;
+        end
+        NRX_SEQ_FFE: begin
+          cmd_o.adapt_freeze[NRX_GROUP_FFE] = 1'b0;
+        end
+        NRX_SEQ_LEVELS: begin
+          cmd_o.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
+          cmd_o.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
+        end
+        NRX_SEQ_TARGET: begin
+          cmd_o.adapt_freeze = '0;
+        end
+        NRX_SEQ_DATA: begin
+          cmd_o.adapt_freeze = '0;
+          cmd_o.data_mode    = 1'b1;
+          cmd_o.update_hold  = low_density_i;
+        end
+        default: begin
+          // IDLE, DETECT and FAIL hold the loops
+          cdr_ctrl_o.freeze      = 1'b1;
+          cdr_ctrl_o.fast        = 1'b1;
+          cdr_ctrl_o.integral_en = 1'b0;
+          cmd_o.agc_run          = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Only the flags, the lock and the levels are read from the status bundles.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
+                           agc_stat_i.clips, cdr_stat_i.code, cdr_stat_i.phase, cdr_stat_i.freq,
+                           cdr_stat_i.wrap, cdr_stat_i.low_density, adapt_stat_i.running,
+                           adapt_stat_i.tap, adapt_stat_i.level, adapt_stat_i.target,
+                           table_i.target, table_i.threshold, table_i.spec_threshold,
+                           table_i.reference};
+
+  // STATUS
+  always_comb begin
+    stat_o            = '0;
+    stat_o.state      = state_q;
+    stat_o.step_timer = step_timer_q;
+    stat_o.acq_timer  = acq_timer_q;
+    stat_o.fail_state = fail_state_q;
+    stat_o.fail_cause = fail_cause_q;
+    stat_o.failed     = (state_q == NRX_SEQ_FAIL);
+    stat_o.fail_event = fail_event_q;
+    stat_o.relock     = relock_q;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  state_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q <= NRX_SEQ_FAIL);
+
+  fail_event_in_fail_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_event_q |-> state_q == NRX_SEQ_FAIL);
+
+  relock_to_detect_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relock_q |-> state_q == NRX_SEQ_DETECT);
+
+  data_mode_only_in_data_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.enable && cmd_o.data_mode |->
+                   state_q == NRX_SEQ_DATA);
+
+  fail_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) state_q == NRX_SEQ_FAIL &&
+                   ctrl_i.enable && !ctrl_i.restart && !(signal && rearm_q) |=> state_q == NRX_SEQ_FAIL);
+
+  disabled_passes_through_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
+                   cdr_ctrl_o == cdr_ctrl_i && cmd_o.data_mode == manual_data_mode_i &&
+                   cmd_o.adapt_freeze == FreezeAll && !cmd_o.update_hold);
+`endif
+
+endmodule
