@@ -16,3 +16,11 @@ nrx_agc.sv
 nrx_seq.sv
 nrx_demap.sv
 nrx_top.sv
+fakeregfile_128x64.sv
+nrx_ram_1r1w.sv
+nrx_mon_count.sv
+nrx_mon_prbs.sv
+nrx_mon_hist.sv
+nrx_mon_snr.sv
+nrx_mon_eye.sv
+nrx_mon.sv
