@@ -1,0 +1,482 @@
+// Time-shared sign-sign LMS engine for the FFE taps, the target and the levels.
+module nrx_adapt
+  import nrx_pkg::*;
+#(
+    parameter nrx_cfg_t CFG        = NRX_CFG_LR,
+    parameter type      x_word_t   = logic,
+    parameter type      y_word_t   = logic,
+    parameter type      dec_word_t = logic
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      dp_rst_ni,
+    input  x_word_t                                   x_i,
+    input  y_word_t                                   y_i,
+    input  dec_word_t                                 dec_i,
+    input  nrx_level_table_t                          table_i,
+    input  logic                                      low_density_i,
+    input  logic             [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_i,
+    input  nrx_adapt_ctrl_t                           ctrl_i,
+    input  logic             [  NRX_GROUPS-1:0]       seq_freeze_i,
+    output nrx_bank_req_t                             bank_o,
+    output nrx_levels_ctrl_t                          levels_o,
+    output logic             [  NRX_GROUPS-1:0]       owns_o,
+    output nrx_adapt_stat_t                           stat_o
+);
+
+  localparam int unsigned Taps = CFG.taps;
+  localparam int unsigned Pre = CFG.pre_taps;
+  localparam int unsigned Adapted = Taps - 2;  // all but the main cursor and the first pre-cursor
+  localparam int unsigned Frac = NRX_ADAPT_FRAC;
+  localparam int unsigned TapAccW = NRX_COEF_W + Frac;
+  localparam int unsigned TargetAccW = NRX_A_W + Frac;
+  localparam int unsigned LevelAccW = NRX_LVL_W + Frac;
+  localparam int unsigned TapW = $clog2(NRX_MAX_TAPS);
+  localparam int unsigned IndexW = (Adapted > 1) ? $clog2(Adapted) : 1;
+  localparam int unsigned LoadDelay = 4;  // edges from ownership to the accumulator load
+  localparam int unsigned AgeW = $clog2(LoadDelay + 1);
+  localparam int unsigned CountW = 16;
+  localparam int unsigned GroupFfe = NRX_GROUP_FFE;
+  localparam int unsigned GroupTarget = NRX_GROUP_TARGET;
+  localparam int unsigned GroupLevels = NRX_GROUP_LEVELS;
+
+  typedef logic [1:0] sign_t;  // {nonzero, negative}
+  typedef logic signed [TapAccW-1:0] tap_acc_t;
+  typedef logic signed [TargetAccW-1:0] target_acc_t;
+  typedef logic signed [LevelAccW-1:0] level_acc_t;
+  typedef logic [IndexW-1:0] index_t;
+
+  localparam logic signed [NRX_LVL_W-1:0] ResetLevel[NRX_LEVELS] = '{-8'sd96, -8'sd32, 8'sd32, 8'sd96};
+
+  // Adapted tap i in increasing tap order, skipping the two held taps.
+  function automatic logic [TapW-1:0] adapted_tap(int unsigned i);
+    return (i + 1 < Pre) ? TapW'(i) : TapW'(i + 2);
+  endfunction
+
+  // Step of one update in accumulator LSBs, signed by the update direction.
+  function automatic logic signed [Frac+1:0] signed_step(sign_t direction, logic [3:0] shift);
+    logic signed [Frac+1:0] step;
+    step = (Frac + 2)'(1) <<< (Frac - 32'(shift));
+    if (!direction[1]) begin
+      return '0;
+    end
+    return direction[0] ? -step : step;
+  endfunction
+
+  function automatic sign_t sign_product(sign_t a, sign_t b);
+    return {a[1] & b[1], a[0] ^ b[0]};
+  endfunction
+
+  function automatic sign_t sign_negate(sign_t a);
+    return {a[1], a[0] ^ a[1]};
+  endfunction
+
+  // An integer part still counts as settled when it moved by limit or less.
+  function automatic logic close_enough(logic signed [NRX_COEF_W-1:0] now,
+                                        logic signed [NRX_COEF_W-1:0] reference, logic [3:0] limit);
+    logic signed [NRX_COEF_W:0] move;
+    move = (NRX_COEF_W + 1)'(now) - (NRX_COEF_W + 1)'(reference);
+    return (move <= (NRX_COEF_W + 1)'(limit)) && (move >= -(NRX_COEF_W + 1)'(limit));
+  endfunction
+
+  // ERROR PIPELINE (EDGES 3 TO 9)
+  logic                        word_valid;
+  logic        [          1:0] word_group;
+  logic        [NRX_SYM_W-1:0] word_symbol;
+  sign_t                       error_sign;
+  sign_t                       level_sign;
+  sign_t       [     Taps-1:0] x_sign;
+
+  nrx_adapt_error #(
+      .CFG       (CFG),
+      .x_word_t  (x_word_t),
+      .y_word_t  (y_word_t),
+      .dec_word_t(dec_word_t)
+  ) u_error (
+      .clk_i       (clk_i),
+      .dp_rst_ni   (dp_rst_ni),
+      .x_i         (x_i),
+      .y_i         (y_i),
+      .dec_i       (dec_i),
+      .table_i     (table_i),
+      .valid_o     (word_valid),
+      .group_o     (word_group),
+      .symbol_o    (word_symbol),
+      .error_sign_o(error_sign),
+      .level_sign_o(level_sign),
+      .x_sign_o    (x_sign)
+  );
+
+  // OWNERSHIP AND LOAD
+  // A group waits LoadDelay edges after it takes ownership, so that every
+  // register write accepted before that edge has reached the bank or the
+  // level table that the accumulators load from.
+  logic [NRX_GROUPS-1:0]           run;
+  logic [NRX_GROUPS-1:0]           load;
+  logic [NRX_GROUPS-1:0]           owns_q;
+  logic [NRX_GROUPS-1:0]           loaded_q;
+  logic [NRX_GROUPS-1:0][AgeW-1:0] age_q;
+
+  always_comb begin
+    for (int g = 0; g < NRX_GROUPS; g++) begin
+      run[g]  = dp_rst_ni && !ctrl_i.freeze[g] && !seq_freeze_i[g];
+      load[g] = run[g] && !loaded_q[g] && (age_q[g] == AgeW'(LoadDelay));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owns_q   <= '0;
+      loaded_q <= '0;
+      age_q    <= '0;
+    end else begin
+      owns_q <= run;
+      for (int g = 0; g < NRX_GROUPS; g++) begin
+        if (!run[g]) begin
+          loaded_q[g] <= 1'b0;
+          age_q[g]    <= '0;
+        end else if (load[g]) begin
+          loaded_q[g] <= 1'b1;
+        end else if (!loaded_q[g]) begin
+          age_q[g] <= age_q[g] + AgeW'(1);
+        end
+      end
+    end
+  end
+
+  assign owns_o = owns_q;
+
+  // UPDATE SELECTION (EDGE 10)
+  logic [NRX_GROUPS-1:0] apply;
+
+  always_comb begin
+    for (int g = 0; g < NRX_GROUPS; g++) begin
+      apply[g] = word_valid && !low_density_i && (32'(word_group) == g) && loaded_q[g] && run[g];
+    end
+  end
+
+  // TAP ACCUMULATORS
+  // A step is at most 2^Frac, so a sum leaves the range by one bit at most.
+  tap_acc_t [Taps-1:0] tap_acc_q;
+  tap_acc_t [Taps-1:0] tap_acc_d;
+
+  always_comb begin
+    for (int t = 0; t < Taps; t++) begin
+      logic signed [TapAccW:0] sum;
+      sum = (TapAccW + 1)'(tap_acc_q[t]) +
+          (TapAccW + 1)'(signed_step(sign_negate(sign_product(error_sign, x_sign[t])),
+                                     ctrl_i.step[GroupFfe]));
+      if (sum[TapAccW] != sum[TapAccW-1]) begin
+        tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
+      end else begin
+        tap_acc_d[t] = sum[TapAccW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_acc_q <= '0;
+    end else begin
+      for (int t = 0; t < Taps; t++) begin
+        if (t != Pre && t != Pre - 1) begin
+          if (load[GroupFfe]) begin
+            tap_acc_q[t] <= {active_i[t], Frac'(0)};
+          end else if (apply[GroupFfe]) begin
+            tap_acc_q[t] <= tap_acc_d[t];
+          end
+        end
+      end
+    end
+  end
+
+  // TARGET ACCUMULATOR
+  target_acc_t target_acc_q;
+  target_acc_t target_acc_d;
+
+  always_comb begin
+    logic signed [TargetAccW:0] sum;
+    sum = (TargetAccW + 1)'(target_acc_q) +
+        (TargetAccW + 1)'(signed_step(sign_product(error_sign, level_sign),
+                                      ctrl_i.step[GroupTarget]));
+    if (sum[TargetAccW] != sum[TargetAccW-1]) begin
+      target_acc_d = {sum[TargetAccW], {(TargetAccW - 1) {!sum[TargetAccW]}}};
+    end else begin
+      target_acc_d = sum[TargetAccW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_acc_q <= '0;
+    end else if (load[GroupTarget]) begin
+      target_acc_q <= {table_i.target, Frac'(0)};
+    end else if (apply[GroupTarget]) begin
+      target_acc_q <= target_acc_d;
+    end
+  end
+
+  // LEVEL ACCUMULATORS
+  // Only the level of the slot's decision moves.
+  level_acc_t [NRX_LEVELS-1:0] level_acc_q;
+  level_acc_t                  level_acc_d;
+
+  always_comb begin
+    logic signed [LevelAccW:0] sum;
+    sum = (LevelAccW + 1)'(level_acc_q[word_symbol]) +
+        (LevelAccW + 1)'(signed_step(error_sign, ctrl_i.step[GroupLevels]));
+    if (sum[LevelAccW] != sum[LevelAccW-1]) begin
+      level_acc_d = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
+    end else begin
+      level_acc_d = sum[LevelAccW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < NRX_LEVELS; m++) begin
+        level_acc_q[m] <= {ResetLevel[m], Frac'(0)};
+      end
+    end else if (load[GroupLevels]) begin
+      for (int m = 0; m < NRX_LEVELS; m++) begin
+        level_acc_q[m] <= {table_i.level[m], Frac'(0)};
+      end
+    end else if (apply[GroupLevels]) begin
+      level_acc_q[word_symbol] <= level_acc_d;
+    end
+  end
+
+  // LEVEL AND TARGET WRITES
+  // The strobe and the ownership load from the same run bit, so a write is
+  // never presented while its group is not owned.
+  nrx_levels_ctrl_t levels_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      levels_q <= '0;
+    end else begin
+      levels_q <= '0;
+      if (apply[GroupLevels]) begin
+        levels_q.level_write[word_symbol] <= 1'b1;
+        levels_q.level_value <= level_acc_d[LevelAccW-1-:NRX_LVL_W];
+      end
+      if (apply[GroupTarget]) begin
+        levels_q.target_write <= 1'b1;
+        levels_q.target_value <= target_acc_d[TargetAccW-1-:NRX_A_W];
+      end
+    end
+  end
+
+  assign levels_o = levels_q;
+
+  // BANK BURSTS
+  // The integer taps are copied at the burst start and written one a cycle,
+  // the swap riding on the last write.
+  logic [CountW-1:0]                  interval;
+  logic [CountW-1:0]                  timer_q;
+  logic                               start;
+  logic                               burst_q;
+  index_t                             index_q;
+  logic [Adapted-1:0][NRX_COEF_W-1:0] copy_q;
+
+  always_comb begin
+    interval = (ctrl_i.bank_interval > CountW'(Adapted)) ? ctrl_i.bank_interval : CountW'(Adapted);
+    start = loaded_q[GroupFfe] && run[GroupFfe] && (timer_q >= interval - CountW'(1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+      burst_q <= 1'b0;
+      index_q <= '0;
+    end else begin
+      if (!run[GroupFfe] || load[GroupFfe] || start) begin
+        timer_q <= '0;
+      end else if (loaded_q[GroupFfe] && (timer_q != '1)) begin
+        timer_q <= timer_q + CountW'(1);
+      end
+
+      if (!run[GroupFfe]) begin
+        burst_q <= 1'b0;
+        index_q <= '0;
+      end else if (start) begin
+        burst_q <= 1'b1;
+        index_q <= '0;
+      end else if (burst_q) begin
+        if (index_q == index_t'(Adapted - 1)) begin
+          burst_q <= 1'b0;
+          index_q <= '0;
+        end else begin
+          index_q <= index_q + index_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      for (int i = 0; i < Adapted; i++) begin
+        copy_q[i] <= tap_acc_q[adapted_tap(i)][TapAccW-1-:NRX_COEF_W];
+      end
+    end
+  end
+
+  always_comb begin
+    bank_o = '0;
+    if (burst_q) begin
+      bank_o.write = 1'b1;
+      bank_o.tap   = adapted_tap(32'(index_q));
+      bank_o.value = copy_q[index_q];
+      bank_o.swap  = (index_q == index_t'(Adapted - 1));
+    end
+  end
+
+  // SETTLE WINDOWS
+  // Updates of one group are at least three edges apart, so the window is
+  // closed on the edge after its last update from the registered values.
+  logic [NRX_GROUPS-1:0]                  close_q;
+  logic [NRX_GROUPS-1:0]                  settled_q;
+  logic [NRX_GROUPS-1:0][CountW-1:0]      count_q;
+  logic [NRX_GROUPS-1:0]                  window_end;
+  logic [NRX_GROUPS-1:0]                  still;
+  logic [Taps-1:0][NRX_COEF_W-1:0]        tap_ref_q;
+  logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0]   level_ref_q;
+  logic [NRX_A_W-1:0]                     target_ref_q;
+  logic [CountW-1:0]                      window_last;
+
+  always_comb begin
+    window_last = (CountW'(1) << ctrl_i.settle_window) - CountW'(1);
+    for (int g = 0; g < NRX_GROUPS; g++) begin
+      window_end[g] = apply[g] && (count_q[g] >= window_last);
+    end
+
+    still = '1;
+    for (int t = 0; t < Taps; t++) begin
+      if (t != Pre && t != Pre - 1) begin
+        still[GroupFfe] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
+                                  $signed(tap_ref_q[t]), ctrl_i.settle_limit);
+      end
+    end
+    still[GroupTarget] = close_enough(NRX_COEF_W'($signed(target_acc_q[TargetAccW-1-:NRX_A_W])),
+                                      NRX_COEF_W'($signed(target_ref_q)), ctrl_i.settle_limit);
+    for (int m = 0; m < NRX_LEVELS; m++) begin
+      still[GroupLevels] &= close_enough(NRX_COEF_W'($signed(level_acc_q[m][LevelAccW-1-:NRX_LVL_W])),
+                                         NRX_COEF_W'($signed(level_ref_q[m])), ctrl_i.settle_limit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q   <= '0;
+      settled_q <= '0;
+      count_q   <= '0;
+    end else begin
+      for (int g = 0; g < NRX_GROUPS; g++) begin
+        if (!run[g] || load[g]) begin
+          close_q[g]   <= 1'b0;
+          settled_q[g] <= 1'b0;
+          count_q[g]   <= '0;
+        end else begin
+          close_q[g] <= window_end[g];
+          if (close_q[g]) begin
+            settled_q[g] <= still[g];
+          end
+          if (window_end[g]) begin
+            count_q[g] <= '0;
+          end else if (apply[g]) begin
+            count_q[g] <= count_q[g] + CountW'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_ref_q    <= '0;
+      level_ref_q  <= '0;
+      target_ref_q <= '0;
+    end else begin
+      for (int t = 0; t < Taps; t++) begin
+        if (load[GroupFfe]) begin
+          tap_ref_q[t] <= active_i[t];
+        end else if (close_q[GroupFfe]) begin
+          tap_ref_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
+        end
+      end
+      if (load[GroupTarget]) begin
+        target_ref_q <= table_i.target;
+      end else if (close_q[GroupTarget]) begin
+        target_ref_q <= target_acc_q[TargetAccW-1-:NRX_A_W];
+      end
+      for (int m = 0; m < NRX_LEVELS; m++) begin
+        if (load[GroupLevels]) begin
+          level_ref_q[m] <= table_i.level[m];
+        end else if (close_q[GroupLevels]) begin
+          level_ref_q[m] <= level_acc_q[m][LevelAccW-1-:NRX_LVL_W];
+        end
+      end
+    end
+  end
+
+  // STATUS
+  nrx_adapt_stat_t stat;
+
+  always_comb begin
+    stat = '0;
+    stat.running = owns_q;
+    stat.settled = settled_q;
+    for (int t = 0; t < Taps; t++) begin
+      if (t != Pre && t != Pre - 1) begin
+        stat.tap[t] = tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
+      end
+    end
+    for (int m = 0; m < NRX_LEVELS; m++) begin
+      stat.level[m] = level_acc_q[m][LevelAccW-1-:NRX_LVL_W];
+    end
+    stat.target = target_acc_q[TargetAccW-1-:NRX_A_W];
+  end
+
+  assign stat_o = stat;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  bank_write_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> owns_q[GroupFfe])
+  else $error("nrx_adapt: bank write presented without ownership");
+
+  bank_swap_with_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.swap |-> bank_o.write)
+  else $error("nrx_adapt: swap presented without the last tap write");
+
+  held_taps_never_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_o.write |-> (32'(bank_o.tap) != Pre) && (32'(bank_o.tap) != Pre - 1) &&
+      (32'(bank_o.tap) < Taps))
+  else $error("nrx_adapt: write to a held tap or beyond the last tap");
+
+  level_write_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (levels_q.level_write != '0) |-> owns_q[GroupLevels])
+  else $error("nrx_adapt: level write presented without ownership");
+
+  target_write_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) levels_q.target_write |-> owns_q[GroupTarget])
+  else $error("nrx_adapt: target write presented without ownership");
+
+  one_level_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({levels_q.level_write, levels_q.target_write}))
+  else $error("nrx_adapt: more than one level or target write on one edge");
+
+  no_write_before_load_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(owns_q[GroupFfe]) |-> !bank_o.write [*LoadDelay])
+  else $error("nrx_adapt: bank write within the load delay");
+
+  settled_only_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q & ~owns_q) == '0)
+  else $error("nrx_adapt: a group is settled while it does not run");
+`endif
+
+endmodule

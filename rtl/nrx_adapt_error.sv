@@ -1,0 +1,250 @@
+// Slot selection, error sign and x signs of the adaptation engine, one word a cycle.
+module nrx_adapt_error
+  import nrx_pkg::*;
+#(
+    parameter nrx_cfg_t CFG        = NRX_CFG_LR,
+    parameter type      x_word_t   = logic,
+    parameter type      y_word_t   = logic,
+    parameter type      dec_word_t = logic
+) (
+    input  logic                                   clk_i,
+    input  logic                                   dp_rst_ni,
+    input  x_word_t                                x_i,
+    // The valid bit of y is not used, because the decisions carry the same one.
+    // verilator lint_off UNUSEDSIGNAL
+    input  y_word_t                                y_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // The flags of the decisions are not used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  dec_word_t                              dec_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // Only the levels and the references of the table are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  nrx_level_table_t                       table_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                   valid_o,        // word at edge 9 was valid
+    output logic             [               1:0]  group_o,        // nrx_group_e of the word
+    output logic             [     NRX_SYM_W-1:0]  symbol_o,       // d(k)
+    output logic             [               1:0]  error_sign_o,   // {nonzero, negative} of e
+    output logic             [               1:0]  level_sign_o,   // {nonzero, negative} of L(d(k-1))
+    output logic             [CFG.taps-1:0][1:0]  x_sign_o        // sign of x(k+pre-t) for tap t
+);
+
+  localparam int unsigned Par = CFG.par;
+  localparam int unsigned Taps = CFG.taps;
+  localparam int unsigned Pre = CFG.pre_taps;
+  localparam int unsigned Post = nrx_post_taps(CFG);
+  localparam int unsigned Span = Post + Par + Pre;
+  localparam int unsigned SlotW = $clog2(Par);
+  localparam int unsigned ErrorW = NRX_THR_W + 1;
+
+  typedef logic [1:0] sign_t;  // {nonzero, negative}
+  typedef logic [SlotW-1:0] slot_t;
+
+  function automatic sign_t sign_of_sample(logic [NRX_X_W-1:0] value);
+    return {|value, value[NRX_X_W-1]};
+  endfunction
+
+  // SLOT AND TURN COUNTERS
+  slot_t       slot_q;
+  logic  [1:0] turn_q;
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      slot_q <= '0;
+      turn_q <= '0;
+    end else begin
+      slot_q <= (slot_q == slot_t'(Par - 1)) ? '0 : slot_q + slot_t'(1);
+      turn_q <= (turn_q == 2'd2) ? 2'd0 : turn_q + 2'd1;
+    end
+  end
+
+  // X SIGNS (EDGE 3)
+  // A sample of an invalid word counts as zero, as it does in the FFE.
+  sign_t [Par-1:0] x_sign;
+  sign_t [Par-1:0] word_sign_q;
+  sign_t [Par-1:0] last_sign_q;
+  logic            word_valid_q;
+  logic            last_valid_q;
+
+  always_comb begin
+    for (int k = 0; k < Par; k++) begin
+      x_sign[k] = sign_of_sample(x_i.sample[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    word_sign_q <= x_sign;
+    last_sign_q <= word_sign_q;
+  end
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      word_valid_q <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= x_i.valid;
+      last_valid_q <= word_valid_q;
+    end
+  end
+
+  // SLOT WINDOW (EDGE 4)
+  // span[j] is the sign of x(j - post) counted from slot 0 of the word, and
+  // the slot's window starts at span[k].
+  sign_t [Span-1:0] span;
+  sign_t [Span-1:0] shifted;
+  sign_t [Taps-1:0] window_sign_q;
+  slot_t            slot_s4_q;
+  logic  [     1:0] turn_s4_q;
+
+  always_comb begin
+    for (int j = 0; j < Post; j++) begin
+      span[j] = last_valid_q ? last_sign_q[Par-Post+j] : '0;
+    end
+    for (int j = 0; j < Par; j++) begin
+      span[Post+j] = word_valid_q ? word_sign_q[j] : '0;
+    end
+    for (int j = 0; j < Pre; j++) begin
+      span[Post+Par+j] = x_i.valid ? x_sign[j] : '0;
+    end
+    shifted = span >> (2 * slot_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < Taps; t++) begin
+      // tap t reads x(k + pre - t), which is window entry taps - 1 - t
+      window_sign_q[t] <= shifted[Taps-1-t];
+    end
+    slot_s4_q <= slot_q;
+  end
+
+  // SLOT PIPELINE (EDGES 5 TO 9)
+  sign_t [Taps-1:0] window_s5_q;
+  sign_t [Taps-1:0] window_s6_q;
+  sign_t [Taps-1:0] window_s7_q;
+  sign_t [Taps-1:0] window_s8_q;
+  sign_t [Taps-1:0] window_s9_q;
+  slot_t            slot_s5_q;
+  slot_t            slot_s6_q;
+  slot_t            slot_s7_q;
+  logic  [     1:0] turn_s5_q;
+  logic  [     1:0] turn_s6_q;
+  logic  [     1:0] turn_s7_q;
+  logic  [     1:0] turn_s8_q;
+  logic  [     1:0] turn_s9_q;
+
+  always_ff @(posedge clk_i) begin
+    window_s5_q <= window_sign_q;
+    window_s6_q <= window_s5_q;
+    window_s7_q <= window_s6_q;
+    window_s8_q <= window_s7_q;
+    window_s9_q <= window_s8_q;
+    slot_s5_q   <= slot_s4_q;
+    slot_s6_q   <= slot_s5_q;
+    slot_s7_q   <= slot_s6_q;
+  end
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      turn_s4_q <= '0;
+      turn_s5_q <= '0;
+      turn_s6_q <= '0;
+      turn_s7_q <= '0;
+      turn_s8_q <= '0;
+      turn_s9_q <= '0;
+    end else begin
+      turn_s4_q <= turn_q;
+      turn_s5_q <= turn_s4_q;
+      turn_s6_q <= turn_s5_q;
+      turn_s7_q <= turn_s6_q;
+      turn_s8_q <= turn_s7_q;
+      turn_s9_q <= turn_s8_q;
+    end
+  end
+
+  // EQUALIZED SAMPLE (EDGE 6)
+  logic [NRX_Y_W-1:0] sample_s6_q;
+  logic [NRX_Y_W-1:0] sample_s7_q;
+  logic [NRX_Y_W-1:0] sample_s8_q;
+
+  always_ff @(posedge clk_i) begin
+    sample_s6_q <= y_i.sample[slot_s5_q];
+    sample_s7_q <= sample_s6_q;
+    sample_s8_q <= sample_s7_q;
+  end
+
+  // DECISIONS (EDGE 8)
+  // Slot 0 takes the last decision of the previous valid word, as the DFE does.
+  logic [NRX_SYM_W-1:0] seed_q;
+  logic [NRX_SYM_W-1:0] symbol_s8_q;
+  logic [NRX_SYM_W-1:0] previous_s8_q;
+  logic                 valid_s8_q;
+
+  always_ff @(posedge clk_i) begin
+    symbol_s8_q   <= dec_i.symbol[slot_s7_q];
+    previous_s8_q <= (slot_s7_q == '0) ? seed_q : dec_i.symbol[slot_s7_q-slot_t'(1)];
+  end
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      seed_q     <= '0;
+      valid_s8_q <= 1'b0;
+    end else begin
+      valid_s8_q <= dec_i.valid;
+      if (dec_i.valid) begin
+        seed_q <= dec_i.symbol[Par-1];
+      end
+    end
+  end
+
+  // ERROR SIGN (EDGE 9)
+  logic signed [   ErrorW-1:0] error;
+  logic        [NRX_LVL_W-1:0] previous_level;
+  sign_t                       error_sign_q;
+  sign_t                       level_sign_q;
+  logic        [NRX_SYM_W-1:0] symbol_s9_q;
+  logic                        valid_s9_q;
+
+  always_comb begin
+    error = ErrorW'($signed(sample_s8_q)) -
+        ErrorW'($signed(table_i.reference[previous_s8_q][symbol_s8_q]));
+    previous_level = table_i.level[previous_s8_q];
+  end
+
+  always_ff @(posedge clk_i) begin
+    error_sign_q <= {|error, error[ErrorW-1]};
+    level_sign_q <= {|previous_level, previous_level[NRX_LVL_W-1]};
+    symbol_s9_q  <= symbol_s8_q;
+  end
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      valid_s9_q <= 1'b0;
+    end else begin
+      valid_s9_q <= valid_s8_q;
+    end
+  end
+
+  assign valid_o      = valid_s9_q;
+  assign group_o      = turn_s9_q;
+  assign symbol_o     = symbol_s9_q;
+  assign error_sign_o = error_sign_q;
+  assign level_sign_o = level_sign_q;
+  assign x_sign_o     = window_s9_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  turn_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) turn_q <= 2'd2)
+  else $error("nrx_adapt_error: turn counter out of range");
+
+  slot_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) 32'(slot_q) < Par)
+  else $error("nrx_adapt_error: slot counter out of range");
+
+  valid_follows_decisions_a :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) ##2 valid_s9_q == $past(dec_i.valid, 2))
+  else $error("nrx_adapt_error: valid does not follow the decisions by two edges");
+`endif
+
+endmodule
