@@ -1,8 +1,12 @@
 +incdir+.
 nrx_pkg.sv
+nrx_regs_pkg.sv
 nrx_rst_sync.sv
+nrx_regs_store.sv
+nrx_regs_read.sv
 nrx_regs.sv
 nrx_csa_sum.sv
+nrx_adc_if_loop.sv
 nrx_adc_if.sv
 nrx_ffe_slot.sv
 nrx_ffe.sv
@@ -15,7 +19,6 @@ nrx_cdr.sv
 nrx_agc.sv
 nrx_seq.sv
 nrx_demap.sv
-nrx_top.sv
 fakeregfile_128x64.sv
 nrx_ram_1r1w.sv
 nrx_mon_count.sv
@@ -24,3 +27,4 @@ nrx_mon_hist.sv
 nrx_mon_snr.sv
 nrx_mon_eye.sv
 nrx_mon.sv
+nrx_top.sv

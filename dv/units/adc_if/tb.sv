@@ -14,6 +14,13 @@ module tb;
   localparam int Subs = CFG.sub_adcs;
   localparam int RandomWords = 400;
   localparam int LoopWords = 3000;
+  localparam int HoldWords = 100;
+  localparam int OutlierWords = 1400;  // the far-off gain needs 1,022 updates at step 15
+  localparam int Outlier = 1;
+  // An offset below one LSB of x barely changes x, so a sub-ADC without error
+  // rests anywhere within about one ADC LSB. The band is twice that.
+  localparam int OffsetBand = 8;  // quarter LSB
+  localparam int GainBand = 16;  // about 3% of 512
   localparam int WatchdogCycles = 20000;
   localparam real Pi = 3.14159265358979;
   localparam real SkewStep = 1.0 / 256.0;  // front-end model: UI earlier a code step
@@ -52,28 +59,42 @@ module tb;
   );
 
   // REFERENCE
-  // State after the last edge, in plain integers.
+  // State after the last edge, in plain integers. Loop g is 0 offset, 1 gain, 2 skew.
   typedef struct {
     bit valid;
     int sample[Par];
   } word_t;
 
-  int    ref_offset[Subs];
-  int    ref_gain[Subs];
-  int    ref_skew[Subs];
-  longint ref_offset_acc[Subs];
-  longint ref_gain_acc[Subs];
-  longint ref_skew_acc[Subs];
-  bit    ref_run[3];
-  word_t ref_adc;
-  word_t ref_x;
-  int    ref_clip;
-  word_t x_history[$];  // x after each edge, newest last
-  bit    valid_pipe[3];  // sums, totals and directions of the loop pipeline
-  int    dir_pipe[3][Subs][3];
-  int    checks = 0;
-  int    mismatches = 0;
-  int    updates = 0;
+  typedef struct {
+    bit     valid;
+    longint level[Subs];
+    longint magnitude[Subs];
+    longint skew[Subs];
+  } sums_t;
+
+  typedef struct {
+    bit valid;
+    int request[Subs][3];
+  } requests_t;
+
+  localparam longint LoopLow[3] = '{-(64'sd1 <<< 23), 0, -(64'sd1 <<< 21)};
+  localparam longint LoopHigh[3] = '{(64'sd1 <<< 23) - 1, (64'sd1 <<< 26) - 1, (64'sd1 <<< 21) - 1};
+
+  int        ref_value   [3][Subs];
+  longint    ref_fraction[3][Subs];
+  int        copy_offset [Subs];
+  int        copy_gain   [Subs];
+  bit        ref_run     [3];
+  word_t     ref_adc;
+  word_t     ref_x;
+  word_t     ref_x_before;  // x one edge earlier, for x(-1)
+  int        ref_clip;
+  sums_t     ref_sums;
+  requests_t ref_requests;
+  int        checks = 0;
+  int        mismatches = 0;
+  int        updates = 0;
+  int        held = 0;
 
   function automatic int correct(int sample, int offset, int gain);
     int value = ((4 * sample - offset) * gain + 1024) >>> 11;
@@ -90,41 +111,39 @@ module tb;
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
-  // Directions of one word: [j][0] offset, [j][1] gain, [j][2] skew
-  task automatic directions(input word_t word, input word_t previous, output int dir[Subs][3]);
-    longint level[Subs];
-    longint magnitude[Subs];
-    longint skew[Subs];
-    longint level_total = 0;
-    longint magnitude_total = 0;
+  function automatic sums_t sums_of(word_t word, word_t previous);
+    sums_t sums;
+    sums.valid = word.valid;
     for (int j = 0; j < Subs; j++) begin
-      level[j] = 0;
-      magnitude[j] = 0;
-      skew[j] = 0;
+      sums.level[j] = 0;
+      sums.magnitude[j] = 0;
+      sums.skew[j] = 0;
     end
     for (int k = 0; k < Par; k++) begin
       int     x = word.sample[k];
       int     earlier;
       longint pair;
-      level[k%Subs] += x;
-      magnitude[k%Subs] += (x < 0) ? -x : x;
+      sums.level[k%Subs] += x;
+      sums.magnitude[k%Subs] += (x < 0) ? -x : x;
       if (k == 0) earlier = previous.valid ? previous.sample[Par-1] : 0;
       else earlier = word.sample[k-1];
       pair = longint'(earlier) * x;
-      skew[(k+Subs-1)%Subs] += pair;
-      skew[k%Subs] -= pair;
+      sums.skew[(k+Subs-1)%Subs] += pair;
+      sums.skew[k%Subs] -= pair;
     end
+    return sums;
+  endfunction
+
+  function automatic requests_t requests_of(sums_t sums, int target);
+    requests_t requests;
+    requests.valid = sums.valid;
     for (int j = 0; j < Subs; j++) begin
-      level_total += level[j];
-      magnitude_total += magnitude[j];
+      requests.request[j][0] = sign_of(sums.level[j]);
+      requests.request[j][1] = sign_of(longint'(Par / Subs) * target - sums.magnitude[j]);
+      requests.request[j][2] = (j == 0) ? 0 : sign_of(sums.skew[j]);
     end
-    for (int j = 0; j < Subs; j++) begin
-      dir[j][0] = sign_of(Subs * level[j] - level_total);
-      dir[j][1] = sign_of(magnitude_total - Subs * magnitude[j]);
-      dir[j][2] = sign_of(skew[j]);
-    end
-    dir[0] = '{0, 0, 0};  // the reference sub-ADC
-  endtask
+    return requests;
+  endfunction
 
   function automatic int signed_field(logic [31:0] value, int width);
     return int'(value << (32 - width)) >>> (32 - width);
@@ -136,13 +155,10 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    int    dir[Subs][3];
-    bit    freeze[3];
-    int    step[3];
-    word_t newest;
-    word_t previous;
-    int    offset_before[Subs];
-    int    gain_before[Subs];
+    bit        freeze[3];
+    int        step[3];
+    int        value_before[3][Subs];
+    word_t     x_next;
 
     // Outputs after the previous edge
     // The datapath reset clears the valid bits as soon as it asserts
@@ -170,11 +186,11 @@ module tb;
       for (int j = 0; j < Subs; j++) begin
         if (signed_field(
                 32'(stat.offset[j]), 8
-            ) != ref_offset[j] || int'(stat.gain[j]) != ref_gain[j] || signed_field(
+            ) != ref_value[0][j] || int'(stat.gain[j]) != ref_value[1][j] || signed_field(
                 32'(stat.skew[j]), 6
-            ) != ref_skew[j] || signed_field(
+            ) != ref_value[2][j] || signed_field(
                 32'(skew_code[j]), 6
-            ) != ref_skew[j]) begin
+            ) != ref_value[2][j]) begin
           fail($sformatf(
                "sub-ADC %0d: offset %0d gain %0d skew %0d, expected %0d %0d %0d",
                j,
@@ -185,9 +201,9 @@ module tb;
                signed_field(
                    32'(skew_code[j]), 6
                ),
-               ref_offset[j],
-               ref_gain[j],
-               ref_skew[j]
+               ref_value[0][j],
+               ref_value[1][j],
+               ref_value[2][j]
                ));
         end
       end
@@ -195,112 +211,119 @@ module tb;
     end
 
     // State after this edge
-    if (!rst_n) begin
-      for (int j = 0; j < Subs; j++) begin
-        ref_offset[j] = 0;
-        ref_gain[j]   = 512;
-        ref_skew[j]   = 0;
-      end
-    end
-
-    offset_before = ref_offset;
-    gain_before = ref_gain;
+    value_before = ref_value;
     freeze = '{ctrl.offset_freeze, ctrl.gain_freeze, ctrl.skew_freeze};
     step = '{ctrl.offset_step, ctrl.gain_step, ctrl.skew_step};
 
     if (!rst_n || !dp_rst_n) begin
       ref_adc.valid = 0;
       ref_x.valid = 0;
+      ref_x_before.valid = 0;
       ref_clip = 0;
-      valid_pipe = '{0, 0, 0};
+      ref_sums.valid = 0;
+      ref_requests.valid = 0;
       ref_run = '{0, 0, 0};
-      newest.valid = 0;
-      for (int k = 0; k < Par; k++) newest.sample[k] = 0;
-      x_history.push_back(newest);
     end else begin
-      // Loops, from the word that entered x four edges ago
+      // Loop updates from the requests of the word that entered x three edges ago
       for (int g = 0; g < 3; g++) begin
         if (!freeze[g] && !ref_run[g]) begin
-          for (int j = 0; j < Subs; j++) begin
-            if (g == 0) ref_offset_acc[j] = longint'(ref_offset[j]) <<< 16;
-            if (g == 1) ref_gain_acc[j] = longint'(ref_gain[j]) <<< 16;
-            if (g == 2) ref_skew_acc[j] = longint'(ref_skew[j]) <<< 16;
-          end
-        end else if (!freeze[g] && valid_pipe[2] && !hold) begin
+          for (int j = 0; j < Subs; j++) ref_fraction[g][j] = 0;
+        end else if (!freeze[g] && ref_requests.valid && !hold) begin
           updates++;
           for (int j = 0; j < Subs; j++) begin
-            automatic longint delta = longint'(dir_pipe[2][j][g]) <<< step[g];
-            if (g == 0) begin
-              ref_offset_acc[j] =
-                  clamp(ref_offset_acc[j] + delta, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
-              ref_offset[j] = int'(ref_offset_acc[j] >>> 16);
-            end
-            if (g == 1) begin
-              ref_gain_acc[j] = clamp(ref_gain_acc[j] + delta, 0, (64'sd1 <<< 26) - 1);
-              ref_gain[j] = int'(ref_gain_acc[j] >>> 16);
-            end
-            if (g == 2) begin
-              ref_skew_acc[j] =
-                  clamp(ref_skew_acc[j] + delta, -(64'sd1 <<< 21), (64'sd1 <<< 21) - 1);
-              ref_skew[j] = int'(ref_skew_acc[j] >>> 16);
-            end
+            longint total = (longint'(ref_value[g][j]) <<< 16) + ref_fraction[g][j] +
+                (longint'(ref_requests.request[j][g]) <<< step[g]);
+            total = clamp(total, LoopLow[g], LoopHigh[g]);
+            ref_value[g][j] = int'(total >>> 16);
+            ref_fraction[g][j] = total & 64'hFFFF;
           end
+        end else if (!freeze[g] && ref_requests.valid) begin
+          held++;
         end
         ref_run[g] = !freeze[g];
       end
 
-      // Directions move down the pipeline; the newest from x of the previous edge
-      newest   = x_history[$];
-      previous = x_history[$-1];
-      directions(newest, previous, dir);
-      valid_pipe[2] = valid_pipe[1];
-      valid_pipe[1] = valid_pipe[0];
-      valid_pipe[0] = newest.valid;
-      dir_pipe[2] = dir_pipe[1];
-      dir_pipe[1] = dir_pipe[0];
-      dir_pipe[0] = dir;
-
-      // Correction of the registered ADC word with the values before this edge
-      ref_x.valid = ref_adc.valid;
+      // Requests, sums and the corrected word move down the pipeline
+      ref_requests = requests_of(ref_sums, int'(ctrl.gain_target));
+      ref_sums = sums_of(ref_x, ref_x_before);
+      x_next.valid = ref_adc.valid;
       ref_clip = 0;
       for (int k = 0; k < Par; k++) begin
-        ref_x.sample[k] = correct(ref_adc.sample[k], offset_before[k%Subs], gain_before[k%Subs]);
+        x_next.sample[k] = correct(ref_adc.sample[k], copy_offset[k%Subs], copy_gain[k%Subs]);
         if (ref_adc.valid && (ref_adc.sample[k] == -128 || ref_adc.sample[k] == 127)) ref_clip++;
       end
-      x_history.push_back(ref_x);
+      ref_x_before = ref_x;
+      ref_x = x_next;
       ref_adc.valid = adc_word.valid;
       for (int k = 0; k < Par; k++) ref_adc.sample[k] = signed_field(32'(adc_word.sample[k]), 8);
     end
 
-    // Writes load at this edge and win over nothing, since the loop is frozen
+    // The correction copies take the values held before this edge
     for (int j = 0; j < Subs; j++) begin
-      if (rst_n && ctrl.offset_write[j]) ref_offset[j] = signed_field(32'(ctrl.offset[j]), 8);
-      if (rst_n && ctrl.gain_write[j]) ref_gain[j] = int'(ctrl.gain[j]);
+      copy_offset[j] = value_before[0][j];
+      copy_gain[j]   = value_before[1][j];
     end
-    if (x_history.size() > 4) void'(x_history.pop_front());
+
+    // Writes load at this edge and meet no update, since the loop is frozen
+    for (int j = 0; j < Subs; j++) begin
+      if (rst_n && ctrl.offset_write[j]) ref_value[0][j] = signed_field(32'(ctrl.offset[j]), 8);
+      if (rst_n && ctrl.gain_write[j]) ref_value[1][j] = int'(ctrl.gain[j]);
+    end
+
+    if (!rst_n) begin
+      for (int j = 0; j < Subs; j++) begin
+        ref_value[0][j] = 0;
+        ref_value[1][j] = 512;
+        ref_value[2][j] = 0;
+        copy_offset[j]  = 0;
+        copy_gain[j]    = 512;
+      end
+    end
   end
 
   // STIMULUS
   // Sub-ADC errors of the front-end model
+  typedef enum {
+    RandomWords_e,
+    ToneWords_e,
+    BalancedWords_e
+  } stimulus_e;
+
   real adc_offset[Subs];  // ADC LSB
   real adc_gain[Subs];
   real adc_late[Subs];  // UI
   real tone_frequency[3] = '{0.0709, 0.1718, 0.2965};  // away from multiples of 1/32
   real tone_phase[3] = '{0.3, 1.7, 4.1};
   longint word_index = 0;
-  bit tone_mode = 0;
+  stimulus_e stimulus = RandomWords_e;
   bit close_skew = 0;
+  int hold_percent = 0;
 
   function automatic int quantize(real value);
     int level = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
     return (level > 127) ? 127 : (level < -128) ? -128 : level;
   endfunction
 
-  // One word: random raw samples, or tones sampled through the sub-ADC errors
+  // Dither of up to one LSB either way
+  function automatic real dither();
+    return (real'($urandom_range(2000)) - 1000.0) / 1000.0;
+  endfunction
+
+  // One word: random raw samples, tones sampled through the sub-ADC errors, or
+  // samples of magnitude 64 of which half of each sub-ADC's are positive
   task automatic drive_word(bit valid);
+    bit positive[Par];
+    if (stimulus == BalancedWords_e) begin
+      for (int j = 0; j < Subs; j++) begin
+        int signs[Par/Subs];
+        for (int i = 0; i < Par / Subs; i++) signs[i] = (i < Par / Subs / 2) ? 1 : 0;
+        signs.shuffle();
+        for (int i = 0; i < Par / Subs; i++) positive[j+i*Subs] = signs[i];
+      end
+    end
     for (int k = 0; k < Par; k++) begin
       int j = k % Subs;
-      if (tone_mode) begin
+      if (stimulus == ToneWords_e) begin
         real t = real'(word_index * Par + k) + adc_late[j] -
             (close_skew ? SkewStep * real'(signed_field(
             32'(skew_code[j]), 6
@@ -309,12 +332,16 @@ module tb;
         for (int i = 0; i < 3; i++)
         v += 30.0 * $sin(2.0 * Pi * tone_frequency[i] * t + tone_phase[i]);
         adc_word.sample[k] = 8'(quantize(adc_gain[j] * v + adc_offset[j]));
+      end else if (stimulus == BalancedWords_e) begin
+        real v = positive[k] ? 64.0 : -64.0;
+        adc_word.sample[k] = 8'(quantize(adc_gain[j] * v + adc_offset[j] + dither()));
       end else begin
         adc_word.sample[k] = 8'($urandom());
         if ($urandom_range(15) == 0) adc_word.sample[k] = $urandom_range(1) ? 8'h7F : 8'h80;
       end
     end
     adc_word.valid = valid;
+    hold = $urandom_range(99) < hold_percent;
     word_index++;
   endtask
 
@@ -338,10 +365,35 @@ module tb;
     end
   endtask
 
+  task automatic freeze_loops();
+    @(negedge clk);
+    ctrl.offset_freeze = 1'b1;
+    ctrl.gain_freeze   = 1'b1;
+    ctrl.skew_freeze   = 1'b1;
+  endtask
+
+  // Every value written to offset 0 and gain 512
+  task automatic write_neutral();
+    @(negedge clk);
+    for (int j = 0; j < Subs; j++) begin
+      ctrl.offset[j] = '0;
+      ctrl.gain[j]   = NRX_GAIN_W'(512);
+    end
+    ctrl.offset_write = '1;
+    ctrl.gain_write   = '1;
+    @(negedge clk);
+    ctrl.offset_write = '0;
+    ctrl.gain_write   = '0;
+  endtask
+
   initial begin
     static int watchdog = 0;
     real others;
     int relative;
+    int offset_before[Subs];
+    int gain_before[Subs];
+    int worst_offset;
+    int worst_gain;
 
     rst_n              = 1'b0;
     dp_rst_n           = 1'b0;
@@ -390,12 +442,13 @@ module tb;
     ctrl.offset_step = 4'd15;
     ctrl.gain_step = 4'd15;
     ctrl.skew_step = 4'd14;
+    ctrl.gain_target = 8'd30;  // about the mean magnitude of the three tones
     ctrl.offset_freeze = 1'b0;
     ctrl.gain_freeze = 1'b0;
     ctrl.skew_freeze = 1'b0;
 
     // Loop directions against known sub-ADC errors
-    tone_mode = 1;
+    stimulus = ToneWords_e;
     close_skew = 1;
     adc_offset[Subs-1] = 3.0;  // reads high: its offset must rise
     adc_gain[Subs-1] = 1.25;  // too much gain: its gain must fall
@@ -407,7 +460,9 @@ module tb;
     dp_rst_n = 1'b0;
     run_words(5, 100);
     dp_rst_n = 1'b1;
+    hold_percent = 25;
     run_words(LoopWords / 2, 95);
+    hold_percent = 0;
 
     others = 0.0;
     for (int j = 0; j < Subs - 1; j++) others += real'(signed_field(32'(stat.offset[j]), 8));
@@ -434,22 +489,71 @@ module tb;
     $display("tb: skew code of sub-ADC %0d is %0d above the others (model error %0.1f codes)",
              Subs / 2, relative, adc_late[Subs/2] / SkewStep);
     if (relative < 4) fail("skew loop did not move toward the sub-ADC error");
+    if (skew_code[0] != 0) fail("the skew reference sub-ADC moved");
 
-    if (signed_field(32'(stat.offset[0]), 8) != 0 || stat.gain[0] != 512 || skew_code[0] != 0) begin
-      fail("the reference sub-ADC moved");
+    // Hold on every word: nothing moves while the loops run
+    hold_percent = 100;
+    run_words(2, 100);
+    for (int j = 0; j < Subs; j++) begin
+      offset_before[j] = signed_field(32'(stat.offset[j]), 8);
+      gain_before[j]   = int'(stat.gain[j]);
     end
+    run_words(HoldWords, 100);
+    for (int j = 0; j < Subs; j++) begin
+      if (signed_field(32'(stat.offset[j]), 8) != offset_before[j] ||
+          int'(stat.gain[j]) != gain_before[j]) begin
+        fail($sformatf("sub-ADC %0d moved under hold", j));
+      end
+    end
+    hold_percent = 0;
 
     // Freeze: values hold
-    @(negedge clk);
-    ctrl.offset_freeze = 1'b1;
-    ctrl.gain_freeze   = 1'b1;
-    ctrl.skew_freeze   = 1'b1;
+    freeze_loops();
     run_words(50, 100);
 
+    // One sub-ADC beyond the reach of its offset and gain
+    write_neutral();
+    stimulus = BalancedWords_e;
+    for (int j = 0; j < Subs; j++) begin
+      adc_offset[j] = 0.0;
+      adc_gain[j]   = 1.0;
+      adc_late[j]   = 0.0;
+    end
+    adc_offset[Outlier] = 40.0;
+    adc_gain[Outlier] = 0.45;
+    ctrl.gain_target = 8'd64;
+    ctrl.offset_freeze = 1'b0;
+    ctrl.gain_freeze = 1'b0;
+    worst_offset = 0;
+    worst_gain = 0;
+    for (int n = 0; n < OutlierWords; n++) begin
+      run_words(1, 100);
+      for (int j = 0; j < Subs; j++) begin
+        int offset_error;
+        int gain_error;
+        if (j == Outlier) continue;
+        offset_error = signed_field(32'(stat.offset[j]), 8);
+        gain_error   = int'(stat.gain[j]) - 512;
+        if (offset_error < 0) offset_error = -offset_error;
+        if (gain_error < 0) gain_error = -gain_error;
+        if (offset_error > worst_offset) worst_offset = offset_error;
+        if (gain_error > worst_gain) worst_gain = gain_error;
+      end
+    end
+    $display("tb: sub-ADC %0d ends at offset %0d and gain %0d, the others within %0d and %0d",
+             Outlier, signed_field(32'(stat.offset[Outlier]), 8), stat.gain[Outlier],
+             worst_offset, worst_gain);
+    if (signed_field(32'(stat.offset[Outlier]), 8) != 127 || stat.gain[Outlier] != 1023)
+      fail("the far-off sub-ADC did not reach its offset and gain limits");
+    if (worst_offset > OffsetBand || worst_gain > GainBand)
+      fail($sformatf("the other sub-ADCs left the band of %0d and %0d", OffsetBand, GainBand));
+
+    freeze_loops();
     repeat (8) @(posedge clk);
-    $display("tb: %0d cycles checked, %0d loop updates, %0d mismatches", checks, updates,
-             mismatches);
-    if (checks < LoopWords || updates < LoopWords) $error("tb: too few checks");
+    $display("tb: %0d cycles checked, %0d loop updates, %0d held, %0d mismatches", checks,
+             updates, held, mismatches);
+    if (checks < LoopWords || updates < LoopWords || held < HoldWords)
+      $error("tb: too few checks");
     if (mismatches != 0) $error("tb: %0d mismatches", mismatches);
     $finish;
   end
