@@ -37,6 +37,10 @@ module nrx_ffe
 
   // WRITE SELECTION
   // The owner alone writes the shadow bank. Swaps are not owned and merge.
+  // The registers judged an APB write by the ownership one edge before it
+  // arrives here, so the same one-edge-old ownership decides it, and the
+  // adaptation needs ownership on both edges. At most one source writes.
+  logic                  owned_q;
   logic                  write_en;
   logic [      TapW-1:0] write_tap;
   logic [NRX_COEF_W-1:0] write_value;
@@ -44,14 +48,22 @@ module nrx_ffe
   logic                  apb_write_ok;
   logic                  adapt_write_ok;
 
-  assign apb_write_ok = bank_apb_i.write && !adapt_owns_i && (bank_apb_i.tap < TapW'(Taps));
-  assign adapt_write_ok = bank_adapt_i.write && adapt_owns_i &&
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= 1'b0;
+    end else begin
+      owned_q <= adapt_owns_i;
+    end
+  end
+
+  assign apb_write_ok = bank_apb_i.write && !owned_q && (bank_apb_i.tap < TapW'(Taps));
+  assign adapt_write_ok = bank_adapt_i.write && adapt_owns_i && owned_q &&
       (bank_adapt_i.tap < TapW'(Taps)) && (bank_adapt_i.tap != MainTap) &&
       (bank_adapt_i.tap != FirstPreTap);
 
   assign write_en = apb_write_ok || adapt_write_ok;
-  assign write_tap = adapt_owns_i ? bank_adapt_i.tap : bank_apb_i.tap;
-  assign write_value = adapt_owns_i ? bank_adapt_i.value : bank_apb_i.value;
+  assign write_tap = owned_q ? bank_adapt_i.tap : bank_apb_i.tap;
+  assign write_value = owned_q ? bank_adapt_i.value : bank_apb_i.value;
   assign swap = bank_apb_i.swap || bank_adapt_i.swap;
 
   // BANKS
@@ -170,8 +182,12 @@ module nrx_ffe
 
   held_taps_not_adapted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_en && adapt_owns_i |-> write_tap != MainTap && write_tap != FirstPreTap)
+      write_en && owned_q |-> write_tap != MainTap && write_tap != FirstPreTap)
   else $error("nrx_ffe: adaptation wrote the main cursor or the first pre-cursor tap");
+
+  one_writer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(apb_write_ok && adapt_write_ok))
+  else $error("nrx_ffe: both sources wrote the shadow bank on one edge");
 
   for (genvar k = 0; k < Par; k++) begin : g_sum_range
     sum_in_range_a :

@@ -31,19 +31,22 @@ module nrx_ffe_no_mix_check
 
   // REFERENCE BANKS
   // Kept from the requests alone, by the rules of the unit notes.
+  // APB writes go by the ownership one edge old, adaptation writes need it
+  // before both edges.
   bank_t ref_shadow_q;
   bank_t ref_active_q;
   bank_t ref_shadow_d;
   bank_t ref_active_d;
+  logic  ref_owned_q;
 
   always_comb begin
     ref_shadow_d = ref_shadow_q;
     ref_active_d = ref_active_q;
     for (int t = 0; t < Taps; t++) begin
-      if (!adapt_owns_i && bank_apb_i.write && int'(bank_apb_i.tap) == t) begin
+      if (!ref_owned_q && bank_apb_i.write && int'(bank_apb_i.tap) == t) begin
         ref_shadow_d[t] = bank_apb_i.value;
       end
-      if (adapt_owns_i && bank_adapt_i.write && int'(bank_adapt_i.tap) == t &&
+      if (adapt_owns_i && ref_owned_q && bank_adapt_i.write && int'(bank_adapt_i.tap) == t &&
           t != Pre && t != Pre - 1) begin
         ref_shadow_d[t] = bank_adapt_i.value;
       end
@@ -59,9 +62,11 @@ module nrx_ffe_no_mix_check
       ref_active_q <= '0;
       ref_shadow_q[Pre] <= NRX_COEF_W'(256);
       ref_active_q[Pre] <= NRX_COEF_W'(256);
+      ref_owned_q <= 1'b0;
     end else begin
       ref_shadow_q <= ref_shadow_d;
       ref_active_q <= ref_active_d;
+      ref_owned_q <= adapt_owns_i;
     end
   end
 

@@ -127,6 +127,9 @@ module tb_ffe_env
   int    swaps_in_traffic;
   int    same_edge_swaps;
   int    apb_refused;
+  int    apb_taken_on_rise;
+  int    adapt_refused_on_rise;
+  bit    owned_before_m;  // ownership before the previous edge
   int    adapt_held_refused;
   int    adapt_unowned_refused;
   int    saturated_high;
@@ -179,13 +182,16 @@ module tb_ffe_env
       shadow_m  = reset_bank;
       active_m  = reset_bank;
       swapped_m = 1'b0;
+      owned_before_m = 1'b0;
       return;
     end
-    if (bank_apb.write && !adapt_owns && int'(bank_apb.tap) < Taps) begin
+    // APB writes go by the ownership one edge old, adaptation writes need both.
+    if (bank_apb.write && !owned_before_m && int'(bank_apb.tap) < Taps) begin
       shadow_m[bank_apb.tap] = bank_apb.value;
+      if (adapt_owns) apb_taken_on_rise++;
     end
-    if (bank_apb.write && adapt_owns) apb_refused++;
-    if (bank_adapt.write && adapt_owns && int'(bank_adapt.tap) < Taps) begin
+    if (bank_apb.write && owned_before_m) apb_refused++;
+    if (bank_adapt.write && adapt_owns && owned_before_m && int'(bank_adapt.tap) < Taps) begin
       if (int'(bank_adapt.tap) == Pre || int'(bank_adapt.tap) == Pre - 1) begin
         adapt_held_refused++;
       end else begin
@@ -193,6 +199,8 @@ module tb_ffe_env
       end
     end
     if (bank_adapt.write && !adapt_owns) adapt_unowned_refused++;
+    if (bank_adapt.write && adapt_owns && !owned_before_m) adapt_refused_on_rise++;
+    owned_before_m = adapt_owns;
     swap = bank_apb.swap || bank_adapt.swap;
     if (bank_apb.swap && bank_adapt.swap) same_edge_swaps++;
     if (swap) begin
@@ -344,6 +352,8 @@ module tb_ffe_env
     if (apb_refused == 0) fail("no APB write while owned");
     if (adapt_held_refused == 0) fail("no adaptation write to a held tap");
     if (adapt_unowned_refused == 0) fail("no adaptation write while not owned");
+    if (apb_taken_on_rise == 0) fail("no APB write taken on the edge ownership rose");
+    if (adapt_refused_on_rise == 0) fail("no adaptation write refused on the edge ownership rose");
     if (saturated_high == 0 || saturated_low == 0) fail("saturation not reached");
     if (words_near_swap == 0) fail("no word next to a swap");
     $display(
