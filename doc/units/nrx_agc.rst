@@ -103,8 +103,8 @@ edge 10 with a valid word and ``hold_i`` low:
 
 .. code-block:: text
 
-   Asum' = Asum + A          30 bits, exact
-   Csum' = Csum + C          23 bits, exact
+   Asum' = Asum + A          log2(P) + 23 bits, exact
+   Csum' = Csum + C          log2(P) + 16 bits, exact
    n'    = n + 1             16 bits
    end   = n' >= 2^window
 
@@ -118,7 +118,7 @@ At the edge after a window end (edge 11 of its last word) the result is used:
 
 .. code-block:: text
 
-   amplitude = floor(Asum_total * 2^8 / 2^(window + log2(P)))    16 bits, 8 fraction bits
+   amplitude = min(65535, floor(Asum_total * 2^8 / 2^(window + log2(P))))
    clips     = min(Csum_total, 65535)
    band      = target * 8                                       target/32 in amplitude units
    high      = amplitude > target * 256 + band
@@ -128,7 +128,9 @@ At the edge after a window end (edge 11 of its last word) the result is used:
    up        = low and not over
    settled'  = not down and not up
 
-``stat_o.amplitude`` and ``stat_o.clips`` load at that edge. The settled flag
+The amplitude has 8 fraction bits. It can only reach the saturation when
+``window`` was lowered in mid-window. ``stat_o.amplitude`` and
+``stat_o.clips`` load at that edge. The settled flag
 and the VGA code then follow these rules, in order:
 
 #. If ``skip`` is set, it clears, and neither the code nor the settled flag
@@ -324,5 +326,5 @@ Timing
 
 The magnitude at edge 1 is an inversion and an increment of one sample. The
 group sums at edge 2 are a four-level adder tree of 8 to 12 bits, and edge 3
-adds at most 8 group sums. The 30-bit window add at edge 10 is the longest
+adds at most 8 group sums. The window add at edge 10 (30 bits at P = 128) is the longest
 carry chain, and the shift and the band compares of edge 11 follow a register.

@@ -1,0 +1,557 @@
+// Unit testbench of the gain loop against an edge-by-edge reference of its notes.
+`timescale 1ns / 1ps
+`include "nrx_typedef.svh"
+
+module tb;
+  import nrx_pkg::*;
+
+`ifdef TB_FULL_WIDTH
+  localparam nrx_cfg_t CFG = NRX_CFG_LR;
+`else
+  localparam nrx_cfg_t CFG = NRX_CFG_LR_P8;
+`endif
+  localparam int Par = CFG.par;
+  localparam int ParLog = $clog2(Par);
+  localparam int AfeDelay = 3;
+
+  // Sections of the run, in cycles
+  localparam int RandomEnd = 8000;
+  localparam int LoopEnd = 14000;
+  localparam int ClipEnd = 20000;
+  localparam int InnerEnd = 26000;
+  localparam int DetectEnd = 34000;
+  localparam int Cycles = DetectEnd;
+  localparam int WatchdogCycles = Cycles + 1000;
+
+  `NRX_TYPEDEF_ALL(CFG)
+
+  // DESIGN
+  logic                                clk = 1'b0;
+  logic                                rst_n;
+  logic                                dp_rst_n;
+  nrx_sample_word_t                    adc;
+  logic                                run;
+  logic                                hold;
+  nrx_agc_ctrl_t                       ctrl;
+  logic             [ NRX_VGA_W-1:0]   vga_code;
+  logic             [NRX_CTLE_W-1:0]   ctle_code;
+  nrx_agc_stat_t                       stat;
+
+  nrx_agc #(
+      .CFG   (CFG),
+      .word_t(nrx_sample_word_t)
+  ) u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .dp_rst_ni  (dp_rst_n),
+      .adc_i      (adc),
+      .run_i      (run),
+      .hold_i     (hold),
+      .ctrl_i     (ctrl),
+      .vga_code_o (vga_code),
+      .ctle_code_o(ctle_code),
+      .stat_o     (stat)
+  );
+
+  always #1 clk = !clk;
+
+  // REFERENCE
+  // Written from the unit notes. The state after each edge is computed from
+  // the inputs and the state before it.
+  typedef struct {
+    bit valid;
+    int amp;
+    int clip;
+  } ref_word_t;
+
+  ref_word_t ref_stage[1:9];
+  int        clip_only_downs = 0;  // steps down by the clip rule alone
+  longint    ref_acc_amp;
+  longint    ref_acc_clip;
+  int        ref_count;
+  longint    ref_total_amp;
+  longint    ref_total_clip;
+  int        ref_total_window;
+  bit        ref_end;
+  int        ref_high_run;
+  int        ref_low_run;
+  bit        ref_sd;
+  int        ref_amplitude;
+  int        ref_clips;
+  bit        ref_settled;
+  bit        ref_skip;
+  int        ref_vga;
+
+  function automatic void ref_reset();
+    for (int s = 1; s <= 9; s++) ref_stage[s] = '{valid: 0, amp: 0, clip: 0};
+    ref_acc_amp = 0;
+    ref_acc_clip = 0;
+    ref_count = 0;
+    ref_total_amp = 0;
+    ref_total_clip = 0;
+    ref_total_window = 0;
+    ref_end = 0;
+    ref_high_run = 0;
+    ref_low_run = 0;
+    ref_sd = 0;
+    ref_amplitude = 0;
+    ref_clips = 0;
+    ref_settled = 0;
+    ref_skip = 0;
+    ref_vga = 0;
+  endfunction
+
+  function automatic ref_word_t word_sums(nrx_sample_word_t word);
+    ref_word_t result;
+    result.valid = word.valid;
+    result.amp = 0;
+    result.clip = 0;
+    for (int k = 0; k < Par; k++) begin
+      int s;
+      s = int'($signed(word.sample[k]));
+      result.amp += (s < 0) ? -s : s;
+      if (s == -128 || s == 127) result.clip++;
+    end
+    return result;
+  endfunction
+
+  function automatic bit ref_vga_manual(nrx_agc_ctrl_t c);
+    return !c.enable || c.vga_manual;
+  endfunction
+
+  function automatic int ref_vga_out(nrx_agc_ctrl_t c);
+    return ref_vga_manual(c) ? int'(c.vga_code) : ref_vga;
+  endfunction
+
+  function automatic int ref_ctle_out(nrx_agc_ctrl_t c);
+    if (!c.enable || c.ctle_manual) return int'(c.ctle_code);
+    return int'(c.ctle_table[ref_vga_out(c)/8]);
+  endfunction
+
+  // Decision of edge 11 from the window result held before the edge
+  function automatic void ref_decision(nrx_agc_ctrl_t c, output int amplitude, output int clips,
+                                       output bit down, output bit up);
+    longint shifted;
+    longint high;
+    longint low;
+    bit over;
+    shifted = (ref_total_amp * 256) >> (ref_total_window + ParLog);
+    amplitude = (shifted > 65535) ? 65535 : int'(shifted);
+    clips = (ref_total_clip > 65535) ? 65535 : int'(ref_total_clip);
+    high = longint'(c.target) * 256 + longint'(c.target) * 8;
+    low = longint'(c.target) * 256 - longint'(c.target) * 8;
+    over = ref_total_clip > longint'(c.clip_limit);
+    down = over || (amplitude > high);
+    up = !over && (amplitude < low);
+  endfunction
+
+  function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in,
+                                   bit hold_in, nrx_agc_ctrl_t c);
+    ref_word_t w9;
+    int amplitude, clips;
+    bit down, up;
+    int next_vga;
+    bit stepped;
+    if (!rst) begin
+      ref_reset();
+      return;
+    end
+    w9 = ref_stage[9];
+
+    // Edge 11: decision and code
+    ref_decision(c, amplitude, clips, down, up);
+    next_vga = ref_vga;
+    stepped = 0;
+    if (ref_vga_manual(c)) begin
+      next_vga = c.vga_code;
+    end else if (dp && ref_end && !ref_skip && run_in) begin
+      if (down && ref_vga > 0) next_vga = ref_vga - 1;
+      else if (!down && up && ref_vga < 63) next_vga = ref_vga + 1;
+      stepped = (next_vga != ref_vga);
+    end
+    if (dp && ref_end && !ref_skip && stepped && down && (amplitude <= longint'(c.target) * 264))
+      clip_only_downs++;
+    if (!dp) begin
+      ref_amplitude = 0;
+      ref_clips = 0;
+      ref_settled = 0;
+      ref_skip = 0;
+    end else if (ref_end) begin
+      ref_amplitude = amplitude;
+      ref_clips = clips;
+      if (ref_skip) ref_skip = 0;
+      else ref_settled = !down && !up;
+      if (stepped) ref_skip = 1;
+    end
+    ref_vga = next_vga;
+
+    // Edge 10: window and signal detect
+    if (!dp) begin
+      ref_acc_amp = 0;
+      ref_acc_clip = 0;
+      ref_count = 0;
+      ref_end = 0;
+      ref_high_run = 0;
+      ref_low_run = 0;
+      ref_sd = 0;
+    end else begin
+      bit counted;
+      counted = w9.valid && !hold_in;
+      ref_end = counted && (ref_count + 1 >= (1 << c.window));
+      if (ref_end) begin
+        ref_total_amp = ref_acc_amp + w9.amp;
+        ref_total_clip = ref_acc_clip + w9.clip;
+        ref_total_window = c.window;
+        ref_acc_amp = 0;
+        ref_acc_clip = 0;
+        ref_count = 0;
+      end else if (counted) begin
+        ref_acc_amp += w9.amp;
+        ref_acc_clip += w9.clip;
+        ref_count++;
+      end
+      if (w9.valid) begin
+        bit high_word, low_word, loss, detect;
+        int loss_words;
+        high_word = w9.amp >= int'(c.detect_level) * Par;
+        low_word = w9.amp < int'(c.loss_level) * Par;
+        ref_high_run = high_word ? ((ref_high_run == 65535) ? 65535 : ref_high_run + 1) : 0;
+        ref_low_run = low_word ? ((ref_low_run == 131071) ? 131071 : ref_low_run + 1) : 0;
+        loss_words = (c.loss_time > 2048) ? int'(c.loss_time) : 2048;
+        loss = low_word && (ref_low_run > loss_words);
+        detect = high_word && (ref_high_run >= int'(c.detect_time));
+        if (loss) ref_sd = 0;
+        else if (detect) ref_sd = 1;
+      end
+    end
+
+    // Edges 1 to 9
+    for (int s = 9; s >= 2; s--) begin
+      ref_stage[s] = ref_stage[s-1];
+      ref_stage[s].valid = dp && ref_stage[s-1].valid;
+    end
+    ref_stage[1] = word_sums(word);
+    ref_stage[1].valid = dp && word.valid;
+  endfunction
+
+  // STIMULUS
+  int  cycle = 0;
+  int  errors = 0;
+  int  checks = 0;
+  int  code_history[$];  // VGA code on the port, one entry per edge
+  real base_level = 10.0;
+  real noise = 1.0;
+  int  symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent
+  bit  word_hold[$];  // hold wanted for the word registered at each edge
+
+  function automatic real vga_gain(int code);
+    return 10.0 ** (0.25 * real'(code) / 20.0);
+  endfunction
+
+  function automatic int clamp_sample(real value);
+    int level;
+    level = $rtoi((value >= 0.0) ? value + 0.5 : value - 0.5);
+    if (level > 127) level = 127;
+    if (level < -128) level = -128;
+    return level;
+  endfunction
+
+  // Front-end model: the code on the port reaches the ADC after the front-end
+  // delay. Each word holds every level equally often, so the mean magnitude of
+  // a word does not depend on the draw.
+  function automatic nrx_sample_word_t front_end_word();
+    nrx_sample_word_t word;
+    int applied;
+    real gain;
+    int symbols[Par];
+    applied = (code_history.size() > AfeDelay) ? code_history[code_history.size()-1-AfeDelay] : 0;
+    gain = vga_gain(applied);
+    for (int k = 0; k < Par; k++) symbols[k] = 2 * (k % 4) - 3;
+    symbols.shuffle();
+    word.valid = 1'b1;
+    for (int k = 0; k < Par; k++) begin
+      real level;
+      case (symbol_mode)
+        0: level = real'(symbols[k]);
+        1: level = 1.0;
+        default: level = 0.0;
+      endcase
+      level = level * base_level * gain;
+      if (symbol_mode != 2) level += noise * (real'($urandom_range(200)) / 100.0 - 1.0);
+      word.sample[k] = 8'(clamp_sample(level));
+    end
+    return word;
+  endfunction
+
+  function automatic nrx_sample_word_t random_word();
+    nrx_sample_word_t word;
+    int scale;
+    word.valid = ($urandom_range(9) != 0);
+    scale = $urandom_range(3);
+    for (int k = 0; k < Par; k++) begin
+      case (scale)
+        0: word.sample[k] = 8'($urandom_range(6)) - 8'd3;
+        1: word.sample[k] = 8'($urandom_range(255));
+        2: word.sample[k] = ($urandom_range(1) != 0) ? 8'h7f : 8'h80;
+        default: word.sample[k] = 8'($urandom_range(80)) - 8'd40;
+      endcase
+    end
+    return word;
+  endfunction
+
+  function automatic nrx_agc_ctrl_t random_ctrl();
+    nrx_agc_ctrl_t c;
+    c.enable = ($urandom_range(4) != 0);
+    c.vga_manual = ($urandom_range(4) == 0);
+    c.ctle_manual = ($urandom_range(2) == 0);
+    c.vga_code = 6'($urandom_range(63));
+    c.ctle_code = 4'($urandom_range(15));
+    for (int i = 0; i < NRX_CTLE_TABLE; i++) c.ctle_table[i] = 4'($urandom_range(15));
+    c.target = 8'($urandom_range(120));
+    c.window = 4'($urandom_range(5));
+    c.clip_limit = 8'($urandom_range(20));
+    c.detect_level = 8'($urandom_range(60));
+    c.loss_level = 8'($urandom_range(60));
+    c.detect_time = 16'($urandom_range(20));
+    c.loss_time = 16'(($urandom_range(3) == 0) ? 2100 + $urandom_range(100) : $urandom_range(50));
+    return c;
+  endfunction
+
+  function automatic nrx_agc_ctrl_t loop_ctrl();
+    nrx_agc_ctrl_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.vga_manual = 1'b0;
+    c.ctle_manual = 1'b0;
+    for (int i = 0; i < NRX_CTLE_TABLE; i++) c.ctle_table[i] = 4'(2 * i + 1);
+    c.target = 8'd64;
+    c.window = 4'd4;
+    c.clip_limit = 8'd2;
+    c.detect_level = 8'd10;
+    c.loss_level = 8'd5;
+    c.detect_time = 16'd50;
+    c.loss_time = 16'd100;
+    return c;
+  endfunction
+
+  // CHECK
+  task automatic compare();
+    int expected_vga, expected_ctle;
+    checks++;
+    expected_vga = ref_vga_out(ctrl);
+    expected_ctle = ref_ctle_out(ctrl);
+    if (int'(vga_code) !== expected_vga || int'(ctle_code) !== expected_ctle ||
+        int'(stat.vga_code) !== expected_vga || int'(stat.ctle_code) !== expected_ctle) begin
+      errors++;
+      if (errors < 20)
+        $error("cycle %0d: codes vga %0d ctle %0d, expected %0d %0d", cycle, vga_code, ctle_code,
+               expected_vga, expected_ctle);
+    end
+    if (!rst_n) return;
+    if (int'(stat.amplitude) !== ref_amplitude || int'(stat.clips) !== ref_clips ||
+        stat.signal_detect !== ref_sd ||
+        stat.settled !== (ref_vga_manual(ctrl) || ref_settled)) begin
+      errors++;
+      if (errors < 20)
+        $error("cycle %0d: amplitude %0d clips %0d sd %0d settled %0d, expected %0d %0d %0d %0d",
+               cycle, stat.amplitude, stat.clips, stat.signal_detect, stat.settled, ref_amplitude,
+               ref_clips, ref_sd, ref_vga_manual(ctrl) || ref_settled);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    ref_edge(rst_n, dp_rst_n, adc, run, hold, ctrl);
+    code_history.push_back(int'(vga_code));
+  end
+
+  // SCENARIO RECORDS
+  int loop_steps_up = 0;
+  bit loop_end_settled = 0;
+  int loop_end_code = 0;
+  int clip_steps_down = 0;
+  int clip_recovered_at = -1;
+  bit sd_dropped_in_clip = 0;
+  int inner_code_moves_held = 0;
+  bit sd_dropped_in_inner = 0;
+  int inner_code_moves_free = 0;
+  int loss_edge = -1;
+  int silent_start = -1;
+  int detect_edge = -1;
+  int return_start = -1;
+  int last_vga = 0;
+
+  initial begin
+    rst_n = 1'b0;
+    dp_rst_n = 1'b0;
+    run = 1'b0;
+    hold = 1'b0;
+    ctrl = '0;
+    adc = '0;
+    ref_reset();
+    repeat (3) @(negedge clk);
+
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      compare();
+
+      // Scenario observations of the edge just taken
+      if (cycle >= RandomEnd && cycle < LoopEnd && int'(vga_code) == last_vga + 1) loop_steps_up++;
+      if (cycle == LoopEnd - 1) begin
+        loop_end_settled = stat.settled;
+        loop_end_code = int'(vga_code);
+      end
+      if (cycle >= LoopEnd + 200 && cycle < ClipEnd) begin
+        if (int'(vga_code) == last_vga - 1) clip_steps_down++;
+        if (!stat.signal_detect) sd_dropped_in_clip = 1;
+        if (clip_recovered_at < 0 && cycle > LoopEnd + 400 && stat.settled &&
+            stat.clips <= ctrl.clip_limit)
+          clip_recovered_at = cycle;
+      end
+      if (cycle >= ClipEnd + 3000 && cycle < ClipEnd + 5000 + 12) begin
+        if (int'(vga_code) != last_vga) inner_code_moves_held++;
+        if (!stat.signal_detect) sd_dropped_in_inner = 1;
+      end
+      if (cycle >= ClipEnd + 5012 && cycle < InnerEnd && int'(vga_code) != last_vga)
+        inner_code_moves_free++;
+      if (cycle >= InnerEnd && loss_edge < 0 && silent_start >= 0 && !stat.signal_detect)
+        loss_edge = cycle;
+      if (cycle >= InnerEnd && return_start >= 0 && detect_edge < 0 && stat.signal_detect)
+        detect_edge = cycle;
+      last_vga = int'(vga_code);
+
+      // Inputs for the next edge
+      rst_n = 1'b1;
+      dp_rst_n = 1'b1;
+      if (cycle < 40) begin
+        // Manual codes in and out of reset
+        rst_n = (cycle >= 10);
+        dp_rst_n = (cycle >= 20);
+        ctrl = random_ctrl();
+        ctrl.enable = 1'b0;
+        adc = random_word();
+      end else if (cycle < RandomEnd) begin
+        if (cycle % 97 == 0) ctrl = random_ctrl();
+        if ($urandom_range(50) == 0) ctrl.vga_code = 6'($urandom_range(63));
+        adc = random_word();
+        run = ($urandom_range(7) != 0);
+        hold = ($urandom_range(5) == 0);
+        if ($urandom_range(400) == 0) dp_rst_n = 1'b0;
+        if ($urandom_range(2500) == 0) rst_n = 1'b0;
+      end else if (cycle < LoopEnd) begin
+        // Closed loop from a low gain to the target
+        if (cycle == RandomEnd) begin
+          ctrl = loop_ctrl();
+          ctrl.enable = 1'b0;
+          ctrl.vga_code = 6'd0;
+          base_level = 10.0;
+          noise = 2.0;
+          symbol_mode = 0;
+        end
+        if (cycle == RandomEnd + 20) ctrl = loop_ctrl();
+        run = 1'b1;
+        hold = 1'b0;
+        adc = front_end_word();
+      end else if (cycle < ClipEnd) begin
+        // Overshoot: a manual code far above the target clips, then the loop takes over
+        if (cycle == LoopEnd) begin
+          ctrl.vga_manual = 1'b1;
+          ctrl.vga_code = 6'd63;
+        end
+        if (cycle == LoopEnd + 200) ctrl.vga_manual = 1'b0;
+        adc = front_end_word();
+      end else if (cycle < InnerEnd) begin
+        // One inner level for 2,000 words, held as in data mode, then the same run free
+        // The hold of a word reaches the unit with the word at edge 10, as the
+        // sequencer gives it from the low-density flag.
+        if (cycle == ClipEnd + 3000) symbol_mode = 1;
+        word_hold.push_back(cycle >= ClipEnd + 3000 && cycle < ClipEnd + 5000);
+        hold = (word_hold.size() > 9) ? word_hold[word_hold.size()-10] : 1'b0;
+        if (cycle == ClipEnd + 5000) symbol_mode = 0;
+        if (cycle == ClipEnd + 5012) symbol_mode = 1;
+        if (cycle == ClipEnd + 5012 + 3000) symbol_mode = 0;
+        adc = front_end_word();
+      end else begin
+        // Silence longer than the loss minimum with a short loss time, then the signal returns
+        if (cycle == InnerEnd) begin
+          ctrl.loss_time = 16'd100;
+          ctrl.detect_time = 16'd300;
+        end
+        if (cycle == InnerEnd + 200) begin
+          symbol_mode = 2;
+          silent_start = cycle;
+        end
+        if (cycle == InnerEnd + 4000) begin
+          symbol_mode = 0;
+          return_start = cycle;
+        end
+        run = 1'b0;
+        adc = front_end_word();
+      end
+    end
+
+    // Scenario checks
+    if (loop_steps_up < 20) begin
+      errors++;
+      $error("closed loop: only %0d steps up from code 0", loop_steps_up);
+    end
+    // Mean magnitude 2 x 10 at code 0 and a target of 64 need about +10.1 dB,
+    // code 40 or 41 at 0.25 dB a step.
+    if (!loop_end_settled || loop_end_code < 38 || loop_end_code > 43) begin
+      errors++;
+      $error("closed loop: code %0d, settled %0d at the end", loop_end_code, loop_end_settled);
+    end
+    if (clip_only_downs == 0) begin
+      errors++;
+      $error("no step down by the clip rule alone was exercised");
+    end
+    if (clip_steps_down < 3) begin
+      errors++;
+      $error("overshoot: only %0d steps down from the clipping code", clip_steps_down);
+    end
+    if (clip_recovered_at < 0) begin
+      errors++;
+      $error("overshoot: the loop did not settle within the clip limit");
+    end
+    if (sd_dropped_in_clip) begin
+      errors++;
+      $error("overshoot: signal detect dropped");
+    end
+    if (inner_code_moves_held != 0 || sd_dropped_in_inner) begin
+      errors++;
+      $error("one inner level held: %0d code moves, signal detect dropped %0d",
+             inner_code_moves_held, sd_dropped_in_inner);
+    end
+    if (inner_code_moves_free == 0) begin
+      errors++;
+      $error("one inner level not held: the code never moved, so the held case shows nothing");
+    end
+    // The first silent word is registered at edge silent_start+1 and reaches
+    // edge 10 at silent_start+10. The 2,049th such word drops signal detect.
+    if (loss_edge != silent_start + 10 + 2048) begin
+      errors++;
+      $error("loss of signal seen after edge %0d, expected %0d", loss_edge,
+             silent_start + 10 + 2048);
+    end
+    if (detect_edge != return_start + 10 + 299) begin
+      errors++;
+      $error("signal detect seen after edge %0d, expected %0d", detect_edge,
+             return_start + 10 + 299);
+    end
+
+    $display("agc tb P=%0d: %0d edges checked, %0d errors", Par, checks, errors);
+    $display("  closed loop: %0d steps up; overshoot: %0d steps down, settled at cycle %0d",
+             loop_steps_up, clip_steps_down, clip_recovered_at);
+    $display("  inner level: %0d code moves held, %0d free; loss after %0d silent edges",
+             inner_code_moves_held, inner_code_moves_free, loss_edge - silent_start);
+    if (errors == 0) $display("PASS");
+    else $error("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WatchdogCycles + 20);
+    $error("watchdog: the run did not end within %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
+endmodule
