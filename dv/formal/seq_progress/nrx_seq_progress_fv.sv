@@ -1,0 +1,81 @@
+// Proof harness: the sequencer reaches data mode or failure within its acquisition limit.
+module nrx_seq_progress_fv
+  import nrx_pkg::*;
+#(
+    parameter int unsigned LIMIT_MAX = 8
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             dp_rst_ni,
+    input nrx_seq_ctrl_t                    ctrl_i,
+    input nrx_cdr_ctrl_t                    cdr_ctrl_i,
+    input logic                             manual_data_mode_i,
+    input logic             [NRX_GROUPS-1:0] adapt_freeze_i,
+    input nrx_agc_stat_t                    agc_stat_i,
+    input nrx_cdr_stat_t                    cdr_stat_i,
+    input nrx_adapt_stat_t                  adapt_stat_i,
+    input nrx_level_table_t                 table_i,
+    input logic                             low_density_i
+);
+
+  // RESET SEQUENCE AND TIMER VALUES
+  // The port reset is asserted in the first cycle only. Every other input is
+  // free on every edge, signal detect and every lock indication included, and
+  // the acquisition limit may change on any edge within 0 to LIMIT_MAX.
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    assume (ctrl_i.acq_limit <= 32'(LIMIT_MAX));
+  end
+
+  // DUT
+  nrx_cdr_ctrl_t cdr_ctrl;
+  nrx_seq_cmd_t  cmd;
+  nrx_seq_stat_t stat;
+
+  nrx_seq u_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dp_rst_ni         (dp_rst_ni),
+      .ctrl_i            (ctrl_i),
+      .cdr_ctrl_i        (cdr_ctrl_i),
+      .manual_data_mode_i(manual_data_mode_i),
+      .adapt_freeze_i    (adapt_freeze_i),
+      .agc_stat_i        (agc_stat_i),
+      .cdr_stat_i        (cdr_stat_i),
+      .adapt_stat_i      (adapt_stat_i),
+      .table_i           (table_i),
+      .low_density_i     (low_density_i),
+      .cdr_ctrl_o        (cdr_ctrl),
+      .cmd_o             (cmd),
+      .stat_o            (stat)
+  );
+
+  nrx_seq_progress_check u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .dp_rst_ni  (dp_rst_ni),
+      .restart_i  (ctrl_i.restart),
+      .acq_limit_i(ctrl_i.acq_limit),
+      .state_i    (stat.state)
+  );
+
+  // REACHABILITY
+  // A failure at the full limit, a relock, and a return from failure.
+  always_comb begin
+    cover (rst_ni && stat.fail_event && stat.fail_cause == NRX_FAIL_LIMIT &&
+           stat.acq_timer == 32'(LIMIT_MAX));
+    cover (rst_ni && stat.relock && stat.acq_timer != '0);
+    cover (rst_ni && stat.state == NRX_SEQ_AGC && stat.fail_cause == NRX_FAIL_LIMIT);
+  end
+
+endmodule

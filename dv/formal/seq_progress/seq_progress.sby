@@ -1,0 +1,30 @@
+# The sequencer leaves acquisition for data mode or failure within the
+# acquisition limit, with signal detect, every lock and settled indication,
+# the software freezes, restart, enable, the datapath reset and the step
+# timeouts free on every edge and the limit free within 0 to 8. k-induction
+# with smtbmc bitwuzla at depth 12. The cover task reaches data mode, a
+# failure at the full limit, a relock that keeps the timer, a return from
+# failure, and an acquisition that runs to the limit.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -I rtl pkg/nrx_pkg.sv rtl/nrx_seq.sv nrx_seq_progress_check.sv nrx_seq_progress_fv.sv --top nrx_seq_progress_fv
+prep -top nrx_seq_progress_fv
+async2sync
+
+[files]
+pkg/nrx_pkg.sv ../../../rtl/nrx_pkg.sv
+rtl/nrx_seq.sv ../../../rtl/nrx_seq.sv
+nrx_seq_progress_check.sv
+nrx_seq_progress_fv.sv
