@@ -6,17 +6,20 @@ from pipeline import INVALID, Word
 SKEW_W = 6
 OFF_W = 8
 GAIN_W = 10
+FRACTION_W = 16
+RESET_GAIN = 512
+RESET_GAIN_TARGET = 64
 
 # name, freeze bit, step field shift, accumulator low and high end
 ADC_LOOPS = (
-    ("offset", 0, 8, -(1 << (OFF_W + 15)), (1 << (OFF_W + 15)) - 1),
-    ("gain", 1, 12, 0, (1 << (GAIN_W + 16)) - 1),
-    ("skew", 2, 16, -(1 << (SKEW_W + 15)), (1 << (SKEW_W + 15)) - 1),
+    ("offset", 0, 8, -(1 << (OFF_W + FRACTION_W - 1)), (1 << (OFF_W + FRACTION_W - 1)) - 1),
+    ("gain", 1, 12, 0, (1 << (GAIN_W + FRACTION_W)) - 1),
+    ("skew", 2, 16, -(1 << (SKEW_W + FRACTION_W - 1)), (1 << (SKEW_W + FRACTION_W - 1)) - 1),
 )
 
 
-def adc_directions(x, before, sub_adcs):
-    """Offset, gain and skew directions of every sub-ADC for one corrected word.
+def adc_sums(x, before, sub_adcs):
+    """Level, magnitude and skew sums V(j), M(j) and E(j) of one corrected word.
 
     before is the word x held one edge earlier, which gives x(-1) when valid.
     """
@@ -28,45 +31,78 @@ def adc_directions(x, before, sub_adcs):
     pair = previous * x
     second = pair.reshape(-1, sub_adcs).sum(axis=0)  # pairs whose later sample is from j
     skew = np.roll(second, -1) - second
-    directions = np.stack([np.sign(sub_adcs * level - level.sum()),
-                           np.sign(magnitude.sum() - sub_adcs * magnitude), np.sign(skew)])
-    directions[:, 0] = 0  # sub-ADC 0 is the reference of every loop
-    return directions
+    return level, magnitude, skew
+
+
+def adc_requests(sums, gain_target, samples_per_adc):
+    """Offset, gain and skew requests of every sub-ADC, each -1, 0 or +1."""
+    level, magnitude, skew = sums
+    requests = np.stack([np.sign(level), np.sign(samples_per_adc * gain_target - magnitude),
+                         np.sign(skew)])
+    requests[2, 0] = 0  # sub-ADC 0 is the skew reference
+    return requests
+
+
+def adc_directions(x, before, sub_adcs, gain_target=RESET_GAIN_TARGET):
+    """Requests of one corrected word, as the loops apply them two edges later."""
+    return adc_requests(adc_sums(x, before, sub_adcs), gain_target, len(x) // sub_adcs)
 
 
 class AdcLoops:
-    """Background offset, gain and skew loops of nrx_adc_if."""
+    """Background offset, gain and skew loops of nrx_adc_if, and its correction copies."""
 
     def __init__(self, cfg):
         self.cfg = cfg
         self.skew = np.zeros(cfg.sub_adcs, dtype=np.int64)
-        self.accumulator = {name: np.zeros(cfg.sub_adcs, dtype=np.int64) for name, *_ in ADC_LOOPS}
+        self.fraction = {name: np.zeros(cfg.sub_adcs, dtype=np.int64) for name, *_ in ADC_LOOPS}
+        self.copy_offset = np.zeros(cfg.sub_adcs, dtype=np.int64)
+        self.copy_gain = np.full(cfg.sub_adcs, RESET_GAIN, dtype=np.int64)
         self.datapath_reset()
 
     def datapath_reset(self):
-        self.line = [INVALID] * 3  # words at edges 3, 4 and 5, with x(-1)
+        self.sums = INVALID      # edge 3
+        self.requests = INVALID  # edge 4
         self.run = {name: False for name, *_ in ADC_LOOPS}
 
-    def values(self, fields):
-        return {"offset": fields.offset, "gain": fields.gain, "skew": self.skew}
+    @property
+    def corrections(self):
+        """Offsets and gains that the correction of this edge uses."""
+        return self.copy_offset, self.copy_gain
 
-    def edge(self, x_word, x_before, fields):
-        # The directions of a word are worked out only when a loop uses them.
-        word = self.line[-1]
-        directions = None
-        values = self.values(fields)
+    def edge(self, x_word, x_before, fields, gain_target=RESET_GAIN_TARGET, hold=0):
+        """One edge with the datapath out of reset.
+
+        x_word is the word on x (registered at edge 2), x_before the word x held
+        one edge earlier. fields gives adc_ctrl and the offset and gain values,
+        which this edge updates in place.
+        """
+        cfg = self.cfg
+        copies = fields.offset.copy(), fields.gain.copy()
+
+        # edge 5: accumulator updates
+        word = self.requests
+        values = {"offset": fields.offset, "gain": fields.gain, "skew": self.skew}
         for index, (name, freeze_bit, step_shift, low, high) in enumerate(ADC_LOOPS):
             frozen = fields.adc_ctrl >> freeze_bit & 1
             if not frozen and not self.run[name]:
-                self.accumulator[name] = values[name] << 16
-            elif not frozen and word.valid:
-                if directions is None:
-                    directions = adc_directions(*word.data, self.cfg.sub_adcs)
+                self.fraction[name][:] = 0
+            elif not frozen and word.valid and not hold:
                 step = 1 << (fields.adc_ctrl >> step_shift & 0xF)
-                total = np.clip(self.accumulator[name] + directions[index] * step, low, high)
-                self.accumulator[name] = total
-                values[name][:] = total >> 16
+                total = (values[name] << FRACTION_W) + self.fraction[name] + word.data[index] * step
+                total = np.clip(total, low, high)
+                values[name][:] = total >> FRACTION_W
+                self.fraction[name] = total & ((1 << FRACTION_W) - 1)
             self.run[name] = not frozen
 
-        entry = Word(True, (x_word.data, x_before)) if x_word.valid else INVALID
-        self.line = [entry] + self.line[:-1]
+        # edge 4: requests, with the gain target of this edge
+        sums = self.sums
+        if sums.valid:
+            self.requests = Word(True, adc_requests(sums.data, gain_target, cfg.par // cfg.sub_adcs))
+        else:
+            self.requests = INVALID
+
+        # edge 3: sums
+        self.sums = Word(True, adc_sums(x_word.data, x_before, cfg.sub_adcs)) if x_word.valid else INVALID
+
+        # correction copies of the values held before this edge
+        self.copy_offset, self.copy_gain = copies

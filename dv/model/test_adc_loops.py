@@ -1,9 +1,11 @@
 import sys
 from pathlib import Path
+from types import SimpleNamespace
 
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import adc_model as adc  # noqa: E402
 import nrx_model as m  # noqa: E402
 
 LEVELS = [-96, -32, 32, 96]
@@ -11,6 +13,7 @@ RANGES = {"offset": (-(1 << 23), (1 << 23) - 1), "gain": (0, (1 << 26) - 1),
           "skew": (-(1 << 21), (1 << 21) - 1)}
 FREEZE_BIT = {"offset": 0, "gain": 1, "skew": 2}
 STEP_SHIFT = {"offset": 8, "gain": 12, "skew": 16}
+ALL_RUNNING = 0x000FEF00
 
 
 # SERIAL REFERENCE
@@ -23,7 +26,7 @@ def corrected(raw, offsets, gains, sub_adcs):
     return out
 
 
-def word_directions(x, last, sub_adcs):
+def word_requests(x, last, sub_adcs, target):
     level = [0] * sub_adcs
     size = [0] * sub_adcs
     skew = [0] * sub_adcs
@@ -39,34 +42,38 @@ def word_directions(x, last, sub_adcs):
     def sign(value):
         return (value > 0) - (value < 0)
 
-    # sub-ADC 0 is the reference and never moves
-    return {"offset": [0] + [sign(sub_adcs * v - sum(level)) for v in level[1:]],
-            "gain": [0] + [sign(sum(size) - sub_adcs * v) for v in size[1:]],
+    share = len(x) // sub_adcs
+    # sub-ADC 0 is the reference of the skew loop only
+    return {"offset": [sign(v) for v in level],
+            "gain": [sign(share * target - v) for v in size],
             "skew": [0] + [sign(v) for v in skew[1:]]}
 
 
-def reference_run(cfg, raws, valids, ctrl_before):
-    """Values after every step. ctrl_before[t] is adc_if.CTRL as held before step t.
+def reference_run(cfg, raws, valids, ctrl_before, target_before, hold_before):
+    """Values after every edge t. Each *_before[t] is the field as held before edge t.
 
-    The ADC word of step t is corrected at step t+1 and updates at step t+5.
+    The ADC word of edge t is corrected at t+1 with the values held before t,
+    its requests are formed at t+3 and applied at t+4.
     """
     sub = cfg.sub_adcs
     values = {"offset": [0] * sub, "gain": [512] * sub, "skew": [0] * sub}
-    accumulators = {name: [0] * sub for name in values}
+    fractions = {name: [0] * sub for name in values}
     running = {name: False for name in values}
-    directions = {}
-    last_x = None
+    after = {-1: {name: list(v) for name, v in values.items()}}
     history = []
     for t in range(len(raws)):
-        # correction of the word registered one step earlier, with the values before this edge
-        if t >= 1 and valids[t - 1]:
-            x = corrected(raws[t - 1], values["offset"], values["gain"], sub)
-            directions[t - 1] = word_directions(x, last_x, sub)
-            last_x = x[-1]
-        else:
-            last_x = None
+        # requests of the word registered at edge t-4
+        source = t - 4
+        requests = None
+        if source >= 0 and valids[source]:
+            used = after[source - 1]
+            x = corrected(raws[source], used["offset"], used["gain"], sub)
+            last = None
+            if source >= 1 and valids[source - 1]:
+                earlier = after[source - 2] if source >= 2 else after[-1]
+                last = corrected(raws[source - 1], earlier["offset"], earlier["gain"], sub)[-1]
+            requests = word_requests(x, last, sub, target_before[t - 1])
 
-        # loop update of the word registered five steps earlier
         ctrl = ctrl_before[t]
         for name in values:
             frozen = ctrl >> FREEZE_BIT[name] & 1
@@ -74,21 +81,49 @@ def reference_run(cfg, raws, valids, ctrl_before):
                 running[name] = False
                 continue
             if not running[name]:
-                accumulators[name] = [v << 16 for v in values[name]]
+                fractions[name] = [0] * sub
                 running[name] = True
                 continue
-            if t - 5 in directions:
-                step = 1 << (ctrl >> STEP_SHIFT[name] & 0xF)
-                low, high = RANGES[name]
-                for j in range(sub):
-                    total = accumulators[name][j] + directions[t - 5][name][j] * step
-                    accumulators[name][j] = max(low, min(high, total))
-                    values[name][j] = accumulators[name][j] >> 16
-        history.append({name: list(v) for name, v in values.items()})
+            if requests is None or hold_before[t]:
+                continue
+            step = 1 << (ctrl >> STEP_SHIFT[name] & 0xF)
+            low, high = RANGES[name]
+            for j in range(sub):
+                total = (values[name][j] << 16) + fractions[name][j] + requests[name][j] * step
+                total = max(low, min(high, total))
+                values[name][j] = total >> 16
+                fractions[name][j] = total & 0xFFFF
+        after[t] = {name: list(v) for name, v in values.items()}
+        history.append(after[t])
     return history
 
 
-def raw_words(cfg, count, seed):
+# BENCH
+class LoopBench:
+    """The ADC input register, the correction and the loops, edge by edge as the lane runs them."""
+
+    def __init__(self, cfg, ctrl=0x000AAA07):
+        self.cfg = cfg
+        self.fields = SimpleNamespace(offset=np.zeros(cfg.sub_adcs, np.int64),
+                                      gain=np.full(cfg.sub_adcs, 512, np.int64), adc_ctrl=ctrl)
+        self.loops = adc.AdcLoops(cfg)
+        self.adc_word = m.INVALID
+        self.x_line = [m.INVALID, m.INVALID]
+
+    def edge(self, raw, valid, ctrl_after, target=64, hold=0):
+        source = self.adc_word
+        x_new = m.INVALID
+        if source.valid:
+            x_new = m.Word(True, m.correct(source.data, *self.loops.corrections, self.cfg.sub_adcs))
+        self.loops.edge(self.x_line[0], self.x_line[1], self.fields, gain_target=target, hold=hold)
+        self.adc_word = m.Word(bool(valid), np.asarray(raw, np.int64))
+        self.x_line = [x_new, self.x_line[0]]
+        self.fields.adc_ctrl = ctrl_after
+        return {"offset": list(self.fields.offset), "gain": list(self.fields.gain),
+                "skew": list(self.loops.skew)}
+
+
+def raw_words(cfg, count, seed, scale=0.9):
     rng = np.random.default_rng(seed)
     sub = cfg.sub_adcs
     offset_error = rng.integers(-6, 7, sub)
@@ -96,57 +131,80 @@ def raw_words(cfg, count, seed):
     words = []
     for _ in range(count):
         symbols = rng.integers(0, 4, cfg.par)
-        line = np.array(LEVELS)[symbols] * 0.9 + rng.normal(0, 4, cfg.par)
+        line = np.array(LEVELS)[symbols] * scale + rng.normal(0, 4, cfg.par)
         index = np.arange(cfg.par) % sub
         words.append(np.clip(np.round(line * gain_error[index] + offset_error[index]), -128, 127).astype(np.int64))
     return words
 
 
-def run_case(name, writes, count, seed, invalid=()):
-    """writes: {step: CTRL value}, the write completing at that step."""
+def run_case(name, writes, count, seed, invalid=(), targets=None, holds=()):
+    """writes: {edge: CTRL value}, the value held after that edge."""
+    cfg = m.CONFIGS[name]
+    bench = LoopBench(cfg)
+    raws = raw_words(cfg, count, seed)
+    valids = [int(t not in invalid) for t in range(count)]
+    targets = targets or {}
+    ctrl = 0x000AAA07
+    target = 64
+    ctrl_before, target_before, hold_before = [], [], []
+    seen = []
+    for t in range(count):
+        ctrl_before.append(ctrl)
+        target_before.append(target)
+        hold_before.append(int(t in holds))
+        ctrl = writes.get(t, ctrl)
+        seen.append(bench.edge(raws[t], valids[t], ctrl, target_before[t], hold_before[t]))
+        target = targets.get(t, target)
+    want = reference_run(cfg, raws, valids, ctrl_before, target_before, hold_before)
+    for t in range(count):
+        assert seen[t] == want[t], (name, t, seen[t], want[t])
+    return seen, bench
+
+
+def lane_after_reset(name):
     cfg = m.CONFIGS[name]
     lane = m.Lane(cfg)
     lane.step(m.Inputs(0, 0, np.zeros(cfg.par, np.int64)))
     for _ in range(4):
         lane.step(m.Inputs(1, 0, np.zeros(cfg.par, np.int64)))
-    raws = raw_words(cfg, count, seed)
-    valids = [int(t not in invalid) for t in range(count)]
-    ctrl = 0x000AAA07
-    ctrl_before = []
-    seen = []
-    for t in range(count):
-        apb = m.Apb()
-        if t in writes:
-            apb = m.Apb(1, 1, 1, 0x100, writes[t], 0xF)
-        elif t + 1 in writes:
-            apb = m.Apb(1, 0, 1, 0x100, writes[t + 1], 0xF)
-        ctrl_before.append(ctrl)
-        lane.step(m.Inputs(1, valids[t], raws[t], apb))
-        if t in writes:
-            ctrl = writes[t] & 0x000FFF07
-        seen.append({"offset": list(lane.fields.offset), "gain": list(lane.fields.gain),
-                     "skew": list(lane.adc.skew)})
-    want = reference_run(cfg, raws, valids, ctrl_before)
-    for t in range(count):
-        assert seen[t] == want[t], (name, t)
-    return seen, lane
+    return cfg, lane
 
 
 # TESTS
 def test_loops_against_serial_reference():
     moves = 0
-    all_running = 0x000FEF00
     cases = [
-        ("NRX_CFG_LL_P8", {3: all_running, 40: all_running | 2, 52: all_running, 70: 0x000FEF05}, 90, 1),
-        ("NRX_CFG_LR_P8", {2: 0x000CDE00}, 60, 2),
-        ("NRX_CFG_LL_P4", {6: 0x000FFF00, 30: 0x000FFF07, 31: 0x000FFF00}, 60, 3),
-        ("NRX_CFG_LR", {2: all_running, 30: all_running | 4}, 45, 4),
+        ("NRX_CFG_LL_P8", {3: ALL_RUNNING, 40: ALL_RUNNING | 2, 52: ALL_RUNNING, 70: 0x000FEF05}, 90, 1, {}, ()),
+        ("NRX_CFG_LR_P8", {2: 0x000CDE00}, 60, 2, {20: 40, 21: 90, 40: 0}, (30, 31, 45)),
+        ("NRX_CFG_LL_P4", {6: 0x000FFF00, 30: 0x000FFF07, 31: 0x000FFF00}, 60, 3, {10: 255}, (7, 8, 9)),
+        ("NRX_CFG_LR", {2: ALL_RUNNING, 30: ALL_RUNNING | 4}, 45, 4, {25: 50}, (12,)),
     ]
-    for name, writes, count, seed in cases:
-        seen, _ = run_case(name, writes, count, seed, invalid=(10, 11, 25))
+    for name, writes, count, seed, targets, holds in cases:
+        seen, _ = run_case(name, writes, count, seed, invalid=(10, 11, 25), targets=targets, holds=holds)
         for loop in ("offset", "gain", "skew"):
             moves += sum(a[loop] != b[loop] for a, b in zip(seen, seen[1:]))
     assert moves > 100
+
+
+def test_requests_of_a_hand_word():
+    # P = 8, S = 4, Q = 2: sub-ADC j holds slots j and j+4
+    x = np.array([10, -3, 0, 70, -10, -5, 2, 60])
+    before = m.Word(True, np.array([0, 0, 0, 4]))
+    requests = adc.adc_directions(x, before, 4, gain_target=33)
+    # V = 0, -8, 2, 130; M = 20, 8, 2, 130 against Q*T = 66
+    assert requests[0].tolist() == [0, -1, 1, 1]
+    assert requests[1].tolist() == [1, 1, 1, -1]
+    # pairs (k-1, k): c = 40, -30, 0, 0, -700, 50, -10, 120 for k = 0..7
+    # E(j) = pairs starting at j minus pairs ending at j:
+    # E(0) = -30 - 0 (reference, 0); E(1) = 0 - (-30 + 50) ... computed below
+    c = [4 * 10, 10 * -3, -3 * 0, 0 * 70, 70 * -10, -10 * -5, -5 * 2, 2 * 60]
+    first = {j: sum(c[k] for k in range(8) if (k - 1) % 4 == j) for j in range(4)}
+    second = {j: sum(c[k] for k in range(8) if k % 4 == j) for j in range(4)}
+    assert requests[2].tolist() == [0] + [int(np.sign(first[j] - second[j])) for j in (1, 2, 3)]
+    assert requests[2].tolist() == [0, -1, 1, -1]
+    # with the earlier word invalid, c(0) is 0 and sub-ADC 3 loses its term
+    invalid = adc.adc_directions(x, m.INVALID, 4, gain_target=33)
+    assert invalid[2][3] == np.sign(first[3] - 40 - second[3])
 
 
 def test_values_move_by_at_most_one():
@@ -156,30 +214,63 @@ def test_values_move_by_at_most_one():
             assert max(abs(x - y) for x, y in zip(a[loop], b[loop])) <= 1
 
 
-def test_offset_loop_removes_a_known_offset():
+def test_saturation_leaves_the_fraction_at_the_end():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
-    lane = m.Lane(cfg)
-    lane.step(m.Inputs(0, 0, np.zeros(8)))
-    for _ in range(4):
-        lane.step(m.Inputs(1, 0, np.zeros(8)))
-    word = np.array([35, 32, 32, 32] * 2)
-    writes = {0: m.Apb(1, 0, 1, 0x100, 0x000FFF06, 0xF), 1: m.Apb(1, 1, 1, 0x100, 0x000FFF06, 0xF)}
-    for t in range(200):
-        lane.step(m.Inputs(1, 1, word, writes.get(t, m.Apb())))
-    # quarter-LSB offsets: sub-ADC 0 reads 3 LSB above the others
-    spread = lane.fields.offset[0] - np.mean(lane.fields.offset[1:])
-    assert 9 <= spread <= 15, lane.fields.offset
-    assert lane.fields.offset[0] == 0
-    x = m.correct(word, lane.fields.offset, lane.fields.gain, 4)
-    assert x.max() - x.min() <= 1
+    bench = LoopBench(cfg, ctrl=0x000FFF00)
+    bench.fields.offset[:] = [127, -128, 0, 0]
+    bench.fields.gain[:] = [1023, 0, 512, 512]
+    # sub-ADC 0 reads above zero and below the target, sub-ADC 1 below zero and above it
+    word = np.array([120, -120, 0, 0] * 2)
+    for _ in range(12):
+        bench.edge(word, 1, 0x000FFF00, target=255)
+    loops = bench.loops
+    assert bench.fields.offset[0] == 127 and loops.fraction["offset"][0] == 0xFFFF
+    assert bench.fields.gain[0] == 1023 and loops.fraction["gain"][0] == 0xFFFF
+    assert bench.fields.offset[1] == -128 and loops.fraction["offset"][1] == 0
 
 
-def test_datapath_reset_stops_and_reloads():
+def test_offset_and_gain_reach_their_references():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
-    lane = m.Lane(cfg)
-    lane.step(m.Inputs(0, 0, np.zeros(8)))
-    for _ in range(4):
-        lane.step(m.Inputs(1, 0, np.zeros(8)))
+    bench = LoopBench(cfg)
+    rng = np.random.default_rng(9)
+    offset_error = np.array([3, -2, 0, 5] * 2)
+    gain_error = np.array([1.0, 1.1, 0.9, 1.0] * 2)
+    for t in range(3000):
+        symbols = rng.choice([-64, 64], cfg.par)
+        raw = np.round(symbols * gain_error + offset_error + rng.uniform(-1, 1, cfg.par))
+        bench.edge(raw.astype(np.int64), 1, 0x000DDD04 if t >= 2 else 0x000AAA07, target=64)
+    offset, gain = bench.fields.offset, bench.fields.gain
+    # offsets in quarter LSB remove the error of each sub-ADC, gains bring the magnitude to 64
+    assert np.all(np.abs(offset - 4 * offset_error[:4] * 512 / gain) <= 8), offset
+    assert np.all(np.abs(gain * gain_error[:4] - 512) <= 16), gain
+
+
+def test_one_sub_adc_far_off_moves_no_other():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    bench = LoopBench(cfg)
+    rng = np.random.default_rng(10)
+    offset_error = np.array([0, 40, 0, 0] * 2)
+    gain_error = np.array([1.0, 0.45, 1.0, 1.0] * 2)
+    for t in range(1400):
+        signs = np.concatenate([rng.permutation([1, -1]) for _ in range(cfg.sub_adcs)])
+        symbols = 64 * signs.reshape(cfg.sub_adcs, 2).T.reshape(-1)
+        raw = np.round(symbols * gain_error + offset_error + rng.uniform(-1, 1, cfg.par))
+        after = bench.edge(raw.astype(np.int64), 1, 0x0000FF04, target=64)
+        others = [0, 2, 3]
+        assert all(abs(after["offset"][j]) <= 8 for j in others), (t, after)
+        assert all(abs(after["gain"][j] - 512) <= 16 for j in others), (t, after)
+    assert bench.fields.offset[1] == 127 and bench.fields.gain[1] == 1023
+
+
+def test_hold_skips_only_its_edge():
+    seen, _ = run_case("NRX_CFG_LL_P8", {2: ALL_RUNNING}, 40, 6, holds=range(10, 40))
+    assert seen[9] == seen[-1]
+    seen, _ = run_case("NRX_CFG_LL_P8", {2: ALL_RUNNING}, 40, 6, holds=range(10, 40, 2))
+    assert seen[9] != seen[-1]
+
+
+def test_datapath_reset_stops_and_clears_fractions():
+    cfg, lane = lane_after_reset("NRX_CFG_LL_P8")
     raws = raw_words(cfg, 80, 7)
 
     def write(addr, data, word):
@@ -204,14 +295,20 @@ def test_datapath_reset_stops_and_reloads():
     lane.step(m.Inputs(1, 1, raws[40]))
     assert not any(lane.adc.run.values())
     lane.step(m.Inputs(1, 1, raws[41]))
-    # the first edge after release reloads, so nothing has moved yet
+    # the first edge after release clears the fractions, so nothing has moved yet
     assert lane.fields.offset[0] == 5 and all(lane.adc.run.values())
-    assert all(lane.adc.accumulator["offset"] == lane.fields.offset << 16)
+    assert all(np.all(fraction == 0) for fraction in lane.adc.fraction.values())
 
 
 def test_skew_and_corr_reads():
-    seen, lane = run_case("NRX_CFG_LR_P8", {2: 0x000FFF00}, 40, 8)
+    cfg, lane = lane_after_reset("NRX_CFG_LR_P8")
+    raws = raw_words(cfg, 40, 8)
+    lane.step(m.Inputs(1, 0, raws[0], m.Apb(1, 0, 1, 0x100, 0x000FFF00, 0xF)))
+    lane.step(m.Inputs(1, 0, raws[0], m.Apb(1, 1, 1, 0x100, 0x000FFF00, 0xF)))
+    for word in raws:
+        lane.step(m.Inputs(1, 1, word))
     codes = [int(c) & 0x3F for c in lane.adc.skew]
+    assert any(codes)
     value, error = lane.registers.read(0x140)
     assert not error and value == codes[0] | codes[1] << 8 | codes[2] << 16 | codes[3] << 24
     assert lane.registers.read(0x144) == (0, 1)  # one SKEW register for four sub-ADCs
