@@ -20,7 +20,6 @@ module nrx_adc_if
   localparam int unsigned Par = CFG.par;
   localparam int unsigned Subs = CFG.sub_adcs;
   localparam int unsigned Per = Par / Subs;  // samples of one sub-ADC in a word
-  localparam int unsigned GainReset = 512;
   localparam int unsigned RoundShift = 11;  // gain 1.0 = 512 on a quarter-LSB difference
   localparam int unsigned DiffW = 21;  // 4 * s * gain + bias
   localparam int unsigned BiasW = 19;  // 1024 - off * gain
@@ -54,15 +53,23 @@ module nrx_adc_if
   end
 
   // CORRECTION COPIES
-  // Each sub-ADC's bias 1024 - off * gain is formed once from the values and
-  // registered beside a copy of the gain, so the slots add a single bias row.
-  logic  [Subs-1:0][ NRX_OFF_W-1:0] offset;
-  logic  [Subs-1:0][NRX_GAIN_W-1:0] gain;
-  logic  [Subs-1:0][NRX_GAIN_W-1:0] copy_gain_q;
-  bias_t [Subs-1:0]                 copy_bias_q;
-  bias_t [Subs-1:0]                 bias;
+  // Each sub-ADC's bias 1024 - off * gain and the radix-4 digits of its gain
+  // are formed once from the values and registered, so a slot only selects
+  // multiples of its sample and adds one bias row. The copies load at every
+  // edge and are not reset, because no valid word reaches the correction
+  // before the first edge after a reset.
+  localparam int unsigned GainDigits = (NRX_GAIN_W + 2) / 2;  // of the gain as a signed factor
 
-  for (genvar j = 0; j < Subs; j++) begin : g_bias
+  typedef logic [GainDigits-1:0][2:0] gain_digits_t;
+
+  logic         [Subs-1:0][ NRX_OFF_W-1:0] offset;
+  logic         [Subs-1:0][NRX_GAIN_W-1:0] gain;
+  gain_digits_t [Subs-1:0]                 gain_digits;
+  gain_digits_t [Subs-1:0]                 copy_digits_q;
+  bias_t        [Subs-1:0]                 copy_bias_q;
+  bias_t        [Subs-1:0]                 bias;
+
+  for (genvar j = 0; j < Subs; j++) begin : g_copy
     logic [BiasW-1:0] bias_sum;
     logic [BiasW-1:0] bias_carry;
 
@@ -76,6 +83,7 @@ module nrx_adc_if
         .Constant          (BiasW'(1) << (RoundShift - 1))
     ) u_bias (
         .factor_i      (offset[j]),
+        .digit_i       ('0),
         .multiplicand_i(gain[j]),
         .addend_i      ('0),
         .sum_o         (bias_sum),
@@ -83,16 +91,18 @@ module nrx_adc_if
     );
 
     assign bias[j] = $signed(bias_sum + bias_carry);
+
+    nrx_csa_digits #(
+        .FactorW(NRX_GAIN_W + 1)
+    ) u_gain_digits (
+        .factor_i({1'b0, gain[j]}),
+        .digit_o (gain_digits[j])
+    );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_gain_q <= {Subs{NRX_GAIN_W'(GainReset)}};
-      copy_bias_q <= {Subs{bias_t'(1) <<< (RoundShift - 1)}};
-    end else begin
-      copy_gain_q <= gain;
-      copy_bias_q <= bias;
-    end
+  always_ff @(posedge clk_i) begin
+    copy_digits_q <= gain_digits;
+    copy_bias_q   <= bias;
   end
 
   // EDGE 2: CORRECTION AND CLIP COUNT
@@ -107,17 +117,17 @@ module nrx_adc_if
     logic  [DiffW-1:0] slot_carry;
     diff_t             rounded;
 
-    // The sample's digits choose multiples of four times the gain
+    // The gain's digits choose multiples of four times the sample
     nrx_csa_sum #(
-        .Terms             (1),
-        .FactorW           (NRX_ADC_W),
-        .MultiplicandW     (NRX_GAIN_W + 2),
-        .MultiplicandSigned(1'b0),
-        .UseAddend         (1'b1),
-        .SumW              (DiffW)
+        .FactorW      (NRX_GAIN_W + 1),
+        .MultiplicandW(NRX_ADC_W + 2),
+        .UseAddend    (1'b1),
+        .SumW         (DiffW),
+        .DigitInput   (1'b1)
     ) u_product (
-        .factor_i      (adc_sample_q[k]),
-        .multiplicand_i({copy_gain_q[k%Subs], 2'b00}),
+        .factor_i      ('0),
+        .digit_i       (copy_digits_q[k%Subs]),
+        .multiplicand_i({adc_sample_q[k], 2'b00}),
         .addend_i      (DiffW'($signed(copy_bias_q[k%Subs]))),
         .sum_o         (slot_sum),
         .carry_o       (slot_carry)
@@ -210,6 +220,7 @@ module nrx_adc_if
         .SumW         (SkewW)
     ) u_pairs (
         .factor_i      (factor),
+        .digit_i       ('0),
         .multiplicand_i(multiplicand),
         .addend_i      ('0),
         .sum_o         (skew_sum),
@@ -311,7 +322,7 @@ module nrx_adc_if
       .Subs      (Subs),
       .ValueW    (NRX_GAIN_W),
       .Signed    (1'b0),
-      .ResetValue(NRX_GAIN_W'(GainReset))
+      .ResetValue(NRX_GAIN_W'(512))
   ) u_gain (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

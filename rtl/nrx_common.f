@@ -5,12 +5,15 @@ nrx_rst_sync.sv
 nrx_regs_store.sv
 nrx_regs_read.sv
 nrx_regs.sv
+nrx_csa_digits.sv
 nrx_csa_sum.sv
 nrx_adc_if_loop.sv
 nrx_adc_if.sv
 nrx_ffe_slot.sv
 nrx_ffe.sv
 nrx_levels.sv
+nrx_adapt_error.sv
+nrx_adapt.sv
 nrx_dfe_la.sv
 nrx_mlse_segment.sv
 nrx_mlse_window.sv

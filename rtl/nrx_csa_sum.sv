@@ -7,18 +7,19 @@ module nrx_csa_sum #(
     parameter logic [Terms-1:0] Negate = '0,  // terms that are subtracted
     parameter bit UseAddend = 1'b0,
     parameter int unsigned SumW = 24,
-    parameter logic [SumW-1:0] Constant = '0
+    parameter logic [SumW-1:0] Constant = '0,
+    parameter bit DigitInput = 1'b0  // digit_i carries the recoded factors
 ) (
-    input  logic [Terms-1:0][      FactorW-1:0] factor_i,
-    input  logic [Terms-1:0][MultiplicandW-1:0] multiplicand_i,
-    input  logic [ SumW-1:0]                    addend_i,
-    output logic [ SumW-1:0]                    sum_o,
-    output logic [ SumW-1:0]                    carry_o
+    input  logic [Terms-1:0][            FactorW-1:0]      factor_i,
+    input  logic [Terms-1:0][(FactorW + 1) / 2 - 1:0][2:0] digit_i,
+    input  logic [Terms-1:0][      MultiplicandW-1:0]      multiplicand_i,
+    input  logic [ SumW-1:0]                               addend_i,
+    output logic [ SumW-1:0]                               sum_o,
+    output logic [ SumW-1:0]                               carry_o
 );
 
   // WIDTHS
   localparam int unsigned Digits = (FactorW + 1) / 2;
-  localparam int unsigned RecodeW = 2 * Digits + 1;  // factor, its sign extension and a zero below
   localparam int unsigned MultipleW = MultiplicandW + (MultiplicandSigned ? 1 : 2);
   localparam int unsigned TermRows = Digits + 1;  // digit rows and one row of negation bits
   localparam int unsigned Rows = Terms * TermRows + 1 + (UseAddend ? 1 : 0);
@@ -63,36 +64,39 @@ module nrx_csa_sum #(
   // Digit i of a term chooses 0, 1 or 2 times the multiplicand at place 2i.
   // A negative choice is written as the inverted multiple, and its +1 goes to
   // bit 2i of the term's negation row.
-  work_rows_t rows;
+  logic       [Terms-1:0][Digits-1:0][2:0] digit;
+  work_rows_t                              rows;
+
+  if (DigitInput) begin : g_given
+    assign digit = digit_i;
+  end else begin : g_recode
+    for (genvar t = 0; t < Terms; t++) begin : g_term
+      nrx_csa_digits #(
+          .FactorW(FactorW)
+      ) u_digits (
+          .factor_i(factor_i[t]),
+          .digit_o (digit[t])
+      );
+    end
+  end
 
   always_comb begin
-    logic      [RecodeW-1:0] recoded;
-    logic      [        2:0] triple;
-    multiple_t               single;
-    multiple_t               double;
-    multiple_t               multiple;
-    logic                    negative;
+    multiple_t single;
+    multiple_t double;
+    multiple_t multiple;
+    logic      negative;
 
     rows = '0;
     for (int t = 0; t < Terms; t++) begin
-      recoded = '0;
-      for (int b = 0; b < RecodeW - 1; b++) begin
-        if (b < FactorW) recoded[b+1] = factor_i[t][b];
-        else recoded[b+1] = factor_i[t][FactorW-1];
-      end
       if (MultiplicandSigned) single = multiple_t'($signed(multiplicand_i[t]));
       else single = multiple_t'($unsigned(multiplicand_i[t]));
       double = single <<< 1;
 
       for (int i = 0; i < Digits; i++) begin
-        triple = recoded[2*i+:3];
-        case (triple)
-          3'b001, 3'b010, 3'b101, 3'b110: multiple = single;
-          3'b011, 3'b100: multiple = double;
-          default: multiple = '0;
-        endcase
-        negative = (triple inside {3'b100, 3'b101, 3'b110}) ^
-            (Negate[t] && !(triple inside {3'b000, 3'b111}));
+        multiple = '0;
+        if (digit[t][i][0]) multiple = single;
+        if (digit[t][i][1]) multiple = double;
+        negative = digit[t][i][2] ^ (Negate[t] && (digit[t][i][0] || digit[t][i][1]));
         if (negative) multiple = ~multiple;
 
         rows[t*TermRows+i] = row_t'({~multiple[MultipleW-1], multiple[MultipleW-2:0]}) << (2 * i);
@@ -140,9 +144,9 @@ module nrx_csa_sum #(
   assign carry_o = level_rows[CompressLevels][1];
 
   // Inputs the configuration leaves out
-  logic unused_addend;
+  logic unused_inputs;
 
-  assign unused_addend = UseAddend ? 1'b0 : ^addend_i;
+  assign unused_inputs = ^{UseAddend ? 1'b0 : ^addend_i, DigitInput ? ^factor_i : ^digit_i};
 
   // ASSERTIONS
   if (SumW < MultipleW || FactorW < 2 || Terms < 1) begin : g_width_check

@@ -89,10 +89,12 @@ that edge, and the correction at edge E uses the copy held before E. A value
 that changes at edge U (by a loop update or a write) is therefore first used
 at edge U+2, on the word registered at the ADC input at edge U+1.
 
-We keep the copy because the bias ``1024 - off(j) * gain(j)`` of each
-sub-ADC is formed from it once per edge and registered beside the gain, so
-the 128 slot products only add the sample times four times the gain to one
-bias. The result is the same number as the formula above.
+We keep the copy because the bias ``1024 - off(j) * gain(j)`` and the radix-4
+digits of the gain of each sub-ADC are formed from it once per edge and
+registered, so each of the P slots only selects multiples of its own sample
+and adds one bias. The result is the same number as the formula above. The
+copy registers load at every edge, the reset included, and are not reset
+themselves.
 
 Calibration loops
 -----------------
@@ -214,10 +216,9 @@ write and an update never meet. The skew codes have no write.
 Reset
 -----
 
-``rst_ni`` sets every offset to 0, every gain to 512 and every skew code to 0,
-and the correction copies to the same values. The datapath reset clears the
-valid pipeline and the run flags and keeps the values, the copies and the skew
-codes, so the codes driven to the front end hold. The fractions and the sample
+``rst_ni`` sets every offset to 0, every gain to 512 and every skew code to 0.
+The datapath reset clears the valid pipeline and the run flags and keeps the
+values and the skew codes, so the codes driven to the front end hold. The fractions and the sample
 and sum registers are not reset: a running loop clears its fractions when the
 datapath reset is released.
 

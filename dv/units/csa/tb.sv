@@ -3,7 +3,7 @@
 
 module tb;
 
-  localparam int Cases = 7;
+  localparam int Cases = 9;
 
   logic             start;
   logic [Cases-1:0] done;
@@ -121,6 +121,40 @@ module tb;
       .done_o  (done[6]),
       .errors_o(errors[6]),
       .checks_o(checks[6])
+  );
+
+  // The sub-ADC correction with the gain digits registered: four times the
+  // sample, the digits of the gain and a bias
+  tb_csa_case #(
+      .Terms        (1),
+      .FactorW      (11),
+      .MultiplicandW(10),
+      .UseAddend    (1'b1),
+      .SumW         (21),
+      .DigitInput   (1'b1),
+      .Draws        (200000),
+      .Name         ("correction from gain digits")
+  ) u_digits (
+      .start_i (start),
+      .done_o  (done[7]),
+      .errors_o(errors[7]),
+      .checks_o(checks[7])
+  );
+
+  // Recoded digits, every input of two small terms
+  tb_csa_case #(
+      .Terms        (2),
+      .FactorW      (5),
+      .MultiplicandW(3),
+      .Negate       (2'b01),
+      .SumW         (9),
+      .DigitInput   (1'b1),
+      .Name         ("two terms from digits")
+  ) u_small_digits (
+      .start_i (start),
+      .done_o  (done[8]),
+      .errors_o(errors[8]),
+      .checks_o(checks[8])
   );
 
   initial begin

@@ -10,6 +10,7 @@ module tb_csa_case #(
     parameter bit                      UseAddend          = 1'b0,
     parameter int unsigned             SumW               = 12,
     parameter logic        [ SumW-1:0] Constant           = '0,
+    parameter bit                      DigitInput         = 1'b0,
     parameter int unsigned             Draws              = 0,      // 0: every input
     parameter string                   Name               = "case"
 ) (
@@ -21,11 +22,12 @@ module tb_csa_case #(
 
   localparam int unsigned InputW = Terms * (FactorW + MultiplicandW) + (UseAddend ? SumW : 0);
 
-  logic [Terms-1:0][      FactorW-1:0] factor;
-  logic [Terms-1:0][MultiplicandW-1:0] multiplicand;
-  logic [ SumW-1:0]                    addend;
-  logic [ SumW-1:0]                    sum;
-  logic [ SumW-1:0]                    carry;
+  logic [Terms-1:0][            FactorW-1:0]      factor;
+  logic [Terms-1:0][      MultiplicandW-1:0]      multiplicand;
+  logic [ SumW-1:0]                               addend;
+  logic [Terms-1:0][(FactorW + 1) / 2 - 1:0][2:0] digit;
+  logic [ SumW-1:0]                               sum;
+  logic [ SumW-1:0]                               carry;
 
   nrx_csa_sum #(
       .Terms             (Terms),
@@ -35,14 +37,30 @@ module tb_csa_case #(
       .Negate            (Negate),
       .UseAddend         (UseAddend),
       .SumW              (SumW),
-      .Constant          (Constant)
+      .Constant          (Constant),
+      .DigitInput        (DigitInput)
   ) u_dut (
       .factor_i      (factor),
+      .digit_i       (digit),
       .multiplicand_i(multiplicand),
       .addend_i      (addend),
       .sum_o         (sum),
       .carry_o       (carry)
   );
+
+  // The recoder stands apart when the sum takes digits
+  for (genvar t = 0; t < Terms; t++) begin : g_term
+    if (DigitInput) begin : g_recode
+      nrx_csa_digits #(
+          .FactorW(FactorW)
+      ) u_digits (
+          .factor_i(factor[t]),
+          .digit_o (digit[t])
+      );
+    end else begin : g_none
+      assign digit[t] = '0;
+    end
+  end
 
   // REFERENCE
   function automatic longint signed_of(logic [63:0] bits, int width);
