@@ -190,12 +190,15 @@ Reference table
 From the state, every expected bit of a word is a parity of the state bits.
 The checker holds these 2P parity masks, and the 31 masks of the state after
 the word, in registers, and builds them again whenever ``prbs_poly`` differs
-from the value they were built with. A build takes 2P edges. While it runs,
-and on the edge that starts it, the checker is held unlocked and checks no
-word (the words pass as if ``prbs_enable`` were 0). The port reset starts a
-build for a polynomial of 0, and a different ``prbs_poly`` restarts it at the
-first edge after the reset, so the masks always match ``prbs_poly`` 2P edges
-after it last changed.
+from the value they were built with. A build that starts at edge K (the
+first edge that samples the new ``prbs_poly``) runs over edges K+1 to K+2P.
+``stat_o.prbs_building`` is high after edges K to K+2P-1 and low after edge
+K+2P. A new value during a build starts it again. On edges K to K+2P the
+checker is held (see below), so the first word checked against the new masks
+is the one checked at edge K+2P+1. The port reset starts a build for a
+polynomial of 0, so ``prbs_building`` is 1 while the reset is asserted and
+after it, and a different ``prbs_poly`` restarts the build at the first edge
+after the reset.
 
 Checking a word
 ~~~~~~~~~~~~~~~
@@ -205,22 +208,32 @@ With the expected bits x(j) computed from the state, the error bits are
 ``err(j) = r(j) XOR x(j)``, and the word is clean when every err(j) is 0. The
 checker has two states, unlocked and locked, and a run counter of clean words.
 
+The checker is held at an edge when ``prbs_enable`` is 0, when
+``prbs_building`` is 1 before the edge, or when the edge starts a build. At
+every held edge, whether or not a word is present, it becomes unlocked and
+its run counter becomes 0.
+
+Loading the state from the received bits means, for a word of 2P bits,
+s(i) = r(2P-1-i) for i < 2P and s(i) = the previous s(i-2P) for i >= 2P. At
+P = 128 the state is the last 31 received bits. At P of 4 and 8 the upper
+state bits come from the state before the word, which after a locked word
+holds expected rather than received bits, so a fully received state may take
+a few words. There is no other history of received bits.
+
 The step at edge C, for a valid word, in this order:
 
-#. If ``prbs_enable`` is 0 or the masks are being built, the word is not
+#. If the checker is held, the word is not checked, and the state is loaded
+   from the received bits.
+#. Else, if ``pcs_i.slip`` of the same PCS word is set, the word is not
    checked: the checker becomes unlocked, the run counter is 0, and the state
-   is loaded from the received bits (the last 31 bits of the stream r, taken
-   across earlier words where 2P < 31).
-#. Else, if ``pcs_i.slip`` is set, the word is not checked: the checker
-   becomes unlocked, the run counter is 0, and the state is loaded from the
-   received bits. No error of a slip word is counted.
+   is loaded from the received bits. No error of a slip word is counted.
 #. Else, if unlocked, the state is loaded from the received bits
    (self-synchronizing seeding). A clean word adds one to the run counter,
    and when the count reaches ``lock_words`` (1 if the field is 0) the checker
    becomes locked and the counter returns to 0. A word that is not clean sets
    the counter to 0. No error of an unlocked word is counted.
-#. Else (locked), the state advances over the expected bits, so it runs free
-   of the received data, and the word's errors are counted.
+#. Else (locked), the state is loaded from the expected bits in the same way,
+   so it runs free of the received data, and the word's errors are counted.
 
 A word whose valid bit is low changes nothing. The run counter is 8 bits.
 
@@ -237,7 +250,8 @@ at C+1 and C+2 are checked as locked words and their errors are counted.
 ``stat_o.prbs_locked`` is the lock state after the last edge.
 ``stat_o.prbs_lost`` is high for the one cycle after an edge at which the
 checker went from locked to unlocked for any reason but a reset (an error
-count, a slip word, ``prbs_enable`` low or a new polynomial).
+count, a slip word, ``prbs_enable`` low or a new polynomial). A held edge
+raises it even when no PCS word is present.
 
 A single bit error of a locked checker counts as one bit error, one symbol
 error and one errored word, because the expected bits run free of the
@@ -416,8 +430,10 @@ threshold moved by ``eye_offset`` (signed, y LSB, sampled at edge 7):
 
 ``ref(k) = number of m in 0..2 with y(k) > ST(d(k-1), m) + eye_offset``
 
-where ST(h, m) is ``spec_threshold[h][m]`` of the word's table, the sum is
-exact, and d(k-1) is the tentative decision of the previous slot. Slot k
+where ST(h, m) is ``spec_threshold[h][m]`` of the word's table (10 bits,
+signed), the sum with the 8-bit signed offset is exact in 11 bits and
+compared with the signed 8-bit y without saturation, and d(k-1) is the
+tentative decision of the previous slot. Slot k
 disagrees when ref(k) differs from d(k). The number of disagreeing slots of a
 valid word, 0 to P, is added to the ``EYE`` counter at edge 10.
 
@@ -471,8 +487,17 @@ values, the PRBS error bits) are qualified by valid bits and are not reset.
      - 0
      - ``prbs_lost`` 0
 
-While the datapath reset is asserted no word is valid, so no counter but
-those of ``event_i`` moves, and the registers keep answering.
+The datapath reset clears its registers asynchronously as soon as it
+asserts. In the lane it asserts just after edge W+1 of the write that sets it,
+so W+1 is an ordinary monitor edge, and every increment, histogram sample or
+word sum that would be added at W+2 or later is dropped. While the datapath
+reset is asserted no word is valid, so no counter but those of ``event_i``
+moves. The registers keep answering, and ``hist_clear`` and ``snr_start``
+act as usual: a clear runs, and a window starts with cleared sums and counts
+the valid words that follow the release.
+
+During the port reset and right after it, ``prbs_building`` and
+``hist_busy`` are 1, because the reset starts a mask build and a clear.
 
 Registers
 ---------
