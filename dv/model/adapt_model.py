@@ -1,0 +1,304 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# FIXED WIDTHS
+ADAPT_FRAC = 15
+GROUPS = 3
+GROUP_FFE = 0
+GROUP_TARGET = 1
+GROUP_LEVELS = 2
+TAP_ACC_W = 25
+TARGET_ACC_W = 24
+LEVEL_ACC_W = 23
+BANK_TIMER_MAX = (1 << 16) - 1
+LOAD_WAIT = 4
+RESET_ACC_LEVELS = (-96, -32, 32, 96)
+
+
+def saturate(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+def adapted_taps(cfg):
+    return [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
+
+
+@dataclass(frozen=True)
+class AdaptCtrl:
+    freeze: int = 0b111
+    step: tuple = (8, 8, 8)
+    bank_interval: int = 256
+    settle_window: int = 10
+    settle_limit: int = 1
+
+    @classmethod
+    def of(cls, ctrl, interval):
+        """From the CTRL and INTERVAL registers of the adapt block."""
+        return cls(freeze=ctrl & 7, step=(ctrl >> 8 & 0xF, ctrl >> 12 & 0xF, ctrl >> 16 & 0xF),
+                   bank_interval=interval & 0xFFFF, settle_window=ctrl >> 24 & 0xF,
+                   settle_limit=ctrl >> 28 & 0xF)
+
+
+@dataclass(frozen=True)
+class BankRequest:
+    write: int = 0
+    tap: int = 0
+    value: int = 0
+    swap: int = 0
+
+
+@dataclass(frozen=True)
+class LevelsRequest:
+    level_write: int = 0  # one bit a level
+    level_value: int = 0
+    target_write: int = 0
+    target_value: int = 0
+
+
+IDLE_BANK = BankRequest()
+IDLE_LEVELS = LevelsRequest()
+
+
+@dataclass
+class Slot:
+    """One word in flight through the engine, from edge 4 on."""
+    slot: int
+    group: int
+    x_signs: np.ndarray
+    y: int = 0
+    valid: bool = False
+    d1: int = 0
+    d0: int = 0
+    error_sign: int = 0
+    level_sign: int = 0
+
+
+@dataclass
+class Group:
+    loaded: bool = False
+    wait: int = 0
+    count: int = 0            # applied updates in the settle window
+    closing: bool = False     # the window closed at the last edge
+    settled: int = 0
+    reference: list = field(default_factory=list)
+
+
+class Adapt:
+    """nrx_adapt: the sign-sign LMS engine for the FFE taps, the target and the levels."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.adapted = adapted_taps(cfg)
+        self.port_reset()
+
+    def port_reset(self):
+        cfg = self.cfg
+        self.tap_acc = {t: 0 for t in self.adapted}
+        self.target_acc = 0
+        self.level_acc = [v << ADAPT_FRAC for v in RESET_ACC_LEVELS]
+        self.owns = [0] * GROUPS
+        self.groups = [Group() for _ in range(GROUPS)]
+        self.bank_timer = 0
+        self.burst = None  # (copied integer parts, index of the next write)
+        self.bank = IDLE_BANK
+        self.levels = IDLE_LEVELS
+        self.slot = 0
+        self.turn = 0
+        self.signs = [np.zeros(cfg.par, dtype=np.int64)] * 2  # words n and n-1 at edge 3
+        self.stages = {edge: None for edge in (4, 5, 6, 7, 8, 9)}
+        self.seed = 0
+
+    # VALUES
+    def integers(self, group):
+        if group == GROUP_FFE:
+            return [self.tap_acc[t] >> ADAPT_FRAC for t in self.adapted]
+        if group == GROUP_TARGET:
+            return [self.target_acc >> ADAPT_FRAC]
+        return [acc >> ADAPT_FRAC for acc in self.level_acc]
+
+    @property
+    def tap(self):
+        """Integer part of every tap accumulator, 0 for the held taps."""
+        return [self.tap_acc[t] >> ADAPT_FRAC if t in self.tap_acc else 0 for t in range(self.cfg.taps)]
+
+    @property
+    def target(self):
+        return self.target_acc >> ADAPT_FRAC
+
+    @property
+    def level(self):
+        return [acc >> ADAPT_FRAC for acc in self.level_acc]
+
+    @property
+    def running(self):
+        return list(self.owns)
+
+    @property
+    def settled(self):
+        return [group.settled for group in self.groups]
+
+    # CLOCK EDGE
+    def edge(self, x_word, y_word, dec_word, table, low_density, active, ctrl, seq_freeze, dp_rst_n):
+        """One rising edge. Every argument is the value held before the edge.
+
+        x_word, y_word and dec_word are the words on x_i, y_i and dec_i (Word,
+        dec_word.data[0] the decisions), table the LevelTable on table_i,
+        active the active bank, ctrl an AdaptCtrl and seq_freeze the
+        sequencer's freeze bits.
+        """
+        cfg = self.cfg
+        run = [int(dp_rst_n and not ctrl.freeze >> g & 1 and not seq_freeze >> g & 1)
+               for g in range(GROUPS)]
+        bank = IDLE_BANK
+        levels = IDLE_LEVELS
+
+        # edge 10: update of the word's group
+        word = self.stages[9]
+        update = None
+        if word is not None and word.valid and not low_density:
+            g = word.group
+            if run[g] and self.groups[g].loaded:
+                update = word
+
+        for g in range(GROUPS):
+            group = self.groups[g]
+            if not run[g]:
+                self.groups[g] = Group()
+                if g == GROUP_FFE:
+                    self.bank_timer = 0
+                    self.burst = None
+                continue
+            if not group.loaded:
+                if self.owns[g]:
+                    group.wait += 1
+                    if group.wait == LOAD_WAIT:
+                        self._load(g, table, active)
+                continue
+
+            # settle test of a window closed at the last edge
+            if group.closing:
+                present = self.integers(g)
+                group.settled = int(all(abs(a - b) <= ctrl.settle_limit
+                                        for a, b in zip(present, group.reference)))
+                group.reference = present
+                group.count = 0
+                group.closing = False
+
+            if g == GROUP_FFE:
+                bank = self._bank_edge(ctrl)
+
+            if update is not None and update.group == g:
+                levels = self._apply(update, ctrl.step[g])
+                group.count += 1
+                if group.count == 1 << ctrl.settle_window:
+                    group.closing = True
+
+        self.owns = run
+        self.bank = bank
+        self.levels = levels
+        self._pipeline_edge(x_word, y_word, dec_word, table, dp_rst_n)
+
+    def _load(self, g, table, active):
+        group = self.groups[g]
+        group.loaded = True
+        if g == GROUP_FFE:
+            for t in self.adapted:
+                self.tap_acc[t] = int(active[t]) << ADAPT_FRAC
+            self.bank_timer = 0
+            self.burst = None
+        elif g == GROUP_TARGET:
+            self.target_acc = int(table.target) << ADAPT_FRAC
+        else:
+            self.level_acc = [int(v) << ADAPT_FRAC for v in table.level]
+        group.reference = self.integers(g)
+
+    def _bank_edge(self, ctrl):
+        adapted = self.adapted
+        interval = max(ctrl.bank_interval, len(adapted))
+        if self.bank_timer >= interval - 1:
+            self.burst = ([self.tap_acc[t] >> ADAPT_FRAC for t in adapted], 0)
+            self.bank_timer = 0
+        else:
+            self.bank_timer = min(self.bank_timer + 1, BANK_TIMER_MAX)
+        if self.burst is None:
+            return IDLE_BANK
+        copy, index = self.burst
+        last = index == len(adapted) - 1
+        self.burst = None if last else (copy, index + 1)
+        return BankRequest(write=1, tap=adapted[index], value=copy[index], swap=int(last))
+
+    def _apply(self, word, step_field):
+        step = 1 << (ADAPT_FRAC - step_field)
+        error = word.error_sign
+        if word.group == GROUP_FFE:
+            for t in self.adapted:
+                self.tap_acc[t] = saturate(self.tap_acc[t] - error * int(word.x_signs[t]) * step, TAP_ACC_W)
+            return IDLE_LEVELS
+        if word.group == GROUP_TARGET:
+            self.target_acc = saturate(self.target_acc + error * word.level_sign * step, TARGET_ACC_W)
+            return LevelsRequest(target_write=1, target_value=self.target_acc >> ADAPT_FRAC)
+        acc = saturate(self.level_acc[word.d1] + error * step, LEVEL_ACC_W)
+        self.level_acc[word.d1] = acc
+        return LevelsRequest(level_write=1 << word.d1, level_value=acc >> ADAPT_FRAC)
+
+    def _pipeline_edge(self, x_word, y_word, dec_word, table, dp_rst_n):
+        cfg = self.cfg
+        par = cfg.par
+        if not dp_rst_n:
+            self.slot = 0
+            self.turn = 0
+            self.signs = [np.zeros(par, dtype=np.int64)] * 2
+            self.stages = {edge: None for edge in self.stages}
+            self.seed = 0
+            return
+        stages = self.stages
+        new = {}
+
+        # edge 9: error and level signs from the table of this cycle
+        word = stages[8]
+        if word is not None:
+            error = word.y - int(table.reference[word.d0][word.d1])
+            word.error_sign = sign(error)
+            word.level_sign = sign(int(table.level[word.d0]))
+        new[9] = word
+
+        # edge 8: decisions, valid and seed
+        word = stages[7]
+        if word is not None:
+            word.valid = bool(dec_word.valid)
+            if dec_word.valid:
+                decisions = dec_word.data[0]
+                k = word.slot
+                word.d1 = int(decisions[k])
+                word.d0 = int(decisions[k - 1]) if k else self.seed
+        if dec_word.valid:
+            self.seed = int(dec_word.data[0][-1])
+        new[8] = word
+
+        new[7] = stages[6]
+
+        # edge 6: the slot's y
+        word = stages[5]
+        if word is not None and y_word.valid:
+            word.y = int(y_word.data[word.slot])
+        new[6] = word
+
+        new[5] = stages[4]
+
+        # edge 4: slot, turn and the x signs of the slot, word n+1 from x_i
+        ahead = np.sign(np.asarray(x_word.data, dtype=np.int64)) if x_word.valid else np.zeros(par, np.int64)
+        stream = np.concatenate([self.signs[1], self.signs[0], ahead])
+        k = self.slot
+        index = par + k + cfg.pre_taps - np.arange(cfg.taps)
+        new[4] = Slot(slot=k, group=self.turn, x_signs=stream[index])
+        self.slot = (self.slot + 1) % par
+        self.turn = (self.turn + 1) % GROUPS
+
+        # edge 3: signs of x
+        self.signs = [ahead, self.signs[0]]
+        self.stages = new

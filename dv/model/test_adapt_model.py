@@ -1,0 +1,435 @@
+import sys
+from dataclasses import replace
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import adapt_model as ad  # noqa: E402
+import nrx_model as m  # noqa: E402
+
+RESET_LEVELS = [-96, -32, 32, 96]
+RUN_ALL = ad.AdaptCtrl(freeze=0)
+
+
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+# STIMULUS
+class Stimulus:
+    """Words and per-edge inputs of the engine.
+
+    Word n has its edge j at absolute edge n + j, so its x is on x_i before
+    edge n+3, y before n+6, the decisions before n+8 and its low-density bit
+    before n+10. Per-edge lists are indexed by the edge they are held before.
+    """
+
+    def __init__(self, cfg, edges, seed=0):
+        rng = np.random.default_rng(seed)
+        self.cfg = cfg
+        self.edges = edges
+        count = edges + 1
+        par = cfg.par
+        self.x = [rng.integers(-128, 128, par) * (rng.random(par) < 0.9) for _ in range(count)]
+        self.y = [rng.integers(-128, 128, par) for _ in range(count)]
+        self.d = [rng.integers(0, 4, par) for _ in range(count)]
+        self.valid = [True] * count
+        self.low = [False] * count
+        self.tables = [m.level_tables(RESET_LEVELS, 0)] * (edges + 1)
+        self.active = [np.array([0] * cfg.pre_taps + [256] + [0] * cfg.post_taps)] * (edges + 1)
+        self.ctrl = [ad.AdaptCtrl()] * (edges + 1)
+        self.seq = [0] * (edges + 1)
+        self.dp = [1] * (edges + 1)
+
+    def word(self, n, kind):
+        if n < 0 or n > self.edges:
+            return m.INVALID
+        data = {"x": self.x, "y": self.y, "d": self.d}[kind][n]
+        if kind == "d":
+            data = (data, None)
+        return m.Word(self.valid[n], data)
+
+    def inputs(self, edge):
+        return dict(x_word=self.word(edge - 3, "x"), y_word=self.word(edge - 6, "y"),
+                    dec_word=self.word(edge - 8, "d"), table=self.tables[edge],
+                    low_density=int(self.low[edge - 10]) if edge >= 10 else 0,
+                    active=self.active[edge], ctrl=self.ctrl[edge], seq_freeze=self.seq[edge],
+                    dp_rst_n=self.dp[edge])
+
+
+def run_engine(stim):
+    """Outputs of the model after every edge 1 .. edges."""
+    engine = ad.Adapt(stim.cfg)
+    seen = {}
+    for edge in range(1, stim.edges + 1):
+        engine.edge(**stim.inputs(edge))
+        seen[edge] = snapshot(engine)
+    return seen, engine
+
+
+def snapshot(engine):
+    return dict(owns=list(engine.owns), bank=engine.bank, levels=engine.levels, tap=engine.tap,
+                target=engine.target, level=engine.level, settled=engine.settled)
+
+
+# SERIAL REFERENCE
+def reference_engine(stim):
+    """The engine written word by word from the unit note.
+
+    Each group's ownership comes from its run segments, each word's slot and
+    group from the counters, and each word's update from its own inputs.
+    """
+    cfg = stim.cfg
+    par = cfg.par
+    edges = stim.edges
+    adapted = [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
+    count = len(adapted)
+    dp = stim.dp
+    run = {g: [0] + [int(dp[e] and not stim.ctrl[e].freeze >> g & 1 and not stim.seq[e] >> g & 1)
+                     for e in range(1, edges + 1)] for g in range(3)}
+
+    # counters as held before each edge
+    slot, turn = [0] * (edges + 2), [0] * (edges + 2)
+    for e in range(1, edges + 1):
+        slot[e + 1] = (slot[e] + 1) % par if dp[e] else 0
+        turn[e + 1] = (turn[e] + 1) % 3 if dp[e] else 0
+
+    def high(first, last):
+        return all(dp[e] for e in range(max(first, 1), last + 1))
+
+    def signs(n, k):
+        def samples(w, kept_from):
+            if w < 0 or w > edges or not stim.valid[w] or not high(kept_from, n + 3):
+                return np.zeros(par, np.int64)
+            return np.sign(stim.x[w])
+        stream = np.concatenate([samples(n - 1, n + 2), samples(n, n + 3), samples(n + 1, n + 4)])
+        return [int(stream[par + k + cfg.pre_taps - t]) for t in range(cfg.taps)]
+
+    def seed(n):
+        value = 0
+        for w in range(n):
+            e = w + 8
+            if not dp[e] or (not high(e, n + 7)):
+                continue
+            if stim.valid[w]:
+                value = int(stim.d[w][-1])
+        return value
+
+    def word_update(n):
+        """(group, update closure) of word n at edge n+10, or None."""
+        if n < 0 or not stim.valid[n] or stim.low[n] or not high(n + 4, n + 9):
+            return None
+        k = slot[n + 4]
+        g = turn[n + 4]
+        d1 = int(stim.d[n][k])
+        d0 = int(stim.d[n][k - 1]) if k else seed(n)
+        table = stim.tables[n + 9]
+        error = sign(int(stim.y[n][k]) - int(table.reference[d0][d1]))
+        return g, dict(error=error, d1=d1, lsign=sign(int(table.level[d0])), xs=signs(n, k))
+
+    acc = {"tap": {t: 0 for t in adapted}, "target": 0, "level": [v << 15 for v in RESET_LEVELS]}
+    limits = {"tap": 1 << 24, "target": 1 << 23, "level": 1 << 22}
+
+    def clamp(value, kind):
+        return max(-limits[kind], min(limits[kind] - 1, value))
+
+    def ints(g):
+        if g == 0:
+            return [acc["tap"][t] >> 15 for t in adapted]
+        if g == 1:
+            return [acc["target"] >> 15]
+        return [v >> 15 for v in acc["level"]]
+
+    start = {g: None for g in range(3)}  # first edge of the present run segment
+    load = {g: None for g in range(3)}
+    window = {g: (0, [], False) for g in range(3)}  # count, reference, closing
+    settled = {g: 0 for g in range(3)}
+    burst_at = None
+    copy = None
+    expected = {}
+    for e in range(1, edges + 1):
+        bank = ad.IDLE_BANK
+        levels = ad.IDLE_LEVELS
+        update = word_update(e - 10)
+        for g in range(3):
+            if not run[g][e]:
+                start[g], load[g] = None, None
+                window[g] = (0, [], False)
+                settled[g] = 0
+                if g == 0:
+                    burst_at, copy = None, None
+                continue
+            if start[g] is None:
+                start[g] = e
+            if load[g] is None:
+                if e == start[g] + 4:
+                    load[g] = e
+                    if g == 0:
+                        acc["tap"] = {t: int(stim.active[e][t]) << 15 for t in adapted}
+                        burst_at = e + max(stim.ctrl[e].bank_interval, count)
+                    elif g == 1:
+                        acc["target"] = int(stim.tables[e].target) << 15
+                    else:
+                        acc["level"] = [int(v) << 15 for v in stim.tables[e].level]
+                    window[g] = (0, ints(g), False)
+                continue
+            number, reference, closing = window[g]
+            if closing:
+                present = ints(g)
+                settled[g] = int(all(abs(a - b) <= stim.ctrl[e].settle_limit
+                                     for a, b in zip(present, reference)))
+                number, reference, closing = 0, present, False
+            if g == 0:
+                if e == burst_at:
+                    copy = (e, [acc["tap"][t] >> 15 for t in adapted])
+                    burst_at = e + max(stim.ctrl[e].bank_interval, count)
+                if copy is not None and 0 <= e - copy[0] < count:
+                    i = e - copy[0]
+                    bank = ad.BankRequest(1, adapted[i], copy[1][i], int(i == count - 1))
+            if update is not None and update[0] == g:
+                u = update[1]
+                step = 1 << (15 - stim.ctrl[e].step[g])
+                if g == 0:
+                    for t in adapted:
+                        acc["tap"][t] = clamp(acc["tap"][t] - u["error"] * u["xs"][t] * step, "tap")
+                elif g == 1:
+                    acc["target"] = clamp(acc["target"] + u["error"] * u["lsign"] * step, "target")
+                    levels = ad.LevelsRequest(target_write=1, target_value=acc["target"] >> 15)
+                else:
+                    acc["level"][u["d1"]] = clamp(acc["level"][u["d1"]] + u["error"] * step, "level")
+                    levels = ad.LevelsRequest(level_write=1 << u["d1"],
+                                              level_value=acc["level"][u["d1"]] >> 15)
+                number += 1
+                closing = number == 1 << stim.ctrl[e].settle_window
+            window[g] = (number, reference, closing)
+        expected[e] = dict(owns=[run[g][e] for g in range(3)], bank=bank, levels=levels,
+                           tap=[acc["tap"][t] >> 15 if t in acc["tap"] else 0 for t in range(cfg.taps)],
+                           target=acc["target"] >> 15, level=[v >> 15 for v in acc["level"]],
+                           settled=[settled[g] for g in range(3)])
+    return expected
+
+
+def compare(stim):
+    seen, engine = run_engine(stim)
+    want = reference_engine(stim)
+    for edge in range(1, stim.edges + 1):
+        assert seen[edge] == want[edge], (stim.cfg.name, edge, seen[edge], want[edge])
+    return seen, engine
+
+
+# TESTS
+def test_slot_and_group_of_each_word():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    stim = Stimulus(cfg, 40, seed=1)
+    for e in range(1, 6):
+        stim.dp[e] = 0
+    stim.dp[20] = 0
+    engine = ad.Adapt(cfg)
+    slots = {}
+    for edge in range(1, stim.edges + 1):
+        engine.edge(**stim.inputs(edge))
+        word = engine.stages[4]
+        if word is not None:
+            slots[edge] = (word.slot, word.group)
+    # the word whose edge 4 is the first edge out of reset has slot 0 and the FFE group
+    assert slots[6] == (0, ad.GROUP_FFE)
+    assert slots[7] == (1, ad.GROUP_TARGET) and slots[8] == (2, ad.GROUP_LEVELS)
+    assert slots[14] == (0, 2) and slots[19] == (5, 1)
+    assert 20 not in slots and slots[21] == (0, ad.GROUP_FFE)
+
+
+def test_hand_updates_of_each_group():
+    # LR_P8: 6 taps, 1 pre-cursor, adapted taps 2 to 5
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    stim = Stimulus(cfg, 60, seed=2)
+    stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0))] * (stim.edges + 1)
+    # every slot on its reference (A = 0), and no x, so only the words below move anything
+    for n in range(len(stim.y)):
+        stim.y[n] = np.array(RESET_LEVELS)[stim.d[n]]
+        stim.x[n] = np.zeros(cfg.par, np.int64)
+    # runs from edge 1, so owns after 1, loads at 5, first update at 6: word n updates at
+    # n+10 with slot (n+3) mod 8 and group (n+3) mod 3
+    n_level = 20  # slot 7, levels
+    stim.d[20][6], stim.d[20][7] = 3, 2
+    stim.y[20][7] = 40  # reference L(2) = 32, e = +8
+    n_target = 13  # slot 0, target, d0 is the seed d(P-1) of word 12
+    stim.d[12][-1] = 0
+    stim.d[13][0] = 1
+    stim.y[13][0] = -40  # reference L(1) = -32, e = -8, lsign = sgn(L(0)) = -1, so A rises
+    n_ffe = 24  # slot 3, FFE
+    stim.y[24][3] = 127  # e > 0 whatever the decisions
+    for n in (23, 24, 25):
+        stim.x[n] = np.array([5, -7, 0, 3, -1, 2, 9, -4])
+    stream = np.concatenate([stim.x[23], stim.x[24], stim.x[25]])
+    x_signs = {t: int(np.sign(stream[8 + 3 + 1 - t])) for t in (2, 3, 4, 5)}
+    assert [x_signs[t] for t in (2, 3, 4, 5)] == [0, -1, 1, -1]
+    seen, engine = compare(stim)
+    assert seen[n_level + 10]["levels"] == ad.LevelsRequest(level_write=0b0100, level_value=33)
+    assert seen[n_target + 10]["levels"] == ad.LevelsRequest(target_write=1, target_value=1)
+    assert seen[n_target + 10]["target"] == 1
+    assert seen[n_ffe + 9]["tap"] == [0] * 6
+    assert seen[n_ffe + 10]["tap"] == [0, 0, 0, 1, -1, 1]  # held taps report 0
+    assert seen[stim.edges]["level"] == [-96, -32, 33, 96]
+
+
+def test_random_streams_against_serial_reference():
+    cases = [("NRX_CFG_LR_P8", 3), ("NRX_CFG_LL_P8", 4), ("NRX_CFG_LL_P4", 5), ("NRX_CFG_LL", 6)]
+    applied = 0
+    for name, seed in cases:
+        cfg = m.CONFIGS[name]
+        rng = np.random.default_rng(seed)
+        edges = 400 if cfg.par < 128 else 150
+        stim = Stimulus(cfg, edges, seed=seed)
+        stim.valid = [bool(rng.random() < 0.9) for _ in stim.valid]
+        stim.low = [bool(rng.random() < 0.1) for _ in stim.low]
+        freeze = 0
+        seq = 0
+        ctrl = ad.AdaptCtrl(freeze=0, step=(2, 1, 0), bank_interval=int(rng.integers(0, 20)),
+                            settle_window=2, settle_limit=1)
+        table = stim.tables[0]
+        for e in range(1, edges + 1):
+            if rng.random() < 0.02:
+                freeze = int(rng.integers(0, 8))
+            if rng.random() < 0.02:
+                seq = int(rng.integers(0, 8))
+            if rng.random() < 0.05:
+                ctrl = replace(ctrl, step=tuple(int(v) for v in rng.integers(0, 16, 3)),
+                               settle_window=int(rng.integers(0, 4)), settle_limit=int(rng.integers(0, 3)))
+            if rng.random() < 0.1:
+                levels = np.sort(rng.integers(-128, 128, 4))
+                table = m.level_tables(levels, int(rng.integers(-256, 256)))
+            stim.ctrl[e] = replace(ctrl, freeze=freeze)
+            stim.seq[e] = seq
+            stim.tables[e] = table
+            stim.active[e] = rng.integers(-512, 512, cfg.taps)
+            stim.dp[e] = int(not (150 <= e < 154))
+        seen, _ = compare(stim)
+        applied += sum(1 for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS)
+        assert any(seen[e]["bank"].swap for e in seen), name
+    assert applied > 100
+
+
+def test_load_and_first_update_edges():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    stim = Stimulus(cfg, 50, seed=7)
+    release = 20  # freeze bits read 0 from edge 21 on
+    for e in range(release + 1, stim.edges + 1):
+        stim.ctrl[e] = replace(RUN_ALL, step=(0, 0, 0))
+    stim.tables = [m.level_tables([-90, -30, 30, 90], 17)] * (stim.edges + 1)
+    seen, engine = compare(stim)
+    assert seen[release]["owns"] == [0, 0, 0] and seen[release + 1]["owns"] == [1, 1, 1]
+    # loaded at U+4 = 25 from the table, so the status shows the table values
+    assert seen[release + 4]["level"] == RESET_LEVELS
+    assert seen[release + 5]["level"] == [-90, -30, 30, 90] and seen[release + 5]["target"] == 17
+    writes = [e for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS]
+    assert min(writes) == release + 6
+
+
+def test_bank_bursts_and_cut():
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]  # M = 4, adapted taps 2 to 5
+    stim = Stimulus(cfg, 80, seed=8)
+    for e in range(1, stim.edges + 1):
+        stim.ctrl[e] = ad.AdaptCtrl(freeze=0 if e <= 60 else 1, step=(0, 8, 8), bank_interval=6)
+    seen, _ = compare(stim)
+    load = 5  # owns after 1, load at 5
+    writes = {e: seen[e]["bank"] for e in seen if seen[e]["bank"].write}
+    starts = [load + 6 * j for j in range(1, 10) if load + 6 * j <= 60]
+    assert sorted(writes) == [b + i for b in starts for i in range(4) if b + i <= 60]
+    for b in starts:
+        if b + 3 <= 60:
+            assert [writes[b + i].tap for i in range(4)] == [2, 3, 4, 5]
+            assert [writes[b + i].swap for i in range(4)] == [0, 0, 0, 1]
+            # the copy is the taps held before the start edge
+            assert [writes[b + i].value for i in range(4)] == seen[b - 1]["tap"][2:6]
+    # the burst started at 59 is cut by the freeze read at 61
+    assert 59 in starts and 61 not in writes and not any(w.swap for e, w in writes.items() if e > 58)
+
+
+def test_interval_below_the_tap_count_is_the_tap_count():
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    stim = Stimulus(cfg, 40, seed=9)
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b110, bank_interval=1)] * (stim.edges + 1)
+    seen, _ = compare(stim)
+    writes = sorted(e for e in seen if seen[e]["bank"].write)
+    assert writes[:8] == [9, 10, 11, 12, 13, 14, 15, 16]
+    assert [seen[e]["bank"].swap for e in writes[:8]] == [0, 0, 0, 1, 0, 0, 0, 1]
+
+
+def test_low_density_and_invalid_words_hold():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    stim = Stimulus(cfg, 80, seed=10)
+    stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0))] * (stim.edges + 1)
+    stim.low = [n % 2 == 0 for n in range(len(stim.low))]
+    stim.valid = [n % 4 != 1 for n in range(len(stim.valid))]
+    seen, _ = compare(stim)
+    writes = [e for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS]
+    assert writes and all((e - 10) % 4 == 3 for e in writes)
+
+
+def test_saturation_of_each_accumulator():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]  # adapted taps 2 and 3
+
+    def run(levels, target, decision):
+        stim = Stimulus(cfg, 60, seed=11)
+        stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0))] * (stim.edges + 1)
+        stim.tables = [m.level_tables(levels, target)] * (stim.edges + 1)
+        stim.active = [np.array([500, 256, 505, 510])] * (stim.edges + 1)
+        for n in range(len(stim.y)):
+            stim.y[n][:] = 127
+            stim.d[n][:] = decision
+            stim.x[n][:] = -100
+        return compare(stim)
+
+    # reference L(3) + aL(3) = 127 - 10 below y: L(3) rises past 127, and e > 0 with x < 0
+    # raises the taps past 511
+    seen, engine = run([120, 124, 125, 127], -10, 3)
+    assert seen[60]["level"][3] == 127 and engine.level_acc[3] == (1 << 22) - 1
+    assert seen[60]["tap"] == [0, 0, 511, 511] and engine.tap_acc[3] == (1 << 24) - 1
+    # reference L(0) + aL(0) = -128 + 250 below y with L(0) < 0: A falls past -256
+    seen, engine = run([-128, -127, -126, -125], -250, 0)
+    assert seen[60]["target"] == -256 and engine.target_acc == -(1 << 23)
+
+
+def test_settle_window():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    stim = Stimulus(cfg, 120, seed=12)
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b011, step=(8, 8, 15), settle_window=2, settle_limit=1)] * 121
+    seen, _ = compare(stim)
+    updates = [e for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS]
+    # the fourth update closes the first window, settled shows it one edge later
+    close = updates[3]
+    assert seen[close]["settled"] == [0, 0, 0]
+    # steps of 2^-15 move an integer part by at most one within a window
+    assert all(seen[e]["settled"] == [0, 0, 1] for e in range(close + 1, 121))
+    # whole-LSB steps with a limit of 0 leave some windows unsettled
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b011, step=(8, 8, 0), settle_window=2, settle_limit=0)] * 121
+    seen, _ = compare(stim)
+    states = {seen[e]["settled"][2] for e in range(close + 1, 121)}
+    assert states == {0, 1} or states == {0}
+
+
+def test_datapath_reset_drops_ownership_one_edge_later():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    stim = Stimulus(cfg, 60, seed=13)
+    stim.ctrl = [RUN_ALL] * 61
+    for e in range(31, 36):
+        stim.dp[e] = 0  # the reset register falls after edge 30
+    seen, engine = compare(stim)
+    assert seen[30]["owns"] == [1, 1, 1] and seen[31]["owns"] == [0, 0, 0]
+    assert seen[36]["owns"] == [1, 1, 1]
+    writes = [e for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS or seen[e]["bank"].write]
+    assert not [e for e in writes if 31 <= e <= 40]
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, func in sorted(globals().items()):
+        if name.startswith("test_") and callable(func):
+            try:
+                func()
+                print(f"ok   {name}")
+            except Exception as error:  # report every failure, then exit non-zero
+                failed += 1
+                print(f"FAIL {name}: {error!r}")
+    sys.exit(1 if failed else 0)
