@@ -400,6 +400,7 @@ package nrx_pkg;
     logic           failed;
     logic           fail_event;  // strobe, to the interrupt
     logic           relock;      // strobe: loss of signal started a relock
+    logic           data_event;  // strobe: data mode entered
   } nrx_seq_stat_t;
 
   // MONITOR

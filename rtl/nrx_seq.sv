@@ -26,6 +26,7 @@ module nrx_seq
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
   localparam logic [7:0] LockErrorReset = 8'd24;
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
+  localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
 
   if (!nrx_cfg_valid(CFG)) begin : g_cfg_check
     $error("nrx_seq: configuration fails nrx_cfg_valid");
@@ -40,6 +41,7 @@ module nrx_seq
   nrx_seq_fail_e                    fail_cause_q;
   logic                             fail_event_q;
   logic                             relock_q;
+  logic                             data_event_q;
 
   logic                             signal;
   logic                             acquiring;
@@ -177,6 +179,7 @@ module nrx_seq
       fail_cause_q <= NRX_FAIL_NONE;
       fail_event_q <= 1'b0;
       relock_q     <= 1'b0;
+      data_event_q <= 1'b0;
     end else if (!dp_rst_ni) begin
       state_q      <= NRX_SEQ_IDLE;
       step_timer_q <= '0;
@@ -186,10 +189,11 @@ module nrx_seq
       fail_cause_q <= NRX_FAIL_NONE;
       fail_event_q <= 1'b0;
       relock_q     <= 1'b0;
+      data_event_q <= 1'b0;
     end else begin
       state_q <= state_d;
 
-      if (enter) begin
+      if (enter || (state_d == NRX_SEQ_IDLE)) begin
         step_timer_q <= '0;
       end else if (step_timer_q != '1) begin
         step_timer_q <= step_timer_q + StepW'(1);
@@ -209,6 +213,7 @@ module nrx_seq
       end
       fail_event_q <= fail;
       relock_q     <= relock;
+      data_event_q <= (state_d == NRX_SEQ_DATA) && (state_q != NRX_SEQ_DATA);
     end
   end
 
@@ -247,9 +252,10 @@ module nrx_seq
     cdr_ctrl_o = cdr_ctrl_i;
     cmd_o      = '0;
     if (!ctrl_i.enable) begin
+      // The software freeze bits alone decide while the sequencer is disabled.
       cmd_o.data_mode    = manual_data_mode_i;
       cmd_o.agc_run      = 1'b1;
-      cmd_o.adapt_freeze = FreezeAll;
+      cmd_o.adapt_freeze = FreezeNone;
     end else begin
       cdr_ctrl_o.manual      = 1'b0;
       cdr_ctrl_o.freeze      = 1'b0;
@@ -320,6 +326,7 @@ module nrx_seq
     stat_o.failed     = (state_q == NRX_SEQ_FAIL);
     stat_o.fail_event = fail_event_q;
     stat_o.relock     = relock_q;
+    stat_o.data_event = data_event_q;
   end
 
   // ASSERTIONS
@@ -344,7 +351,7 @@ module nrx_seq
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
                    cdr_ctrl_o == cdr_ctrl_i && cmd_o.data_mode == manual_data_mode_i &&
-                   cmd_o.adapt_freeze == FreezeAll && !cmd_o.update_hold);
+                   cmd_o.adapt_freeze == FreezeNone && !cmd_o.update_hold);
 `endif
 
 endmodule

@@ -129,7 +129,8 @@ At the edge after a window end (edge 11 of its last word) the result is used:
    settled'  = not down and not up
 
 The amplitude has 8 fraction bits. It can only reach the saturation when
-``window`` was lowered in mid-window. ``stat_o.amplitude`` and
+``window`` was lowered in mid-window, and ``high`` and ``low`` compare the
+saturated value. ``stat_o.amplitude`` and
 ``stat_o.clips`` load at that edge. The settled flag
 and the VGA code then follow these rules, in order:
 
@@ -229,7 +230,8 @@ Reset
      - not reset (qualified by the valid bits)
      - not reset
 
-While ``dp_rst_ni`` is low no word enters the statistics and ``vga_q`` only
+The datapath reset is synchronous and acts at every edge that samples
+``dp_rst_ni`` low. While it is low no word enters the statistics and ``vga_q`` only
 follows a manual code, so the codes hold unless software writes them.
 
 Registers
@@ -315,8 +317,9 @@ block holds the reset values.
      - signal detect
    * - ``stat_o.settled``
      - 1
-     - 0
-     - the last decided window needed no step, or the VGA code is manual
+     - 1
+     - the last decided window needed no step, or ``vga_manual_eff`` is high
+       (``enable`` low or ``vga_manual`` high), so it reads 1 after reset
 
 The status fields are registered except the codes and the manual case of
 ``settled``, which follow the fields at once.

@@ -196,7 +196,8 @@ Timers
    * - ``step_timer``
      - 16
      - 0 on an edge that enters a state (any change of state, a relock, a
-       restart), else plus one, saturating at 65535
+       restart) and on every edge whose next state is ``IDLE``, else plus
+       one, saturating at 65535
    * - ``acq_timer``
      - 32
      - 0 when the next state is ``IDLE`` or ``DATA``, on a restart and on
@@ -333,8 +334,14 @@ words that the clock recovery found below its density floor.
 
 While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i``, data mode is
 ``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the
-adaptation freezes are all set and ``update_hold`` is 0. The existing
-behaviour of the lane is then unchanged.
+sequencer's adaptation freezes are all clear and ``update_hold`` is 0. The
+software freeze bits then decide alone, and since they reset to frozen, the
+behaviour of the lane after reset is unchanged. Software can still run each
+group on its own without the sequencer.
+
+The commands (``cmd_o`` and ``cdr_ctrl_o``) are combinational from the state
+register and the register fields, so a read of them shows the values of the
+current cycle. After reset they are those of a disabled sequencer.
 
 Lock error
 ----------
@@ -385,6 +392,9 @@ Status
      - 1
      - high for one cycle after an edge at which loss of signal caused a
        relock
+   * - ``data_event``
+     - 1
+     - high for one cycle after the edge that enters ``DATA``
 
 Every status field is a register, so a read shows the state after the
 previous edge. ``fail_state`` and ``fail_cause`` keep the last failure until
@@ -393,8 +403,11 @@ the next one or a reset.
 Reset
 -----
 
-``rst_ni`` low, or ``dp_rst_ni`` low, puts the sequencer in ``IDLE`` with both
-timers, ``rearm``, the failure fields and the strobes at 0. The datapath reset
+``rst_ni`` low, or ``dp_rst_ni`` low at an edge, puts the sequencer in
+``IDLE`` with both timers, ``rearm``, the failure fields and the strobes at
+0. The datapath reset is synchronous, so it acts at every edge that samples
+``dp_rst_ni`` low, and the first edge that samples it high runs the
+transition rules from ``IDLE``. The datapath reset
 holds the sequencer there until it is released. ``lock_error`` is reset to 24
 by ``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks,
 the levels or the codes, so a relock or a failure never moves the latency and

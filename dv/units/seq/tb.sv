@@ -71,6 +71,7 @@ module tb;
   int          ref_fail_cause;  // 0 none, 1 step, 2 limit
   bit          ref_fail_event;
   bit          ref_relock;
+  bit          ref_data_event;
   int          ref_lock_error;
 
   function automatic void ref_reset(bit port);
@@ -82,6 +83,7 @@ module tb;
     ref_fail_cause = 0;
     ref_fail_event = 0;
     ref_relock = 0;
+    ref_data_event = 0;
     if (port) ref_lock_error = 24;
   endfunction
 
@@ -168,7 +170,7 @@ module tb;
     enter = (next != ref_state) || (ctrl.enable && ctrl.restart);
     if (next == S_IDLE || next == S_DATA) clear_acq = 1;
     // Timers
-    if (enter) ref_step_timer = 0;
+    if (enter || next == S_IDLE) ref_step_timer = 0;
     else if (ref_step_timer < 65535) ref_step_timer++;
     if (clear_acq) ref_acq_timer = 0;
     else if (acquiring(ref_state) && acquiring(next) && ref_acq_timer < 64'hffff_ffff)
@@ -180,6 +182,7 @@ module tb;
     end
     ref_fail_event = fail;
     ref_relock = relock;
+    ref_data_event = (next == S_DATA) && (ref_state != S_DATA);
     ref_state = next;
   endfunction
 
@@ -190,7 +193,7 @@ module tb;
     if (!ctrl.enable) begin
       m.data_mode = manual_data_mode;
       m.agc_run = 1;
-      m.adapt_freeze = '1;
+      m.adapt_freeze = '0;
       return;
     end
     c.manual = 0;
@@ -249,7 +252,8 @@ module tb;
     if (int'(stat.state) !== ref_state || longint'(stat.step_timer) !== ref_step_timer ||
         longint'(stat.acq_timer) !== ref_acq_timer || int'(stat.fail_state) !== ref_fail_state ||
         int'(stat.fail_cause) !== ref_fail_cause || stat.failed !== (ref_state == S_FAIL) ||
-        stat.fail_event !== ref_fail_event || stat.relock !== ref_relock) begin
+        stat.fail_event !== ref_fail_event || stat.relock !== ref_relock ||
+        stat.data_event !== ref_data_event) begin
       errors++;
       if (errors < 20)
         $error(
