@@ -331,3 +331,46 @@ The magnitude at edge 1 is an inversion and an increment of one sample. The
 group sums at edge 2 are a four-level adder tree of 8 to 12 bits, and edge 3
 adds at most 8 group sums. The window add at edge 10 (30 bits at P = 128) is the longest
 carry chain, and the shift and the band compares of edge 11 follow a register.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is run
+     - Result
+   * - unit testbench at P = 8, seeds 1 to 3, and once from a random start
+       state
+     - ``make test TESTS='agc_unit*'``
+     - every edge matches the reference (codes, amplitude, clips, signal
+       detect, settled)
+   * - unit testbench at P = 128, seed 5
+     - ``make test TESTS=agc_unit_full_width``
+     - every edge matches the reference
+   * - synthesis alone at P = 128, slow corner
+     - ``make synth-unit UNIT=nrx_agc``
+     - 8,434 cells, worst slack +234 ps (window result to the VGA code)
+
+The reference in the testbench is written from this page and steps one edge
+at a time. The run has a random section (register fields, words of every
+scale, clipped words, invalid words, hold, run, both resets) and then
+directed sections with a front-end model that applies the VGA code after three
+words at 0.25 dB a step:
+
+- closed loop from code 0 to the target, which must end settled at code 38
+  to 43;
+- overshoot, where a manual code of 63 clips the ADC and the loop takes over
+  and must step down and settle within the clip limit without losing signal
+  detect;
+- 2,000 words of one inner level held as in data mode, with no code movement
+  and no loss of signal, and the same run without the hold, which must move
+  the code;
+- silence with a loss time of 100, where signal detect must fall exactly on
+  the 2,049th silent word at edge 10, and the return of the signal, where it
+  must rise exactly on the word that completes the detect time.
+
+It also requires at least one step down by the clip rule alone (a mean within
+the band and too many clipped samples).
+

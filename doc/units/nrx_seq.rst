@@ -416,6 +416,41 @@ never loses a bank swap.
 Verification
 ------------
 
-The progress bound is proved with SymbiYosys at small timer values and run as
-a concurrent assertion in the unit testbench. The results are recorded here
-once they have been run.
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is run
+     - Result
+   * - unit testbench, seeds 1 to 3, and once from a random start state
+     - ``make test TESTS='seq_unit*'``
+     - every edge matches the reference (commands, CDR control, state,
+       timers, failure fields, strobes)
+   * - progress bound
+     - ``make formal-seq_progress``
+     - proved by k-induction at depth 12, limit 0 to 8, every other input
+       free on every edge, and the cover task reaches data mode, a failure at
+       the full limit, a relock that keeps the timer, a return from failure
+       and an acquisition that runs to the limit
+   * - synthesis alone, slow corner
+     - ``make synth-unit UNIT=nrx_seq``
+     - 1,365 cells, worst slack +198 ps (state to the acquisition timer)
+
+The reference in the testbench is written from this page. Directed sections
+cover an unattended startup, each group frozen by software in turn (its step
+must last exactly one edge), a late transmitter (failure exactly
+``acq_limit`` + 1 edges after the start, held for 500 words, then data mode
+after the signal returns with no reset or restart), an intermittent signal
+that relocks every 37 words and must fail exactly at the limit with one
+failure event, expiry on the same edge as loss of signal, a signal that rises
+on the failing edge, restart and expiry on one edge, and loss of signal with a
+step timeout on one edge. A random section of 60,000 edges follows, and every
+state must be visited.
+
+The proof harness (``dv/formal/seq_progress``) counts the edges since the
+acquisition started, independently of the sequencer's own timer, and checks
+that the state has left ``DETECT`` to ``TARGET`` once the count exceeds the
+largest limit programmed since the start. The same check is bound into the
+unit as a concurrent assertion in simulation. A bank swap on the same word as
+a relock cannot be shown at the unit, because the sequencer has no bank
+input, and is left to the top-level tests.
