@@ -8,7 +8,7 @@ SYMBOL_POWER = 5.0
 COEF_ONE = 256
 COEF_W = 10
 A_ONE = 128
-A_W = 8
+A_W = 9
 LVL_W = 8
 
 

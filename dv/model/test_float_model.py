@@ -84,6 +84,33 @@ def test_fixed_point_scale_on_a_30_db_channel():
     assert measured / fixed.levels_q[3] ** 2 < 0.85 * clipped / unit.levels_q[3] ** 2
 
 
+def test_target_above_one_at_high_snr():
+    # At high SNR the joint design of the 30 dB channel puts a above 1, which the
+    # 9-bit target holds and an 8-bit one would clip at 127/128.
+    rng = np.random.default_rng(16)
+    params = {"loss_db": 30.0, "bw_ghz": None, "skin_fraction": 0.4, "bw_order": 2,
+              "reflections": []}
+    pulse, cursor = channel.pulse_response(params)
+    samples = np.array(channel.cursor_taps(pulse, cursor, pre=5, post=32))
+    taps, pre, scale, sigma = 24, 3, 12.0, 0.5
+    fixed = fm.design_taps(samples, 5, taps, pre, scale, sigma, fixed_point=True)
+    assert fixed.a > 1.0 and 128 <= fixed.target_q <= (1 << (fm.A_W - 1)) - 1
+    assert fixed.target_q == round(fixed.a * fm.A_ONE)
+    assert fixed.levels_q[3] * (1.0 + fixed.target_q / 128) <= fm.REFERENCE_MAX + 1
+
+    symbols = rng.integers(0, 4, 100_000)
+    x = np.convolve(fm.SYMBOL_VALUES[symbols], samples * scale)[5:5 + symbols.size]
+    x = np.clip(np.floor(x + rng.normal(0, sigma, x.size) + 0.5), -128, 127)
+    measured, saturated = fixed_point_residual(fixed, x, symbols, pre)
+    assert saturated < 1e-3
+
+    # the same taps with the target clipped to 8 bits leave a larger residual
+    clipped = fm.TapDesign(**{**fixed.__dict__, "target_q": 127})
+    clipped_residual, _ = fixed_point_residual(clipped, x, symbols, pre)
+    print(f"high-SNR residual {measured:.2f}, with the target clipped {clipped_residual:.2f}")
+    assert clipped_residual > 1.5 * measured
+
+
 def test_block_mlse_equals_full_viterbi_on_clean_input():
     rng = np.random.default_rng(13)
     levels, a = fm.SYMBOL_VALUES * 30, 0.5
