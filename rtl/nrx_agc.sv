@@ -5,16 +5,16 @@ module nrx_agc
     parameter nrx_cfg_t CFG    = NRX_CFG_LR,
     parameter type      word_t = logic
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,       // keeps nothing
-    input  logic                  dp_rst_ni,    // statistics and signal detect, the codes hold
-    input  word_t                 adc_i,
-    input  logic                  run_i,
-    input  logic                  hold_i,
-    input  nrx_agc_ctrl_t         ctrl_i,
-    output logic [ NRX_VGA_W-1:0] vga_code_o,
+    input logic clk_i,
+    input logic rst_ni,  // keeps nothing
+    input logic dp_rst_ni,  // statistics and signal detect, the codes hold
+    input word_t adc_i,
+    input logic run_i,
+    input logic hold_i,
+    input nrx_agc_ctrl_t ctrl_i,
+    output logic [NRX_VGA_W-1:0] vga_code_o,
     output logic [NRX_CTLE_W-1:0] ctle_code_o,
-    output nrx_agc_stat_t         stat_o
+    output nrx_agc_stat_t stat_o
 );
 
   localparam int unsigned Par = CFG.par;
@@ -109,7 +109,7 @@ module nrx_agc
   end
 
   // EDGE 3: WORD SUMS
-  logic [AmpW-1:0]  word_amp;
+  logic [ AmpW-1:0] word_amp;
   logic [ClipW-1:0] word_clip;
 
   always_comb begin
@@ -124,10 +124,10 @@ module nrx_agc
   // EDGES 3 TO 9: ALIGN WITH THE LOW-DENSITY FLAG
   // Stage 0 is edge 3, and the last stage is the word beside the clock
   // recovery's low-density flag of edge 9.
-  logic [DelayStages:0]             delay_valid_q;
-  logic [DelayStages:0][ AmpW-1:0] delay_amp_q;
-  logic [DelayStages:0][ClipW-1:0] delay_clip_q;
-  word_stat_t                       word_s9;
+  logic       [DelayStages:0]            delay_valid_q;
+  logic       [DelayStages:0][ AmpW-1:0] delay_amp_q;
+  logic       [DelayStages:0][ClipW-1:0] delay_clip_q;
+  word_stat_t                            word_s9;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,18 +147,18 @@ module nrx_agc
   assign word_s9.clip  = delay_clip_q[DelayStages];
 
   // EDGE 10: WINDOW
-  logic                  counted;
-  logic [ AmpAccW-1:0]   amp_sum;
-  logic [ClipAccW-1:0]   clip_sum;
-  logic [  CountW-1:0]   count_next;
-  logic                  window_end;
-  logic [ AmpAccW-1:0]   amp_acc_q;
-  logic [ClipAccW-1:0]   clip_acc_q;
-  logic [  CountW-1:0]   count_q;
-  logic [ AmpAccW-1:0]   amp_total_q;
-  logic [ClipAccW-1:0]   clip_total_q;
-  logic [         3:0]   window_total_q;
-  logic                  window_end_q;
+  logic                counted;
+  logic [ AmpAccW-1:0] amp_sum;
+  logic [ClipAccW-1:0] clip_sum;
+  logic [  CountW-1:0] count_next;
+  logic                window_end;
+  logic [ AmpAccW-1:0] amp_acc_q;
+  logic [ClipAccW-1:0] clip_acc_q;
+  logic [  CountW-1:0] count_q;
+  logic [ AmpAccW-1:0] amp_total_q;
+  logic [ClipAccW-1:0] clip_total_q;
+  logic [         3:0] window_total_q;
+  logic                window_end_q;
 
   assign counted    = dp_rst_ni && word_s9.valid && !hold_i;
   assign amp_sum    = amp_acc_q + AmpAccW'(word_s9.amp);
@@ -282,11 +282,11 @@ module nrx_agc
   end
 
   // CODES
-  logic                  vga_manual;
-  logic                  ctle_manual;
-  logic                  loop_step;
-  logic [ NRX_VGA_W-1:0] vga_q;
-  logic [ NRX_VGA_W-1:0] vga_next;
+  logic                 vga_manual;
+  logic                 ctle_manual;
+  logic                 loop_step;
+  logic [NRX_VGA_W-1:0] vga_q;
+  logic [NRX_VGA_W-1:0] vga_next;
 
   assign vga_manual  = !ctrl_i.enable || ctrl_i.vga_manual;
   assign ctle_manual = !ctrl_i.enable || ctrl_i.ctle_manual;

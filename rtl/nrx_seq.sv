@@ -4,21 +4,21 @@ module nrx_seq
 #(
     parameter nrx_cfg_t CFG = NRX_CFG_LR
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             dp_rst_ni,
-    input  nrx_seq_ctrl_t                    ctrl_i,
-    input  nrx_cdr_ctrl_t                    cdr_ctrl_i,
-    input  logic                             manual_data_mode_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              dp_rst_ni,
+    input  nrx_seq_ctrl_t                     ctrl_i,
+    input  nrx_cdr_ctrl_t                     cdr_ctrl_i,
+    input  logic                              manual_data_mode_i,
     input  logic             [NRX_GROUPS-1:0] adapt_freeze_i,
-    input  nrx_agc_stat_t                    agc_stat_i,
-    input  nrx_cdr_stat_t                    cdr_stat_i,
-    input  nrx_adapt_stat_t                  adapt_stat_i,
-    input  nrx_level_table_t                 table_i,
-    input  logic                             low_density_i,
-    output nrx_cdr_ctrl_t                    cdr_ctrl_o,
-    output nrx_seq_cmd_t                     cmd_o,
-    output nrx_seq_stat_t                    stat_o
+    input  nrx_agc_stat_t                     agc_stat_i,
+    input  nrx_cdr_stat_t                     cdr_stat_i,
+    input  nrx_adapt_stat_t                   adapt_stat_i,
+    input  nrx_level_table_t                  table_i,
+    input  logic                              low_density_i,
+    output nrx_cdr_ctrl_t                     cdr_ctrl_o,
+    output nrx_seq_cmd_t                      cmd_o,
+    output nrx_seq_stat_t                     stat_o
 );
 
   localparam int unsigned StepW = 16;
@@ -33,23 +33,23 @@ module nrx_seq
   end
 
   // STATE
-  nrx_seq_state_e                   state_q;
-  logic           [      StepW-1:0] step_timer_q;
-  logic           [       AcqW-1:0] acq_timer_q;
-  logic                             rearm_q;
-  nrx_seq_state_e                   fail_state_q;
-  nrx_seq_fail_e                    fail_cause_q;
-  logic                             fail_event_q;
-  logic                             relock_q;
-  logic                             data_event_q;
+  nrx_seq_state_e             state_q;
+  logic           [StepW-1:0] step_timer_q;
+  logic           [ AcqW-1:0] acq_timer_q;
+  logic                       rearm_q;
+  nrx_seq_state_e             fail_state_q;
+  nrx_seq_fail_e              fail_cause_q;
+  logic                       fail_event_q;
+  logic                       relock_q;
+  logic                       data_event_q;
 
-  logic                             signal;
-  logic                             acquiring;
-  logic           [      StepW-1:0] timeout;
-  logic                             timeout_on;
-  logic                             step_done;
-  nrx_seq_state_e                   step_next;
-  logic                             acq_expired;
+  logic                       signal;
+  logic                       acquiring;
+  logic           [StepW-1:0] timeout;
+  logic                       timeout_on;
+  logic                       step_done;
+  nrx_seq_state_e             step_next;
+  logic                       acq_expired;
 
   function automatic logic is_acquiring(nrx_seq_state_e state);
     return (state >= NRX_SEQ_DETECT) && (state <= NRX_SEQ_TARGET);
@@ -218,7 +218,7 @@ module nrx_seq
   end
 
   // LOCK ERROR FROM THE LEVEL SPACING
-  logic signed [SpacingW-1:0] spacing [NRX_LEVELS-1];
+  logic signed [SpacingW-1:0] spacing      [NRX_LEVELS-1];
   logic signed [SpacingW-1:0] spacing_min;
   logic        [         7:0] lock_error;
   logic        [         7:0] lock_error_q;

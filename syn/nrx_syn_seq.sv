@@ -48,7 +48,7 @@ module nrx_syn_seq
 
   // UNIT
   nrx_cdr_ctrl_t unit_cdr_ctrl;
-  nrx_seq_cmd_t unit_cmd;
+  nrx_seq_cmd_t  unit_cmd;
   nrx_seq_stat_t unit_stat;
 
   nrx_seq #(

@@ -2,12 +2,12 @@
 module nrx_seq_progress_check
   import nrx_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 dp_rst_ni,
-    input logic                 restart_i,
-    input logic [31:0]          acq_limit_i,
-    input nrx_seq_state_e       state_i
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  dp_rst_ni,
+    input logic                  restart_i,
+    input logic           [31:0] acq_limit_i,
+    input nrx_seq_state_e        state_i
 );
 
   localparam int unsigned CountW = 33;
@@ -60,8 +60,12 @@ module nrx_seq_progress_check
 `else
   seq_progress_a :
   assert property (@(posedge clk_i) progress_ok)
-  else $error("sequencer progress: still acquiring %0d edges after the start, limit %0d",
-              elapsed_q, limit_q);
+  else
+    $error(
+        "sequencer progress: still acquiring %0d edges after the start, limit %0d",
+        elapsed_q,
+        limit_q
+    );
 `endif
 
 endmodule

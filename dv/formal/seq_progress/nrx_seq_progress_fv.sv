@@ -4,18 +4,18 @@ module nrx_seq_progress_fv
 #(
     parameter int unsigned LIMIT_MAX = 8
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             dp_rst_ni,
-    input nrx_seq_ctrl_t                    ctrl_i,
-    input nrx_cdr_ctrl_t                    cdr_ctrl_i,
-    input logic                             manual_data_mode_i,
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              dp_rst_ni,
+    input nrx_seq_ctrl_t                     ctrl_i,
+    input nrx_cdr_ctrl_t                     cdr_ctrl_i,
+    input logic                              manual_data_mode_i,
     input logic             [NRX_GROUPS-1:0] adapt_freeze_i,
-    input nrx_agc_stat_t                    agc_stat_i,
-    input nrx_cdr_stat_t                    cdr_stat_i,
-    input nrx_adapt_stat_t                  adapt_stat_i,
-    input nrx_level_table_t                 table_i,
-    input logic                             low_density_i
+    input nrx_agc_stat_t                     agc_stat_i,
+    input nrx_cdr_stat_t                     cdr_stat_i,
+    input nrx_adapt_stat_t                   adapt_stat_i,
+    input nrx_level_table_t                  table_i,
+    input logic                              low_density_i
 );
 
   // RESET SEQUENCE AND TIMER VALUES

@@ -26,16 +26,16 @@ module tb;
   `NRX_TYPEDEF_ALL(CFG)
 
   // DESIGN
-  logic                                clk = 1'b0;
-  logic                                rst_n;
-  logic                                dp_rst_n;
-  nrx_sample_word_t                    adc;
-  logic                                run;
-  logic                                hold;
-  nrx_agc_ctrl_t                       ctrl;
-  logic             [ NRX_VGA_W-1:0]   vga_code;
-  logic             [NRX_CTLE_W-1:0]   ctle_code;
-  nrx_agc_stat_t                       stat;
+  logic                              clk = 1'b0;
+  logic                              rst_n;
+  logic                              dp_rst_n;
+  nrx_sample_word_t                  adc;
+  logic                              run;
+  logic                              hold;
+  nrx_agc_ctrl_t                     ctrl;
+  logic             [ NRX_VGA_W-1:0] vga_code;
+  logic             [NRX_CTLE_W-1:0] ctle_code;
+  nrx_agc_stat_t                     stat;
 
   nrx_agc #(
       .CFG   (CFG),
@@ -64,7 +64,7 @@ module tb;
     int clip;
   } ref_word_t;
 
-  ref_word_t ref_stage[1:9];
+  ref_word_t ref_stage                                                 [1:9];
   int        clip_only_downs = 0;  // steps down by the clip rule alone
   longint    ref_acc_amp;
   longint    ref_acc_clip;
@@ -104,8 +104,8 @@ module tb;
   function automatic ref_word_t word_sums(nrx_sample_word_t word);
     ref_word_t result;
     result.valid = word.valid;
-    result.amp = 0;
-    result.clip = 0;
+    result.amp   = 0;
+    result.clip  = 0;
     for (int k = 0; k < Par; k++) begin
       int s;
       s = int'($signed(word.sample[k]));
@@ -145,8 +145,8 @@ module tb;
     up = !over && (amplitude < low);
   endfunction
 
-  function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in,
-                                   bit hold_in, nrx_agc_ctrl_t c);
+  function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in, bit hold_in,
+                                   nrx_agc_ctrl_t c);
     ref_word_t w9;
     int amplitude, clips;
     bit down, up;
@@ -161,7 +161,7 @@ module tb;
     // Edge 11: decision and code
     ref_decision(c, amplitude, clips, down, up);
     next_vga = ref_vga;
-    stepped = 0;
+    stepped  = 0;
     if (ref_vga_manual(c)) begin
       next_vga = c.vga_code;
     end else if (dp && ref_end && !ref_skip && run_in) begin
@@ -235,14 +235,14 @@ module tb;
   endfunction
 
   // STIMULUS
-  int  cycle = 0;
-  int  errors = 0;
-  int  checks = 0;
-  int  code_history[$];  // VGA code on the port, one entry per edge
+  int cycle = 0;
+  int errors = 0;
+  int checks = 0;
+  int code_history[$];  // VGA code on the port, one entry per edge
   real base_level = 10.0;
   real noise = 1.0;
-  int  symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent
-  bit  word_hold[$];  // hold wanted for the word registered at each edge
+  int symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent
+  bit word_hold[$];  // hold wanted for the word registered at each edge
 
   function automatic real vga_gain(int code);
     return 10.0 ** (0.25 * real'(code) / 20.0);
@@ -338,24 +338,43 @@ module tb;
   task automatic compare();
     int expected_vga, expected_ctle;
     checks++;
-    expected_vga = ref_vga_out(ctrl);
+    expected_vga  = ref_vga_out(ctrl);
     expected_ctle = ref_ctle_out(ctrl);
     if (int'(vga_code) !== expected_vga || int'(ctle_code) !== expected_ctle ||
         int'(stat.vga_code) !== expected_vga || int'(stat.ctle_code) !== expected_ctle) begin
       errors++;
       if (errors < 20)
-        $error("cycle %0d: codes vga %0d ctle %0d, expected %0d %0d", cycle, vga_code, ctle_code,
-               expected_vga, expected_ctle);
+        $error(
+            "cycle %0d: codes vga %0d ctle %0d, expected %0d %0d",
+            cycle,
+            vga_code,
+            ctle_code,
+            expected_vga,
+            expected_ctle
+        );
     end
     if (!rst_n) return;
     if (int'(stat.amplitude) !== ref_amplitude || int'(stat.clips) !== ref_clips ||
         stat.signal_detect !== ref_sd ||
-        stat.settled !== (ref_vga_manual(ctrl) || ref_settled)) begin
+        stat.settled !== (ref_vga_manual(
+            ctrl
+        ) || ref_settled)) begin
       errors++;
       if (errors < 20)
-        $error("cycle %0d: amplitude %0d clips %0d sd %0d settled %0d, expected %0d %0d %0d %0d",
-               cycle, stat.amplitude, stat.clips, stat.signal_detect, stat.settled, ref_amplitude,
-               ref_clips, ref_sd, ref_vga_manual(ctrl) || ref_settled);
+        $error(
+            "cycle %0d: amplitude %0d clips %0d sd %0d settled %0d, expected %0d %0d %0d %0d",
+            cycle,
+            stat.amplitude,
+            stat.clips,
+            stat.signal_detect,
+            stat.settled,
+            ref_amplitude,
+            ref_clips,
+            ref_sd,
+            ref_vga_manual(
+                ctrl
+            ) || ref_settled
+        );
     end
   endtask
 
@@ -432,8 +451,8 @@ module tb;
       end else if (cycle < RandomEnd) begin
         if (cycle % 97 == 0) ctrl = random_ctrl();
         if ($urandom_range(50) == 0) ctrl.vga_code = 6'($urandom_range(63));
-        adc = random_word();
-        run = ($urandom_range(7) != 0);
+        adc  = random_word();
+        run  = ($urandom_range(7) != 0);
         hold = ($urandom_range(5) == 0);
         if ($urandom_range(400) == 0) dp_rst_n = 1'b0;
         if ($urandom_range(2500) == 0) rst_n = 1'b0;
@@ -448,14 +467,14 @@ module tb;
           symbol_mode = 0;
         end
         if (cycle == RandomEnd + 20) ctrl = loop_ctrl();
-        run = 1'b1;
+        run  = 1'b1;
         hold = 1'b0;
-        adc = front_end_word();
+        adc  = front_end_word();
       end else if (cycle < ClipEnd) begin
         // Overshoot: a manual code far above the target clips, then the loop takes over
         if (cycle == LoopEnd) begin
           ctrl.vga_manual = 1'b1;
-          ctrl.vga_code = 6'd63;
+          ctrl.vga_code   = 6'd63;
         end
         if (cycle == LoopEnd + 200) ctrl.vga_manual = 1'b0;
         adc = front_end_word();
@@ -473,15 +492,15 @@ module tb;
       end else begin
         // Silence longer than the loss minimum with a short loss time, then the signal returns
         if (cycle == InnerEnd) begin
-          ctrl.loss_time = 16'd100;
+          ctrl.loss_time   = 16'd100;
           ctrl.detect_time = 16'd300;
         end
         if (cycle == InnerEnd + 200) begin
-          symbol_mode = 2;
+          symbol_mode  = 2;
           silent_start = cycle;
         end
         if (cycle == InnerEnd + 4000) begin
-          symbol_mode = 0;
+          symbol_mode  = 0;
           return_start = cycle;
         end
         run = 1'b0;

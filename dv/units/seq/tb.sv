@@ -9,21 +9,21 @@ module tb;
   localparam int WatchdogCycles = 200000;
 
   // DESIGN
-  logic                             clk = 1'b0;
-  logic                             rst_n;
-  logic                             dp_rst_n;
-  nrx_seq_ctrl_t                    ctrl;
-  nrx_cdr_ctrl_t                    cdr_ctrl_in;
-  logic                             manual_data_mode;
+  logic                              clk = 1'b0;
+  logic                              rst_n;
+  logic                              dp_rst_n;
+  nrx_seq_ctrl_t                     ctrl;
+  nrx_cdr_ctrl_t                     cdr_ctrl_in;
+  logic                              manual_data_mode;
   logic             [NRX_GROUPS-1:0] adapt_freeze;
-  nrx_agc_stat_t                    agc_stat;
-  nrx_cdr_stat_t                    cdr_stat;
-  nrx_adapt_stat_t                  adapt_stat;
-  nrx_level_table_t                 level_table;
-  logic                             low_density;
-  nrx_cdr_ctrl_t                    cdr_ctrl_out;
-  nrx_seq_cmd_t                     cmd;
-  nrx_seq_stat_t                    stat;
+  nrx_agc_stat_t                     agc_stat;
+  nrx_cdr_stat_t                     cdr_stat;
+  nrx_adapt_stat_t                   adapt_stat;
+  nrx_level_table_t                  level_table;
+  logic                              low_density;
+  nrx_cdr_ctrl_t                     cdr_ctrl_out;
+  nrx_seq_cmd_t                      cmd;
+  nrx_seq_stat_t                     stat;
 
   nrx_seq #(
       .CFG(CFG)
@@ -63,16 +63,16 @@ module tb;
     S_FAIL   = 9
   } ref_state_e;
 
-  int          ref_state;
-  longint      ref_step_timer;
-  longint      ref_acq_timer;
-  bit          ref_rearm;
-  int          ref_fail_state;
-  int          ref_fail_cause;  // 0 none, 1 step, 2 limit
-  bit          ref_fail_event;
-  bit          ref_relock;
-  bit          ref_data_event;
-  int          ref_lock_error;
+  int     ref_state;
+  longint ref_step_timer;
+  longint ref_acq_timer;
+  bit     ref_rearm;
+  int     ref_fail_state;
+  int     ref_fail_cause;  // 0 none, 1 step, 2 limit
+  bit     ref_fail_event;
+  bit     ref_relock;
+  bit     ref_data_event;
+  int     ref_lock_error;
 
   function automatic void ref_reset(bit port);
     ref_state = S_IDLE;
@@ -150,21 +150,21 @@ module tb;
       end
     end else if (ref_state == S_DATA) begin
       if (!sd) begin
-        next = S_DETECT;
+        next   = S_DETECT;
         relock = 1;
       end
     end else if (ref_acq_timer >= longint'(ctrl.acq_limit)) begin
-      next = S_FAIL;
-      fail = 1;
+      next  = S_FAIL;
+      fail  = 1;
       cause = 2;
     end else if (ref_state != S_DETECT && !sd) begin
-      next = S_DETECT;
+      next   = S_DETECT;
       relock = 1;
     end else if (done) begin
       next = ref_state + 1;
     end else if (ref_state != S_PHASE && timeout != 0 && ref_step_timer >= timeout) begin
-      next = S_FAIL;
-      fail = 1;
+      next  = S_FAIL;
+      fail  = 1;
       cause = 1;
     end
     enter = (next != ref_state) || (ctrl.enable && ctrl.restart);
@@ -246,8 +246,15 @@ module tb;
     if (cdr_ctrl_out !== expected_cdr || cmd !== expected_cmd) begin
       errors++;
       if (errors < 20)
-        $error("cycle %0d state %0d: cdr %h cmd %h, expected %h %h", cycle, ref_state,
-               cdr_ctrl_out, cmd, expected_cdr, expected_cmd);
+        $error(
+            "cycle %0d state %0d: cdr %h cmd %h, expected %h %h",
+            cycle,
+            ref_state,
+            cdr_ctrl_out,
+            cmd,
+            expected_cdr,
+            expected_cmd
+        );
     end
     if (int'(stat.state) !== ref_state || longint'(stat.step_timer) !== ref_step_timer ||
         longint'(stat.acq_timer) !== ref_acq_timer || int'(stat.fail_state) !== ref_fail_state ||
@@ -258,10 +265,24 @@ module tb;
       if (errors < 20)
         $error(
             "cycle %0d: state %0d step %0d acq %0d fail %0d/%0d/%0d event %0d relock %0d, expected %0d %0d %0d %0d/%0d/%0d %0d %0d",
-            cycle, stat.state, stat.step_timer, stat.acq_timer, stat.failed, stat.fail_state,
-            stat.fail_cause, stat.fail_event, stat.relock, ref_state, ref_step_timer,
-            ref_acq_timer, ref_state == S_FAIL, ref_fail_state, ref_fail_cause, ref_fail_event,
-            ref_relock);
+            cycle,
+            stat.state,
+            stat.step_timer,
+            stat.acq_timer,
+            stat.failed,
+            stat.fail_state,
+            stat.fail_cause,
+            stat.fail_event,
+            stat.relock,
+            ref_state,
+            ref_step_timer,
+            ref_acq_timer,
+            ref_state == S_FAIL,
+            ref_fail_state,
+            ref_fail_cause,
+            ref_fail_event,
+            ref_relock
+        );
     end
     visits[ref_state]++;
   endtask
@@ -304,7 +325,7 @@ module tb;
   endfunction
 
   function automatic void setup_timers(int unsigned limit, int unsigned step_timeout,
-                                  int unsigned phase_dwell);
+                                       int unsigned phase_dwell);
     ctrl.enable = 1'b1;
     ctrl.acq_limit = limit;
     for (int i = 0; i < NRX_SEQ_STEPS; i++) ctrl.timeout[i] = 16'(step_timeout);
@@ -366,8 +387,9 @@ module tb;
       tick();
     end
     fail_check(stat.state == NRX_SEQ_DATA, "startup: data mode not reached");
-    fail_check(cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast &&
-                   cdr_ctrl_out.integral_en, "startup: data mode drives the wrong modes");
+    fail_check(
+        cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
+        "startup: data mode drives the wrong modes");
     for (int i = 0; i < 100; i++) begin
       healthy_inputs(7);
       low_density = 1'($urandom_range(1));
@@ -398,8 +420,8 @@ module tb;
                      "frozen group %0d: its step lasted more than one edge", g));
       end
       fail_check(entered >= 0, $sformatf("frozen group %0d: its step was never entered", g));
-      fail_check(stat.state == NRX_SEQ_DATA, $sformatf(
-                 "frozen group %0d: data mode not reached", g));
+      fail_check(stat.state == NRX_SEQ_DATA, $sformatf("frozen group %0d: data mode not reached", g
+                 ));
     end
     adapt_freeze = '0;
 
@@ -414,8 +436,8 @@ module tb;
     events_before = fail_events;
     while (stat.state != NRX_SEQ_FAIL && cycle < start + 5000) tick();
     fail_check(cycle == start + 3001, $sformatf(
-               "late transmitter: failure %0d edges after the restart, expected 3001",
-               cycle - start));
+               "late transmitter: failure %0d edges after the restart, expected 3001", cycle - start
+               ));
     fail_check(stat.fail_cause == NRX_FAIL_LIMIT && stat.fail_state == NRX_SEQ_DETECT,
                "late transmitter: cause is not the limit in DETECT");
     repeat (500) tick();
@@ -466,8 +488,10 @@ module tb;
     healthy_inputs(3);
     agc_stat.signal_detect = 1'b0;
     tick();
-    fail_check(stat.state == NRX_SEQ_FAIL && stat.fail_cause == NRX_FAIL_LIMIT &&
-                   stat.fail_event && !stat.relock, "same edge: expiry must win over the loss");
+    fail_check(
+        stat.state == NRX_SEQ_FAIL && stat.fail_cause == NRX_FAIL_LIMIT &&
+                   stat.fail_event && !stat.relock,
+        "same edge: expiry must win over the loss");
 
     // A signal that returns on the failing edge leaves the failure at the next edge
     setup_timers(100, 0, 1000);
@@ -521,7 +545,8 @@ module tb;
       if ($urandom_range(40) == 0) adapt_freeze = 3'($urandom_range(7));
       if ($urandom_range(700) == 0) ctrl.restart = 1'b1;
       if ($urandom_range(3000) == 0) ctrl.enable = !ctrl.enable;
-      if ($urandom_range(20) == 0) cdr_ctrl_in = nrx_cdr_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
+      if ($urandom_range(20) == 0)
+        cdr_ctrl_in = nrx_cdr_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
       if ($urandom_range(50) == 0) random_table();
       manual_data_mode = 1'($urandom_range(1));
       low_density = 1'($urandom_range(1));
