@@ -162,9 +162,9 @@ below, decides the next state. "Acquiring" means the states ``DETECT`` to
 #. ``DATA``: ``DETECT`` (a relock) if ``sd`` is low, else stay.
 #. Acquiring, acquisition timer expired (``acq_timer >= acq_limit``):
    ``FAIL``, cause ``LIMIT``.
-#. Acquiring but ``DETECT``, ``sd`` low: ``DETECT`` (a relock).
+#. Acquiring in a state other than ``DETECT``, ``sd`` low: ``DETECT`` (a relock).
 #. Acquiring, the step's condition holds: the next state of the table.
-#. Acquiring but ``PHASE``, the step's timeout is not 0 and
+#. Acquiring in a state other than ``PHASE``, the step's timeout is not 0 and
    ``step_timer >= timeout[i]``: ``FAIL``, cause ``STEP``.
 #. Otherwise stay.
 
