@@ -119,10 +119,18 @@ module nrx_mon_snr
   logic                  done_q;
   logic [WordCountW-1:0] words_next;
 
+  // A word sum reaches the upper bits only as the carry of the low ones, so
+  // the upper bits take their increment in parallel and saturation needs
+  // only that carry and whether they are all ones.
   function automatic sum_t add_saturated(sum_t sum, logic [WordW-1:0] word);
-    logic [NRX_SNR_W:0] total;
-    total = {1'b0, sum} + (NRX_SNR_W + 1)'(word);
-    return total[NRX_SNR_W] ? '1 : total[NRX_SNR_W-1:0];
+    logic [            WordW:0] low_sum;
+    logic [NRX_SNR_W-WordW-1:0] upper;
+    low_sum = {1'b0, sum[WordW-1:0]} + {1'b0, word};
+    upper   = sum[NRX_SNR_W-1:WordW];
+    if (low_sum[WordW] && (&upper)) begin
+      return '1;
+    end
+    return {low_sum[WordW] ? upper + 1'b1 : upper, low_sum[WordW-1:0]};
   endfunction
 
   assign words_next = words_q + 1'b1;

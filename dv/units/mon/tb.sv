@@ -518,6 +518,8 @@ module tb;
   int flip_bits[$];  // stream bits of the next PCS word to invert
   int access_percent;
   logic [NRX_MON_COUNTERS-1:0][NRX_CNT_W-1:0] near;  // counts loaded by the saturation test
+  longint near_sum;  // sums loaded by the saturation test
+  longint near_error;
   int hist_read_percent;
   bit random_events;
 
@@ -896,6 +898,25 @@ module tb;
           "error power near the noise variance");
       run(20);
     end
+    // Saturation of both sums: they are loaded near 2^48 inside a window
+    ctrl.snr_start  = 1'b1;
+    ctrl.snr_window = 5'd6;
+    run(8);
+    near_sum = (64'd1 << NRX_SNR_W) - 1 - 64'($urandom_range(0, 1 << 20));
+    near_error = (64'd1 << NRX_SNR_W) - 1 - 64'($urandom_range(0, 100));
+    force u_dut.u_snr.signal_q = NRX_SNR_W'(near_sum);
+    force u_dut.u_snr.error_sum_q = NRX_SNR_W'(near_error);
+    @(posedge clk);
+    #0.1;
+    release u_dut.u_snr.signal_q;
+    release u_dut.u_snr.error_sum_q;
+    m_signal = near_sum;
+    m_error  = near_error;
+    while (!stat.snr_done) cycle(0);
+    expect_true(longint'(stat.signal_power) == SumMax && longint'(stat.error_power) == SumMax,
+                "both sums saturate at 2^48 - 1");
+    run(10);
+
     // A start during a window begins a new one
     ctrl.snr_start  = 1'b1;
     ctrl.snr_window = 5'd6;
