@@ -75,8 +75,10 @@ module nrx_adapt
   function automatic logic close_enough(logic signed [NRX_COEF_W-1:0] now,
                                         logic signed [NRX_COEF_W-1:0] reference, logic [3:0] limit);
     logic signed [NRX_COEF_W:0] move;
-    move = (NRX_COEF_W + 1)'(now) - (NRX_COEF_W + 1)'(reference);
-    return (move <= (NRX_COEF_W + 1)'(limit)) && (move >= -(NRX_COEF_W + 1)'(limit));
+    logic signed [NRX_COEF_W:0] bound;
+    move  = (NRX_COEF_W + 1)'(now) - (NRX_COEF_W + 1)'(reference);
+    bound = (NRX_COEF_W + 1)'($signed({1'b0, limit}));
+    return (move <= bound) && (move >= -bound);
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)

@@ -66,6 +66,9 @@ before edge 9 of the word, so r is L(d1) + ((A·L(d0) + 64) >>> 7) of that
 table. The seed for k = 0 is the last decision d(P-1) of the last valid word
 on ``dec_i`` since the datapath reset, and 0 if there was none, as in the DFE.
 
+The seed of word n is therefore taken before its own decisions, which update
+it at its edge 8.
+
 The x history is the word as the FFE takes it. A sample of a word whose
 ``x_i.valid`` was low, and every sample before the first valid word after a
 datapath reset, counts as 0, so its sign is 0. The x samples of slot k come
@@ -159,12 +162,17 @@ back is the loaded value plus at most one step, and the loaded values are the
 ones in use, an unfreeze never steps a coefficient.
 
 When ``run(g)`` is low before an edge F, the group is unloaded at F: no
-update is applied at F, ``owns_o[g]`` falls after F, every strobe of the
-group presented after F is low and a bank burst in progress ends without its
-swap. The accumulators keep their values while frozen and are not read again
+update is applied and nothing is loaded at F, ``owns_o[g]`` falls after F,
+every strobe of the group presented after F is low, a bank burst in progress
+ends without its swap, and the bank timer is 0 after F with no burst started
+at F. The accumulators keep their values while frozen and are not read again
 until the next load.
 
-A datapath reset (``dp_rst_ni`` low) holds every group frozen. So a datapath
+A datapath reset (``dp_rst_ni`` low) holds every group frozen. It also
+clears the valid bits of the engine's own pipeline (x words, decisions and
+the word at edges 8 and 9) and the seed. In the lane no valid word reaches
+the engine during a datapath reset or in the words just after it, so the
+rules above hold unchanged. So a datapath
 reset asserted after edge R drops ownership after R+1, and the load after its
 release happens four edges after ownership returns.
 
@@ -181,8 +189,8 @@ each edge.
 At B the engine copies the integer parts of all C(t) as they stood before B
 (an update applied at B is not in the copy). It then presents one write on
 ``bank_o`` after each edge B to B+M-1: after edge B+i it presents
-``write = 1``, ``tap`` = the adapted tap number i and ``value`` = its copied
-integer part. With the last write (after B+M-1) it also presents ``swap =
+``write = 1``, ``tap`` = the FFE tap index of adapted tap i (i below pre-1,
+i+2 from there on) and ``value`` = its copied integer part. With the last write (after B+M-1) it also presents ``swap =
 1``. The FFE therefore writes the adapted taps at edges B+1 to B+M and loads
 the active bank from the shadow bank at B+M, the last write included. The
 first word equalized with the new bank is the word whose edge 3 is B+M. The
@@ -216,15 +224,21 @@ Settle status
 
 ``stat_o.settled[g]`` tells the sequencer that group g has stopped moving.
 While the group is loaded, every applied update of the group counts. The
-settle window is ``2^ctrl_i.settle_window`` applied updates. At the load
+settle window is ``2^ctrl_i.settle_window`` applied updates. After the load
 edge the count is 0, the reference copy holds the loaded integer parts and
-``settled`` is 0. The edge after the update that completes a window (the
-count reaching the window length) sets ``settled`` if no integer part of the
-group (every adapted tap, A, or all four levels) differs from its reference
-copy by more than ``ctrl_i.settle_limit``, and clears it otherwise. At the
-same edge the reference copy takes the present integer parts and the count
-restarts at 0. ``settled`` is cleared whenever the group is unloaded. The
-window fields are read at the edge that closes the window.
+``settled`` is 0.
+
+An applied update at edge E closes the window when the count before E is
+``2^settle_window - 1`` or more (``settle_window`` read before E). The count
+then restarts at 0, and otherwise it adds one. The count is 16 bits and
+never wraps, because a window closes by 2^15 updates. At E+1 ``settled``
+is set if no integer part of the group (every adapted tap, A, or all four
+levels) held before E+1 differs from its reference copy by more than
+``ctrl_i.settle_limit`` (read before E+1), and cleared otherwise, and the
+reference copy takes those integer parts. The group cannot update at E+1,
+because its turns are three edges apart. ``settled`` and the count are
+cleared at every edge at which the group is unloaded, and a window that
+closed at E is dropped when the group is unloaded at E+1.
 
 Reset
 -----
@@ -435,17 +449,39 @@ Pipeline
 Verification
 ------------
 
-The unit testbench (``make test``, tests ``adapt_unit*`` in
-``dv/units/adapt/tests.list``) keeps its own reference of the engine written
-from this note, and compares ``bank_o``, ``levels_o``, ``owns_o`` and the
-whole status on every edge, at ``NRX_CFG_LR_P8``, ``NRX_CFG_LL_P8`` and
-P = 128. Its stimulus drives x, y, d, the table and the low-density input
-directly, with random freezes from both sources, random intervals and steps,
-invalid words and both resets. It also runs the engine in a closed loop with
-``nrx_ffe`` and ``nrx_levels`` on an ISI channel generated in the testbench
-and checks that the decisions become error-free. Directed cases cover an APB
-write refused on each group, an unfreeze with no coefficient step, the held
-taps never written and an APB swap on the engine's swap edge.
+The unit testbench (``dv/units/adapt``, tests ``adapt_unit_*``) keeps a
+reference model of this note, which records every input by the edge it sits
+before and computes the engine's state after each edge from those records.
+It compares ``bank_o``, ``levels_o``, ``owns_o`` and the whole status on
+every cycle in every run. The tests run at ``NRX_CFG_LR_P8``,
+``NRX_CFG_LL_P8`` and P = 128.
 
-The proof ``ffe_no_mix`` runs with the engine as the adaptation writer of
-the FFE (``make formal-ffe_no_mix``).
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - What they drive
+   * - ``adapt_unit_random*``
+     - random x, y, decisions, tables and active banks, low-density words,
+       freezes from both sources, steps, intervals and settle fields,
+       datapath resets and a port reset. The run fails unless every group
+       loaded and updated, bursts completed and were cut, every accumulator
+       saturated, ``settled`` rose and fell, and an update was held on a
+       low-density word.
+   * - ``adapt_unit_converge*``
+     - the engine in a closed loop with ``nrx_ffe``, ``nrx_levels`` and
+       ``nrx_dfe_la`` on PAM4 through an ISI channel made in the testbench
+       (1, 0.45, 0.2, 0.1 at 22 LSB, or 1, 0.45, 0.1 at 26 LSB for the
+       two-post-tap size, with 1 LSB of white noise). The lane first runs
+       frozen at the reset coefficients and must show symbol errors there.
+       Every group then adapts from the reset values, and the last 5,000
+       words must have no symbol error and an error rms below 3 LSB.
+   * - ``adapt_unit_directed*``
+     - the closed loop with an emulated register block: a write refused on
+       each group while it runs, a strobe that reaches the FFE while it is
+       owned and changes nothing, a register swap on the edge of the engine's
+       swap giving one swap, an unfreeze after software moved every adapted
+       tap, a level and the target by 25 to 40 LSB with no written value
+       more than 1 LSB from the software value, a level write accepted on the
+       edge at which ownership rises and then loaded, and the held taps
+       keeping their software values.

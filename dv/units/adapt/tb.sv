@@ -1,0 +1,1137 @@
+// Adaptation engine unit testbench: reference model of the engine, random, closed-loop and directed runs.
+`include "nrx_typedef.svh"
+
+module tb;
+  import nrx_pkg::*;
+
+`ifdef NRX_ADAPT_TB_P128
+  localparam nrx_cfg_t CFG = NRX_CFG_LR;
+`elsif NRX_ADAPT_TB_P128_LL
+  localparam nrx_cfg_t CFG = NRX_CFG_LL;
+`elsif NRX_ADAPT_TB_LL
+  localparam nrx_cfg_t CFG = NRX_CFG_LL_P8;
+`else
+  localparam nrx_cfg_t CFG = NRX_CFG_LR_P8;
+`endif
+
+  localparam int P = CFG.par;
+  localparam int Taps = CFG.taps;
+  localparam int Pre = CFG.pre_taps;
+  localparam int Post = Taps - 1 - Pre;
+  localparam int M = Taps - 2;
+  localparam int FracBits = 15;
+  localparam int Hist = 16;
+  localparam int Watchdog = 400000;
+  localparam int Ffe = 0;
+  localparam int Target = 1;
+  localparam int Lvl = 2;
+
+  `NRX_TYPEDEF_ALL(CFG)
+
+  // DESIGN AND LANE NEIGHBOURS
+  logic             clk = 1'b0;
+  logic             rst_n;
+  logic             dp_rst_n;
+  nrx_sample_word_t x_word;
+  nrx_eq_word_t     rand_y;
+  nrx_dec_word_t    rand_dec;
+  nrx_level_table_t rand_table;
+  logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] rand_active;
+  logic             low_density;
+  nrx_adapt_ctrl_t  ctrl;
+  logic [NRX_GROUPS-1:0] seq_freeze;
+  nrx_bank_req_t    bank_adapt;
+  nrx_levels_ctrl_t levels_adapt;
+  logic [NRX_GROUPS-1:0] owns;
+  nrx_adapt_stat_t  stat;
+
+  nrx_eq_word_t     y_in;
+  nrx_dec_word_t    dec_in;
+  nrx_level_table_t table_in;
+  logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_in;
+
+  nrx_eq_word_t     ffe_y;
+  nrx_ffe_stat_t    ffe_stat;
+  nrx_bank_req_t    bank_apb;
+  nrx_levels_ctrl_t levels_apb;
+  nrx_level_table_t level_table;
+  nrx_levels_stat_t levels_stat;
+  nrx_dec_word_t    dfe_dec;
+  nrx_dfe_ctrl_t    dfe_ctrl;
+
+  bit               closed_loop;
+
+  always #2 clk = !clk;
+
+  assign y_in      = closed_loop ? ffe_y : rand_y;
+  assign dec_in    = closed_loop ? dfe_dec : rand_dec;
+  assign table_in  = closed_loop ? level_table : rand_table;
+  assign active_in = closed_loop ? ffe_stat.active : rand_active;
+
+  nrx_adapt #(
+      .CFG       (CFG),
+      .x_word_t  (nrx_sample_word_t),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .dp_rst_ni    (dp_rst_n),
+      .x_i          (x_word),
+      .y_i          (y_in),
+      .dec_i        (dec_in),
+      .table_i      (table_in),
+      .low_density_i(low_density),
+      .active_i     (active_in),
+      .ctrl_i       (ctrl),
+      .seq_freeze_i (seq_freeze),
+      .bank_o       (bank_adapt),
+      .levels_o     (levels_adapt),
+      .owns_o       (owns),
+      .stat_o       (stat)
+  );
+
+  nrx_ffe #(
+      .CFG     (CFG),
+      .x_word_t(nrx_sample_word_t),
+      .y_word_t(nrx_eq_word_t)
+  ) u_ffe (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .dp_rst_ni   (dp_rst_n),
+      .x_i         (x_word),
+      .y_o         (ffe_y),
+      .bank_apb_i  (bank_apb),
+      .bank_adapt_i(bank_adapt),
+      .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .stat_o      (ffe_stat)
+  );
+
+  // Every FFE word against the bank that the requests built, as in the proof.
+  nrx_ffe_no_mix_check #(
+      .CFG(CFG)
+  ) u_no_mix (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .dp_rst_ni   (dp_rst_n),
+      .x_valid_i   (x_word.valid),
+      .x_sample_i  (x_word.sample),
+      .bank_apb_i  (bank_apb),
+      .bank_adapt_i(bank_adapt),
+      .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .y_valid_i   (ffe_y.valid),
+      .y_sample_i  (ffe_y.sample),
+      .stat_i      (ffe_stat)
+  );
+
+  nrx_levels u_levels (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .apb_i  (levels_apb),
+      .adapt_i(levels_adapt),
+      .table_o(level_table),
+      .stat_o (levels_stat)
+  );
+
+  nrx_dfe_la #(
+      .CFG       (CFG),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_dfe (
+      .clk_i  (clk),
+      .rst_ni (dp_rst_n),
+      .y_i    (ffe_y),
+      .table_i(level_table),
+      .ctrl_i (dfe_ctrl),
+      .dec_o  (dfe_dec)
+  );
+
+  // REFERENCE MODEL
+  // Written from the unit note. Every input is recorded by the edge it sits
+  // before, and the model computes the state after each edge from them.
+  typedef struct {
+    bit valid;
+    int sample[P];
+  } xword_t;
+
+  typedef struct {
+    bit valid;
+    int symbol[P];
+  } dword_t;
+
+  typedef struct {
+    int level[4];
+    int target;
+    int reference[4][4];
+  } table_t;
+
+  xword_t h_x[Hist];
+  int     h_y[Hist][P];
+  dword_t h_dec[Hist];
+  table_t h_table[Hist];
+  int     h_slot[Hist];
+  int     h_turn[Hist];
+  int     h_seed[Hist];
+
+  int     model_edge;  // number of the edge being modelled
+  int     slot_count;
+  int     turn_count;
+  int     seed;
+
+  // engine state after the last edge
+  bit     m_owns[3];
+  bit     m_loaded[3];
+  int     m_run_edges[3];
+  longint m_tap[Taps];
+  longint m_target;
+  longint m_level[4];
+  int     m_timer;
+  int     m_burst;  // index presented after the last edge, -1 for none
+  int     m_copy[M];
+  int     m_count[3];
+  bit     m_close[3];
+  bit     m_settled[3];
+  int     m_tap_ref[Taps];
+  int     m_level_ref[4];
+  int     m_target_ref;
+  bit     m_level_write[4];
+  int     m_level_value;
+  bit     m_target_write;
+  int     m_target_value;
+
+  // coverage
+  int     cov_load[3];
+  int     cov_apply[3];
+  int     cov_held_low_density;
+  int     cov_burst_start;
+  int     cov_burst_swap;
+  int     cov_burst_cut;
+  int     cov_tap_sat_high;
+  int     cov_tap_sat_low;
+  int     cov_level_sat;
+  int     cov_target_sat;
+  int     cov_settled_rise;
+  int     cov_settled_fall;
+  int     cov_slot0;
+
+  function automatic int at(int edge_number);
+    return ((edge_number % Hist) + Hist) % Hist;
+  endfunction
+
+  function automatic int sgn(longint value);
+    return (value > 0) ? 1 : ((value < 0) ? -1 : 0);
+  endfunction
+
+  function automatic longint floor_int(longint acc);
+    return acc >>> FracBits;
+  endfunction
+
+  function automatic longint saturate(longint value, int width);
+    longint top;
+    longint bottom;
+    top = (longint'(1) <<< (width - 1)) - 1;
+    bottom = -(longint'(1) <<< (width - 1));
+    if (value > top) return top;
+    if (value < bottom) return bottom;
+    return value;
+  endfunction
+
+  function automatic bit held_tap(int t);
+    return (t == Pre) || (t == Pre - 1);
+  endfunction
+
+  function automatic int adapted_tap(int i);
+    int count;
+    count = 0;
+    for (int t = 0; t < Taps; t++) begin
+      if (!held_tap(t)) begin
+        if (count == i) return t;
+        count++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int signed_field(logic [31:0] bits, int width);
+    return int'($signed(bits << (32 - width))) >>> (32 - width);
+  endfunction
+
+  task automatic model_reset();
+    for (int g = 0; g < 3; g++) begin
+      m_owns[g] = 0;
+      m_loaded[g] = 0;
+      m_run_edges[g] = 0;
+      m_count[g] = 0;
+      m_close[g] = 0;
+      m_settled[g] = 0;
+    end
+    for (int t = 0; t < Taps; t++) begin
+      m_tap[t] = 0;
+      m_tap_ref[t] = 0;
+    end
+    m_target = 0;
+    m_level[0] = -96 * 32768;
+    m_level[1] = -32 * 32768;
+    m_level[2] = 32 * 32768;
+    m_level[3] = 96 * 32768;
+    for (int m = 0; m < 4; m++) m_level_ref[m] = 0;
+    m_target_ref = 0;
+    m_timer = 0;
+    m_burst = -1;
+    for (int i = 0; i < M; i++) m_copy[i] = 0;
+    for (int m = 0; m < 4; m++) m_level_write[m] = 0;
+    m_level_value = 0;
+    m_target_write = 0;
+    m_target_value = 0;
+  endtask
+
+  // Records the inputs presented before edge E = model_edge and steps the model.
+  task automatic model_step();
+    int     e;
+    bit     run[3];
+    bit     load[3];
+    bit     apply[3];
+    bit     word_valid;
+    int     slot;
+    int     group;
+    int     d0;
+    int     d1;
+    int     error;
+    int     error_sign;
+    int     level_sign;
+    int     x_sign[Taps];
+    longint step[3];
+    bit     start;
+    int     interval;
+    longint tap_before[Taps];
+    bit     still[3];
+
+    e = model_edge;
+
+    // RECORD
+    h_x[at(e)].valid = x_word.valid;
+    for (int k = 0; k < P; k++) h_x[at(e)].sample[k] = int'($signed(x_word.sample[k]));
+    for (int k = 0; k < P; k++) h_y[at(e)][k] = int'($signed(y_in.sample[k]));
+    h_dec[at(e)].valid = dec_in.valid;
+    for (int k = 0; k < P; k++) h_dec[at(e)].symbol[k] = int'(dec_in.symbol[k]);
+    for (int m = 0; m < 4; m++) h_table[at(e)].level[m] = int'($signed(table_in.level[m]));
+    h_table[at(e)].target = int'($signed(table_in.target));
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        h_table[at(e)].reference[i][j] = int'($signed(table_in.reference[i][j]));
+      end
+    end
+
+    // slot and turn counters, held at 0 in the datapath reset
+    h_slot[at(e)] = dp_rst_n ? slot_count : 0;
+    h_turn[at(e)] = dp_rst_n ? turn_count : 0;
+    slot_count = dp_rst_n ? (slot_count + 1) % P : 0;
+    turn_count = dp_rst_n ? (turn_count + 1) % 3 : 0;
+
+    // seed for a decision word presented before this edge
+    h_seed[at(e)] = dp_rst_n ? seed : 0;
+    if (!dp_rst_n) begin
+      seed = 0;
+    end else if (dec_in.valid) begin
+      seed = int'(dec_in.symbol[P-1]);
+    end
+
+    model_edge++;
+
+    if (!rst_n) begin
+      model_reset();
+      return;
+    end
+
+    // WORD AT ITS EDGE 10
+    slot = h_slot[at(e - 6)];
+    group = h_turn[at(e - 6)];
+    word_valid = h_dec[at(e - 2)].valid;
+    d1 = h_dec[at(e - 2)].symbol[slot];
+    d0 = (slot == 0) ? h_seed[at(e - 2)] : h_dec[at(e - 2)].symbol[slot-1];
+    error = h_y[at(e - 4)][slot] - h_table[at(e - 1)].reference[d0][d1];
+    error_sign = sgn(error);
+    level_sign = sgn(h_table[at(e - 1)].level[d0]);
+    for (int t = 0; t < Taps; t++) begin
+      int index;
+      int value;
+      index = slot + Pre - t;
+      if (index < 0) begin
+        value = h_x[at(e - 8)].valid ? h_x[at(e - 8)].sample[P+index] : 0;
+      end else if (index >= P) begin
+        value = h_x[at(e - 6)].valid ? h_x[at(e - 6)].sample[index-P] : 0;
+      end else begin
+        value = h_x[at(e - 7)].valid ? h_x[at(e - 7)].sample[index] : 0;
+      end
+      x_sign[t] = sgn(value);
+    end
+
+    // RUN, LOAD AND UPDATE
+    for (int g = 0; g < 3; g++) begin
+      run[g] = dp_rst_n && !ctrl.freeze[g] && !seq_freeze[g];
+      step[g] = longint'(1) <<< (FracBits - int'(ctrl.step[g]));
+      m_run_edges[g] = run[g] ? m_run_edges[g] + 1 : 0;
+      load[g] = run[g] && !m_loaded[g] && (m_run_edges[g] == 5);
+      apply[g] = word_valid && !low_density && (group == g) && m_loaded[g] && run[g];
+      if (word_valid && low_density && group == g && m_loaded[g] && run[g]) cov_held_low_density++;
+      if (load[g]) cov_load[g]++;
+      if (apply[g]) cov_apply[g]++;
+    end
+    if (apply[Ffe] && slot == 0) cov_slot0++;
+
+    for (int t = 0; t < Taps; t++) tap_before[t] = m_tap[t];
+
+    for (int t = 0; t < Taps; t++) begin
+      if (!held_tap(t)) begin
+        if (load[Ffe]) begin
+          m_tap[t] = longint'($signed(active_in[t])) * 32768;
+        end else if (apply[Ffe]) begin
+          longint sum;
+          sum = m_tap[t] - longint'(error_sign * x_sign[t]) * step[Ffe];
+          m_tap[t] = saturate(sum, NRX_COEF_W + FracBits);
+          if (m_tap[t] != sum && sum > 0) cov_tap_sat_high++;
+          if (m_tap[t] != sum && sum < 0) cov_tap_sat_low++;
+        end
+      end
+    end
+
+    if ($test$plusargs("debug") && (apply[Target] || load[Target])) begin
+      $display("model edge %0d: slot %0d d0 %0d d1 %0d y %0d r %0d e %0d lsign %0d load %0d target %0d",
+               e, slot, d0, d1, h_y[at(e - 4)][slot], h_table[at(e - 1)].reference[d0][d1], error,
+               level_sign, load[Target], m_target);
+    end
+    if (load[Target]) begin
+      m_target = longint'(h_table[at(e)].target) * 32768;
+    end else if (apply[Target]) begin
+      longint sum;
+      sum = m_target + longint'(error_sign * level_sign) * step[Target];
+      m_target = saturate(sum, NRX_A_W + FracBits);
+      if (m_target != sum) cov_target_sat++;
+    end
+
+    if (load[Lvl]) begin
+      for (int m = 0; m < 4; m++) m_level[m] = longint'(h_table[at(e)].level[m]) * 32768;
+    end else if (apply[Lvl]) begin
+      longint sum;
+      sum = m_level[d1] + longint'(error_sign) * step[Lvl];
+      m_level[d1] = saturate(sum, NRX_LVL_W + FracBits);
+      if (m_level[d1] != sum) cov_level_sat++;
+    end
+
+    // LEVEL AND TARGET WRITES
+    for (int m = 0; m < 4; m++) m_level_write[m] = 0;
+    m_level_value = 0;
+    m_target_write = 0;
+    m_target_value = 0;
+    if (apply[Lvl]) begin
+      m_level_write[d1] = 1;
+      m_level_value = int'(floor_int(m_level[d1]));
+    end
+    if (apply[Target]) begin
+      m_target_write = 1;
+      m_target_value = int'(floor_int(m_target));
+    end
+
+    // BANK BURSTS
+    interval = (int'(ctrl.bank_interval) > M) ? int'(ctrl.bank_interval) : M;
+    start = m_loaded[Ffe] && run[Ffe] && (m_timer >= interval - 1);
+    if (!run[Ffe]) begin
+      if (m_burst >= 0) cov_burst_cut++;
+      m_burst = -1;
+    end else if (start) begin
+      if (m_burst >= 0 && m_burst != M - 1) $error("tb model: burst start inside a burst");
+      for (int i = 0; i < M; i++) m_copy[i] = int'(floor_int(tap_before[adapted_tap(i)]));
+      m_burst = 0;
+      cov_burst_start++;
+    end else if (m_burst >= 0) begin
+      m_burst = (m_burst == M - 1) ? -1 : m_burst + 1;
+    end
+    if (m_burst == M - 1) cov_burst_swap++;
+    if (!run[Ffe] || load[Ffe] || start) begin
+      m_timer = 0;
+    end else if (m_loaded[Ffe] && m_timer < 65535) begin
+      m_timer++;
+    end
+
+    // SETTLE WINDOWS
+    still[Ffe] = 1;
+    for (int t = 0; t < Taps; t++) begin
+      if (!held_tap(t)) begin
+        int move;
+        move = int'(floor_int(tap_before[t])) - m_tap_ref[t];
+        if (move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit)) still[Ffe] = 0;
+      end
+    end
+    begin
+      int move;
+      move = int'(floor_int(m_target)) - m_target_ref;
+      still[Target] = !(move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit));
+    end
+    still[Lvl] = 1;
+    for (int m = 0; m < 4; m++) begin
+      int move;
+      move = int'(floor_int(m_level[m])) - m_level_ref[m];
+      if (move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit)) still[Lvl] = 0;
+    end
+    for (int g = 0; g < 3; g++) begin
+      if (!run[g] || load[g]) begin
+        m_count[g] = 0;
+        m_close[g] = 0;
+        m_settled[g] = 0;
+        if (load[g]) begin
+          for (int t = 0; t < Taps; t++) begin
+            if (g == Ffe && !held_tap(t)) m_tap_ref[t] = int'(floor_int(m_tap[t]));
+          end
+          if (g == Target) m_target_ref = int'(floor_int(m_target));
+          if (g == Lvl) for (int m = 0; m < 4; m++) m_level_ref[m] = int'(floor_int(m_level[m]));
+        end
+      end else begin
+        if (m_close[g]) begin
+          if (still[g] && !m_settled[g]) cov_settled_rise++;
+          if (!still[g] && m_settled[g]) cov_settled_fall++;
+          m_settled[g] = still[g];
+          if (g == Ffe) begin
+            for (int t = 0; t < Taps; t++) begin
+              if (!held_tap(t)) m_tap_ref[t] = int'(floor_int(m_tap[t]));
+            end
+          end
+          if (g == Target) m_target_ref = int'(floor_int(m_target));
+          if (g == Lvl) for (int m = 0; m < 4; m++) m_level_ref[m] = int'(floor_int(m_level[m]));
+        end
+        m_close[g] = 0;
+        if (apply[g]) begin
+          if (m_count[g] >= (1 << int'(ctrl.settle_window)) - 1) begin
+            m_count[g] = 0;
+            m_close[g] = 1;
+          end else begin
+            m_count[g]++;
+          end
+        end
+      end
+    end
+
+    for (int g = 0; g < 3; g++) begin
+      m_owns[g] = run[g];
+      m_loaded[g] = run[g] && (m_loaded[g] || load[g]);
+    end
+  endtask
+
+  // CHECKS
+  int errors;
+  int cycle;
+  int checks;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors < 30) $error("tb adapt cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check_outputs();
+    checks++;
+    for (int g = 0; g < 3; g++) begin
+      if (owns[g] !== m_owns[g]) fail($sformatf("owns_o[%0d] is %b, expected %b", g, owns[g], m_owns[g]));
+      if (stat.running[g] !== m_owns[g]) fail($sformatf("running[%0d]", g));
+      if (stat.settled[g] !== m_settled[g]) begin
+        fail($sformatf("settled[%0d] is %b, expected %b", g, stat.settled[g], m_settled[g]));
+      end
+    end
+    for (int t = 0; t < NRX_MAX_TAPS; t++) begin
+      int want;
+      want = (t < Taps && !held_tap(t)) ? int'(floor_int(m_tap[t])) : 0;
+      if (signed_field(32'(stat.tap[t]), NRX_COEF_W) !== want) begin
+        fail($sformatf("tap %0d is %0d, expected %0d", t,
+                       signed_field(32'(stat.tap[t]), NRX_COEF_W), want));
+      end
+    end
+    for (int m = 0; m < 4; m++) begin
+      if (signed_field(32'(stat.level[m]), NRX_LVL_W) !== int'(floor_int(m_level[m]))) begin
+        fail($sformatf("level %0d is %0d, expected %0d", m, signed_field(32'(stat.level[m]),
+                                                                        NRX_LVL_W),
+                       floor_int(m_level[m])));
+      end
+    end
+    if (signed_field(32'(stat.target), NRX_A_W) !== int'(floor_int(m_target))) begin
+      fail($sformatf("target is %0d, expected %0d", signed_field(32'(stat.target), NRX_A_W),
+                     floor_int(m_target)));
+    end
+
+    // bank request
+    if (m_burst >= 0) begin
+      if (bank_adapt.write !== 1'b1) fail("bank write missing");
+      if (int'(bank_adapt.tap) !== adapted_tap(m_burst)) begin
+        fail($sformatf("bank tap %0d, expected %0d", bank_adapt.tap, adapted_tap(m_burst)));
+      end
+      if (signed_field(32'(bank_adapt.value), NRX_COEF_W) !== m_copy[m_burst]) begin
+        fail($sformatf("bank value %0d, expected %0d", signed_field(32'(bank_adapt.value),
+                                                                   NRX_COEF_W), m_copy[m_burst]));
+      end
+      if (bank_adapt.swap !== (m_burst == M - 1)) fail("bank swap");
+    end else if (bank_adapt !== '0) begin
+      fail("bank request without a burst");
+    end
+
+    // level and target writes
+    for (int m = 0; m < 4; m++) begin
+      if (levels_adapt.level_write[m] !== m_level_write[m]) fail($sformatf("level_write[%0d]", m));
+    end
+    if (signed_field(32'(levels_adapt.level_value), NRX_LVL_W) !== m_level_value) begin
+      fail($sformatf("level_value %0d, expected %0d", signed_field(32'(levels_adapt.level_value),
+                                                                  NRX_LVL_W), m_level_value));
+    end
+    if (levels_adapt.target_write !== m_target_write) fail("target_write");
+    if (signed_field(32'(levels_adapt.target_value), NRX_A_W) !== m_target_value) begin
+      fail($sformatf("target_value %0d, expected %0d",
+                     signed_field(32'(levels_adapt.target_value), NRX_A_W), m_target_value));
+    end
+  endtask
+
+  // STIMULUS HELPERS
+  int quiet;  // words left in which the lane keeps its valid bits low after a datapath reset
+
+  function automatic logic [NRX_X_W-1:0] random_sample();
+    if ($urandom_range(9) == 0) return '0;
+    return NRX_X_W'($urandom);
+  endfunction
+
+  function automatic logic [NRX_COEF_W-1:0] random_coef();
+    case ($urandom_range(7))
+      0: return 10'h1ff;
+      1: return 10'h200;
+      2: return 10'h1fe;
+      3: return 10'h201;
+      default: return NRX_COEF_W'($urandom);
+    endcase
+  endfunction
+
+  task automatic random_table();
+    for (int m = 0; m < 4; m++) begin
+      rand_table.level[m] = ($urandom_range(7) == 0) ? '0 : NRX_LVL_W'($urandom);
+    end
+    case ($urandom_range(5))
+      0: rand_table.target = nrx_target_t'(255);
+      1: rand_table.target = nrx_target_t'(-256);
+      default: rand_table.target = nrx_target_t'($urandom);
+    endcase
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        rand_table.reference[i][j] = NRX_THR_W'($urandom);
+      end
+    end
+  endtask
+
+  // Drives the inputs of one random cycle. The lane's valid bits are low in
+  // a datapath reset and for the words that follow it, as nrx_top gives them.
+  task automatic drive_random();
+    bit lane_on;
+    lane_on = dp_rst_n && (quiet == 0);
+    x_word.valid = lane_on && ($urandom_range(9) != 0);
+    for (int k = 0; k < P; k++) x_word.sample[k] = random_sample();
+    rand_y.valid = lane_on;
+    for (int k = 0; k < P; k++) begin
+      // small values make the error sign zero now and then
+      rand_y.sample[k] = ($urandom_range(3) == 0) ? rand_table.reference[0][0][7:0] :
+          NRX_Y_W'($urandom);
+    end
+    rand_dec.valid = lane_on && ($urandom_range(7) != 0);
+    for (int k = 0; k < P; k++) rand_dec.symbol[k] = NRX_SYM_W'($urandom);
+    rand_dec.flag = '0;
+    if ($urandom_range(4) == 0) random_table();
+    if ($urandom_range(19) == 0) begin
+      for (int t = 0; t < NRX_MAX_TAPS; t++) rand_active[t] = random_coef();
+    end
+    low_density = ($urandom_range(6) == 0);
+    for (int g = 0; g < 3; g++) begin
+      if ($urandom_range(59) == 0) ctrl.freeze[g] = !ctrl.freeze[g];
+      if ($urandom_range(89) == 0) seq_freeze[g] = !seq_freeze[g];
+      if ($urandom_range(299) == 0) ctrl.step[g] = 4'($urandom_range(15));
+      if ($urandom_range(899) == 0) ctrl.step[g] = 4'd0;
+    end
+    if ($urandom_range(199) == 0) ctrl.bank_interval = 16'($urandom_range(3 * M));
+    if ($urandom_range(199) == 0) ctrl.settle_window = 4'($urandom_range(4));
+    if ($urandom_range(199) == 0) ctrl.settle_limit = 4'($urandom_range(3));
+  endtask
+
+  // CLOSED LOOP
+  // PAM4 through a short ISI channel with white noise, made here.
+  // The low-latency proof size has two post-cursor taps, so its channel is shorter.
+  real    channel[4] = (Post >= 3) ? '{1.0, 0.45, 0.2, 0.1} : '{1.0, 0.45, 0.1, 0.0};
+  real    amplitude = (Post >= 3) ? 22.0 : 26.0;
+  real    noise_sigma = 1.0;
+  int     sent[$];  // symbols of every valid word driven, in order
+  int     line[4];  // last symbols on the line, newest first
+  int     symbol_errors;
+  int     symbols_compared;
+  bit     count_errors;
+  int     y_queue[$];  // equalized samples of every valid FFE word, in order
+  int     last_decision;
+  real    error_power;
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(1000000)) + 1.0) / 1000002.0;
+    u2 = real'($urandom_range(1000000)) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  task automatic drive_channel();
+    x_word.valid = dp_rst_n;
+    for (int k = 0; k < P; k++) begin
+      real value;
+      int  level;
+      level = $urandom_range(3);
+      for (int j = 3; j > 0; j--) line[j] = line[j-1];
+      line[0] = 2 * level - 3;
+      value = 0.0;
+      for (int j = 0; j < 4; j++) value += amplitude * channel[j] * real'(line[j]);
+      value += noise_sigma * gaussian();
+      value = (value < 0.0) ? -$floor(-value + 0.5) : $floor(value + 0.5);
+      if (value > 127.0) value = 127.0;
+      if (value < -128.0) value = -128.0;
+      x_word.sample[k] = NRX_X_W'(int'(value));
+      if (dp_rst_n) sent.push_back(level);
+    end
+    low_density = 1'b0;
+  endtask
+
+  // Decisions against the symbols sent, and the error against the target
+  // values of the decisions with the table in use.
+  task automatic compare_decisions();
+    if (ffe_y.valid === 1'b1) begin
+      for (int k = 0; k < P; k++) y_queue.push_back(int'($signed(ffe_y.sample[k])));
+    end
+    if (dfe_dec.valid === 1'b1) begin
+      for (int k = 0; k < P; k++) begin
+        int want;
+        int y;
+        int decision;
+        want = sent.pop_front();
+        y = y_queue.pop_front();
+        decision = int'(dfe_dec.symbol[k]);
+        if (count_errors) begin
+          symbols_compared++;
+          if (decision != want) symbol_errors++;
+          error_power += real'((y - int'($signed(level_table.reference[last_decision][decision]))) ** 2);
+        end
+        last_decision = decision;
+      end
+    end
+  endtask
+
+  // EMULATED REGISTER BLOCK
+  // An APB write completing at the next edge W is refused when the group owns
+  // its values before W, and otherwise strobes the unit after W.
+  nrx_bank_req_t    next_bank_apb;
+  nrx_levels_ctrl_t next_levels_apb;
+  int               refused[3];
+
+  function automatic bit apb_write_tap(int t, int value);
+    if (owns[NRX_GROUP_FFE]) begin
+      refused[Ffe]++;
+      return 0;
+    end
+    next_bank_apb.write = 1'b1;
+    next_bank_apb.tap   = 5'(t);
+    next_bank_apb.value = NRX_COEF_W'(value);
+    return 1;
+  endfunction
+
+  function automatic void apb_swap();
+    next_bank_apb.swap = 1'b1;
+  endfunction
+
+  function automatic bit apb_write_level(int m, int value);
+    if (owns[NRX_GROUP_LEVELS]) begin
+      refused[Lvl]++;
+      return 0;
+    end
+    next_levels_apb.level_write[m] = 1'b1;
+    next_levels_apb.level_value = NRX_LVL_W'(value);
+    return 1;
+  endfunction
+
+  function automatic bit apb_write_target(int value);
+    if (owns[NRX_GROUP_TARGET]) begin
+      refused[Target]++;
+      return 0;
+    end
+    next_levels_apb.target_write = 1'b1;
+    next_levels_apb.target_value = NRX_A_W'(value);
+    return 1;
+  endfunction
+
+  // One cycle: model the coming edge from the inputs as driven, then check
+  // the design after it and drive the defaults of the next cycle. Callers
+  // change inputs between two calls, before the edge they act on.
+  bit join_swap;
+  int joined;
+
+  task automatic tick(bit random_inputs);
+    model_step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > Watchdog) begin
+      $error("tb adapt: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+    check_outputs();
+    if (closed_loop) compare_decisions();
+    bank_apb = next_bank_apb;
+    levels_apb = next_levels_apb;
+    next_bank_apb = '0;
+    next_levels_apb = '0;
+    if (join_swap && bank_adapt.swap === 1'b1) begin
+      bank_apb.swap = 1'b1;
+      join_swap = 1'b0;
+      joined++;
+    end
+    if (quiet > 0 && dp_rst_n) quiet--;
+    if (random_inputs) drive_random();
+    else drive_channel();
+    // let the input muxes settle before the model reads them
+    #1;
+  endtask
+
+  task automatic wait_cycles(int count, bit random_inputs);
+    repeat (count) tick(random_inputs);
+  endtask
+
+  task automatic port_reset(bit random_inputs);
+    rst_n = 1'b0;
+    dp_rst_n = 1'b0;
+    quiet = 12;
+    wait_cycles(3, random_inputs);
+    rst_n = 1'b1;
+    wait_cycles(1, random_inputs);
+    dp_rst_n = 1'b1;
+  endtask
+
+  // RANDOM RUN
+  task automatic run_random(int cycles);
+    int dp_reset_left;
+    dp_reset_left = 0;
+    for (int c = 0; c < cycles; c++) begin
+      if (c == cycles / 2) begin
+        port_reset(1'b1);
+      end
+      if (dp_reset_left > 0) begin
+        dp_reset_left--;
+        if (dp_reset_left == 0) dp_rst_n = 1'b1;
+      end else if ($urandom_range(1999) == 0) begin
+        dp_rst_n = 1'b0;
+        dp_reset_left = $urandom_range(2, 5);
+        quiet = 12;
+      end
+      tick(1'b1);
+    end
+    for (int g = 0; g < 3; g++) begin
+      if (cov_load[g] < 3) fail($sformatf("group %0d loaded only %0d times", g, cov_load[g]));
+      if (cov_apply[g] < 100) fail($sformatf("group %0d applied only %0d updates", g, cov_apply[g]));
+    end
+    if (cov_held_low_density == 0) fail("no update held on a low-density word");
+    if (cov_burst_swap < 3) fail("fewer than three complete bursts");
+    if (cov_burst_cut == 0) fail("no burst cut by a freeze");
+    if (cov_tap_sat_high == 0 || cov_tap_sat_low == 0) fail("tap saturation not reached");
+    if (cov_level_sat == 0) fail("level saturation not reached");
+    if (cov_target_sat == 0) fail("target saturation not reached");
+    if (cov_settled_rise == 0 || cov_settled_fall == 0) fail("settled never rose and fell");
+    if (cov_slot0 == 0) fail("slot 0 never adapted the taps");
+    $display("tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
+             cov_load[0], cov_load[1], cov_load[2], cov_apply[0], cov_apply[1], cov_apply[2],
+             cov_burst_start, cov_burst_swap, cov_burst_cut);
+    $display("tb adapt random: saturation tap %0d/%0d level %0d target %0d, settled %0d up %0d down, %0d held",
+             cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
+             cov_settled_fall, cov_held_low_density);
+  endtask
+
+  // CONVERGENCE RUN
+  // The lane first runs frozen at the reset coefficients, which leave this
+  // channel with symbol errors, and then adapts every group from them.
+  task automatic run_converge(int words, int settle_words);
+    int  frozen_errors;
+    real rms;
+
+    count_errors = 1'b1;
+    wait_cycles(settle_words, 1'b0);
+    count_errors = 1'b0;
+    frozen_errors = symbol_errors;
+    $display("tb adapt converge: %0d symbol errors in %0d symbols at the reset coefficients, error rms %0.2f LSB",
+             frozen_errors, symbols_compared, $sqrt(error_power / real'(symbols_compared)));
+    if (frozen_errors == 0) fail("the channel needs no adaptation");
+    symbol_errors = 0;
+    symbols_compared = 0;
+    error_power = 0.0;
+
+    ctrl.step = {4'd4, 4'd4, 4'd4};
+    ctrl.bank_interval = 16'd32;
+    ctrl.freeze = '0;
+    if ($test$plusargs("trace")) begin
+      for (int w = 0; w < words; w += 1000) begin
+        count_errors = 1'b1;
+        symbol_errors = 0;
+        symbols_compared = 0;
+        error_power = 0.0;
+        wait_cycles(1000, 1'b0);
+        $display("trace %0d: ser %0d rms %0.2f a %0d levels %0d %0d %0d %0d taps %0d %0d %0d %0d", w,
+                 symbol_errors, $sqrt(error_power / real'(symbols_compared)),
+                 signed_field(32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W),
+                 signed_field(32'(stat.level[1]), NRX_LVL_W), signed_field(32'(stat.level[2]), NRX_LVL_W),
+                 signed_field(32'(stat.level[3]), NRX_LVL_W), signed_field(32'(stat.tap[2]), NRX_COEF_W),
+                 signed_field(32'(stat.tap[3]), NRX_COEF_W), signed_field(32'(stat.tap[4]), NRX_COEF_W),
+                 signed_field(32'(stat.tap[5]), NRX_COEF_W));
+      end
+      count_errors = 1'b0;
+    end
+    wait_cycles(words * 3 / 4, 1'b0);
+    ctrl.step = {4'd6, 4'd7, 4'd7};
+    wait_cycles(words / 4 - settle_words, 1'b0);
+    count_errors = 1'b1;
+    wait_cycles(settle_words, 1'b0);
+    count_errors = 1'b0;
+    rms = $sqrt(error_power / real'(symbols_compared));
+    $display("tb adapt converge: a = %0d/128, levels %0d %0d %0d %0d",
+             signed_field(32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W),
+             signed_field(32'(stat.level[1]), NRX_LVL_W), signed_field(32'(stat.level[2]), NRX_LVL_W),
+             signed_field(32'(stat.level[3]), NRX_LVL_W));
+    for (int t = 0; t < Taps; t++) begin
+      $display("tb adapt converge: tap %0d = %0d", t, signed_field(32'(ffe_stat.active[t]), NRX_COEF_W));
+    end
+    $display("tb adapt converge: %0d symbol errors in %0d symbols, error rms %0.2f LSB",
+             symbol_errors, symbols_compared, rms);
+    if (symbols_compared < settle_words * P / 2) fail("too few symbols compared");
+    if (symbol_errors != 0) fail($sformatf("%0d symbol errors after convergence", symbol_errors));
+    // three times the channel noise, a small fraction of the 44 LSB level spacing
+    if (rms > 3.0 * noise_sigma) fail($sformatf("error rms %0.2f LSB after convergence", rms));
+  endtask
+
+  // DIRECTED CASES
+  task automatic run_directed();
+    int wanted[NRX_MAX_TAPS];
+    int written;
+    int seen_swaps;
+    int same_edge;
+    int held_main;
+    int held_pre;
+    int level_before;
+    int target_before;
+    int edge_level;
+    bit ok;
+
+    // held taps get values of their own while everything is frozen
+    held_main = 250;
+    held_pre = -9;
+    ok = apb_write_tap(Pre, held_main);
+    wait_cycles(1, 1'b0);
+    ok = apb_write_tap(Pre - 1, held_pre);
+    wait_cycles(1, 1'b0);
+    apb_swap();
+    wait_cycles(4, 1'b0);
+    if (int'($signed(ffe_stat.active[Pre])) != held_main) fail("main cursor write not taken");
+
+    // run every group so the accumulators move away from the bank and table
+    ctrl.step = {4'd3, 4'd3, 4'd3};
+    ctrl.bank_interval = 16'(M);
+    ctrl.freeze = '0;
+    wait_cycles(3000, 1'b0);
+
+    // OWNERSHIP: every group refuses register writes while it runs
+    for (int g = 0; g < 3; g++) refused[g] = 0;
+    ok = apb_write_tap(Pre + 1, 99);
+    if (ok) fail("tap write accepted while the FFE group runs");
+    ok = apb_write_level(1, 77);
+    if (ok) fail("level write accepted while the level group runs");
+    ok = apb_write_target(111);
+    if (ok) fail("target write accepted while the target group runs");
+    // the FFE ignores a strobe that reaches it while owned
+    next_bank_apb.write = 1'b1;
+    next_bank_apb.tap = 5'(Pre);
+    next_bank_apb.value = 10'h155;
+    wait_cycles(3, 1'b0);
+    if (int'($signed(ffe_stat.shadow[Pre])) != held_main) fail("owned shadow bank took a register write");
+    for (int g = 0; g < 3; g++) begin
+      if (refused[g] != 1) fail($sformatf("group %0d refused %0d writes", g, refused[g]));
+    end
+
+    // SAME-EDGE SWAP: a register swap on the edge of the engine's swap
+    join_swap = 1'b1;
+    joined = 0;
+    for (int c = 0; c < 4 * M + 8 && joined == 0; c++) tick(1'b0);
+    if (joined == 0) fail("no engine swap seen for the shared-edge case");
+    tick(1'b0);
+    if (ffe_stat.swapped !== 1'b1) fail("no swap on the shared edge");
+    if (ffe_stat.active[Taps-1:0] !== ffe_stat.shadow[Taps-1:0]) begin
+      fail("active bank differs from the shadow bank after the shared swap");
+    end
+    tick(1'b0);
+    if (ffe_stat.swapped !== 1'b0) fail("second swap pulse after the shared edge");
+    same_edge = joined;
+
+    // UNFREEZE WITH NO STEP
+    ctrl.freeze = '1;
+    wait_cycles(3, 1'b0);
+    // software sets values well away from the frozen accumulators
+    for (int i = 0; i < M; i++) begin
+      int t;
+      t = adapted_tap(i);
+      wanted[t] = int'($signed(stat.tap[t])) + ((i % 2 == 0) ? 40 : -40);
+      if (wanted[t] > 511) wanted[t] -= 80;
+      if (wanted[t] < -512) wanted[t] += 80;
+      ok = apb_write_tap(t, wanted[t]);
+      if (!ok) fail("tap write refused while frozen");
+      wait_cycles(1, 1'b0);
+    end
+    apb_swap();
+    level_before = int'($signed(stat.level[2])) + 30;
+    if (level_before > 127) level_before -= 60;
+    ok = apb_write_level(2, level_before);
+    wait_cycles(1, 1'b0);
+    target_before = int'($signed(stat.target)) - 25;
+    ok = apb_write_target(target_before);
+    wait_cycles(1, 1'b0);
+    ctrl.step = {4'd12, 4'd12, 4'd12};
+    ctrl.bank_interval = 16'(M);
+    // unfreeze with a register write completing on the edge ownership rises
+    ctrl.freeze = '0;
+    edge_level = int'($signed(levels_stat.level[1])) + 3;
+    ok = apb_write_level(1, edge_level);
+    if (!ok) fail("level write on the ownership edge refused");
+    written = 0;
+    for (int c = 0; c < 400; c++) begin
+      tick(1'b0);
+      if (c == 6) begin
+        int value;
+        value = int'($signed(stat.level[1]));
+        if (value - edge_level > 1 || edge_level - value > 1) begin
+          fail($sformatf("level 1 loaded as %0d, written %0d on the ownership edge", value,
+                         edge_level));
+        end
+      end
+      if (bank_adapt.write === 1'b1) begin
+        int t;
+        int value;
+        t = int'(bank_adapt.tap);
+        value = int'($signed(bank_adapt.value));
+        if (value - wanted[t] > 1 || wanted[t] - value > 1) begin
+          fail($sformatf("tap %0d stepped from %0d to %0d on unfreeze", t, wanted[t], value));
+        end
+        written++;
+      end
+      if (levels_adapt.level_write[2] === 1'b1) begin
+        int value;
+        value = int'($signed(levels_adapt.level_value));
+        if (value - level_before > 1 || level_before - value > 1) begin
+          fail($sformatf("level 2 stepped from %0d to %0d on unfreeze", level_before, value));
+        end
+      end
+      if (levels_adapt.target_write === 1'b1) begin
+        int value;
+        value = int'($signed(levels_adapt.target_value));
+        if (value - target_before > 1 || target_before - value > 1) begin
+          fail($sformatf("target stepped from %0d to %0d on unfreeze", target_before, value));
+        end
+      end
+    end
+    if (written < M) fail("no complete burst after the unfreeze");
+
+    // HELD TAPS: the engine never wrote them
+    if (int'($signed(ffe_stat.shadow[Pre])) != held_main || int'($signed(ffe_stat.active[Pre])) != held_main) begin
+      fail("main cursor changed while the engine ran");
+    end
+    if (int'($signed(ffe_stat.shadow[Pre-1])) != held_pre || int'($signed(ffe_stat.active[Pre-1])) != held_pre) begin
+      fail("first pre-cursor tap changed while the engine ran");
+    end
+    $display("tb adapt directed: refused %0d/%0d/%0d, shared swap %0d, %0d writes after unfreeze",
+             refused[0], refused[1], refused[2], same_edge, written);
+  endtask
+
+  // MAIN
+  initial begin
+    string mode;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    closed_loop = (mode != "random");
+    errors = 0;
+    cycle = 0;
+    checks = 0;
+    model_edge = 0;
+    slot_count = 0;
+    turn_count = 0;
+    seed = 0;
+    quiet = 0;
+    symbol_errors = 0;
+    symbols_compared = 0;
+    count_errors = 0;
+    last_decision = 0;
+    error_power = 0.0;
+    for (int j = 0; j < 4; j++) line[j] = 0;
+    for (int g = 0; g < 3; g++) begin
+      cov_load[g] = 0;
+      cov_apply[g] = 0;
+      refused[g] = 0;
+    end
+    for (int e = 0; e < Hist; e++) begin
+      h_x[e].valid = 0;
+      h_dec[e].valid = 0;
+      h_slot[e] = 0;
+      h_turn[e] = 0;
+      h_seed[e] = 0;
+      for (int k = 0; k < P; k++) begin
+        h_x[e].sample[k] = 0;
+        h_y[e][k] = 0;
+        h_dec[e].symbol[k] = 0;
+      end
+      for (int i = 0; i < 4; i++) begin
+        h_table[e].level[i] = 0;
+        for (int j = 0; j < 4; j++) h_table[e].reference[i][j] = 0;
+      end
+      h_table[e].target = 0;
+    end
+    model_reset();
+
+    rst_n = 1'b0;
+    dp_rst_n = 1'b0;
+    x_word = '0;
+    rand_y = '0;
+    rand_dec = '0;
+    rand_table = '0;
+    rand_active = '0;
+    low_density = 1'b0;
+    ctrl = '0;
+    ctrl.freeze = '1;
+    ctrl.step = {4'd8, 4'd8, 4'd8};
+    ctrl.bank_interval = 16'd8;
+    ctrl.settle_window = 4'd2;
+    ctrl.settle_limit = 4'd1;
+    seq_freeze = '0;
+    join_swap = 1'b0;
+    joined = 0;
+    bank_apb = '0;
+    levels_apb = '0;
+    next_bank_apb = '0;
+    next_levels_apb = '0;
+    dfe_ctrl = '0;
+    random_table();
+
+    port_reset(!closed_loop);
+    if (mode == "random") begin
+      run_random(60000);
+    end else if (mode == "converge") begin
+      wait_cycles(20, 1'b0);
+      run_converge(80000, 5000);
+    end else if (mode == "directed") begin
+      wait_cycles(20, 1'b0);
+      run_directed();
+    end else begin
+      fail($sformatf("unknown mode %s", mode));
+    end
+
+    $display("tb adapt %s: P=%0d taps=%0d, %0d cycles, %0d checks, %0d errors", mode, P, Taps, cycle,
+             checks, errors);
+    if (errors != 0) begin
+      $error("tb adapt: FAILED");
+    end else begin
+      $display("tb adapt: PASSED");
+    end
+    $finish;
+  end
+
+endmodule
