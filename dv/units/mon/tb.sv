@@ -847,6 +847,29 @@ module tb;
       access.hist_addr = 8'(b);
     end
     cycle(0);
+
+    // Saturation of a bin. With a = 0 and no noise every sample of level 2
+    // lands in bin 166 (y = 24), which shares macro row 83 with bin 167.
+    ctrl.hist_enable = 1'b0;
+    run(6);
+    level_table    = build_table(-72, -24, 24, 72, 0);
+    noise_sigma    = 0.0;
+    ctrl.hist_slot = 7'd3;
+    force u_dut.u_hist.u_ram.g_macro.u_macro.memory_q[83] = {
+      16'h0, NRX_HIST_W'(m_bins[167]), NRX_HIST_W'(BinMax - 3)
+    };
+    @(posedge clk);
+    #0.1;
+    release u_dut.u_hist.u_ram.g_macro.u_macro.memory_q[83];
+    m_bins[166] = BinMax - 3;
+    cycle(0);
+    ctrl.hist_enable = 1'b1;
+    run(200);
+    cycle(0);
+    access.hist_read = 1'b1;
+    access.hist_addr = 8'd166;
+    cycle(0);
+    expect_true(longint'(stat.hist_data) == BinMax, "bin 166 saturates");
     $display("histogram: %0d samples counted, %0d skipped, %0d bin reads", stat_samples,
              stat_skipped, stat_bin_reads);
     expect_true(stat_skipped > 20 && stat_samples > 1000, "histogram traffic and skips seen");
