@@ -3,10 +3,12 @@ nrx_cdr
 
 The clock recovery turns the equalized samples y and the tentative decisions d
 of every word into the 6-bit interpolator code. A Mueller-Muller detector,
-referenced to the 1+aD target, is summed over all P slots of a word. A
-proportional path and an integral path feed a phase accumulator and a
-saturating frequency accumulator. The code is the integer part of the phase
-accumulator modulo 64, and a carry or borrow out of the code is a wrap. The
+referenced to the 1+aD target and scaled by a gain trim, is summed over all P
+slots of a word. A proportional path and an integral path feed a phase
+accumulator and a saturating frequency accumulator, and a direct term, which
+is not accumulated, is added to the phase accumulator on its way to the code.
+The code is the integer part of that sum modulo 64, and a change of the code
+across the boundary between 63 and 0 is a wrap. The
 code conventions, the slip rule and the loop bound are those of the
 architecture notes (Clock recovery and slips). This page gives the
 bit-accurate behaviour.
@@ -77,17 +79,19 @@ Edges are counted from the edge that registers the ADC word (edge 1).
        edge 6, the edge at which the DFE samples the speculative thresholds of
        the same word)
    * - 7
-     - y, its valid bit and the reference table delayed again, slot weights
-       formed from y alone
+     - y and its valid bit delayed again, the reference table delayed again
+       (for the slicer errors) and scaled by the gain trim (for the detector),
+       slot weights formed from y alone
    * - 8
      - detector sum of each group of G slots (G = 16, or P when P < 16) as a
        sum row and a carry row, slicer-error flags, transition count, word
        valid bit, the word's last y, reference value and decision
    * - 9
-     - detector sum, gating, proportional and integral terms, per-word count
-       of slicer-error flags
+     - detector sum, gating, proportional, direct and integral terms,
+       per-word count of slicer-error flags
    * - 10
-     - phase accumulator, code, wrap event, frequency accumulator, search state
+     - phase accumulator, code and the direct term it holds, wrap event,
+       frequency accumulator, search state
 
 The loop therefore takes 9 edges from the ADC input register to the code
 register. With the front-end delay D the first ADC word sampled with a
@@ -98,18 +102,23 @@ interpolator.
 Detector
 --------
 
-For slot k of a word, with r(k) the reference of the decision pair,
+For slot k of a word, with r(k) the reference of the decision pair and q(k)
+the same reference scaled by the gain trim,
 
 .. code-block:: text
 
    r(k) = reference[d(k-1)][d(k)]           10 bits signed, from the word's own table
-   e(k) = y(k) * r(k-1) - y(k-1) * r(k)     y 8 bits signed, products 18 bits, e 19 bits
-   S    = sum of e(k) over k = 0 .. P-1     19 + log2(P) bits, exact
+   q(k) = r(k) * (16 + gain_trim)           15 bits signed, gain_trim 4 bits unsigned
+   e(k) = y(k) * q(k-1) - y(k-1) * q(k)     y 8 bits signed, products 22 bits, e 23 bits
+   S    = sum of e(k) over k = 0 .. P-1     23 + log2(P) bits, exact
+
+S is therefore exactly (16 + gain_trim) times the unscaled Mueller-Muller sum.
 
 Slot 0 uses the last y and the last reference value of the previous word, so
 r(-1) comes from the previous word's table. The decision d(-1) in r(0) is the
 last decision of the previous valid word, and 0 after a datapath reset, as in
-the DFE. When the previous word was not valid, e(0) is 0 and slot 0 counts no
+the DFE. q(-1) was scaled with the trim that scaled the previous word's table.
+When the previous word was not valid, e(0) is 0 and slot 0 counts no
 transition. With
 this sign e is positive when the sampling instant is early, and a positive S
 raises the code, which moves the sampling instant later. All sums are exact
@@ -127,52 +136,64 @@ valid. The detector output of a word is
 Loop filter
 -----------
 
-Both accumulators hold code steps with F = 16 fraction bits. The
-proportional shift is an arithmetic right shift (floor). The integral term
-rounds half up, which for ki = 0 is Sg itself.
+Both accumulators hold code steps with F = 16 fraction bits. Every gain is
+(16 + gain_trim) x 2^-(shift + 4), where the factor 16 + gain_trim is already
+in S. The proportional and direct terms are arithmetic right shifts (floor),
+and the integral term rounds half up.
 
 .. code-block:: text
 
-   kp, ki    = fast ? (kp_fast, ki_fast) : (kp_slow, ki_slow)
-   PROP_MAX  = 4 * 2^16 - FREQ_MAX = 101083
-   FREQ_MAX  = floor(2.4576 * 2^16) = 161061
-   prop      = clamp(Sg >>> kp, -PROP_MAX, +PROP_MAX)
-   integ     = (integral_en and not search) ? round(Sg, ki) : 0
-   round     = (Sg + 2^(ki-1)) >>> ki       ki >= 1
-             = Sg                           ki = 0
+   kp, ki, lead = fast ? (kp_fast, ki_fast, lead_fast) : (kp_slow, ki_slow, lead_slow)
+   PROP_MAX     = DIRECT_MAX = 2^15 = 32768              half a step
+   FREQ_MAX     = floor(2.4576 * 2^16) = 161061
+   prop         = clamp(Sg >>> (kp + 4), -PROP_MAX, +PROP_MAX)
+   direct       = (lead = 0) ? 0 : clamp(Sg >>> (kp + 4 - lead), -DIRECT_MAX, +DIRECT_MAX)
+   integ        = (integral_en and not search) ? (Sg + 2^(ki+3)) >>> (ki + 4) : 0
 
 FREQ_MAX is the code equivalent of 300 ppm (128 UI x 300e-6 x 64 steps =
-2.4576 steps a word). Because the proportional term is clamped to
-4 - FREQ_MAX steps, the sum of the proportional term and any frequency value
-lies within plus or minus 4 steps, and the integer part of the phase
-accumulator can change by at most 4 a word. We clamp before the sum rather
-than after it so that edge 10 holds a single three-input add.
+2.4576 steps a word). The direct term is 2^lead times the proportional term
+before the clamps, so lead sets the ratio of the two. With gain_trim and
+lead at 0 the loop is the plain proportional-integral loop with power-of-two
+gains.
 
-The integral term accumulates, so a floor there would add half an LSB a
-word less to f on average. The loop would then settle with f about
-2^(ki-kp-1) LSB low (0.48 ppm at the slow setting), and the phase would
-drift by that bias while the detector is gated on low-density words. We keep
-the floor on the proportional term because it does not accumulate. Its bias
-of half an LSB is taken up by f, which settles half an LSB high, and that
-drifts the phase by only 2^-17 steps a word while the detector is gated.
-Rounding it would also put an add ahead of the clamp at edge 9.
+The code is taken from the phase accumulator plus the direct term of the
+last word, and only the phase accumulator integrates. Between two edges the
+code therefore moves by prop + f + direct - (the previous direct), at most
+32768 + 161061 + 2 x 32768 = 259365 < 4 x 2^16, so the integer part changes
+by at most 4 a word. We clamp every term before the sums so that edge 10
+holds only adds.
 
-At edge 10, with θ the 22-bit unsigned phase accumulator (code in bits 21:16)
-and f the signed frequency accumulator:
+The integral term accumulates, so a floor there would leave a bias of half an
+LSB a word in f and drift the phase while the detector is gated. The
+proportional and direct terms do not accumulate in f, and their floor bias is
+taken up by f, which settles half an LSB high.
+
+At edge 10, with θ the 22-bit unsigned phase accumulator, f the signed
+frequency accumulator, h the direct term held in the code (0 after reset),
+and the code the current value of ``code_o``:
 
 .. code-block:: text
 
    manual:   step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
-             inc  = step * 2^16
-   else:     inc  = prop + f
-   sum       = θ + inc                     exact, 24 bits signed
-   θ'        = sum mod 2^22
-   carry     = sum >= 2^22                 wrap with repeat_dir = 1
-   borrow    = sum < 0                     wrap with repeat_dir = 0
+             a    = step * 2^16,  b = h,  h' = 0
+   else:     a    = prop,         b = f,  h' = direct
+   θ'        = (θ + a + b) mod 2^22
+   code'     = bits 21:16 of ((θ + a + b + h') mod 2^22)
    f'        = clamp(f + integ, -FREQ_MAX, +FREQ_MAX)
 
-In manual mode the fraction of θ is kept, so the code reaches ``manual_code``
-exactly, taking the shorter way round (a distance of 32 goes down). The frequency accumulator holds in manual mode.
+In manual mode the direct term held in the code moves into θ, so the code
+steps by exactly ``step`` and reaches ``manual_code`` taking the shorter way
+round (a distance of 32 goes down). The fraction of θ + h is kept. The
+frequency accumulator holds in manual mode.
+
+A wrap is flagged on the edge that loads code' when the code crosses the
+boundary between 63 and 0, found from the old and the new code:
+
+.. code-block:: text
+
+   u         = (code' - code) mod 64
+   carry     = 1 <= u <= 4 and code' < code       wrap with repeat_dir = 1
+   borrow    = 60 <= u <= 63 and code' > code     wrap with repeat_dir = 0
 
 Precedence for the frequency accumulator at edge 10, highest first:
 
@@ -218,12 +239,14 @@ magnitude is compared with ``lock_error`` as an unsigned 8-bit value.
 Datapath reset and reset
 ------------------------
 
-``rst_ni`` clears θ, f, the code, the wrap event, the search state and every
-valid bit. While ``dp_rst_ni`` is low the pipeline valid bits, the previous-word
-valid bit and decision, the wrap event and the search state are cleared, and θ, f and the code hold, so the
-code does not step and no wrap is flagged. After ``dp_rst_ni`` rises the first
-words are not valid, so the accumulator adds the frequency alone until valid
-words reach edge 9. The y, reference and sum registers are not reset.
+``rst_ni`` clears θ, f, h, the code, the wrap event, the search state and
+every valid bit. While ``dp_rst_ni`` is low the pipeline valid bits, the
+previous-word valid bit and decision, the wrap event and the search state are
+cleared, and θ, f, h and the code hold, so the code does not step and no wrap
+is flagged. After ``dp_rst_ni`` rises the first
+words are not valid, so the accumulator adds the frequency alone, and the
+direct term is 0, until valid words reach edge 9. The y, reference and sum
+registers are not reset.
 
 Register timing
 ---------------
@@ -233,17 +256,21 @@ Register timing
 
    * - Field
      - Sampled at edge
+   * - ``gain_trim``
+     - 7
    * - ``lock_error``
      - 8
-   * - ``freeze``, ``manual`` (gating), ``fast``, shifts, ``integral_en``,
-       ``density_floor``, ``search`` (integral gating)
+   * - ``freeze``, ``manual`` (gating), ``fast``, shifts, ``lead_fast``,
+       ``lead_slow``, ``integral_en``, ``density_floor``, ``search``
+       (integral gating)
      - 9
    * - ``manual``, ``manual_code``, ``freq_write``, ``freq_value``,
        ``search``, ``search_step``, ``search_dwell``, ``lock_limit``
      - 10
 
 A word that reaches edge 9 on the edge after a field is written uses the new
-value.
+value. The gain trim scales the table at edge 7, so a word sees a new trim two
+edges before it sees new shifts.
 
 Registers
 ---------
@@ -293,7 +320,7 @@ finds after reset, and the register block holds them.
    * - ``ki_fast``
      - 4
      - RW
-     - 9
+     - 6
      - integral shift, fast
    * - ``kp_slow``
      - 4
@@ -303,8 +330,24 @@ finds after reset, and the register block holds them.
    * - ``ki_slow``
      - 4
      - RW
-     - 11
+     - 7
      - integral shift, slow
+   * - ``lead_fast``
+     - 2
+     - RW
+     - 2
+     - direct term is 2^lead times the proportional term, 0 turns it off,
+       fast
+   * - ``lead_slow``
+     - 2
+     - RW
+     - 2
+     - the same, slow
+   * - ``gain_trim``
+     - 4
+     - RW
+     - 1
+     - every gain is multiplied by (16 + gain_trim) / 16
    * - ``density_floor``
      - 8
      - RW
@@ -382,57 +425,93 @@ state after the previous edge.
 Loop design
 -----------
 
-The loop was designed with a word-rate model in the fixed-point formats above
-(``dv/units/cdr/loop_design.py``, run by hand as
-``python3 dv/units/cdr/loop_design.py``). The detector curve comes from a
-Monte Carlo run of random PAM4 at the reset levels (plus or minus 32 and 96),
-a = 0.5, a raised-cosine pulse with a roll-off of 0.5 on the 1+aD target,
-30 dB SNR and a serial DFE. The loop has the full delay of 13 words from a
-word to the first word sampled with its correction.
+The loop is designed with a word-rate model (``dv/units/cdr/loop_design.py``,
+run by hand as ``python3 dv/units/cdr/loop_design.py``). A word is sampled
+with the code that holds the corrections of the words up to 13 before it (9
+edges from the ADC input register to the code register, the front-end delay
+D = 3 and the word itself), and the delay, not the detector, limits the
+bandwidth.
 
-The linearized detector gain is 8,348 per slot per UI at the null, which is
-16,695 on the word sum per code step at P = 128. The detector curve peaks at
-178,000 per word at 0.17 UI late and is not symmetric about the null. The
-chosen shifts give:
+The detector gain grows with the square of the level spacing and with the
+slope of the equalized pulse, so it depends on the channel. The model takes
+the detector curve of the channel of the jitter runs (12 dB loss, amplitude
+24, a = 0.4, MMSE taps, levels +-24 and +-71), computed with the serial DFE
+decisions. Its slope at the null is 7,050 per word per code step before the
+trim, 0.42 of the 16,695 of the raised-cosine pulse at the reset levels that
+the earlier gains were set for. With decisions the output peaks at about
+59,000 a word 0.16 UI early and 51,000 a word 0.13 UI late, and falls back to
+0 near 0.27 UI either side, because the decisions fail there. With ideal
+decisions it stays linear beyond 0.4 UI. The late side is the lower one, which
+is why a late step takes longer to correct.
+
+Why the 1 MHz target was missed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We recorded the offset of every word from its eye centre through the
+low-latency 1 MHz run with the earlier loop (kp 2, ki 11, no trim or direct
+term). The tracking error had 0.16 UI amplitude at 1 MHz, an error transfer
+of 0.65, 0.36 UI pp, and its histogram piled up at plus and minus 0.15 UI. The
+word-rate model with the curve above and the same gains gives 0.65 and
+0.34 UI pp. The loop model of those gains predicted 0.24 and 0.12 UI pp
+because it assumed 2.4 times the detector gain. So the crossover was 1.8 MHz
+rather than 4.3 MHz, and at the extremes the error reached the detector peak,
+where the largest proportional correction (0.22 steps a word) is below the
+slope of the jitter (0.24 steps a word). The 20 MHz run passed because the
+loop does not track 20 MHz with either gain, so its residual is the jitter
+itself (0.1 UI pp). The density gate never acted (random data has about 96
+transitions a word against the floor of 16), and the step limit was never
+reached.
+
+Gains
+~~~~~
+
+The fix is a loop gain set for the signal, with finer steps, and a loop shape
+that gives more gain at 1 MHz within the delay:
+
+- The trim scales the reference table, so it costs no edge and every gain
+  has a resolution of 1/16 to 1/31.
+- The integral path has its zero near 2.4 MHz (ki = kp + 5), so the loop is of
+  second order up to the crossover and has about 4 times the gain of a
+  first-order loop at 1 MHz.
+- The direct term (lead 2, four times the proportional gain) enters the code
+  without being integrated. It gives the phase lead that the integral path
+  takes away near the crossover, so the phase margin stays near 32 degrees and
+  the error peaking near 6 dB.
+
+The sequencer (or software) sets the trim from the level spacing s that it
+wrote: (16 + gain_trim) x 2^-kp = 7.5 x (48 / s)^2, that is gain_trim 14 with
+kp 2 at s = 48, and gain_trim 1 with kp 2 at s = 64 (the reset levels).
 
 .. list-table::
    :header-rows: 1
 
-   * - Setting
-     - kp
-     - ki
-     - Gain a word
+   * - Setting at s = 48
+     - trim, kp, ki, lead
+     - Gains a word (prop, integral, direct)
      - Crossover
      - Phase margin
-     - Peaking
-     - Residual, 0.5 UI pp at 1 MHz
-     - Residual, 0.1 UI pp at 20 MHz
-   * - fast
-     - 2
-     - 9
-     - 0.064
+     - Error transfer at 1 MHz
+     - at 20 MHz
+   * - slow (tracking)
+     - 14, 2, 7, 2
+     - 0.050, 0.0016, 0.20
      - 4.3 MHz
-     - 37 degrees
-     - 4.8 dB
-     - 0.12 UI pp
-     - 0.087 UI pp
-   * - slow
-     - 2
-     - 11
-     - 0.064
-     - 4.2 MHz
-     - 43 degrees
-     - 3.8 dB
-     - 0.12 UI pp
-     - 0.088 UI pp
+     - 32 degrees
+     - 0.15
+     - 0.99
+   * - earlier loop
+     - none, 2, 11, none
+     - 0.027, 0.00010, 0
+     - 1.8 MHz
+     - 61 degrees
+     - 0.49
+     - 0.96
 
-The residuals are from the linear error transfer. In the time-domain model
-with detector noise the slow setting leaves 0.15 UI pp at 1 MHz and 0.11 UI pp
-at 20 MHz. The delay, not the gain, limits the bandwidth. A shift of 1 is
-unstable and a shift of 3 halves the bandwidth, which leaves 0.25 UI pp of the
-1 MHz jitter. Whether these residuals meet the BER criterion of the
-requirements (no more than twice the jitter-free BER) is not shown by this
-model and needs the closed-loop channel runs.
+The error transfers are linear figures of the model. The word-rate model with
+the detector curve, its noise and the clamps gives 0.15 at 1 MHz (0.10 UI pp
+of the 0.5 UI pp) and 0.97 at 20 MHz. At 0.7 and 1.4 times the gain the phase
+margin stays above 29 degrees and the error transfer at 1 MHz is 0.28 and 0.11.
+The measured transfer of the lane is given under Verification.
 
 Pull-in. We started the model with the frequency accumulator at 0, the fast
 setting and the integral path on, at plus and minus 200 ppm (1.64 steps a
@@ -459,24 +538,27 @@ reference to leave a single product per slot behind the decisions:
 
 .. code-block:: text
 
-   S = v * y(0) * r(-1) + sum of w(k) * r(k) over k = 0 .. P-1
+   S = v * y(0) * q(-1) + sum of w(k) * q(k) over k = 0 .. P-1
    w(k)   = y(k+1) - y(k-1)      for 0 < k < P-1
    w(0)   = y(1) - v * y(-1)
    w(P-1) = -y(P-2)
 
 where v is 1 when the previous word was valid. Edge 7 forms the weights w(k)
-from y (slot 0 holds y(1), and y(-1) is taken off at edge 8). Edge 8 selects
-r(k) from the decisions, multiplies it by w(k) with radix-4 digits of the
+from y (slot 0 holds y(1), and y(-1) is taken off at edge 8) and the 16 scaled
+references. Edge 8 selects q(k) from the decisions, multiplies it by w(k) with
+radix-4 digits of the
 weight, and reduces the digit rows of each group of G slots, with the boundary
 product in group 0, by full adders to a sum row and a carry row. No
 carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
 to two the same way, adds them, and applies the gate, the shifts and the
-clamp. The clamp of the proportional term compares the unshifted sum with
-the limits shifted by kp, which is the same test because the shift rounds
-down, so it runs beside the shift. The integral term is registered as
-Sg >>> ki and bit ki-1 of Sg, and edge 10 adds that bit as the carry of the
-frequency sum, so the rounding puts no add at edge 9. Edge 10 holds one
-three-input add of 24 bits and the frequency clamp. The candidate frequencies (written value, grid
+clamps. The clamps of the proportional and direct terms compare the
+unshifted sum with the limits shifted by their shifts, which is the same test
+because the shifts round down, and each compare is formed from the two rows
+beside the final add rather than after it. The integral term is registered as
+Sg >>> (ki + 4) and bit ki + 3 of Sg, and edge 10 adds that bit as the carry of
+the frequency sum, so the rounding puts no add at edge 9. Edge 10 holds the
+three-input add of θ, the four-input add of the code, the 6-bit wrap test
+and the frequency clamp. The candidate frequencies (written value, grid
 value, accumulated value) are each clamped before the search decision selects
 one of them, and the lock test of the search compares the unsaturated failure
 sum with ``lock_limit``, for both increments, beside the dwell compares.

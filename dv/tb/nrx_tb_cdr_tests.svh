@@ -255,6 +255,27 @@ always @(posedge clk) begin
   end
 end
 
+// PHASE TRACE
+// With +phase_trace=FILE every word on the ADC port writes its stream index,
+// the code that sampled it, its offset from the eye centre and the injected
+// jitter, for the loop's measured transfer.
+int cdr_trace_fd = 0;
+
+always @(posedge clk) begin
+  if (cdr_trace_fd != 0 && cdr_monitor_on && adc_valid === 1'b1 && current_word >= 0) begin
+    real jitter;
+    real x;
+    x = real'(current_word * P);
+    jitter = 0.0;
+    if (cdr_jitter_pp != 0.0 && x >= cdr_jitter_start) begin
+      jitter = 0.5 * cdr_jitter_pp *
+          $sin(2.0 * CDR_PI * cdr_jitter_freq * (x - cdr_jitter_start) / CDR_BAUD);
+    end
+    $fdisplay(cdr_trace_fd, "%0d %0d %0.5f %0.5f", current_word, code_history[D],
+              cdr_offset_now(), jitter);
+  end
+end
+
 // SET-UP AND LOOP CONTROL
 function automatic logic [31:0] cdr_ctrl(bit manual, bit fast, bit integral, bit search,
                                          logic [5:0] code);
@@ -304,6 +325,7 @@ task automatic cdr_start(longint extra_cycles);
   cdr_jitter_freq = limit("jitter_freq_hz", 0.0);
   cdr_jitter_start = limit("jitter_start_ui", 0.0);
   cdr_window = int'(limit("slip_window", 4.0));
+  if ($value$plusargs("phase_trace=%s", path)) cdr_trace_fd = $fopen(path, "w");
   max_cycles = cdr_words + extra_cycles;
 
   port_reset(4);
