@@ -144,10 +144,10 @@ and the integral term rounds half up.
 .. code-block:: text
 
    kp, ki, lead = fast ? (kp_fast, ki_fast, lead_fast) : (kp_slow, ki_slow, lead_slow)
-   PROP_MAX     = DIRECT_MAX = 2^15 = 32768              half a step
    FREQ_MAX     = floor(2.4576 * 2^16) = 161061
-   prop         = clamp(Sg >>> (kp + 4), -PROP_MAX, +PROP_MAX)
-   direct       = (lead = 0) ? 0 : clamp(Sg >>> (kp + 4 - lead), -DIRECT_MAX, +DIRECT_MAX)
+   sat16(x)     = clamp(x, -32768, +32767)                about half a step
+   prop         = sat16(Sg >>> (kp + 4))
+   direct       = (lead = 0) ? 0 : sat16(Sg >>> (kp + 4 - lead))
    integ        = (integral_en and not search) ? (Sg + 2^(ki+3)) >>> (ki + 4) : 0
 
 FREQ_MAX is the code equivalent of 300 ppm (128 UI x 300e-6 x 64 steps =
@@ -159,7 +159,7 @@ gains.
 The code is taken from the phase accumulator plus the direct term of the
 last word, and only the phase accumulator integrates. Between two edges the
 code therefore moves by prop + f + direct - (the previous direct), at most
-32768 + 161061 + 2 x 32768 = 259365 < 4 x 2^16, so the integer part changes
+32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16, so the integer part changes
 by at most 4 a word. We clamp every term before the sums so that edge 10
 holds only adds.
 
@@ -551,10 +551,9 @@ weight, and reduces the digit rows of each group of G slots, with the boundary
 product in group 0, by full adders to a sum row and a carry row. No
 carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
 to two the same way, adds them, and applies the gate, the shifts and the
-clamps. The clamps of the proportional and direct terms compare the
-unshifted sum with the limits shifted by their shifts, which is the same test
-because the shifts round down, and each compare is formed from the two rows
-beside the final add rather than after it. The integral term is registered as
+clamps. The proportional and direct terms saturate to 16 bits after their
+shifts, which takes a test of the bits above bit 15 rather than a compare of
+the full width. The integral term is registered as
 Sg >>> (ki + 4) and bit ki + 3 of Sg, and edge 10 adds that bit as the carry of
 the frequency sum, so the rounding puts no add at edge 9. Edge 10 holds the
 three-input add of θ, the four-input add of the code, the 6-bit wrap test
