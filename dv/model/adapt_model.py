@@ -186,7 +186,6 @@ class Adapt:
                 group.settled = int(all(abs(a - b) <= ctrl.settle_limit
                                         for a, b in zip(present, group.reference)))
                 group.reference = present
-                group.count = 0
                 group.closing = False
 
             if g == GROUP_FFE:
@@ -194,9 +193,11 @@ class Adapt:
 
             if update is not None and update.group == g:
                 levels = self._apply(update, ctrl.step[g])
-                group.count += 1
-                if group.count == 1 << ctrl.settle_window:
+                if group.count >= (1 << ctrl.settle_window) - 1:
                     group.closing = True
+                    group.count = 0
+                else:
+                    group.count += 1
 
         self.owns = run
         self.bank = bank

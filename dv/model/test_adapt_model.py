@@ -179,7 +179,7 @@ def reference_engine(stim):
                 present = ints(g)
                 settled[g] = int(all(abs(a - b) <= stim.ctrl[e].settle_limit
                                      for a, b in zip(present, reference)))
-                number, reference, closing = 0, present, False
+                reference, closing = present, False
             if g == 0:
                 if e == burst_at:
                     copy = (e, [acc["tap"][t] >> 15 for t in adapted])
@@ -200,8 +200,8 @@ def reference_engine(stim):
                     acc["level"][u["d1"]] = clamp(acc["level"][u["d1"]] + u["error"] * step, "level")
                     levels = ad.LevelsRequest(level_write=1 << u["d1"],
                                               level_value=acc["level"][u["d1"]] >> 15)
-                number += 1
-                closing = number == 1 << stim.ctrl[e].settle_window
+                closing = number + 1 >= 1 << stim.ctrl[e].settle_window
+                number = 0 if closing else number + 1
             window[g] = (number, reference, closing)
         expected[e] = dict(owns=[run[g][e] for g in range(3)], bank=bank, levels=levels,
                            tap=[acc["tap"][t] >> 15 if t in acc["tap"] else 0 for t in range(cfg.taps)],
