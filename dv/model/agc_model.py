@@ -1,4 +1,5 @@
 from dataclasses import dataclass
+from functools import lru_cache
 
 import numpy as np
 
@@ -33,6 +34,7 @@ class AgcCtrl:
     loss_time: int = 4096
 
     @classmethod
+    @lru_cache(maxsize=64)
     def of_words(cls, ctrl, gain, detect, time, table):
         """Fields of agc.CTRL, GAIN, DETECT, TIME and CTLE_TABLE."""
         return cls(enable=ctrl & 1, vga_manual=ctrl >> 1 & 1, ctle_manual=ctrl >> 2 & 1,
@@ -52,17 +54,19 @@ class AgcCtrl:
         return not self.enable or self.ctle_manual
 
 
+# magnitude in the low 16 bits and a clip flag above, for every sample value
+_SAMPLE_TABLE = np.abs(np.arange(-128, 128)) + (np.isin(np.arange(-128, 128), (-128, 127)) << 16)
+
+
 def word_sums(samples):
     """Magnitude sum A and clip count C of one raw ADC word."""
-    samples = np.asarray(samples, dtype=np.int64)
-    clipped = np.count_nonzero((samples == -128) | (samples == 127))
-    return int(np.abs(samples).sum()), int(clipped)
+    total = int(_SAMPLE_TABLE.take(np.asarray(samples, dtype=np.int64) + 128).sum())
+    return total & 0xFFFF, total >> 16
 
 
 def window_decision(asum, csum, window, log2_par, target, clip_limit):
     """Amplitude, clip status and the step of one window result."""
-    amplitude = (asum << 8) >> (window + log2_par)
-    amplitude &= (1 << STAT_W) - 1
+    amplitude = min((asum << 8) >> (window + log2_par), (1 << STAT_W) - 1)
     clips = min(csum, (1 << STAT_W) - 1)
     band = target * 8
     high = amplitude > target * 256 + band

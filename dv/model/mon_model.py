@@ -1,4 +1,5 @@
 from dataclasses import dataclass
+from functools import lru_cache
 
 import numpy as np
 
@@ -35,6 +36,7 @@ class MonCtrl:
     unlock_errors: int = 32
 
     @classmethod
+    @lru_cache(maxsize=64)
     def of_words(cls, ctrl, poly, lock):
         """Fields of mon.CTRL, PRBS_POLY and PRBS_LOCK."""
         offset = ctrl >> 24 & 0xFF
@@ -82,20 +84,28 @@ class PrbsChecker:
     def port_reset(self):
         self.built_poly = 0      # the port reset starts a build for a polynomial of 0
         self.build_left = self.build_edges
-        self.lost = 0
         self.datapath_reset()
 
     def datapath_reset(self):
         self.locked = 0
         self.run = 0
         self.state = 0
-        self.received = 0        # last 31 received bits of the stream
-        self.pending = [None, None]  # (bit errors, checked locked) of the words checked at C-1, C-2
+        self.pending = [None, None]  # bit errors of the locked words checked at C-1 and C-2
         self.lost = 0
 
     @property
     def building(self):
         return int(self.build_left > 0)
+
+    def build_step(self, poly):
+        """Mask build of one edge; true when the edge is held by it."""
+        if poly != self.built_poly:
+            self.built_poly = poly
+            self.build_left = self.build_edges
+            return True
+        held = self.build_left > 0
+        self.build_left -= int(held)
+        return held
 
     def edge(self, ctrl, word, slip):
         """Step at the check edge C. word is the PCS Gray pairs of a valid word or None.
@@ -103,15 +113,7 @@ class PrbsChecker:
         Returns the (bit, symbol, word) error increments of the word, added at C+3.
         """
         was_locked = self.locked
-
-        # mask build: the start edge and the 2P edges after it hold the checker
-        if ctrl.prbs_poly != self.built_poly:
-            self.built_poly = ctrl.prbs_poly
-            self.build_left = self.build_edges
-            held = True
-        else:
-            held = self.build_left > 0
-            self.build_left -= int(held)
+        held = self.build_step(ctrl.prbs_poly) or not ctrl.prbs_enable
         if held:
             self.locked = 0
             self.run = 0
@@ -122,8 +124,8 @@ class PrbsChecker:
             received = stream_bits(word) ^ (ctrl.prbs_invert & 1)
             expected, advanced = prbs_bits(ctrl.prbs_poly, self.state, received.size)
             errors = received ^ expected
-            loaded = shift_in(self.received, received)
-            if not ctrl.prbs_enable or held or slip:
+            loaded = shift_in(self.state, received)
+            if held or slip:
                 self.locked = 0
                 self.run = 0
                 self.state = loaded
@@ -142,7 +144,6 @@ class PrbsChecker:
                 symbols = int(np.count_nonzero(errors.reshape(-1, 2).any(axis=1)))
                 increments = (bits, symbols, int(bits > 0))
                 checked = bits
-            self.received = loaded
 
         # loss of lock from the word checked two edges before
         old = self.pending[-1]
@@ -168,16 +169,19 @@ class Counters:
         return sum(1 << c for c in range(COUNTERS) if self.count[c] == COUNT_MAX)
 
     def edge(self, increments, read_clear=None, capture=False, clear=False):
-        old = self.count
-        if capture:
-            self.snap = list(old)
         event = 0
-        count = []
-        for c, (value, added) in enumerate(zip(old, increments)):
-            new = added if clear or c == read_clear else min(value + added, COUNT_MAX)
-            event |= new == COUNT_MAX and value < COUNT_MAX
-            count.append(new)
-        self.count = count
+        if capture:
+            self.snap = list(self.count)
+        if clear or read_clear is not None:
+            self.count = [0 if clear or c == read_clear else value
+                          for c, value in enumerate(self.count)]
+        count = self.count
+        for c, added in enumerate(increments):
+            if added:
+                value = count[c]
+                new = min(value + added, COUNT_MAX)
+                event |= new == COUNT_MAX and value < COUNT_MAX
+                count[c] = new
         self.saturate_event = int(event)
 
 
@@ -241,9 +245,11 @@ class Snr:
         self.running = 0
         self.done = 0
 
-    def edge(self, sums, start, window):
-        """sums are the (signal, error) sums of the word at its edge 11, or None."""
-        if self.running and sums is not None:
+    def edge(self, word, start, window):
+        """word is the (y, decisions, carried decision, table) of the word at its edge 11,
+        or its two sums, or None. The sums are formed only when a window takes them."""
+        if self.running and word is not None:
+            sums = word if len(word) == 2 else power_sums(*word)
             self.signal = min(self.signal + sums[0], SNR_MAX)
             self.error = min(self.error + sums[1], SNR_MAX)
             self.left -= 1
@@ -259,15 +265,31 @@ class Snr:
 
 
 # WORD RESULTS
+def previous(dec, last):
+    return np.concatenate([[last], dec[:-1]])
+
+
+def eye_count(y, dec, last, table, offset):
+    """Slots where the reference slicer at offset disagrees with the decisions."""
+    if not offset:
+        return 0  # the reference slicer is then the DFE's own slice
+    prev = previous(dec, last)
+    ref = (y[:, None] > table.spec_threshold[prev] + offset).sum(axis=1)
+    return int(np.count_nonzero(ref != dec))
+
+
+def power_sums(y, dec, last, table):
+    """Signal power and saturated error power of one word."""
+    prev = previous(dec, last)
+    error = np.clip(y - table.reference[prev, dec], -128, 127)
+    return int((y * y).sum()), int((error * error).sum())
+
+
 def word_results(y, dec, last, table, offset):
     """Eye disagreements and (signal, error) power of one word at its sample edge."""
     y = np.asarray(y, dtype=np.int64)
     dec = np.asarray(dec, dtype=np.int64)
-    prev = np.concatenate([[last], dec[:-1]])
-    ref = (y[:, None] > table.spec_threshold[prev] + offset).sum(axis=1)
-    disagree = int(np.count_nonzero(ref != dec))
-    error = np.clip(y - table.reference[prev, dec], -128, 127)
-    return disagree, (int((y * y).sum()), int((error * error).sum()))
+    return eye_count(y, dec, last, table, offset), power_sums(y, dec, last, table)
 
 
 def hist_address(y, dec):
@@ -325,7 +347,12 @@ class Mon:
     # CLOCK EDGE
     def edge(self, dp_active, ctrl, y5, table, dec7, pcs, slip, access, hist_clear, snr_start):
         """One edge. y5 is y before its edge 6, dec7 the decisions before their edge 8 and
-        pcs the PCS word before its check edge."""
+        pcs the PCS word before its check edge.
+
+        The datapath reset clears the pipeline as soon as it asserts, so the lane calls
+        datapath_reset() after the edge at which its register falls, and every edge with
+        dp_active low only counts events.
+        """
         increments = list(self.presented)
         if dp_active:
             increments[BIT_ERR:WORD_ERR + 1] = self.prbs_line[-1]
@@ -335,9 +362,10 @@ class Mon:
         self.next = [0] * COUNTERS
 
         if not dp_active:
+            # the pipeline is held clear, and only the build, the clear and the window start move
+            self.prbs.build_step(ctrl.prbs_poly)
             self.hist.edge(None, access.hist_read, hist_clear)
             self.snr.edge(None, snr_start, ctrl.snr_window)
-            self.datapath_reset()
             return
 
         # edge C: PRBS check of the PCS word
@@ -351,7 +379,8 @@ class Mon:
             assert dec7.valid, "decisions out of step with the delayed y"
             y, table_word, offset = entry.data
             dec = dec7.data[0]
-            eye, sums = word_results(y, dec, self.last, table_word, offset)
+            eye = eye_count(y, dec, self.last, table_word, offset)
+            sums = (y, dec, self.last, table_word)
             self.last = int(dec[-1])
             if ctrl.hist_enable:
                 slot = ctrl.hist_slot % self.cfg.par

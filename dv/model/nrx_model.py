@@ -1,12 +1,20 @@
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
+import yaml
 
 from adc_model import ADC_LOOPS, GAIN_W, OFF_W, SKEW_W, AdcLoops, adc_directions  # noqa: F401
 from cdr_model import (CDR_FAIL_MAX, CDR_FRAC, CDR_FREQ_MAX, CDR_MAX_STEP,  # noqa: F401
                        CDR_PHASE_W, CDR_PROP_MAX, CDR_REG_W, Cdr, CdrCtrl, Search, cdr_detector,
                        clamp)
 from pipeline import INVALID, Word  # noqa: F401
+from adapt_model import IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
+from agc_model import Agc, AgcCtrl
+from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
+                       WORD_ERR, WRAP, Access, Mon, MonCtrl)
+from seq_model import STEPS as SEQ_STEPS
+from seq_model import Seq, SeqInputs
 
 # FIXED WIDTHS
 ADC_W = 8
@@ -15,7 +23,7 @@ Y_W = 8
 COEF_W = 10
 COEF_FRAC = 8
 LVL_W = 8
-A_W = 8
+A_W = 9
 A_FRAC = 7
 THR_W = Y_W + 2
 BM_W = 8
@@ -457,153 +465,383 @@ class Outputs:
 
 
 # REGISTER FIELDS
-@dataclass
 class Fields:
-    offset: np.ndarray
-    gain: np.ndarray
-    shadow: np.ndarray
-    active: np.ndarray
-    level: np.ndarray
-    target: int = RESET_TARGET
-    dfe_margin: int = 0
-    mlse_margin: int = 8
-    precode_en: int = 0
-    data_mode: int = 0
-    dp_reset: int = 0
-    irq_enable: int = 0
-    adc_ctrl: int = 0x000AAA07
-    agc_ctrl: int = 0x00000000
-    cdr_ctrl: int = 0xB2920004
-    cdr_density: int = 0x1810
-    cdr_search: int = 0x018068DB
-    cdr_lock: int = 0x600
-    cdr_freq_load: int = 0
+    """Register fields held in the register block, and the values behind the strobes.
+
+    words holds every RW register word by (block.NAME, index). The arrays are the
+    values in use of the strobe registers.
+    """
+
+    def __init__(self, cfg, words, layout):
+        self.words = words
+        self.layout = layout  # (block.NAME, FIELD) -> (low bit, width)
+        bank = np.zeros(cfg.taps, dtype=np.int64)
+        bank[cfg.pre_taps] = 1 << COEF_FRAC
+        self.offset = np.zeros(cfg.sub_adcs, dtype=np.int64)
+        self.gain = np.full(cfg.sub_adcs, 512, dtype=np.int64)
+        self.shadow = bank.copy()
+        self.active = bank.copy()
+        self.level = np.array(RESET_LEVELS, dtype=np.int64)
+        self.target = RESET_TARGET
 
     @classmethod
     def reset(cls, cfg):
-        bank = np.zeros(cfg.taps, dtype=np.int64)
-        bank[cfg.pre_taps] = 1 << COEF_FRAC
-        return cls(offset=np.zeros(cfg.sub_adcs, dtype=np.int64),
-                   gain=np.full(cfg.sub_adcs, 512, dtype=np.int64),
-                   shadow=bank.copy(), active=bank.copy(),
-                   level=np.array(RESET_LEVELS, dtype=np.int64))
+        registers = register_map(cfg).values()
+        words = {(reg.key, reg.index): reg.reset for reg in registers
+                 if reg.access == "RW" and reg.key not in READERS}
+        layout = {(reg.key, f.name): (f.low, f.width) for reg in registers for f in reg.fields}
+        return cls(cfg, words, layout)
+
+    def word(self, key, index=0):
+        return self.words[(key, index)]
+
+    # fields read by the units every edge
+    dp_reset = property(lambda self: self.words[("lane.CTRL", 0)] & 1)
+    irq_enable = property(lambda self: self.words[("lane.IRQ_ENABLE", 0)])
+    adc_ctrl = property(lambda self: self.words[("adc_if.CTRL", 0)])
+    dfe_margin = property(lambda self: self.words[("dfe.MARGIN", 0)])
+    mlse_margin = property(lambda self: self.words.get(("mlse.MARGIN", 0), 0))
+    precode_en = property(lambda self: self.words[("demap.CTRL", 0)] & 1)
+    data_mode = property(lambda self: self.words[("demap.CTRL", 0)] >> 1 & 1)
+    cdr_ctrl = property(lambda self: self.words[("cdr.CTRL", 0)])
+    cdr_density = property(lambda self: self.words[("cdr.DENSITY", 0)])
+    cdr_search = property(lambda self: self.words[("cdr.SEARCH", 0)])
+    cdr_lock = property(lambda self: self.words[("cdr.LOCK", 0)])
+    cdr_freq_load = property(lambda self: self.words[("cdr.FREQ_LOAD", 0)])
+    seq_enable = property(lambda self: self.words[("seq.CTRL", 0)] & 1)
+    adapt_ctrl = property(lambda self: self.words[("adapt.CTRL", 0)])
+    adapt_interval = property(lambda self: self.words[("adapt.INTERVAL", 0)])
 
     @property
-    def vga_code(self):
-        return (self.agc_ctrl >> 8) & 0x3F
+    def agc(self):
+        words = self.words
+        return AgcCtrl.of_words(words[("agc.CTRL", 0)], words[("agc.GAIN", 0)],
+                                words[("agc.DETECT", 0)], words[("agc.TIME", 0)],
+                                words[("agc.CTLE_TABLE", 0)])
 
     @property
-    def ctle_code(self):
-        return (self.agc_ctrl >> 16) & 0xF
+    def mon(self):
+        words = self.words
+        return MonCtrl.of_words(words[("mon.CTRL", 0)], words[("mon.PRBS_POLY", 0)],
+                                words[("mon.PRBS_LOCK", 0)])
+
+    @property
+    def seq_timeouts(self):
+        return tuple(self.words[("seq.TIMEOUT", i)] for i in range(SEQ_STEPS))
+
+    def field(self, key, name, default):
+        """A field by name, or default while the register map does not hold it."""
+        layout = self.layout.get((key, name))
+        if layout is None:
+            return default
+        low, width = layout
+        return self.words[(key, 0)] >> low & ((1 << width) - 1)
+
+
+@dataclass(frozen=True)
+class CdrFields:
+    """The clock-recovery words as the unit sees them, after the sequencer."""
+    cdr_ctrl: int
+    cdr_density: int
+    cdr_search: int
+    cdr_lock: int
 
 
 # REGISTER MAP
-# Block bases and offsets of the register map (Registers, Register map).
-BLOCK_LANE = 0x000
-BLOCK_ADC_IF = 0x100
-BLOCK_AGC = 0x200
-BLOCK_FFE = 0x300
-BLOCK_LEVELS = 0x500
-BLOCK_MLSE = 0x600
-BLOCK_DFE = 0x700
-BLOCK_CDR = 0x800
-BLOCK_DEMAP = 0x900
-RESERVED_BLOCKS = (0x400, 0xA00, 0xB00)
-ID_VALUE = 0x4E520001
+# The decode, access types, resets, owners and datapath-reset rule come from
+# the register source. The readers and writers below give what each register
+# shows and does.
+REGISTER_SOURCE = Path(__file__).resolve().parents[2] / "sw" / "nrx_regs.yaml"
+BLOCK_HIST = 0xC00
+
+
+@dataclass(frozen=True)
+class RegField:
+    name: str
+    low: int
+    width: int
+    owner: object = None
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.low
+
+
+@dataclass(frozen=True)
+class Register:
+    key: str      # block.NAME
+    index: int
+    addr: int
+    access: str
+    fields: tuple
+    reset: int
+    strobe: bool
+    dp: bool
+
+    @property
+    def mask(self):
+        return sum(f.mask for f in self.fields)
+
+
+def _evaluate(expr, cfg, index):
+    if isinstance(expr, list):
+        return int(expr[index])
+    if isinstance(expr, int):
+        return expr
+    value = eval(str(expr), {"__builtins__": {}}, {"cfg": cfg, "i": index})  # noqa: S307
+    return int(value[index]) if isinstance(value, list) else int(value)
+
+
+_MAPS = {}
+
+
+def register_map(cfg):
+    """Every register instance of the build by address."""
+    if cfg.name in _MAPS:
+        return _MAPS[cfg.name]
+    source = yaml.safe_load(REGISTER_SOURCE.read_text())
+    build = "lr" if cfg.build == BUILD_LR else "ll"
+    entries = {}
+    for block in source["blocks"]:
+        if block.get("reserved") or block.get("build", build) != build:
+            continue
+        for reg in block.get("registers", []):
+            if reg.get("build", build) != build:
+                continue
+            count = _evaluate(reg.get("count", 1), cfg, 0)
+            for index in range(count):
+                fields = []
+                reset = 0
+                for spec in reg["fields"]:
+                    bits = [int(part) for part in str(spec["bits"]).split(":")]
+                    high, low = bits[0], bits[-1]
+                    width = high - low + 1
+                    fields.append(RegField(spec["name"], low, width, spec.get("owner")))
+                    value = _evaluate(spec.get("reset", 0), cfg, index)
+                    reset |= (value & ((1 << width) - 1)) << low
+                addr = block["base"] + reg["offset"] + index * reg.get("stride", 4)
+                key = f"{block['name']}.{reg['name']}"
+                entries[addr] = Register(key, index, addr, reg["access"], tuple(fields), reset,
+                                         bool(reg.get("strobe")), bool(reg.get("dp")))
+    _MAPS[cfg.name] = entries
+    return entries
 
 
 def merge_strobe(old, data, strb):
-    mask = 0
-    for byte in range(4):
-        if strb >> byte & 1:
-            mask |= 0xFF << (8 * byte)
+    mask = lane_mask(strb)
     return (old & ~mask) | (data & mask)
 
 
+def lane_mask(strb):
+    return sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+
+
+def strobed(field_, strb):
+    return bool(field_.mask & lane_mask(strb))
+
+
+# counter of each RC and snapshot register, by nrx_count_e
+COUNTER_OF = {"lane.CLIP": CLIP, "lane.SWAP": SWAP, "lane.WRAP": WRAP, "lane.SLIP": SLIP,
+              "lane.FLAG": FLAG, "mon.BIT_ERR": BIT_ERR, "mon.SYM_ERR": SYM_ERR,
+              "mon.WORD_ERR": WORD_ERR, "mon.EYE": EYE}
+
+
+def _counter_readers():
+    readers = {}
+    for prefix, counter in COUNTER_OF.items():
+        readers[prefix + "_COUNT"] = lambda lane, i, c=counter: lane.mon.counters.count[c]
+        readers[prefix + "_SNAP"] = lambda lane, i, c=counter: lane.mon.counters.snap[c]
+    return readers
+
+
+def _skew_word(lane, index):
+    codes = [int(lane.adc.skew[j]) & 0x3F if j < lane.cfg.sub_adcs else 0
+             for j in range(4 * index, 4 * index + 4)]
+    return codes[0] | codes[1] << 8 | codes[2] << 16 | codes[3] << 24
+
+
+def _agc_status(lane, index):
+    agc = lane.agc
+    return agc.signal_detect | agc.settled(lane.fields.agc) << 1 | agc.clips << 16
+
+
+def _agc_codes(lane, index):
+    vga, ctle = lane.agc.codes(lane.fields.agc)
+    return vga | ctle << 8
+
+
+def _bits(flags):
+    return sum(int(flag) << index for index, flag in enumerate(flags))
+
+
+def _seq_status(lane, index):
+    seq = lane.seq
+    enable = lane.fields.seq_enable
+    cmd = seq.command(enable)
+    data_mode, agc_run, freeze = (cmd.data_mode, cmd.agc_run, cmd.adapt_freeze) if cmd else (
+        lane.fields.data_mode, 1, 0)
+    hold = seq.update_hold(enable, lane.cdr.low_density)
+    return (seq.state | seq.failed << 4 | seq.fail_cause << 8 | seq.fail_state << 12
+            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20)
+
+
+READERS = {
+    "lane.ID": None,
+    "lane.CONFIG0": None,
+    "lane.CONFIG1": None,
+    "lane.IRQ_STATUS": lambda lane, i: lane.irq.status,
+    "adc_if.SKEW": _skew_word,
+    "adc_if.CORR": lambda lane, i: (int(lane.fields.offset[i]) & 0xFF) | int(lane.fields.gain[i]) << 16,
+    "agc.CODES": _agc_codes,
+    "agc.STATUS": _agc_status,
+    "agc.AMPLITUDE": lambda lane, i: lane.agc.amplitude,
+    "ffe.SHADOW": lambda lane, i: int(lane.fields.shadow[i]),
+    "ffe.ACTIVE": lambda lane, i: int(lane.fields.active[i]),
+    "adapt.STATUS": lambda lane, i: _bits(lane.adapt.running) | _bits(lane.adapt.settled) << 8,
+    "adapt.TAP": lambda lane, i: lane.adapt.tap[i],
+    "adapt.LEVEL": lambda lane, i: lane.adapt.level[i],
+    "adapt.TARGET": lambda lane, i: lane.adapt.target,
+    "levels.LEVEL": lambda lane, i: int(lane.fields.level[i]),
+    "levels.TARGET": lambda lane, i: lane.fields.target,
+    "levels.THRESHOLD": lambda lane, i: int(lane.table.threshold[i]),
+    "levels.SPEC_THRESHOLD": lambda lane, i: int(lane.table.spec_threshold[i // 3][i % 3]),
+    "levels.REFERENCE": lambda lane, i: int(lane.table.reference[i // 4][i % 4]),
+    "cdr.STATUS": lambda lane, i: lane.cdr.status,
+    "cdr.PHASE": lambda lane, i: lane.cdr.theta,
+    "cdr.FREQ": lambda lane, i: lane.cdr.freq,
+    "cdr.EFFECTIVE": lambda lane, i: lane.cdr_fields().cdr_ctrl & 0x1F
+    | (lane.cdr_fields().cdr_density & 0xFF00),
+    "mon.STATUS": lambda lane, i: lane.mon.status,
+    "mon.SATURATED": lambda lane, i: lane.mon.counters.saturated,
+    "mon.SIGNAL_LO": lambda lane, i: lane.mon.snr.signal & 0xFFFFFFFF,
+    "mon.SIGNAL_HI": lambda lane, i: lane.mon.snr.signal >> 32,
+    "mon.ERROR_LO": lambda lane, i: lane.mon.snr.error & 0xFFFFFFFF,
+    "mon.ERROR_HI": lambda lane, i: lane.mon.snr.error >> 32,
+    "seq.STATUS": _seq_status,
+    "seq.STEP_TIMER": lambda lane, i: lane.seq.step_timer,
+    "seq.ACQ_TIMER": lambda lane, i: lane.seq.acq_timer,
+    "hist.BIN": lambda lane, i: lane.mon.hist.data,
+}
+READERS.update(_counter_readers())
+
+
+def _write_irq_status(lane, reg, data, strb):
+    bits = data & lane_mask(strb) & reg.mask
+    return [lambda: lane.irq.request(bits)]
+
+
+def _write_snapshot(lane, reg, data, strb):
+    bits = data & lane_mask(strb)
+    return [lambda: lane.access_request(capture=bits & 1, clear=bits >> 1 & 1)]
+
+
+def _write_corr(lane, reg, data, strb):
+    index = reg.index
+    off, gain = int(to_signed(data, OFF_W)), (data >> 16) & 0x3FF
+    actions = []
+    if strobed(reg.fields[0], strb):
+        actions.append(lambda: lane.strobe(lambda fl: fl.offset.__setitem__(index, off)))
+    if strobed(reg.fields[1], strb):
+        actions.append(lambda: lane.strobe(lambda fl: fl.gain.__setitem__(index, gain)))
+    return actions
+
+
+def _write_swap(lane, reg, data, strb):
+    if data & lane_mask(strb) & 1:
+        return [lambda: lane.strobe(1, kind="swap")]
+    return []
+
+
+def _write_shadow(lane, reg, data, strb):
+    tap, coef = reg.index, int(to_signed(data, COEF_W))
+    if strobed(reg.fields[0], strb):
+        return [lambda: lane.strobe((tap, coef), kind="shadow")]
+    return []
+
+
+def _write_level(lane, reg, data, strb):
+    index, lvl = reg.index, int(to_signed(data, LVL_W))
+    if strobed(reg.fields[0], strb):
+        return [lambda: lane.strobe(lambda fl: fl.level.__setitem__(index, lvl))]
+    return []
+
+
+def _write_target(lane, reg, data, strb):
+    tgt = int(to_signed(data, A_W))
+    if strobed(reg.fields[0], strb):
+        return [lambda: lane.strobe(lambda fl: setattr(fl, "target", tgt))]
+    return []
+
+
+def _write_freq_load(lane, reg, data, strb):
+    actions = [_store(lane, reg, data)]
+    if strobed(reg.fields[0], strb):
+        actions.append(lambda: lane.strobe(data, kind="freq"))
+    return actions
+
+
+def _write_mon_cmd(lane, reg, data, strb):
+    bits = data & lane_mask(strb) & reg.mask
+    if bits:
+        return [lambda: lane.strobe(bits, kind="mon_cmd")]
+    return []
+
+
+def _write_restart(lane, reg, data, strb):
+    if data & lane_mask(strb) & 1:
+        return [lambda: lane.strobe(1, kind="restart")]
+    return []
+
+
+def _store(lane, reg, data):
+    return lambda: lane.fields.words.__setitem__((reg.key, reg.index), data)
+
+
+WRITERS = {
+    "lane.IRQ_STATUS": _write_irq_status,
+    "lane.SNAPSHOT": _write_snapshot,
+    "adc_if.CORR": _write_corr,
+    "ffe.SWAP": _write_swap,
+    "ffe.SHADOW": _write_shadow,
+    "levels.LEVEL": _write_level,
+    "levels.TARGET": _write_target,
+    "cdr.FREQ_LOAD": _write_freq_load,
+    "mon.CMD": _write_mon_cmd,
+    "seq.RESTART": _write_restart,
+}
+
+
 class Registers:
-    """Decode of the APB register map. read() gives (value or None, error)."""
+    """APB decode of the register map. read() gives (value, error)."""
 
     def __init__(self, lane):
         self.lane = lane
+        self.map = register_map(lane.cfg)
+        for reg in self.map.values():
+            if reg.access in ("RO", "RC", "W1C"):
+                assert reg.key in READERS, f"no reader for {reg.key}"
+            if reg.access in ("W1C", "W1P") or reg.strobe:
+                assert reg.key in WRITERS, f"no writer for {reg.key}"
 
-    def _cfg_words(self):
-        cfg = self.lane.cfg
-        config0 = (cfg.build | cfg.afe_delay << 4 | cfg.par << 8 | cfg.taps << 16
-                   | cfg.pre_taps << 21 | cfg.sub_adcs << 24)
-        config1 = cfg.sub_block | cfg.latency << 8
-        return config0, config1
+    def reset_words(self):
+        return {(reg.key, reg.index): reg.reset for reg in self.map.values()
+                if reg.access == "RW" and reg.key not in READERS}
+
+    def lookup(self, addr):
+        return None if addr & 3 else self.map.get(addr & 0xFFF)
 
     def read(self, addr):
-        lane = self.lane
-        f = lane.fields
-        cfg = lane.cfg
-        block, offset = addr & 0xF00, addr & 0xFF
-        if addr & 3 or block in RESERVED_BLOCKS:
+        reg = self.lookup(addr)
+        if reg is None or (reg.dp and not self.lane.dp_rst_n):
             return 0, 1
-        if block == BLOCK_LANE:
-            config0, config1 = self._cfg_words()
-            table = {0x000: ID_VALUE, 0x004: config0, 0x008: config1, 0x010: f.dp_reset,
-                     0x018: f.irq_enable, 0x01C: 0}
-            if offset in table:
-                return table[offset], 0
-            if offset == 0x014:
-                return lane.events.status, 0
-            if 0x020 <= offset <= 0x030 or 0x040 <= offset <= 0x050:
-                return lane.events.read(offset), 0
-            return 0, 1
-        if block == BLOCK_ADC_IF:
-            if offset == 0x000:
-                return f.adc_ctrl, 0
-            if 0x040 <= offset < 0x060:
-                if (offset - 0x040) >> 2 >= (cfg.sub_adcs + 3) // 4:
-                    return 0, 1
-                first = (offset - 0x040) >> 2 << 2
-                codes = [int(lane.adc.skew[j]) & 0x3F if j < cfg.sub_adcs else 0
-                         for j in range(first, first + 4)]
-                return codes[0] | codes[1] << 8 | codes[2] << 16 | codes[3] << 24, 0
-            if 0x080 <= offset < 0x100:
-                index = (offset - 0x080) >> 2
-                if index >= cfg.sub_adcs:
-                    return 0, 1
-                return (int(f.offset[index]) & 0xFF) | int(f.gain[index]) << 16, 0
-            return 0, 1
-        if block == BLOCK_AGC:
-            return (f.agc_ctrl, 0) if offset == 0 else (0, 1)
-        if block == BLOCK_FFE:
-            if offset == 0x000:
-                return 0, 0
-            if 0x020 <= offset < 0x020 + 4 * cfg.taps:
-                return int(f.shadow[(offset - 0x020) >> 2]) & 0x3FF, 0
-            if 0x080 <= offset < 0x080 + 4 * cfg.taps:
-                return int(f.active[(offset - 0x080) >> 2]) & 0x3FF, 0
-            return 0, 1
-        if block == BLOCK_LEVELS:
-            if offset < 0x010:
-                return int(f.level[offset >> 2]) & 0xFF, 0
-            if offset == 0x010:
-                return f.target & 0xFF, 0
-            if 0x020 <= offset < 0x02C:
-                return int(lane.table.threshold[(offset - 0x020) >> 2]) & 0xFF, 0
-            return 0, 1
-        if block == BLOCK_MLSE:
-            if cfg.has_mlse and offset == 0:
-                return f.mlse_margin, 0
-            return 0, 1
-        if block == BLOCK_DFE:
-            return (f.dfe_margin, 0) if offset == 0 else (0, 1)
-        if block == BLOCK_CDR:
-            cdr = lane.cdr
-            table = {0x000: f.cdr_ctrl, 0x004: f.cdr_density, 0x008: f.cdr_search,
-                     0x00C: f.cdr_lock, 0x014: cdr.status, 0x018: cdr.theta,
-                     0x01C: cdr.freq & ((1 << CDR_REG_W) - 1)}
-            if offset in table:
-                return table[offset], 0
-            if offset == 0x010:
-                return (f.cdr_freq_load, 0) if lane.dp_rst_n else (0, 1)
-            return 0, 1
-        if block == BLOCK_DEMAP:
-            return (f.precode_en | f.data_mode << 1, 0) if offset == 0 else (0, 1)
-        return 0, 1
+        reader = READERS.get(reg.key, "store")
+        if reader is None:
+            value = reg.reset
+        elif reader == "store":
+            value = self.lane.fields.words[(reg.key, reg.index)] if reg.access == "RW" else 0
+        else:
+            value = reader(self.lane, reg.index)
+        return int(value) & reg.mask, 0
 
     def write(self, addr, data, strb):
         """Apply a write completing at this edge; returns the error bit."""
@@ -618,143 +856,55 @@ class Registers:
     def decode_write(self, addr, data, strb):
         """Error bit and the state changes of a write, without applying them."""
         lane = self.lane
-        f = lane.fields
-        cfg = lane.cfg
         value, error = self.read(addr)
-        if error:
+        reg = self.lookup(addr)
+        if error or reg.access in ("RO", "RC"):
             return 1, []
-        block, offset = addr & 0xF00, addr & 0xFF
-        data = merge_strobe(value or 0, data, strb)
-
-        def assign(name, new):
-            return lambda: setattr(f, name, new)
-
-        if block == BLOCK_LANE:
-            if offset == 0x010:
-                return 0, [assign("dp_reset", data & 1)]
-            if offset == 0x018:
-                return 0, [assign("irq_enable", data & 0x1F)]
-            if offset == 0x014:
-                bits = data & 0x1F if strb & 1 else 0
-                return 0, [lambda: lane.events.request(w1c=bits)]
-            if offset == 0x01C:
-                bits = data & 0x3 if strb & 1 else 0
-                return 0, [lambda: lane.events.request(capture=bits & 1, clear=bits >> 1 & 1)]
+        if any(f.owner and strobed(f, strb) and lane.owner_running(f.owner) for f in reg.fields):
             return 1, []
-        if block == BLOCK_ADC_IF:
-            if offset == 0x000:
-                return 0, [assign("adc_ctrl", data & 0x000FFF07)]
-            if 0x080 <= offset < 0x100:
-                index = (offset - 0x080) >> 2
-                offset_running = lane.dp_rst_n and not f.adc_ctrl & 1
-                gain_running = lane.dp_rst_n and not f.adc_ctrl & 2
-                if (strb & 0x1 and offset_running) or (strb & 0xC and gain_running):
-                    return 1, []
-                off, gain = int(to_signed(data, OFF_W)), (data >> 16) & 0x3FF
-                actions = []
-                if strb & 0x1:
-                    actions.append(lambda: lane.strobe(lambda fl: fl.offset.__setitem__(index, off)))
-                if strb & 0xC:
-                    actions.append(lambda: lane.strobe(lambda fl: fl.gain.__setitem__(index, gain)))
-                return 0, actions
-            return 1, []
-        if block == BLOCK_AGC:
-            return 0, [assign("agc_ctrl", data & 0x000F3F00)]
-        if block == BLOCK_FFE:
-            if offset == 0x000:
-                if data & 1 and strb & 1:
-                    return 0, [lambda: lane.strobe(lane.swap_banks)]
-                return 0, []
-            if 0x020 <= offset < 0x020 + 4 * cfg.taps:
-                tap, coef = (offset - 0x020) >> 2, int(to_signed(data, COEF_W))
-                if strb & 0x3:
-                    return 0, [lambda: lane.strobe(lambda fl: fl.shadow.__setitem__(tap, coef),
-                                                   first=True)]
-                return 0, []
-            return 1, []
-        if block == BLOCK_LEVELS:
-            if offset < 0x010:
-                index, lvl = offset >> 2, int(to_signed(data, LVL_W))
-                if strb & 0x1:
-                    return 0, [lambda: lane.strobe(lambda fl: fl.level.__setitem__(index, lvl))]
-                return 0, []
-            if offset == 0x010:
-                tgt = int(to_signed(data, A_W))
-                if strb & 0x1:
-                    return 0, [lambda: lane.strobe(lambda fl: setattr(fl, "target", tgt))]
-                return 0, []
-            return 1, []
-        if block == BLOCK_MLSE:
-            return 0, [assign("mlse_margin", data & 0x3FF)]
-        if block == BLOCK_DFE:
-            return 0, [assign("dfe_margin", data & 0x3FF)]
-        if block == BLOCK_CDR:
-            masks = {0x000: ("cdr_ctrl", 0xFFFF3F1F), 0x004: ("cdr_density", 0xFFFF),
-                     0x008: ("cdr_search", 0xFFFFFFFF), 0x00C: ("cdr_lock", 0xFFFF)}
-            if offset in masks:
-                name, mask = masks[offset]
-                return 0, [assign(name, data & mask)]
-            if offset == 0x010:
-                load = data & 0xFFFFFF
-                actions = [assign("cdr_freq_load", load)]
-                if strb & 0x7:
-                    actions.append(lambda: lane.strobe(load, kind="freq"))
-                return 0, actions
-            return 1, []
-        if block == BLOCK_DEMAP:
-            return 0, [assign("precode_en", data & 1), assign("data_mode", data >> 1 & 1)]
-        return 1, []
+        writer = WRITERS.get(reg.key)
+        if writer is not None:
+            return 0, writer(lane, reg, merge_strobe(value, data, strb) & reg.mask
+                             if reg.access == "RW" else data, strb)
+        return 0, [_store(lane, reg, merge_strobe(value, data, strb) & reg.mask)]
 
 
-# EVENT COUNTERS
-COUNT_MAX = (1 << 32) - 1
-EVENT_NAMES = ("clip", "swap", "wrap", "slip", "flag")
-IRQ_SATURATED = 1 << 4
+# INTERRUPTS
+IRQ_BITS = ("clip", "swap", "wrap", "slip", "saturated", "seq_fail", "seq_data", "relock",
+            "prbs_lost", "prbs_lock", "snr_done", "signal_detect", "signal_lost")
+IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_BITS)}
+IRQ_SATURATED = IRQ["saturated"]
 
 
-class Events:
-    """Saturating event counters, snapshots and IRQ_STATUS of the lane block."""
+class Irq:
+    """lane.IRQ_STATUS: set by events, strobes and level changes, cleared by W1C."""
 
     def __init__(self):
-        self.count = [0] * len(EVENT_NAMES)
-        self.snap = [0] * len(EVENT_NAMES)
         self.status = 0
-        self.presented = [0] * len(EVENT_NAMES)  # events registered at the last edge
-        self.next = [0] * len(EVENT_NAMES)
-        self.requests = {}
+        self.levels = (0, 0, 0)  # copies of prbs lock, snr done and signal detect
+        self.clear = 0
 
-    def present(self, name, amount):
-        self.next[EVENT_NAMES.index(name)] += int(amount)
+    def request(self, bits):
+        self.clear |= bits
 
-    def request(self, **kwargs):
-        self.requests.update(kwargs)
-
-    def read(self, offset):
-        if 0x020 <= offset <= 0x030:
-            return self.count[(offset - 0x020) >> 2]
-        return self.snap[(offset - 0x040) >> 2]
-
-    def edge(self, read_index=None):
-        requests = self.requests
-        old = self.count
-        if requests.get("capture"):
-            self.snap = list(old)
-        status = 0
-        count = []
-        for index, (value, added) in enumerate(zip(old, self.presented)):
-            if requests.get("clear") or index == read_index:
-                value = 0
-            new = min(value + added, COUNT_MAX)
-            if new == COUNT_MAX and value < COUNT_MAX:
-                status |= IRQ_SATURATED
-            if added:
-                status |= 1 << index if index < 4 else 0
-            count.append(new)
-        self.count = count
-        self.status = (self.status & ~requests.get("w1c", 0)) | status
-        self.presented = self.next
-        self.next = [0] * len(EVENT_NAMES)
-        self.requests = {}
+    def edge(self, events, saturate_event, strobes, levels, dp_active):
+        """events are the clip, swap, wrap and slip amounts presented before the edge,
+        strobes the seq fail, seq data, relock and prbs lost strobes, levels the prbs
+        lock, snr done and signal detect levels."""
+        bits = 0
+        for name, amount in zip(("clip", "swap", "wrap", "slip"), events):
+            bits |= IRQ[name] if amount else 0
+        bits |= IRQ_SATURATED if saturate_event else 0
+        if dp_active:
+            for name, strobe in zip(("seq_fail", "seq_data", "relock", "prbs_lost"), strobes):
+                bits |= IRQ[name] if strobe else 0
+            old = self.levels
+            for name, before, now in zip(("prbs_lock", "snr_done", "signal_detect"), old, levels):
+                bits |= IRQ[name] if now and not before else 0
+            bits |= IRQ["signal_lost"] if old[2] and not levels[2] else 0
+        self.levels = levels
+        self.status = (self.status & ~self.clear) | bits
+        self.clear = 0
 
 
 class Lane:
@@ -770,22 +920,35 @@ class Lane:
         self.cfg = cfg
         self.timing = timing or Timing()
         self.registers = Registers(self)
+        self.layout = {(reg.key, f.name): (f.low, f.width)
+                       for reg in self.registers.map.values() for f in reg.fields}
         self.cycle = 0
+        self.agc = Agc(cfg)
+        self.seq = Seq()
+        self.mon = Mon(cfg)
+        self.irq = Irq()
+        self.adapt = Adapt(cfg)
         self.port_reset()
 
     # RESETS
     def port_reset(self):
         cfg = self.cfg
-        self.fields = Fields.reset(cfg)
+        self.fields = Fields(cfg, self.registers.reset_words(), self.layout)
         self.sync = [0] * self.timing.reset_sync_stages
         self.ready = 0
         self.dp_rst_n = 0
         self.pending = []
+        self.access = Access()
         self.snapshot = (self.fields.level.copy(), self.fields.target)
         self.table = level_tables(*self.snapshot)
         self.cdr = Cdr(cfg, self.timing)
         self.adc = AdcLoops(cfg)
-        self.events = Events()
+        self.agc.port_reset()
+        self.seq.port_reset()
+        self.mon.port_reset()
+        self.irq.__init__()
+        self.adapt.port_reset()
+        self.owns_before = [0, 0, 0]  # adaptation ownership one edge older than adapt.owns
         if cfg.has_mlse:
             self.mlse = MlseBatch(cfg, self.timing.mlse_pair_order, self.table.reference)
             self.bm_valid = [False] * 3
@@ -805,6 +968,7 @@ class Lane:
         self.pcs = Word(False, (np.zeros(par, dtype=np.int64), np.zeros(par, dtype=bool)))
         self.cdr.datapath_reset()
         self.adc.datapath_reset()
+        self.mon.datapath_reset()
 
     def strobe(self, action, first=False, kind="field"):
         entry = (self.timing.strobe_delay, kind, action)
@@ -813,13 +977,59 @@ class Lane:
         else:
             self.pending.append(entry)
 
-    def swap_banks(self, fields):
-        fields.active = fields.shadow.copy()
-        self.events.present("swap", 1)
+    def access_request(self, **kwargs):
+        for name, value in kwargs.items():
+            setattr(self.access, name, value)
+
+    def bank_edge(self, due, bank, owns, owns_before):
+        """Shadow-bank writes and the swap at this edge, from APB and the engine."""
+        f = self.fields
+        cfg = self.cfg
+        if not owns_before[0]:
+            for kind, action in due:
+                if kind == "shadow":
+                    f.shadow[action[0]] = action[1]
+        held = (cfg.pre_taps, cfg.pre_taps - 1)
+        if bank.write and owns[0] and owns_before[0] and bank.tap < cfg.taps and bank.tap not in held:
+            f.shadow[bank.tap] = bank.value
+        if bank.swap or any(kind == "swap" for kind, _ in due):
+            f.active = f.shadow.copy()
+            self.mon.present("swap", 1)
+
+    def levels_edge(self, levels):
+        """Level and target writes of the engine, after those of APB on the same edge."""
+        f = self.fields
+        for m_ in range(LEVELS):
+            if levels.level_write >> m_ & 1:
+                f.level[m_] = levels.level_value
+        if levels.target_write:
+            f.target = levels.target_value
 
     @property
     def rst_sync_n(self):
         return self.sync[-1]
+
+    # OWNERSHIP
+    def owner_running(self, owner):
+        ctrl = self.fields.adc_ctrl
+        if owner == "offset":
+            return bool(self.dp_rst_n and not ctrl & 1)
+        if owner == "gain":
+            return bool(self.dp_rst_n and not ctrl & 2)
+        group = {"ffe": 0, "target": 1, "levels": 2}[owner]
+        return bool(self.adapt.owns[group])
+
+    # SEQUENCER COMMANDS
+    def cdr_fields(self):
+        """The clock-recovery words after the sequencer, from the state before the edge."""
+        f = self.fields
+        cmd = self.seq.command(f.seq_enable)
+        if cmd is None:
+            return f
+        modes = cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3 | cmd.cdr_search << 4
+        return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
+                         (f.cdr_density & ~0xFF00) | self.seq.lock_error << 8,
+                         f.cdr_search, f.cdr_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):
@@ -835,10 +1045,11 @@ class Lane:
                 prdata = value if not pslverr else 0
         skew = self.adc.skew & 0x3F
         slip, repeat = self.cdr.slip
-        return Outputs(interp_code=self.cdr.code, vga_code=f.vga_code, ctle_code=f.ctle_code,
+        vga, ctle = self.agc.codes(f.agc)
+        return Outputs(interp_code=self.cdr.code, vga_code=vga, ctle_code=ctle,
                        skew_code=skew, pcs_valid=int(self.pcs.valid), pcs_data=data, pcs_flag=flag,
                        pcs_slip=slip, pcs_slip_repeat=repeat, pready=ready, prdata=prdata,
-                       pslverr=pslverr, irq=int(self.events.status & f.irq_enable != 0))
+                       pslverr=pslverr, irq=int(self.irq.status & f.irq_enable != 0))
 
     # CLOCK EDGE
     def step(self, inputs):
@@ -849,6 +1060,7 @@ class Lane:
         cfg = self.cfg
         f = self.fields
         dp_active = self.dp_rst_n == 1
+        port_active = self.sync[-1] == 1
         apb = inputs.apb
         completes = bool(self.ready and apb.psel and apb.penable)
 
@@ -857,22 +1069,77 @@ class Lane:
         self.pending = [(left - 1, kind, action) for left, kind, action in self.pending if left > 1]
         loads = [action for kind, action in due if kind == "freq"]
         self.freq_load = loads[-1] if loads else None
-        rc_read = None
-        if completes and not apb.pwrite and apb.paddr & 0xF00 == BLOCK_LANE:
-            offset = apb.paddr & 0xFF
-            if 0x020 <= offset <= 0x030 and not apb.paddr & 3:
-                rc_read = (offset - 0x020) >> 2
+        restart = any(kind == "restart" for kind, _ in due)
+        mon_cmd = 0
+        for kind, action in due:
+            mon_cmd |= action if kind == "mon_cmd" else 0
+
+        # a write is judged on the state before the edge, and applied after the units
+        write = self.registers.decode_write(apb.paddr, apb.pwdata, apb.pstrb)[1] \
+            if completes and apb.pwrite else []
+
+        # register-side accesses to the monitor
+        access = self.access = Access()
+        reg = self.registers.lookup(apb.paddr)
+        if completes and not apb.pwrite and reg is not None and reg.access == "RC":
+            access.read_clear = COUNTER_OF[reg.key.rsplit("_", 1)[0]]
+        if apb.psel and (not apb.penable or not self.ready) and not apb.pwrite \
+                and reg is not None and reg.key == "hist.BIN":
+            access.hist_read = 64 * (f.word("mon.HIST_WINDOW") & 3) + reg.index
+
+        # sequencer commands and unit inputs held before the edge
+        enable = f.seq_enable
+        cmd = self.seq.command(enable)
+        self.data_mode = cmd.data_mode if cmd else f.data_mode
+        hold = self.seq.update_hold(enable, self.cdr.low_density)
+        agc_ctrl = f.agc
+        mon_ctrl = f.mon
+        if enable or self.seq.state:
+            seq_inputs = SeqInputs(
+                enable=enable, restart=int(restart), signal_detect=self.agc.signal_detect,
+                agc_settled=self.agc.settled(agc_ctrl), search_locked=int(self.cdr.search.locked),
+                adapt_settled=_bits(self.adapt.settled), software_freeze=f.adapt_ctrl & 7,
+                timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"))
+        else:
+            seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect)
+        mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])
+        levels = self.table.key[0]
+        self.irq_sources = (
+            tuple(self.mon.presented[c] for c in (CLIP, SWAP, WRAP, SLIP)),
+            self.mon.counters.saturate_event,
+            (self.seq.fail_event, self.seq.data_event, self.seq.relock, self.mon.prbs.lost),
+            (self.mon.prbs.locked, self.mon.snr.done, self.agc.signal_detect))
+
+        # adaptation engine, on the values held before the edge
+        bank, adapt_levels = self.adapt.bank, self.adapt.levels
+        owns, owns_before = list(self.adapt.owns), self.owns_before
+        self.owns_before = owns
+        if port_active:
+            self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
+                            self.cdr.low_density, f.active, AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval),
+                            cmd.adapt_freeze if cmd else 0, self.dp_rst_n)
+        else:
+            self.adapt.port_reset()
 
         # datapath and metric registers
         y5 = self.y_line[1] if dp_active else INVALID
         if dp_active:
-            self._datapath_edge(inputs, f, self.timing, cfg)
+            self._datapath_edge(inputs, f, self.timing, cfg, hold)
         else:
             self.cdr.hold()
         if cfg.has_mlse:
             y_bm = y5.data if y5.valid else np.zeros(cfg.par, dtype=np.int64)
             self.mlse.add(y_bm, self.table.reference)
             self.bm_valid = [y5.valid] + self.bm_valid[:-1]
+
+        # gain loop and sequencer
+        if port_active:
+            word = inputs.adc_data if inputs.adc_valid else None
+            self.agc.edge(dp_active, word, agc_ctrl, cmd.agc_run if cmd else 1, hold)
+            self.seq.edge(dp_active, seq_inputs, levels)
+        else:
+            self.agc.port_reset()
+            self.seq.port_reset()
 
         # level table pipeline
         self.table = level_tables(*self.snapshot)
@@ -881,12 +1148,22 @@ class Lane:
         for kind, action in due:
             if kind == "field":
                 action(f)
+        self.bank_edge(due, bank, owns, owns_before)
+        self.levels_edge(adapt_levels)
 
         # register write of this edge, after the datapath reset register has
         # sampled the field (the reset is registered once more)
         dp_reset_field = f.dp_reset
-        if completes and apb.pwrite:
-            self.registers.write(apb.paddr, apb.pwdata, apb.pstrb)
+        for action in write:
+            action()
+
+        # monitor and interrupts, with the accesses of this edge
+        self.irq.edge(*self.irq_sources, dp_active)
+        if port_active:
+            self.mon.edge(dp_active, mon_ctrl, *mon_inputs, self.access,
+                          mon_cmd & 1, mon_cmd >> 1 & 1)
+        else:
+            self.mon.port_reset()
 
         # reset synchronizer and datapath reset register
         sync_out = self.sync[-1]
@@ -896,24 +1173,24 @@ class Lane:
         if not dp_active or not new_dp:
             self.datapath_reset()
         self.dp_rst_n = new_dp
-        self.events.edge(rc_read)
         return self.outputs(apb)
 
-    def _datapath_edge(self, inputs, f, t, cfg):
+    def _datapath_edge(self, inputs, f, t, cfg, hold):
         par = cfg.par
         zeros = np.zeros(par, dtype=np.int64)
 
         # edge 2: correction and clip count
         src = self.adc_word
         if src.valid:
-            x_new = Word(True, correct(src.data, f.offset, f.gain, cfg.sub_adcs))
+            x_new = Word(True, correct(src.data, *self.adc.corrections, cfg.sub_adcs))
             clipped = (src.data == -128) | (src.data == 127)
-            self.events.present("clip", np.count_nonzero(clipped))
+            self.mon.present("clip", np.count_nonzero(clipped))
         else:
             x_new = INVALID
 
-        # edges 3 to 6: calibration loops, after the correction of this edge
-        self.adc.edge(self.x_line[0], self.x_line[1], f)
+        # edges 3 to 5: calibration loops, after the correction of this edge
+        self.adc.edge(self.x_line[0], self.x_line[1], f,
+                      gain_target=f.field("adc_if.CTRL", "GAIN_TARGET", 64), hold=hold)
 
         # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]
@@ -956,10 +1233,10 @@ class Lane:
                 self.mlse_line[index] = Word(True, (dec, margin < f.mlse_margin))
 
         # edges 6 to 10: clock recovery, and the slip line into the PCS register
-        self.cdr.edge(self.y_line[1], self.dec_line[0], self.table.reference, CdrCtrl.of(f),
-                      self.freq_load)
+        self.cdr.edge(self.y_line[1], self.dec_line[0], self.table.reference,
+                      CdrCtrl.of(self.cdr_fields()), self.freq_load)
         if self.cdr.wrap[0]:
-            self.events.present("wrap", 1)
+            self.mon.present("wrap", 1)
 
         # edge N+1: demap and PCS output register
         final = self.mlse_line[-1] if cfg.has_mlse else self.dec_line[0]
@@ -968,12 +1245,12 @@ class Lane:
             data, flag = demap(dec, flg, f.precode_en, self.precode_symbol, self.precode_flag)
             self.precode_symbol = int(dec[-1])
             self.precode_flag = bool(flg[-1])
-            self.pcs = Word(bool(f.data_mode), (data, flag))
+            self.pcs = Word(bool(self.data_mode), (data, flag))
         else:
             self.pcs = Word(False, self.pcs.data)
         if self.pcs.valid:
-            self.events.present("slip", self.cdr.slip[0])
-            self.events.present("flag", np.count_nonzero(self.pcs.data[1]))
+            self.mon.present("slip", self.cdr.slip[0])
+            self.mon.present("flag", np.count_nonzero(self.pcs.data[1]))
 
         # edge 1: ADC input register, then shift
         self.adc_word = Word(bool(inputs.adc_valid), np.asarray(inputs.adc_data, dtype=np.int64).copy())

@@ -1,4 +1,5 @@
 from dataclasses import dataclass
+from functools import lru_cache
 
 # STATES
 IDLE, DETECT, AGC, FREQ, PHASE, FFE, LEVELS, TARGET, DATA, FAIL = range(10)
@@ -44,6 +45,7 @@ _DRIVE = {
 DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
 
 
+@lru_cache(maxsize=256)
 def lock_error_of(levels):
     """Lock error of the frequency search from the learned levels."""
     spacing = max(0, min(int(levels[1]) - int(levels[0]), int(levels[2]) - int(levels[1]),
@@ -84,7 +86,7 @@ class Seq:
         self.fail_cause = FAIL_NONE
         self.fail_event = 0
         self.relock = 0
-        self.entered_data = 0
+        self.data_event = 0
 
     @property
     def failed(self):
@@ -93,7 +95,7 @@ class Seq:
     def command(self, enable):
         if enable:
             return DRIVE[self.state]
-        return None  # the register fields drive the lane
+        return None  # the register fields drive the lane, and no group is frozen here
 
     def update_hold(self, enable, low_density):
         return int(bool(enable) and self.state == DATA and bool(low_density))
@@ -138,10 +140,17 @@ class Seq:
         return state, False, False, FAIL_NONE
 
     def edge(self, dp_active, inputs, levels):
-        """One edge. levels are the learned levels of the table held before it."""
+        """One edge. levels are the learned levels (a tuple) of the table held before it."""
         self.lock_error = lock_error_of(levels)
         if not dp_active:
             self.datapath_reset()
+            return
+        if not inputs.enable and self.state == IDLE:
+            # the first rule holds the state, so only the timers and rearm move
+            self.step_timer = 0
+            self.acq_timer = 0
+            self.rearm = int(not inputs.signal_detect)
+            self.fail_event = self.relock = self.data_event = 0
             return
         state = self.state
         nxt, clear, relock, cause = self.next_state(inputs)
@@ -151,7 +160,7 @@ class Seq:
             self.acq_timer = 0
         elif state in ACQUIRING and nxt in ACQUIRING:
             self.acq_timer = min(self.acq_timer + 1, ACQ_TIMER_MAX)
-        self.step_timer = 0 if entered else min(self.step_timer + 1, STEP_TIMER_MAX)
+        self.step_timer = 0 if entered or nxt == IDLE else min(self.step_timer + 1, STEP_TIMER_MAX)
 
         self.rearm = int(not inputs.signal_detect or (self.rearm and nxt == FAIL))
         self.fail_event = int(cause != FAIL_NONE)
@@ -159,5 +168,5 @@ class Seq:
             self.fail_state = state
             self.fail_cause = cause
         self.relock = int(relock)
-        self.entered_data = int(nxt == DATA and state != DATA)
+        self.data_event = int(nxt == DATA and state != DATA)
         self.state = nxt

@@ -74,6 +74,9 @@ def test_band_edges():
     assert a.window_decision(3000, 17, 0, 8, 16, 16)[2:] == (True, False)
     assert a.window_decision(3000, 16, 0, 8, 16, 16)[2:] == (False, True)
     assert a.window_decision(0, 70000, 0, 8, 16, 16)[1] == 65535
+    # an amplitude beyond 16 bits saturates before the compares
+    assert a.window_decision(1 << 20, 0, 0, 8, 200, 16) == (65535, 0, True, False)
+    assert a.window_decision(1 << 20, 0, 0, 8, 255, 16) == (65535, 0, False, False)
 
 
 def test_loop_steps_every_second_window():

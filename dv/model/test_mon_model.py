@@ -144,21 +144,58 @@ def test_inverted_stream():
 
 
 def test_poly_change_holds_the_checker_for_2p_edges():
+    # a build started at K: building after K to K+2P-1, held at K to K+2P, and
+    # the first word checked against the new masks is the one at K+2P+1
     par = 4
     checker, ctrl = settled_checker(par, PRBS7)
-    bits = recurrence((7, 6), [1] * 7, 8 * 30)
-    words = as_words(bits, par)
+    words = as_words(recurrence((7, 6), [1] * 7, 8 * 30), par)
     for word in words[:6]:
         checker.edge(ctrl, word, False)
     assert checker.locked
-    new = mon.MonCtrl(prbs_enable=1, prbs_poly=PRBS7 | 1, lock_words=2, unlock_errors=3)
-    checker.edge(new, None, False)
+    new = mon.MonCtrl(prbs_enable=1, prbs_poly=PRBS7 | 1, lock_words=1, unlock_errors=3)
+    checker.edge(new, None, False)  # K
     assert not checker.locked and checker.lost == 1 and checker.building
-    for _ in range(2 * par - 1):
+    for _ in range(2 * par - 1):     # K+1 to K+2P-1
         checker.edge(new, None, False)
-    assert checker.building
-    checker.edge(new, None, False)
-    assert not checker.building
+        assert checker.building and checker.lost == 0
+    # the word at K+2P is held, its bits only load the state
+    stream = recurrence((7, 6, 1), [1] * 7, 8 * 3)
+    held = as_words(stream, par)
+    checker.edge(new, held[0], False)
+    assert not checker.building and not checker.locked and checker.run == 0
+    checker.edge(new, held[1], False)  # K+2P+1: checked, clean, locks
+    assert checker.locked
+
+
+def test_enable_low_unlocks_without_a_word():
+    par = 4
+    checker, ctrl = settled_checker(par, PRBS7)
+    for word in as_words(recurrence((7, 6), [1] * 7, 8 * 4), par):
+        checker.edge(ctrl, word, False)
+    assert checker.locked
+    off = mon.MonCtrl(prbs_enable=0, prbs_poly=PRBS7)
+    checker.edge(off, None, False)
+    assert not checker.locked and checker.lost == 1
+    checker.edge(off, None, False)
+    assert checker.lost == 0
+
+
+def test_small_par_state_keeps_expected_bits_after_a_locked_word():
+    # At P = 4 a word carries 8 bits, so after an errored locked word the upper
+    # state bits are expected bits, and an unlocked word is judged against them.
+    par = 4
+    checker, ctrl = settled_checker(par)
+    bits = recurrence((31, 28), SEED, 8 * 12)
+    words = as_words(bits, par)
+    for word in words[:7]:
+        checker.edge(ctrl, word, False)
+    assert checker.locked
+    state = checker.state
+    bad = words[7].copy()
+    bad[0] ^= 0b10
+    checker.edge(ctrl, bad, True)  # a slip word loads its received bits
+    assert checker.state == ((state << 8) | int("".join(str(b) for b in mon.stream_bits(bad)), 2)) \
+        & mon.PRBS_MASK
 
 
 # COUNTERS

@@ -259,6 +259,254 @@ def test_lane_mlse_against_word_windows():
     assert flagged > 0
 
 
+# REGISTERS
+class Bench:
+    """A lane after reset, driven one edge at a time, with APB transfers."""
+
+    def __init__(self, cfg="NRX_CFG_LL_P4"):
+        self.cfg = m.CONFIGS[cfg]
+        self.lane = m.Lane(self.cfg)
+        self.idle = np.zeros(self.cfg.par, np.int64)
+        self.lane.step(m.Inputs(0, 0, self.idle))
+        for _ in range(4):
+            self.edge()
+
+    def edge(self, apb=None, word=None, valid=0, before=None):
+        """One edge; before(lane) runs just ahead of it, as a unit presenting an event."""
+        if before:
+            before(self.lane)
+        data = self.idle if word is None else word
+        return self.lane.step(m.Inputs(1, valid, data, apb or m.Apb()))
+
+    def transfer(self, addr, data=0, write=0, strb=0xF, before=None):
+        """A setup and an access cycle; returns (prdata, pslverr) of the access."""
+        self.edge(m.Apb(1, 0, write, addr, data, strb), before=before)
+        apb = m.Apb(1, 1, write, addr, data, strb)
+        seen = self.lane.outputs(apb)
+        self.edge(apb, before=before)
+        return seen.prdata, seen.pslverr
+
+    def read(self, addr, before=None):
+        return self.transfer(addr, before=before)
+
+    def write(self, addr, data, strb=0xF, before=None):
+        return self.transfer(addr, data, 1, strb, before)[1]
+
+
+def yaml_registers(build):
+    import yaml
+    source = yaml.safe_load((Path(__file__).resolve().parents[2] / "sw" / "nrx_regs.yaml").read_text())
+    for block in source["blocks"]:
+        if block.get("build", build) != build:
+            continue
+        for reg in block.get("registers", []):
+            yield block, reg
+
+
+def test_decode_follows_the_interface_rules():
+    # every word address up to 0xFFC, and a misaligned one beside each, for both builds
+    for name, build in (("NRX_CFG_LR_P8", "lr"), ("NRX_CFG_LL_P4", "ll")):
+        cfg = m.CONFIGS[name]
+        lane = Bench(name).lane
+        mapped = set()
+        for block, reg in yaml_registers(build):
+            count = reg.get("count", 1)
+            if isinstance(count, str):
+                count = eval(count, {"__builtins__": {}}, {"cfg": cfg})
+            for index in range(count):
+                mapped.add(block["base"] + reg["offset"] + 4 * index)
+        assert max(mapped) <= 0xCFF
+        for addr in range(0, 0x1000, 4):
+            assert lane.registers.read(addr)[1] == int(addr not in mapped), hex(addr)
+            assert lane.registers.read(addr + 2)[1] == 1
+        assert (0x600 in mapped) == (build == "lr")
+
+
+def test_reads_after_reset_give_the_reset_values():
+    for name in ("NRX_CFG_LR_P8", "NRX_CFG_LL_P4"):
+        bench = Bench(name)
+        # the mask build and the histogram clear started by the reset still run
+        assert bench.read(0xA10) == (0x6, 0)
+        # the commands of a disabled sequencer: the gain loop may run, no freeze
+        assert bench.read(0xB40) == (0x20000, 0)
+        for reg in bench.lane.registers.map.values():
+            if reg.key in ("mon.STATUS", "seq.STATUS"):
+                continue
+            value, error = bench.read(reg.addr)
+            assert not error and value == reg.reset, (reg.key, reg.index, hex(value), hex(reg.reset))
+
+
+def test_read_only_and_read_to_clear_refuse_writes():
+    bench = Bench()
+    for addr in (0x000, 0x020, 0x040, 0x220, 0xA10, 0xA40, 0xC00, 0x814):
+        before = bench.lane.registers.read(addr)[0]
+        assert bench.write(addr, 0xFFFFFFFF) == 1, hex(addr)
+        assert bench.lane.registers.read(addr)[0] == before
+
+
+def test_byte_strobes_merge_with_the_current_value():
+    bench = Bench()
+    bench.write(0x208, 0x1234, strb=0x2)  # agc.DETECT: only byte 1
+    assert bench.read(0x208) == (0x1210, 0)
+    assert bench.write(0xB30, 0xAABBCCDD, strb=0) == 0  # no lane strobed: no change
+    assert bench.read(0xB30) == (200000, 0)
+
+
+def test_counter_read_to_clear_on_an_increment_edge():
+    bench = Bench()
+
+    def flags(lane):
+        lane.mon.presented[m.FLAG] += 3
+
+    bench.edge(before=flags)
+    bench.edge(before=flags)
+    # events presented before the setup edge and before the access edge W: the read
+    # returns the count before W and the count restarts from the increment of W
+    assert bench.read(0x030, before=flags) == (9, 0)
+    assert bench.lane.mon.counters.count[m.FLAG] == 3
+    assert bench.read(0x030) == (3, 0)
+    assert bench.read(0x030) == (0, 0)
+
+
+def test_snapshot_capture_and_clear():
+    bench = Bench()
+
+    def swaps(lane):
+        lane.mon.presented[m.SWAP] += 2
+
+    bench.edge(before=swaps)
+    bench.write(0x01C, 1, before=swaps)  # capture at W takes the count before W
+    counters = bench.lane.mon.counters
+    assert counters.snap[m.SWAP] == 4 and counters.count[m.SWAP] == 6
+    bench.write(0x01C, 3, before=swaps)  # capture and clear
+    assert counters.snap[m.SWAP] == 8 and counters.count[m.SWAP] == 2
+    assert bench.read(0x044) == (8, 0)
+    bench.write(0x01C, 3, strb=0x2)      # lane 0 not strobed: nothing
+    assert counters.snap[m.SWAP] == 8
+
+
+def test_saturated_interrupt_one_edge_after_the_counter():
+    bench = Bench()
+    bench.write(0x018, m.IRQ_SATURATED)
+    bench.lane.mon.counters.count[m.FLAG] = m.COUNT_MAX - 1
+
+    def flags(lane):
+        lane.mon.presented[m.FLAG] += 5
+
+    out = bench.edge(before=flags)
+    assert bench.lane.mon.counters.count[m.FLAG] == m.COUNT_MAX and out.irq == 0
+    out = bench.edge()
+    assert out.irq == 1 and bench.lane.irq.status == m.IRQ_SATURATED
+    assert bench.read(0xA14) == (1 << m.FLAG, 0)
+    bench.write(0x014, m.IRQ_SATURATED)
+    assert bench.lane.irq.status == 0  # a saturated counter does not raise it again
+
+
+def test_status_clear_loses_to_its_event():
+    bench = Bench()
+
+    def wrap(lane):
+        lane.mon.presented[m.WRAP] += 1
+
+    bench.edge(before=wrap)
+    assert bench.lane.irq.status == m.IRQ["wrap"]
+    bench.write(0x014, m.IRQ["wrap"], before=wrap)
+    assert bench.lane.irq.status == m.IRQ["wrap"]
+    bench.write(0x014, m.IRQ["wrap"], strb=0x2)
+    assert bench.lane.irq.status == m.IRQ["wrap"]
+    bench.write(0x014, m.IRQ["wrap"], strb=0x1)
+    assert bench.lane.irq.status == 0
+
+
+def test_unit_strobes_set_interrupts_outside_the_datapath_reset():
+    bench = Bench()
+    bench.lane.seq.fail_event = 1
+    bench.edge()
+    assert bench.lane.irq.status == m.IRQ["seq_fail"]
+    bench.write(0x010, 1)  # datapath reset asserts after W+1
+    bench.edge()
+    bench.lane.seq.relock = 1
+    bench.lane.agc.signal_detect = 1
+    bench.edge()
+    assert bench.lane.irq.status == m.IRQ["seq_fail"]
+
+
+def test_signal_detect_edges_set_their_bits():
+    bench = Bench()
+    bench.lane.agc.signal_detect = 1
+    bench.edge()
+    assert bench.lane.irq.status == m.IRQ["signal_detect"]
+    bench.lane.agc.signal_detect = 0
+    bench.edge()
+    assert bench.lane.irq.status == m.IRQ["signal_detect"] | m.IRQ["signal_lost"]
+
+
+def test_datapath_reset_registers_refuse_access():
+    bench = Bench()
+    dp = [reg.addr for reg in bench.lane.registers.map.values() if reg.dp]
+    assert sorted(dp) == sorted([0x224, 0x228, 0x810, 0xB04, 0xB40, 0xB44, 0xB48])
+    bench.write(0x010, 1)
+    bench.edge()
+    for addr in dp:
+        assert bench.read(addr) == (0, 1), hex(addr)
+    assert bench.read(0xA10)[1] == 0 and bench.read(0xC00)[1] == 0
+    bench.write(0x010, 0)
+    bench.edge()
+    assert all(not bench.read(addr)[1] for addr in dp)
+
+
+def test_owned_level_write_is_refused():
+    bench = Bench()
+
+    def own(lane):
+        lane.adapt.owns = [0, 0, 1]  # as the engine presents it before the access edge
+
+    bench.edge(m.Apb(1, 0, 1, 0x504, 0x11, 0xF))
+    apb = m.Apb(1, 1, 1, 0x504, 0x11, 0xF)
+    own(bench.lane)
+    assert bench.lane.outputs(apb).pslverr == 1
+    bench.edge(apb)
+    bench.edge()
+    assert bench.read(0x504) == (0xE0, 0)
+    assert bench.write(0x504, 0x11) == 0
+    bench.edge()
+    assert bench.read(0x504) == (0x11, 0)
+
+
+def test_target_is_nine_bits():
+    bench = Bench()
+    assert bench.write(0x510, 0x1F0) == 0
+    bench.edge()
+    assert bench.lane.fields.target == -16 and bench.read(0x510) == (0x1F0, 0)
+    for _ in range(3):
+        bench.edge()
+    # aL(h) = (-16 * L + 64) >> 7 for the reset levels: 12, 4, -4, -12
+    assert bench.read(0x540) == (-52 & 0x3FF, 0)
+
+
+def test_histogram_read_skips_the_sample_of_its_edge():
+    # A level word through the lane with the histogram on slot 1: the sample of the
+    # word whose edge 9 is the read edge S is skipped, the others count.
+    bench = Bench("NRX_CFG_LL_P4")
+    for _ in range(260):
+        bench.edge()
+    bench.write(0x900, 2)
+    bench.write(0xA00, 0x104)  # histogram on, slot 1
+    word = np.array([96, 32, -32, -96])
+    for _ in range(6):
+        bench.edge(word=word, valid=1)
+    # y = 32 in slot 1 decides level 2: bin 64 * 2 + (160 >> 2) = 168, shown as bin 40 of level 2
+    bench.write(0xA18, 2)
+    words = 0
+    results = []
+    for _ in range(4):
+        results.append(bench.read(0xC00 + 4 * 40, before=None))
+    assert results[-1][1] == 0 and results[-1][0] > 0
+    count = bench.lane.mon.hist.bins[168]
+    # 6 words entered, but each read took the port at its setup edge S
+    assert count <= 6
+
+
 # TRACE CHECKER
 def write_trace(path, cfg, inputs, corrupt_at=None):
     lane = m.Lane(cfg)

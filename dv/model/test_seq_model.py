@@ -27,7 +27,7 @@ def test_disabled_stays_idle_and_drives_nothing():
     bench.inputs.enable = 0
     for _ in range(5):
         bench.edge(signal_detect=1)
-    assert bench.states == [s.IDLE] * 5
+    assert bench.states == [s.IDLE] * 5 and bench.seq.step_timer == 0
     assert bench.seq.command(0) is None
     assert bench.seq.update_hold(0, 1) == 0
 
@@ -41,7 +41,7 @@ def test_walk_to_data_mode():
         bench.edge()
     assert bench.states == [s.DETECT, s.AGC, s.FREQ, s.PHASE, s.PHASE, s.PHASE, s.PHASE,
                             s.FFE, s.LEVELS, s.TARGET, s.DATA, s.DATA]
-    assert bench.seq.acq_timer == 0 and bench.seq.entered_data == 0
+    assert bench.seq.acq_timer == 0 and bench.seq.data_event == 0
     assert bench.seq.command(1).data_mode == 1
 
 
