@@ -53,14 +53,14 @@ module nrx_adapt
     return (i + 1 < Pre) ? TapW'(i) : TapW'(i + 2);
   endfunction
 
-  // Step of one update in accumulator LSBs, signed by the update direction.
-  function automatic logic signed [Frac+1:0] signed_step(sign_t direction, logic [3:0] shift);
-    logic signed [Frac+1:0] step;
-    step = (Frac + 2)'(1) <<< (Frac - 32'(shift));
+  // Signed step of one update, from the two decoded step values of its group.
+  function automatic logic signed [Frac+1:0] signed_step(sign_t direction,
+                                                         logic signed [Frac+1:0] up,
+                                                         logic signed [Frac+1:0] down);
     if (!direction[1]) begin
       return '0;
     end
-    return direction[0] ? -step : step;
+    return direction[0] ? down : up;
   endfunction
 
   function automatic sign_t sign_product(sign_t a, sign_t b);
@@ -148,6 +148,28 @@ module nrx_adapt
 
   assign owns_o = owns_q;
 
+  // STEP SIZES
+  // Each group's step, 2^(15 - step) accumulator LSBs, and its negative are
+  // decoded one edge ahead of the update, which keeps the decode off the
+  // accumulator adders. -2^k has every bit from k up set, so no adder is used.
+  localparam logic [Frac+1:0] StepTop = (Frac + 2)'(1) << Frac;
+  localparam logic [Frac+1:0] StepBelow = StepTop - (Frac + 2)'(1);
+
+  logic signed [NRX_GROUPS-1:0][Frac+1:0] step_up_q;
+  logic signed [NRX_GROUPS-1:0][Frac+1:0] step_down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_up_q   <= '0;
+      step_down_q <= '0;
+    end else begin
+      for (int g = 0; g < NRX_GROUPS; g++) begin
+        step_up_q[g]   <= StepTop >> ctrl_i.step[g];
+        step_down_q[g] <= ~(StepBelow >> ctrl_i.step[g]);
+      end
+    end
+  end
+
   // UPDATE SELECTION (EDGE 10)
   logic [NRX_GROUPS-1:0] apply;
 
@@ -167,7 +189,7 @@ module nrx_adapt
       logic signed [TapAccW:0] sum;
       sum = (TapAccW + 1)'(tap_acc_q[t]) +
           (TapAccW + 1)'(signed_step(sign_negate(sign_product(error_sign, x_sign[t])),
-                                     ctrl_i.step[GroupFfe]));
+                                     step_up_q[GroupFfe], step_down_q[GroupFfe]));
       if (sum[TapAccW] != sum[TapAccW-1]) begin
         tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
       end else begin
@@ -200,7 +222,7 @@ module nrx_adapt
     logic signed [TargetAccW:0] sum;
     sum = (TargetAccW + 1)'(target_acc_q) +
         (TargetAccW + 1)'(signed_step(sign_product(error_sign, level_sign),
-                                      ctrl_i.step[GroupTarget]));
+                                      step_up_q[GroupTarget], step_down_q[GroupTarget]));
     if (sum[TargetAccW] != sum[TargetAccW-1]) begin
       target_acc_d = {sum[TargetAccW], {(TargetAccW - 1) {!sum[TargetAccW]}}};
     end else begin
@@ -226,7 +248,7 @@ module nrx_adapt
   always_comb begin
     logic signed [LevelAccW:0] sum;
     sum = (LevelAccW + 1)'(level_acc_q[word_symbol]) +
-        (LevelAccW + 1)'(signed_step(error_sign, ctrl_i.step[GroupLevels]));
+        (LevelAccW + 1)'(signed_step(error_sign, step_up_q[GroupLevels], step_down_q[GroupLevels]));
     if (sum[LevelAccW] != sum[LevelAccW-1]) begin
       level_acc_d = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
     end else begin
@@ -325,11 +347,13 @@ module nrx_adapt
 
   always_comb begin
     bank_o = '0;
-    if (burst_q) begin
-      bank_o.write = 1'b1;
-      bank_o.tap   = adapted_tap(32'(index_q));
-      bank_o.value = copy_q[index_q];
-      bank_o.swap  = (index_q == index_t'(Adapted - 1));
+    for (int i = 0; i < Adapted; i++) begin
+      if (burst_q && (index_q == index_t'(i))) begin
+        bank_o.write = 1'b1;
+        bank_o.tap   = adapted_tap(i);
+        bank_o.value = copy_q[i];
+        bank_o.swap  = (i == Adapted - 1);
+      end
     end
   end
 

@@ -103,8 +103,9 @@ An applied update changes the group of the word as follows, where ``step`` is
 
 A word with e = 0, or a tap with xs(t) = 0, changes nothing, but the update
 still counts as applied (it counts toward the settle window and, for the
-levels and the target, is written to ``nrx_levels``). ``step`` is read before
-edge 10.
+levels and the target, is written to ``nrx_levels``). ``ctrl_i.step`` is read
+one edge ahead, before edge 9 of the word, so a step written at edge W is
+first used by an update at W+2.
 
 Accumulators
 ------------

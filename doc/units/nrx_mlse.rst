@@ -279,7 +279,7 @@ over each window (one pass per slot and symbol). It runs at P = 128 and at
 ``NRX_CFG_LR_P8``, and drives these cases:
 
 - random samples with random 10-bit references, some words not valid,
-- PAM4 words at a = 0 to 127/128 with noise,
+- PAM4 words at a from -2 to 255/128 with noise,
 - samples on a 16-LSB grid with the levels -96, -32, 32, 96 and a = 0.5, which
   gives many equal path metrics,
 - two-slot error events whose samples lie midway between the two paths (an

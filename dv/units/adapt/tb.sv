@@ -172,6 +172,7 @@ module tb;
   int     h_slot[Hist];
   int     h_turn[Hist];
   int     h_seed[Hist];
+  int     h_step[Hist][3];
 
   int     model_edge;  // number of the edge being modelled
   int     slot_count;
@@ -322,6 +323,8 @@ module tb;
       end
     end
 
+    for (int g = 0; g < 3; g++) h_step[at(e)][g] = int'(ctrl.step[g]);
+
     // slot and turn counters, held at 0 in the datapath reset
     h_slot[at(e)] = dp_rst_n ? slot_count : 0;
     h_turn[at(e)] = dp_rst_n ? turn_count : 0;
@@ -369,7 +372,7 @@ module tb;
     // RUN, LOAD AND UPDATE
     for (int g = 0; g < 3; g++) begin
       run[g] = dp_rst_n && !ctrl.freeze[g] && !seq_freeze[g];
-      step[g] = longint'(1) <<< (FracBits - int'(ctrl.step[g]));
+      step[g] = longint'(1) <<< (FracBits - h_step[at(e - 1)][g]);
       m_run_edges[g] = run[g] ? m_run_edges[g] + 1 : 0;
       load[g] = run[g] && !m_loaded[g] && (m_run_edges[g] == 5);
       apply[g] = word_valid && !low_density && (group == g) && m_loaded[g] && run[g];
@@ -1074,6 +1077,7 @@ module tb;
       h_slot[e] = 0;
       h_turn[e] = 0;
       h_seed[e] = 0;
+      for (int g = 0; g < 3; g++) h_step[e][g] = 0;
       for (int k = 0; k < P; k++) begin
         h_x[e].sample[k] = 0;
         h_y[e][k] = 0;

@@ -127,8 +127,9 @@ module tb;
   function automatic void push_pam4(int noise);
     word_t word;
     if ($urandom_range(7) == 0) begin
-      int choices[5] = '{0, 32, 64, 96, 127};
-      build_table('{-96, -32, 32, 96}, choices[$urandom_range(4)]);
+      // a covers -2 to 255/128
+      int choices[10] = '{-256, -64, 0, 32, 64, 96, 127, 160, 192, 255};
+      build_table('{-96, -32, 32, 96}, choices[$urandom_range(9)]);
     end
     word = new_word();
     for (int k = 0; k < Par; k++) begin
