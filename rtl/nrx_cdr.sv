@@ -23,131 +23,46 @@ module nrx_cdr
   localparam int unsigned Group = (P < 16) ? P : 16;
   localparam int unsigned Groups = P / Group;
   localparam int unsigned RefW = NRX_THR_W;
-  localparam int unsigned TermW = NRX_Y_W + RefW + 1;
-  localparam int unsigned SumW = TermW + $clog2(P);
+  localparam int unsigned TrimW = 4;
+  localparam int unsigned ScaleW = TrimW + 2;  // 16 + trim as a signed factor
+  localparam int unsigned ScaledW = RefW + TrimW + 1;
   localparam int unsigned WeightW = NRX_Y_W + 1;
-  localparam int unsigned MultipleW = RefW + 1;
   localparam int unsigned Digits = (WeightW + 1) / 2;  // radix-4 digits of a weight
-  localparam int unsigned TermRows = Digits + 1;  // digit rows and their negation bits
-  localparam int unsigned GroupRows = (Group + 1) * TermRows + 1;  // and the bias row
-  localparam int unsigned WorkRows = 3 * ((GroupRows + 2) / 3);
+  localparam int unsigned TermW = WeightW + ScaledW;
+  localparam int unsigned SumW = TermW + $clog2(P);
   localparam int unsigned CountW = $clog2(P + 1);
   localparam int unsigned FracW = NRX_CDR_FRAC_W;
   localparam int unsigned PhaseW = NRX_CODE_W + FracW;
   localparam int signed FreqMax = 161061;  // floor(2.4576 * 2^16), 300 ppm
-  localparam int signed MaxStep = 4;
-  localparam int signed PropMax = MaxStep * (2 ** FracW) - FreqMax;
+  localparam int unsigned TermMaxW = 16;  // proportional and direct terms, saturated
+  localparam int unsigned ShiftOffset = TrimW;  // the trim factor is 16 times the gain
   localparam int unsigned FreqW = $clog2(FreqMax + 1) + 1;
-  localparam int unsigned PropW = $clog2(PropMax + 1) + 1;
-  localparam int unsigned LimitW = PropW + 16;  // a limit shifted by the largest kp
-  localparam int unsigned IncW = $clog2(MaxStep * (2 ** FracW)) + 2;
-  localparam int unsigned PhaseSumW = PhaseW + 2;
   localparam int unsigned FreqSumW = SumW + 2;
   localparam int unsigned FailW = 24;
   localparam int unsigned DwellW = 16;
 
   typedef logic signed [RefW-1:0] ref_t;
+  typedef logic signed [ScaledW-1:0] scaled_t;
   typedef logic signed [NRX_Y_W-1:0] y_t;
   typedef logic signed [WeightW-1:0] weight_t;
-  typedef logic signed [MultipleW-1:0] multiple_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
   typedef logic [SumW-1:0] row_t;
-  typedef row_t [TermRows-1:0] term_rows_t;
-  typedef row_t [GroupRows-1:0] group_rows_t;
-  typedef row_t [WorkRows-1:0] work_rows_t;
-  typedef row_t [1:0] row_pair_t;
   typedef logic [NRX_SYM_W-1:0] sym_t;
-  typedef logic signed [LimitW-1:0] limit_t;
+  typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][RefW-1:0] ref_table_t;
+  typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][ScaledW-1:0] scaled_table_t;
 
-  // CARRY-SAVE ARITHMETIC
-  // Every row is taken modulo 2^SumW. S fits in SumW bits, so the sum of the
-  // rows of all groups is S exactly.
-  function automatic int unsigned compress_levels(int unsigned rows);
-    int unsigned count;
-    int unsigned levels;
-    count  = rows;
-    levels = 0;
-    while (count > 2) begin
-      count  = 2 * (count / 3) + count % 3;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
+  typedef struct packed {
+    row_t sum;
+    row_t carry;
+  } row_pair_t;
 
-  localparam int unsigned CompressLevels = compress_levels(GroupRows);
-
-  // Each digit row holds its multiple with the sign bit inverted, which adds
-  // 2^(MultipleW-1) at the row's place. The bias row of a group takes these
-  // back, so no row needs a sign extension.
-  function automatic row_t digit_bias();
-    row_t bias;
-    bias = '0;
-    for (int i = 0; i < Digits; i++) begin
-      bias = bias + (row_t'(1) << (MultipleW - 1 + 2 * i));
-    end
-    return bias;
-  endfunction
-
-  localparam row_t DigitBias = digit_bias();
-  localparam row_t FirstBias = row_t'(0) - row_t'(Group + 1) * DigitBias;  // with the boundary
-  localparam row_t GroupBias = row_t'(0) - row_t'(Group) * DigitBias;
-
-  // Radix-4 digits of the early weight choose the multiples of the late
-  // reference.
-  function automatic term_rows_t booth_rows(weight_t factor, ref_t reference);
-    logic       [2*Digits:0] bits;
-    multiple_t               single;
-    multiple_t               double;
-    multiple_t               multiple;
-    logic       [       2:0] triple;
-    term_rows_t              rows;
-    bits   = {{(2 * Digits - WeightW) {factor[WeightW-1]}}, factor, 1'b0};
-    single = multiple_t'(reference);
-    double = single <<< 1;
-    rows   = '0;
-    for (int i = 0; i < Digits; i++) begin
-      triple = bits[2*i+:3];
-      case (triple)
-        3'b001, 3'b010: multiple = single;
-        3'b011: multiple = double;
-        3'b100: multiple = ~double;
-        3'b101, 3'b110: multiple = ~single;
-        default: multiple = '0;
-      endcase
-      rows[i] = row_t'({~multiple[MultipleW-1], multiple[MultipleW-2:0]}) << (2 * i);
-      rows[Digits][2*i] = triple[2] && !(triple[1] && triple[0]);
-    end
-    return rows;
-  endfunction
-
-  // Wallace reduction by full adders to a sum and a carry row
-  function automatic row_pair_t compress(work_rows_t rows, int unsigned rows_in);
-    work_rows_t  work;
-    work_rows_t  next;
-    int unsigned count;
-    int unsigned next_count;
-    work  = rows;
-    count = rows_in;
-
-    for (int level = 0; level < CompressLevels; level++) begin
-      next       = '0;
-      next_count = 0;
-      for (int t = 0; t < WorkRows / 3; t++) begin
-        if (3 * t + 2 < count) begin
-          next[2*t] = work[3*t] ^ work[3*t+1] ^ work[3*t+2];
-          next[2*t+1] = ((work[3*t] & work[3*t+1]) | (work[3*t] & work[3*t+2]) |
-                         (work[3*t+1] & work[3*t+2])) << 1;
-          next_count = next_count + 2;
-        end else if (3 * t < count) begin
-          next[2*t]   = work[3*t];
-          next[2*t+1] = work[3*t+1];
-          next_count  = next_count + count - 3 * t;
-        end
-      end
-      work  = next;
-      count = next_count;
-    end
-    return {work[1], work[0]};
+  // Two's complement saturation to the term width
+  function automatic term_t saturate(logic signed [SumW-1:0] value);
+    logic signed [SumW-1:0] upper;
+    upper = value >>> (TermMaxW - 1);
+    if (upper == '0 || upper == '1) return term_t'(value);
+    return value[SumW-1] ? {1'b1, {(TermMaxW - 1) {1'b0}}} : {1'b0, {(TermMaxW - 1) {1'b1}}};
   endfunction
 
   // The flags and the other level tables are not used here.
@@ -157,18 +72,27 @@ module nrx_cdr
                            table_i.spec_threshold};
 
   // Y AND TABLE DELAY (EDGES 6, 7)
-  logic       [P-1:0][NRX_Y_W-1:0] y_d1_q;
-  logic       [P-1:0][NRX_Y_W-1:0] y_d2_q;
-  logic                            y_valid_d1_q;
-  logic                            y_valid_d2_q;
-  ref_table_t                      ref_d1_q;
-  ref_table_t                      ref_d2_q;
+  logic          [P-1:0][NRX_Y_W-1:0] y_d1_q;
+  logic          [P-1:0][NRX_Y_W-1:0] y_d2_q;
+  logic                               y_valid_d1_q;
+  logic                               y_valid_d2_q;
+  ref_table_t                         ref_d1_q;
+  ref_table_t                         ref_d2_q;
+  scaled_table_t                      scaled_q;
+  logic signed   [ ScaleW-1:0]        scale;
+
+  assign scale = $signed({2'b01, ctrl_i.gain_trim});
 
   always_ff @(posedge clk_i) begin
     y_d1_q   <= y_i.sample;
     y_d2_q   <= y_d1_q;
     ref_d1_q <= table_i.reference;
     ref_d2_q <= ref_d1_q;
+    for (int i = 0; i < NRX_LEVELS; i++) begin
+      for (int j = 0; j < NRX_LEVELS; j++) begin
+        scaled_q[i][j] <= ScaledW'(ref_t'(ref_d1_q[i][j]) * scale);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -182,42 +106,82 @@ module nrx_cdr
   end
 
   // SLOT WEIGHTS (EDGE 7)
-  // The detector sum is regrouped by reference: r(k) is weighed by
-  // y(k+1) - y(k-1), and r(P-1) by -y(P-2), which leaves a single product per
-  // slot behind the decisions. Slot 0 holds y(1) only, because whether y(-1)
-  // counts is known at edge 8.
-  weight_t weight_q[P];
+  // The detector sum is regrouped by reference: q(k) is weighed by
+  // y(k+1) - y(k-1), and q(P-1) by -y(P-2), which leaves a single product per
+  // slot behind the decisions. The weights are registered as radix-4 digits.
+  // Slot 0 keeps two versions, with and without y(-1), because whether the
+  // previous word counts is known at edge 8, and the boundary product
+  // y(0) * q(-1) has its own digits.
+  weight_t                weight           [P];
+  weight_t                weight_first_full;
+  digits_t                digits           [P];
+  digits_t                digits_first_full;
+  digits_t                digits_boundary;
+  logic    [P-1:0][Digits-1:0][2:0] digits_q;
+  digits_t                digits_first_full_q;
+  digits_t                digits_boundary_q;
+
+  always_comb begin
+    for (int k = 0; k < P; k++) begin
+      if (k == 0) begin
+        weight[k] = weight_t'(y_t'(y_d1_q[k+1]));
+      end else if (k == P - 1) begin
+        weight[k] = -weight_t'(y_t'(y_d1_q[k-1]));
+      end else begin
+        weight[k] = weight_t'(y_t'(y_d1_q[k+1])) - weight_t'(y_t'(y_d1_q[k-1]));
+      end
+    end
+    weight_first_full = weight_t'(y_t'(y_d1_q[1])) - weight_t'(y_t'(y_d2_q[P-1]));
+  end
+
+  for (genvar k = 0; k < P; k++) begin : g_weight_digits
+    nrx_csa_digits #(
+        .FactorW(WeightW)
+    ) u_digits (
+        .factor_i(weight[k]),
+        .digit_o (digits[k])
+    );
+  end
+
+  nrx_csa_digits #(
+      .FactorW(WeightW)
+  ) u_first_digits (
+      .factor_i(weight_first_full),
+      .digit_o (digits_first_full)
+  );
+
+  nrx_csa_digits #(
+      .FactorW(WeightW)
+  ) u_boundary_digits (
+      .factor_i(weight_t'(y_t'(y_d1_q[0]))),
+      .digit_o (digits_boundary)
+  );
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < P; k++) begin
-      if (k == 0) begin
-        weight_q[k] <= weight_t'(y_t'(y_d1_q[k+1]));
-      end else if (k == P - 1) begin
-        weight_q[k] <= -weight_t'(y_t'(y_d1_q[k-1]));
-      end else begin
-        weight_q[k] <= weight_t'(y_t'(y_d1_q[k+1])) - weight_t'(y_t'(y_d1_q[k-1]));
-      end
+      digits_q[k] <= digits[k];
     end
+    digits_first_full_q <= digits_first_full;
+    digits_boundary_q   <= digits_boundary;
   end
 
   // DETECTOR ROWS (EDGE 8)
   logic                     last_valid_q;
-  y_t                       last_y_q;
-  ref_t                     last_ref_q;
+  scaled_t                  last_scaled_q;
   sym_t                     last_sym_q;  // last decision of the previous valid word
   logic                     word_valid;
-  y_t                       y_cur                                                   [     P];
-  ref_t                     ref_cur                                                 [     P];
-  weight_t                  weight                                                  [     P];
-  weight_t                  boundary_weight;
-  group_rows_t              group_rows                                              [Groups];
-  row_pair_t                group_pair                                              [Groups];
-  logic        [     P-1:0] toggle;
-  logic        [     P-1:0] slicer_fail;
-  logic        [CountW-1:0] toggles;
-  row_pair_t                group_q                                                 [Groups];
-  logic        [CountW-1:0] toggles_q;
-  logic        [     P-1:0] slicer_fail_q;
+  y_t                       y_cur          [     P];
+  ref_t                     ref_cur        [     P];
+  logic    [P-1:0][ScaledW-1:0] scaled_cur;
+  logic    [P-1:0][Digits-1:0][2:0] digits_cur;
+  digits_t                  boundary_digits;
+  row_pair_t                group_pair     [Groups];
+  logic    [     P-1:0]     toggle;
+  logic    [     P-1:0]     slicer_fail;
+  logic    [CountW-1:0]     toggles;
+  row_pair_t                group_q        [Groups];
+  logic    [CountW-1:0]     toggles_q;
+  logic    [     P-1:0]     slicer_fail_q;
   logic                     valid_s8_q;
 
   assign word_valid = y_valid_d2_q && dec_i.valid;
@@ -231,6 +195,7 @@ module nrx_cdr
       sym_before = (k == 0) ? last_sym_q : dec_i.symbol[k-1];
       y_cur[k] = y_t'(y_d2_q[k]);
       ref_cur[k] = ref_t'(ref_d2_q[sym_before][dec_i.symbol[k]]);
+      scaled_cur[k] = scaled_q[sym_before][dec_i.symbol[k]];
       toggle[k] = (dec_i.symbol[k] != sym_before) && ((k != 0) || last_valid_q);
 
       slicer_error = (RefW + 1)'(y_cur[k]) - (RefW + 1)'(ref_cur[k]);
@@ -239,29 +204,15 @@ module nrx_cdr
     end
 
     // A word after an invalid one has e(0) = 0: y(-1) and the boundary
-    // product y(0) * r(-1) both drop out.
+    // product y(0) * q(-1) both drop out.
     for (int k = 0; k < P; k++) begin
-      weight[k] = weight_q[k];
+      digits_cur[k] = digits_q[k];
     end
     if (last_valid_q) begin
-      weight[0] = weight_q[0] - weight_t'(last_y_q);
-      boundary_weight = weight_t'(y_cur[0]);
+      digits_cur[0]   = digits_first_full_q;
+      boundary_digits = digits_boundary_q;
     end else begin
-      boundary_weight = '0;
-    end
-
-    for (int g = 0; g < Groups; g++) begin
-      group_rows[g] = '0;
-      for (int k = 0; k < Group; k++) begin
-        group_rows[g][k*TermRows+:TermRows] = booth_rows(weight[g*Group+k], ref_cur[g*Group+k]);
-      end
-      if (g == 0) begin
-        group_rows[g][Group*TermRows+:TermRows] = booth_rows(boundary_weight, last_ref_q);
-        group_rows[g][GroupRows-1] = FirstBias;
-      end else begin
-        group_rows[g][GroupRows-1] = GroupBias;
-      end
-      group_pair[g] = compress(work_rows_t'(group_rows[g]), GroupRows);
+      boundary_digits = '0;
     end
 
     toggles = '0;
@@ -270,12 +221,46 @@ module nrx_cdr
     end
   end
 
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    if (g == 0) begin : g_first
+      // the boundary product joins the first group
+      nrx_csa_sum #(
+          .Terms        (Group + 1),
+          .FactorW      (WeightW),
+          .MultiplicandW(ScaledW),
+          .SumW         (SumW),
+          .DigitInput   (1'b1)
+      ) u_sum (
+          .factor_i      ('0),
+          .digit_i       ({boundary_digits, digits_cur[Group-1:0]}),
+          .multiplicand_i({last_scaled_q, scaled_cur[Group-1:0]}),
+          .addend_i      ('0),
+          .sum_o         (group_pair[g].sum),
+          .carry_o       (group_pair[g].carry)
+      );
+    end else begin : g_other
+      nrx_csa_sum #(
+          .Terms        (Group),
+          .FactorW      (WeightW),
+          .MultiplicandW(ScaledW),
+          .SumW         (SumW),
+          .DigitInput   (1'b1)
+      ) u_sum (
+          .factor_i      ('0),
+          .digit_i       (digits_cur[g*Group+:Group]),
+          .multiplicand_i(scaled_cur[g*Group+:Group]),
+          .addend_i      ('0),
+          .sum_o         (group_pair[g].sum),
+          .carry_o       (group_pair[g].carry)
+      );
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     group_q       <= group_pair;
     toggles_q     <= toggles;
     slicer_fail_q <= slicer_fail;
-    last_y_q      <= y_cur[P-1];
-    last_ref_q    <= ref_cur[P-1];
+    last_scaled_q <= scaled_cur[P-1];
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -293,23 +278,23 @@ module nrx_cdr
   end
 
   // SUM, GATING AND GAINS (EDGE 9)
-  work_rows_t               detector_rows;
-  row_pair_t                detector_pair;
   logic signed [  SumW-1:0] detector_sum;
   logic signed [  SumW-1:0] gated_sum;
-  logic signed [ PropW-1:0] prop_shifted;
-  limit_t                   upper_limit;
-  limit_t                   lower_limit;
+  logic        [       4:0] prop_shift;
+  logic        [       4:0] direct_shift;
   logic signed [    SumW:0] integ_twice;
   logic signed [  SumW-1:0] integ_floor;
   logic                     integ_round;
-  logic signed [ PropW-1:0] prop;
+  term_t                    prop;
+  term_t                    direct;
   logic        [CountW-1:0] fail_count;
   logic        [       3:0] kp;
   logic        [       3:0] ki;
+  logic        [       1:0] lead;
   logic                     low_density;
   logic                     gate;
-  logic signed [ PropW-1:0] prop_q;
+  term_t                    prop_q;
+  term_t                    direct_q;
   logic signed [  SumW-1:0] integ_q;
   logic                     integ_round_q;  // carry into the frequency sum
   logic        [CountW-1:0] fail_count_q;
@@ -317,13 +302,12 @@ module nrx_cdr
   logic                     low_density_q;
 
   always_comb begin
-    detector_rows = '0;
+    row_t total;
+    total = '0;
     for (int g = 0; g < Groups; g++) begin
-      detector_rows[2*g]   = group_q[g][0];
-      detector_rows[2*g+1] = group_q[g][1];
+      total = total + group_q[g].sum + group_q[g].carry;
     end
-    detector_pair = compress(detector_rows, 2 * Groups);
-    detector_sum = $signed(detector_pair[0] + detector_pair[1]);
+    detector_sum = $signed(total);
 
     fail_count = '0;
     for (int k = 0; k < P; k++) begin
@@ -332,30 +316,21 @@ module nrx_cdr
 
     kp = ctrl_i.fast ? ctrl_i.kp_fast : ctrl_i.kp_slow;
     ki = ctrl_i.fast ? ctrl_i.ki_fast : ctrl_i.ki_slow;
+    lead = ctrl_i.fast ? ctrl_i.lead_fast : ctrl_i.lead_slow;
     low_density = valid_s8_q && (9'(toggles_q) < 9'(ctrl_i.density_floor));
     gate = !valid_s8_q || low_density || ctrl_i.freeze || ctrl_i.manual;
     gated_sum = gate ? '0 : detector_sum;
 
-    // The clamp compares the unshifted sum with limits shifted by kp, which
-    // is the same test because the shift rounds down: floor(S / 2^kp) passes
-    // PropMax exactly when S >= (PropMax + 1) * 2^kp. It runs beside the shift.
-    upper_limit = (limit_t'(PropMax) + limit_t'(1)) <<< kp;
-    lower_limit = -(limit_t'(PropMax) <<< kp);
-    prop_shifted = PropW'(gated_sum >>> kp);
-    if (!gate && (limit_t'(detector_sum) >= upper_limit)) begin
-      prop = PropW'(PropMax);
-    end else if (!gate && (limit_t'(detector_sum) < lower_limit)) begin
-      prop = -PropW'(PropMax);
-    end else begin
-      prop = prop_shifted;
-    end
+    prop_shift = 5'(kp) + 5'(ShiftOffset);
+    direct_shift = prop_shift - 5'(lead);
+    prop = saturate(gated_sum >>> prop_shift);
+    direct = (lead == '0) ? '0 : saturate(gated_sum >>> direct_shift);
 
     // Round half up. The bit below the shift point is kept apart and enters
-    // the frequency sum as its carry, so no add sits ahead of the shift. With
-    // a zero ki the appended zero is that bit. Kept out of a conditional with
-    // an unsigned zero, which would turn the arithmetic shift into a logical
-    // one.
-    integ_twice = $signed({gated_sum, 1'b0}) >>> ki;
+    // the frequency sum as its carry, so no add sits ahead of the shift. Kept
+    // out of a conditional with an unsigned zero, which would turn the
+    // arithmetic shift into a logical one.
+    integ_twice = $signed({gated_sum, 1'b0}) >>> (5'(ki) + 5'(ShiftOffset));
     integ_floor = integ_twice[SumW:1];
     integ_round = integ_twice[0];
     if (!ctrl_i.integral_en || ctrl_i.search) begin
@@ -366,6 +341,7 @@ module nrx_cdr
 
   always_ff @(posedge clk_i) begin
     prop_q        <= prop;
+    direct_q      <= direct;
     integ_q       <= integ_floor;
     integ_round_q <= integ_round;
     fail_count_q  <= fail_count;
@@ -482,12 +458,20 @@ module nrx_cdr
   endfunction
 
   logic        [    PhaseW-1:0] phase_q;
+  logic        [NRX_CODE_W-1:0] code_q;
+  term_t                        held_q;  // direct term within the code
   logic signed [     FreqW-1:0] freq_q;
   logic        [NRX_CODE_W-1:0] code_distance;
   logic signed [NRX_CODE_W-1:0] distance;
   logic signed [           3:0] manual_step;
-  logic signed [      IncW-1:0] increment;
-  logic signed [ PhaseSumW-1:0] phase_sum;
+  logic        [    PhaseW-1:0] add_a;
+  logic        [    PhaseW-1:0] add_b;
+  term_t                        held_next;
+  logic        [    PhaseW-1:0] phase_next;
+  logic        [NRX_CODE_W-1:0] code_next;
+  logic        [NRX_CODE_W-1:0] code_step;
+  logic                         code_carry;
+  logic                         code_borrow;
   logic signed [  FreqSumW-1:0] freq_sum;
   logic signed [     FreqW-1:0] freq_next;
   logic signed [     FreqW-1:0] freq_write_next;
@@ -498,7 +482,7 @@ module nrx_cdr
   nrx_wrap_t                    wrap_q;
 
   always_comb begin
-    code_distance = ctrl_i.manual_code - phase_q[PhaseW-1-:NRX_CODE_W];
+    code_distance = ctrl_i.manual_code - code_q;
     distance = $signed(code_distance);
     if (distance > 6'sd4) begin
       manual_step = 4'sd4;
@@ -508,15 +492,30 @@ module nrx_cdr
       manual_step = 4'(distance);
     end
 
+    // In manual mode the direct term moves into the phase, so the code steps
+    // by the manual step alone.
     if (ctrl_i.manual) begin
-      increment = IncW'(manual_step) <<< FracW;
+      add_a     = PhaseW'(manual_step) << FracW;
+      add_b     = PhaseW'(held_q);
+      held_next = '0;
     end else begin
-      increment = IncW'(prop_q) + IncW'(freq_q);
+      add_a     = PhaseW'(prop_q);
+      add_b     = PhaseW'(freq_q);
+      held_next = direct_q;
     end
 
-    phase_sum = $signed({2'b00, phase_q}) + PhaseSumW'(increment);
-    wrap_next.event_valid = phase_sum[PhaseSumW-1] || phase_sum[PhaseSumW-2];
-    wrap_next.repeat_dir = !phase_sum[PhaseSumW-1];
+    // Both sums are modulo 2^PhaseW, and the code sum is formed beside the
+    // phase sum rather than from it.
+    phase_next = phase_q + add_a + add_b;
+    code_next = NRX_CODE_W'((phase_q + add_a + add_b + PhaseW'(held_next)) >> FracW);
+
+    // The code moves by at most 4, so a crossing of 63 and 0 shows in the
+    // two codes alone.
+    code_step = code_next - code_q;
+    code_carry = (code_step >= 6'd1) && (code_step <= 6'd4) && (code_next < code_q);
+    code_borrow = (code_step >= 6'd60) && (code_next > code_q);
+    wrap_next.event_valid = code_carry || code_borrow;
+    wrap_next.repeat_dir = !code_borrow;
 
     // Grid values pass through the same clamp as a register write, so the
     // frequency stays in range from any search state. Every candidate is
@@ -563,12 +562,16 @@ module nrx_cdr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
+      code_q  <= '0;
+      held_q  <= '0;
       freq_q  <= '0;
       wrap_q  <= '0;
     end else if (!dp_rst_ni) begin
       wrap_q <= '0;
     end else begin
-      phase_q <= phase_sum[PhaseW-1:0];
+      phase_q <= phase_next;
+      code_q  <= code_next;
+      held_q  <= held_next;
       freq_q  <= freq_next;
       wrap_q  <= wrap_next;
     end
@@ -579,7 +582,7 @@ module nrx_cdr
 
   always_comb begin
     stat               = '0;
-    stat.code          = phase_q[PhaseW-1-:NRX_CODE_W];
+    stat.code          = code_q;
     stat.phase         = NRX_CDR_REG_W'(phase_q);
     stat.freq          = NRX_CDR_REG_W'(freq_q);
     stat.wrap          = wrap_q.event_valid;
@@ -587,7 +590,7 @@ module nrx_cdr
     stat.search_locked = search_locked_q;
   end
 
-  assign code_o = phase_q[PhaseW-1-:NRX_CODE_W];
+  assign code_o = code_q;
   assign wrap_o = wrap_q;
   assign stat_o = stat;
 
@@ -630,6 +633,10 @@ module nrx_cdr
       wrap_o.event_valid |-> (wrap_o.repeat_dir == (code_o < $past(
       code_o
   ))));
+
+  code_sum_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      code_q == NRX_CODE_W'((phase_q + PhaseW'(held_q)) >> FracW));
 
   dp_reset_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dp_rst_ni |=> $stable(

@@ -271,6 +271,9 @@ package nrx_pkg;
     logic [3:0]               ki_fast;        // integral gain shift
     logic [3:0]               kp_slow;
     logic [3:0]               ki_slow;
+    logic [1:0]               lead_fast;      // direct term 2^lead times the proportional, 0 off
+    logic [1:0]               lead_slow;
+    logic [3:0]               gain_trim;      // every gain times (16 + gain_trim) / 16
     logic [7:0]               density_floor;  // transitions per word below which the detector is gated
     logic                     freq_write;     // strobe: load freq_value into the frequency accumulator
     logic [NRX_CDR_REG_W-1:0] freq_value;

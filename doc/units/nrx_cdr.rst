@@ -195,6 +195,8 @@ boundary between 63 and 0, found from the old and the new code:
    carry     = 1 <= u <= 4 and code' < code       wrap with repeat_dir = 1
    borrow    = 60 <= u <= 63 and code' > code     wrap with repeat_dir = 0
 
+``repeat_dir`` is 0 on a borrow and 1 otherwise, also on edges without a wrap.
+
 Precedence for the frequency accumulator at edge 10, highest first:
 
 #. datapath reset asserted: hold

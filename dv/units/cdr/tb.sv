@@ -13,7 +13,9 @@ module tb;
   localparam int Par = CFG.par;
   localparam int Frac = NRX_CDR_FRAC_W;
   localparam int FreqMax = 161061;
-  localparam int PropMax = 4 * (1 << Frac) - FreqMax;
+  localparam int TermMax = 32767;  // proportional and direct terms saturate to 16 bits
+  localparam int TermMin = -32768;
+  localparam int TrimOffset = 4;  // every shift is the field plus 4
   localparam int PhaseMod = 64 << Frac;
   localparam int Cycles = 24000;
   localparam int WatchdogCycles = Cycles + 1000;
@@ -161,9 +163,12 @@ module tb;
     c = '0;
     c.fast = 1'b1;
     c.kp_fast = 4'd2;
-    c.ki_fast = 4'd9;
+    c.ki_fast = 4'd6;
     c.kp_slow = 4'd2;
-    c.ki_slow = 4'd11;
+    c.ki_slow = 4'd7;
+    c.lead_fast = 2'd2;
+    c.lead_slow = 2'd2;
+    c.gain_trim = 4'd1;
     c.density_floor = 8'd2;
     c.search_step = 16'd26843;
     c.search_dwell = 16'd64;
@@ -183,6 +188,11 @@ module tb;
           c.kp_slow = 4'($urandom_range(15));
           c.ki_fast = 4'($urandom_range(12));
           c.ki_slow = 4'($urandom_range(15));
+          c.lead_fast = 2'($urandom_range(3));
+          c.lead_slow = 2'($urandom_range(3));
+          c.gain_trim = 4'($urandom_range(15));
+          c.manual = ($urandom_range(9) == 0);
+          c.manual_code = 6'($urandom_range(63));
           c.integral_en = ($urandom_range(3) != 0);
           c.freeze = ($urandom_range(7) == 0);
           c.density_floor = 8'($urandom_range(Par / 2));
@@ -201,6 +211,7 @@ module tb;
 
       // Low density: one level under a frequency offset
       if (g == RandomEnd) begin
+        c.manual = 1'b0;
         c.freeze = 1'b0;
         c.integral_en = 1'b1;
         c.fast = 1'b1;
@@ -237,10 +248,13 @@ module tb;
         c.freeze = 1'b0;
       end
 
-      // Latency: a quiet loop, then one word with a large detector output
+      // Latency: a quiet loop, then one word with a large detector output.
+      // From an unscaled sum of 2^15 up both terms saturate, which moves the
+      // code by almost a step at once.
       if (g == LatencyStart) begin
         c.fast = 1'b1;
         c.kp_fast = 4'd0;
+        c.lead_fast = 2'd3;
         c.integral_en = 1'b0;
         c.density_floor = 8'd0;
         c.freq_write = 1'b1;
@@ -287,7 +301,7 @@ module tb;
         end
         if (w == LatencyStep) begin
           extreme_word(w, 1'b0);
-          if (pattern_sum(w) < 70000) $error("latency word sum %0d is below 70000", pattern_sum(w));
+          if (pattern_sum(w) < 32768) $error("latency word sum %0d is below 32768", pattern_sum(w));
         end
       end
     end
@@ -296,19 +310,22 @@ module tb;
   // REFERENCE
   // The clock recovery as its notes describe it, one word at a time: detector
   // at edge w+3, gains at edge w+4, accumulators at edge w+5.
-  int     ref_sum          [Cycles];
+  longint ref_sum          [Cycles];
   int     ref_toggles      [Cycles];
   int     ref_fails        [Cycles];
   bit     ref_valid8       [Cycles];
   int     ref_prop         [Cycles];
+  int     ref_direct       [Cycles];
   int     ref_integ        [Cycles];
   bit     ref_valid9       [Cycles];
   int     ref_fail_count   [Cycles];
   int     last_y;
-  int     last_r;
+  int     last_q;
   int     last_sym;
   bit     last_valid;
   longint theta;
+  int     code_ref;
+  int     held;
   int     freq;
   bit     wrap_valid;
   bit     wrap_repeat;
@@ -319,6 +336,13 @@ module tb;
   int     fail_total;
   int     grid_mag;
   bit     grid_neg;
+  int     manual_held;  // manual edges that moved a held direct term into the phase
+
+  function automatic int saturate(longint value);
+    if (value > TermMax) return TermMax;
+    if (value < TermMin) return TermMin;
+    return int'(value);
+  endfunction
 
   function automatic int clamp(longint value, int limit);
     if (value > limit) return limit;
@@ -337,6 +361,8 @@ module tb;
 
   function automatic void reference_reset();
     theta = 0;
+    code_ref = 0;
+    held = 0;
     freq = 0;
     wrap_valid = 0;
     wrap_repeat = 0;
@@ -371,29 +397,42 @@ module tb;
       grid_mag = 0;
       grid_neg = 0;
     end else begin
-      longint increment;
-      longint sum;
+      longint add_a;
+      longint add_b;
+      int held_next;
+      int code_next;
+      int step;
       int prop;
+      int direct;
       int integ;
       bit valid9;
       int fail_count;
       bit load;
       int load_value;
       prop = (w10 >= 0) ? ref_prop[w10] : 0;
+      direct = (w10 >= 0) ? ref_direct[w10] : 0;
       integ = (w10 >= 0) ? ref_integ[w10] : 0;
       valid9 = (w10 >= 0) ? ref_valid9[w10] : 0;
       fail_count = (w10 >= 0) ? ref_fail_count[w10] : 0;
       if (c.manual) begin
         int distance;
-        distance  = ((int'(c.manual_code) - int'(theta >> Frac) + 32) % 64 + 64) % 64 - 32;
-        increment = longint'(clamp(distance, 4)) << Frac;
+        distance  = ((int'(c.manual_code) - code_ref + 32) % 64 + 64) % 64 - 32;
+        add_a     = longint'(clamp(distance, 4)) << Frac;
+        add_b     = held;
+        held_next = 0;
+        if (held != 0) manual_held++;
       end else begin
-        increment = prop + freq;
+        add_a     = prop;
+        add_b     = freq;
+        held_next = direct;
       end
-      sum = theta + increment;
-      wrap_valid = (sum >= PhaseMod) || (sum < 0);
-      wrap_repeat = (sum >= PhaseMod);
-      theta = (sum + PhaseMod) % PhaseMod;
+      code_next = int'((((theta + add_a + add_b + held_next) % PhaseMod + PhaseMod) % PhaseMod) >> Frac);
+      theta = ((theta + add_a + add_b) % PhaseMod + PhaseMod) % PhaseMod;
+      held = held_next;
+      step = (code_next - code_ref + 64) % 64;
+      wrap_repeat = !(step >= 60 && code_next > code_ref);
+      wrap_valid = (step >= 1 && step <= 4 && code_next < code_ref) || (step >= 60 && code_next > code_ref);
+      code_ref = code_next;
 
       // Search and frequency
       load = 0;
@@ -456,6 +495,7 @@ module tb;
     if (w9 >= 0) begin
       if (!edge_dp_rst[g]) begin
         ref_prop[w9] = 0;
+        ref_direct[w9] = 0;
         ref_integ[w9] = 0;
         ref_valid9[w9] = 0;
         low_density_flag = 0;
@@ -465,13 +505,16 @@ module tb;
         longint gated;
         int kp;
         int ki;
+        int lead;
         low = ref_valid8[w9] && (ref_toggles[w9] < int'(c.density_floor));
         gate = !ref_valid8[w9] || low || c.freeze || c.manual;
         gated = gate ? 0 : ref_sum[w9];
         kp = c.fast ? int'(c.kp_fast) : int'(c.kp_slow);
         ki = c.fast ? int'(c.ki_fast) : int'(c.ki_slow);
-        ref_prop[w9] = clamp(shift_floor(gated, kp), PropMax);
-        ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_round(gated, ki)) : 0;
+        lead = c.fast ? int'(c.lead_fast) : int'(c.lead_slow);
+        ref_prop[w9] = saturate(shift_floor(gated, kp + TrimOffset));
+        ref_direct[w9] = (lead == 0) ? 0 : saturate(shift_floor(gated, kp + TrimOffset - lead));
+        ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_round(gated, ki + TrimOffset)) : 0;
         ref_valid9[w9] = ref_valid8[w9];
         ref_fail_count[w9] = ref_fails[w9];
         low_density_flag = low;
@@ -481,6 +524,8 @@ module tb;
     // Detector, edge w+3
     if (w8 >= 0) begin
       int r[Par];
+      int q[Par];
+      int scale;
       int previous;
       longint sum;
       int toggles;
@@ -488,29 +533,31 @@ module tb;
       bit valid;
       valid = word_y_valid[w8] && word_dec_valid[w8] && edge_dp_rst[w8+1] && edge_dp_rst[w8+2] &&
           edge_dp_rst[g];
+      scale = 16 + int'(edge_ctrl[w8+2].gain_trim);
       sum = 0;
       toggles = 0;
       fails = 0;
       for (int k = 0; k < Par; k++) begin
         previous = (k == 0) ? last_sym : word_sym[w8][k-1];
         r[k] = word_ref[w8][previous][word_sym[w8][k]];
+        q[k] = r[k] * scale;
         if (word_sym[w8][k] != previous && (k != 0 || last_valid)) toggles++;
         if ((word_y[w8][k] - r[k] > int'(c.lock_error)) ||
             (r[k] - word_y[w8][k] > int'(c.lock_error))) begin
           fails++;
         end
         if (k == 0) begin
-          if (last_valid) sum += longint'(word_y[w8][0]) * last_r - longint'(last_y) * r[0];
+          if (last_valid) sum += longint'(word_y[w8][0]) * last_q - longint'(last_y) * q[0];
         end else begin
-          sum += longint'(word_y[w8][k]) * r[k-1] - longint'(word_y[w8][k-1]) * r[k];
+          sum += longint'(word_y[w8][k]) * q[k-1] - longint'(word_y[w8][k-1]) * q[k];
         end
       end
-      ref_sum[w8] = int'(sum);
+      ref_sum[w8] = sum;
       ref_toggles[w8] = toggles;
       ref_fails[w8] = fails;
       ref_valid8[w8] = valid && edge_dp_rst[g];
       last_y = word_y[w8][Par-1];
-      last_r = r[Par-1];
+      last_q = q[Par-1];
       if (!edge_dp_rst[g]) begin
         last_valid = 0;
         last_sym   = 0;
@@ -571,7 +618,7 @@ module tb;
     int expected_code;
     logic [NRX_CODE_W-1:0] step;
     checks++;
-    expected_code = int'(theta >> Frac);
+    expected_code = code_ref;
     if (code !== NRX_CODE_W'(expected_code) || stat.phase !== NRX_CDR_REG_W'(theta) || $signed(
             stat.freq
         ) != freq || wrap.event_valid !== wrap_valid ||
@@ -604,7 +651,7 @@ module tb;
   // The port reset must hold every output at the reference's reset state
   function automatic void check_reset(int g);
     checks++;
-    if (code !== NRX_CODE_W'(theta >> Frac) || stat.phase !== NRX_CDR_REG_W'(theta) || $signed(
+    if (code !== NRX_CODE_W'(code_ref) || stat.phase !== NRX_CDR_REG_W'(theta) || $signed(
             stat.freq
         ) !== freq || wrap.event_valid !== wrap_valid || stat.search_locked !== search_locked ||
             (!edge_dp_rst[g] && stat.low_density !== low_density_flag)) begin
@@ -679,6 +726,10 @@ module tb;
       errors++;
       $error("manual mode never moved the code");
     end
+    if (manual_held == 0) begin
+      errors++;
+      $error("manual mode never started with a direct term in the code");
+    end
     if (search_locks == 0) begin
       errors++;
       $error("the frequency search never locked");
@@ -696,8 +747,8 @@ module tb;
     $display("  wraps %0d repeat %0d drop, %0d in the one-level section, steps of 4: %0d",
              wraps_repeat, wraps_drop, low_density_wraps, step_four);
     $display(
-        "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d; search locked %0d edges",
-        saturated_high, saturated_low, manual_steps, search_locks);
+        "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d, %0d from a held direct term; search locked %0d edges",
+        saturated_high, saturated_low, manual_steps, manual_held, search_locks);
     $display(
         "  latency: code changed at edge %0d for the word registered at the ADC at edge %0d: %0d edges, %0d words with D = %0d (limit 12)",
         latency_edge, LatencyStep - 4, latency_edge - (LatencyStep - 4),
