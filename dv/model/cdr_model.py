@@ -9,7 +9,10 @@ CDR_FRAC = 16
 CDR_PHASE_W = 22
 CDR_REG_W = 24
 CDR_FREQ_MAX = 161061  # floor(2.4576 * 2^16), 300 ppm in code steps a word
-CDR_PROP_MAX = 4 * (1 << CDR_FRAC) - CDR_FREQ_MAX
+CDR_PROP_MAX = 1 << (CDR_FRAC - 1)  # half a step
+CDR_DIRECT_MAX = 1 << (CDR_FRAC - 1)
+CDR_TRIM_BASE = 16
+CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
 CDR_FAIL_MAX = (1 << 24) - 1
 
@@ -27,6 +30,8 @@ class CdrCtrl:
     manual_code: int
     kp: int
     ki: int
+    lead: int
+    gain_trim: int
     density_floor: int
     lock_error: int
     search_step: int
@@ -36,37 +41,56 @@ class CdrCtrl:
     @classmethod
     def of(cls, fields):
         ctrl = fields.cdr_ctrl
-        shifts = ctrl >> 16 if ctrl >> 2 & 1 else ctrl >> 24
+        fast = ctrl >> 2 & 1
+        shifts = ctrl >> 16 if fast else ctrl >> 24
+        density = fields.cdr_density
         return cls(manual=ctrl & 1, freeze=ctrl >> 1 & 1, integral_en=ctrl >> 3 & 1,
                    search=ctrl >> 4 & 1, manual_code=ctrl >> 8 & 0x3F,
                    kp=shifts & 0xF, ki=shifts >> 4 & 0xF,
-                   density_floor=fields.cdr_density & 0xFF,
+                   lead=density >> 20 & 3 if fast else density >> 22 & 3,
+                   gain_trim=density >> 16 & 0xF,
+                   density_floor=density & 0xFF,
                    lock_error=fields.cdr_density >> 8 & 0xFF,
                    search_step=fields.cdr_search & 0xFFFF,
                    search_dwell=fields.cdr_search >> 16 & 0xFFFF,
                    lock_limit=fields.cdr_lock & 0xFFFF)
 
 
-def cdr_detector(y, dec, reference, last, lock_error):
+def cdr_detector(y, dec, reference, scaled, last, lock_error):
     """Detector sum S, transition count T and slicer-error count of one word.
 
-    last is (valid, y, decision, reference) of slot P-1 of the previous word.
+    reference is the word's table and scaled the same table times the gain
+    trim. last is (valid, y, decision, scaled reference) of slot P-1 of the
+    previous word.
     """
-    prev_valid, prev_y, prev_dec, prev_ref = last
+    prev_valid, prev_y, prev_dec, prev_q = last
     y = np.asarray(y, dtype=np.int64)
     dec = np.asarray(dec, dtype=np.int64)
     dec_before = np.concatenate([[prev_dec], dec[:-1]])
     ref = reference[dec_before, dec]
+    q = scaled[dec_before, dec]
     y_before = np.concatenate([[prev_y], y[:-1]])
-    ref_before = np.concatenate([[prev_ref], ref[:-1]])
-    term = y * ref_before - y_before * ref
+    q_before = np.concatenate([[prev_q], q[:-1]])
+    term = y * q_before - y_before * q
     moved = dec_before != dec
     if not prev_valid:
         term[0] = 0
         moved[0] = False
     errors = int(np.count_nonzero(np.abs(y - ref) > lock_error))
     return int(term.sum()), int(np.count_nonzero(moved)), errors, (True, int(y[-1]), int(dec[-1]),
-                                                                    int(ref[-1]))
+                                                                    int(q[-1]))
+
+
+def loop_terms(detector, ctrl):
+    """Proportional, direct and integral terms of a gated detector sum."""
+    shift = ctrl.kp + CDR_SHIFT_BASE
+    prop = clamp(detector >> shift, CDR_PROP_MAX)
+    direct = clamp(detector >> (shift - ctrl.lead), CDR_DIRECT_MAX) if ctrl.lead else 0
+    integ = 0
+    if ctrl.integral_en and not ctrl.search:
+        shift = ctrl.ki + CDR_SHIFT_BASE
+        integ = detector + (1 << (shift - 1)) >> shift
+    return prop, direct, integ
 
 
 @dataclass
@@ -102,23 +126,21 @@ class Cdr:
     def port_reset(self):
         self.theta = 0
         self.freq = 0
+        self.direct = 0  # h, the direct term held in the code
+        self.code = 0
         self.wrap = (0, 0)  # (event, repeat) registered with the code
         self.low_density = 0
         self.last = (False, 0, 0, 0)
         self.datapath_reset()
 
     def datapath_reset(self):
-        self.stage = [INVALID, INVALID]  # y and reference at edges 6 and 7
+        self.stage = [INVALID, INVALID]  # y and tables at edges 6 and 7
         self.detect = INVALID            # edge 8
         self.terms = INVALID             # edge 9
         self.last = (False,) + self.last[1:]
         self.search = Search()
         self.slip_line = [(0, 0)] * (self.cfg.slip_delay - 1)
         self.slip = (0, 0)
-
-    @property
-    def code(self):
-        return self.theta >> CDR_FRAC
 
     @property
     def status(self):
@@ -134,20 +156,26 @@ class Cdr:
         self.slip = self.slip_line[-1]
         self.slip_line = [self.wrap] + self.slip_line[:-1]
 
-        # edge 10: phase, wrap, search and frequency
-        prop, integ, failures = self.terms.data if self.terms.valid else (0, 0, cfg.par)
+        # edge 10: phase, code, wrap, search and frequency
+        prop, direct, integ, failures = self.terms.data if self.terms.valid else (0, 0, 0, cfg.par)
         if ctrl.manual:
             step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
-            total = self.theta + (step << CDR_FRAC)
+            total = self.theta + (step << CDR_FRAC) + self.direct
+            direct = 0
         else:
             total = self.theta + prop + self.freq
-        if total >= 1 << CDR_PHASE_W:
+        span = (1 << CDR_PHASE_W) - 1
+        code = ((total + direct) & span) >> CDR_FRAC
+        moved = (code - self.code) & 63
+        if 1 <= moved <= CDR_MAX_STEP and code < self.code:
             self.wrap = (1, 1)
-        elif total < 0:
+        elif 64 - CDR_MAX_STEP <= moved <= 63 and code > self.code:
             self.wrap = (1, 0)
         else:
             self.wrap = (0, 0)
-        self.theta = total & ((1 << CDR_PHASE_W) - 1)
+        self.theta = total & span
+        self.direct = direct
+        self.code = code
 
         search = self.search
         if not ctrl.search:
@@ -184,12 +212,8 @@ class Cdr:
         total, moves, errors = self.detect.data if valid else (0, 0, 0)
         low = moves < ctrl.density_floor
         gated = not valid or low or ctrl.freeze or ctrl.manual
-        detector = 0 if gated else total
-        prop = clamp(detector >> ctrl.kp, CDR_PROP_MAX)
-        # the integral term rounds half up so that the frequency settles unbiased
-        half = 1 << ctrl.ki >> 1
-        integ = detector + half >> ctrl.ki if ctrl.integral_en and not ctrl.search else 0
-        self.terms = Word(valid, (prop, integ, errors if valid else cfg.par))
+        terms = loop_terms(0 if gated else total, ctrl)
+        self.terms = Word(valid, terms + (errors if valid else cfg.par,))
         rule = self.timing.cdr_low_density
         if rule == "valid":
             self.low_density = int(valid and low)
@@ -202,14 +226,20 @@ class Cdr:
         word = self.stage[1]
         if word.valid:
             assert dec_word.valid, "decisions out of step with the delayed y"
-            y, ref = word.data
-            total, moves, errors, self.last = cdr_detector(y, dec_word.data[0], ref, self.last,
-                                                           ctrl.lock_error)
+            y, ref, scaled = word.data
+            total, moves, errors, self.last = cdr_detector(y, dec_word.data[0], ref, scaled,
+                                                           self.last, ctrl.lock_error)
             self.detect = Word(True, (total, moves, errors))
         else:
             self.detect = INVALID
             self.last = (False,) + self.last[1:]
 
-        # edges 6 and 7
+        # edge 7: the table scaled by the gain trim
+        word = self.stage[0]
+        if word.valid:
+            y, ref = word.data
+            word = Word(True, (y, ref, ref * (CDR_TRIM_BASE + ctrl.gain_trim)))
+
+        # edge 6
         entry = Word(True, (y_word.data, reference)) if y_word.valid else INVALID
-        self.stage = [entry, self.stage[0]]
+        self.stage = [entry, word]

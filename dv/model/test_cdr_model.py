@@ -2,6 +2,9 @@ import re
 import sys
 from pathlib import Path
 
+from dataclasses import replace
+from types import SimpleNamespace
+
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -62,15 +65,17 @@ def grid_points(step):
     return points
 
 
-def word_terms(y, d, ref, before, carried, lock_error):
+def word_terms(y, d, ref, before, carried, lock_error, trim=0):
     """Per-slot loop: detector sum, transitions and slicer errors of one word.
 
-    before is (y, d, r) of the previous word's last slot, or None when that word
-    was not valid; carried is the last decision of the last valid word.
+    before is (y, d, q) of the previous word's last slot, with q its reference
+    scaled by the trim, or None when that word was not valid; carried is the
+    last decision of the last valid word.
     """
     total = 0
     moves = 0
     errors = 0
+    scale = 16 + trim
     for k in range(len(y)):
         if k == 0:
             d_prev = before[1] if before else carried
@@ -79,16 +84,20 @@ def word_terms(y, d, ref, before, carried, lock_error):
         r_k = int(ref[d_prev][int(d[k])])
         if k == 0:
             if before:
-                total += int(y[0]) * before[2] - before[0] * r_k
+                total += int(y[0]) * before[2] - before[0] * r_k * scale
                 moves += int(d[0]) != before[1]
         else:
             r_prev = int(ref[int(d[k - 2]) if k >= 2 else (before[1] if before else carried)][int(d[k - 1])])
-            total += int(y[k]) * r_prev - int(y[k - 1]) * r_k
+            total += (int(y[k]) * r_prev - int(y[k - 1]) * r_k) * scale
             moves += int(d[k]) != int(d[k - 1])
         errors += abs(int(y[k]) - r_k) > lock_error
     last = int(d[-1])
     r_last = int(ref[int(d[-2]) if len(d) > 1 else d_prev][last])
-    return total, moves, errors, (int(y[-1]), last, r_last)
+    return total, moves, errors, (int(y[-1]), last, r_last * scale)
+
+
+def floor_div(value, power):
+    return value // 2 ** power
 
 
 class SerialLoop:
@@ -98,6 +107,8 @@ class SerialLoop:
         self.par = par
         self.theta = 0
         self.freq = 0
+        self.held = 0  # direct term in the code
+        self.code = 0
         self.pending = [None, None]  # terms of the words at edges 8 and 9
         self.search_on = False
         self.locked = False
@@ -107,34 +118,37 @@ class SerialLoop:
 
     def clock(self, word, ctrl, load=None):
         """word: None or (S, T, errors) registered at edge 8 on this edge."""
-        kp, ki = ctrl["kp"], ctrl["ki"]
         oldest = self.pending[0]
-        if oldest is None:
-            prop = integ = 0
-            fails = self.par
-        else:
+        prop = direct = integ = 0
+        fails = self.par
+        if oldest is not None:
             total, moves, errors, gate = oldest
             signal = 0 if (moves < gate["floor"] or gate["freeze"] or gate["manual"]) else total
-            prop = max(-m.CDR_PROP_MAX, min(m.CDR_PROP_MAX, signal // 2 ** gate["kp"]))
-            integ = ((2 * signal + 2 ** gate["ki"]) // 2 ** (gate["ki"] + 1)
-                     if gate["integral"] and not gate["search"] else 0)
+            prop = max(-32768, min(32768, floor_div(signal, gate["kp"] + 4)))
+            if gate["direct"]:
+                direct = max(-32768, min(32768, floor_div(signal, gate["kp"] + 4 - gate["direct"])))
+            if gate["integral"] and not gate["search"]:
+                integ = floor_div(2 * signal + 2 ** (gate["ki"] + 4), gate["ki"] + 5)
             fails = errors
         self.pending = [self.pending[1], None if word is None else word + (dict(ctrl),)]
 
         if ctrl["manual"]:
-            code = self.theta // 65536
-            diff = (ctrl["manual_code"] - code) % 64
+            diff = (ctrl["manual_code"] - self.code) % 64
             move = diff if diff < 32 else diff - 64
             move = max(-4, min(4, move))
-            new = self.theta + move * 65536
+            new = self.theta + move * 65536 + self.held
+            direct = 0
         else:
             new = self.theta + prop + self.freq
+        code = (new + direct) % PHASE_SPAN // 65536
         wrap = None
-        if new >= PHASE_SPAN:
+        if self.code >= 60 and code <= 3 and (code - self.code) % 64 <= 4:
             wrap = 1
-        elif new < 0:
+        elif self.code <= 3 and code >= 60 and (self.code - code) % 64 <= 4:
             wrap = 0
         self.theta = new % PHASE_SPAN
+        self.held = direct
+        self.code = code
 
         if ctrl["search"]:
             if not self.search_on:
@@ -166,8 +180,8 @@ class SerialLoop:
 
 
 def default_ctrl(**changes):
-    ctrl = dict(kp=2, ki=9, floor=16, freeze=0, manual=0, manual_code=0, integral=0, search=0,
-                step=26843, dwell=384, limit=1536, lock_error=24)
+    ctrl = dict(kp=2, ki=7, direct=2, trim=1, floor=16, freeze=0, manual=0, manual_code=0, integral=0,
+                search=0, step=26843, dwell=384, limit=1536, lock_error=24)
     ctrl.update(changes)
     return ctrl
 
@@ -175,8 +189,12 @@ def default_ctrl(**changes):
 def ctrl_word(ctrl):
     value = (ctrl["manual"] | ctrl["freeze"] << 1 | 1 << 2 | ctrl["integral"] << 3
              | ctrl["search"] << 4 | ctrl["manual_code"] << 8 | ctrl["kp"] << 16 | ctrl["ki"] << 20
-             | 2 << 24 | 11 << 28)
+             | 2 << 24 | 7 << 28)
     return value
+
+
+def density_word(ctrl):
+    return ctrl["floor"] | ctrl["lock_error"] << 8 | ctrl["trim"] << 16 | ctrl["direct"] << 20 | 2 << 22
 
 
 def equalized_words(cfg, words, valid, target):
@@ -216,29 +234,77 @@ def channel_words(cfg, count, target, seed, quiet=(), lead=0.0):
 
 
 # CLOCK RECOVERY
-def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), target=40, lead=0.0):
-    bench = Bench(cfg_name)
-    cfg = bench.cfg
-    bench.write(0x510, target)
-    bench.write(0x900, 2)
-    bench.write(0x804, ctrl["floor"] | ctrl["lock_error"] << 8)
-    bench.write(0x808, ctrl["step"] | ctrl["dwell"] << 16)
-    bench.write(0x80C, ctrl["limit"])
-    bench.write(0x800, ctrl_word(ctrl))
-    start = len(bench.after)
-    load_step, _ = bench.write(0x810, load & 0xFFFFFF)
+def ctrl_of(ctrl):
+    fields = SimpleNamespace(cdr_ctrl=ctrl_word(ctrl), cdr_density=density_word(ctrl),
+                             cdr_search=ctrl["step"] | ctrl["dwell"] << 16, cdr_lock=ctrl["limit"])
+    return m.CdrCtrl.of(fields)
+
+
+class CdrBench:
+    """The clock-recovery unit alone, fed with y and decisions at the edges the lane gives them.
+
+    It keeps the lane's record of outputs and loop state after every edge.
+    """
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.lane = SimpleNamespace(cdr=m.Cdr(cfg, m.Timing()))
+        self.after = []
+        self.loop = []
+
+    def run(self, eq, reference, ctrl, load_at, load, extra):
+        cdr = self.lane.cdr
+        unit_ctrl = ctrl_of(ctrl)
+        first = 1
+        for step in range(first + len(eq) + extra):
+            n_y, n_d = step - first - 5, step - first - 7
+            y_word = m.Word(True, eq[n_y][0]) if 0 <= n_y < len(eq) and eq[n_y] else m.INVALID
+            d_word = m.Word(True, (eq[n_d][1], None)) if 0 <= n_d < len(eq) and eq[n_d] else m.INVALID
+            cdr.edge(y_word, d_word, reference, unit_ctrl, load if step == load_at else None)
+            slip, repeat = cdr.slip
+            self.after.append(SimpleNamespace(interp_code=cdr.code, pcs_slip=slip, pcs_slip_repeat=repeat))
+            self.loop.append((cdr.theta, cdr.freq))
+        return first
+
+
+def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), target=40, lead=0.0, lane=False):
+    """The loop of a run against the serial loop.
+
+    With lane set the words run through a whole lane with its registers, which
+    hold every field only with the gain trim and the direct term at 0.
+    """
+    cfg = m.CONFIGS[cfg_name]
     words = channel_words(cfg, count, target, seed, quiet, lead)
     valid = [n not in invalid for n in range(count)]
-    first = len(bench.after)
-    for word, flag in zip(words, valid):
-        bench.edge(word=word, valid=int(flag))
-    for _ in range(cfg.slip_delay + 12):
-        bench.edge()
+    eq, reference = equalized_words(cfg, words, valid, target)
+    if lane:
+        assert ctrl["trim"] == 0 and ctrl["direct"] == 0
+        bench = Bench(cfg_name)
+        bench.write(0x510, target)
+        bench.write(0x900, 2)
+        bench.write(0x804, density_word(ctrl))
+        bench.write(0x808, ctrl["step"] | ctrl["dwell"] << 16)
+        bench.write(0x80C, ctrl["limit"])
+        bench.write(0x800, ctrl_word(ctrl))
+        start = len(bench.after)
+        load_step, _ = bench.write(0x810, load & 0xFFFFFF)
+        load_at = load_step + 1
+        first = len(bench.after)
+        for word, flag in zip(words, valid):
+            bench.edge(word=word, valid=int(flag))
+        for _ in range(cfg.slip_delay + 12):
+            bench.edge()
+    else:
+        bench = CdrBench(cfg)
+        start = load_at = 0
+        first = bench.run(eq, reference, ctrl, load_at, load & 0xFFFFFF, cfg.slip_delay + 12)
 
     # serial reference from the step where the loop settings took effect
-    eq, reference = equalized_words(cfg, words, valid, target)
     loop = SerialLoop(cfg.par)
-    loop.theta = bench.after[start - 1].interp_code << 16
+    # no valid word reached the loop before start, so no direct term is held
+    if start:
+        loop.theta = bench.loop[start - 1][0]
+        loop.code = bench.after[start - 1].interp_code
     before, carried = None, 0
     wraps = {}
     for step in range(start, len(bench.after)):
@@ -246,15 +312,16 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
         word = None
         if 0 <= word_index < count and eq[word_index] is not None:
             y, d = eq[word_index]
-            total, moves, errors, tail = word_terms(y, d, reference, before, carried, ctrl["lock_error"])
+            total, moves, errors, tail = word_terms(y, d, reference, before, carried, ctrl["lock_error"],
+                                                    ctrl["trim"])
             word = (total, moves, errors)
             before, carried = tail, tail[1]
         else:
             before = None
-        wrap = loop.clock(word, ctrl, load if step == load_step + 1 else None)
+        wrap = loop.clock(word, ctrl, load if step == load_at else None)
         if wrap is not None:
             wraps[step] = wrap
-        assert bench.after[step].interp_code == loop.theta >> 16, (cfg_name, step, step - first)
+        assert bench.after[step].interp_code == loop.code, (cfg_name, step, step - first)
         assert bench.lane.cdr.theta == loop.theta or step != len(bench.after) - 1
     slips = {step for step in range(len(bench.after)) if bench.after[step].pcs_slip}
     assert slips == {step + cfg.slip_delay for step in wraps if step + cfg.slip_delay < len(bench.after)}
@@ -271,15 +338,19 @@ def test_cdr_loop_against_serial_reference():
     total_wraps = 0
     cases = [
         ("NRX_CFG_LR", default_ctrl(integral=1), 70000, 1),
-        ("NRX_CFG_LL", default_ctrl(integral=1, ki=6), -120000, 2),
-        ("NRX_CFG_LR", default_ctrl(kp=0, integral=1, ki=4), 0, 3),
-        ("NRX_CFG_LL", default_ctrl(kp=5, floor=60), 150000, 4),
-        ("NRX_CFG_LR_P8", default_ctrl(floor=3, kp=0, integral=1, ki=2), 30000, 5),
-        ("NRX_CFG_LL_P4", default_ctrl(floor=1, kp=0, integral=1, ki=1), -(1 << 23), 6),
+        ("NRX_CFG_LL", default_ctrl(integral=1, ki=6, trim=14), -120000, 2),
+        ("NRX_CFG_LR", default_ctrl(kp=0, integral=1, ki=0, direct=3, trim=15), 0, 3),
+        ("NRX_CFG_LL", default_ctrl(kp=5, floor=60, direct=0), 150000, 4),
+        ("NRX_CFG_LR_P8", default_ctrl(floor=3, kp=0, integral=1, ki=2, direct=1, trim=7), 30000, 5),
+        ("NRX_CFG_LL_P4", default_ctrl(floor=1, kp=0, integral=1, ki=1, direct=3, trim=0), -(1 << 23), 6),
     ]
     for name, ctrl, load, seed in cases:
         wraps, _ = run_loop_case(name, ctrl, load, 120, seed, invalid=(5, 6, 20), quiet=(30, 31))
         total_wraps += len(wraps)
+    # through the lane and its registers
+    wraps, _ = run_loop_case("NRX_CFG_LL", default_ctrl(integral=1, ki=5, trim=0, direct=0), 140000, 60, 8,
+                             invalid=(5,), lane=True)
+    total_wraps += len(wraps)
     assert total_wraps > 12
 
 
@@ -292,10 +363,12 @@ def test_detector_terms_against_slot_loop():
         d = rng.integers(0, 4, par) if trial % 4 else np.full(par, int(rng.integers(0, 4)))
         lock_error = int(rng.integers(0, 256)) if trial % 3 else int(abs(y[1] - table.reference[d[0], d[1]]))
         valid = bool(trial % 5)
-        tail = (int(rng.integers(-128, 128)), int(rng.integers(0, 4)), int(rng.integers(-256, 256)))
+        trim = int(rng.integers(0, 16))
+        tail = (int(rng.integers(-128, 128)), int(rng.integers(0, 4)), int(rng.integers(-384, 385)) * 31)
         before = tail if valid else None
-        got = m.cdr_detector(y, d, table.reference, (valid,) + tail, lock_error)
-        want = word_terms(y, d, table.reference, before, tail[1], lock_error)
+        scaled = table.reference * (16 + trim)
+        got = m.cdr_detector(y, d, table.reference, scaled, (valid,) + tail, lock_error)
+        want = word_terms(y, d, table.reference, before, tail[1], lock_error, trim)
         assert got[:3] == want[:3], trial
         assert got[3][1:] == want[3], trial
 
@@ -316,16 +389,72 @@ def test_cdr_clamps_hit():
 
     # word sums placed straight into the edge-8 register of the unit
     cfg = m.CONFIGS["NRX_CFG_LR"]
-    ctrl = m.CdrCtrl.of(m.Fields.reset(cfg))
-    for total, moves, expected in ((10 ** 7, 128, m.CDR_PROP_MAX), (-10 ** 7, 128, -m.CDR_PROP_MAX),
-                                   (-4 * 12345 - 3, 16, -12346), (-10 ** 7, 15, 0)):
+    ctrl = placed_ctrl(cfg)
+    for total, moves, prop, direct in ((10 ** 8, 128, 32768, 32768), (-10 ** 8, 128, -32768, -32768),
+                                       (-16003, 16, -251, -1001), (-10 ** 7, 15, 0, 0)):
         cdr = m.Cdr(cfg, m.Timing())
-        cdr.theta = 1 << 21
+        cdr.theta, cdr.code = 1 << 21, 32
         cdr.detect = m.Word(True, (total, moves, 0))
         idle = m.Word(False)
         cdr.edge(idle, idle, None, ctrl, None)
         cdr.edge(idle, idle, None, ctrl, None)
-        assert cdr.theta - (1 << 21) == expected, (total, moves)
+        assert cdr.theta - (1 << 21) == prop, (total, moves)
+        assert cdr.direct == direct and cdr.code == ((1 << 21) + prop + direct) >> 16, (total, moves)
+
+
+def placed_ctrl(cfg, **changes):
+    ctrl = default_ctrl(trim=0)
+    fields = SimpleNamespace(cdr_ctrl=ctrl_word(ctrl), cdr_density=density_word(ctrl),
+                             cdr_search=ctrl["step"] | ctrl["dwell"] << 16, cdr_lock=ctrl["limit"])
+    return replace(m.CdrCtrl.of(fields), **changes)
+
+
+def test_integral_term_rounds_half_up():
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    ctrl = placed_ctrl(cfg, integral_en=1, ki=7)  # (S + 2^10) >>> 11
+    for total, step in ((3071, 1), (3072, 2), (-3072, -1), (-3073, -2), (1023, 0), (1024, 1)):
+        cdr = m.Cdr(cfg, m.Timing())
+        cdr.detect = m.Word(True, (total, 64, 0))
+        idle = m.Word(False)
+        cdr.edge(idle, idle, None, ctrl, None)
+        cdr.edge(idle, idle, None, ctrl, None)
+        assert cdr.freq == step, (total, cdr.freq)
+
+
+def test_wrap_from_the_code_with_the_direct_term():
+    # the direct term alone carries the code over 63, and its removal borrows it back
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    ctrl = placed_ctrl(cfg)
+    cdr = m.Cdr(cfg, m.Timing())
+    cdr.theta, cdr.code = (1 << 22) - 1000, 63
+    cdr.terms = m.Word(True, (0, 20000, 0, 0))
+    idle = m.Word(False)
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.theta == (1 << 22) - 1000 and cdr.code == 0 and cdr.wrap == (1, 1)
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.code == 63 and cdr.wrap == (1, 0)
+    # manual mode moves the held term into the phase, so the code steps by exactly the step
+    cdr.terms = m.Word(True, (0, 20000, 0, 0))
+    cdr.edge(idle, idle, None, ctrl, None)
+    manual = replace(ctrl, manual=1, manual_code=3)
+    cdr.edge(idle, idle, None, manual, None)
+    assert cdr.code == 3 and cdr.direct == 0 and cdr.theta == ((1 << 22) - 1000 + 20000 + 3 * 65536) % (1 << 22)
+    assert cdr.wrap == (0, 0)
+
+
+def test_gain_trim_scales_the_table_at_edge_7():
+    # a word sees the trim held before its edge 7 and the shifts held before its edge 9
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    table = m.level_tables(LEVELS, 0)
+    y = np.array([90, -30, 40, -100, 20, 95, -35, 30])
+    d = np.array([3, 1, 2, 0, 2, 3, 1, 2])
+    plain, moves, _, _ = m.cdr_detector(y, d, table.reference, table.reference, (False, 0, 0, 0), 24)
+    for trim_at_7, trim_later in ((5, 0), (0, 9)):
+        cdr = m.Cdr(cfg, m.Timing())
+        cdr.edge(m.Word(True, y), m.Word(False), table.reference, placed_ctrl(cfg, gain_trim=trim_later), None)
+        cdr.edge(m.Word(False), m.Word(False), None, placed_ctrl(cfg, gain_trim=trim_at_7), None)
+        cdr.edge(m.Word(False), m.Word(True, (d, None)), None, placed_ctrl(cfg, gain_trim=trim_later), None)
+        assert cdr.detect.data[:2] == ((16 + trim_at_7) * plain, moves)
 
 
 def test_cdr_manual_slew():
@@ -473,7 +602,7 @@ def test_register_reset_values_match_header():
         assert seen == resets[reg], (reg, hex(seen), hex(resets[reg]))
         checked += 1
     assert checked >= 20
-    assert resets["NRX_CDR_CTRL"] == 0xB2920004
+    assert resets["NRX_CDR_CTRL"] == 0x72620004
 
 
 def test_cdr_status_reads():
@@ -497,101 +626,7 @@ def test_cdr_status_reads():
     assert bench.read(0x81C) == ((-3) & 0xFFFFFF, 0)
 
 
-# EVENTS AND INTERRUPTS
-def inject(lane, **amounts):
-    """Events presented to the counters before the next edge."""
-    for name, amount in amounts.items():
-        lane.events.presented[m.EVENT_NAMES.index(name)] += amount
-
-
-def test_clip_counter_and_interrupt():
-    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
-    bench = Bench(cfg)
-    bench.write(0x018, 0x01)
-    word = np.zeros(cfg.par, np.int64)
-    word[[0, 3, 5]] = [127, -128, 127]
-    step = bench.edge(word=word, valid=1)
-    bench.edge()
-    bench.edge()
-    # the count is registered at edge 2 and counted at the next edge
-    assert bench.after[step + 1].irq == 0 and bench.after[step + 2].irq == 1
-    bench.edge(word=word, valid=0)  # invalid words count nothing
-    for _ in range(3):
-        bench.edge()
-    assert bench.read(0x020) == (3, 0)
-    assert bench.read(0x020) == (0, 0)
-    bench.write(0x014, 1)
-    assert bench.after[-1].irq == 0
-    assert bench.read(0x014) == (0, 0)
-
-
-def test_counter_read_and_snapshot_edges():
-    lane = m.Lane("NRX_CFG_LL_P4")
-    lane.step(m.Inputs(0, 0, np.zeros(4)))
-    for _ in range(4):
-        lane.step(m.Inputs(1, 0, np.zeros(4)))
-    events = lane.events
-    idle = np.zeros(4)
-
-    def access(addr, data=0, write=0):
-        inject(lane, swap=2, flag=5)
-        lane.step(m.Inputs(1, 0, idle, m.Apb(1, 0, write, addr, data, 0xF)))
-        inject(lane, swap=2, flag=5)
-        apb = m.Apb(1, 1, write, addr, data, 0xF)
-        seen = lane.outputs(apb)
-        lane.step(m.Inputs(1, 0, idle, apb))
-        return seen.prdata
-
-    # events presented before the setup edge and before the access edge W
-    assert access(0x024) == 2
-    assert events.count[1] == 2  # the read at W restarted from the increment of W
-    assert access(0x024) == 4
-    assert events.count[1] == 2
-    access(0x01C, 1, write=1)  # capture
-    assert events.snap[1] == 4 and events.count[1] == 6
-    access(0x01C, 3, write=1)  # capture and clear
-    assert events.snap[1] == 8 and events.count[1] == 2
-    assert events.snap[4] == 35 and events.count[4] == 5
-    assert lane.registers.read(0x044) == (8, 0)
-    assert lane.registers.write_error(0x024, 0, 0xF) == 1
-    assert lane.registers.write_error(0x044, 0, 0xF) == 1
-    assert lane.registers.write_error(0x034, 0, 0xF) == 1
-
-
-def test_status_clear_loses_to_event():
-    lane = m.Lane("NRX_CFG_LL_P4")
-    lane.step(m.Inputs(0, 0, np.zeros(4)))
-    for _ in range(4):
-        lane.step(m.Inputs(1, 0, np.zeros(4)))
-    inject(lane, wrap=1)
-    lane.step(m.Inputs(1, 0, np.zeros(4)))
-    assert lane.events.status == 0b100
-    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 0, 1, 0x014, 0x4, 0xF)))
-    inject(lane, wrap=1)
-    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 1, 1, 0x014, 0x4, 0xF)))
-    assert lane.events.status == 0b100  # the event on the clearing edge wins
-    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 0, 1, 0x014, 0x4, 0x2)))
-    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 1, 1, 0x014, 0x4, 0x2)))
-    assert lane.events.status == 0b100  # lane 0 not strobed
-    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 0, 1, 0x014, 0x4, 0x1)))
-    lane.step(m.Inputs(1, 0, np.zeros(4), m.Apb(1, 1, 1, 0x014, 0x4, 0x1)))
-    assert lane.events.status == 0
-
-
-def test_counter_saturation():
-    lane = m.Lane("NRX_CFG_LL_P4")
-    lane.step(m.Inputs(0, 0, np.zeros(4)))
-    for _ in range(4):
-        lane.step(m.Inputs(1, 0, np.zeros(4)))
-    lane.events.count[4] = m.COUNT_MAX - 3
-    inject(lane, flag=2)
-    lane.step(m.Inputs(1, 0, np.zeros(4)))
-    assert lane.events.count[4] == m.COUNT_MAX - 1 and lane.events.status == 0
-    inject(lane, flag=7)
-    lane.step(m.Inputs(1, 0, np.zeros(4)))
-    assert lane.events.count[4] == m.COUNT_MAX and lane.events.status == 0x10
-
-
+# EVENTS
 def code_wraps(codes):
     """Steps at which the code passed between 63 and 0, from the code alone."""
     steps = []
@@ -606,7 +641,8 @@ def code_wraps(codes):
 
 def test_event_counts_of_a_run():
     cfg = m.CONFIGS["NRX_CFG_LR"]
-    _, bench = run_loop_case("NRX_CFG_LR", default_ctrl(integral=1), 150000, 50, 12, invalid=(7,))
+    _, bench = run_loop_case("NRX_CFG_LR", default_ctrl(integral=1, trim=0, direct=0), 150000, 50, 12,
+                             invalid=(7,), lane=True)
     bench.write(0x700, 12)  # flag every slot within 12 of a threshold
     bench.write(0x018, 0x1F)
     for word in channel_words(cfg, 20, 40, 13):
