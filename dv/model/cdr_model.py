@@ -9,8 +9,8 @@ CDR_FRAC = 16
 CDR_PHASE_W = 22
 CDR_REG_W = 24
 CDR_FREQ_MAX = 161061  # floor(2.4576 * 2^16), 300 ppm in code steps a word
-CDR_PROP_MAX = 1 << (CDR_FRAC - 1)  # half a step
-CDR_DIRECT_MAX = 1 << (CDR_FRAC - 1)
+CDR_TERM_W = 16  # proportional and direct terms, half a step either way
+CDR_PROP_MAX = (1 << (CDR_TERM_W - 1)) - 1
 CDR_TRIM_BASE = 16
 CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
@@ -19,6 +19,10 @@ CDR_FAIL_MAX = (1 << 24) - 1
 
 def clamp(value, limit):
     return max(-limit, min(limit, value))
+
+
+def saturate(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
 
 
 @dataclass(frozen=True)
@@ -84,8 +88,8 @@ def cdr_detector(y, dec, reference, scaled, last, lock_error):
 def loop_terms(detector, ctrl):
     """Proportional, direct and integral terms of a gated detector sum."""
     shift = ctrl.kp + CDR_SHIFT_BASE
-    prop = clamp(detector >> shift, CDR_PROP_MAX)
-    direct = clamp(detector >> (shift - ctrl.lead), CDR_DIRECT_MAX) if ctrl.lead else 0
+    prop = saturate(detector >> shift, CDR_TERM_W)
+    direct = saturate(detector >> (shift - ctrl.lead), CDR_TERM_W) if ctrl.lead else 0
     integ = 0
     if ctrl.integral_en and not ctrl.search:
         shift = ctrl.ki + CDR_SHIFT_BASE

@@ -124,9 +124,9 @@ class SerialLoop:
         if oldest is not None:
             total, moves, errors, gate = oldest
             signal = 0 if (moves < gate["floor"] or gate["freeze"] or gate["manual"]) else total
-            prop = max(-32768, min(32768, floor_div(signal, gate["kp"] + 4)))
+            prop = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4)))
             if gate["direct"]:
-                direct = max(-32768, min(32768, floor_div(signal, gate["kp"] + 4 - gate["direct"])))
+                direct = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4 - gate["direct"])))
             if gate["integral"] and not gate["search"]:
                 integ = floor_div(2 * signal + 2 ** (gate["ki"] + 4), gate["ki"] + 5)
             fails = errors
@@ -385,12 +385,12 @@ def test_cdr_clamps_hit():
         props.add(step)
     # The early half of this stimulus drives the proportional path to its
     # negative clamp; the positive one is reached by the placed sums below.
-    assert -m.CDR_PROP_MAX in props
+    assert -m.CDR_PROP_MAX - 1 in props
 
     # word sums placed straight into the edge-8 register of the unit
     cfg = m.CONFIGS["NRX_CFG_LR"]
     ctrl = placed_ctrl(cfg)
-    for total, moves, prop, direct in ((10 ** 8, 128, 32768, 32768), (-10 ** 8, 128, -32768, -32768),
+    for total, moves, prop, direct in ((10 ** 8, 128, 32767, 32767), (-10 ** 8, 128, -32768, -32768),
                                        (-16003, 16, -251, -1001), (-10 ** 7, 15, 0, 0)):
         cdr = m.Cdr(cfg, m.Timing())
         cdr.theta, cdr.code = 1 << 21, 32
