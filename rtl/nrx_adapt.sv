@@ -7,21 +7,21 @@ module nrx_adapt
     parameter type      y_word_t   = logic,
     parameter type      dec_word_t = logic
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      dp_rst_ni,
-    input  x_word_t                                   x_i,
-    input  y_word_t                                   y_i,
-    input  dec_word_t                                 dec_i,
-    input  nrx_level_table_t                          table_i,
-    input  logic                                      low_density_i,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                dp_rst_ni,
+    input  x_word_t                                             x_i,
+    input  y_word_t                                             y_i,
+    input  dec_word_t                                           dec_i,
+    input  nrx_level_table_t                                    table_i,
+    input  logic                                                low_density_i,
     input  logic             [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_i,
-    input  nrx_adapt_ctrl_t                           ctrl_i,
-    input  logic             [  NRX_GROUPS-1:0]       seq_freeze_i,
-    output nrx_bank_req_t                             bank_o,
-    output nrx_levels_ctrl_t                          levels_o,
-    output logic             [  NRX_GROUPS-1:0]       owns_o,
-    output nrx_adapt_stat_t                           stat_o
+    input  nrx_adapt_ctrl_t                                     ctrl_i,
+    input  logic             [  NRX_GROUPS-1:0]                 seq_freeze_i,
+    output nrx_bank_req_t                                       bank_o,
+    output nrx_levels_ctrl_t                                    levels_o,
+    output logic             [  NRX_GROUPS-1:0]                 owns_o,
+    output nrx_adapt_stat_t                                     stat_o
 );
 
   localparam int unsigned Taps = CFG.taps;
@@ -46,7 +46,12 @@ module nrx_adapt
   typedef logic signed [LevelAccW-1:0] level_acc_t;
   typedef logic [IndexW-1:0] index_t;
 
-  localparam logic signed [NRX_LVL_W-1:0] ResetLevel[NRX_LEVELS] = '{-8'sd96, -8'sd32, 8'sd32, 8'sd96};
+  localparam logic signed [NRX_LVL_W-1:0] ResetLevel[NRX_LEVELS] = '{
+      -8'sd96,
+      -8'sd32,
+      8'sd32,
+      8'sd96
+  };
 
   // Adapted tap i in increasing tap order, skipping the two held taps.
   function automatic logic [TapW-1:0] adapted_tap(int unsigned i);
@@ -54,9 +59,8 @@ module nrx_adapt
   endfunction
 
   // Signed step of one update, from the two decoded step values of its group.
-  function automatic logic signed [Frac+1:0] signed_step(sign_t direction,
-                                                         logic signed [Frac+1:0] up,
-                                                         logic signed [Frac+1:0] down);
+  function automatic logic signed [Frac+1:0] signed_step(
+      sign_t direction, logic signed [Frac+1:0] up, logic signed [Frac+1:0] down);
     if (!direction[1]) begin
       return '0;
     end
@@ -82,12 +86,12 @@ module nrx_adapt
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)
-  logic                        word_valid;
-  logic        [          1:0] word_group;
-  logic        [NRX_SYM_W-1:0] word_symbol;
-  sign_t                       error_sign;
-  sign_t                       level_sign;
-  sign_t       [     Taps-1:0] x_sign;
+  logic                  word_valid;
+  logic  [          1:0] word_group;
+  logic  [NRX_SYM_W-1:0] word_symbol;
+  sign_t                 error_sign;
+  sign_t                 level_sign;
+  sign_t [     Taps-1:0] x_sign;
 
   nrx_adapt_error #(
       .CFG       (CFG),
@@ -221,8 +225,8 @@ module nrx_adapt
   always_comb begin
     logic signed [TargetAccW:0] sum;
     sum = (TargetAccW + 1)'(target_acc_q) +
-        (TargetAccW + 1)'(signed_step(sign_product(error_sign, level_sign),
-                                      step_up_q[GroupTarget], step_down_q[GroupTarget]));
+        (TargetAccW + 1)'(signed_step(sign_product(error_sign, level_sign), step_up_q[GroupTarget],
+                                      step_down_q[GroupTarget]));
     if (sum[TargetAccW] != sum[TargetAccW-1]) begin
       target_acc_d = {sum[TargetAccW], {(TargetAccW - 1) {!sum[TargetAccW]}}};
     end else begin
@@ -296,12 +300,12 @@ module nrx_adapt
   // BANK BURSTS
   // The integer taps are copied at the burst start and written one a cycle,
   // the swap riding on the last write.
-  logic [CountW-1:0]                  interval;
-  logic [CountW-1:0]                  timer_q;
-  logic                               start;
-  logic                               burst_q;
-  index_t                             index_q;
-  logic [Adapted-1:0][NRX_COEF_W-1:0] copy_q;
+  logic   [ CountW-1:0]                 interval;
+  logic   [ CountW-1:0]                 timer_q;
+  logic                                 start;
+  logic                                 burst_q;
+  index_t                               index_q;
+  logic   [Adapted-1:0][NRX_COEF_W-1:0] copy_q;
 
   always_comb begin
     interval = (ctrl_i.bank_interval > CountW'(Adapted)) ? ctrl_i.bank_interval : CountW'(Adapted);
@@ -360,15 +364,15 @@ module nrx_adapt
   // SETTLE WINDOWS
   // Updates of one group are at least three edges apart, so the window is
   // closed on the edge after its last update from the registered values.
-  logic [NRX_GROUPS-1:0]                  close_q;
-  logic [NRX_GROUPS-1:0]                  settled_q;
-  logic [NRX_GROUPS-1:0][CountW-1:0]      count_q;
-  logic [NRX_GROUPS-1:0]                  window_end;
-  logic [NRX_GROUPS-1:0]                  still;
-  logic [Taps-1:0][NRX_COEF_W-1:0]        tap_ref_q;
-  logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0]   level_ref_q;
-  logic [NRX_A_W-1:0]                     target_ref_q;
-  logic [CountW-1:0]                      window_last;
+  logic [NRX_GROUPS-1:0]                 close_q;
+  logic [NRX_GROUPS-1:0]                 settled_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] count_q;
+  logic [NRX_GROUPS-1:0]                 window_end;
+  logic [NRX_GROUPS-1:0]                 still;
+  logic [      Taps-1:0][NRX_COEF_W-1:0] tap_ref_q;
+  logic [NRX_LEVELS-1:0][ NRX_LVL_W-1:0] level_ref_q;
+  logic [   NRX_A_W-1:0]                 target_ref_q;
+  logic [    CountW-1:0]                 window_last;
 
   always_comb begin
     window_last = (CountW'(1) << ctrl_i.settle_window) - CountW'(1);
@@ -380,14 +384,28 @@ module nrx_adapt
     for (int t = 0; t < Taps; t++) begin
       if (t != Pre && t != Pre - 1) begin
         still[GroupFfe] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
-                                  $signed(tap_ref_q[t]), ctrl_i.settle_limit);
+                                        $signed(tap_ref_q[t]), ctrl_i.settle_limit);
       end
     end
-    still[GroupTarget] = close_enough(NRX_COEF_W'($signed(target_acc_q[TargetAccW-1-:NRX_A_W])),
-                                      NRX_COEF_W'($signed(target_ref_q)), ctrl_i.settle_limit);
+    still[GroupTarget] = close_enough(
+      NRX_COEF_W'($signed(
+          target_acc_q[TargetAccW-1-:NRX_A_W]
+      )),
+      NRX_COEF_W'($signed(
+          target_ref_q
+      )),
+      ctrl_i.settle_limit
+    );
     for (int m = 0; m < NRX_LEVELS; m++) begin
-      still[GroupLevels] &= close_enough(NRX_COEF_W'($signed(level_acc_q[m][LevelAccW-1-:NRX_LVL_W])),
-                                         NRX_COEF_W'($signed(level_ref_q[m])), ctrl_i.settle_limit);
+      still[GroupLevels] &= close_enough(
+          NRX_COEF_W'($signed(
+              level_acc_q[m][LevelAccW-1-:NRX_LVL_W]
+          )),
+          NRX_COEF_W'($signed(
+              level_ref_q[m]
+          )),
+          ctrl_i.settle_limit
+      );
     end
   end
 
@@ -491,13 +509,15 @@ module nrx_adapt
   else $error("nrx_adapt: target write presented without ownership");
 
   one_level_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({levels_q.level_write, levels_q.target_write}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {levels_q.level_write, levels_q.target_write}
+  ))
   else $error("nrx_adapt: more than one level or target write on one edge");
 
   no_write_before_load_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(owns_q[GroupFfe]) |-> !bank_o.write [*LoadDelay])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      owns_q[GroupFfe]
+  ) |-> !bank_o.write [* LoadDelay])
   else $error("nrx_adapt: bank write within the load delay");
 
   settled_only_owned_a :

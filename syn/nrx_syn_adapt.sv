@@ -86,10 +86,10 @@ module nrx_syn_adapt
 
   // OUTPUT REGISTERS
   always_ff @(posedge clk_i) begin
-    bank_o <= unit_bank;
+    bank_o   <= unit_bank;
     levels_o <= unit_levels;
-    owns_o <= unit_owns;
-    stat_o <= unit_stat;
+    owns_o   <= unit_owns;
+    stat_o   <= unit_stat;
   end
 
 endmodule

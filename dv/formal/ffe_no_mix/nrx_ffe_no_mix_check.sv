@@ -66,7 +66,7 @@ module nrx_ffe_no_mix_check
     end else begin
       ref_shadow_q <= ref_shadow_d;
       ref_active_q <= ref_active_d;
-      ref_owned_q <= adapt_owns_i;
+      ref_owned_q  <= adapt_owns_i;
     end
   end
 

@@ -29,37 +29,37 @@ module tb;
   `NRX_TYPEDEF_ALL(CFG)
 
   // DESIGN AND LANE NEIGHBOURS
-  logic             clk = 1'b0;
-  logic             rst_n;
-  logic             dp_rst_n;
-  nrx_sample_word_t x_word;
-  nrx_eq_word_t     rand_y;
-  nrx_dec_word_t    rand_dec;
-  nrx_level_table_t rand_table;
-  logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] rand_active;
-  logic             low_density;
-  nrx_adapt_ctrl_t  ctrl;
-  logic [NRX_GROUPS-1:0] seq_freeze;
-  nrx_bank_req_t    bank_adapt;
-  nrx_levels_ctrl_t levels_adapt;
-  logic [NRX_GROUPS-1:0] owns;
-  nrx_adapt_stat_t  stat;
+  logic                                                clk = 1'b0;
+  logic                                                rst_n;
+  logic                                                dp_rst_n;
+  nrx_sample_word_t                                    x_word;
+  nrx_eq_word_t                                        rand_y;
+  nrx_dec_word_t                                       rand_dec;
+  nrx_level_table_t                                    rand_table;
+  logic             [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] rand_active;
+  logic                                                low_density;
+  nrx_adapt_ctrl_t                                     ctrl;
+  logic             [  NRX_GROUPS-1:0]                 seq_freeze;
+  nrx_bank_req_t                                       bank_adapt;
+  nrx_levels_ctrl_t                                    levels_adapt;
+  logic             [  NRX_GROUPS-1:0]                 owns;
+  nrx_adapt_stat_t                                     stat;
 
-  nrx_eq_word_t     y_in;
-  nrx_dec_word_t    dec_in;
-  nrx_level_table_t table_in;
-  logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_in;
+  nrx_eq_word_t                                        y_in;
+  nrx_dec_word_t                                       dec_in;
+  nrx_level_table_t                                    table_in;
+  logic             [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_in;
 
-  nrx_eq_word_t     ffe_y;
-  nrx_ffe_stat_t    ffe_stat;
-  nrx_bank_req_t    bank_apb;
-  nrx_levels_ctrl_t levels_apb;
-  nrx_level_table_t level_table;
-  nrx_levels_stat_t levels_stat;
-  nrx_dec_word_t    dfe_dec;
-  nrx_dfe_ctrl_t    dfe_ctrl;
+  nrx_eq_word_t                                        ffe_y;
+  nrx_ffe_stat_t                                       ffe_stat;
+  nrx_bank_req_t                                       bank_apb;
+  nrx_levels_ctrl_t                                    levels_apb;
+  nrx_level_table_t                                    level_table;
+  nrx_levels_stat_t                                    levels_stat;
+  nrx_dec_word_t                                       dfe_dec;
+  nrx_dfe_ctrl_t                                       dfe_ctrl;
 
-  bit               closed_loop;
+  bit                                                  closed_loop;
 
   always #2 clk = !clk;
 
@@ -165,14 +165,14 @@ module tb;
     int reference[4][4];
   } table_t;
 
-  xword_t h_x[Hist];
-  int     h_y[Hist][P];
-  dword_t h_dec[Hist];
-  table_t h_table[Hist];
-  int     h_slot[Hist];
-  int     h_turn[Hist];
-  int     h_seed[Hist];
-  int     h_step[Hist][3];
+  xword_t h_x                                                          [Hist];
+  int     h_y                                                          [Hist] [P];
+  dword_t h_dec                                                        [Hist];
+  table_t h_table                                                      [Hist];
+  int     h_slot                                                       [Hist];
+  int     h_turn                                                       [Hist];
+  int     h_seed                                                       [Hist];
+  int     h_step                                                       [Hist] [3];
 
   int     model_edge;  // number of the edge being modelled
   int     slot_count;
@@ -180,29 +180,29 @@ module tb;
   int     seed;
 
   // engine state after the last edge
-  bit     m_owns[3];
-  bit     m_loaded[3];
-  int     m_run_edges[3];
-  longint m_tap[Taps];
+  bit     m_owns                                                       [   3];
+  bit     m_loaded                                                     [   3];
+  int     m_run_edges                                                  [   3];
+  longint m_tap                                                        [Taps];
   longint m_target;
-  longint m_level[4];
+  longint m_level                                                      [   4];
   int     m_timer;
   int     m_burst;  // index presented after the last edge, -1 for none
-  int     m_copy[M];
-  int     m_count[3];
-  bit     m_close[3];
-  bit     m_settled[3];
-  int     m_tap_ref[Taps];
-  int     m_level_ref[4];
+  int     m_copy                                                       [   M];
+  int     m_count                                                      [   3];
+  bit     m_close                                                      [   3];
+  bit     m_settled                                                    [   3];
+  int     m_tap_ref                                                    [Taps];
+  int     m_level_ref                                                  [   4];
   int     m_target_ref;
-  bit     m_level_write[4];
+  bit     m_level_write                                                [   4];
   int     m_level_value;
   bit     m_target_write;
   int     m_target_value;
 
   // coverage
-  int     cov_load[3];
-  int     cov_apply[3];
+  int     cov_load                                                     [   3];
+  int     cov_apply                                                    [   3];
   int     cov_held_low_density;
   int     cov_burst_start;
   int     cov_burst_swap;
@@ -270,7 +270,7 @@ module tb;
       m_tap[t] = 0;
       m_tap_ref[t] = 0;
     end
-    m_target = 0;
+    m_target   = 0;
     m_level[0] = -96 * 32768;
     m_level[1] = -32 * 32768;
     m_level[2] = 32 * 32768;
@@ -281,7 +281,7 @@ module tb;
     m_burst = -1;
     for (int i = 0; i < M; i++) m_copy[i] = 0;
     for (int m = 0; m < 4; m++) m_level_write[m] = 0;
-    m_level_value = 0;
+    m_level_value  = 0;
     m_target_write = 0;
     m_target_value = 0;
   endtask
@@ -289,9 +289,9 @@ module tb;
   // Records the inputs presented before edge E = model_edge and steps the model.
   task automatic model_step();
     int     e;
-    bit     run[3];
-    bit     load[3];
-    bit     apply[3];
+    bit     run        [   3];
+    bit     load       [   3];
+    bit     apply      [   3];
     bit     word_valid;
     int     slot;
     int     group;
@@ -300,12 +300,12 @@ module tb;
     int     error;
     int     error_sign;
     int     level_sign;
-    int     x_sign[Taps];
-    longint step[3];
+    int     x_sign     [Taps];
+    longint step       [   3];
     bit     start;
     int     interval;
-    longint tap_before[Taps];
-    bit     still[3];
+    longint tap_before [Taps];
+    bit     still      [   3];
 
     e = model_edge;
 
@@ -347,24 +347,24 @@ module tb;
     end
 
     // WORD AT ITS EDGE 10
-    slot = h_slot[at(e - 6)];
-    group = h_turn[at(e - 6)];
-    word_valid = h_dec[at(e - 2)].valid;
-    d1 = h_dec[at(e - 2)].symbol[slot];
-    d0 = (slot == 0) ? h_seed[at(e - 2)] : h_dec[at(e - 2)].symbol[slot-1];
-    error = h_y[at(e - 4)][slot] - h_table[at(e - 1)].reference[d0][d1];
+    slot = h_slot[at(e-6)];
+    group = h_turn[at(e-6)];
+    word_valid = h_dec[at(e-2)].valid;
+    d1 = h_dec[at(e-2)].symbol[slot];
+    d0 = (slot == 0) ? h_seed[at(e-2)] : h_dec[at(e-2)].symbol[slot-1];
+    error = h_y[at(e-4)][slot] - h_table[at(e-1)].reference[d0][d1];
     error_sign = sgn(error);
-    level_sign = sgn(h_table[at(e - 1)].level[d0]);
+    level_sign = sgn(h_table[at(e-1)].level[d0]);
     for (int t = 0; t < Taps; t++) begin
       int index;
       int value;
       index = slot + Pre - t;
       if (index < 0) begin
-        value = h_x[at(e - 8)].valid ? h_x[at(e - 8)].sample[P+index] : 0;
+        value = h_x[at(e-8)].valid ? h_x[at(e-8)].sample[P+index] : 0;
       end else if (index >= P) begin
-        value = h_x[at(e - 6)].valid ? h_x[at(e - 6)].sample[index-P] : 0;
+        value = h_x[at(e-6)].valid ? h_x[at(e-6)].sample[index-P] : 0;
       end else begin
-        value = h_x[at(e - 7)].valid ? h_x[at(e - 7)].sample[index] : 0;
+        value = h_x[at(e-7)].valid ? h_x[at(e-7)].sample[index] : 0;
       end
       x_sign[t] = sgn(value);
     end
@@ -372,7 +372,7 @@ module tb;
     // RUN, LOAD AND UPDATE
     for (int g = 0; g < 3; g++) begin
       run[g] = dp_rst_n && !ctrl.freeze[g] && !seq_freeze[g];
-      step[g] = longint'(1) <<< (FracBits - h_step[at(e - 1)][g]);
+      step[g] = longint'(1) <<< (FracBits - h_step[at(e-1)][g]);
       m_run_edges[g] = run[g] ? m_run_edges[g] + 1 : 0;
       load[g] = run[g] && !m_loaded[g] && (m_run_edges[g] == 5);
       apply[g] = word_valid && !low_density && (group == g) && m_loaded[g] && run[g];
@@ -399,9 +399,10 @@ module tb;
     end
 
     if ($test$plusargs("debug") && (apply[Target] || load[Target])) begin
-      $display("model edge %0d: slot %0d d0 %0d d1 %0d y %0d r %0d e %0d lsign %0d load %0d target %0d",
-               e, slot, d0, d1, h_y[at(e - 4)][slot], h_table[at(e - 1)].reference[d0][d1], error,
-               level_sign, load[Target], m_target);
+      $display(
+          "model edge %0d: slot %0d d0 %0d d1 %0d y %0d r %0d e %0d lsign %0d load %0d target %0d",
+          e, slot, d0, d1, h_y[at(e-4)][slot], h_table[at(e-1)].reference[d0][d1], error,
+          level_sign, load[Target], m_target);
     end
     if (load[Target]) begin
       m_target = longint'(h_table[at(e)].target) * 32768;
@@ -423,7 +424,7 @@ module tb;
 
     // LEVEL AND TARGET WRITES
     for (int m = 0; m < 4; m++) m_level_write[m] = 0;
-    m_level_value = 0;
+    m_level_value  = 0;
     m_target_write = 0;
     m_target_value = 0;
     if (apply[Lvl]) begin
@@ -478,8 +479,8 @@ module tb;
     end
     for (int g = 0; g < 3; g++) begin
       if (!run[g] || load[g]) begin
-        m_count[g] = 0;
-        m_close[g] = 0;
+        m_count[g]   = 0;
+        m_close[g]   = 0;
         m_settled[g] = 0;
         if (load[g]) begin
           for (int t = 0; t < Taps; t++) begin
@@ -514,7 +515,7 @@ module tb;
     end
 
     for (int g = 0; g < 3; g++) begin
-      m_owns[g] = run[g];
+      m_owns[g]   = run[g];
       m_loaded[g] = run[g] && (m_loaded[g] || load[g]);
     end
   endtask
@@ -532,7 +533,8 @@ module tb;
   task automatic check_outputs();
     checks++;
     for (int g = 0; g < 3; g++) begin
-      if (owns[g] !== m_owns[g]) fail($sformatf("owns_o[%0d] is %b, expected %b", g, owns[g], m_owns[g]));
+      if (owns[g] !== m_owns[g])
+        fail($sformatf("owns_o[%0d] is %b, expected %b", g, owns[g], m_owns[g]));
       if (stat.running[g] !== m_owns[g]) fail($sformatf("running[%0d]", g));
       if (stat.settled[g] !== m_settled[g]) begin
         fail($sformatf("settled[%0d] is %b, expected %b", g, stat.settled[g], m_settled[g]));
@@ -542,20 +544,34 @@ module tb;
       int want;
       want = (t < Taps && !held_tap(t)) ? int'(floor_int(m_tap[t])) : 0;
       if (signed_field(32'(stat.tap[t]), NRX_COEF_W) !== want) begin
-        fail($sformatf("tap %0d is %0d, expected %0d", t,
-                       signed_field(32'(stat.tap[t]), NRX_COEF_W), want));
+        fail($sformatf(
+             "tap %0d is %0d, expected %0d", t, signed_field(32'(stat.tap[t]), NRX_COEF_W), want));
       end
     end
     for (int m = 0; m < 4; m++) begin
       if (signed_field(32'(stat.level[m]), NRX_LVL_W) !== int'(floor_int(m_level[m]))) begin
-        fail($sformatf("level %0d is %0d, expected %0d", m, signed_field(32'(stat.level[m]),
-                                                                        NRX_LVL_W),
-                       floor_int(m_level[m])));
+        fail($sformatf(
+             "level %0d is %0d, expected %0d",
+             m,
+             signed_field(
+                 32'(stat.level[m]), NRX_LVL_W
+             ),
+             floor_int(
+                 m_level[m]
+             )
+             ));
       end
     end
     if (signed_field(32'(stat.target), NRX_A_W) !== int'(floor_int(m_target))) begin
-      fail($sformatf("target is %0d, expected %0d", signed_field(32'(stat.target), NRX_A_W),
-                     floor_int(m_target)));
+      fail($sformatf(
+           "target is %0d, expected %0d",
+           signed_field(
+               32'(stat.target), NRX_A_W
+           ),
+           floor_int(
+               m_target
+           )
+           ));
     end
 
     // bank request
@@ -565,8 +581,13 @@ module tb;
         fail($sformatf("bank tap %0d, expected %0d", bank_adapt.tap, adapted_tap(m_burst)));
       end
       if (signed_field(32'(bank_adapt.value), NRX_COEF_W) !== m_copy[m_burst]) begin
-        fail($sformatf("bank value %0d, expected %0d", signed_field(32'(bank_adapt.value),
-                                                                   NRX_COEF_W), m_copy[m_burst]));
+        fail($sformatf(
+             "bank value %0d, expected %0d",
+             signed_field(
+                 32'(bank_adapt.value), NRX_COEF_W
+             ),
+             m_copy[m_burst]
+             ));
       end
       if (bank_adapt.swap !== (m_burst == M - 1)) fail("bank swap");
     end else if (bank_adapt !== '0) begin
@@ -578,13 +599,23 @@ module tb;
       if (levels_adapt.level_write[m] !== m_level_write[m]) fail($sformatf("level_write[%0d]", m));
     end
     if (signed_field(32'(levels_adapt.level_value), NRX_LVL_W) !== m_level_value) begin
-      fail($sformatf("level_value %0d, expected %0d", signed_field(32'(levels_adapt.level_value),
-                                                                  NRX_LVL_W), m_level_value));
+      fail($sformatf(
+           "level_value %0d, expected %0d",
+           signed_field(
+               32'(levels_adapt.level_value), NRX_LVL_W
+           ),
+           m_level_value
+           ));
     end
     if (levels_adapt.target_write !== m_target_write) fail("target_write");
     if (signed_field(32'(levels_adapt.target_value), NRX_A_W) !== m_target_value) begin
-      fail($sformatf("target_value %0d, expected %0d",
-                     signed_field(32'(levels_adapt.target_value), NRX_A_W), m_target_value));
+      fail($sformatf(
+           "target_value %0d, expected %0d",
+           signed_field(
+               32'(levels_adapt.target_value), NRX_A_W
+           ),
+           m_target_value
+           ));
     end
   endtask
 
@@ -597,7 +628,9 @@ module tb;
   endfunction
 
   function automatic logic [NRX_COEF_W-1:0] random_coef();
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return 10'h1ff;
       1: return 10'h200;
       2: return 10'h1fe;
@@ -610,7 +643,9 @@ module tb;
     for (int m = 0; m < 4; m++) begin
       rand_table.level[m] = ($urandom_range(7) == 0) ? '0 : NRX_LVL_W'($urandom);
     end
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: rand_table.target = nrx_target_t'(255);
       1: rand_table.target = nrx_target_t'(-256);
       default: rand_table.target = nrx_target_t'($urandom);
@@ -657,17 +692,17 @@ module tb;
   // CLOSED LOOP
   // PAM4 through a short ISI channel with white noise, made here.
   // The low-latency proof size has two post-cursor taps, so its channel is shorter.
-  real    channel[4] = (Post >= 3) ? '{1.0, 0.45, 0.2, 0.1} : '{1.0, 0.45, 0.1, 0.0};
-  real    amplitude = (Post >= 3) ? 22.0 : 26.0;
-  real    noise_sigma = 1.0;
-  int     sent[$];  // symbols of every valid word driven, in order
-  int     line[4];  // last symbols on the line, newest first
-  int     symbol_errors;
-  int     symbols_compared;
-  bit     count_errors;
-  int     y_queue[$];  // equalized samples of every valid FFE word, in order
-  int     last_decision;
-  real    error_power;
+  real channel[4] = (Post >= 3) ? '{1.0, 0.45, 0.2, 0.1} : '{1.0, 0.45, 0.1, 0.0};
+  real amplitude = (Post >= 3) ? 22.0 : 26.0;
+  real noise_sigma = 1.0;
+  int sent[$];  // symbols of every valid word driven, in order
+  int line[4];  // last symbols on the line, newest first
+  int symbol_errors;
+  int symbols_compared;
+  bit count_errors;
+  int y_queue[$];  // equalized samples of every valid FFE word, in order
+  int last_decision;
+  real error_power;
 
   function automatic real gaussian();
     real u1;
@@ -685,7 +720,7 @@ module tb;
       level = $urandom_range(3);
       for (int j = 3; j > 0; j--) line[j] = line[j-1];
       line[0] = 2 * level - 3;
-      value = 0.0;
+      value   = 0.0;
       for (int j = 0; j < 4; j++) value += amplitude * channel[j] * real'(line[j]);
       value += noise_sigma * gaussian();
       value = (value < 0.0) ? -$floor(-value + 0.5) : $floor(value + 0.5);
@@ -714,7 +749,9 @@ module tb;
         if (count_errors) begin
           symbols_compared++;
           if (decision != want) symbol_errors++;
-          error_power += real'((y - int'($signed(level_table.reference[last_decision][decision]))) ** 2);
+          error_power += real'((y - int'($signed(
+              level_table.reference[last_decision][decision]
+          ))) ** 2);
         end
         last_decision = decision;
       end
@@ -726,7 +763,7 @@ module tb;
   // its values before W, and otherwise strobes the unit after W.
   nrx_bank_req_t    next_bank_apb;
   nrx_levels_ctrl_t next_levels_apb;
-  int               refused[3];
+  int               refused         [3];
 
   function automatic bit apb_write_tap(int t, int value);
     if (owns[NRX_GROUP_FFE]) begin
@@ -829,7 +866,8 @@ module tb;
     end
     for (int g = 0; g < 3; g++) begin
       if (cov_load[g] < 3) fail($sformatf("group %0d loaded only %0d times", g, cov_load[g]));
-      if (cov_apply[g] < 100) fail($sformatf("group %0d applied only %0d updates", g, cov_apply[g]));
+      if (cov_apply[g] < 100)
+        fail($sformatf("group %0d applied only %0d updates", g, cov_apply[g]));
     end
     if (cov_held_low_density == 0) fail("no update held on a low-density word");
     if (cov_burst_swap < 3) fail("fewer than three complete bursts");
@@ -839,12 +877,14 @@ module tb;
     if (cov_target_sat == 0) fail("target saturation not reached");
     if (cov_settled_rise == 0 || cov_settled_fall == 0) fail("settled never rose and fell");
     if (cov_slot0 == 0) fail("slot 0 never adapted the taps");
-    $display("tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
-             cov_load[0], cov_load[1], cov_load[2], cov_apply[0], cov_apply[1], cov_apply[2],
-             cov_burst_start, cov_burst_swap, cov_burst_cut);
-    $display("tb adapt random: saturation tap %0d/%0d level %0d target %0d, settled %0d up %0d down, %0d held",
-             cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
-             cov_settled_fall, cov_held_low_density);
+    $display(
+        "tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
+        cov_load[0], cov_load[1], cov_load[2], cov_apply[0], cov_apply[1], cov_apply[2],
+        cov_burst_start, cov_burst_swap, cov_burst_cut);
+    $display(
+        "tb adapt random: saturation tap %0d/%0d level %0d target %0d, settled %0d up %0d down, %0d held",
+        cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
+        cov_settled_fall, cov_held_low_density);
   endtask
 
   // CONVERGENCE RUN
@@ -856,10 +896,11 @@ module tb;
 
     count_errors = 1'b1;
     wait_cycles(settle_words, 1'b0);
-    count_errors = 1'b0;
+    count_errors  = 1'b0;
     frozen_errors = symbol_errors;
-    $display("tb adapt converge: %0d symbol errors in %0d symbols at the reset coefficients, error rms %0.2f LSB",
-             frozen_errors, symbols_compared, $sqrt(error_power / real'(symbols_compared)));
+    $display(
+        "tb adapt converge: %0d symbol errors in %0d symbols at the reset coefficients, error rms %0.2f LSB",
+        frozen_errors, symbols_compared, $sqrt(error_power / real'(symbols_compared)));
     if (frozen_errors == 0) fail("the channel needs no adaptation");
     symbol_errors = 0;
     symbols_compared = 0;
@@ -875,12 +916,13 @@ module tb;
         symbols_compared = 0;
         error_power = 0.0;
         wait_cycles(1000, 1'b0);
-        $display("trace %0d: ser %0d rms %0.2f a %0d levels %0d %0d %0d %0d taps %0d %0d %0d %0d", w,
-                 symbol_errors, $sqrt(error_power / real'(symbols_compared)),
-                 signed_field(32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W),
-                 signed_field(32'(stat.level[1]), NRX_LVL_W), signed_field(32'(stat.level[2]), NRX_LVL_W),
-                 signed_field(32'(stat.level[3]), NRX_LVL_W), signed_field(32'(stat.tap[2]), NRX_COEF_W),
-                 signed_field(32'(stat.tap[3]), NRX_COEF_W), signed_field(32'(stat.tap[4]), NRX_COEF_W),
+        $display("trace %0d: ser %0d rms %0.2f a %0d levels %0d %0d %0d %0d taps %0d %0d %0d %0d",
+                 w, symbol_errors, $sqrt(error_power / real'(symbols_compared)), signed_field(
+                 32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W),
+                 signed_field(32'(stat.level[1]), NRX_LVL_W), signed_field(
+                 32'(stat.level[2]), NRX_LVL_W), signed_field(32'(stat.level[3]), NRX_LVL_W),
+                 signed_field(32'(stat.tap[2]), NRX_COEF_W), signed_field(
+                 32'(stat.tap[3]), NRX_COEF_W), signed_field(32'(stat.tap[4]), NRX_COEF_W),
                  signed_field(32'(stat.tap[5]), NRX_COEF_W));
       end
       count_errors = 1'b0;
@@ -892,12 +934,13 @@ module tb;
     wait_cycles(settle_words, 1'b0);
     count_errors = 1'b0;
     rms = $sqrt(error_power / real'(symbols_compared));
-    $display("tb adapt converge: a = %0d/128, levels %0d %0d %0d %0d",
-             signed_field(32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W),
-             signed_field(32'(stat.level[1]), NRX_LVL_W), signed_field(32'(stat.level[2]), NRX_LVL_W),
+    $display("tb adapt converge: a = %0d/128, levels %0d %0d %0d %0d", signed_field(
+             32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W), signed_field(
+             32'(stat.level[1]), NRX_LVL_W), signed_field(32'(stat.level[2]), NRX_LVL_W),
              signed_field(32'(stat.level[3]), NRX_LVL_W));
     for (int t = 0; t < Taps; t++) begin
-      $display("tb adapt converge: tap %0d = %0d", t, signed_field(32'(ffe_stat.active[t]), NRX_COEF_W));
+      $display("tb adapt converge: tap %0d = %0d", t, signed_field(32'(ffe_stat.active[t]),
+                                                                   NRX_COEF_W));
     end
     $display("tb adapt converge: %0d symbol errors in %0d symbols, error rms %0.2f LSB",
              symbol_errors, symbols_compared, rms);
@@ -947,10 +990,11 @@ module tb;
     if (ok) fail("target write accepted while the target group runs");
     // the FFE ignores a strobe that reaches it while owned
     next_bank_apb.write = 1'b1;
-    next_bank_apb.tap = 5'(Pre);
+    next_bank_apb.tap   = 5'(Pre);
     next_bank_apb.value = 10'h155;
     wait_cycles(3, 1'b0);
-    if (int'($signed(ffe_stat.shadow[Pre])) != held_main) fail("owned shadow bank took a register write");
+    if (int'($signed(ffe_stat.shadow[Pre])) != held_main)
+      fail("owned shadow bank took a register write");
     for (int g = 0; g < 3; g++) begin
       if (refused[g] != 1) fail($sformatf("group %0d refused %0d writes", g, refused[g]));
     end
@@ -967,7 +1011,7 @@ module tb;
     end
     tick(1'b0);
     if (ffe_stat.swapped !== 1'b0) fail("second swap pulse after the shared edge");
-    same_edge = joined;
+    same_edge   = joined;
 
     // UNFREEZE WITH NO STEP
     ctrl.freeze = '1;
@@ -1005,8 +1049,8 @@ module tb;
         int value;
         value = int'($signed(stat.level[1]));
         if (value - edge_level > 1 || edge_level - value > 1) begin
-          fail($sformatf("level 1 loaded as %0d, written %0d on the ownership edge", value,
-                         edge_level));
+          fail($sformatf(
+               "level 1 loaded as %0d, written %0d on the ownership edge", value, edge_level));
         end
       end
       if (bank_adapt.write === 1'b1) begin
@@ -1037,10 +1081,18 @@ module tb;
     if (written < M) fail("no complete burst after the unfreeze");
 
     // HELD TAPS: the engine never wrote them
-    if (int'($signed(ffe_stat.shadow[Pre])) != held_main || int'($signed(ffe_stat.active[Pre])) != held_main) begin
+    if (int'($signed(
+            ffe_stat.shadow[Pre]
+        )) != held_main || int'($signed(
+            ffe_stat.active[Pre]
+        )) != held_main) begin
       fail("main cursor changed while the engine ran");
     end
-    if (int'($signed(ffe_stat.shadow[Pre-1])) != held_pre || int'($signed(ffe_stat.active[Pre-1])) != held_pre) begin
+    if (int'($signed(
+            ffe_stat.shadow[Pre-1]
+        )) != held_pre || int'($signed(
+            ffe_stat.active[Pre-1]
+        )) != held_pre) begin
       fail("first pre-cursor tap changed while the engine ran");
     end
     $display("tb adapt directed: refused %0d/%0d/%0d, shared swap %0d, %0d writes after unfreeze",
@@ -1067,9 +1119,9 @@ module tb;
     error_power = 0.0;
     for (int j = 0; j < 4; j++) line[j] = 0;
     for (int g = 0; g < 3; g++) begin
-      cov_load[g] = 0;
+      cov_load[g]  = 0;
       cov_apply[g] = 0;
-      refused[g] = 0;
+      refused[g]   = 0;
     end
     for (int e = 0; e < Hist; e++) begin
       h_x[e].valid = 0;
@@ -1128,8 +1180,8 @@ module tb;
       fail($sformatf("unknown mode %s", mode));
     end
 
-    $display("tb adapt %s: P=%0d taps=%0d, %0d cycles, %0d checks, %0d errors", mode, P, Taps, cycle,
-             checks, errors);
+    $display("tb adapt %s: P=%0d taps=%0d, %0d cycles, %0d checks, %0d errors", mode, P, Taps,
+             cycle, checks, errors);
     if (errors != 0) begin
       $error("tb adapt: FAILED");
     end else begin

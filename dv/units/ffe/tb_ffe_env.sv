@@ -113,14 +113,14 @@ module tb_ffe_env
   bit    swapped_m;
 
   // Words by age: 0 is the word driven this cycle.
-  word_t word_m                [3];
-  bit    word_valid_m          [3];
-  bank_t word_bank_m           [3];
+  word_t word_m                                                [3];
+  bit    word_valid_m                                          [3];
+  bank_t word_bank_m                                           [3];
 
   // Expected words, checked three cycles after they were driven
-  int    due_q                 [$];
-  bit    exp_valid_q           [$];
-  out_t  exp_y_q               [$];
+  int    due_q                                                 [$];
+  bit    exp_valid_q                                           [$];
+  out_t  exp_y_q                                               [$];
 
   // COVERAGE COUNTS
   int    words_checked;
@@ -179,8 +179,8 @@ module tb_ffe_env
   task automatic model_edge(bit port_reset);
     bit swap;
     if (port_reset) begin
-      shadow_m  = reset_bank;
-      active_m  = reset_bank;
+      shadow_m = reset_bank;
+      active_m = reset_bank;
       swapped_m = 1'b0;
       owned_before_m = 1'b0;
       return;
