@@ -11,7 +11,9 @@ module fakeregfile_128x64 (
     input  logic        rclk
 );
 
-  logic [63:0] memory_q[128];
+  // Packed, so that a synthesis without the macro's Liberty builds it from
+  // flops instead of refusing a memory above its limit.
+  logic [127:0][63:0] memory_q;
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin

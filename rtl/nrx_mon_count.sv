@@ -22,7 +22,12 @@ module nrx_mon_count
   localparam count_t CountMax = '1;
 
   // NEXT COUNT
-  // The clear comes late from the bus, so it only selects at the end.
+  // An increment reaches the upper bits only as the carry of the low ones, so
+  // the upper bits take their increment in parallel, and a counter saturates
+  // or reaches its maximum only from its top values. The clear comes late from
+  // the bus, so it only selects at the end.
+  localparam int unsigned UpperW = NRX_CNT_W - INC_W;
+
   count_t [COUNTERS-1:0] count_q;
   count_t [COUNTERS-1:0] snap_q;
   count_t [COUNTERS-1:0] count_next;
@@ -30,13 +35,22 @@ module nrx_mon_count
 
   always_comb begin
     for (int c = 0; c < COUNTERS; c++) begin
-      logic   [NRX_CNT_W:0] sum;
-      count_t               added;
+      logic   [   INC_W:0] low_sum;
+      logic   [UpperW-1:0] upper;
+      logic                upper_ones;
+      count_t              added;
 
-      sum            = {1'b0, count_q[c]} + (NRX_CNT_W + 1)'(inc_i[c]);
-      added          = sum[NRX_CNT_W] ? CountMax : sum[NRX_CNT_W-1:0];
-      count_next[c]  = (clear_i || read_clear_i[c]) ? count_t'(inc_i[c]) : added;
-      reaches_max[c] = (count_next[c] == CountMax) && (count_q[c] != CountMax);
+      low_sum    = {1'b0, count_q[c][INC_W-1:0]} + {1'b0, inc_i[c]};
+      upper      = count_q[c][NRX_CNT_W-1:INC_W];
+      upper_ones = &upper;
+      if (low_sum[INC_W] && upper_ones) begin
+        added = CountMax;
+      end else begin
+        added = {low_sum[INC_W] ? upper + 1'b1 : upper, low_sum[INC_W-1:0]};
+      end
+      count_next[c] = (clear_i || read_clear_i[c]) ? count_t'(inc_i[c]) : added;
+      reaches_max[c] = !clear_i && !read_clear_i[c] && upper_ones &&
+          (count_q[c][INC_W-1:0] != '1) && (low_sum >= (INC_W + 1)'({INC_W{1'b1}}));
     end
   end
 
