@@ -121,7 +121,8 @@ $(ELAB_TARGETS): elab-%:
 # (syn/nrx_syn_UNIT.sv), for example make synth-unit UNIT=nrx_ffe.
 SYN_DIR     := $(BUILD)/syn
 SYNTH_SDC   := syn/nrx.sdc
-SYNTH_UNITS := nrx_adc_if nrx_ffe nrx_levels nrx_dfe_la nrx_mlse nrx_cdr nrx_demap nrx_regs
+SYNTH_UNITS := nrx_adc_if nrx_ffe nrx_levels nrx_dfe_la nrx_mlse nrx_cdr nrx_demap nrx_regs \
+               nrx_agc nrx_seq nrx_adapt nrx_mon
 SYNTH_TOP_TARGETS := $(addprefix synth-,$(BUILD_TOPS))
 
 .PHONY: $(SYNTH_TOP_TARGETS)

@@ -5,8 +5,9 @@ The lane has one clock, ``clk_i``, and every port is sampled or driven at its
 rising edge. The APB port runs on the same clock as the datapath. All inputs
 are sampled at a rising edge and all outputs come from registers, except
 ``apb_rsp_o.prdata`` and ``apb_rsp_o.pslverr``, which are decoded from
-registered state in the access phase, and ``irq_o``, which is the AND-OR of
-two registers.
+registered state in the access phase, ``irq_o``, which is the AND-OR of
+two registers, and ``vga_code_o`` and ``ctle_code_o``, which select between
+register fields and the gain loop's code register.
 
 P is the symbols per word and S the sub-ADC count of the configuration (128
 and 32 in both shipped builds). Edge numbers follow the pipeline table of the
@@ -49,11 +50,13 @@ Ports
    * - ``vga_code_o``
      - out
      - 6
-     - VGA code, from ``agc.CTRL.VGA_CODE``.
+     - VGA code. ``agc.CTRL.VGA_CODE`` while ``ENABLE`` is 0 or
+       ``VGA_MANUAL`` is 1, else the gain loop's code.
    * - ``ctle_code_o``
      - out
      - 4
-     - CTLE code, from ``agc.CTRL.CTLE_CODE``.
+     - CTLE code. ``agc.CTRL.CTLE_CODE`` while ``ENABLE`` is 0 or
+       ``CTLE_MANUAL`` is 1, else ``agc.CTLE_TABLE`` entry ``VGA code >> 3``.
    * - ``skew_code_o``
      - out
      - S x 6
@@ -124,7 +127,8 @@ The port reset also holds the datapath reset until edge R.
    * - ``vga_code_o``, ``ctle_code_o``
      - 0
      - 0
-     - hold their values, APB can still change them
+     - hold their values, APB can still change them, the gain loop does not
+       step
    * - ``skew_code_o``
      - 0
      - 0
@@ -181,12 +185,30 @@ A transfer ends with PSLVERR, and changes nothing, in each of these cases:
 * a write reaches a register of access RO or RC;
 * a write strobes a byte lane holding a field owned by a running group, see
   below;
-* the register is marked DP in the register map and the datapath is in reset
-  (``cdr.FREQ_LOAD``, because the frequency accumulator holds in that reset).
+* the register is marked DP in the register map and the datapath is in reset,
+  that is ``dp_rst_n`` is low before edge W. These are ``cdr.FREQ_LOAD``
+  (the frequency accumulator holds in that reset), ``agc.STATUS`` and
+  ``agc.AMPLITUDE`` (signal detect and the statistics are held in it) and
+  every ``seq`` register but ``CTRL``, ``TIMEOUT`` and ``ACQ_LIMIT`` (the
+  sequencer is held in ``IDLE``). The monitor, the adaptation engine and the
+  codes answer during the datapath reset.
 
-A read has no side effect except on an RC register, and a read that ends with
-PSLVERR has none. Status registers return the unit's state after the previous
-edge.
+A read has no side effect except on an RC register and on a histogram bin,
+and a read that ends with PSLVERR has none. Status registers return the unit's
+state after the previous edge.
+
+Histogram bins
+~~~~~~~~~~~~~~
+
+A read of ``hist.BIN[b]`` reads bin 64 m + b of the histogram RAM, where m is
+``mon.HIST_WINDOW.LEVEL``. The register block asks for the bin in every cycle
+with PSEL high, PWRITE low, PENABLE low or PREADY low, and a word-aligned
+PADDR from 0xC00 to 0xCFC. It asks in the setup
+cycle, the cycle that ends with edge S = W-1, so the RAM reads it at S and
+PRDATA carries it in the access phase without a wait state. The monitor skips
+the histogram sample whose RAM read falls at S. While PREADY is low after the
+port reset, the request is repeated in every cycle of the waiting transfer,
+and the last one is the cycle before its completing edge.
 
 Byte strobes
 ~~~~~~~~~~~~
@@ -221,17 +243,21 @@ APB can read it but not write it.
      - ``adc_if.CTRL.GAIN_FREEZE`` is 0 and the datapath is out of reset
    * - ``ffe.SHADOW[t]``
      - FFE adaptation
-     - the adaptation engine owns the shadow bank
+     - ``adapt.STATUS.RUNNING[0]``
    * - ``levels.LEVEL[m]``
      - level adaptation
-     - the level group of the adaptation engine runs
+     - ``adapt.STATUS.RUNNING[2]``
    * - ``levels.TARGET``
      - target adaptation
-     - the target group of the adaptation engine runs
+     - ``adapt.STATUS.RUNNING[1]``
 
-The adaptation engine is not built in this release, so its groups never run
-and only the sub-ADC loops can refuse a write. The rule is given here for the
-engine to follow. The group's state before edge W decides.
+The group's state before edge W decides. An adaptation group g runs after
+edge E when, before E, the datapath was out of reset, its software freeze
+``adapt.CTRL.FREEZE_*`` was 0 and the sequencer's freeze of g was 0. So a
+write that clears a freeze bit at W lets the group own its values from W+1,
+and a write at W+1 is the first one refused. While ``seq.CTRL.ENABLE`` is 0
+the sequencer freezes no group, and the software freeze bits, all set after
+reset, decide alone.
 
 Field timing
 ------------
@@ -254,64 +280,183 @@ notes give the word that first uses a field.
      - after W, ``irq_o`` follows after W
    * - ``lane.SNAPSHOT``, reading an RC counter
      - at W
-   * - ``adc_if.CTRL``, ``agc.CTRL``, ``dfe.MARGIN``, ``mlse.MARGIN``,
-       ``cdr.CTRL``, ``cdr.DENSITY``, ``cdr.SEARCH``, ``cdr.LOCK``,
-       ``demap.CTRL``
+   * - every other read-write field (``adc_if.CTRL``, the ``agc``, ``adapt``,
+       ``mon`` and ``seq`` fields, the margins, the ``cdr`` fields,
+       ``demap.CTRL``)
      - at the unit's input after W, so the unit first uses them at W+1
-   * - ``vga_code_o``, ``ctle_code_o``
+   * - ``vga_code_o``, ``ctle_code_o`` from a manual code or the CTLE table
      - change at W
    * - ``adc_if.CORR[i]``, ``ffe.SHADOW[t]``, ``ffe.SWAP``,
-       ``levels.LEVEL[m]``, ``levels.TARGET``, ``cdr.FREQ_LOAD``
-     - strobe in the cycle after W, state changes at W+1
+       ``levels.LEVEL[m]``, ``levels.TARGET``, ``cdr.FREQ_LOAD``,
+       ``mon.CMD``, ``seq.RESTART``
+     - strobe in the cycle after W, the unit acts at W+1
+   * - a histogram bin read
+     - RAM read port taken at W-1
+
+Sequencer
+---------
+
+While ``seq.CTRL.ENABLE`` is 0 the sequencer stays in ``IDLE`` and software
+drives the lane: the clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``,
+the demapper takes ``demap.CTRL.DATA_MODE``, the gain loop may run, and the
+adaptation groups follow their software freeze bits alone. While it is 1 the sequencer drives the clock
+recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``
+and ``LOCK_ERROR``, the data mode, the gain loop's run bit, the adaptation
+freezes and the update hold, as its unit note gives them for each state. The
+gains, the density floor, the frequency load, the search grid, the dwell and
+the lock limit always come from the registers. The register fields keep the
+software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show what the units
+use.
 
 Event counters
 --------------
 
-Every counter is 32 bits and saturates at 0xFFFFFFFF. It adds the events that
-its unit presents before each edge: the clipped samples of a word (edge 2 of
-the word at the ADC interface), a bank swap, a code wrap, a slip indication
-on a valid PCS word and the reliability flags of a valid PCS word. An event
-presented before edge E is in the count read after E. A counter that reaches
-its maximum sets ``lane.IRQ_STATUS.SATURATED``.
+The nine counters sit in the monitor. Every counter is 32 bits and saturates
+at 0xFFFFFFFF. The event counters (clips, swaps, wraps, slips, flags) add the
+events that the units present before each edge: the clipped samples of a word
+(edge 2 of the word at the ADC interface), a bank swap, a code wrap, a slip
+indication on a valid PCS word and the reliability flags of a valid PCS word.
+An event presented before edge E is in the count read after E. The PRBS and
+eye counters follow the pipeline of the monitor's unit note. ``lane.SNAPSHOT``
+captures and clears all nine together.
+
+Interrupts
+----------
+
+A bit of ``lane.IRQ_STATUS`` is set at edge E by its source as it stands
+before E and stays set until software writes 1 to it. ``irq_o`` is high while
+any status bit and its enable bit are both set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bit
+     - Set at edge E when, before E
+   * - ``CLIP``, ``SWAP``, ``WRAP``, ``SLIP``
+     - the event is presented (as for the counters)
+   * - ``SATURATED``
+     - the monitor's saturate strobe is high, that is a counter became
+       0xFFFFFFFF at E-1
+   * - ``SEQ_FAIL``, ``RELOCK``, ``SEQ_DATA``
+     - the sequencer's strobe is high (it entered ``FAIL``, relocked on loss
+       of signal, or entered ``DATA`` at E-1)
+   * - ``PRBS_LOST``
+     - the monitor's loss-of-lock strobe is high
+   * - ``PRBS_LOCK``, ``SNR_DONE``, ``SIGNAL_DETECT``
+     - the level (PRBS locked, SNR sums ready, signal detect) is 1 and was 0
+       before E-1
+   * - ``SIGNAL_LOST``
+     - signal detect is 0 and was 1 before E-1
+
+Every source but ``CLIP``, ``SWAP``, ``WRAP``, ``SLIP`` and ``SATURATED`` is
+also gated by the datapath reset, so no such bit is set at an edge with
+``dp_rst_n`` low before it, and entering the datapath reset sets nothing. The
+copies of the levels follow at every edge.
 
 Requests that meet
 ------------------
+
+Edge W is the completing edge of an APB transfer, S the edge that ends the
+setup cycle of a histogram read, and E an edge of the datapath.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - Requests on one edge
+   * - Requests on one edge or resource
      - Outcome
-   * - APB write and a running adaptation group on a tap, a level, the
-       target, a sub-ADC offset or gain
+   * - APB write at W to a tap, a level or the target while its adaptation
+       group runs before W, or to a sub-ADC offset or gain while its loop runs
      - The write ends with PSLVERR and nothing changes. The group keeps the
        value.
-   * - APB swap and an adaptation swap
-     - One swap.
+   * - APB write accepted at W while the group starts running after W
+     - The write reaches the unit at W+1, and the engine loads its
+       accumulators from the values in use four edges after it took
+       ownership, so the written value is the one loaded. Nothing is lost and
+       no coefficient steps.
+   * - APB swap and an adaptation swap on one edge
+     - One swap, which includes the engine's last tap write.
+   * - APB swap while the FFE group runs
+     - Taken. It copies the shadow bank as it stands.
+   * - APB write to a shadow tap and a swap at the same edge W+1 (an
+       adaptation swap)
+     - The write is included in the copy.
+   * - A freeze in the middle of an engine bank burst
+     - The burst ends, the taps already written stay in the shadow bank and
+       no engine swap follows.
    * - A swap and a relock
-     - Both take effect. The swap is neither lost nor split.
+     - Both take effect. The swap is neither lost nor split, because the
+       sequencer never touches the banks or the datapath reset.
    * - Read of an RC counter (edge W) and an increment on W
      - The read returns the count before W. The counter restarts from the
        increment of W, which is never lost and appears in the next read.
+   * - A saturated counter, an increment and a read-to-clear on one edge
+     - The read returns 0xFFFFFFFF and the counter restarts from the
+       increment. Without the read it stays at 0xFFFFFFFF.
    * - ``SNAPSHOT.CAPTURE`` at W and an increment on W
      - The snapshot takes the count before W, the live counter adds the
        increment.
    * - ``SNAPSHOT.CAPTURE`` and ``CLEAR`` together at W and an increment on W
      - The snapshot takes the count before W, the live counter restarts from
        the increment of W.
-   * - Clearing an ``IRQ_STATUS`` bit at W and its event on W
+   * - Clearing an ``IRQ_STATUS`` bit at W and its source on W
      - The bit stays set.
-   * - APB read of a histogram bin and a histogram update
-     - The read takes the RAM port, and the histogram sample of that word is
-       skipped. The monitor is not built in this release.
+   * - APB read of a histogram bin (RAM read at S) and a histogram update
+     - The read takes the RAM read port. The sample whose RAM read falls at S
+       is skipped and never counted. A sample that writes its bin at S is in
+       the value read.
+   * - APB read of a histogram bin while a histogram clear runs
+     - The read returns 0. Samples whose write falls in the clear are
+       dropped.
+   * - ``mon.CMD.HIST_CLEAR`` while a clear runs
+     - The clear starts again from bin 0.
+   * - ``mon.CMD.SNR_START`` while a window runs
+     - The sums clear and a new window starts. The old window never
+       completes.
+   * - ``mon.PRBS_POLY`` written while the checker is locked
+     - The checker unlocks (``PRBS_LOST``), builds its masks for 2P edges,
+       then seeds and locks again.
+   * - ``seq.RESTART`` and the acquisition limit on one edge
+     - The restart wins: ``DETECT``, both timers cleared, no failure and no
+       interrupt.
+   * - ``seq.RESTART`` and loss of signal on one edge
+     - The restart wins, no relock.
+   * - ``seq.RESTART`` in ``FAIL``
+     - ``DETECT`` with the timers cleared, ``FAILED`` clears.
+   * - Acquisition limit and loss of signal on one edge
+     - ``FAIL`` with cause 2 (acquisition limit) and ``SEQ_FAIL``, no relock.
+   * - Acquisition limit and the end of a step on one edge
+     - ``FAIL`` with cause 2.
+   * - Loss of signal and a step timeout on one edge
+     - Relock to ``DETECT``, no failure.
+   * - The end of a step and its timeout on one edge
+     - The next step.
+   * - Loss of signal in ``FAIL``
+     - No change, the failure is held.
+   * - Signal detect rising in ``FAIL``, or on the failing edge
+     - ``DETECT`` at the first edge in ``FAIL`` with signal detect high, the
+       acquisition timer cleared.
+   * - ``seq.CTRL.ENABLE`` cleared and any other request
+     - ``IDLE``, and the register fields drive the lane.
+   * - The sequencer and software on the clock-recovery mode fields
+     - While the sequencer is enabled it drives them, and a write to
+       ``cdr.CTRL`` or ``cdr.DENSITY`` only changes the stored value, which
+       is used again once ``ENABLE`` is 0. The gains and the other fields
+       always come from the registers.
+   * - Sequencer freeze and software freeze of a group
+     - The group runs only when both are clear. A step whose group is frozen
+       by software ends one edge after it is entered.
+   * - A manual gain code and the gain loop
+     - The manual code drives the port at once, and the loop's code register
+       follows the manual VGA code, so the loop starts from it without a
+       step.
    * - APB write to ``adc_if.CORR[i]`` and the datapath reset
      - The write is accepted, because the loops do not run in reset. The value
        is kept through the reset.
    * - APB access to a DP register during the datapath reset
      - PSLVERR, nothing changes.
-   * - APB write to a shadow tap and a swap at the same edge W+1 (an
-       adaptation swap)
-     - The write is included in the copy.
+   * - APB access to the monitor during the datapath reset
+     - Accepted. Only the monitor's word pipeline is held.
 
 .. include:: registers.rst

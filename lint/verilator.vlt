@@ -7,6 +7,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/nrx_pkg.sv"
 // Each configuration function reads only the fields of the struct it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_pkg.sv" -match "*function variable*cfg*"
 
+// The register decode reads only the build, tap and sub-ADC fields of the
+// configuration struct.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_regs_pkg.sv" -match "*function variable*cfg*"
+
 // The field name only clashes with a word of the generated model's language,
 // and Verilator renames it there.
 lint_off -rule SYMRSVDWORD -file "*rtl/nrx_pkg.sv" -match "*reference*"

@@ -59,62 +59,121 @@ module nrx_top
   end
 
   // REGISTERS
-  nrx_adcif_ctrl_t  adcif_ctrl;
-  nrx_adcif_stat_t  adcif_stat;
-  nrx_agc_ctrl_t    agc_ctrl;
-  nrx_ffe_ctrl_t    ffe_ctrl;
-  nrx_ffe_stat_t    ffe_stat;
-  nrx_levels_ctrl_t levels_ctrl;
-  nrx_levels_stat_t levels_stat;
-  nrx_dfe_ctrl_t    dfe_ctrl;
-  nrx_mlse_ctrl_t   mlse_ctrl;
-  nrx_cdr_ctrl_t    cdr_ctrl;
-  nrx_cdr_stat_t    cdr_stat;
-  nrx_demap_ctrl_t  demap_ctrl;
-  nrx_event_t       events;
+  nrx_adcif_ctrl_t                   adcif_ctrl;
+  nrx_adcif_stat_t                   adcif_stat;
+  nrx_agc_ctrl_t                     agc_ctrl;
+  nrx_agc_stat_t                     agc_stat;
+  nrx_ffe_ctrl_t                     ffe_ctrl;
+  nrx_ffe_stat_t                     ffe_stat;
+  nrx_adapt_ctrl_t                   adapt_ctrl;
+  nrx_adapt_stat_t                   adapt_stat;
+  logic             [NRX_GROUPS-1:0] adapt_owns;
+  nrx_levels_ctrl_t                  levels_ctrl;
+  nrx_levels_stat_t                  levels_stat;
+  nrx_level_table_t                  level_table;
+  nrx_dfe_ctrl_t                     dfe_ctrl;
+  nrx_mlse_ctrl_t                    mlse_ctrl;
+  nrx_cdr_ctrl_t                     cdr_reg_ctrl;
+  nrx_cdr_ctrl_t                     cdr_ctrl;
+  nrx_cdr_stat_t                     cdr_stat;
+  nrx_demap_ctrl_t                   demap_reg_ctrl;
+  nrx_mon_ctrl_t                     mon_ctrl;
+  nrx_mon_access_t                   mon_access;
+  nrx_mon_stat_t                     mon_stat;
+  nrx_seq_ctrl_t                     seq_ctrl;
+  nrx_seq_cmd_t                      seq_cmd;
+  nrx_seq_stat_t                     seq_stat;
+  nrx_event_t                        events;
 
   nrx_regs #(
       .CFG      (CFG),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_sync_n),
-      .dp_rst_ni     (dp_rst_n),
-      .apb_req_i     (apb_req_i),
-      .apb_rsp_o     (apb_rsp_o),
-      .dp_reset_o    (dp_reset_req),
-      .irq_o         (irq_o),
-      .adcif_ctrl_o  (adcif_ctrl),
-      .adcif_stat_i  (adcif_stat),
-      .agc_ctrl_o    (agc_ctrl),
-      .ffe_ctrl_o    (ffe_ctrl),
-      .ffe_stat_i    (ffe_stat),
-      .ffe_owned_i   (1'b0),
-      .levels_ctrl_o (levels_ctrl),
-      .levels_stat_i (levels_stat),
-      .levels_owned_i(1'b0),
-      .target_owned_i(1'b0),
-      .dfe_ctrl_o    (dfe_ctrl),
-      .mlse_ctrl_o   (mlse_ctrl),
-      .cdr_ctrl_o    (cdr_ctrl),
-      .cdr_stat_i    (cdr_stat),
-      .demap_ctrl_o  (demap_ctrl),
-      .event_i       (events)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .dp_rst_ni      (dp_rst_n),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .dp_reset_o     (dp_reset_req),
+      .irq_o          (irq_o),
+      .adcif_ctrl_o   (adcif_ctrl),
+      .adcif_stat_i   (adcif_stat),
+      .agc_ctrl_o     (agc_ctrl),
+      .agc_stat_i     (agc_stat),
+      .ffe_ctrl_o     (ffe_ctrl),
+      .ffe_stat_i     (ffe_stat),
+      .ffe_owned_i    (adapt_owns[NRX_GROUP_FFE]),
+      .adapt_ctrl_o   (adapt_ctrl),
+      .adapt_stat_i   (adapt_stat),
+      .levels_ctrl_o  (levels_ctrl),
+      .levels_stat_i  (levels_stat),
+      .levels_owned_i (adapt_owns[NRX_GROUP_LEVELS]),
+      .target_owned_i (adapt_owns[NRX_GROUP_TARGET]),
+      .table_i        (level_table),
+      .dfe_ctrl_o     (dfe_ctrl),
+      .mlse_ctrl_o    (mlse_ctrl),
+      .cdr_ctrl_o     (cdr_reg_ctrl),
+      .cdr_effective_i(cdr_ctrl),
+      .cdr_stat_i     (cdr_stat),
+      .demap_ctrl_o   (demap_reg_ctrl),
+      .mon_ctrl_o     (mon_ctrl),
+      .mon_access_o   (mon_access),
+      .mon_stat_i     (mon_stat),
+      .seq_ctrl_o     (seq_ctrl),
+      .seq_cmd_i      (seq_cmd),
+      .seq_stat_i     (seq_stat),
+      .event_i        (events)
   );
 
-  // FRONT END CODES
-  // Manual until the gain loop is in place.
-  assign vga_code_o  = agc_ctrl.vga_code;
-  assign ctle_code_o = agc_ctrl.ctle_code;
+  // SEQUENCER
+  // While it is disabled it passes the register fields through, and software
+  // drives the lane.
+  nrx_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .dp_rst_ni         (dp_rst_n),
+      .ctrl_i            (seq_ctrl),
+      .cdr_ctrl_i        (cdr_reg_ctrl),
+      .manual_data_mode_i(demap_reg_ctrl.data_mode),
+      .adapt_freeze_i    (adapt_ctrl.freeze),
+      .agc_stat_i        (agc_stat),
+      .cdr_stat_i        (cdr_stat),
+      .adapt_stat_i      (adapt_stat),
+      .table_i           (level_table),
+      .low_density_i     (cdr_stat.low_density),
+      .cdr_ctrl_o        (cdr_ctrl),
+      .cmd_o             (seq_cmd),
+      .stat_o            (seq_stat)
+  );
 
-  // SUB-ADC CORRECTION
-  nrx_sample_word_t       adc_word;
-  nrx_sample_word_t       x_word;
-  logic             [7:0] clip_count;
+  // GAIN LOOP AND FRONT-END CODES
+  nrx_sample_word_t adc_word;
 
   assign adc_word.valid  = adc_valid_i;
   assign adc_word.sample = adc_data_i;
+
+  nrx_agc #(
+      .CFG   (CFG),
+      .word_t(nrx_sample_word_t)
+  ) u_agc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .dp_rst_ni  (dp_rst_n),
+      .adc_i      (adc_word),
+      .run_i      (seq_cmd.agc_run),
+      .hold_i     (seq_cmd.update_hold),
+      .ctrl_i     (agc_ctrl),
+      .vga_code_o (vga_code_o),
+      .ctle_code_o(ctle_code_o),
+      .stat_o     (agc_stat)
+  );
+
+  // SUB-ADC CORRECTION
+  nrx_sample_word_t       x_word;
+  logic             [7:0] clip_count;
 
   nrx_adc_if #(
       .CFG   (CFG),
@@ -128,14 +187,13 @@ module nrx_top
       .skew_code_o(skew_code_o),
       .clip_o     (clip_count),
       .ctrl_i     (adcif_ctrl),
+      .hold_i     (seq_cmd.update_hold),
       .stat_o     (adcif_stat)
   );
 
   // FFE
   nrx_eq_word_t  y_word;
   nrx_bank_req_t adapt_bank;
-
-  assign adapt_bank = '0;
 
   nrx_ffe #(
       .CFG     (CFG),
@@ -149,15 +207,12 @@ module nrx_top
       .y_o         (y_word),
       .bank_apb_i  (ffe_ctrl.bank),
       .bank_adapt_i(adapt_bank),
-      .adapt_owns_i(1'b0),
+      .adapt_owns_i(adapt_owns[NRX_GROUP_FFE]),
       .stat_o      (ffe_stat)
   );
 
   // LEVELS AND TABLES
-  nrx_level_table_t level_table;
   nrx_levels_ctrl_t adapt_levels;
-
-  assign adapt_levels = '0;
 
   nrx_levels u_levels (
       .clk_i  (clk_i),
@@ -182,6 +237,30 @@ module nrx_top
       .table_i(level_table),
       .ctrl_i (dfe_ctrl),
       .dec_o  (tentative)
+  );
+
+  // ADAPTATION
+  nrx_adapt #(
+      .CFG       (CFG),
+      .x_word_t  (nrx_sample_word_t),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t)
+  ) u_adapt (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .dp_rst_ni    (dp_rst_n),
+      .x_i          (x_word),
+      .y_i          (y_word),
+      .dec_i        (tentative),
+      .table_i      (level_table),
+      .low_density_i(cdr_stat.low_density),
+      .active_i     (ffe_stat.active),
+      .ctrl_i       (adapt_ctrl),
+      .seq_freeze_i (seq_cmd.adapt_freeze),
+      .bank_o       (adapt_bank),
+      .levels_o     (adapt_levels),
+      .owns_o       (adapt_owns),
+      .stat_o       (adapt_stat)
   );
 
   // MLSE
@@ -225,7 +304,11 @@ module nrx_top
   );
 
   // DEMAP AND PCS WORD
-  nrx_pcs_word_t pcs_word;
+  nrx_demap_ctrl_t demap_ctrl;
+  nrx_pcs_word_t   pcs_word;
+
+  assign demap_ctrl.precode_en = demap_reg_ctrl.precode_en;
+  assign demap_ctrl.data_mode  = seq_cmd.data_mode;
 
   nrx_demap #(
       .CFG       (CFG),
@@ -246,7 +329,7 @@ module nrx_top
   assign pcs_slip_o        = pcs_word.slip;
   assign pcs_slip_repeat_o = pcs_word.slip_repeat;
 
-  // EVENTS
+  // EVENTS AND MONITOR
   always_comb begin
     events      = '0;
     events.clip = clip_count;
@@ -255,6 +338,25 @@ module nrx_top
     events.slip = pcs_word.valid && pcs_word.slip;
     events.flag = 8'(pcs_word.valid ? $countones(pcs_word.flag) : 0);
   end
+
+  nrx_mon #(
+      .CFG       (CFG),
+      .y_word_t  (nrx_eq_word_t),
+      .dec_word_t(nrx_dec_word_t),
+      .pcs_word_t(nrx_pcs_word_t)
+  ) u_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_sync_n),
+      .dp_rst_ni(dp_rst_n),
+      .y_i      (y_word),
+      .dec_i    (tentative),
+      .table_i  (level_table),
+      .pcs_i    (pcs_word),
+      .event_i  (events),
+      .ctrl_i   (mon_ctrl),
+      .access_i (mon_access),
+      .stat_o   (mon_stat)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -274,8 +274,7 @@ def write_map(spec):
                 name = f"{block['name']}.{reg['name']}" + (f"[{index}]" if "count" in reg else "")
                 out.append(f"  entry = '{{name: \"{name}\", addr: 12'h{addr:03X}, access: NRX_ACC_{reg['access']},")
                 out.append(f"           mapped: {mapped}, dp: 1'b{int(bool(reg.get('dp')))}, "
-                           f"strobe: 1'b{int(bool(reg.get('strobe')))}, "
-                           f"known: 1'b{int(not reg.get('unknown_reset'))}, mask: 32'h{mask:08X},")
+                           f"strobe: 1'b{int(bool(reg.get('strobe')))}, mask: 32'h{mask:08X},")
                 out.append(f"           reset: {' | '.join(reset_terms)},")
                 out.append("           owned: '{" + ", ".join(f"32'h{owned[o]:08X}" for o in OWNERS) + "}};")
                 out.append("  map.push_back(entry);")

@@ -8,19 +8,27 @@ function automatic bit is_mapped(logic [11:0] addr);
   return 1'b0;
 endfunction
 
-// Fields that count events or follow the clock recovery once the test has
-// written the loop and FFE registers
+// Fields that count events, follow the clock recovery, the gain loop, the
+// monitor or the sequencer's timer, once the test has written the loop and FFE
+// registers
 function automatic bit is_live(string name);
   return name.substr(0, 3) == "cdr." || name == "lane.IRQ_STATUS" ||
-      (name.substr(0, 3) == "lane" && (name.substr(name.len() - 5, name.len() - 1) == "COUNT" ||
-                                       name.substr(name.len() - 4, name.len() - 1) == "SNAP"));
+      name inside {"agc.STATUS", "agc.AMPLITUDE", "seq.STEP_TIMER", "seq.ACQ_TIMER",
+                   "mon.STATUS", "mon.SIGNAL_LO", "mon.SIGNAL_HI", "mon.ERROR_LO",
+                   "mon.ERROR_HI"} ||
+      (name.substr(0, 3) inside {"lane", "mon."} &&
+       (name.substr(name.len() - 5, name.len() - 1) == "COUNT" ||
+        name.substr(name.len() - 4, name.len() - 1) == "SNAP"));
 endfunction
 
 task automatic check_reset_values(bit live_too);
   logic [31:0] value;
   bit          err;
   foreach (regs[i]) begin
+    // The monitor's mask build and histogram clear end a fixed number of
+    // edges after the reset
     if (!regs[i].mapped || (!live_too && is_live(regs[i].name))) continue;
+    if (regs[i].name == "mon.STATUS") continue;
     apb_read(regs[i].addr, value, err);
     if (err) fail($sformatf("read %s ended with PSLVERR", regs[i].name));
     else if (value !== (regs[i].reset & regs[i].mask)) begin
@@ -55,7 +63,7 @@ task automatic test_apb_smoke(longint seed);
     apb_write(regs[i].addr, ~regs[i].reset, err);
     if (!err) fail($sformatf("write to %s did not end with PSLVERR", regs[i].name));
     apb_read(regs[i].addr, value, err);
-    if (value !== (regs[i].reset & regs[i].mask)) begin
+    if (!is_live(regs[i].name) && value !== (regs[i].reset & regs[i].mask)) begin
       fail($sformatf("%s reads %h after a refused write", regs[i].name, value));
     end
   end
@@ -67,8 +75,10 @@ task automatic test_apb_smoke(longint seed);
       apb_read(regs[i].addr, value, err);
       wdata = draw.next();
       strb  = (pass == 0) ? 4'hF : 4'(draw.next());
-      // keep the calibration loops frozen so that CORR stays writable
+      // keep the calibration loops frozen so that CORR stays writable, and the
+      // gain loop off so that the manual codes reach the ports
       if (regs[i].name == "adc_if.CTRL") wdata[2:0] = 3'b111;
+      if (regs[i].name == "agc.CTRL") wdata[0] = 1'b0;
       lanes = strobe_mask(strb);
       expected = ((value & ~lanes) | (wdata & lanes)) & regs[i].mask;
       apb_write(regs[i].addr, wdata, err, strb);

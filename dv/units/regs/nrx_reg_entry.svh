@@ -15,7 +15,6 @@ typedef struct {
   bit              mapped;
   bit              dp;
   bit              strobe;
-  bit              known;   // reset value defined
   logic [31:0]     mask;
   logic [31:0]     reset;
   logic [31:0]     owned[5];

@@ -4,1457 +4,1457 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
                                          ref nrx_reg_entry_t map[$]);
   nrx_reg_entry_t entry;
   entry = '{name: "lane.ID", addr: 12'h000, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(20050) & 32'hFFFF) << 16) | ((32'(2) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.CONFIG0", addr: 12'h004, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3FFFFF31,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h3FFFFF31,
            reset: ((32'(cfg.build) & 32'h1) << 0) | ((32'(cfg.afe_delay) & 32'h3) << 4) | ((32'(cfg.par) & 32'hFF) << 8) | ((32'(cfg.taps) & 32'h1F) << 16) | ((32'(cfg.pre_taps) & 32'h7) << 21) | ((32'(cfg.sub_adcs) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.CONFIG1", addr: 12'h008, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(cfg.sub_block) & 32'hFF) << 0) | ((32'(int'(nrx_pkg::nrx_latency(cfg))) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.CTRL", addr: 12'h010, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000001,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000001,
            reset: ((32'(0) & 32'h1) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.IRQ_STATUS", addr: 12'h014, access: NRX_ACC_W1C,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00001FFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00001FFF,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h1) << 5) | ((32'(0) & 32'h1) << 6) | ((32'(0) & 32'h1) << 7) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9) | ((32'(0) & 32'h1) << 10) | ((32'(0) & 32'h1) << 11) | ((32'(0) & 32'h1) << 12),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.IRQ_ENABLE", addr: 12'h018, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00001FFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00001FFF,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h1) << 5) | ((32'(0) & 32'h1) << 6) | ((32'(0) & 32'h1) << 7) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9) | ((32'(0) & 32'h1) << 10) | ((32'(0) & 32'h1) << 11) | ((32'(0) & 32'h1) << 12),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.SNAPSHOT", addr: 12'h01C, access: NRX_ACC_W1P,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000003,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000003,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.CLIP_COUNT", addr: 12'h020, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.SWAP_COUNT", addr: 12'h024, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.WRAP_COUNT", addr: 12'h028, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.SLIP_COUNT", addr: 12'h02C, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.FLAG_COUNT", addr: 12'h030, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.CLIP_SNAP", addr: 12'h040, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.SWAP_SNAP", addr: 12'h044, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.WRAP_SNAP", addr: 12'h048, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.SLIP_SNAP", addr: 12'h04C, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.FLAG_SNAP", addr: 12'h050, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CTRL", addr: 12'h100, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000FFF07,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000FFF07,
            reset: ((32'(1) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(10) & 32'hF) << 8) | ((32'(10) & 32'hF) << 12) | ((32'(10) & 32'hF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[0]", addr: 12'h140, access: NRX_ACC_RO,
-           mapped: 1 && (0 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (0 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[1]", addr: 12'h144, access: NRX_ACC_RO,
-           mapped: 1 && (1 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (1 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[2]", addr: 12'h148, access: NRX_ACC_RO,
-           mapped: 1 && (2 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (2 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[3]", addr: 12'h14C, access: NRX_ACC_RO,
-           mapped: 1 && (3 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (3 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[4]", addr: 12'h150, access: NRX_ACC_RO,
-           mapped: 1 && (4 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (4 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[5]", addr: 12'h154, access: NRX_ACC_RO,
-           mapped: 1 && (5 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (5 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[6]", addr: 12'h158, access: NRX_ACC_RO,
-           mapped: 1 && (6 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (6 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.SKEW[7]", addr: 12'h15C, access: NRX_ACC_RO,
-           mapped: 1 && (7 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h3F3F3F3F,
+           mapped: 1 && (7 < ((cfg.sub_adcs + 3) / 4)), dp: 1'b0, strobe: 1'b0, mask: 32'h3F3F3F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'h3F) << 16) | ((32'(0) & 32'h3F) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[0]", addr: 12'h180, access: NRX_ACC_RW,
-           mapped: 1 && (0 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (0 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[1]", addr: 12'h184, access: NRX_ACC_RW,
-           mapped: 1 && (1 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (1 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[2]", addr: 12'h188, access: NRX_ACC_RW,
-           mapped: 1 && (2 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (2 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[3]", addr: 12'h18C, access: NRX_ACC_RW,
-           mapped: 1 && (3 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (3 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[4]", addr: 12'h190, access: NRX_ACC_RW,
-           mapped: 1 && (4 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (4 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[5]", addr: 12'h194, access: NRX_ACC_RW,
-           mapped: 1 && (5 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (5 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[6]", addr: 12'h198, access: NRX_ACC_RW,
-           mapped: 1 && (6 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (6 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[7]", addr: 12'h19C, access: NRX_ACC_RW,
-           mapped: 1 && (7 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (7 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[8]", addr: 12'h1A0, access: NRX_ACC_RW,
-           mapped: 1 && (8 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (8 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[9]", addr: 12'h1A4, access: NRX_ACC_RW,
-           mapped: 1 && (9 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (9 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[10]", addr: 12'h1A8, access: NRX_ACC_RW,
-           mapped: 1 && (10 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (10 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[11]", addr: 12'h1AC, access: NRX_ACC_RW,
-           mapped: 1 && (11 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (11 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[12]", addr: 12'h1B0, access: NRX_ACC_RW,
-           mapped: 1 && (12 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (12 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[13]", addr: 12'h1B4, access: NRX_ACC_RW,
-           mapped: 1 && (13 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (13 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[14]", addr: 12'h1B8, access: NRX_ACC_RW,
-           mapped: 1 && (14 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (14 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[15]", addr: 12'h1BC, access: NRX_ACC_RW,
-           mapped: 1 && (15 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (15 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[16]", addr: 12'h1C0, access: NRX_ACC_RW,
-           mapped: 1 && (16 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (16 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[17]", addr: 12'h1C4, access: NRX_ACC_RW,
-           mapped: 1 && (17 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (17 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[18]", addr: 12'h1C8, access: NRX_ACC_RW,
-           mapped: 1 && (18 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (18 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[19]", addr: 12'h1CC, access: NRX_ACC_RW,
-           mapped: 1 && (19 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (19 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[20]", addr: 12'h1D0, access: NRX_ACC_RW,
-           mapped: 1 && (20 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (20 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[21]", addr: 12'h1D4, access: NRX_ACC_RW,
-           mapped: 1 && (21 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (21 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[22]", addr: 12'h1D8, access: NRX_ACC_RW,
-           mapped: 1 && (22 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (22 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[23]", addr: 12'h1DC, access: NRX_ACC_RW,
-           mapped: 1 && (23 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (23 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[24]", addr: 12'h1E0, access: NRX_ACC_RW,
-           mapped: 1 && (24 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (24 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[25]", addr: 12'h1E4, access: NRX_ACC_RW,
-           mapped: 1 && (25 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (25 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[26]", addr: 12'h1E8, access: NRX_ACC_RW,
-           mapped: 1 && (26 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (26 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[27]", addr: 12'h1EC, access: NRX_ACC_RW,
-           mapped: 1 && (27 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (27 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[28]", addr: 12'h1F0, access: NRX_ACC_RW,
-           mapped: 1 && (28 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (28 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[29]", addr: 12'h1F4, access: NRX_ACC_RW,
-           mapped: 1 && (29 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (29 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[30]", addr: 12'h1F8, access: NRX_ACC_RW,
-           mapped: 1 && (30 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (30 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adc_if.CORR[31]", addr: 12'h1FC, access: NRX_ACC_RW,
-           mapped: 1 && (31 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h03FF00FF,
+           mapped: 1 && (31 < (cfg.sub_adcs)), dp: 1'b0, strobe: 1'b1, mask: 32'h03FF00FF,
            reset: ((32'(0) & 32'hFF) << 0) | ((32'(512) & 32'h3FF) << 16),
            owned: '{32'h000000FF, 32'h03FF0000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.CTRL", addr: 12'h200, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0F0F3F07,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0F0F3F07,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'hF) << 16) | ((32'(6) & 32'hF) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.GAIN", addr: 12'h204, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(64) & 32'hFF) << 0) | ((32'(16) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.DETECT", addr: 12'h208, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(16) & 32'hFF) << 0) | ((32'(8) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.TIME", addr: 12'h20C, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(256) & 32'hFFFF) << 0) | ((32'(4096) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.CTLE_TABLE", addr: 12'h210, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'hF) << 4) | ((32'(0) & 32'hF) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'hF) << 16) | ((32'(0) & 32'hF) << 20) | ((32'(0) & 32'hF) << 24) | ((32'(0) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.CODES", addr: 12'h220, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000F3F,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000F3F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'hF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.STATUS", addr: 12'h224, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'hFFFF0003,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'hFFFF) << 16),
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'hFFFF0003,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(0) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.AMPLITUDE", addr: 12'h228, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(0) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SWAP", addr: 12'h300, access: NRX_ACC_W1P,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000001,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000001,
            reset: ((32'(0) & 32'h1) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[0]", addr: 12'h320, access: NRX_ACC_RW,
-           mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[1]", addr: 12'h324, access: NRX_ACC_RW,
-           mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[2]", addr: 12'h328, access: NRX_ACC_RW,
-           mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[3]", addr: 12'h32C, access: NRX_ACC_RW,
-           mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[4]", addr: 12'h330, access: NRX_ACC_RW,
-           mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[5]", addr: 12'h334, access: NRX_ACC_RW,
-           mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[6]", addr: 12'h338, access: NRX_ACC_RW,
-           mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[7]", addr: 12'h33C, access: NRX_ACC_RW,
-           mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[8]", addr: 12'h340, access: NRX_ACC_RW,
-           mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[9]", addr: 12'h344, access: NRX_ACC_RW,
-           mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[10]", addr: 12'h348, access: NRX_ACC_RW,
-           mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[11]", addr: 12'h34C, access: NRX_ACC_RW,
-           mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[12]", addr: 12'h350, access: NRX_ACC_RW,
-           mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[13]", addr: 12'h354, access: NRX_ACC_RW,
-           mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[14]", addr: 12'h358, access: NRX_ACC_RW,
-           mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[15]", addr: 12'h35C, access: NRX_ACC_RW,
-           mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[16]", addr: 12'h360, access: NRX_ACC_RW,
-           mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[17]", addr: 12'h364, access: NRX_ACC_RW,
-           mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[18]", addr: 12'h368, access: NRX_ACC_RW,
-           mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[19]", addr: 12'h36C, access: NRX_ACC_RW,
-           mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[20]", addr: 12'h370, access: NRX_ACC_RW,
-           mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[21]", addr: 12'h374, access: NRX_ACC_RW,
-           mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[22]", addr: 12'h378, access: NRX_ACC_RW,
-           mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[23]", addr: 12'h37C, access: NRX_ACC_RW,
-           mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
            reset: ((32'(256 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[0]", addr: 12'h380, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[1]", addr: 12'h384, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[2]", addr: 12'h388, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[3]", addr: 12'h38C, access: NRX_ACC_RO,
-           mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[4]", addr: 12'h390, access: NRX_ACC_RO,
-           mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[5]", addr: 12'h394, access: NRX_ACC_RO,
-           mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[6]", addr: 12'h398, access: NRX_ACC_RO,
-           mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[7]", addr: 12'h39C, access: NRX_ACC_RO,
-           mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[8]", addr: 12'h3A0, access: NRX_ACC_RO,
-           mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[9]", addr: 12'h3A4, access: NRX_ACC_RO,
-           mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[10]", addr: 12'h3A8, access: NRX_ACC_RO,
-           mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[11]", addr: 12'h3AC, access: NRX_ACC_RO,
-           mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[12]", addr: 12'h3B0, access: NRX_ACC_RO,
-           mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[13]", addr: 12'h3B4, access: NRX_ACC_RO,
-           mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[14]", addr: 12'h3B8, access: NRX_ACC_RO,
-           mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[15]", addr: 12'h3BC, access: NRX_ACC_RO,
-           mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[16]", addr: 12'h3C0, access: NRX_ACC_RO,
-           mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[17]", addr: 12'h3C4, access: NRX_ACC_RO,
-           mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[18]", addr: 12'h3C8, access: NRX_ACC_RO,
-           mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[19]", addr: 12'h3CC, access: NRX_ACC_RO,
-           mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[20]", addr: 12'h3D0, access: NRX_ACC_RO,
-           mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[21]", addr: 12'h3D4, access: NRX_ACC_RO,
-           mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[22]", addr: 12'h3D8, access: NRX_ACC_RO,
-           mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[23]", addr: 12'h3DC, access: NRX_ACC_RO,
-           mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(256 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.CTRL", addr: 12'h400, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000FFF07,
-           reset: ((32'(1) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(8) & 32'hF) << 8) | ((32'(8) & 32'hF) << 12) | ((32'(8) & 32'hF) << 16),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFF0FFF07,
+           reset: ((32'(1) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(8) & 32'hF) << 8) | ((32'(8) & 32'hF) << 12) | ((32'(8) & 32'hF) << 16) | ((32'(10) & 32'hF) << 24) | ((32'(1) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.INTERVAL", addr: 12'h404, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(256) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.STATUS", addr: 12'h408, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h00070707,
-           reset: ((32'(0) & 32'h7) << 0) | ((32'(0) & 32'h7) << 8) | ((32'(0) & 32'h7) << 16),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000707,
+           reset: ((32'(0) & 32'h7) << 0) | ((32'(0) & 32'h7) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[0]", addr: 12'h440, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[1]", addr: 12'h444, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[2]", addr: 12'h448, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[3]", addr: 12'h44C, access: NRX_ACC_RO,
-           mapped: 1 && (3 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[4]", addr: 12'h450, access: NRX_ACC_RO,
-           mapped: 1 && (4 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[5]", addr: 12'h454, access: NRX_ACC_RO,
-           mapped: 1 && (5 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[6]", addr: 12'h458, access: NRX_ACC_RO,
-           mapped: 1 && (6 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[7]", addr: 12'h45C, access: NRX_ACC_RO,
-           mapped: 1 && (7 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[8]", addr: 12'h460, access: NRX_ACC_RO,
-           mapped: 1 && (8 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[9]", addr: 12'h464, access: NRX_ACC_RO,
-           mapped: 1 && (9 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[10]", addr: 12'h468, access: NRX_ACC_RO,
-           mapped: 1 && (10 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[11]", addr: 12'h46C, access: NRX_ACC_RO,
-           mapped: 1 && (11 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[12]", addr: 12'h470, access: NRX_ACC_RO,
-           mapped: 1 && (12 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[13]", addr: 12'h474, access: NRX_ACC_RO,
-           mapped: 1 && (13 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[14]", addr: 12'h478, access: NRX_ACC_RO,
-           mapped: 1 && (14 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[15]", addr: 12'h47C, access: NRX_ACC_RO,
-           mapped: 1 && (15 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[16]", addr: 12'h480, access: NRX_ACC_RO,
-           mapped: 1 && (16 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[17]", addr: 12'h484, access: NRX_ACC_RO,
-           mapped: 1 && (17 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[18]", addr: 12'h488, access: NRX_ACC_RO,
-           mapped: 1 && (18 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[19]", addr: 12'h48C, access: NRX_ACC_RO,
-           mapped: 1 && (19 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[20]", addr: 12'h490, access: NRX_ACC_RO,
-           mapped: 1 && (20 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[21]", addr: 12'h494, access: NRX_ACC_RO,
-           mapped: 1 && (21 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[22]", addr: 12'h498, access: NRX_ACC_RO,
-           mapped: 1 && (22 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[23]", addr: 12'h49C, access: NRX_ACC_RO,
-           mapped: 1 && (23 < (cfg.taps)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000003FF,
+           mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[0]", addr: 12'h4C0, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (4)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(0) & 32'hFF) << 0),
+           mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
+           reset: ((32'(-96) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[1]", addr: 12'h4C4, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (4)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(0) & 32'hFF) << 0),
+           mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
+           reset: ((32'(-32) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[2]", addr: 12'h4C8, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (4)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(0) & 32'hFF) << 0),
+           mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
+           reset: ((32'(32) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[3]", addr: 12'h4CC, access: NRX_ACC_RO,
-           mapped: 1 && (3 < (4)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(0) & 32'hFF) << 0),
+           mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
+           reset: ((32'(96) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TARGET", addr: 12'h4D0, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(0) & 32'hFF) << 0),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000001FF,
+           reset: ((32'(0) & 32'h1FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[0]", addr: 12'h500, access: NRX_ACC_RW,
-           mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
            reset: ((32'(-96) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[1]", addr: 12'h504, access: NRX_ACC_RW,
-           mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
            reset: ((32'(-32) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[2]", addr: 12'h508, access: NRX_ACC_RW,
-           mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
            reset: ((32'(32) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[3]", addr: 12'h50C, access: NRX_ACC_RW,
-           mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
            reset: ((32'(96) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.TARGET", addr: 12'h510, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b1, known: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(0) & 32'hFF) << 0),
-           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF}};
+           mapped: 1, dp: 1'b0, strobe: 1'b1, mask: 32'h000001FF,
+           reset: ((32'(0) & 32'h1FF) << 0),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h000001FF}};
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[0]", addr: 12'h520, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (3)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (0 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
            reset: ((32'(-64) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[1]", addr: 12'h524, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (3)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (1 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
            reset: ((32'(0) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[2]", addr: 12'h528, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (3)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000000FF,
+           mapped: 1 && (2 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
            reset: ((32'(64) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[0]", addr: 12'h540, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (0 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[1]", addr: 12'h544, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (1 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[2]", addr: 12'h548, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (2 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[3]", addr: 12'h54C, access: NRX_ACC_RO,
-           mapped: 1 && (3 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (3 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[4]", addr: 12'h550, access: NRX_ACC_RO,
-           mapped: 1 && (4 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (4 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[5]", addr: 12'h554, access: NRX_ACC_RO,
-           mapped: 1 && (5 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (5 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[6]", addr: 12'h558, access: NRX_ACC_RO,
-           mapped: 1 && (6 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (6 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[7]", addr: 12'h55C, access: NRX_ACC_RO,
-           mapped: 1 && (7 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (7 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[8]", addr: 12'h560, access: NRX_ACC_RO,
-           mapped: 1 && (8 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (8 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[9]", addr: 12'h564, access: NRX_ACC_RO,
-           mapped: 1 && (9 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (9 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[10]", addr: 12'h568, access: NRX_ACC_RO,
-           mapped: 1 && (10 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (10 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[11]", addr: 12'h56C, access: NRX_ACC_RO,
-           mapped: 1 && (11 < (12)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (11 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(64) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[0]", addr: 12'h580, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (0 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[1]", addr: 12'h584, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (1 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[2]", addr: 12'h588, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (2 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[3]", addr: 12'h58C, access: NRX_ACC_RO,
-           mapped: 1 && (3 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (3 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[4]", addr: 12'h590, access: NRX_ACC_RO,
-           mapped: 1 && (4 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (4 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[5]", addr: 12'h594, access: NRX_ACC_RO,
-           mapped: 1 && (5 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (5 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[6]", addr: 12'h598, access: NRX_ACC_RO,
-           mapped: 1 && (6 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (6 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[7]", addr: 12'h59C, access: NRX_ACC_RO,
-           mapped: 1 && (7 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (7 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[8]", addr: 12'h5A0, access: NRX_ACC_RO,
-           mapped: 1 && (8 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (8 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[9]", addr: 12'h5A4, access: NRX_ACC_RO,
-           mapped: 1 && (9 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (9 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[10]", addr: 12'h5A8, access: NRX_ACC_RO,
-           mapped: 1 && (10 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (10 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[11]", addr: 12'h5AC, access: NRX_ACC_RO,
-           mapped: 1 && (11 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (11 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[12]", addr: 12'h5B0, access: NRX_ACC_RO,
-           mapped: 1 && (12 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (12 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[13]", addr: 12'h5B4, access: NRX_ACC_RO,
-           mapped: 1 && (13 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (13 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[14]", addr: 12'h5B8, access: NRX_ACC_RO,
-           mapped: 1 && (14 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (14 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[15]", addr: 12'h5BC, access: NRX_ACC_RO,
-           mapped: 1 && (15 < (16)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1 && (15 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(96) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mlse.MARGIN", addr: 12'h600, access: NRX_ACC_RW,
-           mapped: (cfg.build == nrx_pkg::NRX_BUILD_LR), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: (cfg.build == nrx_pkg::NRX_BUILD_LR), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(8) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "dfe.MARGIN", addr: 12'h700, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000003FF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
            reset: ((32'(0) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.CTRL", addr: 12'h800, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFF3F1F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3F) << 8) | ((32'(2) & 32'hF) << 16) | ((32'(9) & 32'hF) << 20) | ((32'(2) & 32'hF) << 24) | ((32'(11) & 32'hF) << 28),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF3F1F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3F) << 8) | ((32'(2) & 32'hF) << 16) | ((32'(6) & 32'hF) << 20) | ((32'(2) & 32'hF) << 24) | ((32'(7) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.DENSITY", addr: 12'h804, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
-           reset: ((32'(16) & 32'hFF) << 0) | ((32'(24) & 32'hFF) << 8),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
+           reset: ((32'(16) & 32'hFF) << 0) | ((32'(24) & 32'hFF) << 8) | ((32'(1) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.SEARCH", addr: 12'h808, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(26843) & 32'hFFFF) << 0) | ((32'(384) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.LOCK", addr: 12'h80C, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(1536) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.FREQ_LOAD", addr: 12'h810, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b1, strobe: 1'b1, known: 1'b1, mask: 32'h00FFFFFF,
+           mapped: 1, dp: 1'b1, strobe: 1'b1, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.STATUS", addr: 12'h814, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000033F,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000033F,
            reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.PHASE", addr: 12'h818, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00FFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.FREQ", addr: 12'h81C, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00FFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.EFFECTIVE", addr: 12'h820, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FF1F,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FF1F,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(24) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "demap.CTRL", addr: 12'h900, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000003,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000003,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.CTRL", addr: 12'hA00, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFF1F7F07,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFF1F7F07,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'h7F) << 8) | ((32'(10) & 32'h1F) << 16) | ((32'(0) & 32'hFF) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.PRBS_POLY", addr: 12'hA04, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h7FFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h7FFFFFFF,
            reset: ((32'(1207959552) & 32'h7FFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.PRBS_LOCK", addr: 12'hA08, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(4) & 32'hFF) << 0) | ((32'(32) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.CMD", addr: 12'hA0C, access: NRX_ACC_W1P,
-           mapped: 1, dp: 1'b1, strobe: 1'b1, known: 1'b1, mask: 32'h00000003,
+           mapped: 1, dp: 1'b0, strobe: 1'b1, mask: 32'h00000003,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.STATUS", addr: 12'hA10, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h00000003,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000001F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.SATURATED", addr: 12'hA14, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h000001FF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h000001FF,
            reset: ((32'(0) & 32'h1FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.HIST_WINDOW", addr: 12'hA18, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000003,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000003,
            reset: ((32'(0) & 32'h3) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.SIGNAL_LO", addr: 12'hA20, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.SIGNAL_HI", addr: 12'hA24, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(0) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.ERROR_LO", addr: 12'hA28, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.ERROR_HI", addr: 12'hA2C, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(0) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.BIT_ERR_COUNT", addr: 12'hA40, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.SYM_ERR_COUNT", addr: 12'hA44, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.WORD_ERR_COUNT", addr: 12'hA48, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.EYE_COUNT", addr: 12'hA4C, access: NRX_ACC_RC,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.BIT_ERR_SNAP", addr: 12'hA60, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.SYM_ERR_SNAP", addr: 12'hA64, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.WORD_ERR_SNAP", addr: 12'hA68, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mon.EYE_SNAP", addr: 12'hA6C, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.CTRL", addr: 12'hB00, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h00000001,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000001,
            reset: ((32'(0) & 32'h1) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.RESTART", addr: 12'hB04, access: NRX_ACC_W1P,
-           mapped: 1, dp: 1'b1, strobe: 1'b1, known: 1'b1, mask: 32'h00000001,
+           mapped: 1, dp: 1'b1, strobe: 1'b1, mask: 32'h00000001,
            reset: ((32'(0) & 32'h1) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[0]", addr: 12'hB10, access: NRX_ACC_RW,
-           mapped: 1 && (0 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (0 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(16384) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[1]", addr: 12'hB14, access: NRX_ACC_RW,
-           mapped: 1 && (1 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (1 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(4096) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[2]", addr: 12'hB18, access: NRX_ACC_RW,
-           mapped: 1 && (2 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (2 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(32768) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[3]", addr: 12'hB1C, access: NRX_ACC_RW,
-           mapped: 1 && (3 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (3 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(8192) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[4]", addr: 12'hB20, access: NRX_ACC_RW,
-           mapped: 1 && (4 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (4 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(16384) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[5]", addr: 12'hB24, access: NRX_ACC_RW,
-           mapped: 1 && (5 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (5 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(8192) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[6]", addr: 12'hB28, access: NRX_ACC_RW,
-           mapped: 1 && (6 < (7)), dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1 && (6 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(8192) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.ACQ_LIMIT", addr: 12'hB30, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(200000) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h00770F1F,
-           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'hF) << 8) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(0) & 32'h7) << 20),
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h0077F31F,
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(1) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(0) & 32'h7) << 20),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STEP_TIMER", addr: 12'hB44, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'h0000FFFF,
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(0) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.ACQ_TIMER", addr: 12'hB48, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, known: 1'b1, mask: 32'hFFFFFFFF,
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'hFFFFFFFF,
            reset: ((32'(0) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[0]", addr: 12'hC00, access: NRX_ACC_RO,
-           mapped: 1 && (0 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (0 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[1]", addr: 12'hC04, access: NRX_ACC_RO,
-           mapped: 1 && (1 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (1 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[2]", addr: 12'hC08, access: NRX_ACC_RO,
-           mapped: 1 && (2 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (2 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[3]", addr: 12'hC0C, access: NRX_ACC_RO,
-           mapped: 1 && (3 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (3 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[4]", addr: 12'hC10, access: NRX_ACC_RO,
-           mapped: 1 && (4 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (4 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[5]", addr: 12'hC14, access: NRX_ACC_RO,
-           mapped: 1 && (5 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (5 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[6]", addr: 12'hC18, access: NRX_ACC_RO,
-           mapped: 1 && (6 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (6 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[7]", addr: 12'hC1C, access: NRX_ACC_RO,
-           mapped: 1 && (7 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (7 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[8]", addr: 12'hC20, access: NRX_ACC_RO,
-           mapped: 1 && (8 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (8 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[9]", addr: 12'hC24, access: NRX_ACC_RO,
-           mapped: 1 && (9 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (9 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[10]", addr: 12'hC28, access: NRX_ACC_RO,
-           mapped: 1 && (10 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (10 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[11]", addr: 12'hC2C, access: NRX_ACC_RO,
-           mapped: 1 && (11 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (11 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[12]", addr: 12'hC30, access: NRX_ACC_RO,
-           mapped: 1 && (12 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (12 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[13]", addr: 12'hC34, access: NRX_ACC_RO,
-           mapped: 1 && (13 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (13 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[14]", addr: 12'hC38, access: NRX_ACC_RO,
-           mapped: 1 && (14 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (14 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[15]", addr: 12'hC3C, access: NRX_ACC_RO,
-           mapped: 1 && (15 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (15 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[16]", addr: 12'hC40, access: NRX_ACC_RO,
-           mapped: 1 && (16 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (16 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[17]", addr: 12'hC44, access: NRX_ACC_RO,
-           mapped: 1 && (17 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (17 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[18]", addr: 12'hC48, access: NRX_ACC_RO,
-           mapped: 1 && (18 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (18 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[19]", addr: 12'hC4C, access: NRX_ACC_RO,
-           mapped: 1 && (19 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (19 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[20]", addr: 12'hC50, access: NRX_ACC_RO,
-           mapped: 1 && (20 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (20 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[21]", addr: 12'hC54, access: NRX_ACC_RO,
-           mapped: 1 && (21 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (21 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[22]", addr: 12'hC58, access: NRX_ACC_RO,
-           mapped: 1 && (22 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (22 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[23]", addr: 12'hC5C, access: NRX_ACC_RO,
-           mapped: 1 && (23 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (23 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[24]", addr: 12'hC60, access: NRX_ACC_RO,
-           mapped: 1 && (24 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (24 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[25]", addr: 12'hC64, access: NRX_ACC_RO,
-           mapped: 1 && (25 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (25 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[26]", addr: 12'hC68, access: NRX_ACC_RO,
-           mapped: 1 && (26 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (26 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[27]", addr: 12'hC6C, access: NRX_ACC_RO,
-           mapped: 1 && (27 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (27 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[28]", addr: 12'hC70, access: NRX_ACC_RO,
-           mapped: 1 && (28 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (28 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[29]", addr: 12'hC74, access: NRX_ACC_RO,
-           mapped: 1 && (29 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (29 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[30]", addr: 12'hC78, access: NRX_ACC_RO,
-           mapped: 1 && (30 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (30 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[31]", addr: 12'hC7C, access: NRX_ACC_RO,
-           mapped: 1 && (31 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (31 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[32]", addr: 12'hC80, access: NRX_ACC_RO,
-           mapped: 1 && (32 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (32 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[33]", addr: 12'hC84, access: NRX_ACC_RO,
-           mapped: 1 && (33 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (33 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[34]", addr: 12'hC88, access: NRX_ACC_RO,
-           mapped: 1 && (34 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (34 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[35]", addr: 12'hC8C, access: NRX_ACC_RO,
-           mapped: 1 && (35 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (35 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[36]", addr: 12'hC90, access: NRX_ACC_RO,
-           mapped: 1 && (36 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (36 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[37]", addr: 12'hC94, access: NRX_ACC_RO,
-           mapped: 1 && (37 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (37 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[38]", addr: 12'hC98, access: NRX_ACC_RO,
-           mapped: 1 && (38 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (38 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[39]", addr: 12'hC9C, access: NRX_ACC_RO,
-           mapped: 1 && (39 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (39 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[40]", addr: 12'hCA0, access: NRX_ACC_RO,
-           mapped: 1 && (40 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (40 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[41]", addr: 12'hCA4, access: NRX_ACC_RO,
-           mapped: 1 && (41 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (41 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[42]", addr: 12'hCA8, access: NRX_ACC_RO,
-           mapped: 1 && (42 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (42 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[43]", addr: 12'hCAC, access: NRX_ACC_RO,
-           mapped: 1 && (43 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (43 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[44]", addr: 12'hCB0, access: NRX_ACC_RO,
-           mapped: 1 && (44 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (44 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[45]", addr: 12'hCB4, access: NRX_ACC_RO,
-           mapped: 1 && (45 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (45 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[46]", addr: 12'hCB8, access: NRX_ACC_RO,
-           mapped: 1 && (46 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (46 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[47]", addr: 12'hCBC, access: NRX_ACC_RO,
-           mapped: 1 && (47 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (47 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[48]", addr: 12'hCC0, access: NRX_ACC_RO,
-           mapped: 1 && (48 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (48 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[49]", addr: 12'hCC4, access: NRX_ACC_RO,
-           mapped: 1 && (49 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (49 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[50]", addr: 12'hCC8, access: NRX_ACC_RO,
-           mapped: 1 && (50 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (50 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[51]", addr: 12'hCCC, access: NRX_ACC_RO,
-           mapped: 1 && (51 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (51 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[52]", addr: 12'hCD0, access: NRX_ACC_RO,
-           mapped: 1 && (52 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (52 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[53]", addr: 12'hCD4, access: NRX_ACC_RO,
-           mapped: 1 && (53 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (53 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[54]", addr: 12'hCD8, access: NRX_ACC_RO,
-           mapped: 1 && (54 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (54 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[55]", addr: 12'hCDC, access: NRX_ACC_RO,
-           mapped: 1 && (55 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (55 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[56]", addr: 12'hCE0, access: NRX_ACC_RO,
-           mapped: 1 && (56 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (56 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[57]", addr: 12'hCE4, access: NRX_ACC_RO,
-           mapped: 1 && (57 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (57 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[58]", addr: 12'hCE8, access: NRX_ACC_RO,
-           mapped: 1 && (58 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (58 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[59]", addr: 12'hCEC, access: NRX_ACC_RO,
-           mapped: 1 && (59 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (59 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[60]", addr: 12'hCF0, access: NRX_ACC_RO,
-           mapped: 1 && (60 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (60 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[61]", addr: 12'hCF4, access: NRX_ACC_RO,
-           mapped: 1 && (61 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (61 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[62]", addr: 12'hCF8, access: NRX_ACC_RO,
-           mapped: 1 && (62 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (62 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "hist.BIN[63]", addr: 12'hCFC, access: NRX_ACC_RO,
-           mapped: 1 && (63 < (64)), dp: 1'b1, strobe: 1'b0, known: 1'b0, mask: 32'h00FFFFFF,
+           mapped: 1 && (63 < (64)), dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
