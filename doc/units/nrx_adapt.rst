@@ -486,3 +486,18 @@ every cycle in every run. The tests run at ``NRX_CFG_LR_P8``,
        more than 1 LSB from the software value, a level write accepted on the
        edge at which ownership rises and then loaded, and the held taps
        keeping their software values.
+
+The proof ``ffe_no_mix_adapt`` (``make formal-ffe_no_mix``) runs the FFE
+no-mix checker with this engine as the adaptation writer at
+``NRX_CFG_LL_P8``, as the FFE notes describe. Both its tasks pass (bounded
+to depth 12, k-induction at depth 6).
+
+Synthesis
+---------
+
+``make synth-unit UNIT=nrx_adapt`` synthesizes the long-reach engine at
+P = 128 between port registers at the slow corner. It meets the 415.04 MHz
+clock with 24.7 ps of endpoint slack (4.3 ps by the layout estimate) in
+14,115 cells. The tightest paths are the tap accumulator adders at edge 10.
+A copy of the same top at ``NRX_CFG_LL``, run by hand outside the make
+targets, met with 0.3 ps.

@@ -221,3 +221,12 @@ sample registers with the design's, so that the solver sees the products as
 shared terms. Both copies load the same input on every edge and neither is read
 before the first edge after reset, so no reachable behaviour is lost. The same
 checker runs as concurrent assertions in the unit testbench.
+
+A second harness of the same proof (``ffe_no_mix_adapt``) replaces the free
+adaptation requests and ownership with ``nrx_adapt`` at ``NRX_CFG_LL_P8``,
+whose x word is the FFE's and whose other inputs, the register writes and
+swaps included, are free. Besides the checker's properties it asserts that
+every write the engine presents is owned on both edges the FFE looks at and
+never names a held tap. Bounded model checking runs to depth 12 and
+k-induction at depth 6. The unit testbench of the engine runs the checker in
+its closed loop as well.
