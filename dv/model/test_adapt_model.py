@@ -422,6 +422,188 @@ def test_datapath_reset_drops_ownership_one_edge_later():
     assert not [e for e in writes if 31 <= e <= 40]
 
 
+# CLOSED LOOP IN THE LANE
+class LaneRun:
+    """A lane fed with PAM4 through an ISI channel, with words streamed while APB accesses run."""
+
+    def __init__(self, name, pulse, amplitude, seed, noise=1.0):
+        self.cfg = m.CONFIGS[name]
+        self.lane = m.Lane(self.cfg)
+        self.rng = np.random.default_rng(seed)
+        self.pulse = np.asarray(pulse, dtype=float)
+        self.amplitude = amplitude
+        self.noise = noise
+        self.symbols = []
+        self.history = np.zeros(len(pulse) - 1)
+        self.decided = []  # (edge, decisions) of every valid tentative word
+        self.edge_count = 0
+        zeros = np.zeros(self.cfg.par, np.int64)
+        self.lane.step(m.Inputs(0, 0, zeros))
+        for _ in range(4):
+            self.lane.step(m.Inputs(1, 0, zeros))
+
+    def word(self):
+        par = self.cfg.par
+        symbols = self.rng.integers(0, 4, par)
+        self.symbols.append(symbols)
+        line = np.concatenate([self.history, 2.0 * symbols - 3.0])
+        samples = np.convolve(line, self.pulse)[len(self.history):len(self.history) + par]
+        self.history = line[-(len(self.pulse) - 1):]
+        noisy = samples * self.amplitude + self.rng.normal(0, self.noise, par)
+        return np.clip(np.floor(noisy + 0.5), -128, 127).astype(np.int64)
+
+    def step(self, apb=None):
+        out = self.lane.step(m.Inputs(1, 1, self.word(), apb or m.Apb()))
+        self.edge_count += 1
+        dec = self.lane.dec_line[0]
+        if dec.valid:
+            self.decided.append(np.array(dec.data[0]))
+        return out
+
+    def access(self, addr, data=0, write=True):
+        self.step(m.Apb(1, 0, int(write), addr, data, 0xF))
+        apb = m.Apb(1, 1, int(write), addr, data, 0xF)
+        seen = self.lane.outputs(apb)
+        self.step(apb)
+        return seen
+
+    def run(self, words):
+        for _ in range(words):
+            self.step()
+
+    def symbol_errors(self, last_words):
+        """Errors of the tentative decisions in the last words, at the alignment with the fewest."""
+        sent = np.concatenate(self.symbols)
+        got = np.concatenate(self.decided[-last_words:])
+        best = None
+        for lag in range(0, 12 * self.cfg.par):
+            end = sent.size - lag
+            errors = int(np.count_nonzero(sent[end - got.size:end] != got))
+            best = errors if best is None else min(best, errors)
+        return best
+
+
+def closed_loop(name, pulse, levels, target, freeze, phases, seed=21):
+    """Frozen for 200 words from the given values, then the groups not in freeze adapt.
+
+    phases: (words, step field) in turn. Returns the run and the symbol errors
+    of the last 150 frozen words.
+    """
+    run = LaneRun(name, pulse, 20.0, seed)
+    run.access(0x804, 0x1801)  # density floor 1, so words of a small P are never low density
+    run.access(0x404, 8)       # bank bursts every 8 edges
+    for index, value in enumerate(levels):
+        run.access(0x500 + 4 * index, value & 0xFF)
+    run.access(0x510, target & 0x1FF)
+    run.run(200)
+    frozen = run.symbol_errors(150)
+    for words, step in phases:
+        run.access(0x400, step << 8 | step << 12 | step << 16 | freeze)
+        run.run(words)
+    return run, frozen
+
+
+CHANNEL_LEVELS = [-60, -20, 20, 60]  # 20 LSB a unit symbol
+RESET_BANK = {"NRX_CFG_LL_P8": [0, 256, 0, 0], "NRX_CFG_LR_P8": [0, 256, 0, 0, 0, 0]}
+
+
+def residual_errors(name, frozen):
+    """Errors allowed after adaptation on the channel 1, 0.45, 0.35.
+
+    The long-reach size adapts four post-cursor taps and must decide every
+    symbol. The low-latency size adapts two, which leave about 14 LSB of the
+    third and fourth post-cursor products against a half spacing of 20 LSB, so
+    it must cut the errors of the frozen lane by 20 times.
+    """
+    return 0 if m.CONFIGS[name].has_mlse else frozen // 20
+
+
+def test_closed_loop_each_group_alone():
+    # Each group starts where the lane misreads the channel, with the other two
+    # groups frozen at the channel's values, and must bring the errors to 0.
+    for name in ("NRX_CFG_LL_P8", "NRX_CFG_LR_P8"):
+        pre = m.CONFIGS[name].pre_taps
+        run, frozen = closed_loop(name, [1.0, 0.45], CHANNEL_LEVELS, 0, 0b101, [(1500, 0), (500, 4)])
+        lane = run.lane
+        assert frozen > 0 and run.symbol_errors(300) == 0, (name, frozen)
+        assert abs(lane.fields.target - 58) <= 4, lane.fields.target  # 0.45 x 128
+        assert list(lane.fields.level) == CHANNEL_LEVELS and list(lane.fields.active) == RESET_BANK[name]
+
+        run, frozen = closed_loop(name, [1.0, 0.45], RESET_LEVELS, 58, 0b011, [(1500, 0), (500, 4)])
+        lane = run.lane
+        assert frozen > 0 and run.symbol_errors(300) == 0, (name, frozen)
+        assert np.abs(np.array(lane.fields.level) - CHANNEL_LEVELS).max() <= 2, lane.fields.level
+        assert lane.fields.target == 58 and list(lane.fields.active) == RESET_BANK[name]
+
+        run, frozen = closed_loop(name, [1.0, 0.45, 0.35], CHANNEL_LEVELS, 58, 0b110, [(1500, 0), (500, 4)])
+        lane = run.lane
+        assert frozen > 0 and run.symbol_errors(300) <= residual_errors(name, frozen), (name, frozen)
+        assert -110 <= lane.fields.active[pre + 2] <= -60, lane.fields.active  # about -0.35 x 256
+        assert list(lane.fields.level) == CHANNEL_LEVELS and lane.fields.target == 58
+        assert list(lane.fields.active[:pre + 1]) == RESET_BANK[name][:pre + 1]  # held taps
+
+
+def test_closed_loop_all_groups():
+    for name in ("NRX_CFG_LL_P8", "NRX_CFG_LR_P8"):
+        run, frozen = closed_loop(name, [1.0, 0.45, 0.35], [-70, -25, 25, 70], 40, 0b000,
+                                  [(1500, 0), (1000, 4)])
+        lane = run.lane
+        assert frozen > 0 and run.symbol_errors(300) <= residual_errors(name, frozen), (name, frozen)
+        # the engine's accumulators are the values the lane uses
+        assert list(lane.adapt.level) == list(lane.fields.level)
+        assert lane.adapt.target == lane.fields.target
+        levels = np.array(lane.fields.level)
+        assert abs(levels[3] + levels[0]) <= 4 and abs(levels[2] + levels[1]) <= 4, levels
+
+
+def test_apb_writes_refused_while_a_group_runs():
+    run, _ = closed_loop("NRX_CFG_LL_P8", [1.0, 0.45], CHANNEL_LEVELS, 58, 0b000, [(100, 6)])
+    lane = run.lane
+    assert run.access(0x500, 5).pslverr == 1            # levels.LEVEL[0]
+    assert run.access(0x510, 5).pslverr == 1            # levels.TARGET
+    assert run.access(0x320 + 4 * 3, 7).pslverr == 1    # ffe.SHADOW[3]
+    run.run(2)
+    # the lane holds the engine's values, whatever was refused
+    for _ in range(30):
+        run.step()
+        levels = lane.adapt.levels
+        if not levels.level_write & 1:
+            assert lane.fields.level[0] == lane.adapt.level[0]
+        if not levels.target_write:
+            assert lane.fields.target == lane.adapt.target
+    # frozen again, the writes go through and the group owns nothing
+    run.access(0x400, 0x00066607)
+    run.run(2)
+    assert run.access(0x500, 5).pslverr == 0
+    run.run(2)
+    assert lane.fields.level[0] == 5
+
+
+def test_unfreeze_steps_no_value():
+    run, _ = closed_loop("NRX_CFG_LL_P8", [1.0, 0.45], CHANNEL_LEVELS, 58, 0b111, [(10, 6)])
+    lane = run.lane
+    # software moves a level, the target and an adapted tap far from the channel, then unfreezes
+    run.access(0x504, (-20) & 0xFF)
+    run.access(0x510, 60)
+    run.access(0x320 + 4 * 3, 40)
+    run.access(0x300, 1)
+    run.run(4)
+    writes = []
+    run.access(0x400, 0x00066600)
+    for _ in range(60):
+        run.step()
+        bank, levels = lane.adapt.bank, lane.adapt.levels
+        if bank.write and bank.tap == 3:
+            writes.append(("tap", bank.value, 40))
+        if levels.level_write & 2:
+            writes.append(("level", levels.level_value, -20))
+        if levels.target_write:
+            writes.append(("target", levels.target_value, 60))
+    assert {kind for kind, _, _ in writes} == {"tap", "level", "target"}
+    for kind, value, software in writes[:6]:
+        assert abs(value - software) <= 1, (kind, value, software)
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
