@@ -64,10 +64,9 @@ For word n with slot k = s(n):
 ``reference`` and ``level`` are the fields of ``table_i`` held in the cycle
 before edge 9 of the word, so r is L(d1) + ((A·L(d0) + 64) >>> 7) of that
 table. The seed for k = 0 is the last decision d(P-1) of the last valid word
-on ``dec_i`` since the datapath reset, and 0 if there was none, as in the DFE.
-
-The seed of word n is therefore taken before its own decisions, which update
-it at its edge 8.
+on ``dec_i`` before word n since the datapath reset, and 0 if there was none,
+as in the DFE. Word n's own decisions update the seed at its edge 8, after
+it has been used.
 
 The x history is the word as the FFE takes it. A sample of a word whose
 ``x_i.valid`` was low, and every sample before the first valid word after a
@@ -158,9 +157,10 @@ state and its tables, and at edge U+4 (the load edge) it loads:
 
 each as the integer value with a zero fraction. From then on the group is
 loaded. An update of the group that falls on the load edge is dropped, so the
-first update applied is at U+5 or later. Because the first value written
-back is the loaded value plus at most one step, and the loaded values are the
-ones in use, an unfreeze never steps a coefficient.
+first update applied is at U+5 or later. The values written after an
+unfreeze therefore start from the values in use and move only by the group's
+own steps, and an unfreeze never steps a coefficient. Note that one downward
+step from a zero fraction already lowers the integer part by one.
 
 When ``run(g)`` is low before an edge F, the group is unloaded at F: no
 update is applied and nothing is loaded at F, ``owns_o[g]`` falls after F,
@@ -173,9 +173,9 @@ A datapath reset (``dp_rst_ni`` low) holds every group frozen. It also
 clears the valid bits of the engine's own pipeline (x words, decisions and
 the word at edges 8 and 9) and the seed. In the lane no valid word reaches
 the engine during a datapath reset or in the words just after it, so the
-rules above hold unchanged. So a datapath
-reset asserted after edge R drops ownership after R+1, and the load after its
-release happens four edges after ownership returns.
+rules above hold unchanged. A datapath reset asserted after edge R drops
+ownership after R+1, and after its release the group loads four edges after
+ownership returns.
 
 Bank writes and swap
 --------------------
@@ -191,8 +191,8 @@ At B the engine copies the integer parts of all C(t) as they stood before B
 (an update applied at B is not in the copy). It then presents one write on
 ``bank_o`` after each edge B to B+M-1: after edge B+i it presents
 ``write = 1``, ``tap`` = the FFE tap index of adapted tap i (i below pre-1,
-i+2 from there on) and ``value`` = its copied integer part. With the last write (after B+M-1) it also presents ``swap =
-1``. The FFE therefore writes the adapted taps at edges B+1 to B+M and loads
+i+2 from there on) and ``value`` = its copied integer part. With the last
+write (after B+M-1) it also presents ``swap = 1``. The FFE therefore writes the adapted taps at edges B+1 to B+M and loads
 the active bank from the shadow bank at B+M, the last write included. The
 first word equalized with the new bank is the word whose edge 3 is B+M. The
 held taps are never written, so they keep the shadow values software wrote.
@@ -443,7 +443,7 @@ Pipeline
    * - 8
      - d(k), d(k-1), valid, seed
    * - 9
-     - sgn(e), lsign
+     - sgn(e), lsign, the decoded step of every group
    * - 10
      - accumulators, ``levels_o``, settle count
 
