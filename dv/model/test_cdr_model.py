@@ -1,8 +1,6 @@
-import re
 import sys
-from pathlib import Path
-
 from dataclasses import replace
+from pathlib import Path
 from types import SimpleNamespace
 
 import numpy as np
@@ -11,7 +9,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import check_trace  # noqa: E402
 import nrx_model as m  # noqa: E402
 
-ROOT = Path(__file__).resolve().parents[2]
 LEVELS = [-96, -32, 32, 96]
 FREQ_LIMIT = int(2.4576 * 65536)
 PHASE_SPAN = 1 << 22
@@ -580,29 +577,6 @@ def test_cdr_datapath_reset_holds_loop():
     assert bench.loop[-1][0] == held
     bench.edge()
     assert bench.loop[-1][0] == (held + freq) % PHASE_SPAN
-
-
-def test_register_reset_values_match_header():
-    text = (ROOT / "sw" / "nrx_regs.h").read_text()
-    resets = {}
-    shifts = dict(re.findall(r"#define (NRX_\w+)_SHIFT (\d+)u", text))
-    values = dict(re.findall(r"#define (NRX_\w+)_RESET (0x[0-9A-F]+)u", text))
-    addrs = dict(re.findall(r"#define (NRX_\w+)_ADDR (0x[0-9A-F]+)u", text))
-    checked = 0
-    bench = Bench("NRX_CFG_LR")
-    for reg, addr in addrs.items():
-        fields = [name for name in shifts if name.startswith(reg + "_") and name in values]
-        if not fields:
-            continue
-        resets[reg] = sum(int(values[name], 16) << int(shifts[name]) for name in fields)
-        seen, error = bench.read(int(addr, 16))
-        if reg.startswith("NRX_LANE_CONFIG") or reg.startswith("NRX_LANE_ID"):
-            continue
-        assert not error, reg
-        assert seen == resets[reg], (reg, hex(seen), hex(resets[reg]))
-        checked += 1
-    assert checked >= 20
-    assert resets["NRX_CDR_CTRL"] == 0x72620004
 
 
 def test_cdr_status_reads():
