@@ -105,7 +105,11 @@ There are two resets. The port reset ``rst_ni`` resets the whole lane. The
 datapath reset is the register field ``lane.CTRL.DP_RESET``. It is registered
 once more, so the datapath enters reset at edge W+1 of the write that sets it
 and leaves at edge W+1 of the write that clears it. It holds the pipeline, the
-clock-recovery loop and the calibration loops in reset while APB stays live.
+clock-recovery loop, the calibration loops, the gain loop's statistics and
+signal detect, the sequencer (in ``IDLE``), the monitor's word pipeline and
+every adaptation group (frozen) in reset while APB stays live. The codes,
+both coefficient banks, the levels, the target, the adaptation accumulators,
+the counters and the histogram keep their values.
 The port reset also holds the datapath reset until edge R.
 
 .. list-table::
@@ -254,8 +258,8 @@ APB can read it but not write it.
 The group's state before edge W decides. An adaptation group g runs after
 edge E when, before E, the datapath was out of reset, its software freeze
 ``adapt.CTRL.FREEZE_*`` was 0 and the sequencer's freeze of g was 0. So a
-write that clears a freeze bit at W lets the group own its values from W+1,
-and a write at W+1 is the first one refused. While ``seq.CTRL.ENABLE`` is 0
+write that clears a freeze bit at W lets the group own its values after W+1,
+and the next transfer, completing at W+2 at the earliest, is refused. While ``seq.CTRL.ENABLE`` is 0
 the sequencer freezes no group, and the software freeze bits, all set after
 reset, decide alone.
 
@@ -299,10 +303,11 @@ Sequencer
 While ``seq.CTRL.ENABLE`` is 0 the sequencer stays in ``IDLE`` and software
 drives the lane: the clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``,
 the demapper takes ``demap.CTRL.DATA_MODE``, the gain loop may run, and the
-adaptation groups follow their software freeze bits alone. While it is 1 the sequencer drives the clock
-recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``
-and ``LOCK_ERROR``, the data mode, the gain loop's run bit, the adaptation
-freezes and the update hold, as its unit note gives them for each state. The
+adaptation groups follow their software freeze bits alone. While it is 1 the
+sequencer drives the clock recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``,
+``INTEGRAL_EN``, ``SEARCH`` and ``LOCK_ERROR``, the data mode, the gain
+loop's run bit, the adaptation freezes and the update hold, as its unit note
+gives them for each state. The
 gains, the density floor, the frequency load, the search grid, the dwell and
 the lock limit always come from the registers. The register fields keep the
 software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show what the units
@@ -451,6 +456,19 @@ setup cycle of a histogram read, and E an edge of the datapath.
      - The manual code drives the port at once, and the loop's code register
        follows the manual VGA code, so the loop starts from it without a
        step.
+   * - APB level or target write and an engine write of the same field on
+       one edge of ``nrx_levels``
+     - Cannot happen, because a write is refused while the group owns the
+       field and the engine loads four edges after taking it. Should both
+       arrive, the engine's value is taken.
+   * - ``cdr.FREQ_LOAD`` (frequency load at W+1), the search and the integral
+       path
+     - The load wins over the search grid and the integral update of that
+       edge. The datapath reset wins over the load, which is refused with
+       PSLVERR anyway.
+   * - APB write to a tap, a level or the target during the datapath reset
+     - Accepted and kept, because the banks, levels and target are reset by
+       the port reset only.
    * - APB write to ``adc_if.CORR[i]`` and the datapath reset
      - The write is accepted, because the loops do not run in reset. The value
        is kept through the reset.

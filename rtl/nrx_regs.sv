@@ -220,7 +220,6 @@ module nrx_regs
   logic               snr_done_q;
   logic               signal_q;
 
-
   always_comb begin
     irq_set                  = '0;
     irq_set[IrqClip]         = event_i.clip != '0;
