@@ -37,7 +37,8 @@ module nrx_cdr
   localparam int unsigned TermMaxW = 16;  // proportional and direct terms, saturated
   localparam int unsigned ShiftOffset = TrimW;  // the trim factor is 16 times the gain
   localparam int unsigned FreqW = $clog2(FreqMax + 1) + 1;
-  localparam int unsigned FreqSumW = SumW + 2;
+  localparam int unsigned IntegW = FreqW + 2;  // beyond twice the frequency range
+  localparam int unsigned FreqSumW = IntegW + 1;
   localparam int unsigned FailW = 24;
   localparam int unsigned DwellW = 16;
 
@@ -56,6 +57,16 @@ module nrx_cdr
     row_t sum;
     row_t carry;
   } row_pair_t;
+
+  // An integral term saturated at 2^(IntegW-1) moves a frequency within the
+  // range to the same clamped value as the full term, so the frequency sum
+  // stays short.
+  function automatic logic signed [IntegW-1:0] saturate_integ(logic signed [SumW-1:0] value);
+    logic signed [SumW-1:0] upper;
+    upper = value >>> (IntegW - 1);
+    if (upper == '0 || upper == '1) return IntegW'(value);
+    return value[SumW-1] ? {1'b1, {(IntegW - 1) {1'b0}}} : {1'b0, {(IntegW - 1) {1'b1}}};
+  endfunction
 
   // Two's complement saturation to the term width
   function automatic term_t saturate(logic signed [SumW-1:0] value);
@@ -493,8 +504,14 @@ module nrx_cdr
     end
 
     // In manual mode the direct term moves into the phase, so the code steps
-    // by the manual step alone.
-    if (ctrl_i.manual) begin
+    // by the manual step alone. Under the datapath reset the code reloads the
+    // value it holds from the phase and the held term, so the three registers
+    // cannot drift apart from any start state, which the step proof needs.
+    if (!dp_rst_ni) begin
+      add_a     = '0;
+      add_b     = '0;
+      held_next = held_q;
+    end else if (ctrl_i.manual) begin
       add_a     = PhaseW'(manual_step) << FracW;
       add_b     = PhaseW'(held_q);
       held_next = '0;
@@ -537,7 +554,7 @@ module nrx_cdr
       grid_next = grid_step_sum;
     end
 
-    freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
+    freq_sum = FreqSumW'(freq_q) + FreqSumW'(saturate_integ(integ_q)) + FreqSumW'(integ_round_q);
     if (ctrl_i.search) begin
       freq_hold_next = freq_q;
     end else if (freq_sum > FreqSumW'(FreqMax)) begin
@@ -567,6 +584,7 @@ module nrx_cdr
       freq_q  <= '0;
       wrap_q  <= '0;
     end else if (!dp_rst_ni) begin
+      code_q <= code_next;
       wrap_q <= '0;
     end else begin
       phase_q <= phase_next;

@@ -277,15 +277,49 @@ always @(posedge clk) begin
 end
 
 // SET-UP AND LOOP CONTROL
+// The loop gains follow the level spacing s as a sequencer sets them:
+// (16 + trim) x 2^-kp = 7.5 x (48 / s)^2, with ki = kp + 5 (slow) or kp + 4
+// (fast) and a lead of 2.
+int cdr_kp = 2;
+int cdr_trim = 1;
+int cdr_lead = 2;
+
+function automatic void cdr_set_gains(real spacing);
+  real target;
+  int  factor;
+  target = 7.5 * (48.0 / spacing) * (48.0 / spacing);
+  cdr_kp = 0;
+  while (target * real'(1 << cdr_kp) < 15.5 && cdr_kp < 10) cdr_kp++;
+  factor = int'($floor(target * real'(1 << cdr_kp) + 0.5));
+  if (factor > 31) factor = 31;
+  if (factor < 16) factor = 16;
+  cdr_trim = factor - 16;
+endfunction
+
 function automatic logic [31:0] cdr_ctrl(bit manual, bit fast, bit integral, bit search,
                                          logic [5:0] code);
   logic [31:0] value;
-  value = regs[find_reg(regs, "cdr.CTRL")].reset & 32'hFFFF_0000;
+  value = '0;
+  value[19:16] = 4'(cdr_kp);
+  value[23:20] = 4'(cdr_kp + 4);
+  value[27:24] = 4'(cdr_kp);
+  value[31:28] = 4'(cdr_kp + 5);
   value[0] = manual;
   value[2] = fast;
   value[3] = integral;
   value[4] = search;
   value[13:8] = code;
+  return value;
+endfunction
+
+// DENSITY with the trim and leads of the gain setting and the given lock error
+function automatic logic [31:0] cdr_density(logic [7:0] lock_error);
+  logic [31:0] value;
+  value = regs[find_reg(regs, "cdr.DENSITY")].reset;
+  value[15:8] = lock_error;
+  value[19:16] = 4'(cdr_trim);
+  value[21:20] = 2'(cdr_lead);
+  value[23:22] = 2'(cdr_lead);
   return value;
 endfunction
 
@@ -331,6 +365,14 @@ task automatic cdr_start(longint extra_cycles);
   port_reset(4);
   if (!$value$plusargs("setup=%s", path)) $fatal(1, "no +setup=FILE");
   run_setup_file(path);
+  cdr_set_gains(limit("level_spacing", 64.0));
+  // the loop study overrides the rule with plusargs
+  void'($value$plusargs("cdr_trim=%d", cdr_trim));
+  void'($value$plusargs("cdr_kp=%d", cdr_kp));
+  void'($value$plusargs("cdr_lead=%d", cdr_lead));
+  $display("loop gains for a level spacing of %0d: trim %0d, kp %0d, ki %0d, lead %0d",
+           int'(limit("level_spacing", 64.0)), cdr_trim, cdr_kp, cdr_kp + 5, cdr_lead);
+  reg_write("cdr.DENSITY", cdr_density(regs[find_reg(regs, "cdr.DENSITY")].reset[15:8]));
   reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'd0));
   repeat (16) @(posedge clk);
   cdr_rewind();
@@ -448,8 +490,7 @@ task automatic test_cdr_acquire(longint seed);
   // The slicer error of a wrong decision stays below half the level spacing,
   // so the search counts errors above a quarter of it, as a sequencer would
   // set it for the levels it wrote.
-  status = regs[find_reg(regs, "cdr.DENSITY")].reset;
-  status[15:8] = 8'(int'(limit("level_spacing", 64.0)) / 4);
+  status = cdr_density(8'(int'(limit("level_spacing", 64.0)) / 4));
   reg_write("cdr.DENSITY", status);
   $display("search lock error %0d for a level spacing of %0d", status[15:8], int'(limit(
            "level_spacing", 64.0)));

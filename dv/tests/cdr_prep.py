@@ -125,15 +125,16 @@ def main():
     if target < case.get("min_target", -128):
         sys.exit(f"target register {target} below the case's minimum {case['min_target']}")
 
-    # Set-up: taps, swap, levels, target, code held at 0 by manual mode, data mode
+    # Set-up: taps, swap, levels, target, code held at 0 by manual mode, gain loop
+    # off with the front-end codes at 0, data mode
     addresses = register_addresses()
     writes = [(addresses[f"ffe.SHADOW[{t}]"], to_field(value, 10)) for t, value in enumerate(coef)]
     writes.append((addresses["ffe.SWAP"], 1))
     writes += [(addresses[f"levels.LEVEL[{m}]"], to_field(value, 8))
                for m, value in enumerate(levels)]
-    writes.append((addresses["levels.TARGET"], to_field(target, 8)))
+    writes.append((addresses["levels.TARGET"], to_field(target, 9)))
     writes.append((addresses["cdr.CTRL"], 0x1))
-    writes.append((addresses["agc.CTRL"], 0x1))
+    writes.append((addresses["agc.CTRL"], 0x0))
     writes.append((addresses["demap.CTRL"], 0x2))
     with open(args.out / "setup.txt", "w") as handle:
         for addr, data in writes:
