@@ -34,7 +34,13 @@ module nrx_mon_hist
   logic  [  NRX_Y_W-1:0] sample_y;
   logic  [NRX_SYM_W-1:0] sample_symbol;
 
-  assign slot          = slot_i[SlotW-1:0];
+  assign slot = slot_i[SlotW-1:0];
+
+  // Below P = 128 the upper bits of the slot field select nothing
+  if (SlotW < 7) begin : g_slot_unused
+    logic unused_slot;
+    assign unused_slot = ^slot_i[6:SlotW];
+  end
   assign sample_y      = y_i[slot];
   assign sample_symbol = symbol_i[slot];
 

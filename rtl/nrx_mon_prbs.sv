@@ -214,16 +214,36 @@ module nrx_mon_prbs
   always_comb begin
     bit_total = '0;
     for (int g = 0; g < Groups; g++) begin
-      bit_total = bit_total + BitCountW'(bit_part_q[g]);
+      logic [BitCountW-1:0] part;
+      part                  = '0;
+      part[GroupCountW-1:0] = bit_part_q[g];
+      bit_total             = bit_total + part;
     end
     symbol_total = '0;
     for (int g = 0; g < SymGroups; g++) begin
-      symbol_total = symbol_total + SymCountW'(symbol_part_q[g]);
+      logic [SymCountW-1:0] part;
+      part                     = '0;
+      part[SymGroupCountW-1:0] = symbol_part_q[g];
+      symbol_total             = symbol_total + part;
     end
   end
 
+  // The count and the field differ in width with P, so both are widened
+  localparam int unsigned CompareW = (BitCountW > 8) ? BitCountW : 8;
+
+  logic [CompareW-1:0] total_wide;
+  logic [CompareW-1:0] target_wide;
+
   assign unlock_target = (unlock_errors_i == 8'd0) ? One : unlock_errors_i;
-  assign loss = counted_d2_q && (bit_total >= BitCountW'(unlock_target));
+
+  always_comb begin
+    total_wide                = '0;
+    total_wide[BitCountW-1:0] = bit_total;
+    target_wide               = '0;
+    target_wide[7:0]          = unlock_target;
+  end
+
+  assign loss = counted_d2_q && (total_wide >= target_wide);
 
   logic [BitCountW-1:0] bit_errors_q;
   logic [SymCountW-1:0] symbol_errors_q;

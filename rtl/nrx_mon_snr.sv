@@ -91,8 +91,14 @@ module nrx_mon_snr
     signal_sum = '0;
     error_sum  = '0;
     for (int g = 0; g < Groups; g++) begin
-      signal_sum = signal_sum + WordW'(signal_group_q[g]);
-      error_sum  = error_sum + WordW'(error_group_q[g]);
+      logic [WordW-1:0] signal_part;
+      logic [WordW-1:0] error_part;
+      signal_part             = '0;
+      error_part              = '0;
+      signal_part[GroupW-1:0] = signal_group_q[g];
+      error_part[GroupW-1:0]  = error_group_q[g];
+      signal_sum              = signal_sum + signal_part;
+      error_sum               = error_sum + error_part;
     end
     signal_word_q <= signal_sum;
     error_word_q  <= error_sum;

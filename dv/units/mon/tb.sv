@@ -1022,7 +1022,7 @@ module tb;
       ctrl.hist_slot = 7'($urandom);
       ctrl.eye_offset = 8'($urandom_range(0, 80)) - 8'd40;
       ctrl.lock_words = 8'($urandom_range(0, 6));
-      ctrl.unlock_errors = 8'($urandom_range(0, 6));
+      ctrl.unlock_errors = ($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'($urandom_range(0, 6));
       level_table = build_table(-96 + $urandom_range(0, 20), -32, 32 + $urandom_range(0, 10), 96,
                                 $urandom_range(0, 100));
       if ($urandom_range(0, 2) == 0) use_pattern(patterns[$urandom_range(0, patterns.size()-1)]);
