@@ -287,7 +287,9 @@ notes give the word that first uses a field.
    * - every other read-write field (``adc_if.CTRL``, the ``agc``, ``adapt``,
        ``mon`` and ``seq`` fields, the margins, the ``cdr`` fields,
        ``demap.CTRL``)
-     - at the unit's input after W, so the unit first uses them at W+1
+     - at the unit's input after W. Most units sample them at W+1, and the
+       unit notes give the exceptions (the adaptation step size, for example,
+       is decoded one edge ahead and first used at W+2)
    * - ``vga_code_o``, ``ctle_code_o`` from a manual code or the CTLE table
      - change at W
    * - ``adc_if.CORR[i]``, ``ffe.SHADOW[t]``, ``ffe.SWAP``,
