@@ -434,7 +434,7 @@ Verification
        and an acquisition that runs to the limit
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,365 cells, worst slack +198 ps (state to the acquisition timer)
+     - 1,402 cells, worst slack +234 ps (state to the acquisition timer)
 
 The reference in the testbench is written from this page. Directed sections
 cover an unattended startup, each group frozen by software in turn (its step
