@@ -789,6 +789,16 @@ module tb;
           "trial %0d: %0d bits in %0d symbols counted", trial, expected_bits, expected_symbols));
     end
 
+    // A threshold above the errors of a word keeps lock, whatever P
+    ctrl.unlock_errors = 8'd200;
+    flips = {};
+    for (int j = 0; j < Bits; j += 2) flips.push_back(j);
+    flip_bits = flips;
+    cycle(1);
+    repeat (4) cycle(1);
+    expect_true(stat.prbs_locked, "half the bits of a word in error stay below a threshold of 200");
+    ctrl.unlock_errors = 8'd8;
+
     // A word of many errors drops lock, and lock returns
     flips = {};
     for (int j = 0; j < Bits; j += 2) flips.push_back(j);
