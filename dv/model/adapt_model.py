@@ -76,6 +76,7 @@ class Slot:
     d0: int = 0
     error_sign: int = 0
     level_sign: int = 0
+    step: int = 0  # the group's step field, read before edge 9
 
 
 @dataclass
@@ -192,7 +193,7 @@ class Adapt:
                 bank = self._bank_edge(ctrl)
 
             if update is not None and update.group == g:
-                levels = self._apply(update, ctrl.step[g])
+                levels = self._apply(update)
                 if group.count >= (1 << ctrl.settle_window) - 1:
                     group.closing = True
                     group.count = 0
@@ -202,7 +203,7 @@ class Adapt:
         self.owns = run
         self.bank = bank
         self.levels = levels
-        self._pipeline_edge(x_word, y_word, dec_word, table, dp_rst_n)
+        self._pipeline_edge(x_word, y_word, dec_word, table, ctrl, dp_rst_n)
 
     def _load(self, g, table, active):
         group = self.groups[g]
@@ -233,8 +234,8 @@ class Adapt:
         self.burst = None if last else (copy, index + 1)
         return BankRequest(write=1, tap=adapted[index], value=copy[index], swap=int(last))
 
-    def _apply(self, word, step_field):
-        step = 1 << (ADAPT_FRAC - step_field)
+    def _apply(self, word):
+        step = 1 << (ADAPT_FRAC - word.step)
         error = word.error_sign
         if word.group == GROUP_FFE:
             for t in self.adapted:
@@ -247,7 +248,7 @@ class Adapt:
         self.level_acc[word.d1] = acc
         return LevelsRequest(level_write=1 << word.d1, level_value=acc >> ADAPT_FRAC)
 
-    def _pipeline_edge(self, x_word, y_word, dec_word, table, dp_rst_n):
+    def _pipeline_edge(self, x_word, y_word, dec_word, table, ctrl, dp_rst_n):
         cfg = self.cfg
         par = cfg.par
         if not dp_rst_n:
@@ -260,12 +261,13 @@ class Adapt:
         stages = self.stages
         new = {}
 
-        # edge 9: error and level signs from the table of this cycle
+        # edge 9: error and level signs from the table of this cycle, and the step
         word = stages[8]
         if word is not None:
             error = word.y - int(table.reference[word.d0][word.d1])
             word.error_sign = sign(error)
             word.level_sign = sign(int(table.level[word.d0]))
+            word.step = ctrl.step[word.group]
         new[9] = word
 
         # edge 8: decisions, valid and seed

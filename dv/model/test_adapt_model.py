@@ -189,7 +189,7 @@ def reference_engine(stim):
                     bank = ad.BankRequest(1, adapted[i], copy[1][i], int(i == count - 1))
             if update is not None and update[0] == g:
                 u = update[1]
-                step = 1 << (15 - stim.ctrl[e].step[g])
+                step = 1 << (15 - stim.ctrl[e - 1].step[g])  # read before edge 9 of the word
                 if g == 0:
                     for t in adapted:
                         acc["tap"][t] = clamp(acc["tap"][t] - u["error"] * u["xs"][t] * step, "tap")
