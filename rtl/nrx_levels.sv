@@ -52,11 +52,10 @@ module nrx_levels
     result.threshold = threshold;
     for (int h = 0; h < Levels; h++) begin
       for (int m = 0; m < Thresholds; m++) begin
-        result.spec_threshold[h][m] = NRX_THR_W'($signed(threshold[m])) +
-            NRX_THR_W'($signed(scaled[h]));
+        result.spec_threshold[h][m] = NRX_THR_W'($signed(threshold[m])) + $signed(scaled[h]);
       end
       for (int j = 0; j < Levels; j++) begin
-        result.reference[h][j] = NRX_THR_W'($signed(level[j])) + NRX_THR_W'($signed(scaled[h]));
+        result.reference[h][j] = NRX_THR_W'($signed(level[j])) + $signed(scaled[h]);
       end
     end
     return result;
