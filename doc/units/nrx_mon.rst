@@ -657,3 +657,65 @@ beside the macro. A smaller array is built from flip-flops. The macro's
 behaviour for a read and a write of one address at one edge is not relied on.
 The histogram store (256 x 24 bits) is placed in one macro, two entries a
 word.
+
+Verification and synthesis
+--------------------------
+
+The unit testbench (``dv/units/mon``) drives the monitor at P = 8 and at
+P = 128 and compares every status output after every edge with a cycle model
+that the testbench builds from this page: a serial PRBS recurrence for the
+checker, an array of bins for the histograms, and plain sums for the SNR and
+eye figures. Known cases are also checked by construction, such as the exact
+counts of errors injected at chosen bits and the lock after a slip. The RAM
+wrapper has its own testbench (``dv/units/ram``) against an array model,
+with reads that meet a write of the same address, or of the other entry of
+the same macro word, on one edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - every pattern locks on clean data, injected errors give exact counts,
+       a slip is counted and relocks, random errors, slips and polynomial
+       changes
+     - ``make test TESTS='mon_prbs*'``
+     - pass at P = 8 and 128
+   * - every bin read under traffic against the model, skipped samples
+       included, a clear, and a bin loaded near its maximum saturating
+     - ``make test TESTS='mon_hist*'``
+     - pass at P = 8 and 128
+   * - no disagreement at offset 0 on a channel at a = 0.5, and a count that
+       rises with the offset
+     - ``make test TESTS='mon_eye*'``
+     - pass at P = 8 and 128
+   * - SNR sums at noise of 2, 5 and 10 LSB, a restarted window, and both
+       sums saturating from a loaded value
+     - ``make test TESTS='mon_snr*'``
+     - pass at P = 8 and 128
+   * - read-to-clear, capture and clear on the edge of increments, and
+       saturation from loaded counts
+     - ``make test TESTS='mon_count'``
+     - pass
+   * - port and datapath resets under traffic, with an access on the first
+       edge after each
+     - ``make test TESTS='mon_resets'``
+     - pass
+   * - everything at random, from a random start state once
+     - ``make test TESTS='mon_random*'``
+     - pass at P = 8 and 128
+   * - RAM wrapper forwarding, in the macro and in flops
+     - ``make test TESTS='ram_unit'``
+     - pass
+   * - synthesis alone, slow corner
+     - ``make synth-unit UNIT=nrx_mon``
+     - 139,640 cells, worst slack +165.0 ps (input register to the SNR
+       errors), layout estimate +362.8 ps
+
+The synthesis libraries do not yet include the Liberty model of the
+register-file macro. Until they do, synthesis builds the macro's simulation
+model from flip-flops (8,192 of the 26,945 registers above), so the area and
+the timing around the histogram RAM are not those of the layout. The counters
+and bins are loaded near their maximum through forces in the testbench,
+because reaching 2^32 or 2^24 by traffic would take too long.
