@@ -6,6 +6,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import adapt_model as ad  # noqa: E402
+import mlse_serial  # noqa: E402
 import nrx_model as m  # noqa: E402
 
 RESET_LEVELS = [-96, -32, 32, 96]
@@ -602,6 +603,44 @@ def test_unfreeze_steps_no_value():
     assert {kind for kind, _, _ in writes} == {"tap", "level", "target"}
     for kind, value, software in writes[:6]:
         assert abs(value - software) <= 1, (kind, value, software)
+
+
+# TARGET RANGE
+def test_tables_over_the_whole_target_range():
+    # A from -256 to 255 with every level from -128 to 127: aL(h) fits 10 bits
+    # (-255 to 256) and every threshold and reference stays within 384
+    levels = np.arange(-128, 128)
+    for target in (-256, -255, -129, -1, 0, 1, 127, 128, 200, 255):
+        a_levels = (target * levels + 64) >> 7
+        assert a_levels.min() >= -255 and a_levels.max() <= 256
+        for low, high in ((-128, 127), (-128, -128), (127, 127), (-5, 90)):
+            table = m.level_tables([low, low, high, high], target)
+            assert np.abs(table.reference).max() <= 384 and np.abs(table.spec_threshold).max() <= 384
+    table = m.level_tables([-128, -1, 1, 127], -256)
+    assert table.reference[0][3] == 127 + 256 and table.reference[3][0] == -128 - 254
+    table = m.level_tables([-128, -1, 1, 127], 255)
+    assert table.reference[0][0] == -128 - 255 and table.reference[3][3] == 127 + 253  # 253.5 rounds down
+
+
+def test_mlse_over_the_whole_target_range():
+    # The branch metric saturation alone bounds the window metrics, so the tree
+    # form still equals the serial Viterbi with references up to 384 in size.
+    rng = np.random.default_rng(30)
+    for trial in range(120):
+        sub_block = int(rng.choice([4, 8, 16]))
+        target = int(rng.choice([-256, -255, -200, 160, 254, 255]))
+        levels = np.sort(rng.integers(-128, 128, 4)) if trial % 3 else np.array([-128, -40, 40, 127])
+        table = m.level_tables(levels, target)
+        symbols = rng.integers(0, 4, 3 * sub_block + 1)
+        y = levels[symbols[1:]] + (target * levels[symbols[:-1]] + 64 >> 7)
+        y = np.clip(y + np.round(rng.normal(0, 30, y.size)).astype(int), -128, 127)
+        metric = m.branch_metrics(y, table.reference)
+        trees = [m.segment_trees(metric[i * sub_block:(i + 1) * sub_block], sub_block) for i in range(3)]
+        decisions, margins = m.mlse_word(*trees, sub_block)  # asserts the metric range itself
+        serial, _ = mlse_serial.viterbi_window(metric, sub_block)
+        assert list(decisions) == list(serial), (trial, target)
+        assert list(margins) == mlse_serial.window_margins(metric, sub_block, serial)
+        assert margins.max() < 1 << m.METRIC_W
 
 
 if __name__ == "__main__":
