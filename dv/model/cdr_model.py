@@ -151,7 +151,9 @@ class Cdr:
         return self.code | self.low_density << 8 | int(self.search.locked) << 9
 
     def hold(self):
+        """An edge with the datapath reset low before it."""
         self.wrap = (0, 0)
+        self.low_density = 0
 
     def edge(self, y_word, dec_word, reference, ctrl, load):
         cfg = self.cfg

@@ -579,6 +579,28 @@ def test_cdr_datapath_reset_holds_loop():
     assert bench.loop[-1][0] == (held + freq) % PHASE_SPAN
 
 
+def test_low_density_clears_in_the_datapath_reset():
+    # floor 16 at P = 8, so every valid word is a low-density word
+    bench = Bench("NRX_CFG_LL_P8")
+    word = np.array([96, -96] * 4)
+    for _ in range(12):
+        bench.edge(word=word, valid=1)
+    assert bench.lane.cdr.low_density == 1
+    step, _ = bench.write(0x010, 1)  # the reset register falls after W+1
+    assert bench.lane.cdr.low_density == 1
+    bench.edge()
+    assert bench.lane.cdr.low_density == 1 and bench.lane.dp_rst_n == 0
+    bench.edge()
+    assert bench.lane.cdr.low_density == 0
+    bench.write(0x010, 0)
+    for _ in range(8):
+        bench.edge(word=word, valid=1)
+        assert bench.lane.cdr.low_density == 0  # no valid word at edge 9 yet
+    for _ in range(4):
+        bench.edge(word=word, valid=1)
+    assert bench.lane.cdr.low_density == 1
+
+
 def test_cdr_status_reads():
     bench = Bench("NRX_CFG_LL_P8")
     bench.write(0x810, 0x10001)
