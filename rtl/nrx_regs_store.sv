@@ -239,7 +239,7 @@ module nrx_regs_store
       cdr_ctrl_q               <= '0;
       cdr_ctrl_q.fast          <= 1'b1;
       cdr_ctrl_q.kp_fast       <= 4'd2;
-      cdr_ctrl_q.ki_fast       <= 4'd6;
+      cdr_ctrl_q.ki_fast       <= 4'd7;
       cdr_ctrl_q.kp_slow       <= 4'd2;
       cdr_ctrl_q.ki_slow       <= 4'd7;
       cdr_ctrl_q.gain_trim     <= 4'd1;

@@ -930,7 +930,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.CTRL", addr: 12'h800, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF3F1F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3F) << 8) | ((32'(2) & 32'hF) << 16) | ((32'(6) & 32'hF) << 20) | ((32'(2) & 32'hF) << 24) | ((32'(7) & 32'hF) << 28),
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3F) << 8) | ((32'(2) & 32'hF) << 16) | ((32'(7) & 32'hF) << 20) | ((32'(2) & 32'hF) << 24) | ((32'(7) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.DENSITY", addr: 12'h804, access: NRX_ACC_RW,
