@@ -79,16 +79,22 @@ class AdcLoops:
         cfg = self.cfg
         copies = fields.offset.copy(), fields.gain.copy()
 
-        # edge 5: accumulator updates
+        # edge 5: accumulator updates. The sums and requests of a word are
+        # worked out only when a loop uses them, which gives the same values.
         word = self.requests
+        requests = None
         values = {"offset": fields.offset, "gain": fields.gain, "skew": self.skew}
         for index, (name, freeze_bit, step_shift, low, high) in enumerate(ADC_LOOPS):
             frozen = fields.adc_ctrl >> freeze_bit & 1
             if not frozen and not self.run[name]:
                 self.fraction[name][:] = 0
             elif not frozen and word.valid and not hold:
+                if requests is None:
+                    (x, before), target = word.data
+                    requests = adc_requests(adc_sums(x, before, cfg.sub_adcs), target,
+                                            cfg.par // cfg.sub_adcs)
                 step = 1 << (fields.adc_ctrl >> step_shift & 0xF)
-                total = (values[name] << FRACTION_W) + self.fraction[name] + word.data[index] * step
+                total = (values[name] << FRACTION_W) + self.fraction[name] + requests[index] * step
                 total = np.clip(total, low, high)
                 values[name][:] = total >> FRACTION_W
                 self.fraction[name] = total & ((1 << FRACTION_W) - 1)
@@ -96,13 +102,10 @@ class AdcLoops:
 
         # edge 4: requests, with the gain target of this edge
         sums = self.sums
-        if sums.valid:
-            self.requests = Word(True, adc_requests(sums.data, gain_target, cfg.par // cfg.sub_adcs))
-        else:
-            self.requests = INVALID
+        self.requests = Word(True, (sums.data, gain_target)) if sums.valid else INVALID
 
         # edge 3: sums
-        self.sums = Word(True, adc_sums(x_word.data, x_before, cfg.sub_adcs)) if x_word.valid else INVALID
+        self.sums = Word(True, (x_word.data, x_before)) if x_word.valid else INVALID
 
         # correction copies of the values held before this edge
         self.copy_offset, self.copy_gain = copies
