@@ -322,7 +322,7 @@ finds after reset, and the register block holds them.
    * - ``ki_fast``
      - 4
      - RW
-     - 6
+     - 7
      - integral shift, fast
    * - ``kp_slow``
      - 4
@@ -480,9 +480,12 @@ that gives more gain at 1 MHz within the delay:
   takes away near the crossover, so the phase margin stays near 32 degrees and
   the error peaking near 6 dB.
 
-The sequencer (or software) sets the trim from the level spacing s that it
-wrote: (16 + gain_trim) x 2^-kp = 7.5 x (48 / s)^2, that is gain_trim 14 with
-kp 2 at s = 48, and gain_trim 1 with kp 2 at s = 64 (the reset levels).
+Software sets the trim from the level spacing s of the levels it wrote or
+read back: (16 + gain_trim) x 2^-kp = 7.5 x (48 / s)^2, that is gain_trim 14
+with kp 2 at s = 48, and gain_trim 1 with kp 2 at s = 64 (the reset levels).
+The sequencer passes the gain fields through. The two settings have the same
+reset values. With ki one lower (ki = kp + 4) the phase margin falls to 8
+degrees, so a faster integral path is not offered.
 
 .. list-table::
    :header-rows: 1
@@ -492,28 +495,25 @@ kp 2 at s = 48, and gain_trim 1 with kp 2 at s = 64 (the reset levels).
      - Gains a word (prop, integral, direct)
      - Crossover
      - Phase margin
-     - Error transfer at 1 MHz
-     - at 20 MHz
-   * - slow (tracking)
+     - Peaking
+   * - slow and fast
      - 14, 2, 7, 2
-     - 0.050, 0.0016, 0.20
-     - 4.3 MHz
-     - 32 degrees
-     - 0.15
-     - 0.99
+     - 0.051, 0.0016, 0.20
+     - 3.6 MHz
+     - 31 degrees
+     - 5.9 dB
    * - earlier loop
      - none, 2, 11, none
-     - 0.027, 0.00010, 0
+     - 0.027, 0.00005, 0
      - 1.8 MHz
-     - 61 degrees
-     - 0.49
-     - 0.96
+     - 66 degrees
+     - 0.5 dB
 
-The error transfers are linear figures of the model. The word-rate model with
-the detector curve, its noise and the clamps gives 0.15 at 1 MHz (0.10 UI pp
-of the 0.5 UI pp) and 0.97 at 20 MHz. At 0.7 and 1.4 times the gain the phase
-margin stays above 29 degrees and the error transfer at 1 MHz is 0.28 and 0.11.
-The measured transfer of the lane is given under Verification.
+At 0.7 and 1.4 times the gain the phase margin stays at 30 degrees and the
+error transfer at 1 MHz is 0.23 and 0.10. The price of the gain at 1 MHz is
+the error peaking near the crossover: jitter near 4 MHz is tracked with an
+error about twice its amplitude. The figures of the model and of the lane are
+in the jitter tracking table under Verification.
 
 Pull-in. We started the model with the frequency accumulator at 0, the fast
 setting and the integral path on, at plus and minus 200 ppm (1.64 steps a

@@ -261,25 +261,48 @@ end
 // jitter, for the loop's measured transfer.
 int cdr_trace_fd = 0;
 
+// TRACKING ERROR
+// Between cdr_fit_from and cdr_fit_to every word adds its offset times the
+// sine and cosine of the jitter phase, which gives the tracking error at the
+// jitter frequency over whole periods.
+longint cdr_fit_from = -1;
+longint cdr_fit_to = -1;
+longint cdr_fit_words = 0;
+real cdr_fit_sin = 0.0;
+real cdr_fit_cos = 0.0;
+real cdr_fit_sum = 0.0;
+real cdr_fit_min = 0.0;
+real cdr_fit_max = 0.0;
+
 always @(posedge clk) begin
-  if (cdr_trace_fd != 0 && cdr_monitor_on && adc_valid === 1'b1 && current_word >= 0) begin
+  if (cdr_monitor_on && adc_valid === 1'b1 && current_word >= 0) begin
     real jitter;
     real x;
+    real angle;
+    real offset;
     x = real'(current_word * P);
+    angle = 2.0 * CDR_PI * cdr_jitter_freq * (x - cdr_jitter_start) / CDR_BAUD;
     jitter = 0.0;
-    if (cdr_jitter_pp != 0.0 && x >= cdr_jitter_start) begin
-      jitter = 0.5 * cdr_jitter_pp *
-          $sin(2.0 * CDR_PI * cdr_jitter_freq * (x - cdr_jitter_start) / CDR_BAUD);
+    if (cdr_jitter_pp != 0.0 && x >= cdr_jitter_start) jitter = 0.5 * cdr_jitter_pp * $sin(angle);
+    offset = cdr_offset_now();
+    if (cdr_trace_fd != 0) begin
+      $fdisplay(cdr_trace_fd, "%0d %0d %0.5f %0.5f", current_word, code_history[D], offset, jitter);
     end
-    $fdisplay(cdr_trace_fd, "%0d %0d %0.5f %0.5f", current_word, code_history[D],
-              cdr_offset_now(), jitter);
+    if (current_word >= cdr_fit_from && current_word < cdr_fit_to) begin
+      if (cdr_fit_words == 0 || offset < cdr_fit_min) cdr_fit_min = offset;
+      if (cdr_fit_words == 0 || offset > cdr_fit_max) cdr_fit_max = offset;
+      cdr_fit_words++;
+      cdr_fit_sin += offset * $sin(angle);
+      cdr_fit_cos += offset * $cos(angle);
+      cdr_fit_sum += offset;
+    end
   end
 end
 
 // SET-UP AND LOOP CONTROL
 // The loop gains follow the level spacing s as a sequencer sets them:
-// (16 + trim) x 2^-kp = 7.5 x (48 / s)^2, with ki = kp + 5 (slow) or kp + 4
-// (fast) and a lead of 2.
+// (16 + trim) x 2^-kp = 7.5 x (48 / s)^2, with ki = kp + 5 and a lead of 2 in
+// both settings.
 int cdr_kp = 2;
 int cdr_trim = 1;
 int cdr_lead = 2;
@@ -301,7 +324,7 @@ function automatic logic [31:0] cdr_ctrl(bit manual, bit fast, bit integral, bit
   logic [31:0] value;
   value = '0;
   value[19:16] = 4'(cdr_kp);
-  value[23:20] = 4'(cdr_kp + 4);
+  value[23:20] = 4'(cdr_kp + 5);
   value[27:24] = 4'(cdr_kp);
   value[31:28] = 4'(cdr_kp + 5);
   value[0] = manual;
@@ -850,6 +873,8 @@ task automatic test_cdr_jitter(longint seed);
   longint clean_errors;
   real    clean_ber;
   real    jitter_ber;
+  real    period;
+  real    transfer;
 
   cdr_start(longint'(limit("cycle_budget", 20000.0)));
   settle = longint'(limit("settle_words", 1000.0));
@@ -865,18 +890,37 @@ task automatic test_cdr_jitter(longint seed);
   cdr_report("jitter-free");
   cdr_clear_counts();
   cdr_strict_from = jitter_word + longint'(limit("jitter_settle_words", 100.0));
+  period = CDR_BAUD / cdr_jitter_freq / real'(P);
+  cdr_fit_from = jitter_word + longint'(limit("fit_settle_words", 300.0));
+  cdr_fit_to = cdr_fit_from + longint'($floor($floor(real'(last_word - cdr_fit_from) / period) *
+                                              period + 0.5));
   cdr_wait_word(last_word);
   cdr_report("jitter");
+  transfer = 2.0 * $sqrt(cdr_fit_sin * cdr_fit_sin + cdr_fit_cos * cdr_fit_cos) /
+      real'(cdr_fit_words) / (0.5 * cdr_jitter_pp);
+  $display(
+      "tracking error at %0.2f MHz: %0.3f of the jitter amplitude over %0d words (%0.1f periods), offset %0.3f to %0.3f UI (%0.3f UI pp), mean %0.4f UI",
+      cdr_jitter_freq / 1.0e6, transfer, cdr_fit_words, real'(cdr_fit_words) / period, cdr_fit_min,
+      cdr_fit_max, cdr_fit_max - cdr_fit_min, cdr_fit_sum / real'(cdr_fit_words));
+  if (real'(cdr_fit_words) < period) fail("the tracking error spans less than one jitter period");
+  if (transfer > limit("max_transfer", 1.0e9)) begin
+    fail($sformatf("tracking error %0.3f above the loop model's bound %0.3f", transfer, limit(
+         "max_transfer", 1.0e9)));
+  end
   clean_ber  = real'(clean_errors) / real'(clean_bits);
   jitter_ber = real'(cdr_bit_errors) / real'(2 * cdr_symbols);
   $display(
       "jitter %0.2f UI pp at %0.1f MHz: BER %e against %e jitter-free (%0d and %0d bit errors), ratio %0.2f against 2",
       cdr_jitter_pp, cdr_jitter_freq / 1.0e6, jitter_ber, clean_ber, cdr_bit_errors, clean_errors,
       clean_errors > 0 ? jitter_ber / clean_ber : 0.0);
-  if (clean_errors < longint'(limit("min_errors", 100.0))) begin
-    fail($sformatf("%0d jitter-free bit errors are too few to judge the ratio", clean_errors));
-  end else if (jitter_ber > 2.0 * clean_ber) begin
-    fail($sformatf("BER with jitter %e is above twice the jitter-free %e", jitter_ber, clean_ber));
+  // Runs that only measure the transfer away from the target frequencies do
+  // not judge the ratio.
+  if (limit("judge_ber", 1.0) != 0.0) begin
+    if (clean_errors < longint'(limit("min_errors", 100.0))) begin
+      fail($sformatf("%0d jitter-free bit errors are too few to judge the ratio", clean_errors));
+    end else if (jitter_ber > 2.0 * clean_ber) begin
+      fail($sformatf("BER with jitter %e is above twice the jitter-free %e", jitter_ber, clean_ber));
+    end
   end
 endtask
 

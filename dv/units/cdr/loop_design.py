@@ -1,18 +1,27 @@
 #!/usr/bin/env python3
-"""Clock-recovery loop design: detector curve, linear margins and pull-in.
+"""Clock-recovery loop design: detector curve, linear margins, jitter transfer and pull-in.
 
-The detector curve comes from a Monte Carlo run of a PAM4 stream through a
-band-limited 1+aD pulse and a serial DFE. The loop itself is a word-rate
-difference equation in the fixed-point formats of the unit notes, with the
-full delay from an ADC word to the first word sampled with its correction.
-Run with --quick for a shorter acquisition sweep.
+The detector curve comes from a Monte Carlo run of PAM4 through the channel of
+the jitter runs (the channel model's pulse, the MMSE taps of the low-latency
+build, its levels and target) with a serial DFE for the decisions. The loop is
+a word-rate difference equation in the fixed-point formats of the unit notes,
+with the full delay from an ADC word to the first word sampled with its
+correction. Run with --quick for fewer acquisition starts.
 """
 
 import argparse
 import math
 import sys
+from pathlib import Path
 
 import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import channel  # noqa: E402
+import float_model  # noqa: E402
+from cdr_prep import channel_params  # noqa: E402
 
 # LINK AND FORMATS
 WORD_RATE = 53.125e9 / 128
@@ -21,160 +30,192 @@ STEPS = 64  # code steps a UI
 FRAC = 16  # fraction bits of the phase and frequency accumulators
 ONE = 1 << FRAC
 FREQ_MAX = int(2.4576 * ONE)
-PROP_MAX = 4 * ONE - FREQ_MAX
+TERM_MAX = 32767  # proportional and direct terms, saturated to 16 bits
+TERM_MIN = -32768
+SHIFT_OFFSET = 4  # the trim factor 16 + trim carries 4 bits of gain
 INTERNAL_EDGES = 9  # ADC input register to the code register
 AFE_DELAY = 3
 # Word m is sampled with the code loaded at edge m-1-D, which holds the
 # corrections of words up to m-1-D-9.
 LOOP_DELAY = 1 + AFE_DELAY + INTERNAL_EDGES
 
-LEVELS = np.array([-96, -32, 32, 96])
-TARGET_A = 64  # a = 0.5
+# Channel of the jitter runs
+CHANNEL_ARGS = ["--loss-db", "12", "--source", "random", "--amplitude", "24"]
+JITTER_SNR_DB = 18.5  # the low-latency jitter runs
+ACQUIRE_SNR_DB = 30.0  # the acquisition runs
+TAPS, PRE_TAPS = 12, 3
+TARGET = 0.4
 
-# Gain settings (shift values) and search settings chosen below
+# Gain settings (shift values) and search settings
 SETTINGS = {
-    "fast": {"kp": 2, "ki": 9},
-    "slow": {"kp": 2, "ki": 11},
+    "fast": {"kp": 2, "ki": 7, "lead": 2},
+    "slow": {"kp": 2, "ki": 7, "lead": 2},
 }
 SEARCH_STEP = 26843  # 50 ppm in frequency LSB
 SEARCH_DWELL = 384
-LOCK_ERROR = 24
 LOCK_LIMIT_PER_WORD = 8
 
 
+def trim_for_spacing(spacing, kp=2):
+    """Gain trim of the rule (16 + trim) x 2^-kp = 7.5 x (48 / s)^2."""
+    factor = int(math.floor(7.5 * (48.0 / spacing) ** 2 * 2**kp + 0.5))
+    return min(max(factor, 16), 31) - 16
+
+
 # DETECTOR CURVE
-def raised_cosine(t, beta):
-    t = np.asarray(t, dtype=float)
-    out = np.sinc(t) * np.cos(np.pi * beta * t)
-    denom = 1.0 - (2.0 * beta * t) ** 2
-    near = np.abs(denom) < 1e-9
-    out = np.where(near, np.pi / 4 * np.sinc(1 / (2 * beta)), out / np.where(near, 1, denom))
-    return out
+def lane_channel(snr_db):
+    params = channel_params(CHANNEL_ARGS + ["--snr-db", str(snr_db)], P, 16)
+    pulse, cursor = channel.pulse_response(params)
+    samples = channel.cursor_taps(pulse, cursor, pre=PRE_TAPS + 2, post=TAPS + 8)
+    sigma = channel.noise_sigma(params)
+    design = float_model.design_taps(samples, PRE_TAPS + 2, TAPS, PRE_TAPS,
+                                     params["amplitude_lsb"], max(sigma, 0.5), a=TARGET)
+    coef = np.array([int(v) for v in design.taps_q]) / 256.0
+    levels = np.array([int(v) for v in design.levels_q])
+    return pulse, cursor, coef, levels, design.target_q, params["amplitude_lsb"], sigma
 
 
-def detector_curve(beta=0.5, snr_db=30.0, symbols=24000, phases=STEPS, seed=1):
-    """Mean and spread of the detector per slot and of the slicer-error test."""
+def detector_curve(snr_db, symbols=20000, phases=STEPS // 2, seed=1):
+    """Mean and spread of the unscaled detector per word, and the slicer-error fraction."""
+    pulse, cursor, coef, levels, target_q, amplitude, sigma = lane_channel(snr_db)
     rng = np.random.default_rng(seed)
     sym = rng.integers(0, 4, symbols)
-    x = LEVELS[sym].astype(float)
-    a = TARGET_A / 128
-    a_level = (TARGET_A * LEVELS + 64) >> 7
-    thresholds = np.array([-64, 0, 64])
-    reference = LEVELS[None, :] + a_level[:, None]  # [previous][current]
-    span = 16
-    noise_sigma = math.sqrt(np.mean(x**2) / 10 ** (snr_db / 10))
-    noise = rng.normal(0, noise_sigma, symbols)
+    x = float_model.SYMBOL_VALUES[sym]
+    a_level = np.floor(target_q * levels / 128.0 + 0.5).astype(int)
+    reference = levels[None, :] + a_level[:, None]  # [previous][current]
+    thresholds = np.array([(levels[0] + levels[1]) / 2, 0, (levels[2] + levels[3]) / 2])
+    lock_error = (levels[2] - levels[1]) // 4
+    noise = rng.normal(0, sigma * math.sqrt(np.sum(coef**2)), symbols)
+    offsets = (np.arange(phases) - phases // 2) / phases  # sampling late by this many UI
     mean_e = np.zeros(phases)
     std_e = np.zeros(phases)
     lock_fail = np.zeros(phases)
-    offsets = (np.arange(phases) - phases // 2) / phases  # sampling late by this many UI
-    taps = np.arange(-span, span + 1)
+    span = np.arange(-6, 24)
     for i, tau in enumerate(offsets):
-        pulse = raised_cosine(taps + tau, beta) + a * raised_cosine(taps - 1 + tau, beta)
-        y = np.convolve(x, pulse, mode="same") + noise
-        y = np.clip(np.floor(y + 0.5), -128, 127).astype(int)
+        y = np.zeros(symbols)
+        for k in span:
+            value = 0.0
+            for t, c in enumerate(coef):
+                idx = int(round(cursor + tau * STEPS + (k + PRE_TAPS - t) * STEPS))
+                if 0 <= idx < pulse.size:
+                    value += c * pulse[idx]
+            y += value * amplitude * np.roll(x, k)
+        y = np.clip(np.floor(y + noise + 0.5), -128, 127).astype(int)
         d = np.zeros(symbols, dtype=int)
         prev = 0
         for k in range(symbols):
             d[k] = int(np.sum(y[k] > thresholds + a_level[prev]))
             prev = d[k]
         r = reference[np.roll(d, 1), d]
-        e = y[:-1] * r[1:] - y[1:] * r[:-1]
-        e = e[span:-span]
-        mean_e[i] = e.mean()
-        std_e[i] = e.std()
-        lock_fail[i] = np.mean(np.abs(y - r)[span:-span] > LOCK_ERROR)
-    return offsets, mean_e, std_e, lock_fail
+        e = (y[1:] * r[:-1] - y[:-1] * r[1:])[32:-32]
+        mean_e[i] = e.mean() * P
+        std_e[i] = e.std() * math.sqrt(P)
+        lock_fail[i] = np.mean((np.abs(y - r) > lock_error)[32:-32])
+    return offsets, mean_e, std_e, lock_fail, levels
+
+
+class Curve:
+    def __init__(self, offsets, mean_e, std_e, lock_fail):
+        self.offsets = offsets
+        self.mean = mean_e
+        self.std = std_e
+        self.lock_fail = lock_fail
+
+    def at(self, phase_ui):
+        e = (phase_ui + 0.5) % 1.0 - 0.5
+        mean = np.interp(e, self.offsets, self.mean, period=1.0)
+        std = np.interp(e, self.offsets, self.std, period=1.0)
+        fail = np.interp(e, self.offsets, self.lock_fail, period=1.0)
+        return mean, std, fail
 
 
 # LINEAR LOOP
-def linear_loop(kd_word, kp, ki):
-    """Gain, crossover, phase margin and jitter transfer of the fixed-point loop."""
-    gp = kd_word * 2.0**-kp / ONE  # steps of correction a word for 1 step of error
-    gi = kd_word * 2.0**-ki / ONE
+def gains(kd_step, setting, trim):
+    """Proportional, integral and direct gains in code steps a word for one step of error."""
+    factor = (16 + trim) * kd_step / ONE
+    kp, ki, lead = setting["kp"], setting["ki"], setting["lead"]
+    gp = factor * 2.0 ** -(kp + SHIFT_OFFSET)
+    gi = factor * 2.0 ** -(ki + SHIFT_OFFSET)
+    gd = factor * 2.0 ** -(kp + SHIFT_OFFSET - lead) if lead else 0.0
+    return gp, gi, gd
+
+
+def linear_loop(gp, gi, gd, delay=LOOP_DELAY):
     w = np.logspace(-5, math.log10(math.pi), 20000)
     z = np.exp(1j * w)
     acc = 1 / (1 - 1 / z)
-    open_loop = (gp + gi * acc) * acc * z ** (-(LOOP_DELAY - 1)) / z
+    # the integral term reaches the phase one word after the proportional one
+    open_loop = (gp + gi * acc / z + gd * (1 - 1 / z)) * acc * z ** (-delay)
     mag = np.abs(open_loop)
     cross = np.argmax(mag < 1)
     pm = 180 + np.degrees(np.angle(open_loop[cross]))
     pm = (pm + 180) % 360 - 180
-    error_transfer = 1 / (1 + open_loop)
+    error = 1 / (1 + open_loop)
     closed = open_loop / (1 + open_loop)
-    bw3 = w[np.argmax(np.abs(closed) < 1 / math.sqrt(2))]
     return {
-        "gp": gp,
-        "gi": gi,
         "crossover_hz": w[cross] / (2 * math.pi) * WORD_RATE,
         "phase_margin": pm,
-        "bw3_hz": bw3 / (2 * math.pi) * WORD_RATE,
         "peaking_db": 20 * math.log10(np.max(np.abs(closed))),
         "w": w,
-        "error": error_transfer,
+        "error": error,
     }
 
 
-def tracking_residual(lin, freq_hz, amp_pp):
+def error_at(lin, freq_hz):
     w0 = 2 * math.pi * freq_hz / WORD_RATE
-    idx = np.argmin(np.abs(lin["w"] - w0))
-    return amp_pp * np.abs(lin["error"][idx])
+    return float(np.abs(lin["error"][np.argmin(np.abs(lin["w"] - w0))]))
 
 
 # TIME-DOMAIN LOOP
-class Curve:
-    def __init__(self, offsets, mean_e, std_e, lock_fail):
-        self.mean = mean_e * P
-        self.std = std_e * math.sqrt(P)
-        self.lock_fail = lock_fail
-        self.n = len(offsets)
+def simulate(curve, trim, words, rng, ppm=0.0, phase0=0.0, jitter=None, search=False):
+    """Sampling error (UI) per word and the word at which the search passed, if any.
 
-    def index(self, phase_ui):
-        return int(math.floor((phase_ui + 0.5) * self.n)) % self.n
-
-
-def simulate(curve, ppm, phase0, words, rng, mode, jitter=None, kp_kind="fast"):
-    """Returns the sampling error (UI) per word and the word of lock, if any.
-
-    mode 'pi' runs the plain proportional-integral loop from frequency 0.
-    mode 'search' steps the frequency over the grid with the proportional
-    path alone, then turns the integral path on after the first lock.
+    The loop follows the unit notes: the trimmed detector sum, the shifted and
+    saturated proportional and direct terms, the rounded integral term, the
+    phase accumulator and the held direct term in the code. With search set
+    the frequency steps over the grid with the fast setting and the integral
+    path off until a grid point passes, then the slow setting runs with the
+    integral path, as the sequencer does. Without it the slow setting runs.
     """
     drift = ppm * 1e-6 * P  # UI a word
-    kp = SETTINGS[kp_kind]["kp"]
-    ki = SETTINGS[kp_kind]["ki"]
-    theta = 0  # phase accumulator, unwrapped, in 2^-FRAC steps
+    setting = SETTINGS["fast"] if search else SETTINGS["slow"]
+    kp, ki, lead = setting["kp"], setting["ki"], setting["lead"]
+    factor = 16 + trim
+    theta = 0
     freq = 0
+    held = 0
     history = [0] * (LOOP_DELAY + 1)
     errors = np.zeros(words)
-    searching = mode == "search"
-    integral = mode == "pi"
+    searching = search
+    integral = not search
     grid_index = 0
     dwell = 0
     fails = 0
     lock_word = None
     for m in range(words):
         code = history[-LOOP_DELAY] >> FRAC
-        phase_in = phase0 + drift * m
-        if jitter is not None:
-            phase_in += jitter[m]
-        err = phase_in - code / STEPS
+        phase_in = phase0 + drift * m + (jitter[m] if jitter is not None else 0.0)
+        err = phase_in - code / STEPS  # the line ahead of the instant: sampled early
         errors[m] = err
-        i = curve.index(err)
-        det = int(round(curve.mean[i] + rng.normal(0, curve.std[i])))
-        prop = max(-PROP_MAX, min(PROP_MAX, det >> kp))
-        integ = (det >> ki) if integral else 0
+        mean, std, fail = curve.at(-err)
+        s = factor * int(round(mean + rng.normal(0, std)))
+        prop = min(TERM_MAX, max(TERM_MIN, s >> (kp + SHIFT_OFFSET)))
+        direct = min(TERM_MAX, max(TERM_MIN, s >> (kp + SHIFT_OFFSET - lead))) if lead else 0
+        shift = ki + SHIFT_OFFSET
+        integ = (s + (1 << (shift - 1))) >> shift if integral else 0
         theta += prop + freq
+        held = direct
         freq = max(-FREQ_MAX, min(FREQ_MAX, freq + integ))
         if searching:
             if dwell >= SEARCH_DWELL // 2:
-                fails += rng.binomial(P, curve.lock_fail[i])
+                fails += rng.binomial(P, min(max(fail, 0.0), 1.0))
             dwell += 1
             if dwell == SEARCH_DWELL:
                 if fails <= LOCK_LIMIT_PER_WORD * SEARCH_DWELL // 2:
                     searching = False
                     integral = True
                     lock_word = m
+                    kp, ki, lead = (SETTINGS["slow"][key] for key in ("kp", "ki", "lead"))
                 else:
                     grid_index += 1
                     step = (grid_index + 1) // 2 * SEARCH_STEP
@@ -184,9 +225,17 @@ def simulate(curve, ppm, phase0, words, rng, mode, jitter=None, kp_kind="fast"):
                         freq = 0
                 dwell = 0
                 fails = 0
-        history.append(theta)
+        history.append(theta + held)
         history.pop(0)
     return errors, lock_word
+
+
+def tracking_error(errors, freq_hz, start):
+    m = np.arange(start, errors.size)
+    angle = 2 * math.pi * freq_hz / WORD_RATE * m
+    basis = np.column_stack([np.sin(angle), np.cos(angle), np.ones(m.size)])
+    coef, *_ = np.linalg.lstsq(basis, errors[start:], rcond=None)
+    return math.hypot(coef[0], coef[1])
 
 
 def settled_word(errors, tolerance=0.1, hold=2000):
@@ -204,68 +253,71 @@ def main():
     parser.add_argument("--quick", action="store_true")
     args = parser.parse_args()
 
-    offsets, mean_e, std_e, lock_fail = detector_curve()
+    offsets, mean_e, std_e, lock_fail, levels = detector_curve(JITTER_SNR_DB)
     curve = Curve(offsets, mean_e, std_e, lock_fail)
-    centre = STEPS // 2
-    slope_slot = (mean_e[centre + 1] - mean_e[centre - 1]) / (2 / STEPS)  # per UI
-    kd_word = slope_slot * P / STEPS  # detector sum per code step
-    print(f"detector slope {slope_slot:.0f} per slot per UI, {kd_word:.0f} per word per step")
-    print(f"detector peak {curve.mean.max():.0f} at {offsets[np.argmax(curve.mean)]:+.3f} UI, "
-          f"word noise at lock {curve.std[centre]:.0f}")
-    print(f"slicer-error fraction at lock {lock_fail[centre]:.4f}, worst {lock_fail.max():.3f}, "
-          f"mean over the UI {lock_fail.mean():.3f}")
+    centre = len(offsets) // 2
+    step_ui = offsets[1] - offsets[0]
+    kd_step = -(mean_e[centre + 1] - mean_e[centre - 1]) / (2 * step_ui) / STEPS
+    spacing = int(levels[2] - levels[1])
+    trim = trim_for_spacing(spacing)
+    print(f"levels {list(levels)}, spacing {spacing}, trim {trim}")
+    print(f"detector slope {kd_step:.0f} per word per code step before the trim, "
+          f"word noise at the null {std_e[centre]:.0f}")
+    early = np.argmax(mean_e)
+    late = np.argmin(mean_e)
+    print(f"detector peaks {mean_e[early]:.0f} at {offsets[early]:+.3f} UI and "
+          f"{mean_e[late]:.0f} at {offsets[late]:+.3f} UI")
 
-    ok = True
-    print("\ncandidate shifts")
-    for kp in (1, 2, 3, 4):
-        for ki in range(kp + 5, kp + 10):
-            lin = linear_loop(kd_word, kp, ki)
-            print(f"  kp {kp} ki {ki:2d}: crossover {lin['crossover_hz']/1e6:5.2f} MHz PM {lin['phase_margin']:5.1f} "
-                  f"peaking {lin['peaking_db']:4.2f} dB resid 1MHz {tracking_residual(lin, 1e6, 0.5):.3f} "
-                  f"20MHz {tracking_residual(lin, 20e6, 0.1):.3f}")
-    print("\nsetting  kp  ki  gain/word  crossover  PM     -3dB BW   peaking  resid 1MHz  resid 20MHz")
-    for name, s in SETTINGS.items():
-        lin = linear_loop(kd_word, s["kp"], s["ki"])
-        r1 = tracking_residual(lin, 1e6, 0.5)
-        r20 = tracking_residual(lin, 20e6, 0.1)
-        print(f"{name:7s} {s['kp']:3d} {s['ki']:3d}  {lin['gp']:.4f}     {lin['crossover_hz']/1e6:5.2f} MHz "
-              f"{lin['phase_margin']:5.1f}  {lin['bw3_hz']/1e6:5.2f} MHz  {lin['peaking_db']:4.2f} dB "
-              f"  {r1:.3f} UIpp   {r20:.3f} UIpp")
+    print("\nsetting  trim kp ki lead  gains (prop, integral, direct)   crossover  PM    "
+          "peaking  |E| 0.3 / 1 / 4 / 20 MHz")
+    for name, setting in list(SETTINGS.items()) + [("earlier", {"kp": 2, "ki": 11, "lead": 0})]:
+        t = 0 if name == "earlier" else trim
+        gp, gi, gd = gains(kd_step, setting, t)
+        if name == "earlier":
+            gp, gi = kd_step / 4 / ONE, kd_step / 2048 / ONE
+        lin = linear_loop(gp, gi, gd)
+        figures = " / ".join(f"{error_at(lin, f):.3f}" for f in (0.3e6, 1e6, 4e6, 20e6))
+        print(f"{name:7s} {t:4d} {setting['kp']:2d} {setting['ki']:2d} {setting['lead']:4d}  "
+              f"{gp:.4f}, {gi:.5f}, {gd:.3f}      {lin['crossover_hz'] / 1e6:5.2f} MHz "
+              f"{lin['phase_margin']:5.1f}  {lin['peaking_db']:4.1f} dB  {figures}")
+
+    slow = SETTINGS["slow"]
+    print("\ngain spread of the slow setting")
+    for scale in (0.7, 1.0, 1.4):
+        gp, gi, gd = gains(kd_step * scale, slow, trim)
+        lin = linear_loop(gp, gi, gd)
+        print(f"  {scale:.1f} x gain: PM {lin['phase_margin']:5.1f}, |E| at 1 MHz "
+              f"{error_at(lin, 1e6):.3f}, at 20 MHz {error_at(lin, 20e6):.3f}")
 
     rng = np.random.default_rng(7)
-    words = 20000
-    print("\nplain PI loop from frequency 0 (fast setting)")
-    for ppm in (-200, 200):
-        for phase0 in (0.0, 0.25, -0.4):
-            err, _ = simulate(curve, ppm, phase0, words, rng, "pi")
-            s = settled_word(err)
-            print(f"  {ppm:+d} ppm phase {phase0:+.2f}: "
-                  f"{'settled at word ' + str(s) if s is not None else 'no lock in 20,000 words'}")
+    print("\nsinusoidal jitter in the time-domain loop (slow setting, 0 ppm)")
+    for freq_hz, amp in ((0.3e6, 0.5), (1e6, 0.5), (4e6, 0.1), (20e6, 0.1)):
+        n = 12000
+        m = np.arange(n)
+        jitter = amp / 2 * np.sin(2 * math.pi * freq_hz / WORD_RATE * m)
+        err, _ = simulate(curve, trim, n, rng, jitter=jitter)
+        tail = err[n // 3:]
+        print(f"  {freq_hz / 1e6:4.1f} MHz {amp} UI pp: tracking error "
+              f"{tracking_error(err, freq_hz, n // 3) / (amp / 2):.3f} of the jitter, "
+              f"{tail.max() - tail.min():.3f} UI pp")
 
-    print("\nfrequency search, then PI (fast setting)")
+    ok = True
+    curve = Curve(*detector_curve(ACQUIRE_SNR_DB)[:4])
+    print(f"\nfrequency search at {ACQUIRE_SNR_DB:.0f} dB SNR, then the slow setting with the "
+          "integral path")
     phases = np.linspace(-0.5, 0.5, 4 if args.quick else 8, endpoint=False)
     worst = 0
     for ppm in (-200, -100, 100, 200):
         for phase0 in phases:
-            err, lock = simulate(curve, ppm, phase0, words, rng, "search")
+            err, lock = simulate(curve, trim, 20000, rng, ppm=ppm, phase0=phase0, search=True)
             s = settled_word(err)
             if s is None or lock is None:
                 ok = False
-                print(f"  {ppm:+d} ppm phase {phase0:+.3f}: FAILED (lock word {lock})")
+                print(f"  {ppm:+d} ppm phase {phase0:+.3f}: FAILED (search passed at {lock})")
             else:
                 worst = max(worst, s)
-    print(f"  worst settling word over ppm in (-200, -100, 100, 200) and {len(phases)} phases: {worst}"
-          f" (limit 20,000)")
-
-    print("\nsinusoidal jitter in the time-domain loop (slow setting, locked, 0 ppm)")
-    for freq_hz, amp in ((1e6, 0.5), (20e6, 0.1)):
-        n = 40000
-        m = np.arange(n)
-        jitter = amp / 2 * np.sin(2 * math.pi * freq_hz / WORD_RATE * m)
-        err, _ = simulate(curve, 0, 0.0, n, rng, "pi", jitter=jitter, kp_kind="slow")
-        tail = err[n // 2:]
-        print(f"  {freq_hz/1e6:4.0f} MHz {amp} UIpp: residual {tail.max() - tail.min():.3f} UIpp, "
-              f"rms {tail.std():.4f} UI")
+    print(f"  worst settling word over ppm in (-200, -100, 100, 200) and {len(phases)} phases: "
+          f"{worst} (limit 20,000)")
     return 0 if ok else 1
 
 
