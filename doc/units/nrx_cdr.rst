@@ -202,7 +202,8 @@ Precedence for the frequency accumulator at edge 10, highest first:
 #. datapath reset asserted: hold
 #. ``freq_write``: load ``clamp(freq_value, -FREQ_MAX, +FREQ_MAX)``, with
    ``freq_value`` taken as 24 bits signed
-#. search mode: the grid value described below
+#. search mode: the grid value on an edge that loads a grid point (described
+   below), and otherwise f holds
 #. otherwise f' as above (the integral term is 0 when it is gated)
 
 A frequency write does not change θ on that edge beyond the normal add, which
@@ -229,7 +230,9 @@ error ``|y(k) - r(k)|`` is greater than ``lock_error``, or P for a word that
 is not valid. The failure counter is 24 bits and saturates. On the last edge
 of the dwell, if the count is at most ``lock_limit``, the grid point passes
 and ``search_locked`` is set, and the frequency then holds until ``search`` is
-cleared. Otherwise the next grid point loads and a new dwell starts. Clearing
+cleared. Otherwise the next grid point loads and a new dwell starts. Between
+the edges that load a grid point f holds, so a frequency write during a dwell
+stays until the next grid point loads, and after a lock f holds. Clearing
 ``search`` clears ``search_locked`` and the search state, and the frequency
 keeps its value, so the sequencer clears ``search`` and sets ``integral_en``
 after a lock. The search does not end by itself, and the sequencer bounds it
@@ -242,10 +245,15 @@ Datapath reset and reset
 ------------------------
 
 ``rst_ni`` clears θ, f, h, the code, the wrap event, the search state and
-every valid bit. While ``dp_rst_ni`` is low the pipeline valid bits, the
-previous-word valid bit and decision, the wrap event and the search state are
-cleared, and θ, f, h and the code hold, so the code does not step and no wrap
-is flagged. After ``dp_rst_ni`` rises the first
+every valid bit. The datapath reset register changes after an edge R, so
+``dp_rst_ni`` falls between R and R + 1. The pipeline valid bits, the
+previous-word valid bit and decision and ``low_density`` are reset
+asynchronously by ``dp_rst_ni`` and read 0 from that moment, so edge R + 1
+already samples them as 0. The wrap event and the search state clear at
+every edge with ``dp_rst_ni`` low, the first being R + 1. θ, f, h and the
+code hold, so the code does not step and no wrap is flagged. All of these
+stay cleared until valid words reach the stage again. After ``dp_rst_ni``
+rises the first
 words are not valid, so the accumulator adds the frequency alone, and the
 direct term is 0, until valid words reach edge 9. The y, reference and sum
 registers are not reset.
