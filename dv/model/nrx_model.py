@@ -475,6 +475,7 @@ class Fields:
     def __init__(self, cfg, words, layout):
         self.words = words
         self.layout = layout  # (block.NAME, FIELD) -> (low bit, width)
+        self.found = {}
         bank = np.zeros(cfg.taps, dtype=np.int64)
         bank[cfg.pre_taps] = 1 << COEF_FRAC
         self.offset = np.zeros(cfg.sub_adcs, dtype=np.int64)
@@ -529,12 +530,17 @@ class Fields:
     def seq_timeouts(self):
         return tuple(self.words[("seq.TIMEOUT", i)] for i in range(SEQ_STEPS))
 
-    def field(self, key, name, default):
-        """A field by name, or default while the register map does not hold it."""
-        layout = self.layout.get((key, name))
-        if layout is None:
+    def field(self, block, name, default):
+        """A field of a block by name, or default while the register map does not hold it."""
+        if (block, name) not in self.found:
+            self.found[(block, name)] = next(
+                ((key, low, width) for (key, field_name), (low, width) in self.layout.items()
+                 if field_name == name and key.startswith(block + ".") and (key, 0) in self.words),
+                None)
+        place = self.found[(block, name)]
+        if place is None:
             return default
-        low, width = layout
+        key, low, width = place
         return self.words[(key, 0)] >> low & ((1 << width) - 1)
 
 
@@ -1190,7 +1196,7 @@ class Lane:
 
         # edges 3 to 5: calibration loops, after the correction of this edge
         self.adc.edge(self.x_line[0], self.x_line[1], f,
-                      gain_target=f.field("adc_if.CTRL", "GAIN_TARGET", 64), hold=hold)
+                      gain_target=f.field("adc_if", "GAIN_TARGET", 64), hold=hold)
 
         # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]
