@@ -272,6 +272,57 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None, fixed_point
     return design
 
 
+# SIGN-SIGN ADAPTATION
+@dataclass
+class Adapted:
+    taps: np.ndarray    # 1.0 = main cursor
+    levels: np.ndarray
+    a: float
+
+
+def adapt_sign_sign(x, start, pre_taps, par, steps, words, groups=(True, True, True)):
+    """Floating-point form of the adaptation engine on a sample stream.
+
+    Word n takes slot n mod par and group n mod 3 (FFE, target, levels), and
+    its FFE, DFE and update use the values of the word before it, so the
+    engine's pipeline and bank bursts are left out. steps are the moves of a
+    tap (main cursor 1.0), of a and of a level per update. The main cursor and
+    the first pre-cursor tap are held.
+    """
+    x = np.asarray(x, dtype=float)
+    taps = np.array(start.taps, dtype=float)
+    levels = np.array(start.levels, dtype=float)
+    a = float(start.a)
+    count = taps.size
+    post = count - pre_taps - 1
+    held = (pre_taps, pre_taps - 1)
+    padded = np.concatenate([np.zeros(post), x, np.zeros(pre_taps)])
+    last = 0
+    for n in range(words):
+        begin = n * par
+        segment = padded[begin:begin + par + count - 1]
+        y = np.convolve(segment, taps)[count - 1:count - 1 + par]
+        decisions = dfe(y, levels, a, last)
+        k = n % par
+        group = n % 3
+        d1 = int(decisions[k])
+        d0 = int(decisions[k - 1]) if k else last
+        last = int(decisions[-1])
+        if not groups[group]:
+            continue
+        error = np.sign(y[k] - (levels[d1] + a * levels[d0]))
+        if group == 0:
+            signs = np.sign(segment[k + count - 1 - np.arange(count)])
+            for tap in range(count):
+                if tap not in held:
+                    taps[tap] -= steps[0] * error * signs[tap]
+        elif group == 1:
+            a += steps[1] * error * np.sign(levels[d0])
+        else:
+            levels[d1] += steps[2] * error
+    return Adapted(taps=taps, levels=levels, a=a)
+
+
 # LANE
 def equalize_and_detect(x, design, pre_taps, detector="mlse", sub_block=16, metric="abs"):
     """Float lane on a sample stream: FFE, then slicer, DFE or MLSE to the 1+aD target."""

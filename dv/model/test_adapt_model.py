@@ -6,6 +6,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import adapt_model as ad  # noqa: E402
+import float_model  # noqa: E402
 import mlse_serial  # noqa: E402
 import nrx_model as m  # noqa: E402
 
@@ -436,7 +437,8 @@ class LaneRun:
         self.noise = noise
         self.symbols = []
         self.history = np.zeros(len(pulse) - 1)
-        self.decided = []  # (edge, decisions) of every valid tentative word
+        self.decided = []  # decisions of every valid tentative word
+        self.samples = []  # ADC words from the first valid one
         self.edge_count = 0
         zeros = np.zeros(self.cfg.par, np.int64)
         self.lane.step(m.Inputs(0, 0, zeros))
@@ -454,7 +456,9 @@ class LaneRun:
         return np.clip(np.floor(noisy + 0.5), -128, 127).astype(np.int64)
 
     def step(self, apb=None):
-        out = self.lane.step(m.Inputs(1, 1, self.word(), apb or m.Apb()))
+        word = self.word()
+        self.samples.append(word)
+        out = self.lane.step(m.Inputs(1, 1, word, apb or m.Apb()))
         self.edge_count += 1
         dec = self.lane.dec_line[0]
         if dec.valid:
@@ -603,6 +607,47 @@ def test_unfreeze_steps_no_value():
     assert {kind for kind, _, _ in writes} == {"tap", "level", "target"}
     for kind, value, software in writes[:6]:
         assert abs(value - software) <= 1, (kind, value, software)
+
+
+def residual_isi(pulse, taps, pre, a):
+    """The channel through the taps, less the 1+aD target, from the main cursor on."""
+    response = np.convolve(pulse, taps)[pre:]
+    response[0] -= 1.0
+    response[1] -= a
+    return response
+
+
+def test_lane_engine_follows_the_float_engine():
+    # The fixed-point engine in the lane and the floating-point engine of the
+    # accuracy model, on the same ADC words from the same start, with the same
+    # step sizes, must settle to the same equalized channel and levels. The
+    # target and the first post-cursor tap trade along one valley of the error,
+    # so the channel left over after the 1+aD target is compared, not the taps.
+    pulse = [1.0, 0.45, 0.35]
+    for name in ("NRX_CFG_LR_P8", "NRX_CFG_LL_P8"):
+        cfg = m.CONFIGS[name]
+        run = LaneRun(name, pulse, 20.0, 21)
+        run.access(0x804, 0x1801)
+        run.access(0x404, 8)
+        for index, value in enumerate([-70, -25, 25, 70]):
+            run.access(0x500 + 4 * index, value & 0xFF)
+        run.access(0x510, 40)
+        run.run(20)
+        first = len(run.samples)
+        run.access(0x400, 1 << 8 | 1 << 12 | 2 << 16)  # steps of 1/2, 1/2 and 1/4 LSB
+        run.run(6000)
+        x = np.concatenate(run.samples[first:]).astype(float)
+        start = float_model.Adapted(taps=np.eye(cfg.taps)[cfg.pre_taps],
+                                    levels=np.array([-70.0, -25, 25, 70]), a=40 / 128)
+        reference = float_model.adapt_sign_sign(x, start, cfg.pre_taps, cfg.par,
+                                                (0.5 / 256, 0.5 / 128, 0.25), len(run.samples) - first)
+        lane = run.lane
+        taps = np.array(lane.fields.active) / 256.0
+        got = residual_isi(pulse, taps, cfg.pre_taps, lane.fields.target / 128.0)
+        want = residual_isi(pulse, reference.taps, cfg.pre_taps, reference.a)
+        assert np.abs(got - want).max() < 0.05, (name, got, want)
+        assert np.abs(np.array(lane.fields.level) - reference.levels).max() <= 3, (name, lane.fields.level)
+        assert abs(got[1]) < 0.03, (name, got)  # the target takes the first post-cursor
 
 
 # TARGET RANGE

@@ -111,6 +111,39 @@ def test_target_above_one_at_high_snr():
     assert clipped_residual > 1.5 * measured
 
 
+def isi_stream(pulse, scale, sigma, count, seed):
+    rng = np.random.default_rng(seed)
+    symbols = rng.integers(0, 4, count)
+    x = np.convolve(fm.SYMBOL_VALUES[symbols], np.asarray(pulse) * scale)[:count]
+    return symbols, x + rng.normal(0, sigma, count)
+
+
+def target_residual(x, symbols, taps, levels, a, pre, skip=1000):
+    y = fm.ffe(x, taps, pre)
+    levels = np.asarray(levels)
+    error = y - (levels[symbols] + a * levels[np.concatenate([[0], symbols[:-1]])])
+    return float(np.mean(error[skip:-skip] ** 2))
+
+
+def test_sign_sign_adaptation_reaches_the_mmse_design():
+    # The engine's sign-sign loop, in floating point, settles at the MMSE taps for
+    # the target it reaches. The target and the first post-cursor tap share one
+    # direction of the error surface, so the taps are compared at that target.
+    pulse, scale, sigma, par = [1.0, 0.45, 0.35], 20.0, 1.0, 8
+    symbols, x = isi_stream(pulse, scale, sigma, 6000 * par, 3)
+    for taps, pre in ((6, 1), (4, 1)):
+        start = fm.Adapted(taps=np.eye(taps)[pre], levels=np.array([-70.0, -25, 25, 70]), a=40 / 128)
+        adapted = fm.adapt_sign_sign(x, start, pre, par, (0.5 / 256, 0.5 / 128, 0.25), 6000)
+        design = fm.design_taps(pulse, 0, taps, pre, scale, sigma, a=adapted.a, fixed_point=True)
+        assert adapted.taps[pre] == 1.0 and adapted.taps[pre - 1] == 0.0
+        assert np.abs(adapted.taps - design.taps).max() < 0.05, (adapted.taps, design.taps)
+        assert np.abs(adapted.levels - design.levels).max() < 1.5, (adapted.levels, design.levels)
+        measured = target_residual(x, symbols, adapted.taps, adapted.levels, adapted.a, pre)
+        best = target_residual(x, symbols, design.taps, design.levels, design.a, pre)
+        print(f"{taps} taps: residual {measured:.2f} adapted, {best:.2f} MMSE at a = {adapted.a:.3f}")
+        assert measured < 1.15 * best
+
+
 def test_block_mlse_equals_full_viterbi_on_clean_input():
     rng = np.random.default_rng(13)
     levels, a = fm.SYMBOL_VALUES * 30, 0.5
