@@ -121,10 +121,6 @@ def write_header(spec, configs):
     for block in spec["blocks"]:
         out.append(f"/* {block['name']}: {block['description']} */")
         out.append(f"#define {c_name(block['name'], 'BASE')} 0x{block['base']:03X}u")
-        if block.get("reserved"):
-            out.append(f"#define {c_name(block['name'], 'RESERVED')} 1")
-            out.append("")
-            continue
         if "build" in block:
             out.append(f"#define {c_name(block['name'], 'BUILD')} \"{block['build']}\"")
         for reg in block["registers"]:
@@ -201,13 +197,11 @@ def write_tables(spec, configs):
     out.append("")
     rows = []
     for block in spec["blocks"]:
-        note = "reserved" if block.get("reserved") else block.get("build", "both").upper() if "build" in block else "both builds"
+        note = block["build"].upper() if "build" in block else "both builds"
         rows.append([f"0x{block['base']:03X}", f"``{block['name']}``", note, block["description"]])
     out += table(["Base", "Block", "Present", "Contents"], rows, [10, 12, 14, 64])
     out.append("")
     for block in spec["blocks"]:
-        if block.get("reserved"):
-            continue
         title = f"Block {block['name']} (0x{block['base']:03X})"
         out += [title, "~" * len(title), "", block["description"]]
         if "build" in block:
@@ -246,8 +240,6 @@ def write_map(spec):
            "                                         ref nrx_reg_entry_t map[$]);",
            "  nrx_reg_entry_t entry;"]
     for block in spec["blocks"]:
-        if block.get("reserved"):
-            continue
         build_cond = "1"
         if block.get("build") == "lr":
             build_cond = "(cfg.build == nrx_pkg::NRX_BUILD_LR)"
