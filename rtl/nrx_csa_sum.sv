@@ -27,7 +27,6 @@ module nrx_csa_sum #(
 
   typedef logic signed [MultipleW-1:0] multiple_t;
   typedef logic [SumW-1:0] row_t;
-  typedef row_t [WorkRows-1:0] work_rows_t;
 
   // CONSTANT ROW
   // A digit row holds its multiple with the sign bit inverted, which is the
@@ -64,8 +63,8 @@ module nrx_csa_sum #(
   // Digit i of a term chooses 0, 1 or 2 times the multiplicand at place 2i.
   // A negative choice is written as the inverted multiple, and its +1 goes to
   // bit 2i of the term's negation row.
-  logic       [Terms-1:0][Digits-1:0][2:0] digit;
-  work_rows_t                              rows;
+  logic [Terms-1:0][Digits-1:0][2:0] digit;
+  row_t                              rows  [WorkRows];
 
   if (DigitInput) begin : g_given
     assign digit = digit_i;
@@ -86,7 +85,7 @@ module nrx_csa_sum #(
     multiple_t multiple;
     logic      negative;
 
-    rows = '0;
+    for (int r = 0; r < WorkRows; r++) rows[r] = '0;
     for (int t = 0; t < Terms; t++) begin
       if (MultiplicandSigned) single = multiple_t'($signed(multiplicand_i[t]));
       else single = multiple_t'($unsigned(multiplicand_i[t]));
@@ -111,15 +110,18 @@ module nrx_csa_sum #(
   // WALLACE REDUCTION
   // Full adders take the rows three at a time until a sum and a carry row
   // are left.
-  row_t [CompressLevels:0][WorkRows-1:0] level_rows;
+  row_t level_rows[CompressLevels+1][WorkRows];
 
   always_comb begin
     int unsigned count;
     int unsigned next_count;
 
-    level_rows    = '0;
-    level_rows[0] = rows;
-    count         = Rows;
+    for (int level = 0; level <= CompressLevels; level++) begin
+      for (int r = 0; r < WorkRows; r++) begin
+        level_rows[level][r] = (level == 0) ? rows[r] : '0;
+      end
+    end
+    count = Rows;
     for (int level = 0; level < CompressLevels; level++) begin
       next_count = 0;
       for (int t = 0; t < WorkRows / 3; t++) begin
