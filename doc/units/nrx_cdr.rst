@@ -212,8 +212,8 @@ uses the old f.
 Frequency search
 ----------------
 
-Plain proportional-integral pull-in from frequency 0 fails at -200 ppm in the
-loop model (see Loop design), so the unit has a frequency search that a
+The proportional path cannot follow 200 ppm (see Loop design, Acquisition),
+so the unit has a frequency search that a
 sequencer or software drives with the ``search`` field. While ``search`` is
 set the integral term is 0, the proportional path runs, and the frequency
 accumulator steps through a grid centred on 0:
@@ -523,22 +523,23 @@ the error peaking near the crossover: jitter near 4 MHz is tracked with an
 error about twice its amplitude. The figures of the model and of the lane are
 in the jitter tracking table under Verification.
 
-Pull-in. We started the model with the frequency accumulator at 0, the fast
-setting and the integral path on, at plus and minus 200 ppm (1.64 steps a
-word, 0.0256 UI a word). The proportional path alone corrects at most 0.68
-steps a word, less than the drift. At +200 ppm the integral path pulled the
-loop in at about word 3,000 from each of three start phases. At -200 ppm it
-did not lock within 20,000 words from any of the three. We expect the
-asymmetric detector curve to be the cause, but have not analysed it further.
-Plain pull-in therefore does not meet the acquisition
-target, and acquisition uses the frequency search.
+Acquisition. The proportional path corrects at most half a step a word and
+the drift at 200 ppm is 1.64 steps a word, so acquisition uses the frequency
+search, with the fast setting and the integral path off until a grid point
+passes and the slow setting with the integral path after it. On the
+acquisition channel (30 dB SNR) with the search at its reset values (50 ppm
+grid, 384-word dwell, limit 1,536) and the lock error at a quarter of the
+level spacing, the model settled (error within 0.1 UI for the last 2,000 of
+20,000 words) from 8 start phases at each of -200, -100, +100 and +200 ppm,
+the latest at word 3,092, against the target of 20,000. The search visits at
+most 13 grid points, so a full pass takes 4,992 words.
 
-With the search (50 ppm grid, 384-word dwell, lock error 24, limit 1,536) and
-the integral path turned on at the first passing grid point, the model
-settled (error within 0.1 UI for the last 2,000 of 20,000 words) from 8 start
-phases at each of -200, -100, +100 and +200 ppm, the latest at word 2,721,
-against the target of 20,000. The search visits at most 13 grid points, so a
-full pass takes 4,992 words.
+Loop delay. The 9 edges are edge 1 to edge 7 for the ADC interface, the FFE
+and the DFE, and edges 8 to 10 here. The products need the decisions of edge
+7, and edges 9 and 10 each hold about 2.35 ns of the 2.41 ns period (the final
+sum with the shifts, and the accumulators), so no edge could be saved without
+a new detector. The direct term gives the loop about what two words less
+delay would give at 1 MHz.
 
 Timing
 ------
@@ -592,24 +593,77 @@ Verification
      - ``make test TESTS=cdr_unit_full_width``
      - every edge matches the reference
    * - step limit, frequency range, wrap events, datapath-reset hold at P = 4
-     - ``make formal`` (``cdr_step``)
+     - ``make formal-cdr_step``
      - proved by k-induction at depth 4, and each wrap direction and a step of
        4 each way reached in the cover task
+   * - jitter tracking in both builds
+     - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``
+     - see the table below
    * - loop design figures in this page
      - ``python3 dv/units/cdr/loop_design.py``, run by hand and not by a make
        target
      - as given in Loop design
 
-The testbench drives random words, register fields, frequency writes and
-datapath resets, then runs 3,000 words of one level under a frequency at the
-limit in each direction, a manual slew toward random codes, the frequency
-search on noisy and then clean words, and a latency step. Its reference is
-written from this page, one word at a time. It also checks the step limit and
-the wrap rule from the code alone, and it requires wraps in both directions,
-the frequency at both limits, wraps in the one-level section, manual steps and
-a search lock. The latency step changed the code 9 edges after the ADC input
-edge of the word, which with D = 3 is 12 words against the limit of 12.
+The testbench drives random words, register fields (the trim and the leads
+among them), manual mode, frequency writes and datapath resets, then runs
+3,000 words of one level under a frequency at the limit in each direction, a
+manual slew toward random codes, the frequency search on noisy and then clean
+words, and a latency step. Its reference is written from this page, one word
+at a time. It also checks the step limit and the wrap rule from the code
+alone, and it requires wraps in both directions, the frequency at both
+limits, wraps in the one-level section, manual steps, a manual edge that
+moves a held direct term into the phase, and a search lock. The latency step
+changed the code 9 edges after the ADC input edge of the word, which with
+D = 3 is 12 words against the limit of 12.
 
 The proof harness ties the port reset low in the first cycle only and leaves
 every other input free, including the datapath reset and every register
-field. The same properties are concurrent assertions in the unit.
+field. The same properties are concurrent assertions in the unit, with one
+more that the code equals bits 21:16 of θ + h.
+
+Jitter tracking
+~~~~~~~~~~~~~~~
+
+The jitter runs track the 12 dB channel from word 0 with the gains of the
+level-spacing rule (trim 14, kp 2, ki 7, lead 2) and switch the jitter on at
+word 5,000. The tracking error is the component at the jitter frequency of
+each word's offset from its eye centre, over whole periods from 300 words
+after the jitter starts, divided by the jitter amplitude. The BER ratio
+compares the bit errors of the 8,760 words with jitter with those of the
+4,000 words before it, at 18.5 dB SNR (low-latency) and 17.5 dB (long-reach),
+so the jitter-free run has 233 and 632 bit errors. The requirement (ratio at
+most 2) applies at 1 MHz and 20 MHz. The 0.3 MHz and 4 MHz runs check the
+tracking error against a bound from the loop model and report the ratio.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jitter
+     - Model
+     - Low-latency: error, residual, BER ratio
+     - Long-reach: error, residual, BER ratio
+   * - 0.5 UI pp at 0.3 MHz
+     - 0.010
+     - 0.012, 0.053 UI pp, 1.05
+     - 0.011, 0.054 UI pp, 0.98
+   * - 0.5 UI pp at 1 MHz
+     - 0.152
+     - 0.148, 0.117 UI pp, 1.33
+     - 0.153, 0.124 UI pp, 1.16
+   * - 0.1 UI pp at 4 MHz
+     - 2.44
+     - 2.41, 0.276 UI pp, 9.49
+     - 2.33, 0.266 UI pp, 4.90
+   * - 0.1 UI pp at 20 MHz
+     - 0.97
+     - 1.005, 0.131 UI pp, 1.86
+     - 1.005, 0.131 UI pp, 1.51
+
+Both targets are met in both builds. The low-latency ratio at 20 MHz (1.86)
+leaves little margin. Jitter near the crossover is amplified, so 0.1 UI pp at
+4 MHz raises the BER five to ten times. The requirements name no amplitude
+there, but a jitter-tolerance mask that falls as 1/f from the 1 MHz point
+would ask for about 0.125 UI pp at 4 MHz, which this loop does not track
+within a ratio of 2. A setting with less peaking (ki = kp + 6, lead 3: 59
+degrees, error 1.07 at 4 MHz in the linear model) gives 0.26 at 1 MHz instead
+of 0.15 and is expected to miss the 1 MHz target.
