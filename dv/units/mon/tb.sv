@@ -7,6 +7,8 @@ module tb;
 
 `ifdef MON_TB_P128
   localparam nrx_cfg_t Cfg = NRX_CFG_LR;
+`elsif MON_TB_P4
+  localparam nrx_cfg_t Cfg = NRX_CFG_LL_P4;
 `else
   localparam nrx_cfg_t Cfg = NRX_CFG_LL_P8;
 `endif
@@ -801,7 +803,7 @@ module tb;
 
     // A word of many errors drops lock, and lock returns
     flips = {};
-    for (int j = 0; j < Bits; j += 2) flips.push_back(j);
+    for (int j = 0; j < Bits; j++) flips.push_back(j);
     flip_bits = flips;
     cycle(1);
     repeat (4) cycle(1);
