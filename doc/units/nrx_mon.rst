@@ -661,8 +661,8 @@ word.
 Verification and synthesis
 --------------------------
 
-The unit testbench (``dv/units/mon``) drives the monitor at P = 8 and at
-P = 128 and compares every status output after every edge with a cycle model
+The unit testbench (``dv/units/mon``) drives the monitor at P = 4, 8 and
+128 and compares every status output after every edge with a cycle model
 that the testbench builds from this page: a serial PRBS recurrence for the
 checker, an array of bins for the histograms, and plain sums for the SNR and
 eye figures. Known cases are also checked by construction, such as the exact
@@ -681,7 +681,7 @@ the same macro word, on one edge.
        a slip is counted and relocks, random errors, slips and polynomial
        changes
      - ``make test TESTS='mon_prbs*'``
-     - pass at P = 8 and 128
+     - pass at P = 4, 8 and 128
    * - every bin read under traffic against the model, skipped samples
        included, a clear, and a bin loaded near its maximum saturating
      - ``make test TESTS='mon_hist*'``
@@ -704,7 +704,7 @@ the same macro word, on one edge.
      - pass
    * - everything at random, from a random start state once
      - ``make test TESTS='mon_random*'``
-     - pass at P = 8 and 128
+     - pass at P = 4, 8 and 128
    * - RAM wrapper forwarding, in the macro and in flops
      - ``make test TESTS='ram_unit'``
      - pass
