@@ -7,9 +7,9 @@ import numpy as np
 import nrx_model as m
 
 
-def words_per_second(config, words=40, repeats=10):
-    # The best of several short runs, so that other jobs on the machine count
-    # for less than they would over one long run.
+def words_per_second(config, words=40, repeats=30):
+    # The best of several short runs in process time, so that other jobs on
+    # the machine count for less than they would over one long run.
     lane = m.Lane(config)
     par = lane.cfg.par
     rng = np.random.default_rng(9)
@@ -18,10 +18,10 @@ def words_per_second(config, words=40, repeats=10):
         lane.step(m.Inputs(1, 0, np.zeros(par)))
     best = 0.0
     for _ in range(repeats):
-        begin = time.perf_counter()
+        begin = time.process_time()
         for word in stimulus:
             lane.step(m.Inputs(1, 1, word))
-        best = max(best, words / (time.perf_counter() - begin))
+        best = max(best, words / (time.process_time() - begin))
     return best
 
 
