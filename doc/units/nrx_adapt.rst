@@ -473,10 +473,13 @@ every cycle in every run. The tests run at ``NRX_CFG_LR_P8``,
      - the engine in a closed loop with ``nrx_ffe``, ``nrx_levels`` and
        ``nrx_dfe_la`` on PAM4 through an ISI channel made in the testbench
        (1, 0.45, 0.2, 0.1 at 22 LSB, or 1, 0.45, 0.1 at 26 LSB for the
-       two-post-tap size, with 1 LSB of white noise). The lane first runs
-       frozen at the reset coefficients and must show symbol errors there.
-       Every group then adapts from the reset values, and the last 5,000
-       words must have no symbol error and an error rms below 3 LSB.
+       two-post-tap size, with 1 LSB of white noise). The ``_loss`` lines
+       take instead the symbol-spaced pulse of the lane's channel model at
+       12, 22 and 30 dB, typed into the testbench, with the first pre-cursor
+       tap programmed as software would. The lane first runs frozen at the
+       reset coefficients and must show symbol errors there. Every group then
+       adapts from the reset values at once, and the last 5,000 words must
+       have no symbol error and an error rms below 3 LSB.
    * - ``adapt_unit_directed*``
      - the closed loop with an emulated register block: a write refused on
        each group while it runs, a strobe that reaches the FFE while it is
@@ -491,6 +494,18 @@ The proof ``ffe_no_mix_adapt`` (``make formal-ffe_no_mix``) runs the FFE
 no-mix checker with this engine as the adaptation writer at
 ``NRX_CFG_LL_P8``, as the FFE notes describe. Both its tasks pass (bounded
 to depth 12, k-induction at depth 6).
+
+Known limits
+------------
+
+The engine is decision directed from the first word. At 22 and 30 dB the
+unequalized eye is closed, and a start from the reset bank and levels does
+not converge: the levels collapse toward a three-level eye and the symbol
+error rate stays above one half (``adapt_unit_converge_loss22`` and
+``_loss30``, marked as known failures with their figures). The 12 dB pulse
+and the short channels converge from the reset values. A lane on a long
+channel must start from programmed taps and levels near the optimum, or
+from a start-up step that the engine does not have.
 
 Synthesis
 ---------

@@ -690,13 +690,103 @@ module tb;
   endtask
 
   // CLOSED LOOP
-  // PAM4 through a short ISI channel with white noise, made here.
-  // The low-latency proof size has two post-cursor taps, so its channel is shorter.
-  real channel[4] = (Post >= 3) ? '{1.0, 0.45, 0.2, 0.1} : '{1.0, 0.45, 0.1, 0.0};
-  real amplitude = (Post >= 3) ? 22.0 : 26.0;
+  // PAM4 through an ISI channel with white noise, made here. channel[lead] is
+  // the cursor and the taps before it are pre-cursors. The default channel is
+  // short, and the low-latency proof size, with two post-cursor taps, gets a
+  // shorter one. +channel=12, 22 or 30 takes the symbol-spaced pulse of the
+  // lane's channel model at that loss instead, normalized to its cursor.
+  localparam int ChannelTaps = 16;
+  real channel[ChannelTaps];
+  int lead;
+  real amplitude;
   real noise_sigma = 1.0;
+  int line[ChannelTaps];  // last symbols on the line, newest first
+
+  task automatic pick_channel();
+    int loss;
+    real short_channel[4];
+    real loss12[ChannelTaps] = '{
+        0.1,
+        1.0,
+        0.371,
+        0.153,
+        0.084,
+        0.053,
+        0.037,
+        0.028,
+        0.022,
+        0.017,
+        0.014,
+        0.012,
+        0.01,
+        0.009,
+        0.0,
+        0.0
+    };
+    real loss22[ChannelTaps] = '{
+        0.278,
+        1.0,
+        0.647,
+        0.365,
+        0.228,
+        0.155,
+        0.112,
+        0.086,
+        0.068,
+        0.055,
+        0.046,
+        0.039,
+        0.033,
+        0.029,
+        0.0,
+        0.0
+    };
+    real loss30[ChannelTaps] = '{
+        0.009,
+        0.486,
+        1.0,
+        0.776,
+        0.522,
+        0.361,
+        0.261,
+        0.197,
+        0.154,
+        0.124,
+        0.102,
+        0.086,
+        0.074,
+        0.064,
+        0.056,
+        0.0
+    };
+    for (int j = 0; j < ChannelTaps; j++) channel[j] = 0.0;
+    if (!$value$plusargs("channel=%d", loss)) loss = 0;
+    case (loss)
+      12: begin
+        channel = loss12;
+        lead = 1;
+        amplitude = 20.0;
+      end
+      22: begin
+        channel = loss22;
+        lead = 1;
+        amplitude = 13.0;
+      end
+      30: begin
+        channel = loss30;
+        lead = 2;
+        amplitude = 9.0;
+      end
+      default: begin
+        short_channel = (Post >= 3) ? '{1.0, 0.45, 0.2, 0.1} : '{1.0, 0.45, 0.1, 0.0};
+        for (int j = 0; j < 4; j++) channel[j] = short_channel[j];
+        lead = 0;
+        amplitude = (Post >= 3) ? 22.0 : 26.0;
+      end
+    endcase
+  endtask
+
   int sent[$];  // symbols of every valid word driven, in order
-  int line[4];  // last symbols on the line, newest first
   int symbol_errors;
   int symbols_compared;
   bit count_errors;
@@ -718,16 +808,17 @@ module tb;
       real value;
       int  level;
       level = $urandom_range(3);
-      for (int j = 3; j > 0; j--) line[j] = line[j-1];
+      for (int j = ChannelTaps - 1; j > 0; j--) line[j] = line[j-1];
       line[0] = 2 * level - 3;
       value   = 0.0;
-      for (int j = 0; j < 4; j++) value += amplitude * channel[j] * real'(line[j]);
+      for (int j = 0; j < ChannelTaps; j++) value += amplitude * channel[j] * real'(line[j]);
       value += noise_sigma * gaussian();
       value = (value < 0.0) ? -$floor(-value + 0.5) : $floor(value + 0.5);
       if (value > 127.0) value = 127.0;
       if (value < -128.0) value = -128.0;
       x_word.sample[k] = NRX_X_W'(int'(value));
-      if (dp_rst_n) sent.push_back(level);
+      // the sample carries the symbol sent lead slots earlier at its cursor
+      if (dp_rst_n) sent.push_back((line[lead] + 3) / 2);
     end
     low_density = 1'b0;
   endtask
@@ -892,6 +983,7 @@ module tb;
   // channel with symbol errors, and then adapts every group from them.
   task automatic run_converge(int words, int settle_words);
     int  frozen_errors;
+    int  first_pre;
     real rms;
 
     count_errors = 1'b1;
@@ -906,27 +998,18 @@ module tb;
     symbols_compared = 0;
     error_power = 0.0;
 
+    // The first pre-cursor tap is held, so a channel with a large one gets it
+    // programmed, as software would.
+    if ($value$plusargs("first_pre=%d", first_pre)) begin
+      void'(apb_write_tap(Pre - 1, first_pre));
+      wait_cycles(1, 1'b0);
+      apb_swap();
+      wait_cycles(4, 1'b0);
+    end
+
     ctrl.step = {4'd4, 4'd4, 4'd4};
     ctrl.bank_interval = 16'd32;
     ctrl.freeze = '0;
-    if ($test$plusargs("trace")) begin
-      for (int w = 0; w < words; w += 1000) begin
-        count_errors = 1'b1;
-        symbol_errors = 0;
-        symbols_compared = 0;
-        error_power = 0.0;
-        wait_cycles(1000, 1'b0);
-        $display("trace %0d: ser %0d rms %0.2f a %0d levels %0d %0d %0d %0d taps %0d %0d %0d %0d",
-                 w, symbol_errors, $sqrt(error_power / real'(symbols_compared)), signed_field(
-                 32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W),
-                 signed_field(32'(stat.level[1]), NRX_LVL_W), signed_field(
-                 32'(stat.level[2]), NRX_LVL_W), signed_field(32'(stat.level[3]), NRX_LVL_W),
-                 signed_field(32'(stat.tap[2]), NRX_COEF_W), signed_field(
-                 32'(stat.tap[3]), NRX_COEF_W), signed_field(32'(stat.tap[4]), NRX_COEF_W),
-                 signed_field(32'(stat.tap[5]), NRX_COEF_W));
-      end
-      count_errors = 1'b0;
-    end
     wait_cycles(words * 3 / 4, 1'b0);
     ctrl.step = {4'd6, 4'd7, 4'd7};
     wait_cycles(words / 4 - settle_words, 1'b0);
@@ -946,7 +1029,7 @@ module tb;
              symbol_errors, symbols_compared, rms);
     if (symbols_compared < settle_words * P / 2) fail("too few symbols compared");
     if (symbol_errors != 0) fail($sformatf("%0d symbol errors after convergence", symbol_errors));
-    // three times the channel noise, a small fraction of the 44 LSB level spacing
+    // three times the channel noise, well inside half the level spacing
     if (rms > 3.0 * noise_sigma) fail($sformatf("error rms %0.2f LSB after convergence", rms));
   endtask
 
@@ -1117,7 +1200,8 @@ module tb;
     count_errors = 0;
     last_decision = 0;
     error_power = 0.0;
-    for (int j = 0; j < 4; j++) line[j] = 0;
+    for (int j = 0; j < ChannelTaps; j++) line[j] = 0;
+    pick_channel();
     for (int g = 0; g < 3; g++) begin
       cov_load[g]  = 0;
       cov_apply[g] = 0;
