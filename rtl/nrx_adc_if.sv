@@ -1,6 +1,7 @@
 // Sub-ADC offset and gain correction with background calibration and skew codes.
 module nrx_adc_if
   import nrx_pkg::*;
+  import nrx_csa_pkg::*;
 #(
     parameter nrx_cfg_t CFG    = NRX_CFG_LR,
     parameter type      word_t = logic
@@ -22,7 +23,6 @@ module nrx_adc_if
   localparam int unsigned Per = Par / Subs;  // samples of one sub-ADC in a word
   localparam int unsigned RoundShift = 11;  // gain 1.0 = 512 on a quarter-LSB difference
   localparam int unsigned DiffW = 21;  // 4 * s * gain + bias
-  localparam int unsigned BiasW = 19;  // 1024 - off * gain
   localparam int unsigned LevelW = NRX_X_W + $clog2(Per + 1);
   localparam int unsigned MagnitudeW = NRX_X_W + $clog2(Per + 1);
   localparam int unsigned PairW = 2 * NRX_X_W;  // one neighbour product
@@ -31,14 +31,30 @@ module nrx_adc_if
   localparam int unsigned ScaledW = TargetW + $clog2(Per + 1);
 
   typedef logic signed [DiffW-1:0] diff_t;
-  typedef logic signed [BiasW-1:0] bias_t;
   typedef logic signed [LevelW-1:0] level_t;
   typedef logic [MagnitudeW-1:0] magnitude_t;
   typedef logic signed [SkewW-1:0] skew_sum_t;
 
   // EDGE 1: ADC INPUT REGISTER
-  logic                          adc_valid_q;
-  logic [Par-1:0][NRX_ADC_W-1:0] adc_sample_q;
+  // The register holds each sample as its radix-4 digits and a clip flag, so
+  // the recoding sits ahead of edge 1 and edge 2 starts at the row selects.
+  localparam int unsigned SampleDigits = (NRX_ADC_W + 1) / 2;
+
+  typedef logic [SampleDigits-1:0][2:0] sample_digits_t;
+
+  logic                     adc_valid_q;
+  sample_digits_t [Par-1:0] sample_digits;
+  sample_digits_t [Par-1:0] adc_digits_q;
+  logic           [Par-1:0] adc_clip_q;
+
+  for (genvar k = 0; k < Par; k++) begin : g_recode
+    nrx_csa_digits #(
+        .FactorW(NRX_ADC_W)
+    ) u_digits (
+        .factor_i(adc_i.sample[k]),
+        .digit_o (sample_digits[k])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
@@ -49,29 +65,35 @@ module nrx_adc_if
   end
 
   always_ff @(posedge clk_i) begin
-    adc_sample_q <= adc_i.sample;
+    adc_digits_q <= sample_digits;
+    for (int k = 0; k < Par; k++) begin
+      adc_clip_q[k] <= adc_i.sample[k] == 8'h80 || adc_i.sample[k] == 8'h7F;
+    end
   end
 
   // CORRECTION COPIES
-  // Each sub-ADC's bias 1024 - off * gain and the radix-4 digits of its gain
-  // are formed once from the values and registered, so a slot only selects
-  // multiples of its sample and adds one bias row. The copies load at every
-  // edge and are not reset, because no valid word reaches the correction
-  // before the first edge after a reset.
-  localparam int unsigned GainDigits = (NRX_GAIN_W + 2) / 2;  // of the gain as a signed factor
+  // Each sub-ADC's gain and its bias 1024 - off * gain are registered once
+  // from the values, so a slot adds one bias row to the multiples of four
+  // times the gain that its sample digits select. The bias also carries the
+  // constant row of the slot sums. The copies load at every edge and are not
+  // reset, because no valid word reaches the correction before the first edge
+  // after a reset.
+  localparam int unsigned ProductW = NRX_GAIN_W + 2;  // four times the gain
+  localparam logic [DiffW-1:0] BiasConstant =
+      (DiffW'(1) << (RoundShift - 1)) -
+      DiffW'(nrx_csa_sign_offset(
+      1, NRX_ADC_W, ProductW, 1'b0
+  ));
 
-  typedef logic [GainDigits-1:0][2:0] gain_digits_t;
-
-  logic         [Subs-1:0][ NRX_OFF_W-1:0] offset;
-  logic         [Subs-1:0][NRX_GAIN_W-1:0] gain;
-  gain_digits_t [Subs-1:0]                 gain_digits;
-  gain_digits_t [Subs-1:0]                 copy_digits_q;
-  bias_t        [Subs-1:0]                 copy_bias_q;
-  bias_t        [Subs-1:0]                 bias;
+  logic [Subs-1:0][ NRX_OFF_W-1:0] offset;
+  logic [Subs-1:0][NRX_GAIN_W-1:0] gain;
+  logic [Subs-1:0][NRX_GAIN_W-1:0] copy_gain_q;
+  logic [Subs-1:0][     DiffW-1:0] copy_bias_q;
+  logic [Subs-1:0][     DiffW-1:0] bias;
 
   for (genvar j = 0; j < Subs; j++) begin : g_copy
-    logic [BiasW-1:0] bias_sum;
-    logic [BiasW-1:0] bias_carry;
+    logic [DiffW-1:0] bias_sum;
+    logic [DiffW-1:0] bias_carry;
 
     nrx_csa_sum #(
         .Terms             (1),
@@ -79,8 +101,8 @@ module nrx_adc_if
         .MultiplicandW     (NRX_GAIN_W),
         .MultiplicandSigned(1'b0),
         .Negate            (1'b1),
-        .SumW              (BiasW),
-        .Constant          (BiasW'(1) << (RoundShift - 1))
+        .SumW              (DiffW),
+        .Constant          (BiasConstant)
     ) u_bias (
         .factor_i      (offset[j]),
         .digit_i       ('0),
@@ -90,19 +112,12 @@ module nrx_adc_if
         .carry_o       (bias_carry)
     );
 
-    assign bias[j] = $signed(bias_sum + bias_carry);
-
-    nrx_csa_digits #(
-        .FactorW(NRX_GAIN_W + 1)
-    ) u_gain_digits (
-        .factor_i({1'b0, gain[j]}),
-        .digit_o (gain_digits[j])
-    );
+    assign bias[j] = bias_sum + bias_carry;
   end
 
   always_ff @(posedge clk_i) begin
-    copy_digits_q <= gain_digits;
-    copy_bias_q   <= bias;
+    copy_gain_q <= gain;
+    copy_bias_q <= bias;
   end
 
   // EDGE 2: CORRECTION AND CLIP COUNT
@@ -117,18 +132,19 @@ module nrx_adc_if
     logic  [DiffW-1:0] slot_carry;
     diff_t             rounded;
 
-    // The gain's digits choose multiples of four times the sample
     nrx_csa_sum #(
-        .FactorW      (NRX_GAIN_W + 1),
-        .MultiplicandW(NRX_ADC_W + 2),
-        .UseAddend    (1'b1),
-        .SumW         (DiffW),
-        .DigitInput   (1'b1)
+        .FactorW           (NRX_ADC_W),
+        .MultiplicandW     (ProductW),
+        .MultiplicandSigned(1'b0),
+        .UseAddend         (1'b1),
+        .SumW              (DiffW),
+        .DigitInput        (1'b1),
+        .ConstantInAddend  (1'b1)
     ) u_product (
         .factor_i      ('0),
-        .digit_i       (copy_digits_q[k%Subs]),
-        .multiplicand_i({adc_sample_q[k], 2'b00}),
-        .addend_i      (DiffW'($signed(copy_bias_q[k%Subs]))),
+        .digit_i       (adc_digits_q[k]),
+        .multiplicand_i({copy_gain_q[k%Subs], 2'b00}),
+        .addend_i      (copy_bias_q[k%Subs]),
         .sum_o         (slot_sum),
         .carry_o       (slot_carry)
     );
@@ -144,7 +160,7 @@ module nrx_adc_if
   always_comb begin
     clip_count = '0;
     for (int k = 0; k < Par; k++) begin
-      if (adc_sample_q[k] == 8'h80 || adc_sample_q[k] == 8'h7F) clip_count = clip_count + 8'd1;
+      clip_count = clip_count + 8'(adc_clip_q[k]);
     end
   end
 

@@ -5,6 +5,7 @@ nrx_rst_sync.sv
 nrx_regs_store.sv
 nrx_regs_read.sv
 nrx_regs.sv
+nrx_csa_pkg.sv
 nrx_csa_digits.sv
 nrx_csa_sum.sv
 nrx_adc_if_loop.sv

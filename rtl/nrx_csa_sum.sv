@@ -1,5 +1,7 @@
 // Sum of radix-4 products, an addend and a constant, reduced to carry-save form.
-module nrx_csa_sum #(
+module nrx_csa_sum
+  import nrx_csa_pkg::*;
+#(
     parameter int unsigned Terms = 1,
     parameter int unsigned FactorW = 8,  // signed, recoded to radix-4 digits
     parameter int unsigned MultiplicandW = 10,
@@ -8,7 +10,9 @@ module nrx_csa_sum #(
     parameter bit UseAddend = 1'b0,
     parameter int unsigned SumW = 24,
     parameter logic [SumW-1:0] Constant = '0,
-    parameter bit DigitInput = 1'b0  // digit_i carries the recoded factors
+    parameter bit DigitInput = 1'b0,  // digit_i carries the recoded factors
+    // The caller has added Constant minus the sign offset to addend_i
+    parameter bit ConstantInAddend = 1'b0
 ) (
     input  logic [Terms-1:0][            FactorW-1:0]      factor_i,
     input  logic [Terms-1:0][(FactorW + 1) / 2 - 1:0][2:0] digit_i,
@@ -22,28 +26,18 @@ module nrx_csa_sum #(
   localparam int unsigned Digits = (FactorW + 1) / 2;
   localparam int unsigned MultipleW = MultiplicandW + (MultiplicandSigned ? 1 : 2);
   localparam int unsigned TermRows = Digits + 1;  // digit rows and one row of negation bits
-  localparam int unsigned Rows = Terms * TermRows + 1 + (UseAddend ? 1 : 0);
+  localparam int unsigned Rows = Terms * TermRows + (ConstantInAddend ? 0 : 1) + (UseAddend ? 1 : 0);
   localparam int unsigned WorkRows = 3 * ((Rows + 2) / 3);
 
   typedef logic signed [MultipleW-1:0] multiple_t;
   typedef logic [SumW-1:0] row_t;
 
   // CONSTANT ROW
-  // A digit row holds its multiple with the sign bit inverted, which is the
-  // multiple plus 2^(MultipleW-1) at the row's place, so no row needs a sign
-  // extension. The constant row takes these offsets back.
-  function automatic row_t constant_row();
-    row_t row;
-    row = Constant;
-    for (int t = 0; t < Terms; t++) begin
-      for (int i = 0; i < Digits; i++) begin
-        row = row - (row_t'(1) << (MultipleW - 1 + 2 * i));
-      end
-    end
-    return row;
-  endfunction
-
-  localparam row_t ConstantRow = constant_row();
+  // The constant row adds Constant and takes back the sign offsets of the
+  // digit rows, so no row needs a sign extension.
+  localparam row_t ConstantRow = Constant - row_t'(nrx_csa_sign_offset(
+      Terms, FactorW, MultiplicandW, MultiplicandSigned
+  ));
 
   function automatic int unsigned compress_levels(int unsigned row_count);
     int unsigned count;
@@ -103,7 +97,7 @@ module nrx_csa_sum #(
       end
     end
 
-    rows[Terms*TermRows] = ConstantRow;
+    if (!ConstantInAddend) rows[Terms*TermRows] = ConstantRow;
     if (UseAddend) rows[Rows-1] = addend_i;
   end
 
@@ -151,8 +145,9 @@ module nrx_csa_sum #(
   assign unused_inputs = ^{UseAddend ? 1'b0 : ^addend_i, DigitInput ? ^factor_i : ^digit_i};
 
   // ASSERTIONS
-  if (SumW < MultipleW || FactorW < 2 || Terms < 1) begin : g_width_check
-    $error("nrx_csa_sum: a row must hold one multiple");
+  if (SumW < MultipleW || FactorW < 2 || Terms < 1 || (ConstantInAddend && !UseAddend))
+  begin : g_width_check
+    $error("nrx_csa_sum: a row must hold one multiple, and a folded constant needs the addend");
   end
 
 endmodule

@@ -89,10 +89,11 @@ that edge, and the correction at edge E uses the copy held before E. A value
 that changes at edge U (by a loop update or a write) is therefore first used
 at edge U+2, on the word registered at the ADC input at edge U+1.
 
-We keep the copy because the bias ``1024 - off(j) * gain(j)`` and the radix-4
-digits of the gain of each sub-ADC are formed from it once per edge and
-registered, so each of the P slots only selects multiples of its own sample
-and adds one bias. The result is the same number as the formula above. The
+We keep the copy because the bias ``1024 - off(j) * gain(j)`` of each
+sub-ADC is formed from it once per edge and registered beside the gain, so
+each of the P slots only adds one bias to its sample times four times the
+gain. The input register at edge 1 holds each sample already recoded into
+its radix-4 digits. The result is the same number as the formula above. The
 copy registers load at every edge, the reset included, and are not reset
 themselves.
 

@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 ../../../rtl/nrx_pkg.sv
+../../../rtl/nrx_csa_pkg.sv
 ../../../rtl/nrx_csa_digits.sv
 ../../../rtl/nrx_csa_sum.sv
 ../../../rtl/nrx_adc_if_loop.sv

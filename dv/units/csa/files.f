@@ -1,4 +1,5 @@
 +incdir+../../../rtl
+../../../rtl/nrx_csa_pkg.sv
 ../../../rtl/nrx_csa_digits.sv
 ../../../rtl/nrx_csa_sum.sv
 tb_csa_case.sv

@@ -3,7 +3,7 @@
 
 module tb;
 
-  localparam int Cases = 9;
+  localparam int Cases = 11;
 
   logic             start;
   logic [Cases-1:0] done;
@@ -155,6 +155,44 @@ module tb;
       .done_o  (done[8]),
       .errors_o(errors[8]),
       .checks_o(checks[8])
+  );
+
+  // The sub-ADC correction as built: the sample's digits, four times the gain
+  // and a bias that holds the constant row
+  tb_csa_case #(
+      .Terms             (1),
+      .FactorW           (8),
+      .MultiplicandW     (12),
+      .MultiplicandSigned(1'b0),
+      .UseAddend         (1'b1),
+      .SumW              (21),
+      .DigitInput        (1'b1),
+      .ConstantInAddend  (1'b1),
+      .Draws             (200000),
+      .Name              ("correction with folded constant")
+  ) u_folded (
+      .start_i (start),
+      .done_o  (done[9]),
+      .errors_o(errors[9]),
+      .checks_o(checks[9])
+  );
+
+  // Folded constant, every input of two small terms
+  tb_csa_case #(
+      .Terms           (2),
+      .FactorW         (3),
+      .MultiplicandW   (3),
+      .Negate          (2'b10),
+      .UseAddend       (1'b1),
+      .SumW            (7),
+      .Constant        (7'd100),
+      .ConstantInAddend(1'b1),
+      .Name            ("two terms, folded constant")
+  ) u_small_folded (
+      .start_i (start),
+      .done_o  (done[10]),
+      .errors_o(errors[10]),
+      .checks_o(checks[10])
   );
 
   initial begin

@@ -11,6 +11,7 @@ module tb_csa_case #(
     parameter int unsigned             SumW               = 12,
     parameter logic        [ SumW-1:0] Constant           = '0,
     parameter bit                      DigitInput         = 1'b0,
+    parameter bit                      ConstantInAddend   = 1'b0,
     parameter int unsigned             Draws              = 0,      // 0: every input
     parameter string                   Name               = "case"
 ) (
@@ -25,6 +26,7 @@ module tb_csa_case #(
   logic [Terms-1:0][            FactorW-1:0]      factor;
   logic [Terms-1:0][      MultiplicandW-1:0]      multiplicand;
   logic [ SumW-1:0]                               addend;
+  logic [ SumW-1:0]                               dut_addend;
   logic [Terms-1:0][(FactorW + 1) / 2 - 1:0][2:0] digit;
   logic [ SumW-1:0]                               sum;
   logic [ SumW-1:0]                               carry;
@@ -38,12 +40,13 @@ module tb_csa_case #(
       .UseAddend         (UseAddend),
       .SumW              (SumW),
       .Constant          (Constant),
-      .DigitInput        (DigitInput)
+      .DigitInput        (DigitInput),
+      .ConstantInAddend  (ConstantInAddend)
   ) u_dut (
       .factor_i      (factor),
       .digit_i       (digit),
       .multiplicand_i(multiplicand),
-      .addend_i      (addend),
+      .addend_i      (dut_addend),
       .sum_o         (sum),
       .carry_o       (carry)
   );
@@ -62,6 +65,33 @@ module tb_csa_case #(
     end
   end
 
+  // A folded constant row: the caller adds the constant and takes back one
+  // offset of 2^(MultipleW-1) for every digit row of every term
+  function automatic logic [63:0] sign_offsets();
+    logic [63:0] offset = '0;
+    int multiple_w = MultiplicandW + (MultiplicandSigned ? 1 : 2);
+    for (int t = 0; t < Terms; t++) begin
+      for (int i = 0; i < (FactorW + 1) / 2; i++) offset += 64'(1) << (multiple_w - 1 + 2 * i);
+    end
+    return offset;
+  endfunction
+
+  localparam logic [SumW-1:0] Folded = SumW'(Constant - sign_offsets());
+
+  if (ConstantInAddend) begin : g_folded
+    assign dut_addend = addend + Folded;
+  end else begin : g_plain
+    assign dut_addend = addend;
+  end
+
+  initial begin
+    if (sign_offsets() != nrx_csa_pkg::nrx_csa_sign_offset(
+            Terms, FactorW, MultiplicandW, MultiplicandSigned
+        )) begin
+      $error("tb %s: the package sign offset differs", Name);
+    end
+  end
+
   // REFERENCE
   function automatic longint signed_of(logic [63:0] bits, int width);
     return longint'(bits << (64 - width)) >>> (64 - width);
@@ -71,7 +101,7 @@ module tb_csa_case #(
     longint total;
     longint a;
     longint b;
-    total = longint'(Constant);
+    total = longint'(Constant);  // added by the caller when folded
     for (int t = 0; t < Terms; t++) begin
       a = signed_of(64'(factor[t]), FactorW);
       b = MultiplicandSigned ? signed_of(64'(multiplicand[t]), MultiplicandW) :
