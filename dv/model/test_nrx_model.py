@@ -485,26 +485,30 @@ def test_target_is_nine_bits():
 
 
 def test_histogram_read_skips_the_sample_of_its_edge():
-    # A level word through the lane with the histogram on slot 1: the sample of the
-    # word whose edge 9 is the read edge S is skipped, the others count.
-    bench = Bench("NRX_CFG_LL_P4")
-    for _ in range(260):
-        bench.edge()
-    bench.write(0x900, 2)
-    bench.write(0xA00, 0x104)  # histogram on, slot 1
+    # Six level words with the histogram on slot 1, where y = 32 decides level 2
+    # and falls in bin 64 * 2 + (160 >> 2) = 168, bin 40 of the level-2 window.
+    # The words reach edge 9 at edges first+8 to first+13. A bin read whose setup
+    # edge S is one of them skips that word's sample and no other; a read with S
+    # outside them skips none.
     word = np.array([96, 32, -32, -96])
-    for _ in range(6):
-        bench.edge(word=word, valid=1)
-    # y = 32 in slot 1 decides level 2: bin 64 * 2 + (160 >> 2) = 168, shown as bin 40 of level 2
-    bench.write(0xA18, 2)
-    words = 0
-    results = []
-    for _ in range(4):
-        results.append(bench.read(0xC00 + 4 * 40, before=None))
-    assert results[-1][1] == 0 and results[-1][0] > 0
-    count = bench.lane.mon.hist.bins[168]
-    # 6 words entered, but each read took the port at its setup edge S
-    assert count <= 6
+    for offset, expected in ((0, 5), (-2, 5), (3, 5), (-3, 6), (4, 6)):
+        bench = Bench("NRX_CFG_LL_P4")
+        for _ in range(260):
+            bench.edge()  # the clear started by the reset has ended
+        bench.write(0x900, 2)
+        bench.write(0xA00, 0x104)
+        bench.write(0xA18, 2)
+        first = bench.lane.cycle + 1  # edge 1 of the first word
+        setup = first + 2 + 8 + offset
+        for step in range(first, first + 20):
+            apb = m.Apb()
+            if step == setup:
+                apb = m.Apb(1, 0, 0, 0xC00, 0, 0)
+            elif step == setup + 1:
+                apb = m.Apb(1, 1, 0, 0xC00, 0, 0)
+            valid = first <= step < first + 6
+            bench.edge(apb, word=word if valid else None, valid=int(valid))
+        assert bench.read(0xC00 + 4 * 40) == (expected, 0), offset
 
 
 # TRACE CHECKER
