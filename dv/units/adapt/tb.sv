@@ -641,7 +641,14 @@ module tb;
 
   task automatic random_table();
     for (int m = 0; m < 4; m++) begin
-      rand_table.level[m] = ($urandom_range(7) == 0) ? '0 : NRX_LVL_W'($urandom);
+      case ($urandom_range(
+          7
+      ))
+        0: rand_table.level[m] = '0;
+        1: rand_table.level[m] = 8'h7f;
+        2: rand_table.level[m] = 8'h80;
+        default: rand_table.level[m] = NRX_LVL_W'($urandom);
+      endcase
     end
     case ($urandom_range(
         5
