@@ -20,7 +20,7 @@ module nrx_cdr
 
   // WIDTHS AND LIMITS
   localparam int unsigned P = CFG.par;
-  localparam int unsigned Group = (P < 16) ? P : 16;
+  localparam int unsigned Group = (P < 8) ? P : 8;
   localparam int unsigned Groups = P / Group;
   localparam int unsigned RefW = NRX_THR_W;
   localparam int unsigned TrimW = 4;
@@ -50,6 +50,12 @@ module nrx_cdr
   typedef logic [SumW-1:0] row_t;
   typedef logic [NRX_SYM_W-1:0] sym_t;
   typedef logic signed [TermMaxW-1:0] term_t;
+  typedef logic signed [IntegW-1:0] integ_t;
+
+  localparam term_t TermMax = {1'b0, {(TermMaxW - 1) {1'b1}}};
+  localparam term_t TermMin = {1'b1, {(TermMaxW - 1) {1'b0}}};
+  localparam integ_t IntegMax = {1'b0, {(IntegW - 1) {1'b1}}};
+  localparam integ_t IntegMin = {1'b1, {(IntegW - 1) {1'b0}}};
   typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][RefW-1:0] ref_table_t;
   typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][ScaledW-1:0] scaled_table_t;
 
@@ -58,22 +64,13 @@ module nrx_cdr
     row_t carry;
   } row_pair_t;
 
-  // An integral term saturated at 2^(IntegW-1) moves a frequency within the
-  // range to the same clamped value as the full term, so the frequency sum
-  // stays short.
-  function automatic logic signed [IntegW-1:0] saturate_integ(logic signed [SumW-1:0] value);
-    logic signed [SumW-1:0] upper;
-    upper = value >>> (IntegW - 1);
-    if (upper == '0 || upper == '1) return IntegW'(value);
-    return value[SumW-1] ? {1'b1, {(IntegW - 1) {1'b0}}} : {1'b0, {(IntegW - 1) {1'b1}}};
-  endfunction
-
-  // Two's complement saturation to the term width
-  function automatic term_t saturate(logic signed [SumW-1:0] value);
-    logic signed [SumW-1:0] upper;
-    upper = value >>> (TermMaxW - 1);
-    if (upper == '0 || upper == '1) return term_t'(value);
-    return value[SumW-1] ? {1'b1, {(TermMaxW - 1) {1'b0}}} : {1'b0, {(TermMaxW - 1) {1'b1}}};
+  // Saturation of a shifted sum to Width bits. The overflow test reads the
+  // unshifted sum above the shift plus Width - 1, so it runs beside the shifter
+  // rather than after it.
+  function automatic logic overflows(logic signed [SumW-1:0] value, logic [5:0] top);
+    logic [SumW-1:0] mask;
+    mask = {SumW{1'b1}} << top;
+    return |((value ^ {SumW{value[SumW-1]}}) & mask);
   endfunction
 
   // The flags and the other level tables are not used here.
@@ -293,8 +290,11 @@ module nrx_cdr
   logic signed [  SumW-1:0] gated_sum;
   logic        [       4:0] prop_shift;
   logic        [       4:0] direct_shift;
+  logic        [       4:0] integ_shift;
+  logic signed [  SumW-1:0] prop_shifted;
+  logic signed [  SumW-1:0] direct_shifted;
   logic signed [    SumW:0] integ_twice;
-  logic signed [  SumW-1:0] integ_floor;
+  logic signed [IntegW-1:0] integ_floor;
   logic                     integ_round;
   term_t                    prop;
   term_t                    direct;
@@ -306,7 +306,7 @@ module nrx_cdr
   logic                     gate;
   term_t                    prop_q;
   term_t                    direct_q;
-  logic signed [  SumW-1:0] integ_q;
+  logic signed [IntegW-1:0] integ_q;
   logic                     integ_round_q;  // carry into the frequency sum
   logic        [CountW-1:0] fail_count_q;
   logic                     valid_s9_q;
@@ -334,15 +334,35 @@ module nrx_cdr
 
     prop_shift = 5'(kp) + 5'(ShiftOffset);
     direct_shift = prop_shift - 5'(lead);
-    prop = saturate(gated_sum >>> prop_shift);
-    direct = (lead == '0) ? '0 : saturate(gated_sum >>> direct_shift);
+    prop_shifted = gated_sum >>> prop_shift;
+    direct_shifted = gated_sum >>> direct_shift;
+    if (overflows(gated_sum, 6'(prop_shift) + 6'(TermMaxW - 1))) begin
+      prop = gated_sum[SumW-1] ? TermMin : TermMax;
+    end else begin
+      prop = term_t'(prop_shifted);
+    end
+    if (lead == '0) begin
+      direct = '0;
+    end else if (overflows(gated_sum, 6'(direct_shift) + 6'(TermMaxW - 1))) begin
+      direct = gated_sum[SumW-1] ? TermMin : TermMax;
+    end else begin
+      direct = term_t'(direct_shifted);
+    end
 
     // Round half up. The bit below the shift point is kept apart and enters
     // the frequency sum as its carry, so no add sits ahead of the shift. Kept
     // out of a conditional with an unsigned zero, which would turn the
     // arithmetic shift into a logical one.
-    integ_twice = $signed({gated_sum, 1'b0}) >>> (5'(ki) + 5'(ShiftOffset));
-    integ_floor = integ_twice[SumW:1];
+    // An integral term saturated at 2^(IntegW-1) moves a frequency within the
+    // range to the same clamped value as the full term, so the frequency sum
+    // stays short.
+    integ_shift = 5'(ki) + 5'(ShiftOffset);
+    integ_twice = $signed({gated_sum, 1'b0}) >>> integ_shift;
+    if (overflows(gated_sum, 6'(integ_shift) + 6'(IntegW - 1))) begin
+      integ_floor = gated_sum[SumW-1] ? IntegMin : IntegMax;
+    end else begin
+      integ_floor = IntegW'(integ_twice[SumW:1]);
+    end
     integ_round = integ_twice[0];
     if (!ctrl_i.integral_en || ctrl_i.search) begin
       integ_floor = '0;
@@ -554,7 +574,7 @@ module nrx_cdr
       grid_next = grid_step_sum;
     end
 
-    freq_sum = FreqSumW'(freq_q) + FreqSumW'(saturate_integ(integ_q)) + FreqSumW'(integ_round_q);
+    freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
     if (ctrl_i.search) begin
       freq_hold_next = freq_q;
     end else if (freq_sum > FreqSumW'(FreqMax)) begin

@@ -83,7 +83,7 @@ Edges are counted from the edge that registers the ADC word (edge 1).
        (for the slicer errors) and scaled by the gain trim (for the detector),
        slot weights formed from y alone
    * - 8
-     - detector sum of each group of G slots (G = 16, or P when P < 16) as a
+     - detector sum of each group of G slots (G = 8, or P when P < 8) as a
        sum row and a carry row, slicer-error flags, transition count, word
        valid bit, the word's last y, reference value and decision
    * - 9
@@ -629,7 +629,7 @@ level-spacing rule (trim 14, kp 2, ki 7, lead 2) and switch the jitter on at
 word 5,000. The tracking error is the component at the jitter frequency of
 each word's offset from its eye centre, over whole periods from 300 words
 after the jitter starts, divided by the jitter amplitude. The BER ratio
-compares the bit errors of the 8,760 words with jitter with those of the
+compares the bit errors of the 8,860 words with jitter with those of the
 4,000 words before it, at 18.5 dB SNR (low-latency) and 17.5 dB (long-reach),
 so the jitter-free run has 233 and 632 bit errors. The requirement (ratio at
 most 2) applies at 1 MHz and 20 MHz. The 0.3 MHz and 4 MHz runs check the

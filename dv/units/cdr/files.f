@@ -1,5 +1,6 @@
 +incdir+${NRX_ROOT}/rtl
 ${NRX_ROOT}/rtl/nrx_pkg.sv
+${NRX_ROOT}/rtl/nrx_csa_pkg.sv
 ${NRX_ROOT}/rtl/nrx_csa_digits.sv
 ${NRX_ROOT}/rtl/nrx_csa_sum.sv
 ${NRX_ROOT}/rtl/nrx_cdr.sv
