@@ -562,11 +562,12 @@ weight, and reduces the digit rows of each group of G slots, with the boundary
 product in group 0, by full adders to a sum row and a carry row. No
 carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
 to two the same way, adds them, and applies the gate, the shifts and the
-clamps. The proportional and direct terms saturate to 16 bits after their
-shifts, which takes a test of the bits above bit 15 rather than a compare of
-the full width. The integral term is registered as
-Sg >>> (ki + 4) and bit ki + 3 of Sg, and edge 10 adds that bit as the carry of
-the frequency sum, so the rounding puts no add at edge 9. Edge 10 holds the
+clamps. Each saturation tests the bits of the unshifted sum above its shift
+plus its width, so the test runs beside the shifter rather than after it. The
+integral term is registered as Sg >>> (ki + 4), saturated to 21 bits (which
+leaves every clamped frequency unchanged), and bit ki + 3 of Sg, and edge 10
+adds that bit as the carry of the frequency sum, so the rounding puts no add
+at edge 9. Edge 10 holds the
 three-input add of θ, the four-input add of the code, the 6-bit wrap test
 and the frequency clamp. The candidate frequencies (written value, grid
 value, accumulated value) are each clamped before the search decision selects
