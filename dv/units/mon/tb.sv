@@ -634,17 +634,34 @@ module tb;
     end
   endtask
 
-  // One cycle: check what the last edge left, then drive the next inputs
-  task automatic cycle(bit pcs_valid = 0, bit slip = 0);
-    @(negedge clk);
-    check_outputs();
+  // DRIVER
+  // One process checks what each edge left and drives the next inputs at the
+  // falling edge, so the tests only post requests and wait for it.
+  event driven;
+  bit   request_pcs_valid;
+  bit   request_slip;
+  bit   driver_hold;  // words kept as the reset tasks set them, accesses go on
+  bit   checking;  // from the end of the first port reset
+
+  always @(negedge clk) begin
+    if (checking) check_outputs();
     ctrl.hist_clear = 1'b0;
     ctrl.snr_start  = 1'b0;
-    next_word();
-    next_pcs(pcs_valid, slip);
-    flip_bits = {};
+    if (!driver_hold) begin
+      next_word();
+      next_pcs(request_pcs_valid, request_slip);
+      flip_bits = {};
+    end
     drive_events();
     drive_access();
+    ->driven;
+  end
+
+  // One cycle: the next edge samples what the driver sets now
+  task automatic cycle(bit pcs_valid = 0, bit slip = 0);
+    request_pcs_valid = pcs_valid;
+    request_slip      = slip;
+    @(driven);
   endtask
 
   task automatic run(int cycles);
@@ -652,8 +669,8 @@ module tb;
   endtask
 
   task automatic port_reset();
-    @(negedge clk);
-    check_outputs();
+    driver_hold = 1'b1;
+    @(driven);
     rst_n    = 1'b0;
     dp_rst_n = 1'b0;
     dec_line = '{default: '0};
@@ -664,25 +681,25 @@ module tb;
     pcs      = '0;
     access   = '0;
     events   = '0;
-    repeat (3) @(negedge clk);
-    rst_n    = 1'b1;
-    dp_rst_n = 1'b1;
+    repeat (3) @(driven);
+    rst_n       = 1'b1;
+    dp_rst_n    = 1'b1;
+    driver_hold = 1'b0;
+    checking    = 1'b1;
   endtask
 
   task automatic datapath_reset(int cycles);
-    @(negedge clk);
-    check_outputs();
+    driver_hold = 1'b1;
+    @(driven);
     dp_rst_n  = 1'b0;
     dec_line  = '{default: '0};
     dfe_last  = 0;
     y.valid   = 1'b0;
     dec.valid = 1'b0;
     pcs.valid = 1'b0;
-    repeat (cycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    dp_rst_n = 1'b1;
+    repeat (cycles) @(driven);
+    dp_rst_n    = 1'b1;
+    driver_hold = 1'b0;
   endtask
 
   // Counts read straight from the design, for checks by construction
@@ -937,7 +954,7 @@ module tb;
     ctrl.snr_start  = 1'b1;
     ctrl.snr_window = 5'd6;
     run(8);
-    near_sum = (64'd1 << NRX_SNR_W) - 1 - 64'($urandom_range(0, 1 << 20));
+    near_sum   = (64'd1 << NRX_SNR_W) - 1 - 64'($urandom_range(0, 1 << 20));
     near_error = (64'd1 << NRX_SNR_W) - 1 - 64'($urandom_range(0, 100));
     force u_dut.u_snr.signal_q = NRX_SNR_W'(near_sum);
     force u_dut.u_snr.error_sum_q = NRX_SNR_W'(near_error);
