@@ -59,13 +59,19 @@ module nrx_adapt_error
     end
   end
 
-  // X SIGNS (EDGE 3)
-  // A sample of an invalid word counts as zero, as it does in the FFE.
-  sign_t [Par-1:0] x_sign;
-  sign_t [Par-1:0] word_sign_q;
-  sign_t [Par-1:0] last_sign_q;
-  logic            word_valid_q;
-  logic            last_valid_q;
+  // X SIGNS (EDGES 3 AND 4)
+  // A sample of an invalid word counts as zero, as it does in the FFE. The
+  // window waits for the next word to be registered rather than reading it
+  // from x_i, which keeps the engine off the FFE's look-ahead path.
+  sign_t [ Par-1:0] x_sign;
+  sign_t [ Par-1:0] next_sign_q;
+  sign_t [ Par-1:0] word_sign_q;
+  sign_t [Post-1:0] tail_sign_q;
+  logic             next_valid_q;
+  logic             word_valid_q;
+  logic             tail_valid_q;
+  slot_t            slot_s4_q;
+  logic  [     1:0] turn_s4_q;
 
   always_comb begin
     for (int k = 0; k < Par; k++) begin
@@ -74,52 +80,52 @@ module nrx_adapt_error
   end
 
   always_ff @(posedge clk_i) begin
-    word_sign_q <= x_sign;
-    last_sign_q <= word_sign_q;
+    next_sign_q <= x_sign;
+    word_sign_q <= next_sign_q;
+    tail_sign_q <= word_sign_q[Par-Post+:Post];
+    slot_s4_q   <= slot_q;
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
+      next_valid_q <= 1'b0;
       word_valid_q <= 1'b0;
-      last_valid_q <= 1'b0;
+      tail_valid_q <= 1'b0;
     end else begin
-      word_valid_q <= x_i.valid;
-      last_valid_q <= word_valid_q;
+      next_valid_q <= x_i.valid;
+      word_valid_q <= next_valid_q;
+      tail_valid_q <= word_valid_q;
     end
   end
 
-  // SLOT WINDOW (EDGE 4)
+  // SLOT WINDOW (EDGE 5)
   // span[j] is the sign of x(j - post) counted from slot 0 of the word, and
   // the slot's window starts at span[k].
   sign_t [Span-1:0] span;
   sign_t [Span-1:0] shifted;
-  sign_t [Taps-1:0] window_sign_q;
-  slot_t            slot_s4_q;
-  logic  [     1:0] turn_s4_q;
+  sign_t [Taps-1:0] window_s5_q;
 
   always_comb begin
     for (int j = 0; j < Post; j++) begin
-      span[j] = last_valid_q ? last_sign_q[Par-Post+j] : '0;
+      span[j] = tail_valid_q ? tail_sign_q[j] : '0;
     end
     for (int j = 0; j < Par; j++) begin
       span[Post+j] = word_valid_q ? word_sign_q[j] : '0;
     end
     for (int j = 0; j < Pre; j++) begin
-      span[Post+Par+j] = x_i.valid ? x_sign[j] : '0;
+      span[Post+Par+j] = next_valid_q ? next_sign_q[j] : '0;
     end
-    shifted = span >> (2 * slot_q);
+    shifted = span >> (2 * slot_s4_q);
   end
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Taps; t++) begin
       // tap t reads x(k + pre - t), which is window entry taps - 1 - t
-      window_sign_q[t] <= shifted[Taps-1-t];
+      window_s5_q[t] <= shifted[Taps-1-t];
     end
-    slot_s4_q <= slot_q;
   end
 
   // SLOT PIPELINE (EDGES 5 TO 9)
-  sign_t [Taps-1:0] window_s5_q;
   sign_t [Taps-1:0] window_s6_q;
   sign_t [Taps-1:0] window_s7_q;
   sign_t [Taps-1:0] window_s8_q;
@@ -134,7 +140,6 @@ module nrx_adapt_error
   logic  [     1:0] turn_s9_q;
 
   always_ff @(posedge clk_i) begin
-    window_s5_q <= window_sign_q;
     window_s6_q <= window_s5_q;
     window_s7_q <= window_s6_q;
     window_s8_q <= window_s7_q;

@@ -437,7 +437,9 @@ Pipeline
    * - 3
      - signs of x of word n
    * - 4
-     - s(n), g(n), the T signs xs(t) of the slot (word n+1 read from ``x_i``)
+     - s(n), g(n), signs of x of word n+1
+   * - 5
+     - the T signs xs(t) of the slot
    * - 6
      - y(k)
    * - 8
