@@ -379,6 +379,8 @@ module nrx_tb #(
 
   // TEST SELECTION
   `include "nrx_tb_tests.svh"
+  `include "nrx_tb_seq_tests.svh"
+  `include "nrx_tb_mon_tests.svh"
 
   initial begin
     string  test;

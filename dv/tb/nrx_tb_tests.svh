@@ -441,7 +441,7 @@ task automatic run_cdr_test(string test, longint seed);
     "cdr_loop_latency": test_cdr_loop_latency(seed);
     "cdr_jitter": test_cdr_jitter(seed);
     "cdr_slew_wraps": test_cdr_slew_wraps(seed);
-    default: $fatal(1, "unknown test %s", test);
+    default: run_seq_test(test, seed);
   endcase
 endtask
 

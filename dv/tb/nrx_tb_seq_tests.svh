@@ -1,0 +1,446 @@
+// Sequencer and gain-loop tests at the top level, and the direct word source, included in nrx_tb.
+
+// DIRECT WORD SOURCE
+// A PAM4 stream from a PRBS of programmable polynomial (the recurrence of the
+// monitor note, first bit of a pair the first Gray bit), shaped by 1+aD with the
+// lane's own rounding, with optional noise and single symbol errors. It drives
+// direct_word at each rising edge, so the word made at edge e is registered at e+1.
+localparam int SRC_OFF = 0;
+localparam int SRC_PRBS = 1;
+localparam int SRC_SILENT = 2;
+localparam int SRC_LEVEL = 3;
+
+int          src_mode = SRC_OFF;
+logic [30:0] src_state = 31'h2BCD_1234;
+logic [30:0] src_poly = 31'h4800_0000;
+int          src_amp = 32;  // levels are src_amp times -3, -1, 1 and 3
+int          src_target = 0;  // A of the 1+aD shaping, a = A/128
+int          src_noise = 0;  // uniform noise of +-src_noise LSB on every sample
+int          src_level = 2;  // level index of SRC_LEVEL
+int          src_prev = 0;  // level index of the symbol before
+int          src_flip_slot = -1;  // slot of the next word whose symbol is moved
+int          src_flip_xor = 1;  // 1 moves the symbol by one Gray bit, 2 by both
+longint      src_words = 0;  // words made since the last mode change
+longint      src_first_edge = -1;  // edge that registers the first word of the mode
+longint      src_clipped = 0;  // clipped samples made
+longint      src_noise_power = 0;  // sum of the squared noise of the valid words made
+nrx_draw     src_draw = new(11);
+
+function automatic int src_bit();
+  bit b = ^(src_state & src_poly);
+  src_state = {src_state[29:0], b};
+  return int'(b);
+endfunction
+
+function automatic int src_shift(int level);
+  int value = src_amp * (2 * level - 3);
+  return (src_target * value + 64) >>> 7;
+endfunction
+
+// The mode changes between edges, so the first word of the new mode is made at
+// the next rising edge and registered one edge later. A source that starts
+// from adc_mode 0 sends one more word of the old direct_word first.
+task automatic src_start(int mode);
+  if (adc_mode != 1) begin
+    @(posedge clk);
+    adc_mode = 1;
+  end
+  @(negedge clk);
+  src_mode = mode;
+  src_words = 0;
+  src_first_edge = edge_count + 1;
+endtask
+
+always @(posedge clk) begin
+  if (src_mode != SRC_OFF) begin
+    for (int m = 0; m < P; m++) begin
+      int level;
+      int value;
+      int noise;
+      int first_bit;
+      int second_bit;
+      if (src_mode == SRC_PRBS) begin
+        first_bit = src_bit();
+        second_bit = src_bit();
+        level = first_bit ? (second_bit ? 2 : 3) : (second_bit ? 1 : 0);
+        if (m == src_flip_slot) level = level ^ src_flip_xor;
+      end else begin
+        level = src_level;
+      end
+      noise = src_noise > 0 ? int'(src_draw.next() % (2 * src_noise + 1)) - src_noise : 0;
+      value = (src_mode == SRC_SILENT) ? noise : src_amp * (2 * level - 3) + src_shift(src_prev) + noise;
+      if (src_mode != SRC_SILENT) src_prev = level;
+      if (value >= 127) value = 127;
+      if (value <= -128) value = -128;
+      if (value == 127 || value == -128) src_clipped++;
+      src_noise_power += longint'(noise * noise);
+      direct_word[m] <= 8'(value);
+    end
+    src_flip_slot = -1;
+    src_words++;
+  end
+end
+
+// HELPERS
+task automatic wait_words(longint count);
+  repeat (count) @(posedge clk);
+endtask
+
+// Words in manual data mode after a test that ends in failure, so that the
+// trace check has PCS words to compare
+task automatic manual_data_tail();
+  reg_write("seq.CTRL", 32'h0);
+  reg_write("demap.CTRL", 32'h2);
+  src_start(SRC_PRBS);
+  wait_words(3 * N + 20);
+  src_mode = SRC_OFF;
+  adc_mode = 0;
+endtask
+
+function automatic logic [31:0] reg_addr(string name);
+  int index = find_reg(regs, name);
+  if (index < 0) $fatal(1, "no register %s in the map", name);
+  return regs[index].addr;
+endfunction
+
+// A write that must succeed; returns its completing edge W
+task automatic timed_write(string name, logic [31:0] value, output longint done_edge);
+  logic [31:0] unused;
+  bit          err;
+  apb_transfer(1'b1, reg_addr(name)[11:0], value, 4'hF, unused, err, done_edge);
+  if (err) fail($sformatf("write %s = %h ended with PSLVERR", name, value));
+endtask
+
+task automatic expect_reg(string name, logic [31:0] mask, logic [31:0] want, string what);
+  logic [31:0] value;
+  reg_read(name, value);
+  if ((value & mask) !== (want & mask)) begin
+    fail($sformatf("%s: %s reads %h, expected %h under mask %h", what, name, value, want, mask));
+  end
+endtask
+
+// Polls seq.STATUS.STATE until it reads state; returns the completing edge of
+// that read, or -1 after max_words words
+task automatic wait_state(int state, longint max_words, output longint seen_edge);
+  logic [31:0] value;
+  bit          err;
+  longint      done;
+  longint      stop = edge_count + max_words;
+  seen_edge = -1;
+  while (edge_count < stop) begin
+    apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    if (!err && int'(value[3:0]) == state) begin
+      seen_edge = done;
+      return;
+    end
+  end
+endtask
+
+// Register set-up of the sequencer tests: a short signal detect, a gain loop
+// that settles on the first window, a search that locks on its first point,
+// every adaptation group frozen by software and data mode from the sequencer.
+task automatic seq_setup(int acq_limit, int phase_dwell);
+  bit err;
+  // a density floor of 2, since a word of P = 8 has at most 8 transitions
+  apb_write(reg_addr("cdr.DENSITY")[11:0], 32'h2, err, 4'h1);
+  if (err) fail("cdr.DENSITY write ended with PSLVERR");
+  reg_write("agc.CTRL", 32'h0400_0001);  // loop on, window 16 words
+  reg_write("agc.TIME", 32'h0800_0032);  // detect time 50, loss time 2048
+  reg_write("cdr.SEARCH", 32'h0020_68DB);  // dwell of 32 words
+  reg_write("cdr.LOCK", 32'd8);
+  // DETECT has no step timeout, so only the acquisition limit fails a silent lane
+  for (int i = 0; i < 7; i++) begin
+    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 3 ? phase_dwell : 1000);
+  end
+  reg_write("seq.ACQ_LIMIT", acq_limit);
+  reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+endtask
+
+task automatic clear_irq();
+  reg_write("lane.IRQ_STATUS", 32'h1FFF);
+endtask
+
+// STARTUP
+// Clean PAM4 words at the reset levels; the sequencer is enabled last and must
+// reach data mode with no further write.
+task automatic test_seq_startup(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  src_state = 31'(seed * 7919 + 1);
+  port_reset(4);
+  src_start(SRC_PRBS);
+  seq_setup(20000, 64);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, 4000, data_edge);
+  if (data_edge < 0) begin
+    fail("the sequencer did not reach data mode within 4,000 words");
+    return;
+  end
+  $display("data mode read at edge %0d, %0d edges after the enable", data_edge, data_edge - enable_edge);
+  expect_reg("lane.IRQ_STATUS", 32'h0000_0860, 32'h0000_0840, "start-up");
+  // data mode: clock recovery integral only, groups running, lock error of the reset levels
+  expect_reg("cdr.EFFECTIVE", 32'h0000_FF1F, 32'h0000_1808, "data mode");
+  expect_reg("seq.STATUS", 32'h0073_0010, 32'h0003_0000, "data mode");
+  wait_words(2 * N);
+  if (pcs_valid !== 1'b1) fail("PCS valid is low in data mode");
+  src_mode = SRC_OFF;
+  adc_mode = 0;
+  wait_words(N + 4);
+  check_marker_latency(seed);
+endtask
+
+// LATE TRANSMITTER
+// Silence from the start: the acquisition limit fails the lane in DETECT. The
+// transmitter then starts, signal detect rises, and the lane leaves failure and
+// reaches data mode without a reset.
+task automatic test_seq_late_transmitter(longint seed);
+  longint enable_edge;
+  longint fail_edge;
+  longint data_edge;
+  int     limit = 1500;
+  port_reset(4);
+  src_noise = 2;
+  src_start(SRC_SILENT);
+  seq_setup(limit, 64);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(9, limit + 200, fail_edge);
+  if (fail_edge < 0) begin
+    fail("the lane did not fail at the acquisition limit");
+    return;
+  end
+  // entered at enable_edge + 1 + limit + 1 at the latest
+  if (fail_edge > enable_edge + limit + 2 + 2) fail($sformatf("failure read at %0d, too late", fail_edge));
+  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_1219, "late transmitter failure");
+  expect_reg("seq.ACQ_TIMER", 32'hFFFF_FFFF, limit, "late transmitter failure");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_00E0, 32'h0000_0020, "late transmitter failure");
+  if (irq !== 1'b1) fail("irq_o is low after the failure");
+  wait_words(300);
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0009, "failure held");
+  src_noise = 0;
+  src_start(SRC_PRBS);
+  wait_state(8, 3000, data_edge);
+  if (data_edge < 0) fail("the lane did not reach data mode after the transmitter started");
+  expect_reg("seq.ACQ_TIMER", 32'hFFFF_FFFF, 0, "data mode after the late start");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_0840, 32'h0000_0840, "data mode after the late start");
+endtask
+
+// INTERMITTENT SIGNAL
+// The signal drops for longer than the loss time before each acquisition ends
+// (the phase dwell is long), so loss of signal relocks the lane again and
+// again; the acquisition timer runs on and the limit fails the lane.
+task automatic test_seq_intermittent(longint seed);
+  longint enable_edge;
+  longint fail_edge;
+  int     limit = 9000;
+  port_reset(4);
+  src_start(SRC_PRBS);
+  seq_setup(limit, 60000);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  fail_edge = -1;
+  for (int round = 0; round < 6 && fail_edge < 0; round++) begin
+    src_start(SRC_PRBS);
+    wait_words(600);
+    src_start(SRC_SILENT);
+    wait_words(2200);
+    wait_state(9, 1, fail_edge);
+  end
+  if (fail_edge < 0) wait_state(9, 2000, fail_edge);
+  if (fail_edge < 0) begin
+    fail("the intermittent signal kept the lane out of failure");
+    return;
+  end
+  expect_reg("seq.STATUS", 32'h0000_031F, 32'h0000_0219, "intermittent signal");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_00A0, "intermittent signal");
+  manual_data_tail();
+endtask
+
+// EXPIRY ON THE EDGE OF LOSS OF SIGNAL
+// Loss of signal is registered at edge 10 of the 2,049th silent word and seen
+// by the sequencer one edge later; the acquisition limit is chosen so that the
+// timer expires on that same edge. The failure wins and no relock is flagged.
+task automatic test_seq_expiry_at_loss(longint seed);
+  longint enable_edge;
+  longint silent_edge;
+  longint loss_edge;
+  longint fail_edge;
+  longint limit;
+  port_reset(4);
+  src_start(SRC_PRBS);
+  seq_setup(100000, 60000);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_words(400);
+  src_start(SRC_SILENT);
+  silent_edge = src_first_edge;
+  loss_edge = silent_edge + 2048 + 10;
+  // acquisition entered at enable_edge + 1, expiry at entry + limit + 1
+  limit = loss_edge - (enable_edge + 1) - 1;
+  reg_write("seq.ACQ_LIMIT", 32'(limit));
+  wait_state(9, 2400, fail_edge);
+  if (fail_edge < 0) begin
+    fail("the lane did not fail");
+    return;
+  end
+  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_4219, "expiry at loss of signal");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_0020, "expiry at loss of signal");
+  manual_data_tail();
+endtask
+
+// BANK SWAP AND RELOCK ON ONE WORD
+// In data mode the signal stops; an APB swap is timed to act on the edge at
+// which loss of signal relocks the lane. Both take effect, and after the lane
+// is back in data mode the marker latency is still N.
+task automatic test_seq_swap_at_relock(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      relock_edge;
+  longint      swap_edge;
+  logic [31:0] swaps_before;
+  logic [31:0] swaps_after;
+  port_reset(4);
+  src_start(SRC_PRBS);
+  seq_setup(100000, 64);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, 4000, data_edge);
+  if (data_edge < 0) begin
+    fail("no data mode before the relock");
+    return;
+  end
+  reg_read("lane.SWAP_COUNT", swaps_before);
+  reg_write($sformatf("ffe.SHADOW[%0d]", CFG.pre_taps + 1), 32'h3F0);  // -16 on the first post tap
+  src_start(SRC_SILENT);
+  relock_edge = src_first_edge + 2048 + 10;
+  // the swap strobe registered after W acts at W+1
+  wait_edge(relock_edge - 3);
+  timed_write("ffe.SWAP", 32'h1, swap_edge);
+  if (swap_edge + 1 != relock_edge) begin
+    fail($sformatf("swap at %0d missed the relock edge %0d", swap_edge + 1, relock_edge));
+  end
+  wait_words(4);
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0001, "relock");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_0080, 32'h0000_0080, "relock");
+  reg_read("lane.SWAP_COUNT", swaps_after);
+  if (swaps_after != swaps_before + 1) fail($sformatf("swap count %0d, expected %0d", swaps_after, swaps_before + 1));
+  expect_reg($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps + 1), 32'h3FF, 32'h3F0, "swap at relock");
+  // back to the identity bank, and data mode again
+  reg_write($sformatf("ffe.SHADOW[%0d]", CFG.pre_taps + 1), 32'h0);
+  reg_write("ffe.SWAP", 32'h1);
+  src_start(SRC_PRBS);
+  wait_state(8, 4000, data_edge);
+  if (data_edge < 0) begin
+    fail("no data mode after the relock");
+    return;
+  end
+  src_mode = SRC_OFF;
+  adc_mode = 0;
+  wait_words(N + 4);
+  check_marker_latency(seed);
+endtask
+
+// ONE LEVEL IN DATA MODE
+// 2,000 words of one level after data mode: the low-density hold keeps the
+// gain loop and the sub-ADC loops still, signal detect stays up and the lane
+// stays in data mode.
+task automatic test_seq_one_level(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] corr_before[$];
+  logic [31:0] value;
+  logic [5:0]  vga_before;
+  logic [3:0]  ctle_before;
+  int          level = int'(limit("one_level", 2.0));
+  port_reset(4);
+  src_start(SRC_PRBS);
+  reg_write("adc_if.CTRL", 32'h000A_AA04);  // offset and gain loops running
+  seq_setup(100000, 64);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, 4000, data_edge);
+  if (data_edge < 0) begin
+    fail("no data mode before the run of one level");
+    return;
+  end
+  wait_words(200);
+  clear_irq();
+  src_level = level;
+  src_start(SRC_LEVEL);
+  wait_words(12);
+  for (int j = 0; j < S; j++) begin
+    reg_read($sformatf("adc_if.CORR[%0d]", j), value);
+    corr_before.push_back(value);
+  end
+  vga_before = vga_code;
+  ctle_before = ctle_code;
+  repeat (2000 - 12 - 2 * S) begin
+    @(posedge clk);
+    if (vga_code !== vga_before || ctle_code !== ctle_before) begin
+      fail($sformatf("front-end codes moved during the run of one level at edge %0d", edge_count));
+      break;
+    end
+  end
+  for (int j = 0; j < S; j++) begin
+    reg_read($sformatf("adc_if.CORR[%0d]", j), value);
+    if (value !== corr_before[j]) fail($sformatf("CORR[%0d] moved from %h to %h", j, corr_before[j], value));
+  end
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the run of one level");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_1080, 32'h0000_0000, "after the run of one level");
+  src_mode = SRC_OFF;
+  adc_mode = 0;
+endtask
+
+// GAIN OVERSHOOT
+// With the front-end model: a manual VGA code far too high clips the ADC in
+// data mode; when the loop takes the code over it steps it down until the
+// clipped samples of a window are within the limit, without a relock.
+task automatic test_seq_agc_overshoot(longint seed);
+  string       path;
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] value;
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  port_reset(4);
+  if ($value$plusargs("setup=%s", path)) run_setup_file(path);
+  seq_setup(100000, 64);
+  reg_write("agc.GAIN", 32'h0000_0440);  // target 64, clip limit 4 a window
+  clear_irq();
+  @(negedge clk);
+  next_stream_word = 0;
+  adc_mode = 2;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, 6000, data_edge);
+  if (data_edge < 0) begin
+    fail("no data mode before the overshoot");
+    return;
+  end
+  clear_irq();
+  reg_write("agc.CTRL", 32'h0400_3F03);  // manual code 63
+  wait_words(100);
+  reg_read("agc.STATUS", value);
+  if (value[31:16] <= 4) fail($sformatf("code 63 clips only %0d samples a window", value[31:16]));
+  reg_write("agc.CTRL", 32'h0400_3F01);  // the loop takes over from 63
+  wait_words(2500);
+  reg_read("agc.STATUS", value);
+  if (value[31:16] > 4) fail($sformatf("still %0d clipped samples a window", value[31:16]));
+  if (vga_code >= 6'd63) fail("the loop did not step the code down");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the overshoot");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_1080, 32'h0000_0000, "after the overshoot");
+  adc_mode = 0;
+endtask
+
+task automatic run_seq_test(string test, longint seed);
+  case (test)
+    "seq_startup": test_seq_startup(seed);
+    "seq_late_transmitter": test_seq_late_transmitter(seed);
+    "seq_intermittent": test_seq_intermittent(seed);
+    "seq_expiry_at_loss": test_seq_expiry_at_loss(seed);
+    "seq_swap_at_relock": test_seq_swap_at_relock(seed);
+    "seq_one_level": test_seq_one_level(seed);
+    "seq_agc_overshoot": test_seq_agc_overshoot(seed);
+    default: run_mon_test(test, seed);
+  endcase
+endtask
