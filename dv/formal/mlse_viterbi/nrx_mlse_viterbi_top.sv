@@ -115,6 +115,14 @@ module nrx_mlse_viterbi_top
     end
   end
 
+`ifdef NRX_MLSE_REACH
+  // A valid decision can leave within the depth of the base tasks
+  always_comb begin
+    if (steps == 2'd3) begin
+      cover (rst_ni && dec_word.valid);
+    end
+  end
+`else
 `ifndef NRX_MLSE_BRANCH_LEMMA
   // The check's history starts at the design's branch register.
   always_comb begin
@@ -122,6 +130,7 @@ module nrx_mlse_viterbi_top
       assert (u_mlse.branch_q == u_check.branch_q[0]);
     end
   end
+`endif
 `endif
 `endif
 
