@@ -22,9 +22,9 @@
 # step 12 undecided after 20 minutes, and the step tasks stay undecided within
 # the time bound of make formal. The equality of the segment trees and the
 # serial Viterbi is a min-plus identity over free 8-bit metrics. One window at
-# P = 4 as a combinational miter was not decided by ABC or btormc within 15
-# minutes, even with the metrics cut to 3 bits, so the decision tasks remain
-# a known issue rather than a pass.
+# P = 4 as a combinational miter was left undecided by btormc after 15 minutes
+# and by ABC after 10, and by ABC after 8 minutes with the metrics cut to 3
+# bits, so the decision tasks remain a known issue rather than a pass.
 
 [tasks]
 p4_s2_branch branch
