@@ -286,32 +286,77 @@ module nrx_cdr
   end
 
   // SUM, GATING AND GAINS (EDGE 9)
+  typedef struct packed {
+    term_t  prop;
+    term_t  direct;
+    integ_t integ;
+    logic   round;  // bit below the integral shift
+  } terms_t;
+
+  // Shifted and saturated terms of one gain setting. The saturation tests run
+  // beside the shifters. The integral term rounds half up: the bit below its
+  // shift is kept apart and enters the frequency sum as its carry, so no add
+  // sits ahead of the shift. An integral term saturated at 2^(IntegW-1) moves
+  // a frequency within the range to the same clamped value as the full term.
+  function automatic terms_t gain_terms(logic signed [SumW-1:0] sum, logic [3:0] kp, logic [3:0] ki,
+                                        logic [1:0] lead);
+    terms_t                   result;
+    logic        [       4:0] prop_shift;
+    logic        [       4:0] direct_shift;
+    logic        [       4:0] integ_shift;
+    logic signed [    SumW:0] integ_twice;
+    term_t                    prop_shifted;
+    term_t                    direct_shifted;
+
+    prop_shift = 5'(kp) + 5'(ShiftOffset);
+    direct_shift = prop_shift - 5'(lead);
+    integ_shift = 5'(ki) + 5'(ShiftOffset);
+    prop_shifted = term_t'(sum >>> prop_shift);
+    direct_shifted = term_t'(sum >>> direct_shift);
+    integ_twice = $signed({sum, 1'b0}) >>> integ_shift;
+
+    if (overflows(sum, 6'(prop_shift) + 6'(TermMaxW - 1))) begin
+      result.prop = sum[SumW-1] ? TermMin : TermMax;
+    end else begin
+      result.prop = prop_shifted;
+    end
+    if (lead == '0) begin
+      result.direct = '0;
+    end else if (overflows(sum, 6'(direct_shift) + 6'(TermMaxW - 1))) begin
+      result.direct = sum[SumW-1] ? TermMin : TermMax;
+    end else begin
+      result.direct = direct_shifted;
+    end
+    if (overflows(sum, 6'(integ_shift) + 6'(IntegW - 1))) begin
+      result.integ = sum[SumW-1] ? IntegMin : IntegMax;
+    end else begin
+      result.integ = IntegW'(integ_twice[SumW:1]);
+    end
+    result.round = integ_twice[0];
+    return result;
+  endfunction
+
   logic signed [  SumW-1:0] detector_sum;
-  logic signed [  SumW-1:0] gated_sum;
-  logic        [       4:0] prop_shift;
-  logic        [       4:0] direct_shift;
-  logic        [       4:0] integ_shift;
-  logic signed [  SumW-1:0] prop_shifted;
-  logic signed [  SumW-1:0] direct_shifted;
-  logic signed [    SumW:0] integ_twice;
-  logic signed [IntegW-1:0] integ_floor;
-  logic                     integ_round;
+  terms_t                   fast_terms;
+  terms_t                   slow_terms;
+  terms_t                   chosen;
   term_t                    prop;
   term_t                    direct;
+  integ_t                   integ_floor;
+  logic                     integ_round;
   logic        [CountW-1:0] fail_count;
-  logic        [       3:0] kp;
-  logic        [       3:0] ki;
-  logic        [       1:0] lead;
   logic                     low_density;
   logic                     gate;
   term_t                    prop_q;
   term_t                    direct_q;
-  logic signed [IntegW-1:0] integ_q;
+  integ_t                   integ_q;
   logic                     integ_round_q;  // carry into the frequency sum
   logic        [CountW-1:0] fail_count_q;
   logic                     valid_s9_q;
   logic                     low_density_q;
 
+  // Both settings are formed from the sum, and the mode fields only select
+  // and gate at the end, because the sequencer derives them from its state.
   always_comb begin
     row_t total;
     total = '0;
@@ -325,48 +370,20 @@ module nrx_cdr
       fail_count = fail_count + CountW'(slicer_fail_q[k]);
     end
 
-    kp = ctrl_i.fast ? ctrl_i.kp_fast : ctrl_i.kp_slow;
-    ki = ctrl_i.fast ? ctrl_i.ki_fast : ctrl_i.ki_slow;
-    lead = ctrl_i.fast ? ctrl_i.lead_fast : ctrl_i.lead_slow;
+    fast_terms = gain_terms(detector_sum, ctrl_i.kp_fast, ctrl_i.ki_fast, ctrl_i.lead_fast);
+    slow_terms = gain_terms(detector_sum, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_slow);
+    chosen = ctrl_i.fast ? fast_terms : slow_terms;
+
     low_density = valid_s8_q && (9'(toggles_q) < 9'(ctrl_i.density_floor));
     gate = !valid_s8_q || low_density || ctrl_i.freeze || ctrl_i.manual;
-    gated_sum = gate ? '0 : detector_sum;
-
-    prop_shift = 5'(kp) + 5'(ShiftOffset);
-    direct_shift = prop_shift - 5'(lead);
-    prop_shifted = gated_sum >>> prop_shift;
-    direct_shifted = gated_sum >>> direct_shift;
-    if (overflows(gated_sum, 6'(prop_shift) + 6'(TermMaxW - 1))) begin
-      prop = gated_sum[SumW-1] ? TermMin : TermMax;
-    end else begin
-      prop = term_t'(prop_shifted);
-    end
-    if (lead == '0) begin
-      direct = '0;
-    end else if (overflows(gated_sum, 6'(direct_shift) + 6'(TermMaxW - 1))) begin
-      direct = gated_sum[SumW-1] ? TermMin : TermMax;
-    end else begin
-      direct = term_t'(direct_shifted);
-    end
-
-    // Round half up. The bit below the shift point is kept apart and enters
-    // the frequency sum as its carry, so no add sits ahead of the shift. Kept
-    // out of a conditional with an unsigned zero, which would turn the
-    // arithmetic shift into a logical one.
-    // An integral term saturated at 2^(IntegW-1) moves a frequency within the
-    // range to the same clamped value as the full term, so the frequency sum
-    // stays short.
-    integ_shift = 5'(ki) + 5'(ShiftOffset);
-    integ_twice = $signed({gated_sum, 1'b0}) >>> integ_shift;
-    if (overflows(gated_sum, 6'(integ_shift) + 6'(IntegW - 1))) begin
-      integ_floor = gated_sum[SumW-1] ? IntegMin : IntegMax;
-    end else begin
-      integ_floor = IntegW'(integ_twice[SumW:1]);
-    end
-    integ_round = integ_twice[0];
-    if (!ctrl_i.integral_en || ctrl_i.search) begin
+    prop = gate ? '0 : chosen.prop;
+    direct = gate ? '0 : chosen.direct;
+    if (gate || !ctrl_i.integral_en || ctrl_i.search) begin
       integ_floor = '0;
       integ_round = 1'b0;
+    end else begin
+      integ_floor = chosen.integ;
+      integ_round = chosen.round;
     end
   end
 
@@ -488,6 +505,23 @@ module nrx_cdr
     return FreqW'(value);
   endfunction
 
+  // The code moves by at most 4, so a crossing of 63 and 0 shows in the two
+  // codes alone.
+  function automatic nrx_wrap_t code_wrap(logic [NRX_CODE_W-1:0] code_new,
+                                          logic [NRX_CODE_W-1:0] code_old);
+    nrx_wrap_t             wrap;
+    logic [NRX_CODE_W-1:0] step;
+    logic                  carry;
+    logic                  borrow;
+    step = code_new - code_old;
+    carry = (step >= 6'd1) && (step <= 6'd4) && (code_new < code_old);
+    borrow = (step >= 6'd60) && (code_new > code_old);
+    wrap = '0;
+    wrap.event_valid = carry || borrow;
+    wrap.repeat_dir = !borrow;
+    return wrap;
+  endfunction
+
   logic        [    PhaseW-1:0] phase_q;
   logic        [NRX_CODE_W-1:0] code_q;
   term_t                        held_q;  // direct term within the code
@@ -495,14 +529,16 @@ module nrx_cdr
   logic        [NRX_CODE_W-1:0] code_distance;
   logic signed [NRX_CODE_W-1:0] distance;
   logic signed [           3:0] manual_step;
-  logic        [    PhaseW-1:0] add_a;
-  logic        [    PhaseW-1:0] add_b;
+  logic        [    PhaseW-1:0] phase_loop;
+  logic        [    PhaseW-1:0] phase_manual;
+  logic        [NRX_CODE_W-1:0] code_loop;
+  logic        [NRX_CODE_W-1:0] code_manual;
+  logic        [NRX_CODE_W-1:0] code_hold;
+  nrx_wrap_t                    wrap_loop;
+  nrx_wrap_t                    wrap_manual;
   term_t                        held_next;
   logic        [    PhaseW-1:0] phase_next;
   logic        [NRX_CODE_W-1:0] code_next;
-  logic        [NRX_CODE_W-1:0] code_step;
-  logic                         code_carry;
-  logic                         code_borrow;
   logic signed [  FreqSumW-1:0] freq_sum;
   logic signed [     FreqW-1:0] freq_next;
   logic signed [     FreqW-1:0] freq_write_next;
@@ -523,36 +559,40 @@ module nrx_cdr
       manual_step = 4'(distance);
     end
 
-    // In manual mode the direct term moves into the phase, so the code steps
-    // by the manual step alone. Under the datapath reset the code reloads the
-    // value it holds from the phase and the held term, so the three registers
-    // cannot drift apart from any start state, which the step proof needs.
+    // Every sum is modulo 2^PhaseW, and each code sum is formed beside its
+    // phase sum rather than from it. The loop and manual results are both
+    // formed and the mode selects at the end, because the sequencer derives
+    // it from its state. In manual mode the direct term moves into the phase,
+    // so the code steps by the manual step alone.
+    phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
+    code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
+                            FracW);
+    phase_manual = phase_q + (PhaseW'(manual_step) << FracW) + PhaseW'(held_q);
+    code_manual = NRX_CODE_W'(phase_manual >> FracW);
+    wrap_loop = code_wrap(code_loop, code_q);
+    wrap_manual = code_wrap(code_manual, code_q);
+
+    // Under the datapath reset the code reloads the value it holds from the
+    // phase and the held term, so the three registers cannot drift apart from
+    // any start state, which the step proof needs.
+    code_hold = NRX_CODE_W'((phase_q + PhaseW'(held_q)) >> FracW);
+
     if (!dp_rst_ni) begin
-      add_a     = '0;
-      add_b     = '0;
-      held_next = held_q;
+      phase_next = phase_q;
+      code_next  = code_hold;
+      held_next  = held_q;
+      wrap_next  = '0;
     end else if (ctrl_i.manual) begin
-      add_a     = PhaseW'(manual_step) << FracW;
-      add_b     = PhaseW'(held_q);
-      held_next = '0;
+      phase_next = phase_manual;
+      code_next  = code_manual;
+      held_next  = '0;
+      wrap_next  = wrap_manual;
     end else begin
-      add_a     = PhaseW'(prop_q);
-      add_b     = PhaseW'(freq_q);
-      held_next = direct_q;
+      phase_next = phase_loop;
+      code_next  = code_loop;
+      held_next  = direct_q;
+      wrap_next  = wrap_loop;
     end
-
-    // Both sums are modulo 2^PhaseW, and the code sum is formed beside the
-    // phase sum rather than from it.
-    phase_next = phase_q + add_a + add_b;
-    code_next = NRX_CODE_W'((phase_q + add_a + add_b + PhaseW'(held_next)) >> FracW);
-
-    // The code moves by at most 4, so a crossing of 63 and 0 shows in the
-    // two codes alone.
-    code_step = code_next - code_q;
-    code_carry = (code_step >= 6'd1) && (code_step <= 6'd4) && (code_next < code_q);
-    code_borrow = (code_step >= 6'd60) && (code_next > code_q);
-    wrap_next.event_valid = code_carry || code_borrow;
-    wrap_next.repeat_dir = !code_borrow;
 
     // Grid values pass through the same clamp as a register write, so the
     // frequency stays in range from any search state. Every candidate is
