@@ -708,14 +708,20 @@ the same macro word, on one edge.
    * - RAM wrapper forwarding, in the macro and in flops
      - ``make test TESTS='ram_unit'``
      - pass
-   * - synthesis alone, slow corner
+   * - synthesis alone, slow corner, with the macro's Liberty added to
+       ``SYNTH_LIBS`` on the command line
+     - ``make synth-unit UNIT=nrx_mon SYNTH_LIBS='... fakeregfile_128x64.lib'``
+     - 113,193 cells, 18,705 registers, worst slack +175.2 ps (input
+       register to the SNR errors), layout estimate +263.3 ps
+   * - synthesis alone, slow corner, with the default libraries
      - ``make synth-unit UNIT=nrx_mon``
-     - 139,640 cells, worst slack +165.0 ps (input register to the SNR
-       errors), layout estimate +362.8 ps
+     - 139,640 cells, worst slack +165.0 ps, layout estimate +362.8 ps
 
-The synthesis libraries do not yet include the Liberty model of the
-register-file macro. Until they do, synthesis builds the macro's simulation
-model from flip-flops (8,192 of the 26,945 registers above), so the area and
-the timing around the histogram RAM are not those of the layout. The counters
-and bins are loaded near their maximum through forces in the testbench,
-because reaching 2^32 or 2^24 by traffic would take too long.
+The default synthesis libraries do not include the Liberty model of the
+register-file macro. Without it, synthesis builds the macro's simulation model
+from flip-flops (8,192 of the 26,945 registers of that run), so that run's
+area and its timing around the histogram RAM are not those of the layout.
+With the Liberty read last, synthesis keeps the macro as a cell in place of
+the model. The counters, bins and sums are loaded near their maximum through
+forces in the testbench, because reaching 2^32, 2^24 or 2^48 by traffic would
+take too long.
