@@ -21,7 +21,7 @@ module nrx_mon
 );
 
   localparam int unsigned Par = CFG.par;
-  localparam int unsigned IncW = $clog2(2 * 128 + 1);
+  localparam int unsigned IncW = 9;  // up to 256 bit errors a word, and the 8-bit event counts
 
   typedef logic [NRX_SYM_W-1:0] symbol_t;
   typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-2:0][NRX_THR_W-1:0] spec_table_t;
