@@ -1163,6 +1163,12 @@ class Lane:
         for action in write:
             action()
 
+        # The datapath reset clears the event registers of the pipeline as soon as
+        # it asserts after this edge, so their events of this edge are never counted.
+        if not (self.sync[-1] and not dp_reset_field):
+            for counter in (CLIP, WRAP, SLIP, FLAG):
+                self.mon.next[counter] = 0
+
         # monitor and interrupts, with the accesses of this edge
         self.irq.edge(*self.irq_sources, dp_active)
         if port_active:

@@ -385,6 +385,25 @@ def test_snapshot_capture_and_clear():
     assert counters.snap[m.SWAP] == 8
 
 
+def test_events_of_the_edge_before_the_datapath_reset_are_dropped():
+    # The datapath reset asserts after edge W+1 of its write and clears the
+    # registers that present the clip, wrap, slip and flag events of W+1 at once;
+    # the swap pulse is not a datapath register and still counts.
+    bench = Bench()
+
+    def events(lane):
+        lane.mon.next[m.FLAG] += 5
+        lane.mon.next[m.SWAP] += 1
+
+    bench.edge(before=events)
+    bench.write(0x010, 1)
+    bench.edge(before=events)  # W+1
+    bench.edge()
+    counters = bench.lane.mon.counters
+    assert counters.count[m.FLAG] == 5 and counters.count[m.SWAP] == 2
+    assert bench.lane.irq.status == m.IRQ["swap"]
+
+
 def test_saturated_interrupt_one_edge_after_the_counter():
     bench = Bench()
     bench.write(0x018, m.IRQ_SATURATED)
