@@ -432,6 +432,55 @@ task automatic test_seq_agc_overshoot(longint seed);
   adc_mode = 0;
 endtask
 
+// UNATTENDED ACQUISITION
+// The line model of the clock-recovery tests (waveform, ppm offset) with the
+// designed taps and levels of the set-up file; the code is first moved to a
+// start phase of +start_phase/16 UI from the eye centre, then the sequencer is
+// enabled and must reach data mode within the budget, with no further write.
+task automatic test_seq_acquire(longint seed);
+  longint      budget;
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] value;
+  real         target;
+  real         offset;
+  int          delta;
+  int          phase16 = 0;
+  cdr_start(longint'(limit("cycle_budget", 60000.0)));
+  budget = longint'(limit("lock_budget", 20000.0));
+  void'($value$plusargs("start_phase=%d", phase16));
+  target = real'(phase16) / 16.0;
+  offset = cdr_offset_now();
+  delta  = int'($floor((target - offset) * 64.0 + 0.5));
+  if (delta > 31) delta -= 64;
+  if (delta < -32) delta += 64;
+  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'(int'(interp_code) + delta)));
+  repeat (2 * D + 24) @(posedge clk);
+  reg_write("agc.DETECT", 32'h0000_0408);  // detect at a mean of 8 LSB, loss below 4
+  reg_write("agc.TIME", 32'h0800_0040);
+  for (int i = 0; i < 7; i++) begin
+    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 2 ? 0 : i == 3 ? 2000 : 1000);
+  end
+  reg_write("seq.ACQ_LIMIT", 32'(budget));
+  reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, budget + 2000, data_edge);
+  if (data_edge < 0) begin
+    reg_read("seq.STATUS", value);
+    fail($sformatf("no data mode within %0d words (seq.STATUS %h)", budget, value));
+    return;
+  end
+  $display("start phase %0d/16 UI, %0.0f ppm: data mode after %0d words", phase16, cdr_ppm,
+           data_edge - enable_edge);
+  expect_reg("cdr.EFFECTIVE", 32'h0000_001F, 32'h0000_0008, "data mode");
+  wait_words(longint'(limit("hold_words", 1000.0)));
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "held data mode");
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
 task automatic run_seq_test(string test, longint seed);
   case (test)
     "seq_startup": test_seq_startup(seed);
@@ -441,6 +490,7 @@ task automatic run_seq_test(string test, longint seed);
     "seq_swap_at_relock": test_seq_swap_at_relock(seed);
     "seq_one_level": test_seq_one_level(seed);
     "seq_agc_overshoot": test_seq_agc_overshoot(seed);
+    "seq_acquire": test_seq_acquire(seed);
     default: run_mon_test(test, seed);
   endcase
 endtask
