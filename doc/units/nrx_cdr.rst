@@ -597,6 +597,25 @@ Verification
      - ``make formal-cdr_step``
      - proved by k-induction at depth 4, and each wrap direction and a step of
        4 each way reached in the cover task
+   * - loop latency in both builds
+     - ``make test TESTS='top_cdr_loop_latency_*'``
+     - the code changed 9 edges after the ADC input edge, 12 words with
+       D = 3, against 12
+   * - wraps at +-300 ppm, one level for 2,000 words at 200 and 300 ppm,
+       manual slews across the wrap at D = 0 to 3
+     - ``make test TESTS='top_cdr_*'``
+     - 21 runs pass, every slip flagged, and the lane trace equals the
+       bit-accurate model on every edge
+   * - stay-put at a = 0.5 without clipping
+     - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_target_*'``
+     - low-latency: no error and no wrap in 10,812 words. Long-reach: 318
+       wraps, because the eye centre sits at code 0, and all 225 errors within
+       4 slots of a slip. The clipped runs are known failures (SER 0.14 to
+       0.16 from clipping)
+   * - acquisition from 16 phases at +-200 ppm, both builds
+     - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_acquire_*'``
+     - every start locked, worst 3,088 words (low-latency +200 ppm), against
+       20,000
    * - jitter tracking in both builds
      - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``
      - see the table below
