@@ -457,7 +457,8 @@ reference model of this note, which records every input by the edge it sits
 before and computes the engine's state after each edge from those records.
 It compares ``bank_o``, ``levels_o``, ``owns_o`` and the whole status on
 every cycle in every run. The tests run at ``NRX_CFG_LR_P8``,
-``NRX_CFG_LL_P8`` and P = 128.
+``NRX_CFG_LL_P8``, ``NRX_CFG_LL_P4`` (random only) and at P = 128 in both
+builds.
 
 .. list-table::
    :header-rows: 1

@@ -10,6 +10,8 @@ module tb;
   localparam nrx_cfg_t CFG = NRX_CFG_LL;
 `elsif NRX_ADAPT_TB_LL
   localparam nrx_cfg_t CFG = NRX_CFG_LL_P8;
+`elsif NRX_ADAPT_TB_P4
+  localparam nrx_cfg_t CFG = NRX_CFG_LL_P4;
 `else
   localparam nrx_cfg_t CFG = NRX_CFG_LR_P8;
 `endif
