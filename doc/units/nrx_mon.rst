@@ -322,7 +322,11 @@ up to 9 bits to each counter.
      - reference-slicer disagreements of the word sampled at E-2
 
 The event counters keep the timing they had in the register block: an event
-presented before edge E is in the count after E.
+presented before edge E is in the count after E. The events come from
+registers of their units. Those on the datapath reset (clips, wrap, slip and
+flags) clear as soon as it asserts, so an event registered at the edge after
+which the datapath reset asserts (W+1 of the write) never reaches a counter.
+The bank swap comes from the port reset domain and still counts.
 
 At every edge E, for each counter c, with v the count before E and i its
 increment of E:
