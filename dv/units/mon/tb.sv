@@ -983,6 +983,33 @@ module tb;
     access_percent    = 30;
     pcs_valid_percent = 50;
     run(2000);
+    // Read-to-clear on the edge of an increment, by construction
+    random_events  = 0;
+    access_percent = 0;
+    for (int trial = 0; trial < 20; trial++) begin
+      longint seen;
+      int     first;
+      int     second;
+      first  = $urandom_range(1, 200);
+      second = $urandom_range(1, 200);
+      cycle(0);
+      events.clip = 8'(first);
+      seen = counter(NRX_COUNT_CLIP);
+      cycle(0);
+      expect_true(counter(NRX_COUNT_CLIP) == seen + first, "increment counted");
+      seen = counter(NRX_COUNT_CLIP);  // what a read in this access cycle returns
+      events.clip = 8'(second);
+      access.read_clear[NRX_COUNT_CLIP] = 1'b1;
+      if (trial % 2 == 1) access.capture = 1'b1;
+      cycle(0);
+      expect_true(counter(NRX_COUNT_CLIP) == second,
+                  "read-to-clear keeps the increment of its edge");
+      expect_true(trial % 2 == 0 || longint'(stat.snap[NRX_COUNT_CLIP]) == seen,
+                  "capture on the same edge takes the count before it");
+    end
+    random_events  = 1;
+    access_percent = 30;
+
     // Saturation: every counter is loaded near its maximum, out of reach of
     // one increment, so the load edge itself saturates nothing.
     for (int round = 0; round < 3; round++) begin
