@@ -238,46 +238,62 @@ module nrx_agc
     end
   end
 
-  // EDGE 11: DECISION
+  // EDGE 11: WINDOW RESULT
   logic [ShiftedW-1:0] shifted;
   logic [   StatW-1:0] amplitude;
   logic [   StatW-1:0] clips;
-  logic [   BandW-1:0] target_high;
-  logic [   BandW-1:0] target_low;
-  logic                over;
-  logic                step_down;
-  logic                step_up;
-  logic                decide;
   logic [   StatW-1:0] amplitude_q;
   logic [   StatW-1:0] clips_q;
-  logic                settled_q;
-  logic                skip_q;
+  logic                result_q;
 
   assign shifted = {amp_total_q, 8'b0} >> (5'(window_total_q) + 5'(ParLog));
   assign amplitude = (shifted > ShiftedW'({StatW{1'b1}})) ? '1 : StatW'(shifted);
   assign clips = (clip_total_q > ClipAccW'({StatW{1'b1}})) ? '1 : StatW'(clip_total_q);
-  assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
-  assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
-  assign over = clip_total_q > ClipAccW'(ctrl_i.clip_limit);
-  assign step_down = over || (BandW'(amplitude) > target_high);
-  assign step_up = !over && (BandW'(amplitude) < target_low);
-  assign decide = dp_rst_ni && window_end_q && !skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amplitude_q <= '0;
       clips_q     <= '0;
-      settled_q   <= 1'b0;
+      result_q    <= 1'b0;
     end else if (!dp_rst_ni) begin
       amplitude_q <= '0;
       clips_q     <= '0;
-      settled_q   <= 1'b0;
-    end else if (window_end_q) begin
-      amplitude_q <= amplitude;
-      clips_q     <= clips;
-      if (!skip_q) begin
-        settled_q <= !step_down && !step_up;
+      result_q    <= 1'b0;
+    end else begin
+      result_q <= window_end_q;
+      if (window_end_q) begin
+        amplitude_q <= amplitude;
+        clips_q     <= clips;
       end
+    end
+  end
+
+  // EDGE 12: DECISION
+  // The clip count saturates far above any clip limit, so the saturated count
+  // compares as the full one.
+  logic [BandW-1:0] target_high;
+  logic [BandW-1:0] target_low;
+  logic             over;
+  logic             step_down;
+  logic             step_up;
+  logic             decide;
+  logic             settled_q;
+  logic             skip_q;
+
+  assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
+  assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
+  assign over = clips_q > StatW'(ctrl_i.clip_limit);
+  assign step_down = over || (BandW'(amplitude_q) > target_high);
+  assign step_up = !over && (BandW'(amplitude_q) < target_low);
+  assign decide = dp_rst_ni && result_q && !skip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      settled_q <= 1'b0;
+    end else if (decide) begin
+      settled_q <= !step_down && !step_up;
     end
   end
 
@@ -321,7 +337,7 @@ module nrx_agc
       skip_q <= 1'b0;
     end else if (loop_step) begin
       skip_q <= 1'b1;
-    end else if (window_end_q) begin
+    end else if (result_q) begin
       skip_q <= 1'b0;
     end
   end
@@ -360,7 +376,7 @@ module nrx_agc
   ) && (vga_q != $past(
       vga_q
   )) |-> $past(
-      window_end_q && run_i && dp_rst_ni
+      result_q && run_i && dp_rst_ni
   ));
 
   window_count_a :

@@ -87,7 +87,9 @@ is below 16.
    * - 10
      - window accumulators, window count, window totals, signal detect
    * - 11
-     - amplitude and clip status, settled flag, VGA code
+     - amplitude and clip count of a window that ended at edge 10
+   * - 12
+     - settled flag, VGA code
 
 The delay line puts the word at edge 10 beside the low-density flag that the
 clock recovery registers for the same word at edge 9, which the sequencer turns
@@ -114,25 +116,30 @@ of ``window`` are registered as the window result, and ``Asum``, ``Csum`` and
 accumulates nor counts. Changing ``window`` in mid-window takes effect at the
 next edge 10, so a smaller value ends the window at once.
 
-At the edge after a window end (edge 11 of its last word) the result is used:
+At the edge after a window end (edge 11 of its last word) the result is
+registered, and ``stat_o.amplitude`` and ``stat_o.clips`` load:
 
 .. code-block:: text
 
    amplitude = min(65535, floor(Asum_total * 2^8 / 2^(window + log2(P))))
    clips     = min(Csum_total, 65535)
+
+The amplitude has 8 fraction bits. It can only reach the saturation when
+``window`` was lowered in mid-window. At the next edge (edge 12 of the last
+word) the decision is taken from these registered values, with ``target``,
+``clip_limit`` and ``run_i`` sampled at edge 12:
+
+.. code-block:: text
+
    band      = target * 8                                       target/32 in amplitude units
    high      = amplitude > target * 256 + band
    low       = amplitude < target * 256 - band
-   over      = Csum_total > clip_limit
+   over      = clips > clip_limit
    down      = over or high
    up        = low and not over
    settled'  = not down and not up
 
-The amplitude has 8 fraction bits. It can only reach the saturation when
-``window`` was lowered in mid-window, and ``high`` and ``low`` compare the
-saturated value. ``stat_o.amplitude`` and
-``stat_o.clips`` load at that edge. The settled flag
-and the VGA code then follow these rules, in order:
+The settled flag and the VGA code follow these rules, in order:
 
 #. If ``skip`` is set, it clears, and neither the code nor the settled flag
    changes. This leaves out the window in which the previous step reached the
@@ -147,7 +154,7 @@ overshoot that clips is stepped down even when the mean magnitude is below the
 target, one step every second window until the clip count is within
 ``clip_limit``. The band of plus or minus target/32 is wider than one VGA step
 (0.25 dB, 2.9%), so a steady signal does not dither between two codes. The
-skipped window covers the loop delay (10 edges and the front-end delay) only
+skipped window covers the loop delay (11 edges and the front-end delay) only
 when ``window`` is at least 4.
 
 Codes
@@ -201,7 +208,7 @@ The sequencer drives ``hold_i`` in data mode for every word whose transition
 density was below the clock-recovery floor (the low-density flag of that
 word). Such a word is left out of the window, so a long run of one level
 neither moves the window nor changes the amplitude total, and the VGA and CTLE
-codes cannot move during it. The code can only change at edge 11 of a word
+codes cannot move during it. The code can only change at edge 12 of a word
 that entered the window.
 
 Reset
@@ -216,8 +223,8 @@ Reset
    * - ``vga_q``
      - 0
      - holds
-   * - pipeline valid bits, window accumulators and count, window result
-       strobe, ``skip``
+   * - pipeline valid bits, window accumulators and count, window end and result
+       strobes, ``skip``
      - 0
      - 0
    * - ``high_run``, ``low_run``, signal detect, settled flag
@@ -330,7 +337,8 @@ Timing
 The magnitude at edge 1 is an inversion and an increment of one sample. The
 group sums at edge 2 are a four-level adder tree of 8 to 12 bits, and edge 3
 adds at most 8 group sums. The window add at edge 10 (30 bits at P = 128) is the longest
-carry chain, and the shift and the band compares of edge 11 follow a register.
+carry chain. The shift of edge 11 and the band compares of edge 12 each start
+from a register.
 
 Verification
 ------------
@@ -351,7 +359,7 @@ Verification
      - every edge matches the reference
    * - synthesis alone at P = 128, slow corner
      - ``make synth-unit UNIT=nrx_agc``
-     - 8,434 cells, worst slack +234 ps (window result to the VGA code)
+     - 8,420 cells, worst slack +459 ps (window field to the window accumulator)
 
 The reference in the testbench is written from this page and steps one edge
 at a time. The run has a random section (register fields, words of every

@@ -73,6 +73,7 @@ module tb;
   longint    ref_total_clip;
   int        ref_total_window;
   bit        ref_end;
+  bit        ref_result_valid;
   int        ref_high_run;
   int        ref_low_run;
   bit        ref_sd;
@@ -91,6 +92,7 @@ module tb;
     ref_total_clip = 0;
     ref_total_window = 0;
     ref_end = 0;
+    ref_result_valid = 0;
     ref_high_run = 0;
     ref_low_run = 0;
     ref_sd = 0;
@@ -128,21 +130,24 @@ module tb;
     return int'(c.ctle_table[ref_vga_out(c)/8]);
   endfunction
 
-  // Decision of edge 11 from the window result held before the edge
-  function automatic void ref_decision(nrx_agc_ctrl_t c, output int amplitude, output int clips,
-                                       output bit down, output bit up);
+  // Window result of edge 11 from the totals held before the edge
+  function automatic void ref_result(output int amplitude, output int clips);
     longint shifted;
-    longint high;
-    longint low;
-    bit over;
     shifted = (ref_total_amp * 256) >> (ref_total_window + ParLog);
     amplitude = (shifted > 65535) ? 65535 : int'(shifted);
     clips = (ref_total_clip > 65535) ? 65535 : int'(ref_total_clip);
+  endfunction
+
+  // Decision of edge 12 from the window result held before the edge
+  function automatic void ref_decision(nrx_agc_ctrl_t c, output bit down, output bit up);
+    longint high;
+    longint low;
+    bit over;
     high = longint'(c.target) * 256 + longint'(c.target) * 8;
-    low = longint'(c.target) * 256 - longint'(c.target) * 8;
-    over = ref_total_clip > longint'(c.clip_limit);
-    down = over || (amplitude > high);
-    up = !over && (amplitude < low);
+    low  = longint'(c.target) * 256 - longint'(c.target) * 8;
+    over = ref_clips > int'(c.clip_limit);
+    down = over || (ref_amplitude > high);
+    up   = !over && (ref_amplitude < low);
   endfunction
 
   function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in, bit hold_in,
@@ -158,32 +163,41 @@ module tb;
     end
     w9 = ref_stage[9];
 
-    // Edge 11: decision and code
-    ref_decision(c, amplitude, clips, down, up);
+    // Edge 12: decision and code
+    ref_decision(c, down, up);
     next_vga = ref_vga;
     stepped  = 0;
     if (ref_vga_manual(c)) begin
       next_vga = c.vga_code;
-    end else if (dp && ref_end && !ref_skip && run_in) begin
+    end else if (dp && ref_result_valid && !ref_skip && run_in) begin
       if (down && ref_vga > 0) next_vga = ref_vga - 1;
       else if (!down && up && ref_vga < 63) next_vga = ref_vga + 1;
       stepped = (next_vga != ref_vga);
     end
-    if (dp && ref_end && !ref_skip && stepped && down && (amplitude <= longint'(c.target) * 264))
-      clip_only_downs++;
+    if (stepped && down && (ref_amplitude <= int'(c.target) * 264)) clip_only_downs++;
     if (!dp) begin
-      ref_amplitude = 0;
-      ref_clips = 0;
       ref_settled = 0;
       ref_skip = 0;
-    end else if (ref_end) begin
-      ref_amplitude = amplitude;
-      ref_clips = clips;
+    end else if (ref_result_valid) begin
       if (ref_skip) ref_skip = 0;
       else ref_settled = !down && !up;
       if (stepped) ref_skip = 1;
     end
     ref_vga = next_vga;
+
+    // Edge 11: window result
+    ref_result(amplitude, clips);
+    if (!dp) begin
+      ref_amplitude = 0;
+      ref_clips = 0;
+      ref_result_valid = 0;
+    end else begin
+      if (ref_end) begin
+        ref_amplitude = amplitude;
+        ref_clips = clips;
+      end
+      ref_result_valid = ref_end;
+    end
 
     // Edge 10: window and signal detect
     if (!dp) begin
