@@ -986,6 +986,13 @@ module tb;
 
     // Datapath reset, with an access on the first cycle after its release
     write_reg("lane.CTRL", 32'h1, 4'b1111, 1'b0);
+    foreach (map[e]) begin
+      if (map[e].mapped) apb(1'b0, map[e].addr, '0, '0, rdata, err);
+    end
+    for (int n = 0; n < 300; n++) begin
+      read_reg("lane.IRQ_STATUS", rdata, 1'b0);
+      write_reg("lane.IRQ_STATUS", 32'h1FFF, 4'b0011, 1'b0);
+    end
     read_reg("cdr.FREQ_LOAD", rdata, 1'b1);
     write_reg("cdr.FREQ_LOAD", 32'h12_3456, 4'b1111, 1'b1);
     read_reg("seq.STATUS", rdata, 1'b1);
