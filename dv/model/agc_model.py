@@ -64,17 +64,22 @@ def word_sums(samples):
     return total & 0xFFFF, total >> 16
 
 
-def window_decision(asum, csum, window, log2_par, target, clip_limit):
-    """Amplitude, clip status and the step of one window result."""
+def window_status(asum, csum, window, log2_par):
+    """Amplitude and clip count of one window result."""
     amplitude = min((asum << 8) >> (window + log2_par), (1 << STAT_W) - 1)
     clips = min(csum, (1 << STAT_W) - 1)
+    return amplitude, clips
+
+
+def window_step(amplitude, clips, target, clip_limit):
+    """Down and up requests of the registered window status."""
     band = target * 8
     high = amplitude > target * 256 + band
     low = amplitude < target * 256 - band
-    over = csum > clip_limit
+    over = clips > clip_limit
     down = over or high
     up = low and not over
-    return amplitude, clips, down, up
+    return down, up
 
 
 class Agc:
@@ -95,6 +100,7 @@ class Agc:
         self.csum = 0
         self.count = 0
         self.result = None              # window result registered at edge 10
+        self.decide = 0                 # window status registered at edge 11
         self.skip = 0
         self.high_run = 0
         self.low_run = 0
@@ -125,13 +131,10 @@ class Agc:
             self.datapath_reset()
             return
 
-        # edge 11: window result
+        # edge 12: step from the registered window status
         vga_next = self.vga_q
-        result = self.result
-        if result is not None:
-            asum, csum, window = result
-            self.amplitude, self.clips, down, up = window_decision(
-                asum, csum, window, self.log2_par, ctrl.target, ctrl.clip_limit)
+        if self.decide:
+            down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit)
             if self.skip:
                 self.skip = 0
             else:
@@ -142,6 +145,11 @@ class Agc:
                     if vga_next != self.vga_q:
                         self.skip = 1
         self.vga_q = ctrl.vga_code if ctrl.vga_manual_eff else vga_next
+
+        # edge 11: window status
+        self.decide = int(self.result is not None)
+        if self.result is not None:
+            self.amplitude, self.clips = window_status(*self.result, self.log2_par)
 
         # edge 10: window accumulators and signal detect
         self.result = None

@@ -64,19 +64,18 @@ def test_amplitude_rounds_down():
 
 
 def test_band_edges():
-    # target 16: band = 128, so the band is [3968, 4224] in amplitude units.
-    # A window of one word at log2(P) = 8 gives amplitude = Asum.
+    # target 16: band = 128, so the band is [3968, 4224] in amplitude units
     cases = ((3967, False, True), (3968, False, False), (4224, False, False), (4225, True, False))
     for amplitude, down, up in cases:
-        got = a.window_decision(amplitude, 0, 0, 8, 16, 16)
-        assert got == (amplitude, 0, down, up), (amplitude, got)
+        assert a.window_step(amplitude, 0, 16, 16) == (down, up), amplitude
     # clips above the limit step down even below the band
-    assert a.window_decision(3000, 17, 0, 8, 16, 16)[2:] == (True, False)
-    assert a.window_decision(3000, 16, 0, 8, 16, 16)[2:] == (False, True)
-    assert a.window_decision(0, 70000, 0, 8, 16, 16)[1] == 65535
-    # an amplitude beyond 16 bits saturates before the compares
-    assert a.window_decision(1 << 20, 0, 0, 8, 200, 16) == (65535, 0, True, False)
-    assert a.window_decision(1 << 20, 0, 0, 8, 255, 16) == (65535, 0, False, False)
+    assert a.window_step(3000, 17, 16, 16) == (True, False)
+    assert a.window_step(3000, 16, 16, 16) == (False, True)
+    # a window of one word at log2(P) = 8 gives amplitude = Asum; both saturate at 16 bits
+    assert a.window_status(3967, 70000, 0, 8) == (3967, 65535)
+    assert a.window_status(1 << 20, 0, 0, 8) == (65535, 0)
+    assert a.window_step(65535, 0, 200, 16) == (True, False)
+    assert a.window_step(65535, 0, 255, 16) == (False, False)
 
 
 def test_loop_steps_every_second_window():
@@ -87,10 +86,10 @@ def test_loop_steps_every_second_window():
         bench.edge(word(32))
     bench.idle(12)
     codes = [row[0] for row in bench.trace]
-    # windows end at edge 10 of words 2, 4, 6, ... (steps 11, 13, 15, ...),
-    # the result is used one edge later (steps 12, 14, 16, ...)
+    # windows end at edge 10 of words 2, 4, 6, ... (steps 11, 13, 15, ...), the
+    # status registers one edge later and the step another edge later (13, 17, 21)
     changes = [index + 1 for index in range(1, len(codes)) if codes[index] != codes[index - 1]]
-    assert changes == [12, 16, 20], changes
+    assert changes == [13, 17, 21], changes
     assert codes[-1] == 3
 
 
@@ -101,7 +100,7 @@ def test_clipping_steps_down_below_target():
     bench.agc.vga_q = 10
     for _ in range(2):
         bench.edge(word(20, clipped=2))
-    bench.idle(10)
+    bench.idle(11)
     assert bench.agc.vga_q == 9 and bench.agc.clips == 4
 
 
@@ -110,7 +109,7 @@ def test_run_low_holds_code_but_settles():
     bench.run = 0
     bench.agc.vga_q = 5
     bench.edge(word(64))
-    bench.idle(10)
+    bench.idle(11)
     assert bench.agc.vga_q == 5 and bench.agc.settled_q == 1
 
 
