@@ -22,6 +22,7 @@ module nrx_cdr
   localparam int unsigned P = CFG.par;
   localparam int unsigned Group = (P < 8) ? P : 8;
   localparam int unsigned Groups = P / Group;
+  localparam int unsigned Rows8 = (Groups > 1) ? 3 * Groups / 2 : 2;  // rows registered at edge 8
   localparam int unsigned RefW = NRX_THR_W;
   localparam int unsigned TrimW = 4;
   localparam int unsigned ScaleW = TrimW + 2;  // 16 + trim as a signed factor
@@ -187,7 +188,8 @@ module nrx_cdr
   logic    [     P-1:0]     toggle;
   logic    [     P-1:0]     slicer_fail;
   logic    [CountW-1:0]     toggles;
-  row_pair_t                group_q        [Groups];
+  row_t                     rows8          [ Rows8];
+  row_t                     rows8_q        [ Rows8];
   logic    [CountW-1:0]     toggles_q;
   logic    [     P-1:0]     slicer_fail_q;
   logic                     valid_s8_q;
@@ -264,8 +266,25 @@ module nrx_cdr
     end
   end
 
+  // Each two groups meet in one row of full adders, which moves an adder level
+  // from edge 9 to edge 8.
+  always_comb begin
+    if (Groups > 1) begin
+      for (int h = 0; h < Groups / 2; h++) begin
+        rows8[3*h] = group_pair[2*h].sum ^ group_pair[2*h].carry ^ group_pair[2*h+1].sum;
+        rows8[3*h+1] = ((group_pair[2*h].sum & group_pair[2*h].carry) |
+                        (group_pair[2*h].sum & group_pair[2*h+1].sum) |
+                        (group_pair[2*h].carry & group_pair[2*h+1].sum)) << 1;
+        rows8[3*h+2] = group_pair[2*h+1].carry;
+      end
+    end else begin
+      rows8[0] = group_pair[0].sum;
+      rows8[1] = group_pair[0].carry;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    group_q       <= group_pair;
+    rows8_q       <= rows8;
     toggles_q     <= toggles;
     slicer_fail_q <= slicer_fail;
     last_scaled_q <= scaled_cur[P-1];
@@ -360,8 +379,8 @@ module nrx_cdr
   always_comb begin
     row_t total;
     total = '0;
-    for (int g = 0; g < Groups; g++) begin
-      total = total + group_q[g].sum + group_q[g].carry;
+    for (int r = 0; r < Rows8; r++) begin
+      total = total + rows8_q[r];
     end
     detector_sum = $signed(total);
 

@@ -559,9 +559,9 @@ from y (slot 0 holds y(1), and y(-1) is taken off at edge 8) and the 16 scaled
 references. Edge 8 selects q(k) from the decisions, multiplies it by w(k) with
 radix-4 digits of the
 weight, and reduces the digit rows of each group of G slots, with the boundary
-product in group 0, by full adders to a sum row and a carry row. No
-carry-propagate add is left at edge 8. Edge 9 reduces the rows of all groups
-to two the same way, adds them, and applies the gate, the shifts and the
+product in group 0, by full adders to a sum row and a carry row, and one more
+row of full adders takes each two groups to three rows. No carry-propagate add
+is left at edge 8. Edge 9 reduces the rows of all groups to two the same way, adds them, and applies the gate, the shifts and the
 clamps. Each saturation tests the bits of the unshifted sum above its shift
 plus its width, so the test runs beside the shifter rather than after it. The
 integral term is registered as Sg >>> (ki + 4), saturated to 21 bits (which
