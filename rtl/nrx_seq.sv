@@ -248,6 +248,81 @@ module nrx_seq
   end
 
   // COMMANDS
+  // The modes of a state are registered from the next state, so they change
+  // at the edge that enters the state and reach the clock recovery's gain
+  // paths straight from flops.
+  typedef struct packed {
+    logic                  data_mode;
+    logic                  agc_run;
+    logic [NRX_GROUPS-1:0] adapt_freeze;
+    logic                  cdr_freeze;
+    logic                  cdr_fast;
+    logic                  cdr_integral;
+    logic                  cdr_search;
+  } modes_t;
+
+  function automatic modes_t modes_of(nrx_seq_state_e state);
+    modes_t modes;
+    modes = '{
+        data_mode: 1'b0,
+        agc_run: 1'b1,
+        adapt_freeze: FreezeAll,
+        cdr_freeze: 1'b0,
+        cdr_fast: 1'b0,
+        cdr_integral: 1'b1,
+        cdr_search: 1'b0
+    };
+    case (state)
+      NRX_SEQ_AGC: begin
+        modes.cdr_freeze   = 1'b1;
+        modes.cdr_fast     = 1'b1;
+        modes.cdr_integral = 1'b0;
+      end
+      NRX_SEQ_FREQ: begin
+        modes.cdr_fast     = 1'b1;
+        modes.cdr_integral = 1'b0;
+        modes.cdr_search   = 1'b1;
+      end
+      NRX_SEQ_PHASE: begin
+        modes.cdr_fast = 1'b1;
+      end
+      NRX_SEQ_FFE: begin
+        modes.adapt_freeze[NRX_GROUP_FFE] = 1'b0;
+      end
+      NRX_SEQ_LEVELS: begin
+        modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
+        modes.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
+      end
+      NRX_SEQ_TARGET: begin
+        modes.adapt_freeze = FreezeNone;
+      end
+      NRX_SEQ_DATA: begin
+        modes.adapt_freeze = FreezeNone;
+        modes.data_mode    = 1'b1;
+      end
+      default: begin
+        // IDLE, DETECT and FAIL hold the loops
+        modes.agc_run      = 1'b0;
+        modes.cdr_freeze   = 1'b1;
+        modes.cdr_fast     = 1'b1;
+        modes.cdr_integral = 1'b0;
+      end
+    endcase
+    return modes;
+  endfunction
+
+  modes_t modes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      modes_q <= modes_of(NRX_SEQ_IDLE);
+    end else if (!dp_rst_ni) begin
+      modes_q <= modes_of(NRX_SEQ_IDLE);
+    end else begin
+      modes_q <= modes_of(state_d);
+    end
+  end
+
   always_comb begin
     cdr_ctrl_o = cdr_ctrl_i;
     cmd_o      = '0;
@@ -258,50 +333,15 @@ module nrx_seq
       cmd_o.adapt_freeze = FreezeNone;
     end else begin
       cdr_ctrl_o.manual      = 1'b0;
-      cdr_ctrl_o.freeze      = 1'b0;
-      cdr_ctrl_o.fast        = 1'b0;
-      cdr_ctrl_o.integral_en = 1'b1;
-      cdr_ctrl_o.search      = 1'b0;
+      cdr_ctrl_o.freeze      = modes_q.cdr_freeze;
+      cdr_ctrl_o.fast        = modes_q.cdr_fast;
+      cdr_ctrl_o.integral_en = modes_q.cdr_integral;
+      cdr_ctrl_o.search      = modes_q.cdr_search;
       cdr_ctrl_o.lock_error  = lock_error_q;
-      cmd_o.agc_run          = 1'b1;
-      cmd_o.adapt_freeze     = FreezeAll;
-      case (state_q)
-        NRX_SEQ_AGC: begin
-          cdr_ctrl_o.freeze      = 1'b1;
-          cdr_ctrl_o.fast        = 1'b1;
-          cdr_ctrl_o.integral_en = 1'b0;
-        end
-        NRX_SEQ_FREQ: begin
-          cdr_ctrl_o.fast        = 1'b1;
-          cdr_ctrl_o.integral_en = 1'b0;
-          cdr_ctrl_o.search      = 1'b1;
-        end
-        NRX_SEQ_PHASE: begin
-          cdr_ctrl_o.fast = 1'b1;
-        end
-        NRX_SEQ_FFE: begin
-          cmd_o.adapt_freeze[NRX_GROUP_FFE] = 1'b0;
-        end
-        NRX_SEQ_LEVELS: begin
-          cmd_o.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
-          cmd_o.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
-        end
-        NRX_SEQ_TARGET: begin
-          cmd_o.adapt_freeze = '0;
-        end
-        NRX_SEQ_DATA: begin
-          cmd_o.adapt_freeze = '0;
-          cmd_o.data_mode    = 1'b1;
-          cmd_o.update_hold  = low_density_i;
-        end
-        default: begin
-          // IDLE, DETECT and FAIL hold the loops
-          cdr_ctrl_o.freeze      = 1'b1;
-          cdr_ctrl_o.fast        = 1'b1;
-          cdr_ctrl_o.integral_en = 1'b0;
-          cmd_o.agc_run          = 1'b0;
-        end
-      endcase
+      cmd_o.data_mode        = modes_q.data_mode;
+      cmd_o.agc_run          = modes_q.agc_run;
+      cmd_o.adapt_freeze     = modes_q.adapt_freeze;
+      cmd_o.update_hold      = modes_q.data_mode && low_density_i;
     end
   end
 
@@ -347,6 +387,9 @@ module nrx_seq
   fail_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) state_q == NRX_SEQ_FAIL &&
                    ctrl_i.enable && !ctrl_i.restart && !(signal && rearm_q) |=> state_q == NRX_SEQ_FAIL);
+
+  modes_follow_state_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(state_q));
 
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->

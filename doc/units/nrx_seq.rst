@@ -249,8 +249,9 @@ Requests that meet
 What each state drives
 ----------------------
 
-While ``enable`` is high the outputs are combinational from the state
-register, so they change at the edge that enters a state.
+While ``enable`` is high the outputs below change at the edge that enters a
+state. They come from a register of the state's modes, loaded from the next
+state at every edge, so the clock recovery's gain paths start at a flop.
 
 .. list-table::
    :header-rows: 1
@@ -339,9 +340,10 @@ software freeze bits then decide alone, and since they reset to frozen, the
 behaviour of the lane after reset is unchanged. Software can still run each
 group on its own without the sequencer.
 
-The commands (``cmd_o`` and ``cdr_ctrl_o``) are combinational from the state
-register and the register fields, so a read of them shows the values of the
-current cycle. After reset they are those of a disabled sequencer.
+The commands (``cmd_o`` and ``cdr_ctrl_o``) are a multiplexer on ``enable``
+between the register fields and the modes register (and ``update_hold`` also
+takes ``low_density_i``), so a read of them shows the values of the current
+cycle. After reset they are those of a disabled sequencer.
 
 Lock error
 ----------
@@ -434,7 +436,7 @@ Verification
        and an acquisition that runs to the limit
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,402 cells, worst slack +234 ps (state to the acquisition timer)
+     - 1,420 cells, worst slack +258 ps (state to the acquisition timer)
 
 The reference in the testbench is written from this page. Directed sections
 cover an unattended startup, each group frozen by software in turn (its step
