@@ -71,10 +71,6 @@ module nrx_adapt
     return {a[1] & b[1], a[0] ^ b[0]};
   endfunction
 
-  function automatic sign_t sign_negate(sign_t a);
-    return {a[1], a[0] ^ a[1]};
-  endfunction
-
   // An integer part still counts as settled when it moved by limit or less.
   function automatic logic close_enough(logic signed [NRX_COEF_W-1:0] now,
                                         logic signed [NRX_COEF_W-1:0] reference, logic [3:0] limit);
@@ -91,7 +87,7 @@ module nrx_adapt
   logic  [NRX_SYM_W-1:0] word_symbol;
   sign_t                 error_sign;
   sign_t                 level_sign;
-  sign_t [     Taps-1:0] x_sign;
+  sign_t [     Taps-1:0] tap_step;
 
   nrx_adapt_error #(
       .CFG       (CFG),
@@ -110,7 +106,7 @@ module nrx_adapt
       .symbol_o    (word_symbol),
       .error_sign_o(error_sign),
       .level_sign_o(level_sign),
-      .x_sign_o    (x_sign)
+      .tap_step_o  (tap_step)
   );
 
   // OWNERSHIP AND LOAD
@@ -192,8 +188,7 @@ module nrx_adapt
     for (int t = 0; t < Taps; t++) begin
       logic signed [TapAccW:0] sum;
       sum = (TapAccW + 1)'(tap_acc_q[t]) +
-          (TapAccW + 1)'(signed_step(sign_negate(sign_product(error_sign, x_sign[t])),
-                                     step_up_q[GroupFfe], step_down_q[GroupFfe]));
+          (TapAccW + 1)'(signed_step(tap_step[t], step_up_q[GroupFfe], step_down_q[GroupFfe]));
       if (sum[TapAccW] != sum[TapAccW-1]) begin
         tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
       end else begin

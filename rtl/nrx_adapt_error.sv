@@ -7,27 +7,27 @@ module nrx_adapt_error
     parameter type      y_word_t   = logic,
     parameter type      dec_word_t = logic
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  dp_rst_ni,
-    input  x_word_t                               x_i,
+    input logic clk_i,
+    input logic dp_rst_ni,
+    input x_word_t x_i,
     // The valid bit of y is not used, because the decisions carry the same one.
     // verilator lint_off UNUSEDSIGNAL
-    input  y_word_t                               y_i,
+    input y_word_t y_i,
     // verilator lint_on UNUSEDSIGNAL
     // The flags of the decisions are not used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  dec_word_t                             dec_i,
+    input dec_word_t dec_i,
     // verilator lint_on UNUSEDSIGNAL
     // Only the levels and the references of the table are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  nrx_level_table_t                      table_i,
+    input nrx_level_table_t table_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                  valid_o,       // word at edge 9 was valid
-    output logic             [          1:0]      group_o,       // nrx_group_e of the word
-    output logic             [NRX_SYM_W-1:0]      symbol_o,      // d(k)
-    output logic             [          1:0]      error_sign_o,  // {nonzero, negative} of e
-    output logic             [          1:0]      level_sign_o,  // {nonzero, negative} of L(d(k-1))
-    output logic             [ CFG.taps-1:0][1:0] x_sign_o       // sign of x(k+pre-t) for tap t
+    output logic valid_o,  // word at edge 9 was valid
+    output logic [1:0] group_o,  // nrx_group_e of the word
+    output logic [NRX_SYM_W-1:0] symbol_o,  // d(k)
+    output logic [1:0] error_sign_o,  // {nonzero, negative} of e
+    output logic [1:0] level_sign_o,  // {nonzero, negative} of L(d(k-1))
+    output logic [CFG.taps-1:0][1:0] tap_step_o  // -sgn(e).sgn(x(k+pre-t)) for tap t
 );
 
   localparam int unsigned Par = CFG.par;
@@ -129,7 +129,6 @@ module nrx_adapt_error
   sign_t [Taps-1:0] window_s6_q;
   sign_t [Taps-1:0] window_s7_q;
   sign_t [Taps-1:0] window_s8_q;
-  sign_t [Taps-1:0] window_s9_q;
   slot_t            slot_s5_q;
   slot_t            slot_s6_q;
   slot_t            slot_s7_q;
@@ -143,7 +142,6 @@ module nrx_adapt_error
     window_s6_q <= window_s5_q;
     window_s7_q <= window_s6_q;
     window_s8_q <= window_s7_q;
-    window_s9_q <= window_s8_q;
     slot_s5_q   <= slot_s4_q;
     slot_s6_q   <= slot_s5_q;
     slot_s7_q   <= slot_s6_q;
@@ -205,8 +203,10 @@ module nrx_adapt_error
   // ERROR SIGN (EDGE 9)
   logic signed [   ErrorW-1:0] error;
   logic        [NRX_LVL_W-1:0] previous_level;
+  sign_t                       error_sign;
   sign_t                       error_sign_q;
   sign_t                       level_sign_q;
+  sign_t       [     Taps-1:0] tap_step_q;
   logic        [NRX_SYM_W-1:0] symbol_s9_q;
   logic                        valid_s9_q;
 
@@ -214,10 +214,17 @@ module nrx_adapt_error
     error = ErrorW'($signed(sample_s8_q)) -
         ErrorW'($signed(table_i.reference[previous_s8_q][symbol_s8_q]));
     previous_level = table_i.level[previous_s8_q];
+    error_sign = {|error, error[ErrorW-1]};
   end
 
+  // The direction of every tap step is formed here, a cycle ahead of the
+  // accumulator adders.
   always_ff @(posedge clk_i) begin
-    error_sign_q <= {|error, error[ErrorW-1]};
+    error_sign_q <= error_sign;
+    for (int t = 0; t < Taps; t++) begin
+      tap_step_q[t][1] <= error_sign[1] & window_s8_q[t][1];
+      tap_step_q[t][0] <= error_sign[1] & window_s8_q[t][1] & !(error_sign[0] ^ window_s8_q[t][0]);
+    end
     level_sign_q <= {|previous_level, previous_level[NRX_LVL_W-1]};
     symbol_s9_q  <= symbol_s8_q;
   end
@@ -235,7 +242,7 @@ module nrx_adapt_error
   assign symbol_o     = symbol_s9_q;
   assign error_sign_o = error_sign_q;
   assign level_sign_o = level_sign_q;
-  assign x_sign_o     = window_s9_q;
+  assign tap_step_o   = tap_step_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

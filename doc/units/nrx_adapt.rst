@@ -445,7 +445,8 @@ Pipeline
    * - 8
      - d(k), d(k-1), valid, seed
    * - 9
-     - sgn(e), lsign, the decoded step of every group
+     - sgn(e), lsign, the direction -sgn(e)·xs(t) of every tap, the decoded
+       step of every group
    * - 10
      - accumulators, ``levels_o``, settle count
 
@@ -515,7 +516,8 @@ Synthesis
 
 ``make synth-unit UNIT=nrx_adapt`` synthesizes the long-reach engine at
 P = 128 between port registers at the slow corner. It meets the 415.04 MHz
-clock with 24.7 ps of endpoint slack (4.3 ps by the layout estimate) in
-14,115 cells. The tightest paths are the tap accumulator adders at edge 10.
-A copy of the same top at ``NRX_CFG_LL``, run by hand outside the make
-targets, met with 0.3 ps.
+clock with 134.6 ps of endpoint slack (156.5 ps by the layout estimate) in
+14,569 cells. The tightest paths are the tap accumulator adders at edge 10,
+which is why the step decode and the direction of each tap step are
+registered at edge 9. In ``make synth-nrx_top_ll`` the engine's paths met
+(66 ps or more) while the build failed elsewhere.
