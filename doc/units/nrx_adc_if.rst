@@ -228,9 +228,10 @@ Registers
 
 The fields live in ``adc_if.CTRL`` and ``adc_if.CORR[i]`` (read and write) and
 ``adc_if.SKEW[i]`` (read only), as given in the register map of the interface
-document, which also names the register that drives the gain target. ``CORR``
-reads return ``stat_o``, the values in use by the loops (the correction uses
-them one edge later, as above).
+document. The gain target T is the gain loop's own amplitude target
+``agc.GAIN.TARGET``, so the sub-ADC gains and the VGA aim at one level.
+``CORR`` reads return ``stat_o``, the values in use by the loops (the
+correction uses them one edge later, as above).
 
 .. list-table::
    :header-rows: 1
@@ -245,9 +246,9 @@ them one edge later, as above).
    * - ``OFFSET_STEP``, ``GAIN_STEP``, ``SKEW_STEP``
      - 10
      - edge 5 of the loop
-   * - gain target T
+   * - ``agc.GAIN.TARGET`` (T)
      - 64
-     - edge 4 of the loop
+     - edge 4 of the loop, as held before that edge (from W+1 on)
    * - ``CORR[i].OFFSET``, ``CORR[i].GAIN``
      - 0, 512
      - loaded at W+1, first used by the word registered at the ADC input at
