@@ -21,16 +21,27 @@ module fakeregfile_128x64 (
     end
   end
 
+  // The read address is registered and the word is selected behind it, as
+  // in the macro, so a synthesis of this model keeps the word select off the
+  // path from the read address pins. The data is defined until the next edge.
   // The macro's read of a word written on the same edge is not specified, so
-  // the model returns unknown bits wherever the write mask is set, and unknown
-  // data after an edge without a read.
+  // the model returns unknown bits wherever the write mask was set, and
+  // unknown data after an edge without a read.
+  logic [ 6:0] read_row_q;
+  logic        read_q;
+  logic [63:0] collide_q;
+
   always_ff @(posedge rclk) begin
-    if (!ren_in) begin
-      rdata_out <= 'x;
-    end else if (wen_in && waddr_in == raddr_in) begin
-      rdata_out <= memory_q[raddr_in] ^ (wmask_in & 64'bx);
+    read_row_q <= raddr_in;
+    read_q     <= ren_in;
+    collide_q  <= (wen_in && waddr_in == raddr_in) ? wmask_in : '0;
+  end
+
+  always_comb begin
+    if (!read_q) begin
+      rdata_out = 'x;
     end else begin
-      rdata_out <= memory_q[raddr_in];
+      rdata_out = memory_q[read_row_q] ^ (collide_q & 64'bx);
     end
   end
 
