@@ -173,20 +173,21 @@ to its range, when all of these hold before edge 5:
 - the word whose request is used was valid,
 - ``hold_i`` is 0.
 
-Otherwise the accumulator is unchanged, apart from the load described below.
+Otherwise the accumulator is unchanged, apart from the fraction clear
+described below.
 A request of 0 leaves it unchanged too. The value is the top of the
 accumulator, so ``stat_o`` and ``skew_code_o`` change at edge 5. A step is at
 most half an LSB of the value, so a value moves by at most one an update, and
 saturation leaves the value at its end of the range with the fraction all ones
 (top end) or zero (bottom end).
 
-``hold_i`` acts only on the update of its own edge. It is the sequencer's hold
-for low-transition words in data mode, and the loops do not care which word it
-was derived from.
-
 So the update at edge U uses the word registered at the ADC input at edge U-4,
 and its result is first used on the word registered at the ADC input at edge
 U+1.
+
+``hold_i`` acts only on the update of its own edge. It is the sequencer's hold
+for low-transition words in data mode, and the loops do not care which word it
+was derived from.
 
 A positive skew code asks the front end to sample that sub-ADC earlier. The
 testbench front-end model moves sub-ADC j's sampling instant earlier as its
