@@ -458,9 +458,10 @@ task automatic test_seq_acquire(longint seed);
   repeat (2 * D + 24) @(posedge clk);
   reg_write("agc.DETECT", 32'h0000_0408);  // detect at a mean of 8 LSB, loss below 4
   reg_write("agc.TIME", 32'h0800_0040);
-  for (int i = 0; i < 7; i++) begin
-    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 2 ? 0 : i == 3 ? 2000 : 1000);
-  end
+  // signal detect and the search wait as long as the acquisition limit allows;
+  // the other steps keep their reset timeouts (a phase dwell of 8,192 words)
+  reg_write("seq.TIMEOUT[0]", 32'h0);
+  reg_write("seq.TIMEOUT[2]", 32'h0);
   reg_write("seq.ACQ_LIMIT", 32'(budget));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
   clear_irq();
@@ -474,7 +475,16 @@ task automatic test_seq_acquire(longint seed);
   $display("start phase %0d/16 UI, %0.0f ppm: data mode after %0d words", phase16, cdr_ppm,
            data_edge - enable_edge);
   expect_reg("cdr.EFFECTIVE", 32'h0000_001F, 32'h0000_0008, "data mode");
+  // symbol errors of the PCS words against the line, over the hold
+  cdr_clear_counts();
   wait_words(longint'(limit("hold_words", 1000.0)));
+  reg_read("cdr.FREQ", value);
+  $display("%0d symbol errors (%0d beside slips) in %0d symbols after data mode, %0d slips, frequency %0.1f ppm",
+           cdr_symbol_errors, cdr_window_errors, cdr_symbols, cdr_slips_seen, cdr_freq_ppm(value));
+  if (cdr_symbols == 0) fail("no PCS symbol in data mode");
+  else if (real'(cdr_symbol_errors) > limit("lock_ser", 1.0e-3) * real'(cdr_symbols)) begin
+    fail($sformatf("symbol error rate %e after data mode", real'(cdr_symbol_errors) / real'(cdr_symbols)));
+  end
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "held data mode");
   cdr_monitor_on = 1'b0;
