@@ -133,16 +133,16 @@ class Cdr:
         self.direct = 0  # h, the direct term held in the code
         self.code = 0
         self.wrap = (0, 0)  # (event, repeat) registered with the code
-        self.low_density = 0
-        self.last = (False, 0, 0, 0)
+        self.search = Search()
         self.datapath_reset()
 
     def datapath_reset(self):
+        """The state that the datapath reset clears at once, from the edge after which it falls."""
         self.stage = [INVALID, INVALID]  # y and tables at edges 6 and 7
         self.detect = INVALID            # edge 8
         self.terms = INVALID             # edge 9
-        self.last = (False,) + self.last[1:]
-        self.search = Search()
+        self.last = (False, 0, 0, 0)
+        self.low_density = 0
         self.slip_line = [(0, 0)] * (self.cfg.slip_delay - 1)
         self.slip = (0, 0)
 
@@ -153,7 +153,7 @@ class Cdr:
     def hold(self):
         """An edge with the datapath reset low before it."""
         self.wrap = (0, 0)
-        self.low_density = 0
+        self.search = Search()
 
     def edge(self, y_word, dec_word, reference, ctrl, load):
         cfg = self.cfg
@@ -184,10 +184,12 @@ class Cdr:
         self.code = code
 
         search = self.search
+        grid_load = False
         if not ctrl.search:
             self.search = Search()
         elif not search.active:
             self.search = Search(active=True)
+            grid_load = True
         elif not search.locked:
             dwell = max(ctrl.search_dwell, 1)
             last = search.index >= dwell - 1
@@ -203,14 +205,15 @@ class Cdr:
                 search.next_point(ctrl.search_step)
                 search.index = 0
                 search.failures = 0
+                grid_load = True
 
         if load is not None:
             load &= (1 << CDR_REG_W) - 1
             signed = load - (1 << CDR_REG_W) if load >> (CDR_REG_W - 1) else load
             self.freq = clamp(signed, CDR_FREQ_MAX)
-        elif ctrl.search:
+        elif grid_load:
             self.freq = self.search.value
-        else:
+        elif not ctrl.search:
             self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
 
         # edge 9: gating and loop filter terms

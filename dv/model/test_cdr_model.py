@@ -147,9 +147,11 @@ class SerialLoop:
         self.held = direct
         self.code = code
 
+        new_point = False
         if ctrl["search"]:
             if not self.search_on:
                 self.search_on, self.locked, self.point, self.age, self.fails = True, False, 0, 0, 0
+                new_point = True
             elif not self.locked:
                 dwell = ctrl["dwell"] or 1
                 if self.age >= dwell // 2:
@@ -161,6 +163,7 @@ class SerialLoop:
                         grid = grid_points(ctrl["step"])
                         self.point = (self.point + 1) % len(grid)
                         self.age = self.fails = 0
+                        new_point = True
                 else:
                     self.age += 1
         else:
@@ -169,9 +172,9 @@ class SerialLoop:
         if load is not None:
             value = load - (1 << 24) if load >= 1 << 23 else load
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
-        elif ctrl["search"]:
+        elif new_point:
             self.freq = grid_points(ctrl["step"])[self.point]
-        else:
+        elif not ctrl["search"]:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
         return wrap
 
@@ -514,10 +517,11 @@ def test_cdr_search_grid_and_lock():
     bench.write(0x810, 5000)
     for _ in range(6):
         bench.edge()
-    assert bench.lane.cdr.search.locked and bench.lane.cdr.freq == 0
+    # the write lands after the lock and holds, as the frequency holds after a lock
+    assert bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
     bench.write(0x800, ctrl_word(default_ctrl()))
     bench.edge()
-    assert not bench.lane.cdr.search.locked and bench.lane.cdr.freq == 0
+    assert not bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
 
 
 def test_cdr_search_with_live_words():
@@ -541,14 +545,17 @@ def test_frequency_write_precedence_and_clamp():
     bench.edge()
     assert bench.lane.cdr.freq == -5
     assert bench.read(0x810) == ((-5 & 0xFFFFFF), 0)
-    # a write during search mode wins over the grid for one edge
+    # a write during a dwell stays until the next grid point loads
     bench.write(0x808, 1000 | 50 << 16)
-    bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+    bench.write(0x80C, 0)  # invalid words fail every slot, so no grid point passes
+    start, _ = bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+    start += 1  # the first dwell starts here with 0
     bench.write(0x810, 777)
-    bench.edge()
-    assert bench.lane.cdr.freq == 777
-    bench.edge()
-    assert bench.lane.cdr.freq == 0
+    while len(bench.after) < start + 50:
+        bench.edge()
+        assert bench.lane.cdr.freq == 777
+    bench.edge()  # the last edge of the dwell (index 49 before it) loads the next grid point
+    assert bench.lane.cdr.freq == 1000 and bench.lane.cdr.search.index == 0
 
 
 def test_cdr_datapath_reset_holds_loop():
@@ -589,9 +596,8 @@ def test_low_density_clears_in_the_datapath_reset():
     step, _ = bench.write(0x010, 1)  # the reset register falls after W+1
     assert bench.lane.cdr.low_density == 1
     bench.edge()
-    assert bench.lane.cdr.low_density == 1 and bench.lane.dp_rst_n == 0
-    bench.edge()
-    assert bench.lane.cdr.low_density == 0
+    # reset asynchronously, so the edge after the fall already reads 0
+    assert bench.lane.cdr.low_density == 0 and bench.lane.dp_rst_n == 0
     bench.write(0x010, 0)
     for _ in range(8):
         bench.edge(word=word, valid=1)
