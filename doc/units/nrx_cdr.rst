@@ -687,3 +687,21 @@ would ask for about 0.125 UI pp at 4 MHz, which this loop does not track
 within a ratio of 2. A setting with less peaking (ki = kp + 6, lead 3: 59
 degrees, error 1.07 at 4 MHz in the linear model) gives 0.26 at 1 MHz instead
 of 0.15 and is expected to miss the 1 MHz target.
+
+Known limits
+------------
+
+- Jitter near the crossover is amplified (5.9 dB of peaking in the model),
+  so the tracking error at 4 MHz is about 2.4 times the jitter. This is the
+  cost of the gain at 1 MHz with 13 words of delay, and software can trade it
+  back with ki = kp + 6 and lead 3 where the 1 MHz target does not apply.
+- The loop gain follows the square of the level spacing and the slope of the
+  equalized pulse, and only the first is corrected by the trim rule. The gains
+  were set on the 12 dB channel of the jitter runs. At 0.7 and 1.4 times that
+  gain the model keeps 30 degrees of phase margin.
+- The low-latency 20 MHz run passes with a ratio of 1.86 against 2.
+- The detector is unchanged, so its output still peaks at about 0.15 UI either
+  side of the null and is lower on the late side. The loop keeps the tracking
+  error within that range at the target jitter, but a phase step beyond it is
+  corrected more slowly late than early.
+- The loop delay is unchanged at 9 edges (see Loop design).
