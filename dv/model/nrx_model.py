@@ -472,10 +472,8 @@ class Fields:
     values in use of the strobe registers.
     """
 
-    def __init__(self, cfg, words, layout):
+    def __init__(self, cfg, words):
         self.words = words
-        self.layout = layout  # (block.NAME, FIELD) -> (low bit, width)
-        self.found = {}
         bank = np.zeros(cfg.taps, dtype=np.int64)
         bank[cfg.pre_taps] = 1 << COEF_FRAC
         self.offset = np.zeros(cfg.sub_adcs, dtype=np.int64)
@@ -490,8 +488,7 @@ class Fields:
         registers = register_map(cfg).values()
         words = {(reg.key, reg.index): reg.reset for reg in registers
                  if reg.access == "RW" and reg.key not in READERS}
-        layout = {(reg.key, f.name): (f.low, f.width) for reg in registers for f in reg.fields}
-        return cls(cfg, words, layout)
+        return cls(cfg, words)
 
     def word(self, key, index=0):
         return self.words[(key, index)]
@@ -529,20 +526,6 @@ class Fields:
     @property
     def seq_timeouts(self):
         return tuple(self.words[("seq.TIMEOUT", i)] for i in range(SEQ_STEPS))
-
-    def field(self, block, name, default):
-        """A field of a block by name, or default while the register map does not hold it."""
-        if (block, name) not in self.found:
-            self.found[(block, name)] = next(
-                ((key, low, width) for (key, field_name), (low, width) in self.layout.items()
-                 if field_name == name and key.startswith(block + ".") and (key, 0) in self.words),
-                None)
-        place = self.found[(block, name)]
-        if place is None:
-            return default
-        key, low, width = place
-        return self.words[(key, 0)] >> low & ((1 << width) - 1)
-
 
 @dataclass(frozen=True)
 class CdrFields:
@@ -926,8 +909,6 @@ class Lane:
         self.cfg = cfg
         self.timing = timing or Timing()
         self.registers = Registers(self)
-        self.layout = {(reg.key, f.name): (f.low, f.width)
-                       for reg in self.registers.map.values() for f in reg.fields}
         self.cycle = 0
         self.agc = Agc(cfg)
         self.seq = Seq()
@@ -939,7 +920,7 @@ class Lane:
     # RESETS
     def port_reset(self):
         cfg = self.cfg
-        self.fields = Fields(cfg, self.registers.reset_words(), self.layout)
+        self.fields = Fields(cfg, self.registers.reset_words())
         self.sync = [0] * self.timing.reset_sync_stages
         self.ready = 0
         self.dp_rst_n = 0
@@ -1202,7 +1183,7 @@ class Lane:
 
         # edges 3 to 5: calibration loops, after the correction of this edge
         self.adc.edge(self.x_line[0], self.x_line[1], f,
-                      gain_target=f.field("adc_if", "GAIN_TARGET", 64), hold=hold)
+                      gain_target=f.word("agc.GAIN") & 0xFF, hold=hold)
 
         # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]
