@@ -164,18 +164,34 @@ endtask
 // Clean PAM4 words at the reset levels; the sequencer is enabled last and must
 // reach data mode with no further write.
 task automatic test_seq_startup(longint seed);
-  longint enable_edge;
-  longint data_edge;
+  longint      enable_edge;
+  longint      data_edge;
+  longint      phase_edge;
+  longint      done;
+  logic [31:0] value;
+  bit          err;
   src_state = 31'(seed * 7919 + 1);
   port_reset(4);
   src_start(SRC_PRBS);
   seq_setup(20000, 64);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, 4000, data_edge);
+  // Every group is frozen by software, so FFE, LEVELS and TARGET last one edge
+  // each: the first read of DATA comes at most 6 edges after the last of PHASE.
+  phase_edge = -1;
+  data_edge = -1;
+  while (data_edge < 0 && edge_count < enable_edge + 4000) begin
+    apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    if (value[3:0] == 4'd4) phase_edge = done;
+    if (value[3:0] == 4'd8) data_edge = done;
+  end
   if (data_edge < 0) begin
     fail("the sequencer did not reach data mode within 4,000 words");
     return;
+  end
+  if (phase_edge < 0 || data_edge - phase_edge > 6) begin
+    fail($sformatf("PHASE last read at %0d and DATA first at %0d: a frozen step did not end at once",
+                   phase_edge, data_edge));
   end
   $display("data mode read at edge %0d, %0d edges after the enable", data_edge, data_edge - enable_edge);
   expect_reg("lane.IRQ_STATUS", 32'h0000_0860, 32'h0000_0840, "start-up");
