@@ -231,7 +231,7 @@ module tb;
         end else if (!freeze[g] && ref_requests.valid && !hold) begin
           updates++;
           for (int j = 0; j < Subs; j++) begin
-            longint total = (longint'(ref_value[g][j]) <<< 16) + ref_fraction[g][j] +
+            automatic longint total = (longint'(ref_value[g][j]) <<< 16) + ref_fraction[g][j] +
                 (longint'(ref_requests.request[j][g]) <<< step[g]);
             total = clamp(total, LoopLow[g], LoopHigh[g]);
             ref_value[g][j] = int'(total >>> 16);
