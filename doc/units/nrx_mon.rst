@@ -719,11 +719,11 @@ the same macro word, on one edge.
        register to the SNR errors), layout estimate +263.3 ps
    * - synthesis alone, slow corner, with the default libraries
      - ``make synth-unit UNIT=nrx_mon``
-     - 139,640 cells, worst slack +165.0 ps, layout estimate +362.8 ps
+     - 138,869 cells, worst slack +320.5 ps, layout estimate +414.0 ps
 
 The default synthesis libraries do not include the Liberty model of the
 register-file macro. Without it, synthesis builds the macro's simulation model
-from flip-flops (8,192 of the 26,945 registers of that run), so that run's
+from flip-flops (8,192 of the 26,904 registers of that run), so that run's
 area and its timing around the histogram RAM are not those of the layout.
 With the Liberty read last, synthesis keeps the macro as a cell in place of
 the model. The counters, bins and sums are loaded near their maximum through
