@@ -17,14 +17,15 @@
 # assertion sees the values of a step at the edge that ends it, so _base needs
 # depth 14 to check that decision (at depth 13 it checked none).
 #
-# Status: p4_s2_reach passes (a valid decision at step 12). p4_s2_base at
-# depth 14 proved every property through step 12 and left the decision of
-# step 12 undecided after 20 minutes, and the step tasks stay undecided within
-# the time bound of make formal. The equality of the segment trees and the
-# serial Viterbi is a min-plus identity over free 8-bit metrics. One window at
-# P = 4 as a combinational miter was left undecided by btormc after 15 minutes
-# and by ABC after 10, and by ABC after 8 minutes with the metrics cut to 3
-# bits, so the decision tasks remain a known issue rather than a pass.
+# Status: p4_s2_reach and p8_s4_reach pass (a valid decision at step 12).
+# p4_s2_base at depth 14 proved every property through step 12 and left the
+# decision of step 12 undecided after 20 minutes, and the step tasks stay
+# undecided within the time bound of make formal. The equality of the segment
+# trees and the serial Viterbi is a min-plus identity over free 8-bit metrics.
+# One window at P = 4 as a combinational miter was left undecided by btormc
+# after 15 minutes and by ABC after 10, and by ABC after 8 minutes with the
+# metrics cut to 3 bits, so the decision tasks remain a known issue rather
+# than a pass.
 
 [tasks]
 p4_s2_branch branch
