@@ -320,6 +320,40 @@ def test_skew_and_corr_reads():
     assert list(out.skew_code) == codes
 
 
+def test_lane_gain_target_follows_the_gain_loop_target():
+    # The lane drives the loops' target from agc.GAIN.TARGET, which a write changes
+    # from W+1 on. The serial reference runs with the same target sequence.
+    cfg, lane = lane_after_reset("NRX_CFG_LL_P8")
+    raws = raw_words(cfg, 120, 15)
+    ctrl = 0x000FFF04  # offset and gain loops run with steps of 15, skew frozen
+    ctrl_before, target_before, hold_before = [], [], []
+    state = {"ctrl": 0x000AAA07, "target": 64}
+    changes = {0: ("ctrl", 0x100, ctrl), 30: ("target", 0x204, 0x00001040 | 40),
+               70: ("target", 0x204, 0x00001040 | 100)}
+    bench_values = []
+    for t_, raw in enumerate(raws):
+        ctrl_before.append(state["ctrl"])
+        target_before.append(state["target"])
+        hold_before.append(0)
+        apb = m.Apb()
+        if t_ in changes:
+            name, addr, data = changes[t_]
+            apb = m.Apb(1, 1, 1, addr, data, 0xF)
+        elif t_ + 1 in changes:
+            name, addr, data = changes[t_ + 1]
+            apb = m.Apb(1, 0, 1, addr, data, 0xF)
+        lane.step(m.Inputs(1, 1, raw, apb))
+        if t_ in changes:
+            name, _, data = changes[t_]
+            state[name] = data if name == "ctrl" else data & 0xFF
+        bench_values.append({"offset": list(lane.fields.offset), "gain": list(lane.fields.gain),
+                             "skew": list(lane.adc.skew)})
+    want = reference_run(cfg, raws, [1] * len(raws), ctrl_before, target_before, hold_before)
+    for t_ in range(len(raws)):
+        assert bench_values[t_] == want[t_], (t_, bench_values[t_], want[t_])
+    assert bench_values[-1]["gain"] != bench_values[60]["gain"]
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
