@@ -536,9 +536,9 @@ most 13 grid points, so a full pass takes 4,992 words.
 
 Loop delay. The 9 edges are edge 1 to edge 7 for the ADC interface, the FFE
 and the DFE, and edges 8 to 10 here. The products need the decisions of edge
-7, and edges 9 and 10 each hold about 2.35 ns of the 2.41 ns period (the final
-sum with the shifts, and the accumulators), so no edge could be saved without
-a new detector. The direct term gives the loop about what two words less
+7, and edges 8 and 9 each hold most of the 2.41 ns period (the products with
+their reduction, and the final sum with the shifts), with the accumulators of
+edge 10 behind them, so no edge could be saved without a new detector. The direct term gives the loop about what two words less
 delay would give at 1 MHz.
 
 Timing
