@@ -83,9 +83,9 @@ Edges are counted from the edge that registers the ADC word (edge 1).
        (for the slicer errors) and scaled by the gain trim (for the detector),
        slot weights formed from y alone
    * - 8
-     - detector sum of each group of G slots (G = 8, or P when P < 8) as a
-       sum row and a carry row, slicer-error flags, transition count, word
-       valid bit, the word's last y, reference value and decision
+     - detector sum of each group of G slots (G = 8, or P when P < 8) in
+       carry-save rows, slicer-error flags, transition count, word valid bit,
+       the word's last y, scaled reference value and decision
    * - 9
      - detector sum, gating, proportional, direct and integral terms,
        per-word count of slicer-error flags
