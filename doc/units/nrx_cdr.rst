@@ -81,11 +81,12 @@ Edges are counted from the edge that registers the ADC word (edge 1).
    * - 7
      - y and its valid bit delayed again, the reference table delayed again
        (for the slicer errors) and scaled by the gain trim (for the detector),
-       slot weights formed from y alone
+       slot weights formed from y alone (slot 0 with and without the previous
+       word's last y)
    * - 8
      - detector sum of each group of G slots (G = 8, or P when P < 8) in
        carry-save rows, slicer-error flags, transition count, word valid bit,
-       the word's last y, scaled reference value and decision
+       the word's last scaled reference value and decision
    * - 9
      - detector sum, gating, proportional, direct and integral terms,
        per-word count of slicer-error flags
