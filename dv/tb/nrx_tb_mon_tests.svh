@@ -58,7 +58,9 @@ task automatic test_mon_prbs_errors(longint seed);
   reg_write("mon.CTRL", 32'h1);
   wait_words(2 * P + N + 40);
   expect_reg("mon.STATUS", 32'h1, 32'h1, "locked before the errors");
-  for (int c = 0; c < 3; c++) read_counter($sformatf("mon.%s_COUNT", c == 0 ? "BIT_ERR" : c == 1 ? "SYM_ERR" : "WORD_ERR"), value);
+  read_counter("mon.BIT_ERR_COUNT", value);
+  read_counter("mon.SYM_ERR_COUNT", value);
+  read_counter("mon.WORD_ERR_COUNT", value);
   clear_irq();
   for (int e = 0; e < 6; e++) begin
     @(negedge clk);
