@@ -519,5 +519,7 @@ P = 128 between port registers at the slow corner. It meets the 415.04 MHz
 clock with 134.6 ps of endpoint slack (156.5 ps by the layout estimate) in
 14,569 cells. The tightest paths are the tap accumulator adders at edge 10,
 which is why the step decode and the direction of each tap step are
-registered at edge 9. In ``make synth-nrx_top_ll`` the engine's paths met
-(66 ps or more) while the build failed elsewhere.
+registered at edge 9. In the full builds the engine's paths also meet,
+with 172.5 ps in ``make synth-nrx_top_ll`` and 6.2 ps in
+``make synth-nrx_top_lr`` (the tap accumulators again), while both builds
+failed in the clock recovery at the time of the run.
