@@ -20,7 +20,7 @@ module nrx_cdr
 
   // WIDTHS AND LIMITS
   localparam int unsigned P = CFG.par;
-  localparam int unsigned Group = (P < 8) ? P : 8;
+  localparam int unsigned Group = (P < 4) ? P : 4;
   localparam int unsigned Groups = P / Group;
   localparam int unsigned Rows8 = (Groups > 1) ? 3 * Groups / 2 : 2;  // rows registered at edge 8
   localparam int unsigned RefW = NRX_THR_W;
@@ -393,12 +393,14 @@ module nrx_cdr
   localparam int unsigned Rows9 = 3 * ((Rows8 + 2) / 3);
   localparam int unsigned Levels9 = reduce_levels(Rows8);
 
-  row_t [Levels9:0][Rows9-1:0] level_rows;
+  row_t level_rows[Levels9+1][Rows9];
 
   always_comb begin
     int unsigned count;
     int unsigned next_count;
-    level_rows = '0;
+    for (int level = 0; level <= Levels9; level++) begin
+      for (int r = 0; r < Rows9; r++) level_rows[level][r] = '0;
+    end
     for (int r = 0; r < Rows8; r++) level_rows[0][r] = rows8_q[r];
     count = Rows8;
     for (int level = 0; level < Levels9; level++) begin

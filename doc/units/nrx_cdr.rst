@@ -84,7 +84,7 @@ Edges are counted from the edge that registers the ADC word (edge 1).
        slot weights formed from y alone (slot 0 with and without the previous
        word's last y)
    * - 8
-     - detector sum of each group of G slots (G = 8, or P when P < 8) in
+     - detector sum of each group of G slots (G = 4, or P when P < 4) in
        carry-save rows, slicer-error flags, transition count, word valid bit,
        the word's last scaled reference value and decision
    * - 9
