@@ -5,6 +5,7 @@ module nrx_latency_check
     parameter nrx_cfg_t CFG = NRX_CFG_LL_P4
 ) (
     input logic clk_i,
+    input logic rst_ni,  // synchronized port reset
     input logic dp_rst_ni,
     input logic adc_valid_i,
     input logic data_mode_i,
@@ -79,9 +80,16 @@ module nrx_latency_check
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) known_q && pcs_valid_i |-> expected_q)
   else $error("latency check: a PCS word left without an ADC word N edges earlier");
 
+  // A random start can leave the synchronized port reset low with no edge, so
+  // the flops behind it keep their start value until the first rising edge.
+  // The port reset is therefore judged one edge after it is seen.
   latency_reset_a :
-  assert property (@(posedge clk_i) !dp_rst_ni |-> !pcs_valid_i)
+  assert property (@(posedge clk_i) rst_ni && !dp_rst_ni |-> !pcs_valid_i)
   else $error("latency check: a PCS word left during the datapath reset");
+
+  latency_port_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |=> !pcs_valid_i)
+  else $error("latency check: a PCS word left after an edge in the port reset");
 `endif
 
 endmodule

@@ -54,6 +54,7 @@ module nrx_latency_fv
       .CFG(CFG)
   ) u_check (
       .clk_i      (clk_i),
+      .rst_ni     (u_top.rst_sync_n),
       .dp_rst_ni  (u_top.dp_rst_n),
       .adc_valid_i(adc_valid_i),
       .data_mode_i(u_top.demap_ctrl.data_mode),
