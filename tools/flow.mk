@@ -40,6 +40,10 @@ SYNTH_LIBS      ?= $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
                      OA_RVT_SS_nldm_211120.lib.gz \
                      SEQ_RVT_SS_nldm_220123.lib \
                      SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The histogram RAM's register-file macro is read last, because the first
+# library sets the time unit. Its cell replaces the wrapper's simulation model.
+SYNTH_MACRO_LIBS ?= $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_LIBS      += $(SYNTH_MACRO_LIBS)
 SYNTH_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS   ?= 8
 SYNTH_RUN       := SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
