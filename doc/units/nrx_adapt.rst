@@ -484,6 +484,12 @@ builds.
        reset coefficients and must show symbol errors there. Every group then
        adapts from the reset values at once, and the last 5,000 words must
        have no symbol error and an error rms below 3 LSB.
+   * - ``adapt_unit_track*``
+     - the same closed loop on the 22 and 30 dB pulses, started from the
+       floating-point model's joint design for the channel (taps, levels and
+       target typed in). The lane runs frozen for 3,000 words and then adapts
+       every group for six windows of 3,000 words. The last window may have
+       neither a larger error rms nor more symbol errors than the frozen one.
    * - ``adapt_unit_directed*``
      - the closed loop with an emulated register block: a write refused on
        each group while it runs, a strobe that reaches the FFE while it is
@@ -509,7 +515,9 @@ error rate stays above one half (``adapt_unit_converge_loss22`` and
 ``_loss30``, marked as known failures with their figures). The 12 dB pulse
 and the short channels converge from the reset values. A lane on a long
 channel must start from programmed taps and levels near the optimum, or
-from a start-up step that the engine does not have.
+from a start-up step that the engine does not have. From the floating-point
+model's design the engine holds and improves the 22 and 30 dB lanes
+(``adapt_unit_track*``).
 
 Synthesis
 ---------

@@ -1042,6 +1042,129 @@ module tb;
     if (rms > 3.0 * noise_sigma) fail($sformatf("error rms %0.2f LSB after convergence", rms));
   endtask
 
+  // TRACKING RUN
+  // The lane starts from the floating-point model's design for the channel
+  // (taps, levels and target typed in from its joint design at 12 LSB, the
+  // levels scaled to this amplitude), runs frozen, then adapts every group.
+  // Adaptation must not make the error rms or the symbol errors worse.
+  task automatic run_track(int windows, int window_words);
+    int design_taps[24];
+    int design_levels[4];
+    int design_target;
+    int loss;
+    int frozen_errors;
+    real frozen_rms;
+    int last_errors;
+    real last_rms;
+    bit ok;
+
+    if (!$value$plusargs("channel=%d", loss)) loss = 0;
+    if (loss == 30) begin
+      design_taps = '{
+          -31,
+          91,
+          -166,
+          241,
+          511,
+          -511,
+          70,
+          0,
+          -21,
+          7,
+          -12,
+          4,
+          -7,
+          1,
+          -4,
+          0,
+          -2,
+          -1,
+          -1,
+          -1,
+          0,
+          -2,
+          1,
+          -3
+      };
+      design_levels = '{-41, -14, 14, 41};
+      design_target = 127;
+    end else begin
+      design_taps = '{
+          -7,
+          27,
+          -84,
+          256,
+          39,
+          -104,
+          7,
+          -6,
+          -3,
+          -2,
+          -2,
+          -1,
+          -1,
+          -1,
+          -1,
+          -1,
+          -1,
+          -1,
+          -1,
+          -1,
+          0,
+          -1,
+          0,
+          -1
+      };
+      design_levels = '{-34, -11, 11, 34};
+      design_target = 86;
+    end
+    if (Taps != 24 || loss == 0) fail("the tracking run needs the long-reach taps and +channel");
+    for (int t = 0; t < Taps; t++) begin
+      ok = apb_write_tap(t, design_taps[t]);
+      wait_cycles(1, 1'b0);
+    end
+    apb_swap();
+    wait_cycles(1, 1'b0);
+    for (int m = 0; m < 4; m++) begin
+      ok = apb_write_level(m, design_levels[m]);
+      wait_cycles(1, 1'b0);
+    end
+    ok = apb_write_target(design_target);
+    wait_cycles(5, 1'b0);
+
+    symbol_errors = 0;
+    symbols_compared = 0;
+    error_power = 0.0;
+    count_errors = 1'b1;
+    wait_cycles(window_words, 1'b0);
+    count_errors = 1'b0;
+    frozen_errors = symbol_errors;
+    frozen_rms = $sqrt(error_power / real'(symbols_compared));
+    $display("tb adapt track: %0d symbol errors in %0d symbols at the design, error rms %0.2f LSB",
+             frozen_errors, symbols_compared, frozen_rms);
+
+    ctrl.step = {4'd8, 4'd8, 4'd8};
+    ctrl.bank_interval = 16'd64;
+    ctrl.freeze = '0;
+    for (int w = 0; w < windows; w++) begin
+      symbol_errors = 0;
+      symbols_compared = 0;
+      error_power = 0.0;
+      count_errors = 1'b1;
+      wait_cycles(window_words, 1'b0);
+      count_errors = 1'b0;
+      last_errors = symbol_errors;
+      last_rms = $sqrt(error_power / real'(symbols_compared));
+      $display("tb adapt track: window %0d, %0d symbol errors, error rms %0.2f LSB, a = %0d/128",
+               w, last_errors, last_rms, signed_field(32'(stat.target), NRX_A_W));
+    end
+    if (last_rms > frozen_rms)
+      fail($sformatf("error rms grew from %0.2f to %0.2f LSB", frozen_rms, last_rms));
+    if (last_errors > frozen_errors) begin
+      fail($sformatf("symbol errors grew from %0d to %0d", frozen_errors, last_errors));
+    end
+  endtask
+
   // DIRECTED CASES
   task automatic run_directed();
     int wanted[NRX_MAX_TAPS];
@@ -1266,6 +1389,9 @@ module tb;
     end else if (mode == "converge") begin
       wait_cycles(20, 1'b0);
       run_converge(80000, 5000);
+    end else if (mode == "track") begin
+      wait_cycles(20, 1'b0);
+      run_track(6, 3000);
     end else if (mode == "directed") begin
       wait_cycles(20, 1'b0);
       run_directed();
