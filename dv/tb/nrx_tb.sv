@@ -381,6 +381,7 @@ module nrx_tb #(
   `include "nrx_tb_tests.svh"
   `include "nrx_tb_seq_tests.svh"
   `include "nrx_tb_mon_tests.svh"
+  `include "nrx_tb_adapt_tests.svh"
 
   initial begin
     string  test;
@@ -413,7 +414,8 @@ module nrx_tb #(
     end
     $display("test %s on %s (P = %0d, N = %0d, D = %0d)", test, NAME, P, N, D);
 
-    run_test(test, seed);
+    if (test.len() > 6 && test.substr(0, 5) == "adapt_") run_adapt_test(test, seed);
+    else run_test(test, seed);
 
     if (trace_fd != 0) $fclose(trace_fd);
     if (errors != 0) $fatal(1, "test %s: %0d errors", test, errors);

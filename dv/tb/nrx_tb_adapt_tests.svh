@@ -1,0 +1,438 @@
+// Adaptation engine tests at the top level on the waveform source, included in nrx_tb.
+
+localparam int unsigned ADAPT_TAPS = CFG.taps;
+localparam int unsigned ADAPT_PRE = CFG.pre_taps;
+localparam int unsigned ADAPT_M = CFG.taps - 2;  // adapted taps
+localparam int unsigned ADAPT_LOAD_WAIT = 4;  // edges from ownership to the load
+
+localparam int unsigned GROUP_FFE = 0;
+localparam int unsigned GROUP_TARGET = 1;
+localparam int unsigned GROUP_LEVELS = 2;
+
+// Symbol count of the running link, from the stream word adapt_count_from on
+longint adapt_count_from = 0;
+longint adapt_counted_words = 0;
+longint adapt_symbol_errors = 0;
+bit     adapt_precode = 1'b0;
+bit     adapt_counting = 1'b0;
+
+// STREAM
+// Waveform, symbols and limits of the link test, the set-up file, then the
+// words of the waveform from the next edge on
+task automatic adapt_stream_start(longint seed, longint extra_cycles, output longint words);
+  nrx_draw draw = new(seed);
+  string   path;
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  if (!$value$plusargs("symbols=%s", path)) $fatal(1, "no +symbols=FILE");
+  symbols = new(path);
+  if ($value$plusargs("limits=%s", path)) read_limits(path);
+  words = longint'(limit("words", real'(wave.points / (P * POINTS_PER_UI) - 4)));
+  adapt_precode = limit("precode", 0.0) != 0.0;
+  for (int s = 0; s < S; s++) begin
+    adc_offset_lsb[s] = draw.uniform(limit("adc_offset_lsb", 0.0));
+    adc_gain[s] = 1.0 + draw.uniform(limit("adc_gain_span", 0.0));
+    adc_skew_ui[s] = draw.uniform(limit("adc_skew_ui", 0.0));
+  end
+  max_cycles = words + extra_cycles;
+
+  port_reset(4);
+  if ($value$plusargs("setup=%s", path)) run_setup_file(path);
+  repeat (16) @(posedge clk);
+  resync_code();
+  @(negedge clk);
+  next_stream_word = 0;
+  adc_mode = 2;
+  fork
+    begin
+      while (next_stream_word < words) @(posedge clk);
+      adc_mode = 0;
+    end
+  join_none
+endtask
+
+// Counts PCS symbols against the transmitted ones while adapt_counting is set
+task automatic adapt_count_symbols();
+  longint     source;
+  logic [1:0] got;
+  logic [1:0] want;
+  while (adapt_counting) begin
+    @(posedge clk);
+    if (pcs_valid !== 1'b1) continue;
+    source = adc_word_at_edge[(edge_count-1-N)%LOG_DEPTH];
+    if (source < adapt_count_from || source < 0) continue;
+    adapt_counted_words++;
+    for (int m = 0; m < P; m++) begin
+      got  = pcs_data[2*m+:2];
+      want = bits_of_gray(adapt_precode ? symbols.gray(source * P + m) : symbols.level(source * P + m));
+      if (got !== want) adapt_symbol_errors++;
+    end
+  end
+endtask
+
+// Ends the stream and lets the last words leave the PCS
+task automatic adapt_stream_stop(longint words);
+  while (adc_mode != 0) @(posedge clk);
+  wait_words(N + 6);
+endtask
+
+// HELPERS
+function automatic int sext(logic [31:0] value, int width);
+  return int'(signed'(value << (32 - width))) >>> (32 - width);
+endfunction
+
+function automatic int unsigned adapted_tap(int unsigned i);
+  return i < ADAPT_PRE - 1 ? i : i + 2;
+endfunction
+
+function automatic bit is_held(int unsigned t);
+  return t == ADAPT_PRE || t == ADAPT_PRE - 1;
+endfunction
+
+// adapt.CTRL with the given freeze bits, steps and settle fields
+function automatic logic [31:0] adapt_ctrl(logic [2:0] freeze, int step_ffe, int step_target,
+                                           int step_levels, int window, int settle_limit);
+  return {4'(settle_limit), 4'(window), 4'(0), 4'(step_levels), 4'(step_target), 4'(step_ffe),
+          5'(0), freeze};
+endfunction
+
+// A write that must end with PSLVERR
+task automatic expect_refused(string name, logic [31:0] value, string what);
+  logic [31:0] unused;
+  bit          err;
+  longint      done;
+  apb_transfer(1'b1, reg_addr(name)[11:0], value, 4'hF, unused, err, done);
+  if (!err) fail($sformatf("%s: write %s = %h at edge %0d was accepted", what, name, value, done));
+endtask
+
+task automatic read_signed(string name, int width, output int value);
+  logic [31:0] raw;
+  reg_read(name, raw);
+  value = sext(raw, width);
+endtask
+
+// Polls adapt.STATUS until the bits under mask read want; returns the
+// completing edge of that read, or -1 after max_edges
+task automatic wait_status(logic [31:0] mask, logic [31:0] want, longint max_edges,
+                           output longint seen_edge);
+  logic [31:0] value;
+  bit          err;
+  longint      done;
+  longint      stop = edge_count + max_edges;
+  seen_edge = -1;
+  while (edge_count < stop) begin
+    apb_transfer(1'b0, reg_addr("adapt.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    if (!err && (value & mask) == want) begin
+      seen_edge = done;
+      return;
+    end
+  end
+endtask
+
+// Reads every value of group g and checks each against software's value
+// within tol; with the group running, the engine's status copy is read too
+task automatic check_group_values(int unsigned g, int sw[], int tol, bit running, string what);
+  int value;
+  case (g)
+    GROUP_FFE: begin
+      for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
+        read_signed($sformatf("ffe.SHADOW[%0d]", t), 10, value);
+        if (is_held(t) ? value != sw[t] : (value - sw[t] > tol || sw[t] - value > tol)) begin
+          fail($sformatf("%s: ffe.SHADOW[%0d] reads %0d, software wrote %0d", what, t, value, sw[t]));
+        end
+        if (running) begin
+          read_signed($sformatf("adapt.TAP[%0d]", t), 10, value);
+          if (is_held(t) ? value != 0 : (value - sw[t] > tol || sw[t] - value > tol)) begin
+            fail($sformatf("%s: adapt.TAP[%0d] reads %0d, software wrote %0d", what, t, value,
+                           is_held(t) ? 0 : sw[t]));
+          end
+        end
+      end
+    end
+    GROUP_TARGET: begin
+      read_signed("levels.TARGET", 9, value);
+      if (value - sw[0] > tol || sw[0] - value > tol) begin
+        fail($sformatf("%s: levels.TARGET reads %0d, software wrote %0d", what, value, sw[0]));
+      end
+      if (running) begin
+        read_signed("adapt.TARGET", 9, value);
+        if (value - sw[0] > tol || sw[0] - value > tol) begin
+          fail($sformatf("%s: adapt.TARGET reads %0d, software wrote %0d", what, value, sw[0]));
+        end
+      end
+    end
+    default: begin
+      for (int m = 0; m < 4; m++) begin
+        read_signed($sformatf("levels.LEVEL[%0d]", m), 8, value);
+        if (value - sw[m] > tol || sw[m] - value > tol) begin
+          fail($sformatf("%s: levels.LEVEL[%0d] reads %0d, software wrote %0d", what, m, value, sw[m]));
+        end
+        if (running) begin
+          read_signed($sformatf("adapt.LEVEL[%0d]", m), 8, value);
+          if (value - sw[m] > tol || sw[m] - value > tol) begin
+            fail($sformatf("%s: adapt.LEVEL[%0d] reads %0d, software wrote %0d", what, m, value, sw[m]));
+          end
+        end
+      end
+    end
+  endcase
+endtask
+
+// Far values for the refused writes: a level or target that the engine cannot
+// reach in the run, and a tap at the other end of its range
+task automatic refuse_group(int unsigned g, int sw[], string what);
+  case (g)
+    GROUP_FFE: begin
+      for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
+        expect_refused($sformatf("ffe.SHADOW[%0d]", t), 32'((sw[t] < 0 ? 300 : -300) & 32'h3FF), what);
+      end
+    end
+    GROUP_TARGET: expect_refused("levels.TARGET", 32'((sw[0] < 0 ? 100 : -100) & 32'h1FF), what);
+    default: begin
+      for (int m = 0; m < 4; m++) begin
+        expect_refused($sformatf("levels.LEVEL[%0d]", m), 32'((sw[m] < 0 ? 60 : -60) & 32'hFF), what);
+      end
+    end
+  endcase
+endtask
+
+// Software values of group g, moved from the ones in use while the group is frozen
+task automatic move_group(int unsigned g, int delta, inout int sw[]);
+  int value;
+  case (g)
+    GROUP_FFE: begin
+      for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
+        read_signed($sformatf("ffe.SHADOW[%0d]", t), 10, value);
+        sw[t] = value + (t % 2 == 0 ? delta : -delta);
+        reg_write($sformatf("ffe.SHADOW[%0d]", t), 32'(sw[t] & 32'h3FF));
+      end
+      reg_write("ffe.SWAP", 32'h1);
+    end
+    GROUP_TARGET: begin
+      read_signed("levels.TARGET", 9, value);
+      sw[0] = value + delta;
+      reg_write("levels.TARGET", 32'(sw[0] & 32'h1FF));
+    end
+    default: begin
+      for (int m = 0; m < 4; m++) begin
+        read_signed($sformatf("levels.LEVEL[%0d]", m), 8, value);
+        sw[m] = value + (m < 2 ? -delta : delta);
+        reg_write($sformatf("levels.LEVEL[%0d]", m), 32'(sw[m] & 32'hFF));
+      end
+    end
+  endcase
+endtask
+
+// OWNERSHIP, UNFREEZE AND HELD TAPS
+// Each group in turn, at step 8: software moves its values while frozen,
+// releases it, and every write to its values in the next transfer (W+2) and
+// later ends with PSLVERR and changes nothing. The engine loads the moved
+// values, so no value read after the release is more than 1 from software's
+// (one downward step from a zero fraction already lowers an integer part by
+// one, and the steps of the run add less than one). Freezing the group again
+// makes the next transfer accepted. The held taps keep software's values
+// exactly through every engine burst and read 0 in adapt.TAP.
+task automatic test_adapt_owned(longint seed);
+  longint      words;
+  longint      done;
+  longint      seen;
+  logic [31:0] ctrl;
+  logic [2:0]  freeze;
+  int          sw[3][];
+  int          value;
+  string       name;
+  bit          err;
+  logic [31:0] unused;
+
+  adapt_stream_start(seed, 20000, words);
+  sw[GROUP_FFE] = new[ADAPT_TAPS];
+  sw[GROUP_TARGET] = new[1];
+  sw[GROUP_LEVELS] = new[4];
+  reg_write("adapt.INTERVAL", 32'(ADAPT_M + 8));
+  wait_words(40);
+
+  for (int unsigned g = 0; g < 3; g++) begin
+    name = g == GROUP_FFE ? "FFE" : g == GROUP_TARGET ? "target" : "levels";
+    move_group(g, 3, sw[g]);
+    wait_words(8);
+    check_group_values(g, sw[g], 0, 1'b0, $sformatf("%s frozen after the software move", name));
+
+    // release, then the next transfer at W+2 is refused
+    freeze = 3'b111;
+    freeze[g] = 1'b0;
+    timed_write("adapt.CTRL", adapt_ctrl(freeze, 8, 8, 8, 10, 1), done);
+    refuse_group(g, sw[g], $sformatf("%s released at edge %0d", name, done));
+    wait_status(32'h7, 32'(1 << g), 200, seen);
+    if (seen < 0) fail($sformatf("%s: adapt.STATUS.RUNNING never showed the group alone", name));
+
+    // loaded from software's values, nothing refused has landed
+    wait_words(ADAPT_LOAD_WAIT + 3 * P + 3 * ADAPT_M + 30);
+    check_group_values(g, sw[g], 1, 1'b1, $sformatf("%s after the release", name));
+    refuse_group(g, sw[g], $sformatf("%s running", name));
+    wait_words(3 * (ADAPT_M + 8));
+    check_group_values(g, sw[g], 1, 1'b1, $sformatf("%s after the refused writes", name));
+
+    // frozen again: the next transfer is accepted
+    timed_write("adapt.CTRL", adapt_ctrl(3'b111, 8, 8, 8, 10, 1), done);
+    case (g)
+      GROUP_FFE: begin
+        apb_transfer(1'b1, reg_addr($sformatf("ffe.SHADOW[%0d]", adapted_tap(0)))[11:0],
+                     32'(sw[g][adapted_tap(0)] & 32'h3FF), 4'hF, unused, err, seen);
+      end
+      GROUP_TARGET: begin
+        apb_transfer(1'b1, reg_addr("levels.TARGET")[11:0], 32'(sw[g][0] & 32'h1FF), 4'hF, unused,
+                     err, seen);
+      end
+      default: begin
+        apb_transfer(1'b1, reg_addr("levels.LEVEL[0]")[11:0], 32'(sw[g][0] & 32'hFF), 4'hF, unused,
+                     err, seen);
+      end
+    endcase
+    if (err || seen != done + 2) begin
+      fail($sformatf("%s frozen at edge %0d: the write at edge %0d ended with PSLVERR %0b", name, done,
+                     seen, err));
+    end
+    expect_reg("adapt.STATUS", 32'h7, 32'h0, $sformatf("%s frozen again", name));
+  end
+
+  // all groups together, many FFE bursts, then the held taps
+  timed_write("adapt.CTRL", adapt_ctrl(3'b000, 8, 8, 8, 10, 1), done);
+  refuse_group(GROUP_LEVELS, sw[GROUP_LEVELS], "all released");
+  refuse_group(GROUP_TARGET, sw[GROUP_TARGET], "all released");
+  refuse_group(GROUP_FFE, sw[GROUP_FFE], "all released");
+  wait_words(20 * (ADAPT_M + 8));
+  expect_reg("adapt.STATUS", 32'h7, 32'h7, "all released");
+  for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
+    if (!is_held(t)) continue;
+    read_signed($sformatf("ffe.SHADOW[%0d]", t), 10, value);
+    if (value != sw[GROUP_FFE][t]) fail($sformatf("held ffe.SHADOW[%0d] reads %0d, software wrote %0d", t, value, sw[GROUP_FFE][t]));
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, value);
+    if (value != sw[GROUP_FFE][t]) fail($sformatf("held ffe.ACTIVE[%0d] reads %0d, software wrote %0d", t, value, sw[GROUP_FFE][t]));
+    read_signed($sformatf("adapt.TAP[%0d]", t), 10, value);
+    if (value != 0) fail($sformatf("adapt.TAP[%0d] of a held tap reads %0d", t, value));
+  end
+  reg_write("adapt.CTRL", adapt_ctrl(3'b111, 8, 8, 8, 10, 1));
+  adapt_stream_stop(words);
+endtask
+
+// SWAP ON THE ENGINE'S EDGE
+// A release at W loads the FFE group at W+5, so the engine's swaps fall at
+// W+5+M+kI (k from 1). An APB swap completing at X reaches the FFE at X+1.
+// One run per offset: the APB swap on the second engine swap, one edge early
+// and one edge late, and the group frozen again after the third engine swap
+// and before the fourth burst. lane.SWAP_COUNT must then read 3 for the same
+// edge (one swap) and 4 otherwise.
+task automatic test_adapt_swap_same_edge(longint seed);
+  localparam int unsigned INTERVAL = ADAPT_M + 24;
+  longint      words;
+  longint      release_edge;
+  longint      aim;
+  longint      done;
+  logic [31:0] count;
+  int          offsets[3] = '{0, -1, 1};
+
+  adapt_stream_start(seed, 20000, words);
+  reg_write("adapt.INTERVAL", 32'(INTERVAL));
+  wait_words(40);
+
+  foreach (offsets[i]) begin
+    timed_write("adapt.CTRL", adapt_ctrl(3'b110, 8, 8, 8, 10, 1), release_edge);
+    reg_read("lane.SWAP_COUNT", count);
+
+    aim = release_edge + 4 + longint'(ADAPT_M) + 2 * longint'(INTERVAL) + longint'(offsets[i]);
+    wait_edge(aim - 2);
+    timed_write("ffe.SWAP", 32'h1, done);
+    if (done != aim) $fatal(1, "the APB swap completed at edge %0d, not at %0d", done, aim);
+
+    wait_edge(release_edge + 5 + longint'(ADAPT_M) + 3 * longint'(INTERVAL) + 4);
+    timed_write("adapt.CTRL", adapt_ctrl(3'b111, 8, 8, 8, 10, 1), done);
+    if (done + 1 >= release_edge + 5 + 4 * longint'(INTERVAL)) begin
+      $fatal(1, "the freeze came after the fourth burst start");
+    end
+    wait_words(N + 20);
+    reg_read("lane.SWAP_COUNT", count);
+    if (count != (offsets[i] == 0 ? 3 : 4)) begin
+      fail($sformatf("APB swap at %0d edges from the engine's swap: lane.SWAP_COUNT %0d, expected %0d",
+                     offsets[i], count, offsets[i] == 0 ? 3 : 4));
+    end else begin
+      $display("APB swap at %0d edges from the engine's swap: %0d swaps", offsets[i], count);
+    end
+  end
+  adapt_stream_stop(words);
+endtask
+
+// CONVERGENCE FROM THE RESET COEFFICIENTS
+// Software releases the groups in the sequencer's order, each once the one
+// before has settled (FFE, then levels, then the target), within
+// settle_words each. Then the symbols of the last measure_words words are
+// counted against the transmitted ones and must meet max_ser.
+task automatic test_adapt_converge(longint seed);
+  longint      words;
+  longint      seen;
+  longint      measure;
+  logic [31:0] ctrl;
+  logic [31:0] status;
+  int          value;
+  real         ser;
+  int          order[3] = '{GROUP_FFE, GROUP_LEVELS, GROUP_TARGET};
+  logic [2:0]  freeze = 3'b111;
+  logic [31:0] ctrl_fields;
+
+  adapt_stream_start(seed, 20000, words);
+  measure = longint'(limit("measure_words", 2000.0));
+  reg_read("adapt.CTRL", ctrl_fields);
+  ctrl_fields[2:0] = 3'b111;
+
+  foreach (order[i]) begin
+    freeze[order[i]] = 1'b0;
+    reg_write("adapt.CTRL", {ctrl_fields[31:3], freeze});
+    wait_status(32'(1 << (8 + order[i])), 32'(1 << (8 + order[i])),
+                longint'(limit("settle_words", 20000.0)), seen);
+    if (seen < 0) begin
+      fail($sformatf("group %0d did not settle within %0d words", order[i],
+                     longint'(limit("settle_words", 20000.0))));
+    end else begin
+      $display("group %0d settled at edge %0d (stream word %0d)", order[i], seen, next_stream_word);
+    end
+  end
+
+  if (next_stream_word + measure > words) begin
+    fail($sformatf("only %0d words left to measure, %0d asked", words - next_stream_word, measure));
+  end
+  adapt_count_from = words - measure;
+  adapt_counting = 1'b1;
+  fork
+    adapt_count_symbols();
+  join_none
+  adapt_stream_stop(words);
+  adapt_counting = 1'b0;
+  @(posedge clk);
+
+  for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, value);
+    $display("tap %0d: %0d", t, value);
+  end
+  for (int m = 0; m < 4; m++) begin
+    read_signed($sformatf("levels.LEVEL[%0d]", m), 8, value);
+    $display("level %0d: %0d", m, value);
+  end
+  read_signed("levels.TARGET", 9, value);
+  $display("target: %0d", value);
+  reg_read("adapt.STATUS", status);
+  $display("adapt.STATUS %h", status);
+
+  ser = real'(adapt_symbol_errors) / real'(adapt_counted_words * P > 0 ? adapt_counted_words * P : 1);
+  $display("measured words %0d, symbols %0d, symbol errors %0d, SER %e", adapt_counted_words,
+           adapt_counted_words * P, adapt_symbol_errors, ser);
+  if (adapt_counted_words < measure - 2) fail($sformatf("only %0d of %0d words measured", adapt_counted_words, measure));
+  if (ser > limit("max_ser", 0.0)) fail($sformatf("SER %e above the limit %e", ser, limit("max_ser", 0.0)));
+endtask
+
+task automatic run_adapt_test(string test, longint seed);
+  case (test)
+    "adapt_owned": test_adapt_owned(seed);
+    "adapt_swap_same_edge": test_adapt_swap_same_edge(seed);
+    "adapt_converge": test_adapt_converge(seed);
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+endtask

@@ -1,0 +1,61 @@
+#!/usr/bin/env python3
+"""Write a link test with the adaptation engine: the link set-up, then the engine's registers."""
+
+import argparse
+import json
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import link_prep  # noqa: E402
+
+TARGET_WIDTH = 9
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, type=Path)
+    parser.add_argument("--cfg", required=True, choices=sorted(link_prep.CONFIGS))
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--ctrl", type=lambda text: int(text, 0),
+                        help="adapt.CTRL written last, in place of the case's value")
+    parser.add_argument("--interval", type=lambda text: int(text, 0),
+                        help="adapt.INTERVAL, in place of the case's value")
+    args = parser.parse_args()
+
+    case = json.loads(args.case.read_text())
+    subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / "link_prep.py"), "--case", str(args.case),
+                    "--cfg", args.cfg, "--out", str(args.out)], check=True)
+    addresses = link_prep.register_addresses()
+    prep = json.loads((args.out / "prep.json").read_text())
+
+    # The link set-up writes the target field with 8 bits; write it again at its width
+    setup = args.out / "setup.txt"
+    lines = setup.read_text().splitlines()
+    target_address = f"{addresses['levels.TARGET']:03x}"
+    lines = [line for line in lines if not line.startswith(target_address + " ")]
+    lines.append(f"{target_address} {link_prep.to_field(prep['target'], TARGET_WIDTH):08x}")
+
+    # Extra writes of the case, then the interval and the engine control last
+    adapt = case.get("adapt", {})
+    for name, value in adapt.get("writes", []):
+        lines.append(f"{addresses[name]:03x} {int(value, 0) if isinstance(value, str) else value:08x}")
+    interval = args.interval if args.interval is not None else adapt.get("interval")
+    if interval is not None:
+        lines.append(f"{addresses['adapt.INTERVAL']:03x} {interval:08x}")
+    ctrl = args.ctrl if args.ctrl is not None else adapt.get("ctrl")
+    if isinstance(ctrl, str):
+        ctrl = int(ctrl, 0)
+    if ctrl is not None:
+        lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl:08x}")
+    setup.write_text("\n".join(lines) + "\n")
+
+    prep["adapt"] = {"ctrl": ctrl, "interval": interval}
+    (args.out / "prep.json").write_text(json.dumps(prep, indent=2) + "\n")
+    print(json.dumps(prep["adapt"]))
+
+
+if __name__ == "__main__":
+    main()
