@@ -96,6 +96,7 @@ module nrx_adapt
       .dec_word_t(dec_word_t)
   ) u_error (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .dp_rst_ni   (dp_rst_ni),
       .x_i         (x_i),
       .y_i         (y_i),

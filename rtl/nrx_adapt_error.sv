@@ -7,27 +7,29 @@ module nrx_adapt_error
     parameter type      y_word_t   = logic,
     parameter type      dec_word_t = logic
 ) (
-    input logic clk_i,
-    input logic dp_rst_ni,
-    input x_word_t x_i,
+    input  logic                                  clk_i,
+    // The port reset only disables the assertions here.
+    input  logic                                  rst_ni,
+    input  logic                                  dp_rst_ni,
+    input  x_word_t                               x_i,
     // The valid bit of y is not used, because the decisions carry the same one.
     // verilator lint_off UNUSEDSIGNAL
-    input y_word_t y_i,
+    input  y_word_t                               y_i,
     // verilator lint_on UNUSEDSIGNAL
     // The flags of the decisions are not used here.
     // verilator lint_off UNUSEDSIGNAL
-    input dec_word_t dec_i,
+    input  dec_word_t                             dec_i,
     // verilator lint_on UNUSEDSIGNAL
     // Only the levels and the references of the table are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input nrx_level_table_t table_i,
+    input  nrx_level_table_t                      table_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic valid_o,  // word at edge 9 was valid
-    output logic [1:0] group_o,  // nrx_group_e of the word
-    output logic [NRX_SYM_W-1:0] symbol_o,  // d(k)
-    output logic [1:0] error_sign_o,  // {nonzero, negative} of e
-    output logic [1:0] level_sign_o,  // {nonzero, negative} of L(d(k-1))
-    output logic [CFG.taps-1:0][1:0] tap_step_o  // -sgn(e).sgn(x(k+pre-t)) for tap t
+    output logic                                  valid_o,       // word at edge 9 was valid
+    output logic             [          1:0]      group_o,       // nrx_group_e of the word
+    output logic             [NRX_SYM_W-1:0]      symbol_o,      // d(k)
+    output logic             [          1:0]      error_sign_o,  // {nonzero, negative} of e
+    output logic             [          1:0]      level_sign_o,  // {nonzero, negative} of L(d(k-1))
+    output logic             [ CFG.taps-1:0][1:0] tap_step_o     // -sgn(e).sgn(x) of tap t
 );
 
   localparam int unsigned Par = CFG.par;
@@ -247,15 +249,15 @@ module nrx_adapt_error
   // ASSERTIONS
 `ifndef SYNTHESIS
   turn_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) turn_q <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) turn_q <= 2'd2)
   else $error("nrx_adapt_error: turn counter out of range");
 
   slot_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) 32'(slot_q) < Par)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) 32'(slot_q) < Par)
   else $error("nrx_adapt_error: slot counter out of range");
 
   valid_follows_decisions_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) ##2 valid_s9_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) ##2 valid_s9_q == $past(
       dec_i.valid, 2
   ))
   else $error("nrx_adapt_error: valid does not follow the decisions by two edges");

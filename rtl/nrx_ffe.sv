@@ -191,13 +191,15 @@ module nrx_ffe
 
   for (genvar k = 0; k < Par; k++) begin : g_sum_range
     sum_in_range_a :
-    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni)
         product_valid_q |-> g_slot[k].u_slot.sum_in_range)
     else $error("nrx_ffe: tap sum of slot %0d outside the accumulator range", k);
   end
 
   valid_pipeline_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) ##3 y_o.valid == $past(x_i.valid, 3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) ##3 y_o.valid == $past(
+      x_i.valid, 3
+  ))
   else $error("nrx_ffe: output valid does not follow the input valid by three edges");
 `endif
 
