@@ -40,7 +40,6 @@ module nrx_adapt
   localparam int unsigned GroupTarget = NRX_GROUP_TARGET;
   localparam int unsigned GroupLevels = NRX_GROUP_LEVELS;
 
-  typedef logic [1:0] sign_t;  // {nonzero, negative}
   typedef logic signed [TapAccW-1:0] tap_acc_t;
   typedef logic signed [TargetAccW-1:0] target_acc_t;
   typedef logic signed [LevelAccW-1:0] level_acc_t;
@@ -58,19 +57,6 @@ module nrx_adapt
     return (i + 1 < Pre) ? TapW'(i) : TapW'(i + 2);
   endfunction
 
-  // Signed step of one update, from the two decoded step values of its group.
-  function automatic logic signed [Frac+1:0] signed_step(
-      sign_t direction, logic signed [Frac+1:0] up, logic signed [Frac+1:0] down);
-    if (!direction[1]) begin
-      return '0;
-    end
-    return direction[0] ? down : up;
-  endfunction
-
-  function automatic sign_t sign_product(sign_t a, sign_t b);
-    return {a[1] & b[1], a[0] ^ b[0]};
-  endfunction
-
   // An integer part still counts as settled when it moved by limit or less.
   function automatic logic close_enough(logic signed [NRX_COEF_W-1:0] now,
                                         logic signed [NRX_COEF_W-1:0] reference, logic [3:0] limit);
@@ -82,12 +68,12 @@ module nrx_adapt
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)
-  logic                  word_valid;
-  logic  [          1:0] word_group;
-  logic  [NRX_SYM_W-1:0] word_symbol;
-  sign_t                 error_sign;
-  sign_t                 level_sign;
-  sign_t [     Taps-1:0] tap_step;
+  logic                           word_valid;
+  logic [          1:0]           word_group;
+  logic [NRX_SYM_W-1:0]           word_symbol;
+  logic [     Taps-1:0][Frac+1:0] tap_delta;
+  logic [     Frac+1:0]           target_delta;
+  logic [     Frac+1:0]           level_delta;
 
   nrx_adapt_error #(
       .CFG       (CFG),
@@ -95,19 +81,20 @@ module nrx_adapt
       .y_word_t  (y_word_t),
       .dec_word_t(dec_word_t)
   ) u_error (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .dp_rst_ni   (dp_rst_ni),
-      .x_i         (x_i),
-      .y_i         (y_i),
-      .dec_i       (dec_i),
-      .table_i     (table_i),
-      .valid_o     (word_valid),
-      .group_o     (word_group),
-      .symbol_o    (word_symbol),
-      .error_sign_o(error_sign),
-      .level_sign_o(level_sign),
-      .tap_step_o  (tap_step)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dp_rst_ni     (dp_rst_ni),
+      .x_i           (x_i),
+      .y_i           (y_i),
+      .dec_i         (dec_i),
+      .table_i       (table_i),
+      .valid_o       (word_valid),
+      .group_o       (word_group),
+      .symbol_o      (word_symbol),
+      .step_i        (ctrl_i.step),
+      .tap_delta_o   (tap_delta),
+      .target_delta_o(target_delta),
+      .level_delta_o (level_delta)
   );
 
   // OWNERSHIP AND LOAD
@@ -149,28 +136,6 @@ module nrx_adapt
 
   assign owns_o = owns_q;
 
-  // STEP SIZES
-  // Each group's step, 2^(15 - step) accumulator LSBs, and its negative are
-  // decoded one edge ahead of the update, which keeps the decode off the
-  // accumulator adders. -2^k has every bit from k up set, so no adder is used.
-  localparam logic [Frac+1:0] StepTop = (Frac + 2)'(1) << Frac;
-  localparam logic [Frac+1:0] StepBelow = StepTop - (Frac + 2)'(1);
-
-  logic signed [NRX_GROUPS-1:0][Frac+1:0] step_up_q;
-  logic signed [NRX_GROUPS-1:0][Frac+1:0] step_down_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_up_q   <= '0;
-      step_down_q <= '0;
-    end else begin
-      for (int g = 0; g < NRX_GROUPS; g++) begin
-        step_up_q[g]   <= StepTop >> ctrl_i.step[g];
-        step_down_q[g] <= ~(StepBelow >> ctrl_i.step[g]);
-      end
-    end
-  end
-
   // UPDATE SELECTION (EDGE 10)
   logic [NRX_GROUPS-1:0] apply;
 
@@ -188,8 +153,7 @@ module nrx_adapt
   always_comb begin
     for (int t = 0; t < Taps; t++) begin
       logic signed [TapAccW:0] sum;
-      sum = (TapAccW + 1)'(tap_acc_q[t]) +
-          (TapAccW + 1)'(signed_step(tap_step[t], step_up_q[GroupFfe], step_down_q[GroupFfe]));
+      sum = (TapAccW + 1)'(tap_acc_q[t]) + (TapAccW + 1)'($signed(tap_delta[t]));
       if (sum[TapAccW] != sum[TapAccW-1]) begin
         tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
       end else begin
@@ -220,9 +184,7 @@ module nrx_adapt
 
   always_comb begin
     logic signed [TargetAccW:0] sum;
-    sum = (TargetAccW + 1)'(target_acc_q) +
-        (TargetAccW + 1)'(signed_step(sign_product(error_sign, level_sign), step_up_q[GroupTarget],
-                                      step_down_q[GroupTarget]));
+    sum = (TargetAccW + 1)'(target_acc_q) + (TargetAccW + 1)'($signed(target_delta));
     if (sum[TargetAccW] != sum[TargetAccW-1]) begin
       target_acc_d = {sum[TargetAccW], {(TargetAccW - 1) {!sum[TargetAccW]}}};
     end else begin
@@ -247,8 +209,7 @@ module nrx_adapt
 
   always_comb begin
     logic signed [LevelAccW:0] sum;
-    sum = (LevelAccW + 1)'(level_acc_q[word_symbol]) +
-        (LevelAccW + 1)'(signed_step(error_sign, step_up_q[GroupLevels], step_down_q[GroupLevels]));
+    sum = (LevelAccW + 1)'(level_acc_q[word_symbol]) + (LevelAccW + 1)'($signed(level_delta));
     if (sum[LevelAccW] != sum[LevelAccW-1]) begin
       level_acc_d = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
     end else begin

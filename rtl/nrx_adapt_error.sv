@@ -1,4 +1,4 @@
-// Slot selection, error sign and x signs of the adaptation engine, one word a cycle.
+// Slot selection, error and signed steps of the adaptation engine, one word a cycle.
 module nrx_adapt_error
   import nrx_pkg::*;
 #(
@@ -7,29 +7,30 @@ module nrx_adapt_error
     parameter type      y_word_t   = logic,
     parameter type      dec_word_t = logic
 ) (
-    input  logic                                  clk_i,
+    input logic clk_i,
     // The port reset only disables the assertions here.
-    input  logic                                  rst_ni,
-    input  logic                                  dp_rst_ni,
-    input  x_word_t                               x_i,
+    input logic rst_ni,
+    input logic dp_rst_ni,
+    input x_word_t x_i,
     // The valid bit of y is not used, because the decisions carry the same one.
     // verilator lint_off UNUSEDSIGNAL
-    input  y_word_t                               y_i,
+    input y_word_t y_i,
     // verilator lint_on UNUSEDSIGNAL
     // The flags of the decisions are not used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  dec_word_t                             dec_i,
+    input dec_word_t dec_i,
     // verilator lint_on UNUSEDSIGNAL
     // Only the levels and the references of the table are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  nrx_level_table_t                      table_i,
+    input nrx_level_table_t table_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                  valid_o,       // word at edge 9 was valid
-    output logic             [          1:0]      group_o,       // nrx_group_e of the word
-    output logic             [NRX_SYM_W-1:0]      symbol_o,      // d(k)
-    output logic             [          1:0]      error_sign_o,  // {nonzero, negative} of e
-    output logic             [          1:0]      level_sign_o,  // {nonzero, negative} of L(d(k-1))
-    output logic             [ CFG.taps-1:0][1:0] tap_step_o     // -sgn(e).sgn(x) of tap t
+    output logic valid_o,  // word at edge 9 was valid
+    output logic [1:0] group_o,  // nrx_group_e of the word
+    output logic [NRX_SYM_W-1:0] symbol_o,  // d(k)
+    input logic [NRX_GROUPS-1:0][3:0] step_i,  // step shift of each group
+    output logic [CFG.taps-1:0][NRX_ADAPT_FRAC+1:0] tap_delta_o,  // signed step of tap t
+    output logic [NRX_ADAPT_FRAC+1:0] target_delta_o,
+    output logic [NRX_ADAPT_FRAC+1:0] level_delta_o  // for the level of d(k)
 );
 
   localparam int unsigned Par = CFG.par;
@@ -39,6 +40,7 @@ module nrx_adapt_error
   localparam int unsigned Span = Post + Par + Pre;
   localparam int unsigned SlotW = $clog2(Par);
   localparam int unsigned ErrorW = NRX_THR_W + 1;
+  localparam int unsigned Frac = NRX_ADAPT_FRAC;
 
   typedef logic [1:0] sign_t;  // {nonzero, negative}
   typedef logic [SlotW-1:0] slot_t;
@@ -202,33 +204,68 @@ module nrx_adapt_error
     end
   end
 
-  // ERROR SIGN (EDGE 9)
-  logic signed [   ErrorW-1:0] error;
-  logic        [NRX_LVL_W-1:0] previous_level;
-  sign_t                       error_sign;
-  sign_t                       error_sign_q;
-  sign_t                       level_sign_q;
-  sign_t       [     Taps-1:0] tap_step_q;
-  logic        [NRX_SYM_W-1:0] symbol_s9_q;
-  logic                        valid_s9_q;
+  // ERROR SIGN AND STEPS (EDGE 9)
+  // The signed step of every accumulator is formed here, a cycle ahead of the
+  // accumulator adders. A step of 2^(15 - shift) and its negative are shifts
+  // of constants, because -2^k has every bit from k up set.
+  localparam logic [Frac+1:0] StepTop = (Frac + 2)'(1) << Frac;
+  localparam logic [Frac+1:0] StepBelow = StepTop - (Frac + 2)'(1);
+
+  logic signed [    ErrorW-1:0]           error;
+  logic        [ NRX_LVL_W-1:0]           previous_level;
+  sign_t                                  error_sign;
+  sign_t                                  level_sign;
+  logic        [NRX_GROUPS-1:0][Frac+1:0] step_up;
+  logic        [NRX_GROUPS-1:0][Frac+1:0] step_down;
+  logic        [      Taps-1:0][Frac+1:0] tap_delta_q;
+  logic        [      Frac+1:0]           target_delta_q;
+  logic        [      Frac+1:0]           level_delta_q;
+  logic        [ NRX_SYM_W-1:0]           symbol_s9_q;
+  logic                                   valid_s9_q;
+
+  function automatic logic [Frac+1:0] signed_step(sign_t direction, logic [Frac+1:0] up,
+                                                  logic [Frac+1:0] down);
+    if (!direction[1]) begin
+      return '0;
+    end
+    return direction[0] ? down : up;
+  endfunction
 
   always_comb begin
     error = ErrorW'($signed(sample_s8_q)) -
         ErrorW'($signed(table_i.reference[previous_s8_q][symbol_s8_q]));
     previous_level = table_i.level[previous_s8_q];
     error_sign = {|error, error[ErrorW-1]};
+    level_sign = {|previous_level, previous_level[NRX_LVL_W-1]};
+    for (int g = 0; g < NRX_GROUPS; g++) begin
+      step_up[g]   = StepTop >> step_i[g];
+      step_down[g] = ~(StepBelow >> step_i[g]);
+    end
   end
 
-  // The direction of every tap step is formed here, a cycle ahead of the
-  // accumulator adders.
+  // A tap moves against sgn(e).sgn(x), the target with sgn(e).sgn(L(d(k-1)))
+  // and the level of d(k) with sgn(e).
   always_ff @(posedge clk_i) begin
-    error_sign_q <= error_sign;
     for (int t = 0; t < Taps; t++) begin
-      tap_step_q[t][1] <= error_sign[1] & window_s8_q[t][1];
-      tap_step_q[t][0] <= error_sign[1] & window_s8_q[t][1] & !(error_sign[0] ^ window_s8_q[t][0]);
+      tap_delta_q[t] <= signed_step(
+          {
+            error_sign[1] & window_s8_q[t][1], !(error_sign[0] ^ window_s8_q[t][0])
+          },
+          step_up[NRX_GROUP_FFE],
+          step_down[NRX_GROUP_FFE]
+      );
     end
-    level_sign_q <= {|previous_level, previous_level[NRX_LVL_W-1]};
-    symbol_s9_q  <= symbol_s8_q;
+    target_delta_q <= signed_step(
+        {
+          error_sign[1] & level_sign[1], error_sign[0] ^ level_sign[0]
+        },
+        step_up[NRX_GROUP_TARGET],
+        step_down[NRX_GROUP_TARGET]
+    );
+    level_delta_q <= signed_step(
+        error_sign, step_up[NRX_GROUP_LEVELS], step_down[NRX_GROUP_LEVELS]
+    );
+    symbol_s9_q <= symbol_s8_q;
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -239,12 +276,12 @@ module nrx_adapt_error
     end
   end
 
-  assign valid_o      = valid_s9_q;
-  assign group_o      = turn_s9_q;
-  assign symbol_o     = symbol_s9_q;
-  assign error_sign_o = error_sign_q;
-  assign level_sign_o = level_sign_q;
-  assign tap_step_o   = tap_step_q;
+  assign valid_o        = valid_s9_q;
+  assign group_o        = turn_s9_q;
+  assign symbol_o       = symbol_s9_q;
+  assign tap_delta_o    = tap_delta_q;
+  assign target_delta_o = target_delta_q;
+  assign level_delta_o  = level_delta_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -445,8 +445,8 @@ Pipeline
    * - 8
      - d(k), d(k-1), valid, seed
    * - 9
-     - sgn(e), lsign, the direction -sgn(e)·xs(t) of every tap, the decoded
-       step of every group
+     - the signed step of every accumulator, from sgn(e), xs(t), lsign and
+       ``ctrl_i.step``
    * - 10
      - accumulators, ``levels_o``, settle count
 
@@ -524,10 +524,9 @@ Synthesis
 
 ``make synth-unit UNIT=nrx_adapt`` synthesizes the long-reach engine at
 P = 128 between port registers at the slow corner. It meets the 415.04 MHz
-clock with 134.6 ps of endpoint slack (156.5 ps by the layout estimate) in
-14,569 cells. The tightest paths are the tap accumulator adders at edge 10,
-which is why the step decode and the direction of each tap step are
-registered at edge 9. In the full builds the engine's paths also meet,
-with 172.5 ps in ``make synth-nrx_top_ll`` and 6.2 ps in
-``make synth-nrx_top_lr`` (the tap accumulators again), while both builds
-failed in the clock recovery at the time of the run.
+clock with 265.4 ps of endpoint slack (259.4 ps by the layout estimate) in
+14,919 cells. The tightest paths are the tap accumulator adders at edge 10,
+which is why the signed step of every accumulator is registered at edge 9. With the direction alone registered there, the
+engine's paths met in the full builds with 172.5 ps
+(``make synth-nrx_top_ll``) and 6.2 ps (``make synth-nrx_top_lr``), while
+both builds failed in the clock recovery at the time of the run.
