@@ -268,19 +268,17 @@ module nrx_cdr
 
   // Each two groups meet in one row of full adders, which moves an adder level
   // from edge 9 to edge 8.
-  always_comb begin
-    if (Groups > 1) begin
-      for (int h = 0; h < Groups / 2; h++) begin
-        rows8[3*h] = group_pair[2*h].sum ^ group_pair[2*h].carry ^ group_pair[2*h+1].sum;
-        rows8[3*h+1] = ((group_pair[2*h].sum & group_pair[2*h].carry) |
-                        (group_pair[2*h].sum & group_pair[2*h+1].sum) |
-                        (group_pair[2*h].carry & group_pair[2*h+1].sum)) << 1;
-        rows8[3*h+2] = group_pair[2*h+1].carry;
-      end
-    end else begin
-      rows8[0] = group_pair[0].sum;
-      rows8[1] = group_pair[0].carry;
+  if (Groups > 1) begin : g_join
+    for (genvar h = 0; h < Groups / 2; h++) begin : g_pair
+      assign rows8[3*h] = group_pair[2*h].sum ^ group_pair[2*h].carry ^ group_pair[2*h+1].sum;
+      assign rows8[3*h+1] = ((group_pair[2*h].sum & group_pair[2*h].carry) |
+                             (group_pair[2*h].sum & group_pair[2*h+1].sum) |
+                             (group_pair[2*h].carry & group_pair[2*h+1].sum)) << 1;
+      assign rows8[3*h+2] = group_pair[2*h+1].carry;
     end
+  end else begin : g_single
+    assign rows8[0] = group_pair[0].sum;
+    assign rows8[1] = group_pair[0].carry;
   end
 
   always_ff @(posedge clk_i) begin
@@ -403,7 +401,7 @@ module nrx_cdr
     end
     for (int r = 0; r < Rows8; r++) level_rows[0][r] = rows8_q[r];
     count = Rows8;
-    for (int level = 0; level < Levels9; level++) begin
+    for (int level = 0; level < int'(Levels9); level++) begin
       next_count = 0;
       for (int t = 0; t < Rows9 / 3; t++) begin
         if (3 * t + 2 < count) begin
