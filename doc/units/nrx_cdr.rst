@@ -620,6 +620,12 @@ Verification
    * - jitter tracking in both builds
      - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``
      - see the table below
+   * - timing at the ASAP7 slow corner, 415.04 MHz
+     - ``make synth-unit UNIT=nrx_cdr``, ``make synth-nrx_top_ll``,
+       ``make synth-nrx_top_lr``
+     - no negative slack in the unit: +188.5 ps alone (edge 9), worst unit
+       stage +94.0 ps in the low-latency build (edge 8) and +65.4 ps in the
+       long-reach build (edge 9)
    * - loop design figures in this page
      - ``python3 dv/units/cdr/loop_design.py``, run by hand and not by a make
        target
