@@ -447,10 +447,10 @@ The detector gain grows with the square of the level spacing and with the
 slope of the equalized pulse, so it depends on the channel. The model takes
 the detector curve of the channel of the jitter runs (12 dB loss, amplitude
 24, a = 0.4, MMSE taps, levels +-24 and +-71), computed with the serial DFE
-decisions. Its slope at the null is 7,050 per word per code step before the
-trim, 0.42 of the 16,695 of the raised-cosine pulse at the reset levels that
+decisions. Its slope at the null is 7,144 per word per code step before the
+trim, 0.43 of the 16,695 of the raised-cosine pulse at the reset levels that
 the earlier gains were set for. With decisions the output peaks at about
-59,000 a word 0.16 UI early and 51,000 a word 0.13 UI late, and falls back to
+59,000 a word 0.19 UI early and 53,000 a word 0.16 UI late, and falls back to
 0 near 0.27 UI either side, because the decisions fail there. With ideal
 decisions it stays linear beyond 0.4 UI. The late side is the lower one, which
 is why a late step takes longer to correct.
@@ -466,7 +466,7 @@ word-rate model with the curve above and the same gains gives 0.65 and
 0.34 UI pp. The loop model of those gains predicted 0.24 and 0.12 UI pp
 because it assumed 2.4 times the detector gain. So the crossover was 1.8 MHz
 rather than 4.3 MHz, and at the extremes the error reached the detector peak,
-where the largest proportional correction (0.22 steps a word) is below the
+where the largest proportional correction (0.20 to 0.22 steps a word) is below the
 slope of the jitter (0.24 steps a word). The 20 MHz run passed because the
 loop does not track 20 MHz with either gain, so its residual is the jitter
 itself (0.1 UI pp). The density gate never acted (random data has about 96
