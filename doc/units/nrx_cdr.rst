@@ -464,7 +464,7 @@ term). The tracking error had 0.16 UI amplitude at 1 MHz, an error transfer
 of 0.65, 0.36 UI pp, and its histogram piled up at plus and minus 0.15 UI. The
 word-rate model with the curve above and the same gains gives 0.65 and
 0.34 UI pp. The loop model of those gains predicted 0.24 and 0.12 UI pp
-because it assumed 2.4 times the detector gain. So the crossover was 1.8 MHz
+because it assumed 2.3 times the detector gain. So the crossover was 1.8 MHz
 rather than 4.3 MHz, and at the extremes the error reached the detector peak,
 where the largest proportional correction (0.20 to 0.22 steps a word) is below the
 slope of the jitter (0.24 steps a word). The 20 MHz run passed because the
