@@ -714,6 +714,6 @@ Known limits
 - The loop delay is unchanged at 9 edges (see Loop design).
 - The search compares the failure count of a dwell with a fixed limit. The
   unattended start-up runs on the flat and 30 dB channels (``top_seq_acquire_*``,
-  known failures in the long-run list, not rerun with this loop) show it passing
-  a wrong grid point on the flat channel and none at 30 dB. A relative test,
+  known failures in the long-run list) show it passing a wrong grid point on
+  the flat channel and none at 30 dB. A relative test,
   taking the best grid point of a pass, is not built.
