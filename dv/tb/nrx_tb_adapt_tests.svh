@@ -9,12 +9,10 @@ localparam int unsigned GROUP_FFE = 0;
 localparam int unsigned GROUP_TARGET = 1;
 localparam int unsigned GROUP_LEVELS = 2;
 
-// Symbol count of the running link, from the stream word adapt_count_from on
-longint adapt_count_from = 0;
-longint adapt_counted_words = 0;
-longint adapt_symbol_errors = 0;
+// Symbol errors of each stream word of the running link
+longint adapt_word_errors[];
+bit     adapt_word_seen[];
 bit     adapt_precode = 1'b0;
-bit     adapt_counting = 1'b0;
 
 // STREAM
 // Waveform, symbols and limits of the link test, the set-up file, then the
@@ -51,21 +49,23 @@ task automatic adapt_stream_start(longint seed, longint extra_cycles, output lon
   join_none
 endtask
 
-// Counts PCS symbols against the transmitted ones while adapt_counting is set
-task automatic adapt_count_symbols();
+// Counts the symbol errors of every PCS word against the transmitted symbols
+task automatic adapt_count_symbols(longint words);
   longint     source;
   logic [1:0] got;
   logic [1:0] want;
-  while (adapt_counting) begin
+  adapt_word_errors = new[words];
+  adapt_word_seen = new[words];
+  forever begin
     @(posedge clk);
     if (pcs_valid !== 1'b1) continue;
     source = adc_word_at_edge[(edge_count-1-N)%LOG_DEPTH];
-    if (source < adapt_count_from || source < 0) continue;
-    adapt_counted_words++;
+    if (source < 0 || source >= words) continue;
+    adapt_word_seen[source] = 1'b1;
     for (int m = 0; m < P; m++) begin
       got  = pcs_data[2*m+:2];
       want = bits_of_gray(adapt_precode ? symbols.gray(source * P + m) : symbols.level(source * P + m));
-      if (got !== want) adapt_symbol_errors++;
+      if (got !== want) adapt_word_errors[source]++;
     end
   end
 endtask
@@ -362,9 +362,9 @@ task automatic test_adapt_swap_same_edge(longint seed);
 endtask
 
 // CONVERGENCE FROM THE RESET COEFFICIENTS
-// Software releases the groups in the sequencer's order, each once the one
-// before has settled (FFE, then levels, then the target), within
-// settle_words each. Then the symbols of the last measure_words words are
+// Software does what the sequencer does: the gain loop runs first, then the
+// groups are released in the sequencer's order, each once the one before has
+// settled (FFE, then levels, then the target), within settle_words each. Then the symbols of the last measure_words words are
 // counted against the transmitted ones and must meet max_ser.
 task automatic test_adapt_converge(longint seed);
   longint      words;
@@ -374,14 +374,34 @@ task automatic test_adapt_converge(longint seed);
   logic [31:0] status;
   int          value;
   real         ser;
+  longint      errors;
+  longint      counted;
   int          order[3] = '{GROUP_FFE, GROUP_LEVELS, GROUP_TARGET};
   logic [2:0]  freeze = 3'b111;
   logic [31:0] ctrl_fields;
 
   adapt_stream_start(seed, 20000, words);
+  fork
+    adapt_count_symbols(words);
+  join_none
   measure = longint'(limit("measure_words", 2000.0));
   reg_read("adapt.CTRL", ctrl_fields);
   ctrl_fields[2:0] = 3'b111;
+
+  // gain loop first, as in the sequencer's AGC step, with the CTLE code kept
+  if (limit("agc", 1.0) != 0.0) begin
+    reg_write("agc.CTRL", 32'h0400_0005);  // loop on, manual CTLE, window 16 words
+    wait_words(64);
+    do begin
+      wait_words(16);
+      reg_read("agc.STATUS", status);
+    end while (status[1] !== 1'b1 && next_stream_word < longint'(limit("agc_words", 400.0)));
+    reg_read("agc.CODES", ctrl);
+    $display("gain loop: agc.STATUS %h, agc.CODES %h at stream word %0d", status, ctrl, next_stream_word);
+    // The gain loop can keep stepping on the clip limit of a lossy channel. Its
+    // settling is left to the sequencer tests, so it is reported, not failed.
+    if (status[1] !== 1'b1) $display("note: the gain loop has not settled, the groups are released anyway");
+  end
 
   foreach (order[i]) begin
     freeze[order[i]] = 1'b0;
@@ -397,16 +417,10 @@ task automatic test_adapt_converge(longint seed);
   end
 
   if (next_stream_word + measure > words) begin
-    fail($sformatf("only %0d words left to measure, %0d asked", words - next_stream_word, measure));
+    fail($sformatf("the groups settled at stream word %0d, with fewer than %0d words left to measure",
+                   next_stream_word, measure));
   end
-  adapt_count_from = words - measure;
-  adapt_counting = 1'b1;
-  fork
-    adapt_count_symbols();
-  join_none
   adapt_stream_stop(words);
-  adapt_counting = 1'b0;
-  @(posedge clk);
 
   for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
     read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, value);
@@ -421,10 +435,24 @@ task automatic test_adapt_converge(longint seed);
   reg_read("adapt.STATUS", status);
   $display("adapt.STATUS %h", status);
 
-  ser = real'(adapt_symbol_errors) / real'(adapt_counted_words * P > 0 ? adapt_counted_words * P : 1);
-  $display("measured words %0d, symbols %0d, symbol errors %0d, SER %e", adapt_counted_words,
-           adapt_counted_words * P, adapt_symbol_errors, ser);
-  if (adapt_counted_words < measure - 2) fail($sformatf("only %0d of %0d words measured", adapt_counted_words, measure));
+  // errors by window of 500 words, then the last measure_words words
+  for (longint first = 0; first < words; first += 500) begin
+    errors = 0;
+    for (longint w = first; w < first + 500 && w < words; w++) errors += adapt_word_errors[w];
+    $display("stream words %0d to %0d: %0d symbol errors", first, first + 499 < words ? first + 499 : words - 1,
+             errors);
+  end
+  errors = 0;
+  counted = 0;
+  for (longint w = words - measure; w < words; w++) begin
+    if (!adapt_word_seen[w]) continue;
+    counted++;
+    errors += adapt_word_errors[w];
+  end
+  ser = real'(errors) / real'(counted * P > 0 ? counted * P : 1);
+  $display("last %0d words: measured %0d, symbols %0d, symbol errors %0d, SER %e", measure, counted,
+           counted * P, errors, ser);
+  if (counted < measure - 2) fail($sformatf("only %0d of %0d words measured", counted, measure));
   if (ser > limit("max_ser", 0.0)) fail($sformatf("SER %e above the limit %e", ser, limit("max_ser", 0.0)));
 endtask
 
