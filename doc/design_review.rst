@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A later reading of the plan and the requirements added the cases in the
 second table. Each row gives the failing case, its severity, the fix taken
-into the architecture and the test or run that covers it. A covering test
-marked "owed" does not exist yet, and the reason is given.
+into the architecture and the test or run that covers it. Tests marked slow
+are in the long-run list and the others run in CI.
 
 Plan review
 -----------
@@ -26,35 +26,49 @@ Plan review
      - The detector uses the target values r(k) = L(d(k)) + a.L(d(k-1)), so it
        rests at the 1+aD target. The first pre-cursor tap is held like the
        main cursor.
-     - ``top_cdr_target_lr_unclipped`` and ``top_cdr_target_ll_unclipped`` (slow list) at a = 0.5: the code stays within one step of its start, the frequency within 0.7 ppm and the target unchanged. The LL run has one decision error away from the slips, which the model also predicts, and is listed as a known issue
+     - ``top_cdr_target_ll_unclipped`` and ``top_cdr_target_lr_unclipped``
+       (slow) at a = 0.5 pass. The LL run has no error and no wrap in 10,812
+       words. In the LR run the code dithers across the wrap at code 0, and
+       every error lies within 4 slots of a slip.
    * - At +200 ppm the code moves 1.64 steps a word. Holding the whole loop for
        2,000 one-level words stops the code, the line drifts 51 UI and 51
        symbols are lost with no slip flag.
      - high
      - On low-density words only the detector output is gated. The phase
        accumulator keeps adding the frequency and every wrap is flagged.
-     - ``top_cdr_one_level_*``: 2,000 words of one level at +200 and +300 ppm, every repeat or drop matched to one slip flag
+     - ``top_cdr_one_level_*``: 2,000 words of one level at +200 and
+       +300 ppm, every repeat or drop matched to one slip flag
    * - Signal detect asserts and loss of signal returns before each step
        ends. Relock restarts every timer, so the sequencer reaches neither
        data mode nor failure.
      - high
      - An acquisition timer that a relock does not clear, whose expiry is a
        failure. See also the second table for leaving failure.
-     - Owed: the sequencer is not built. The rule is in the architecture notes and the bounded-progress proof is in the test plan.
+     - ``seq_unit``: a signal that relocks every 37 words fails exactly at
+       the acquisition limit with one failure event. ``make
+       formal-seq_progress`` proves progress within the limit by k-induction
+       at depth 12, with loss of signal and every lock free, and the same
+       check runs as SVA in every sequencer and top-level test.
+       ``top_seq_intermittent_ll_p8`` (3 relocks, then failure at the limit)
+       and ``top_seq_expiry_at_loss_ll_p8``.
    * - Two paths tie (levels 32 and 96, a = 0.5, a two-slot event of cost 64
        either way). The tree picks one at its root and a serial Viterbi with
        lower-index ties picks the other.
      - high
      - One tie order (boundary pair, then tree order, lower state first),
        applied by the RTL, the bit-accurate model and the serial reference.
-     - ``mlse_unit`` and ``mlse_unit_p8`` against a serial Viterbi with register-exchange survivors, with thousands of tied decisions a run, and the ``mlse_viterbi`` proof (bounded to 13 edges from reset)
+     - ``mlse_unit`` and ``mlse_unit_p8`` against a serial Viterbi with
+       register-exchange survivors, with many tied decisions a run. The
+       ``mlse_viterbi`` decision tasks are undecided, so the proof does not
+       cover this case yet.
    * - A two-symbol event of true margin 2 LSB shows a gap of 34 at the leaf
        deciding the slot, so the slot is not flagged at a threshold of 8.
      - high
      - Forward and backward metrics at every slot from prefix and suffix
        products, and the margin as the best metric with a different symbol
        minus the best metric. LR latency becomes N = 15.
-     - ``mlse_unit``: near-tie two-symbol events against margins found by exhaustive search of the window, and ``top_latency_lr`` at N = 15
+     - ``mlse_unit``: near-tie two-symbol events against margins found by
+       exhaustive search of the window, and ``top_latency_lr`` at N = 15
    * - An APB write completing on the edge before the synchronized reset
        releases is lost. A datapath reset returns the code from 37 to 0 in one
        edge. APB writes reach logic held in the datapath reset with no stated
@@ -64,53 +78,80 @@ Plan review
        and target on ``rst_ni`` only. Accesses to state held in the datapath
        reset end with PSLVERR. The datapath reset asserts and releases at an
        edge.
-     - ``top_resets_*`` (each reset alone in mid-traffic, an access on the first edge after each), ``regs_unit`` (PREADY during reset release), the step-limit assertion of ``nrx_cdr`` and the ``cdr_step`` proof, which hold through a datapath reset
+     - ``top_resets_*`` (each reset alone in mid-traffic, an access on the
+       first edge after each), ``regs_unit`` (PREADY during reset release),
+       ``mon_resets``, and the step-limit assertion of ``nrx_cdr`` and
+       ``make formal-cdr_step``, which hold through a datapath reset
    * - APB writes a level while the level group runs and the engine
        overwrites it. Software writes a tap with the group frozen and
        unfreezes, and the engine writes its old value back, a 28 LSB step.
      - medium
      - A running group owns its values and APB writes to them end with
        PSLVERR. Unfreezing loads the accumulators from the active values with
-       the fractions cleared.
-     - ``regs_unit`` (PSLVERR on writes to owned values) and ``ffe_unit`` (writes ignored while owned). Unfreezing is tested on the sub-ADC loops in ``adc_if_unit``. The adaptation engine is not built, so the engine's side is owed.
+       the fractions cleared. Freeze is software OR sequencer, and a step
+       whose group software froze ends at once.
+     - ``adapt_unit_directed*``: a write refused on each running group, an
+       owned strobe that changes nothing, an unfreeze after software moved
+       every value by 25 to 40 LSB with no value more than 1 LSB off.
+       ``top_adapt_owned_*``: the same on every group at the top, and held
+       taps kept. ``top_adapt_swap_same_edge_*``, ``make
+       formal-ffe_no_mix`` with the engine as writer, ``regs_unit``,
+       ``ffe_unit``, and ``seq_unit`` and ``top_seq_startup_*`` (every
+       frozen step lasts one edge).
    * - A zero-wait APB read of a histogram bin needs the 1R1W RAM's read port
        on the edge the histogram update uses it.
      - medium
      - The APB read takes the port and that word's histogram sample is
        skipped.
-     - Owed: the monitor is not built. The rule is in the interface and architecture notes.
+     - ``mon_hist``, ``mon_hist_p128`` and ``mon_random*``: every bin read
+       under traffic against the model, skipped samples counted (793 of
+       2,330 in ``mon_hist`` seed 1). ``ram_unit`` for the wrapper's
+       forwarding, and ``top_mon_histogram_*`` at the top.
    * - With the loop at 10 edges plus the external delay, a loop with 45
        degrees of margin crosses near 4 MHz and leaves about 0.13 UI pp of the
        1 MHz jitter untracked.
      - medium
-     - Proportional and integral paths merged into the accumulator edge (code
-       at edge 10), the external delay bounded at 3 words, gains chosen from
-       the fixed-point loop model on the 30 dB channel.
-     - ``top_cdr_jitter_*`` (slow list). The 20 MHz runs pass in both builds. The 1 MHz runs miss and are listed as known issues.
+     - Proportional and integral paths merged into the accumulator edge, the
+       external delay bounded at 3 words. The first gains missed, because the
+       detector gain on the 12 dB channel was 0.42 of the model's and its
+       range shrinks under decision errors. The loop now has a gain trim set
+       from the level spacing, an integral zero near 2.4 MHz and a direct
+       term that is not integrated, with the delay unchanged.
+     - ``top_cdr_jitter_*_1mhz`` (slow) pass with BER ratios of 1.33 (LL)
+       and 1.16 (LR) against 2, and the 20 MHz runs with 1.86 and 1.51.
    * - The target runs need at least 135,000 words at P = 128, well beyond the
        CI aim if each run acquires afresh.
      - medium
      - Acquire once per channel and sweep within the run, stream the waveform
        in blocks, run channels in parallel, measure words per second.
-     - ``make sim-speed`` and ``make model-speed`` measure the rates, and the long runs live in ``dv/tests_slow.list`` outside CI (Verification notes, Clock recovery at the top level)
+     - ``make model-speed`` gives 860 to 950 words a second (LR) and 1,450
+       to 1,600 (LL) for the present lane. ``make sim-speed`` has not been
+       run since the new units joined the lane. The long runs are in the
+       slow list outside CI.
    * - The 2^14 metric bound needs a fixed metric and y width. A squared
        distance overflows.
      - medium
      - Absolute distance with the branch metric saturated at 255, widths fixed
        in the package, so a 48-slot window stays below 12,240.
-     - ``mlse_unit``: saturated inputs reach the bound of 12,240, and the metric range assertions of the MLSE stay silent
+     - ``mlse_unit``: saturated inputs reach the bound of 12,240, and the
+       metric range assertions of the MLSE stay silent
    * - A reference slicer on the plain thresholds disagrees with the decisions
        on about 37% of noiseless symbols at a = 0.5.
      - medium
      - The reference slicer offsets the speculative thresholds selected by the
        previous decision.
-     - Owed: the monitor is not built. The rule is in the architecture notes.
+     - ``mon_eye`` and ``mon_eye_p128``: no disagreement at offset 0 at
+       a = 0.5, counts rising with the offset. ``top_mon_eye_ll_p8``: 0, 48,
+       589 and 965 disagreements at offsets 0, 8, 16 and 24 over 400
+       words.
    * - At P = 8 a 16-slot sub-block or 32 sub-ADCs do not fit, and a shallower
        prefix tree would change N.
      - medium
      - Elaboration checks the configuration, and the pipeline depth does not
        depend on P.
-     - ``make lint`` on the three proof configurations, ``top_latency_*_p8`` and ``top_latency_ll_p4``, and the latency proof at P = 4 and P = 8
+     - ``make lint`` on the three proof configurations,
+       ``top_latency_*_p8``, ``top_latency_ll_p4`` and ``make
+       formal-latency`` at P = 4 and P = 8
 
 Second reading of the plan
 --------------------------
@@ -129,7 +170,9 @@ Second reading of the plan
        stable proportional gain cannot follow the drift.
      - high
      - A frequency search in the clock recovery steps the frequency across the range on a 50 ppm grid with a bounded dwell and a slicer-error lock check, with the integral path off until it locks.
-     - ``top_cdr_acquire_*`` (slow list): 16 start phases at +200 and -200 ppm in both builds, worst lock at 13,088 words against 20,000
+     - ``top_cdr_acquire_*`` (slow): 16 start phases at +200 and -200 ppm
+       in both builds, every start locked, worst 3,088 words against
+       20,000
    * - The far transmitter is off at power-up and the acquisition timer
        expires. Loss of signal restarts acquisition from failure, the timer is
        still expired, and every later attempt fails at once, so the lane
@@ -139,8 +182,11 @@ Second reading of the plan
        software restart or a new signal-detect assertion, and that exit
        clears the acquisition timer. Timer expiry wins over loss of signal on
        the same edge.
-     - Owed: the sequencer is not built. The rule is in the architecture
-       notes and the case is in the test plan.
+     - ``seq_unit``: signal off until failure at the limit, failure held for
+       500 words, then data mode with no reset or restart, and a signal that
+       rises on the failing edge. ``top_seq_late_transmitter_ll_p8``: failure
+       exactly at the limit with cause LIMIT in DETECT, and data mode after
+       the new signal detect.
    * - A run of 2,000 words of level +1 halves the mean amplitude. The gain
        loop raises the VGA code about 15 times, so the outer levels clip when
        data returns, and a signal-detect threshold above half the amplitude
@@ -148,13 +194,18 @@ Second reading of the plan
      - medium
      - In data mode the gain loop and the sub-ADC corrections hold on
        low-density words, and loss of signal needs low amplitude for more
-       than 2,000 words.
-     - Owed: the gain loop is not built. The rule is in the architecture
-       notes and the case is in the test plan.
+       than 2,048 words.
+     - ``agc_unit``: 2,000 words of one inner level with the hold give no
+       code move and no loss of signal, the same run without the hold moves
+       the code, and loss needs exactly the 2,049th low word.
+       ``top_seq_one_level_inner_ll_p8`` and ``_outer_ll_p8``: no code or
+       correction move and no relock in data mode.
    * - The slip delay line uses the worst-case front-end delay of 3 words. An
        integrator's front end that applies the code after 1 word gets every
        slip flag two words late and the PCS realigns at the wrong boundary.
      - high
      - The exact front-end delay (0 to 3 words) is a field of the
        configuration struct, and the slip delay is 1 + D + N edges.
-     - ``demap_unit`` at every delay from 0 to 3, and ``top_cdr_slew_wraps_*`` at every delay, each slip on the word the delay line gives
+     - ``demap_unit`` at every delay from 0 to 3, and
+       ``top_cdr_slew_wraps_*`` at every delay, each slip on the word the
+       delay line gives

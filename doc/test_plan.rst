@@ -1,101 +1,146 @@
-Test plan for the units not yet built
-=====================================
+Test plan
+=========
 
-The gain loop, the adaptation engine, the monitor and the sequencer are not
-built yet. Their rules are in the architecture notes, and the tests below are
-owed by the landing that builds each unit. Every case that a review of the plan
-found is named in the design review table.
+The cover points below are the cases of the sequencer, the gain loop, the
+adaptation engine and the monitor that a test must reach, with the tests that
+reach them. Unit tests run against the reference of their testbench, and the
+top-level tests are checked against the bit-accurate model. Every case that
+the review of the plan found is also in the design review table. Tests marked
+slow are in the long-run list.
 
 Sequencer
 ---------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Test
-     - What it must show
-   * - bounded progress (proof)
-     - From reset, with loss of signal and every lock indication free on every
-       edge and small timer values, the sequencer reaches data mode or failure
-       within the stated depth. A bounded proof states its depth.
-   * - intermittent signal
-     - Signal detect asserts and loss of signal returns before each step
-       ends. The lane must end in failure when the acquisition timer expires,
-       and raise the interrupt.
-   * - late transmitter
-     - The far transmitter is off at power-up, so the acquisition timer
-       expires and the lane enters failure. Failure must hold while loss of
-       signal lasts. When the transmitter starts, the new signal-detect
-       assertion must leave failure, clear the acquisition timer and bring the
-       lane to data mode without a reset.
-   * - expiry against loss of signal
-     - The acquisition timer expires on the edge that loss of signal asserts.
-       The lane must enter failure.
-   * - frozen group
-     - A step whose adaptation group is frozen by software ends at once.
-   * - relock and bank swap
-     - A bank swap and a relock on the same word both take effect, and the
-       marker latency after the relock equals N.
+   * - Case
+     - Tests
+   * - unattended start-up to data mode
+     - ``seq_unit``, ``top_seq_startup_*``, ``top_seq_acquire_*`` (slow)
+   * - progress within the acquisition limit from any input sequence
+     - ``make formal-seq_progress``, and its check as SVA in every sequencer
+       and top-level test
+   * - intermittent signal ends in failure at the limit
+     - ``seq_unit``, ``top_seq_intermittent_ll_p8``
+   * - late transmitter, failure held, then data mode on the new signal
+       detect
+     - ``seq_unit``, ``top_seq_late_transmitter_ll_p8``
+   * - expiry on the edge of loss of signal
+     - ``seq_unit``, ``top_seq_expiry_at_loss_ll_p8``
+   * - a signal rising on the failing edge, restart and expiry on one edge,
+       loss of signal and a step timeout on one edge
+     - ``seq_unit``
+   * - a step whose group is frozen by software ends at once
+     - ``seq_unit``, ``top_seq_startup_*``
+   * - bank swap and relock on one word, marker latency N after it
+     - ``top_seq_swap_at_relock_*``
+   * - every state visited, random start state
+     - ``seq_unit``, ``seq_unit_random_init``
 
 Gain loop and signal detect
 ---------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Test
-     - What it must show
-   * - one level at an inner level
-     - In data mode on the flat channel, 2,000 words of level +1 arrive. The
-       VGA and CTLE codes and the sub-ADC corrections must not move, loss of
-       signal must not assert, and the lane must stay in data mode. A run at
-       an outer level alone does not show a false relock, so the inner level
-       is required.
-   * - loss of signal
-     - Loss of signal asserts only after the amplitude has stayed below the
-       lower threshold for more than 2,048 words, and signal detect asserts
-       with hysteresis.
-   * - clipping after overshoot
-     - The ADC clips after an AGC overshoot, and the loop recovers without a
-       relock.
+   * - Case
+     - Tests
+   * - closed loop from code 0 to the target, settled
+     - ``agc_unit``, ``agc_unit_full_width``
+   * - 2,000 words of one inner level in data mode with no code move and no
+       relock
+     - ``agc_unit``, ``top_seq_one_level_inner_ll_p8``,
+       ``top_seq_one_level_outer_ll_p8``
+   * - loss of signal on exactly the 2,049th low word, signal detect on the
+       word that completes the detect time
+     - ``agc_unit``
+   * - ADC clipping after overshoot, recovered without a relock
+     - ``agc_unit``, ``top_seq_agc_overshoot_ll_p8``
+   * - a step down by the clip rule alone
+     - ``agc_unit``
+   * - sub-ADC gain target follows the gain loop target
+     - the model test ``test_adc_loops.py`` in ``make test``
 
 Adaptation
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Test
-     - What it must show
-   * - ownership
-     - APB writes to a bank, a level or the target while its group runs end
-       with PSLVERR and change nothing, on every group.
-   * - unfreeze
-     - Software writes a tap with the group frozen and unfreezes it. No
-       coefficient steps on the unfreeze.
-   * - held taps
-     - The main cursor and the first pre-cursor tap are never adapted.
-   * - bit-exact with adaptation frozen
-     - The lane trace matches the model with every group frozen, and with
-       each group running on its own.
+   * - Case
+     - Tests
+   * - lane bit-exact with every group frozen, each group alone and all
+       together
+     - ``top_adapt_trace_*``
+   * - APB writes to a running group end with PSLVERR and change nothing
+     - ``adapt_unit_directed*``, ``top_adapt_owned_*``
+   * - unfreeze with no coefficient step
+     - ``adapt_unit_directed*``, ``top_adapt_owned_*``
+   * - held taps never written
+     - ``adapt_unit_directed*``, ``top_adapt_owned_*``, ``make
+       formal-ffe_no_mix``
+   * - APB swap on the engine's swap edge and one edge either side
+     - ``adapt_unit_directed*``, ``top_adapt_swap_same_edge_*``
+   * - every accumulator saturated, bursts cut, settle rising and falling,
+       updates held on low-density words
+     - ``adapt_unit_random*``
+   * - convergence from the reset coefficients
+     - ``adapt_unit_converge*``, ``top_adapt_converge_*`` (flat and 12 dB in
+       CI, 22 and 30 dB slow)
+   * - long-reach BER with adapted coefficients against the floating-point
+       model
+     - ``top_adapt_ber_lr_*`` (slow), from the reset and from the designed
+       coefficients
+   * - tracking from the floating-point design at 22 and 30 dB
+     - ``adapt_unit_track_loss22``, ``adapt_unit_track_loss30``
 
 Monitor
 -------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Test
-     - What it must show
-   * - histogram under traffic
-     - Every bin is read over APB while the link runs and compared with the
-       model, including the samples skipped by the reads.
-   * - eye margin
-     - The eye-margin count is zero at zero offset on a clean channel at
-       a = 0.5, and rises with the offset as the model predicts.
-   * - counters
-     - A read-to-clear on the edge of an increment loses nothing.
+   * - Case
+     - Tests
+   * - every PRBS polynomial locks, exact counts of injected errors
+     - ``mon_prbs*``, ``top_mon_prbs_lock_*``, ``top_mon_prbs_errors_*``
+   * - slip counted, loss of lock and relock
+     - ``mon_prbs*``, ``top_mon_prbs_slip_ll_p8``
+   * - every bin read under traffic, skipped samples included
+     - ``mon_hist*``, ``mon_random*``, ``top_mon_histogram_*``
+   * - RAM read meeting a write on one edge
+     - ``ram_unit``
+   * - eye count zero at offset 0 at a = 0.5, rising with the offset
+     - ``mon_eye*``, ``top_mon_eye_ll_p8``
+   * - SNR sums at known noise, restarted window
+     - ``mon_snr*``, ``top_mon_snr_ll_p8``
+   * - read-to-clear on the edge of an increment loses nothing
+     - ``mon_count``, ``top_mon_counters_*``
+   * - each reset under traffic, access on the first edge after it
+     - ``mon_resets``
+   * - counter, bin and sum saturation
+     - ``mon_count``, ``mon_hist*``, ``mon_snr*`` from preloaded values
+
+Not covered
+-----------
+
+- Counter, bin and sum saturation is reached only by loading values near the
+  maximum in the unit testbench. No test reaches it by traffic.
+- The SNR estimate is checked against the exact noise statistics of the
+  direct word source, not against the floating-point model on a waveform
+  channel.
+- Unattended start-up fails on the flat channel (the search passes 0 ppm)
+  and on the 30 dB channel (the search never passes), so those
+  ``top_seq_acquire_*`` lines are known failures.
+- The engine does not converge from the reset coefficients at 22 and 30 dB
+  (``adapt_unit_converge_loss22``, ``_loss30``, known failures), so a long
+  channel must start from programmed coefficients.
+- The marker latency after an unattended start-up is checked only on the
+  direct word source, because the marker needs the reset levels and target 0.
+- Line and branch coverage and the test plan's cover points have not been
+  measured by a coverage run.
