@@ -142,5 +142,7 @@ Not covered
   channel must start from programmed coefficients.
 - The marker latency after an unattended start-up is checked only on the
   direct word source, because the marker needs the reset levels and target 0.
+- No run of the ``top_adapt_*`` lines is recorded yet, so the engine's cover
+  points at the top level rest on the unit tests until they are run.
 - Line and branch coverage and the test plan's cover points have not been
   measured by a coverage run.

@@ -41,9 +41,9 @@ and the monitor. The long target runs are in ``dv/tests_slow.list`` and run
 with ``make test TEST_LIST=dv/tests_slow.list``. A failing test that is a
 known issue carries ``xfail`` with its figures and stays in the list.
 
-The units with a testbench of their own are checked against a reference
-written in the testbench from the unit notes, on every edge, at P = 128 and
-at a proof size. The other units are checked through the lane.
+The units with a testbench of their own are checked on every edge against a
+reference written in the testbench from the unit notes, most of them at
+P = 128 and at a proof size.
 
 .. list-table::
    :header-rows: 1
@@ -119,12 +119,16 @@ at a proof size. The other units are checked through the lane.
        coefficients (``top_adapt_converge_*_loss2*``, ``top_adapt_ber_*``)
      - ``make test TEST_LIST=dv/tests_slow.list TESTS=<name>``
 
-The unit notes record every unit line as passing, apart from the two
-convergence lines of the engine listed under Known issues. The 26 ``top_seq_*`` and ``top_mon_*`` CI lines
-passed under the simulator (``make test TESTS='top_seq_*,top_mon_*'``), the
-longest seed in 16.5 s. The 27 seeds of ``mon_*`` and ``ram_unit`` pass under
-the simulator and under Verilator. No run of the ``top_adapt_*`` lines, in
-either list, is recorded yet.
+The notes of the engine, the gain loop, the sequencer, the monitor and the
+clock recovery record their unit lines as passing, apart from the two
+convergence lines of the engine listed under Known issues. The list of the
+earlier units passed in full in the last recorded CI run, which preceded the
+new units. The 26 ``top_seq_*`` and ``top_mon_*`` CI lines passed under the
+simulator (``make test TESTS='top_seq_*,top_mon_*'``), the longest seed in
+16.5 s. The 27 seeds of ``mon_*`` and ``ram_unit`` pass under the simulator
+and under Verilator. No run of the ``top_adapt_*`` lines, in either list, is
+recorded yet, and no ``make test`` of the whole CI list with the new units is
+recorded.
 
 Target runs
 -----------
@@ -174,7 +178,7 @@ slow list are marked as such and need ``TEST_LIST=dv/tests_slow.list``.
 ``top_ser_lr_flat`` makes the same decisions through the MLSE path, so the
 three runs are one measurement. The SER and long-reach BER runs were last
 recorded before the gain loop, the engine, the monitor and the sequencer
-joined the lane, with every group frozen, and have not been repeated since.
+joined the lane, and no later run is recorded.
 
 Long-reach accuracy
 ~~~~~~~~~~~~~~~~~~~
@@ -389,8 +393,8 @@ lemma. Neither narrows the inputs.
 The latency harness frees the ADC words, bus requests, port reset, datapath
 reset and data mode on every edge, and the same check is bound into every
 ``nrx_top`` of the lane testbench. The recorded run predates the four new
-units in the lane and the check's port-reset assertion, and the proof has not
-been run on the present lane.
+units in the lane and the check's port-reset assertion, and no run on the
+present lane is recorded.
 
 The MLSE decision property is not proved at any depth. The first valid
 decision leaves at step 12, and the base task needs depth 14 to see it (at
@@ -409,8 +413,8 @@ Mutants
 killed and 4 proved equivalent by eqy, with no survivor and no waiver. The
 rows were drawn before the gain loop, the engine, the monitor and the
 sequencer existed, so those units have no rows. The clock-recovery redesign
-removed the lines of rows 3, 21 and 29, and the table has not been run on the
-present RTL.
+removed the lines of rows 3, 21 and 29, and no run of the table on the
+present RTL is recorded.
 
 Verilator
 ---------
@@ -420,8 +424,8 @@ there, and ``make test-verilator`` runs the same lists. The P = 128
 long-reach lines are skipped in routine Verilator runs for their build time,
 and two random-start lines are known failures under Verilator only, with the
 reasons in the CI list. The differences between the two simulators are
-described in Tests and simulators. The whole list has not been
-run under Verilator since the four new units joined the lane.
+described in Tests and simulators. No run of the whole list under Verilator
+is recorded since the four new units joined the lane.
 
 Known issues and gaps
 ---------------------
@@ -455,8 +459,9 @@ Known issues and gaps
   word source, not against the floating-point model on a waveform channel.
 - The start-up marker latency is measured only with the direct word source,
   because the marker needs the reset levels and target 0.
-- Not run: the latency proof on the present lane, the mutant table on the
-  present RTL, the whole list under Verilator, line and branch coverage (the
-  Makefile has no coverage target yet), the SER and long-reach BER runs with
-  the new units in the lane, the ``top_adapt_*`` lines, and a gate-level run
-  of the synthesized netlist.
+- No run is recorded of the latency proof on the present lane, the mutant
+  table on the present RTL, the whole CI list with the new units, the whole
+  list under Verilator, the SER and long-reach BER runs with the new units in
+  the lane, the ``top_adapt_*`` lines, or a gate-level run of the synthesized
+  netlist. Line and branch coverage have not been measured, and the Makefile
+  has no coverage target yet.
