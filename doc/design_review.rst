@@ -126,9 +126,9 @@ Plan review
      - Acquire once per channel and sweep within the run, stream the waveform
        in blocks, run channels in parallel, measure words per second.
      - ``make model-speed`` gives 860 to 950 words a second (LR) and 1,450
-       to 1,600 (LL) for the present lane. ``make sim-speed`` has not been
-       run since the new units joined the lane. The long runs are in the
-       slow list outside CI.
+       to 1,600 (LL) for the present lane. No run of ``make sim-speed`` is
+       recorded since the new units joined the lane. The long runs are in
+       the slow list outside CI.
    * - The 2^14 metric bound needs a fixed metric and y width. A squared
        distance overflows.
      - medium
@@ -170,7 +170,9 @@ Second reading of the plan
        the mean detector output pushes the integral path the wrong way, and a
        stable proportional gain cannot follow the drift.
      - high
-     - A frequency search in the clock recovery steps the frequency across the range on a 50 ppm grid with a bounded dwell and a slicer-error lock check, with the integral path off until it locks.
+     - A frequency search in the clock recovery steps the frequency across
+       the range on a 50 ppm grid with a bounded dwell and a slicer-error
+       lock check, with the integral path off until it locks.
      - ``top_cdr_acquire_*`` (slow): 16 start phases at +200 and -200 ppm
        in both builds, every start locked, worst 3,088 words against
        20,000
