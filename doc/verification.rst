@@ -264,7 +264,11 @@ Unattended start-up
 model of the clock-recovery tests at +-200 ppm from four start phases. The
 12 dB runs in both builds and the 22 dB LR runs pass, in data mode after
 10,530 to 16,674 words with 8 to 20 errors in 128,256 symbols, all beside
-slips. The flat and 30 dB runs are known issues (see Known issues). With the
+slips. The flat channel now has the 45 GHz bandwidth limit of the lossy
+channels, which gives the phase detector a slope, and its four runs are no
+longer known failures, but no figures of them are recorded. Without the
+limit, the search passed its first grid point (0 ppm) and the lane reached
+data mode with SER 7.3e-3 to 7.9e-3. The 30 dB runs are known issues. With the
 direct word source, ``top_seq_startup_*_p8`` reaches data mode 132 edges after
 the enable with every group frozen, each frozen step lasting one edge.
 
@@ -432,11 +436,8 @@ Known issues and gaps
 
 - The MLSE decision proof is undecided, so ``make formal`` fails on the
   ``mlse_viterbi`` base and step tasks. Only simulation covers the property.
-- The unattended start-up misses on the flat channel, where the frequency
-  search passes its first grid point (0 ppm) with the derived lock error of
-  24, and data mode follows after 8,610 words with SER 7.3e-3 to 7.9e-3
-  (``top_seq_acquire_*_flat_*``, slow, xfail).
-- On the 30 dB channel the search never passes with the free design
+- On the 30 dB channel the unattended start-up fails, because the search
+  never passes with the free design
   (a = 141/128, level spacing 74, lock error 27), and the lane fails in FREQ
   at the 20,000-word limit (``top_seq_acquire_lr_loss30_*``, slow, xfail).
 - The engine does not open the 22 and 30 dB eyes from the reset bank, and
