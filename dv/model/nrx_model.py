@@ -1144,10 +1144,11 @@ class Lane:
         for action in write:
             action()
 
-        # The datapath reset clears the event registers of the pipeline as soon as
-        # it asserts after this edge, so their events of this edge are never counted.
+        # The datapath reset clears the clip, slip and flag registers as soon as it
+        # asserts after this edge, so their events of this edge are never counted.
+        # The wrap register clears only at the next edge, so its event still counts.
         if not (self.sync[-1] and not dp_reset_field):
-            for counter in (CLIP, WRAP, SLIP, FLAG):
+            for counter in (CLIP, SLIP, FLAG):
                 self.mon.next[counter] = 0
 
         # monitor and interrupts, with the accesses of this edge

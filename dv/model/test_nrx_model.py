@@ -387,21 +387,28 @@ def test_snapshot_capture_and_clear():
 
 def test_events_of_the_edge_before_the_datapath_reset_are_dropped():
     # The datapath reset asserts after edge W+1 of its write and clears the
-    # registers that present the clip, wrap, slip and flag events of W+1 at once;
-    # the swap pulse is not a datapath register and still counts.
+    # registers that present the clip, slip and flag events of W+1 at once; the
+    # swap pulse is not a datapath register and the wrap register clears one
+    # edge later, so both still count.
     bench = Bench()
 
     def events(lane):
         lane.mon.next[m.FLAG] += 5
         lane.mon.next[m.SWAP] += 1
 
+    def more_events(lane):
+        events(lane)
+        lane.mon.next[m.WRAP] += 1
+        lane.mon.next[m.CLIP] += 3
+
     bench.edge(before=events)
     bench.write(0x010, 1)
-    bench.edge(before=events)  # W+1
+    bench.edge(before=more_events)  # W+1
     bench.edge()
     counters = bench.lane.mon.counters
     assert counters.count[m.FLAG] == 5 and counters.count[m.SWAP] == 2
-    assert bench.lane.irq.status == m.IRQ["swap"]
+    assert counters.count[m.WRAP] == 1 and counters.count[m.CLIP] == 0
+    assert bench.lane.irq.status == m.IRQ["swap"] | m.IRQ["wrap"]
 
 
 def test_saturated_interrupt_one_edge_after_the_counter():
