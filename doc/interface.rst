@@ -323,8 +323,12 @@ at 0xFFFFFFFF. The event counters (clips, swaps, wraps, slips, flags) add the
 events that the units present before each edge: the clipped samples of a word
 (edge 2 of the word at the ADC interface), a bank swap, a code wrap, a slip
 indication on a valid PCS word and the reliability flags of a valid PCS word.
-An event presented before edge E is in the count read after E. The PRBS and
-eye counters follow the pipeline of the monitor's unit note. ``lane.SNAPSHOT``
+An event presented before edge E is in the count read after E. When the
+datapath reset asserts after edge R, the clips, slip and flags presented before
+R+1 are dropped, because the valid bits behind them clear with the reset, while
+a code wrap registered at R and a bank swap still count at R+1 (the code did
+step at the front end). The PRBS and eye counters follow the pipeline of the
+monitor's unit note. ``lane.SNAPSHOT``
 captures and clears all nine together.
 
 Interrupts
