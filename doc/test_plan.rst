@@ -134,9 +134,10 @@ Not covered
 - The SNR estimate is checked against the exact noise statistics of the
   direct word source, not against the floating-point model on a waveform
   channel.
-- Unattended start-up fails on the 30 dB channel, where the search never
-  passes, so ``top_seq_acquire_lr_loss30_*`` are known failures. The flat
-  channel runs, now with a bandwidth limit, have no recorded figures.
+- Unattended start-up fails on the ideal flat channel (the search passes
+  0 ppm) and on the 30 dB channel (the search never passes), so those
+  ``top_seq_acquire_*`` lines are known failures. The flat channel with a
+  45 GHz bandwidth limit passes (``top_seq_acquire_*_flat_bw45_*``).
 - The engine does not converge from the reset coefficients at 22 and 30 dB
   (``adapt_unit_converge_loss22``, ``_loss30``, known failures), so a long
   channel must start from programmed coefficients.

@@ -125,8 +125,9 @@ convergence lines of the engine listed under Known issues. The list of the
 earlier units passed in full in the last recorded CI run, which preceded the
 new units. The 26 ``top_seq_*`` and ``top_mon_*`` CI lines passed under the
 simulator (``make test TESTS='top_seq_*,top_mon_*'``), the longest seed in
-16.5 s. The 27 seeds of ``mon_*`` and ``ram_unit`` pass under the simulator
-and under Verilator. No run of the ``top_adapt_*`` lines, in either list, is
+16.5 s. Under Verilator the same selection gave 24 passed and the 2 P = 128
+long-reach lines skipped. The 27 seeds of ``mon_*`` and ``ram_unit`` pass
+under the simulator and under Verilator. No run of the ``top_adapt_*`` lines, in either list, is
 recorded yet, and no ``make test`` of the whole CI list with the new units is
 recorded.
 
@@ -264,11 +265,12 @@ Unattended start-up
 model of the clock-recovery tests at +-200 ppm from four start phases. The
 12 dB runs in both builds and the 22 dB LR runs pass, in data mode after
 10,530 to 16,674 words with 8 to 20 errors in 128,256 symbols, all beside
-slips. The flat channel now has the 45 GHz bandwidth limit of the lossy
-channels, which gives the phase detector a slope, and its four runs are no
-longer known failures, but no figures of them are recorded. Without the
-limit, the search passed its first grid point (0 ppm) and the lane reached
-data mode with SER 7.3e-3 to 7.9e-3. The 30 dB runs are known issues. With the
+slips. On the flat channel with the 45 GHz bandwidth limit of the lossy
+channels, which gives the phase detector a slope
+(``top_seq_acquire_*_flat_bw45_*``), all four runs reach data mode after
+11,298 to 16,290 words with no error in 128,256 symbols and 25 or 26 slips,
+at a frequency within 0.4 ppm of the line. The ideal flat channel and the
+30 dB channel are known issues. With the
 direct word source, ``top_seq_startup_*_p8`` reaches data mode 132 edges after
 the enable with every group frozen, each frozen step lasting one edge.
 
@@ -428,14 +430,19 @@ there, and ``make test-verilator`` runs the same lists. The P = 128
 long-reach lines are skipped in routine Verilator runs for their build time,
 and two random-start lines are known failures under Verilator only, with the
 reasons in the CI list. The differences between the two simulators are
-described in Tests and simulators. No run of the whole list under Verilator
-is recorded since the four new units joined the lane.
+described in Tests and simulators. Apart from the monitor, RAM, top-level
+sequencer and top-level monitor lines, no run under Verilator is recorded
+since the four new units joined the lane.
 
 Known issues and gaps
 ---------------------
 
 - The MLSE decision proof is undecided, so ``make formal`` fails on the
   ``mlse_viterbi`` base and step tasks. Only simulation covers the property.
+- On the ideal flat channel, with no bandwidth limit, the unattended
+  start-up passes its first grid point (0 ppm) with the derived lock error
+  of 24, and data mode follows after 8,610 words with SER 7.3e-3 to 7.9e-3
+  (``top_seq_acquire_*_flat_p200``, ``_m200``, slow, xfail).
 - On the 30 dB channel the unattended start-up fails, because the search
   never passes with the free design
   (a = 141/128, level spacing 74, lock error 27), and the lane fails in FREQ
