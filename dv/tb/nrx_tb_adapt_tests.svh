@@ -401,6 +401,8 @@ task automatic test_adapt_converge(longint seed);
     // The gain loop can keep stepping on the clip limit of a lossy channel. Its
     // settling is left to the sequencer tests, so it is reported, not failed.
     if (status[1] !== 1'b1) $display("note: the gain loop has not settled, the groups are released anyway");
+    // a BER run against the float model needs one gain, so the code is held
+    if (limit("agc_hold", 0.0) != 0.0) reg_write("agc.CTRL", 32'h0400_0007 | {18'h0, ctrl[5:0], 8'h0});
   end
 
   foreach (order[i]) begin
