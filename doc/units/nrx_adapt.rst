@@ -526,8 +526,8 @@ Synthesis
 P = 128 between port registers at the slow corner. It meets the 415.04 MHz
 clock with 265.4 ps of endpoint slack (259.4 ps by the layout estimate) in
 14,919 cells. The tightest paths are the tap accumulator adders at edge 10,
-which is why the signed step of every accumulator is registered at edge 9.
-With the direction alone registered there, the engine's paths met in the full
-builds with 172.5 ps (``make synth-nrx_top_ll``) and 6.2 ps (``make
-synth-nrx_top_lr``), while both builds failed in the clock recovery at the
-time of the run.
+which is why the signed step of every accumulator is registered at edge 9. In
+``make synth-nrx_top_lr`` the engine's paths meet with 225.3 ps and the FFE's
+with 73.3 ps, while the build failed in the clock recovery (-10.0 ps) at the
+time of the run. ``make synth-nrx_top_ll`` was last run before the signed
+steps moved to edge 9 and then gave the engine 172.5 ps.
