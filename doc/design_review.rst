@@ -97,8 +97,8 @@ Plan review
        taps kept. ``top_adapt_swap_same_edge_*``, ``make
        formal-ffe_no_mix`` with the engine as writer, ``regs_unit``,
        ``ffe_unit``, and ``seq_unit`` and ``top_seq_startup_*`` (every
-       frozen step lasts one edge). No run of the ``top_adapt_*`` lines is
-       recorded yet.
+       frozen step lasts one edge). No run of the CI ``top_adapt_*`` lines
+       is recorded yet.
    * - A zero-wait APB read of a histogram bin needs the 1R1W RAM's read port
        on the edge the histogram update uses it.
      - medium

@@ -138,12 +138,14 @@ Not covered
   0 ppm) and on the 30 dB channel (the search never passes), so those
   ``top_seq_acquire_*`` lines are known failures. The flat channel with a
   45 GHz bandwidth limit passes (``top_seq_acquire_*_flat_bw45_*``).
-- The engine does not converge from the reset coefficients at 22 and 30 dB
-  (``adapt_unit_converge_loss22``, ``_loss30``, known failures), so a long
-  channel must start from programmed coefficients.
+- The engine does not converge from the reset coefficients at 22 and 30 dB,
+  in the unit (``adapt_unit_converge_loss22``, ``_loss30``) or at the top
+  (``top_adapt_converge_*_loss22``, ``_loss30``), all known failures, so a
+  long channel must start from programmed coefficients.
 - The marker latency after an unattended start-up is checked only on the
   direct word source, because the marker needs the reset levels and target 0.
-- No run of the ``top_adapt_*`` lines is recorded yet, so the engine's cover
-  points at the top level rest on the unit tests until they are run.
+- No run of the CI ``top_adapt_*`` lines or of ``top_adapt_ber_lr_*`` is
+  recorded yet, so the engine's cover points at the top level rest on the
+  unit tests until they are run.
 - Line and branch coverage and the test plan's cover points have not been
   measured by a coverage run.

@@ -127,9 +127,11 @@ new units. The 26 ``top_seq_*`` and ``top_mon_*`` CI lines passed under the
 simulator (``make test TESTS='top_seq_*,top_mon_*'``), the longest seed in
 16.5 s. Under Verilator the same selection gave 24 passed and the 2 P = 128
 long-reach lines skipped. The 27 seeds of ``mon_*`` and ``ram_unit`` pass
-under the simulator and under Verilator. No run of the ``top_adapt_*`` lines, in either list, is
-recorded yet, and no ``make test`` of the whole CI list with the new units is
-recorded.
+under the simulator and under Verilator. Of the ``top_adapt_*`` lines only
+the slow convergence runs at 22 and 30 dB have recorded results (known
+failures, see Known issues). No run of the CI lines of the engine or of the
+``top_adapt_ber_*`` runs is recorded yet, and no ``make test`` of the whole
+CI list with the new units is recorded.
 
 Target runs
 -----------
@@ -451,6 +453,12 @@ Known issues and gaps
   the levels collapse toward three (``adapt_unit_converge_loss22``,
   ``_loss30``, xfail). From the floating-point design it holds and improves
   both lanes (``adapt_unit_track_*``).
+- At the top level, with the gain loop run first and the groups released in
+  the sequencer's order, the engine does not converge from the reset
+  coefficients either. The SER in the last 2,000 of 8,000 words is 0.455 (LL)
+  and 0.428 (LR) at 22 dB, and 0.527 (LL) and 0.554 (LR) at 30 dB, although
+  every group reported settled within 200 edges of its release
+  (``top_adapt_converge_*_loss22``, ``_loss30``, slow, xfail).
 - The clipped stay-put runs ``top_cdr_target_ll`` and ``_lr`` (slow, xfail)
   clip 25% of the ADC samples and give SER 0.157 and 0.144. The code, the
   frequency and the target stay in bounds.
@@ -470,6 +478,6 @@ Known issues and gaps
 - No run is recorded of the latency proof on the present lane, the mutant
   table on the present RTL, the whole CI list with the new units, the whole
   list under Verilator, the SER and long-reach BER runs with the new units in
-  the lane, the ``top_adapt_*`` lines, or a gate-level run of the synthesized
-  netlist. Line and branch coverage have not been measured, and the Makefile
+  the lane, the CI ``top_adapt_*`` lines and ``top_adapt_ber_*``, or a
+  gate-level run of the synthesized netlist. Line and branch coverage have not been measured, and the Makefile
   has no coverage target yet.
