@@ -93,8 +93,8 @@ Adaptation
        CI, 22 and 30 dB slow)
    * - long-reach BER with adapted coefficients against the floating-point
        model
-     - ``top_adapt_ber_lr_*`` (slow), from the reset and from the designed
-       coefficients
+     - ``top_adapt_ber_lr_*`` (slow), from the reset coefficients (known
+       failures) and from the designed ones (``_design``)
    * - tracking from the floating-point design at 22 and 30 dB
      - ``adapt_unit_track_loss22``, ``adapt_unit_track_loss30``
 
@@ -144,8 +144,8 @@ Not covered
   long channel must start from programmed coefficients.
 - The marker latency after an unattended start-up is checked only on the
   direct word source, because the marker needs the reset levels and target 0.
-- No run of the CI ``top_adapt_*`` lines or of ``top_adapt_ber_lr_*`` is
-  recorded yet, so the engine's cover points at the top level rest on the
+- No run of the CI ``top_adapt_*`` lines or of ``top_adapt_ber_lr_*_design``
+  is recorded yet, so the engine's cover points at the top level rest on the
   unit tests until they are run.
 - Line and branch coverage and the test plan's cover points have not been
   measured by a coverage run.

@@ -128,10 +128,10 @@ simulator (``make test TESTS='top_seq_*,top_mon_*'``), the longest seed in
 16.5 s. Under Verilator the same selection gave 24 passed and the 2 P = 128
 long-reach lines skipped. The 27 seeds of ``mon_*`` and ``ram_unit`` pass
 under the simulator and under Verilator. Of the ``top_adapt_*`` lines only
-the slow convergence runs at 22 and 30 dB have recorded results (known
-failures, see Known issues). No run of the CI lines of the engine or of the
-``top_adapt_ber_*`` runs is recorded yet, and no ``make test`` of the whole
-CI list with the new units is recorded.
+the slow runs from the reset coefficients have recorded results, all known
+failures (see Known issues). No run of the CI lines of the engine or of the
+``top_adapt_ber_lr_*_design`` runs is recorded yet, and no ``make test`` of
+the whole CI list with the new units is recorded.
 
 Target runs
 -----------
@@ -459,6 +459,13 @@ Known issues and gaps
   and 0.428 (LR) at 22 dB, and 0.527 (LL) and 0.554 (LR) at 30 dB, although
   every group reported settled within 200 edges of its release
   (``top_adapt_converge_*_loss22``, ``_loss30``, slow, xfail).
+- The long-reach BER with coefficients adapted from the reset values misses
+  the floating-point model on every channel (``top_adapt_ber_lr_loss12``,
+  ``_loss22``, ``_loss30``, slow, xfail). At 12 dB the lane gives 2.18e-3
+  against 1.17e-4 on the same ADC words, 2.20 dB against the limit of 0.3 dB,
+  with the held first pre-cursor tap left at 0. At 22 and 30 dB the lane
+  gives 1.89e-1 and 3.13e-1 against 4.1e-4 and 1.7e-3, beyond the reach of
+  the floating-point sweep.
 - The clipped stay-put runs ``top_cdr_target_ll`` and ``_lr`` (slow, xfail)
   clip 25% of the ADC samples and give SER 0.157 and 0.144. The code, the
   frequency and the target stay in bounds.
@@ -478,6 +485,6 @@ Known issues and gaps
 - No run is recorded of the latency proof on the present lane, the mutant
   table on the present RTL, the whole CI list with the new units, the whole
   list under Verilator, the SER and long-reach BER runs with the new units in
-  the lane, the CI ``top_adapt_*`` lines and ``top_adapt_ber_*``, or a
-  gate-level run of the synthesized netlist. Line and branch coverage have not been measured, and the Makefile
+  the lane, the CI ``top_adapt_*`` lines and ``top_adapt_ber_lr_*_design``,
+  or a gate-level run of the synthesized netlist. Line and branch coverage have not been measured, and the Makefile
   has no coverage target yet.
