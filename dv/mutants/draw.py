@@ -15,7 +15,7 @@ from mutants_table import TableError, read_table, write_table  # noqa: E402
 from run_tests import ListError, parse_list  # noqa: E402
 
 UNITS = ["adc_if", "agc", "ffe", "adapt", "levels", "mlse", "dfe_la", "cdr", "demap", "mon",
-         "seq", "regs", "rst_sync"]
+         "seq", "regs", "rst_sync", "csa", "ram"]
 NOT_UNITS = {"nrx_pkg.sv", "nrx_top.sv", "nrx_top_lr.sv", "nrx_top_ll.sv"}
 
 # Fixed operator list, in the order used for every draw
@@ -256,6 +256,8 @@ def main():
     parser.add_argument("--target", type=int, default=30, help="rows wanted in the table")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
                         help="test that must catch the faults of a unit")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="draw only from the files of this unit (repeatable)")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -271,7 +273,8 @@ def main():
     # Lines already in the table are never drawn again
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [item for item in candidates(root / "rtl", root)
-            if (item["file"], item["code"].strip()) not in taken]
+            if (item["file"], item["code"].strip()) not in taken
+            and (not args.unit or item["unit"] in args.unit)]
     by_key = {f"{item['file']}:{item['line']}": item for item in pool}
 
     added = []
