@@ -404,16 +404,16 @@ module nrx_adc_if
   end
 
   a_clip_range :
-  assert property (@(posedge clk_i) disable iff (!alive_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q)
       clip_o <= 8'(Par) && (!x_o.valid -> clip_o == '0))
   else $error("nrx_adc_if: clip count out of range");
 
   a_skew_reference :
-  assert property (@(posedge clk_i) disable iff (!alive_q) !skew_up_q[0] && !skew_down_q[0])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) !skew_up_q[0] && !skew_down_q[0])
   else $error("nrx_adc_if: the skew reference sub-ADC was stepped");
 
   a_frozen_offset_holds :
-  assert property (@(posedge clk_i) disable iff (!alive_q) ctrl_i.offset_freeze && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) ctrl_i.offset_freeze && $past(
       ctrl_i.offset_freeze
   ) && !$past(
       |ctrl_i.offset_write

@@ -112,17 +112,17 @@ module nrx_adc_if_loop #(
 
   for (genvar j = 0; j < Subs; j++) begin : g_checks
     a_write_frozen :
-    assert property (@(posedge clk_i) disable iff (!alive_q) write_i[j] |-> !run_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) write_i[j] |-> !run_q)
     else $error("nrx_adc_if_loop: value %0d written while its loop runs", j);
 
     a_request_one_way :
-    assert property (@(posedge clk_i) disable iff (!alive_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q)
         request_valid_i |-> !(up_i[j] && down_i[j]))
     else $error("nrx_adc_if_loop: value %0d asked to rise and fall", j);
 
     // The step is at most half a value LSB, so a value moves by one at most
     a_slew :
-    assert property (@(posedge clk_i) disable iff (!alive_q) !$past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) !$past(
         write_i[j]
     ) |-> (value_q[j] == $past(
         value_q[j]
@@ -134,7 +134,7 @@ module nrx_adc_if_loop #(
     else $error("nrx_adc_if_loop: value %0d stepped by more than one", j);
 
     a_held :
-    assert property (@(posedge clk_i) disable iff (!alive_q) $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) $past(
         hold_i || freeze_i
     ) && !$past(
         write_i[j]

@@ -84,6 +84,7 @@ module nrx_mon
       .PAR(Par)
   ) u_eye (
       .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .dp_rst_ni       (dp_rst_ni),
       .spec_threshold_i(spec_first_q),
       .offset_i        (ctrl_i.eye_offset),
@@ -206,7 +207,7 @@ module nrx_mon
   end
 
   y_meets_decisions_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_i.valid |-> y_second_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) dec_i.valid |-> y_second_valid_q)
   else $error("nrx_mon: a valid decision word without its y");
 
   stat_known_a :

@@ -5,6 +5,7 @@ module nrx_mon_eye
     parameter int unsigned PAR = 128
 ) (
     input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
     input  logic                                                           dp_rst_ni,
     input  logic        [   NRX_LEVELS-1:0][NRX_LEVELS-2:0][NRX_THR_W-1:0] spec_threshold_i,
     input  logic signed [              7:0]                                offset_i,
@@ -66,7 +67,7 @@ module nrx_mon_eye
   // ASSERTIONS
 `ifndef SYNTHESIS
   count_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) count_q <= CountW'(PAR))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) count_q <= CountW'(PAR))
   else $error("nrx_mon_eye: more disagreements than slots");
 
 `endif

@@ -146,7 +146,7 @@ module nrx_mon_hist
   else $error("nrx_mon_hist: clear shorter than the RAM");
 
   update_after_read_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) update_q |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) update_q |-> $past(
       ram_read
   ) && $past(
       !read_i

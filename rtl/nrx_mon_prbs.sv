@@ -282,15 +282,15 @@ module nrx_mon_prbs
   else $error("nrx_mon_prbs: mask build shorter than a word");
 
   no_lock_while_held_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) held |=> !locked_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) held |=> !locked_q)
   else $error("nrx_mon_prbs: locked while disabled or building");
 
   counted_only_locked_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) counted_q |-> $past(locked_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) counted_q |-> $past(locked_q))
   else $error("nrx_mon_prbs: errors counted of a word checked unlocked");
 
   errors_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni)
       bit_errors_q >= BitCountW'(symbol_errors_q) && symbol_errors_q <= SymCountW'(PAR) &&
       (word_error_q == (bit_errors_q != '0)))
   else $error("nrx_mon_prbs: bit, symbol and word counts disagree");
