@@ -415,14 +415,15 @@ in every ``mlse_unit*`` seed.
 Mutants
 -------
 
-``make mutants`` applies each of the 30 one-line faults of
-``dv/mutants/mutants.csv`` to a copy of the RTL and runs its test, and
-``make test`` runs the rows marked for CI. The last recorded run gave 26
-killed and 4 proved equivalent by eqy, with no survivor and no waiver. The
-rows were drawn before the gain loop, the engine, the monitor and the
-sequencer existed, so those units have no rows. The clock-recovery redesign
-removed the lines of rows 3, 21 and 29, and no run of the table on the
-present RTL is recorded.
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.csv``
+to a copy of the RTL and runs its test, and ``make test`` runs the rows
+marked for CI. The last recorded run, of the first 30 rows, gave 26 killed
+and 4 proved equivalent by eqy, with no survivor and no waiver. Since then
+nine rows left the table because their lines are gone (the clock-recovery
+redesign and the split of the register block), three rows followed their
+lines into the new register files, and 15 rows were drawn from the engine,
+the gain loop, the sequencer and the monitor. The table holds 36 rows, of
+which the 15 new ones are not yet in CI, and no run of it is recorded.
 
 Verilator
 ---------
@@ -482,8 +483,8 @@ Known issues and gaps
   word source, not against the floating-point model on a waveform channel.
 - The start-up marker latency is measured only with the direct word source,
   because the marker needs the reset levels and target 0.
-- No run is recorded of the latency proof on the present lane, the mutant
-  table on the present RTL, the whole CI list with the new units, the whole
+- No run is recorded of the latency proof on the present lane, the present
+  mutant table, the whole CI list with the new units, the whole
   list under Verilator, the SER and long-reach BER runs with the new units in
   the lane, the CI ``top_adapt_*`` lines and ``top_adapt_ber_lr_*_design``,
   or a gate-level run of the synthesized netlist. Line and branch coverage have not been measured, and the Makefile
