@@ -297,8 +297,9 @@ decision with the serial Viterbi over its window, for free samples, valid bits
 and all 16 references of every word (so the levels and the target are free as
 well), at P = 4 with S = 2 and at the ``NRX_CFG_LR_P8`` sizes (P = 8, S = 4).
 The check forms the branch metrics as the word enters, and the ``_branch``
-tasks prove that they equal the unit's. The ``_base`` tasks check every step
-from reset to step 12, the first at which a decision is valid, and pass. The
-``_step`` tasks, which would extend the result to every depth, are still
-undecided at step 12. The Formal proofs section of the verification notes
+tasks prove that they equal the unit's, and the ``_reach`` covers show that a
+valid decision leaves at step 12. The decision property itself is not proved:
+the ``_base`` tasks, run to depth 14 so that they check the decision of step
+12, are left undecided by the solver, and so are the ``_step`` tasks, which
+would extend the result to every depth. The Formal proofs section of the verification notes
 gives the details.
