@@ -49,14 +49,21 @@ module nrx_top
   );
 
   // The datapath reset comes from a register so that it asserts and releases
-  // on a clock edge; it is also held while the port reset is.
+  // on a clock edge. The synchronized port reset is ANDed in as well, so the
+  // datapath is held in reset for as long as the port reset is low, whatever
+  // state the register powers up in. Both inputs are flops of one clock and
+  // the register is cleared by the same reset, so the AND cannot glitch.
+  logic dp_rst_q;
+
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      dp_rst_n <= 1'b0;
+      dp_rst_q <= 1'b0;
     end else begin
-      dp_rst_n <= !dp_reset_req;
+      dp_rst_q <= !dp_reset_req;
     end
   end
+
+  assign dp_rst_n = dp_rst_q & rst_sync_n;
 
   // REGISTERS
   nrx_adcif_ctrl_t                   adcif_ctrl;
