@@ -417,22 +417,21 @@ Mutants
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.csv``
 to a copy of the RTL and runs its test, and ``make test`` runs the rows
-marked for CI. The last recorded run, of the first 30 rows, gave 26 killed
-and 4 proved equivalent by eqy, with no survivor and no waiver. Since then
-nine rows left the table because their lines are gone (the clock-recovery
-redesign and the split of the register block), three rows followed their
-lines into the new register files, and 15 rows were drawn from the engine,
-the gain loop, the sequencer and the monitor. The table holds 36 rows, of
-which the 15 new ones are not yet in CI, and no run of it is recorded.
+marked for CI. Nine rows of the first draw left the table because their
+lines are gone (the clock-recovery redesign and the split of the register
+block), three followed their lines into the new register files, and 15 rows
+were drawn from the engine, the gain loop, the sequencer and the monitor. Of
+the 36 rows, ``make mutants`` gives 32 killed, 3 proved equivalent by eqy
+(rows 25, 38 and 44) and 1 survivor (row 31), which is waived with the
+reason in its row. Every row runs in CI. The mutant notes in ``dv/mutants``
+give each survivor's analysis.
 
 Verilator
 ---------
 
 Line and branch coverage need Verilator, so every testbench must also build
 there, and ``make test-verilator`` runs the same lists. The P = 128
-long-reach lines are skipped in routine Verilator runs for their build time,
-and two random-start lines are known failures under Verilator only, with the
-reasons in the CI list. The differences between the two simulators are
+long-reach lines are skipped in routine Verilator runs for their build time. The differences between the two simulators are
 described in Tests and simulators. Apart from the monitor, RAM, top-level
 sequencer and top-level monitor lines, no run under Verilator is recorded
 since the four new units joined the lane.
@@ -473,9 +472,17 @@ Known issues and gaps
 - Jitter near the loop crossover is amplified, so 0.1 UI pp at 4 MHz gives a
   BER ratio of 9.49 (LL) and 4.90 (LR). The requirements name no 4 MHz point.
   The LL 20 MHz ratio of 1.86 leaves little margin.
-- A random start can leave the reset synchronizer output low with no edge.
-  The latency check judges the port reset one edge after it is seen for that
-  reason.
+- A random start can leave the reset synchronizer output low with no edge, so
+  the flops behind it keep their start values until the first rising edge.
+  The datapath reset is therefore the AND of its register and the
+  synchronized port reset, the unit assertions are disabled by the port reset
+  as well, and the latency check judges the PCS valid bit one edge after the
+  port reset is seen. ``dv/tests_random_start.list`` runs forty consecutive
+  start states of each random-start line, and all 120 runs pass under the
+  simulator and under Verilator (``make test`` and ``make test-verilator``
+  with ``TEST_LIST=dv/tests_random_start.list TESTS='top_*'``). The
+  assertions of the register block are disabled by its own ready flag, which
+  a random start could leave high, and no seed showed it.
 - Counter, bin and sum saturation are reached only by loading values near
   the maximum in the unit testbench, because 2^32 events do not fit in a
   simulation.
