@@ -175,5 +175,6 @@ Known-failing tests are marked `xfail` in the test lists with their figures.
   register block's assertions are disabled by its own ready flag, which a
   random start could leave high at the first edge. No seed of the
   random-start runs showed it.
+- CI takes 757 s on the 8-core build machine, over the aim of 10 minutes.
 - Not run: line and branch coverage, the layout (`make pnr`), equivalence of a
   routed netlist, and a gate-level run of the synthesized netlist.
