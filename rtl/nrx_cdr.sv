@@ -376,53 +376,25 @@ module nrx_cdr
   // and gate at the end, because the sequencer derives them from its state.
   // The rows are reduced by full adders to two before the one carry-propagate
   // add, so synthesis does not build the sum as a chain of adders.
-  function automatic int unsigned reduce_levels(int unsigned rows);
-    int unsigned count;
-    int unsigned levels;
-    count  = rows;
-    levels = 0;
-    while (count > 2) begin
-      count  = 2 * (count / 3) + count % 3;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
+  logic [Rows8-1:0][SumW-1:0] reduce_rows;
+  row_t                       reduced_sum;
+  row_t                       reduced_carry;
 
-  localparam int unsigned Rows9 = 3 * ((Rows8 + 2) / 3);
-  localparam int unsigned Levels9 = reduce_levels(Rows8);
-
-  row_t level_rows[Levels9+1][Rows9];
-
-  always_comb begin
-    int unsigned count;
-    int unsigned next_count;
-    for (int level = 0; level <= Levels9; level++) begin
-      for (int r = 0; r < Rows9; r++) level_rows[level][r] = '0;
-    end
-    for (int r = 0; r < Rows8; r++) level_rows[0][r] = rows8_q[r];
-    count = Rows8;
-    for (int level = 0; level < int'(Levels9); level++) begin
-      next_count = 0;
-      for (int t = 0; t < Rows9 / 3; t++) begin
-        if (3 * t + 2 < count) begin
-          level_rows[level+1][2*t] = level_rows[level][3*t] ^ level_rows[level][3*t+1] ^
-              level_rows[level][3*t+2];
-          level_rows[level+1][2*t+1] = ((level_rows[level][3*t] & level_rows[level][3*t+1]) |
-                                        (level_rows[level][3*t] & level_rows[level][3*t+2]) |
-                                        (level_rows[level][3*t+1] & level_rows[level][3*t+2])) << 1;
-          next_count = next_count + 2;
-        end else if (3 * t < count) begin
-          level_rows[level+1][2*t]   = level_rows[level][3*t];
-          level_rows[level+1][2*t+1] = level_rows[level][3*t+1];
-          next_count                 = next_count + count - 3 * t;
-        end
-      end
-      count = next_count;
-    end
+  for (genvar r = 0; r < Rows8; r++) begin : g_reduce_row
+    assign reduce_rows[r] = rows8_q[r];
   end
 
+  nrx_csa_reduce #(
+      .Rows(Rows8),
+      .SumW(SumW)
+  ) u_reduce (
+      .rows_i (reduce_rows),
+      .sum_o  (reduced_sum),
+      .carry_o(reduced_carry)
+  );
+
   always_comb begin
-    detector_sum = $signed(level_rows[Levels9][0] + level_rows[Levels9][1]);
+    detector_sum = $signed(reduced_sum + reduced_carry);
 
     fail_count = '0;
     for (int k = 0; k < P; k++) begin

@@ -7,6 +7,7 @@ nrx_regs_read.sv
 nrx_regs.sv
 nrx_csa_pkg.sv
 nrx_csa_digits.sv
+nrx_csa_reduce.sv
 nrx_csa_sum.sv
 nrx_adc_if_loop.sv
 nrx_adc_if.sv

@@ -27,7 +27,6 @@ module nrx_csa_sum
   localparam int unsigned MultipleW = MultiplicandW + (MultiplicandSigned ? 1 : 2);
   localparam int unsigned TermRows = Digits + 1;  // digit rows and one row of negation bits
   localparam int unsigned Rows = Terms * TermRows + (ConstantInAddend ? 0 : 1) + (UseAddend ? 1 : 0);
-  localparam int unsigned WorkRows = 3 * ((Rows + 2) / 3);
 
   typedef logic signed [MultipleW-1:0] multiple_t;
   typedef logic [SumW-1:0] row_t;
@@ -39,26 +38,12 @@ module nrx_csa_sum
       Terms, FactorW, MultiplicandW, MultiplicandSigned
   ));
 
-  function automatic int unsigned compress_levels(int unsigned row_count);
-    int unsigned count;
-    int unsigned levels;
-    count  = row_count;
-    levels = 0;
-    while (count > 2) begin
-      count  = 2 * (count / 3) + count % 3;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned CompressLevels = compress_levels(Rows);
-
   // DIGIT ROWS
   // Digit i of a term chooses 0, 1 or 2 times the multiplicand at place 2i.
   // A negative choice is written as the inverted multiple, and its +1 goes to
   // bit 2i of the term's negation row.
   logic [Terms-1:0][Digits-1:0][2:0] digit;
-  row_t                              rows  [WorkRows];
+  row_t                              rows  [Rows];
 
   if (DigitInput) begin : g_given
     assign digit = digit_i;
@@ -79,7 +64,7 @@ module nrx_csa_sum
     multiple_t multiple;
     logic      negative;
 
-    for (int r = 0; r < WorkRows; r++) rows[r] = '0;
+    for (int r = 0; r < Rows; r++) rows[r] = '0;
     for (int t = 0; t < Terms; t++) begin
       if (MultiplicandSigned) single = multiple_t'($signed(multiplicand_i[t]));
       else single = multiple_t'($unsigned(multiplicand_i[t]));
@@ -102,42 +87,20 @@ module nrx_csa_sum
   end
 
   // WALLACE REDUCTION
-  // Full adders take the rows three at a time until a sum and a carry row
-  // are left.
-  row_t level_rows[CompressLevels+1][WorkRows];
+  logic [Rows-1:0][SumW-1:0] reduce_rows;
 
-  always_comb begin
-    int unsigned count;
-    int unsigned next_count;
-
-    for (int level = 0; level <= CompressLevels; level++) begin
-      for (int r = 0; r < WorkRows; r++) begin
-        level_rows[level][r] = (level == 0) ? rows[r] : '0;
-      end
-    end
-    count = Rows;
-    for (int level = 0; level < CompressLevels; level++) begin
-      next_count = 0;
-      for (int t = 0; t < WorkRows / 3; t++) begin
-        if (3 * t + 2 < count) begin
-          level_rows[level+1][2*t] = level_rows[level][3*t] ^ level_rows[level][3*t+1] ^
-              level_rows[level][3*t+2];
-          level_rows[level+1][2*t+1] = ((level_rows[level][3*t] & level_rows[level][3*t+1]) |
-                                        (level_rows[level][3*t] & level_rows[level][3*t+2]) |
-                                        (level_rows[level][3*t+1] & level_rows[level][3*t+2])) << 1;
-          next_count = next_count + 2;
-        end else if (3 * t < count) begin
-          level_rows[level+1][2*t]   = level_rows[level][3*t];
-          level_rows[level+1][2*t+1] = level_rows[level][3*t+1];
-          next_count                 = next_count + count - 3 * t;
-        end
-      end
-      count = next_count;
-    end
+  for (genvar r = 0; r < Rows; r++) begin : g_reduce_row
+    assign reduce_rows[r] = rows[r];
   end
 
-  assign sum_o   = level_rows[CompressLevels][0];
-  assign carry_o = level_rows[CompressLevels][1];
+  nrx_csa_reduce #(
+      .Rows(Rows),
+      .SumW(SumW)
+  ) u_reduce (
+      .rows_i (reduce_rows),
+      .sum_o  (sum_o),
+      .carry_o(carry_o)
+  );
 
   // Inputs the configuration leaves out
   logic unused_inputs;

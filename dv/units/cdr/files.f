@@ -2,6 +2,7 @@
 ${NRX_ROOT}/rtl/nrx_pkg.sv
 ${NRX_ROOT}/rtl/nrx_csa_pkg.sv
 ${NRX_ROOT}/rtl/nrx_csa_digits.sv
+${NRX_ROOT}/rtl/nrx_csa_reduce.sv
 ${NRX_ROOT}/rtl/nrx_csa_sum.sv
 ${NRX_ROOT}/rtl/nrx_cdr.sv
 ${NRX_ROOT}/dv/units/cdr/tb.sv
