@@ -164,7 +164,7 @@ Known-failing tests are marked `xfail` in the test lists with their figures.
   the second attempt at the clock-recovery timing. The FFE synthesized alone misses by 187.9 ps at edge 4,
   where the unit top's sample register drives the products, and meets in both
   full builds.
-- `rtl/nrx_cdr.sv` holds about 657 lines of logic, above the split guideline
+- `rtl/nrx_cdr.sv` holds about 630 lines of logic, above the split guideline
   of 600.
 - Counter, histogram-bin and SNR-sum saturation are tested by preloading in
   the unit testbench, because 2^32 events are out of reach in simulation. The
