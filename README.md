@@ -124,7 +124,7 @@ details and the commit of each synthesis run.
 | Proofs at P = 4 and 8 | proved | 16 tasks proved (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress); MLSE branch lemma and reach cover pass, its decision tasks undecided | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 36 rows: 32 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +116.6 ps; long-reach build -10.0 ps at edge 8 of the clock recovery: missed; every unit alone meets except the FFE (-187.9 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
-| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 757 s on the 8-core build machine, over the aim | `.ci/run` |
+| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 687 s on the 8-core build machine, over the aim | `.ci/run` |
 
 ## Known issues
 
@@ -175,6 +175,6 @@ Known-failing tests are marked `xfail` in the test lists with their figures.
   register block's assertions are disabled by its own ready flag, which a
   random start could leave high at the first edge. No seed of the
   random-start runs showed it.
-- CI takes 757 s on the 8-core build machine, over the aim of 10 minutes.
+- CI takes 687 s on the 8-core build machine, over the aim of 10 minutes.
 - Not run: line and branch coverage, the layout (`make pnr`), equivalence of a
   routed netlist, and a gate-level run of the synthesized netlist.
