@@ -38,8 +38,6 @@ module nrx_regs_read
   nrx_reg_e              kind;
   logic     [IndexW-1:0] index;
   logic     [       1:0] level_index;
-  logic     [       1:0] spec_hypothesis;
-  logic     [       1:0] spec_threshold;
   logic     [       3:0] reference_index;
   logic     [      47:0] power;
 
@@ -48,15 +46,61 @@ module nrx_regs_read
   assign level_index     = index[1:0];
   assign reference_index = index[3:0];
 
-  // Speculative threshold i = 3h + m, split without a divider
+  // ARRAY ENTRIES
+  // Arrays whose length is not a power of two are read through a mux of
+  // constant indexes, so that no read can pass the end of the array. The
+  // decode refuses every index beyond the count.
+  logic [ NRX_CNT_W-1:0] count_entry;
+  logic [ NRX_CNT_W-1:0] snap_entry;
+  logic [NRX_COEF_W-1:0] shadow_entry;
+  logic [NRX_COEF_W-1:0] active_entry;
+  logic [NRX_COEF_W-1:0] tap_entry;
+  logic [ NRX_LVL_W-1:0] threshold_entry;
+  logic [ NRX_THR_W-1:0] spec_entry;
+  logic [          15:0] timeout_entry;
+
   always_comb begin
-    spec_hypothesis = 2'd3;
-    spec_threshold  = 2'(index - 6'd9);
-    for (int h = NRX_LEVELS - 2; h >= 0; h--) begin
-      if (32'(index) < 3 * (h + 1)) begin
-        spec_hypothesis = 2'(h);
-        spec_threshold  = 2'(32'(index) - 3 * h);
+    count_entry = '0;
+    snap_entry  = '0;
+    for (int c = 0; c < NRX_MON_COUNTERS; c++) begin
+      if (32'(index) == c) begin
+        count_entry = mon_stat_i.count[c];
+        snap_entry  = mon_stat_i.snap[c];
       end
+    end
+  end
+
+  always_comb begin
+    shadow_entry = '0;
+    active_entry = '0;
+    tap_entry    = '0;
+    for (int t = 0; t < NRX_MAX_TAPS; t++) begin
+      if (32'(index) == t) begin
+        shadow_entry = ffe_stat_i.shadow[t];
+        active_entry = ffe_stat_i.active[t];
+        tap_entry    = adapt_stat_i.tap[t];
+      end
+    end
+  end
+
+  // Speculative threshold i = 3h + m
+  always_comb begin
+    threshold_entry = '0;
+    spec_entry      = '0;
+    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
+      if (32'(index) == m) threshold_entry = levels_stat_i.threshold[m];
+    end
+    for (int h = 0; h < NRX_LEVELS; h++) begin
+      for (int m = 0; m < NRX_LEVELS - 1; m++) begin
+        if (32'(index) == (NRX_LEVELS - 1) * h + m) spec_entry = table_i.spec_threshold[h][m];
+      end
+    end
+  end
+
+  always_comb begin
+    timeout_entry = '0;
+    for (int s = 0; s < NRX_SEQ_STEPS; s++) begin
+      if (32'(index) == s) timeout_entry = seq_ctrl_i.timeout[s];
     end
   end
 
@@ -84,8 +128,8 @@ module nrx_regs_read
       RegLaneCtrl:     front_value[0] = dp_reset_i;
       RegIrqStatus:    front_value[IrqBits-1:0] = irq_status_i;
       RegIrqEnable:    front_value[IrqBits-1:0] = irq_enable_i;
-      RegCount:        front_value = mon_stat_i.count[index[3:0]];
-      RegSnap:         front_value = mon_stat_i.snap[index[3:0]];
+      RegCount:        front_value = count_entry;
+      RegSnap:         front_value = snap_entry;
       RegAdcCtrl: begin
         front_value[0]     = adcif_ctrl_i.offset_freeze;
         front_value[1]     = adcif_ctrl_i.gain_freeze;
@@ -140,8 +184,8 @@ module nrx_regs_read
         front_value[31:16] = agc_stat_i.clips;
       end
       RegAgcAmplitude: front_value[15:0] = agc_stat_i.amplitude;
-      RegFfeShadow:    front_value[NRX_COEF_W-1:0] = ffe_stat_i.shadow[index[4:0]];
-      RegFfeActive:    front_value[NRX_COEF_W-1:0] = ffe_stat_i.active[index[4:0]];
+      RegFfeShadow:    front_value[NRX_COEF_W-1:0] = shadow_entry;
+      RegFfeActive:    front_value[NRX_COEF_W-1:0] = active_entry;
       default:         front_value = '0;
     endcase
   end
@@ -163,15 +207,13 @@ module nrx_regs_read
         loop_value[NRX_GROUPS-1:0] = adapt_stat_i.running;
         loop_value[8+:NRX_GROUPS]  = adapt_stat_i.settled;
       end
-      RegAdaptTap:      loop_value[NRX_COEF_W-1:0] = adapt_stat_i.tap[index[4:0]];
+      RegAdaptTap:      loop_value[NRX_COEF_W-1:0] = tap_entry;
       RegAdaptLevel:    loop_value[NRX_LVL_W-1:0] = adapt_stat_i.level[level_index];
       RegAdaptTarget:   loop_value[NRX_A_W-1:0] = adapt_stat_i.target;
       RegLevel:         loop_value[NRX_LVL_W-1:0] = levels_stat_i.level[level_index];
       RegTarget:        loop_value[NRX_A_W-1:0] = levels_stat_i.target;
-      RegThreshold:     loop_value[NRX_LVL_W-1:0] = levels_stat_i.threshold[level_index];
-      RegSpecThreshold: begin
-        loop_value[NRX_THR_W-1:0] = table_i.spec_threshold[spec_hypothesis][spec_threshold];
-      end
+      RegThreshold:     loop_value[NRX_LVL_W-1:0] = threshold_entry;
+      RegSpecThreshold: loop_value[NRX_THR_W-1:0] = spec_entry;
       RegReference: begin
         loop_value[NRX_THR_W-1:0] = table_i.reference[reference_index[3:2]][reference_index[1:0]];
       end
@@ -255,7 +297,7 @@ module nrx_regs_read
       RegMonWindow:    back_value[1:0] = hist_level_i;
       RegMonPower:     back_value = index[0] ? DataW'(power[47:32]) : power[31:0];
       RegSeqCtrl:      back_value[0] = seq_ctrl_i.enable;
-      RegSeqTimeout:   back_value[15:0] = seq_ctrl_i.timeout[index[2:0]];
+      RegSeqTimeout:   back_value[15:0] = timeout_entry;
       RegSeqAcqLimit:  back_value = seq_ctrl_i.acq_limit;
       RegSeqStatus: begin
         back_value[3:0]            = seq_stat_i.state;
