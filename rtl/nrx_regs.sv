@@ -268,7 +268,7 @@ module nrx_regs
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_access_after_setup :
-  assert property (@(posedge clk_i) disable iff (!ready_q) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       apb_req_i.psel && apb_req_i.penable
   ) |-> $past(
       apb_req_i.psel && !apb_req_i.penable
@@ -276,7 +276,7 @@ module nrx_regs
   else $error("nrx_regs: PENABLE without a setup cycle");
 
   a_stable_in_access :
-  assert property (@(posedge clk_i) disable iff (!ready_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       apb_req_i.psel && apb_req_i.penable && $past(
       apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready
   ) |-> $stable(
@@ -285,33 +285,30 @@ module nrx_regs
   else $error("nrx_regs: request changed while the access waited");
 
   a_pslverr_in_access :
-  assert property (@(posedge clk_i) disable iff (!ready_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       apb_rsp_o.pslverr |-> apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready)
   else $error("nrx_regs: PSLVERR outside a completing access");
 
   a_prdata_quiet :
-  assert property (@(posedge clk_i) disable iff (!ready_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(apb_req_i.psel && apb_req_i.penable && !apb_req_i.pwrite) |-> apb_rsp_o.prdata == '0)
   else $error("nrx_regs: PRDATA outside a read access");
 
   a_hist_read_in_setup :
-  assert property (@(posedge clk_i) disable iff (!ready_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       mon_access_o.hist_read |->
       apb_req_i.psel && !apb_req_i.pwrite && (!apb_req_i.penable || !apb_rsp_o.pready))
   else $error("nrx_regs: histogram read outside a setup phase");
 
   a_read_clear_one :
-  assert property (@(posedge clk_i) disable iff (!ready_q) $onehot0(mon_access_o.read_clear))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mon_access_o.read_clear))
   else $error("nrx_regs: more than one counter cleared by one read");
 
-  // Checked between edges because the flops clear a delta after rst_ni falls
-  always @(negedge clk_i) begin
-    if (!rst_ni) begin
-      a_ready_low_in_reset :
-      assert (!apb_rsp_o.pready)
-      else $error("nrx_regs: PREADY high during reset");
-    end
-  end
+  // Checked between edges on sampled values, so that a reset falling on the
+  // falling edge itself is checked at the next one, after the flops cleared
+  a_ready_low_in_reset :
+  assert property (@(negedge clk_i) !rst_ni |-> !apb_rsp_o.pready)
+  else $error("nrx_regs: PREADY high during reset");
 `endif
 
 endmodule

@@ -377,14 +377,11 @@ module nrx_regs_store
       |levels_ctrl_q.level_write || levels_ctrl_q.target_write || cdr_ctrl_q.freq_write ||
       mon_ctrl_q.hist_clear || mon_ctrl_q.snr_start || seq_ctrl_q.restart;
 
-  // Checked between edges because the flops clear a delta after rst_ni falls
-  always @(negedge clk_i) begin
-    if (!rst_ni) begin
-      a_no_strobe_in_reset :
-      assert (!any_strobe)
-      else $error("nrx_regs_store: strobe during reset");
-    end
-  end
+  // Checked between edges on sampled values, so that a reset falling on the
+  // falling edge itself is checked at the next one, after the flops cleared
+  a_no_strobe_in_reset :
+  assert property (@(negedge clk_i) !rst_ni |-> !any_strobe)
+  else $error("nrx_regs_store: strobe during reset");
 
   a_strobe_from_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) any_strobe |-> $past(write_en_i))

@@ -24,14 +24,12 @@ module nrx_rst_sync (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Checked between edges because the flops clear a delta after rst_ni falls
-  always @(negedge clk_i) begin
-    if (!rst_ni) begin
-      a_async_assert :
-      assert (!rst_no)
-      else $error("nrx_rst_sync: output high while rst_ni is low");
-    end
-  end
+  // Checked between edges on sampled values. An immediate check at the
+  // falling edge races the flops when rst_ni falls on that edge, so such a
+  // fall is checked at the next falling edge instead.
+  a_async_assert :
+  assert property (@(negedge clk_i) !rst_ni |-> !rst_no)
+  else $error("nrx_rst_sync: output high while rst_ni is low");
 
   a_release_in_order :
   assert property (@(posedge clk_i) $rose(rst_no) |-> $past(sync_q[0]) && $past(!rst_no))

@@ -1057,6 +1057,18 @@ module tb;
         #0.2 rst_n = 1'b1;
       end
     join
+
+    // Port reset falling exactly on a falling clock edge, in the middle of traffic
+    fork
+      random_traffic(200);
+      begin
+        repeat (120) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (4) @(negedge clk);
+        #0.2 rst_n = 1'b1;
+      end
+    join
     owners_random = 0;
     events_on = 0;
     status_random = 0;
