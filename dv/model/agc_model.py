@@ -71,14 +71,14 @@ def window_status(asum, csum, window, log2_par):
     return amplitude, clips
 
 
-def window_step(amplitude, clips, target, clip_limit):
+def window_step(amplitude, clips, target, clip_limit, clip_hold=0):
     """Down and up requests of the registered window status."""
     band = target * 8
     high = amplitude > target * 256 + band
     low = amplitude < target * 256 - band
     over = clips > clip_limit
     down = over or high
-    up = low and not over
+    up = low and not over and not clip_hold
     return down, up
 
 
@@ -102,6 +102,7 @@ class Agc:
         self.result = None              # window result registered at edge 10
         self.decide = 0                 # window status registered at edge 11
         self.skip = 0
+        self.clip_hold = 0
         self.high_run = 0
         self.low_run = 0
         self.signal_detect = 0
@@ -131,19 +132,27 @@ class Agc:
             self.datapath_reset()
             return
 
-        # edge 12: step from the registered window status
+        # edge 12: step and clip hold from the registered window status
         vga_next = self.vga_q
+        runs = bool(ctrl.enable and not ctrl.vga_manual and run)
+        clip_hold = self.clip_hold
         if self.decide:
-            down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit)
+            down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit,
+                                   self.clip_hold)
             if self.skip:
                 self.skip = 0
             else:
                 self.settled_q = int(not down and not up)
-                if ctrl.enable and not ctrl.vga_manual and run:
+                if self.clips > ctrl.clip_limit:
+                    clip_hold = 1
+                elif self.clips == 0:
+                    clip_hold = 0
+                if runs:
                     step = -1 if down else 1 if up else 0
                     vga_next = min(max(self.vga_q + step, 0), VGA_MAX)
                     if vga_next != self.vga_q:
                         self.skip = 1
+        self.clip_hold = clip_hold if runs else 0
         self.vga_q = ctrl.vga_code if ctrl.vga_manual_eff else vga_next
 
         # edge 11: window status

@@ -71,6 +71,10 @@ def test_band_edges():
     # clips above the limit step down even below the band
     assert a.window_step(3000, 17, 16, 16) == (True, False)
     assert a.window_step(3000, 16, 16, 16) == (False, True)
+    # the clip hold blocks the step up only
+    assert a.window_step(3000, 16, 16, 16, 1) == (False, False)
+    assert a.window_step(3000, 17, 16, 16, 1) == (True, False)
+    assert a.window_step(5000, 0, 16, 16, 1) == (True, False)
     # a window of one word at log2(P) = 8 gives amplitude = Asum; both saturate at 16 bits
     assert a.window_status(3967, 70000, 0, 8) == (3967, 65535)
     assert a.window_status(1 << 20, 0, 0, 8) == (65535, 0)
@@ -102,6 +106,57 @@ def test_clipping_steps_down_below_target():
         bench.edge(word(20, clipped=2))
     bench.idle(11)
     assert bench.agc.vga_q == 9 and bench.agc.clips == 4
+
+
+def test_clip_hold_stops_the_limit_cycle():
+    # A window over the clip limit steps the code down and sets the hold; the
+    # next decided window has a low mean and clips within the limit, so the
+    # code stays and the loop reads settled. A window with no clipped sample
+    # releases the hold and the loop steps up again.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
+    bench.agc.vga_q = 10
+    for _ in range(2):
+        bench.edge(word(20, clipped=2))
+    bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.clip_hold == 1 and bench.agc.skip == 1
+    # the skipped window changes nothing
+    for _ in range(2):
+        bench.edge(word(20, clipped=1))
+    bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.clip_hold == 1 and bench.agc.skip == 0
+    # a decided window within the limit, low mean: no step, settled
+    for _ in range(2):
+        bench.edge(word(20, clipped=1))
+    bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.clip_hold == 1 and bench.agc.settled_q == 1
+    # no clipped sample: the hold clears on that window, which is still decided
+    # with the hold set, and the next window steps the code up
+    for _ in range(2):
+        bench.edge(word(20))
+    bench.idle(11)
+    assert bench.agc.clip_hold == 0 and bench.agc.vga_q == 9 and bench.agc.settled_q == 1
+    for _ in range(2):
+        bench.edge(word(20))
+    bench.idle(11)
+    assert bench.agc.vga_q == 10 and bench.agc.settled_q == 0
+
+
+def test_clip_hold_clears_when_the_loop_stops():
+    bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
+    for _ in range(2):
+        bench.edge(word(20, clipped=2))
+    bench.idle(11)
+    assert bench.agc.clip_hold == 1
+    bench.run = 0
+    bench.edge()
+    assert bench.agc.clip_hold == 0
+    bench.run = 1
+    for _ in range(2):
+        bench.edge(word(20, clipped=2))
+    bench.idle(11)
+    assert bench.agc.clip_hold == 1
+    bench.edge(dp_active=False)
+    assert bench.agc.clip_hold == 0
 
 
 def test_run_low_holds_code_but_settles():
