@@ -241,11 +241,57 @@ task automatic cdr_check_pcs();
   cdr_last_word = word;
 endtask
 
+// LATENCY FROM THE LINE
+// The random data serves as the marker: each valid PCS word is compared with
+// the stream words registered CDR_LAG_LOW to CDR_LAG_LOW + CDR_LAGS - 1 edges
+// before it, and the lag whose slots match the line best is the latency.
+localparam int CDR_LAG_LOW = 2;
+localparam int CDR_LAGS = 2 * N;
+
+bit     cdr_lag_on = 1'b0;
+longint cdr_lag_words = 0;
+longint cdr_lag_matches[CDR_LAGS];
+
+task automatic cdr_lag_clear();
+  cdr_lag_words = 0;
+  for (int i = 0; i < CDR_LAGS; i++) cdr_lag_matches[i] = 0;
+endtask
+
+task automatic cdr_lag_scan();
+  longint                  word;
+  logic   [NRX_CODE_W-1:0] code;
+  longint                  symbol;
+  if (pcs_valid !== 1'b1) return;
+  cdr_lag_words++;
+  if (cdr_lag_words >= 64) cdr_lag_on = 1'b0;
+  for (int i = 0; i < CDR_LAGS; i++) begin
+    word = adc_word_at_edge[(edge_count-1-CDR_LAG_LOW-i)%LOG_DEPTH];
+    if (word < 0) continue;
+    code = cdr_word_code[word%CDR_DEPTH];
+    for (int m = 0; m < P; m++) begin
+      symbol = cdr_symbol_at(word, m, code);
+      if (symbol < 0 || symbol >= symbols.count()) continue;
+      if (pcs_data[2*m+:2] === bits_of_gray(symbols.level(symbol))) cdr_lag_matches[i]++;
+    end
+  end
+endtask
+
+// The lag with the most matching slots, and its share of the slots
+task automatic cdr_lag_best(output int lag, output real share);
+  int best = 0;
+  for (int i = 1; i < CDR_LAGS; i++) begin
+    if (cdr_lag_matches[i] > cdr_lag_matches[best]) best = i;
+  end
+  lag = CDR_LAG_LOW + best;
+  share = cdr_lag_words == 0 ? 0.0 : real'(cdr_lag_matches[best]) / real'(cdr_lag_words * P);
+endtask
+
 always @(posedge clk) begin
   if (adc_valid === 1'b1 && current_word >= 0) begin
     cdr_word_code[current_word%CDR_DEPTH] <= code_history[D];
   end
   if (cdr_monitor_on) begin
+    if (cdr_lag_on) cdr_lag_scan();
     cdr_check_pcs();
     if (adc_mode == 2 && next_stream_word >= cdr_words) begin
       fail($sformatf("the test ran past the %0d words of the waveform", cdr_words));

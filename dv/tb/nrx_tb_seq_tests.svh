@@ -119,6 +119,22 @@ task automatic expect_reg(string name, logic [31:0] mask, logic [31:0] want, str
   end
 endtask
 
+// State polling. Each change of the state read is logged with its edge when
+// seq_log is set, and seq_first_seen and seq_last_seen keep the first and last
+// edge at which each state was read.
+bit     seq_log = 1'b0;
+int     seq_prev_state = -1;
+longint seq_first_seen[10] = '{default: -1};
+longint seq_last_seen[10] = '{default: -1};
+
+task automatic seq_seen_clear();
+  seq_prev_state = -1;
+  for (int s = 0; s < 10; s++) begin
+    seq_first_seen[s] = -1;
+    seq_last_seen[s]  = -1;
+  end
+endtask
+
 // Polls seq.STATUS.STATE until it reads state; returns the completing edge of
 // that read, or -1 after max_words words
 task automatic wait_state(int state, longint max_words, output longint seen_edge);
@@ -129,6 +145,14 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
   seen_edge = -1;
   while (edge_count < stop) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    if (!err && value[3:0] < 4'd10) begin
+      if (seq_log && int'(value[3:0]) != seq_prev_state) begin
+        $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
+      end
+      seq_prev_state = int'(value[3:0]);
+      if (seq_first_seen[value[3:0]] < 0) seq_first_seen[value[3:0]] = done;
+      seq_last_seen[value[3:0]] = done;
+    end
     if (!err && int'(value[3:0]) == state) begin
       seen_edge = done;
       return;
@@ -462,6 +486,8 @@ task automatic test_seq_acquire(longint seed);
   real         offset;
   int          delta;
   int          phase16 = 0;
+  int          lag;
+  real         share;
   cdr_start(longint'(limit("cycle_budget", 60000.0)));
   budget = longint'(limit("lock_budget", 20000.0));
   void'($value$plusargs("start_phase=%d", phase16));
@@ -481,8 +507,11 @@ task automatic test_seq_acquire(longint seed);
   reg_write("seq.ACQ_LIMIT", 32'(budget));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
   clear_irq();
+  seq_seen_clear();
+  seq_log = 1'b1;
   timed_write("seq.CTRL", 32'h1, enable_edge);
   wait_state(8, budget + 2000, data_edge);
+  seq_log = 1'b0;
   if (data_edge < 0) begin
     reg_read("seq.STATUS", value);
     fail($sformatf("no data mode within %0d words (seq.STATUS %h)", budget, value));
@@ -490,13 +519,22 @@ task automatic test_seq_acquire(longint seed);
   end
   $display("start phase %0d/16 UI, %0.0f ppm: data mode after %0d words", phase16, cdr_ppm,
            data_edge - enable_edge);
+  $display("PHASE read from edge %0d to %0d (%0d words)", seq_first_seen[4], seq_last_seen[4],
+           seq_last_seen[4] - seq_first_seen[4]);
   expect_reg("cdr.EFFECTIVE", 32'h0000_001F, 32'h0000_0008, "data mode");
-  // symbol errors of the PCS words against the line, over the hold
+  // symbol errors of the PCS words against the line, over the hold, and the
+  // latency from the first 64 PCS words
   cdr_clear_counts();
+  cdr_lag_clear();
+  cdr_lag_on = 1'b1;
   wait_words(longint'(limit("hold_words", 1000.0)));
   reg_read("cdr.FREQ", value);
   $display("%0d symbol errors (%0d beside slips) in %0d symbols after data mode, %0d slips, frequency %0.1f ppm",
            cdr_symbol_errors, cdr_window_errors, cdr_symbols, cdr_slips_seen, cdr_freq_ppm(value));
+  cdr_lag_best(lag, share);
+  $display("latency from the line %0d edges (N = %0d), %0.4f of the slots of %0d PCS words match at it",
+           lag, N, share, cdr_lag_words);
+  if (lag != N) fail($sformatf("latency %0d edges from the line, expected N = %0d", lag, N));
   if (cdr_symbols == 0) fail("no PCS symbol in data mode");
   else if (real'(cdr_symbol_errors) > limit("lock_ser", 1.0e-3) * real'(cdr_symbols)) begin
     fail($sformatf("symbol error rate %e after data mode", real'(cdr_symbol_errors) / real'(cdr_symbols)));
