@@ -60,6 +60,7 @@ package nrx_regs_pkg;
     RegAdaptCtrl,
     RegAdaptInterval,
     RegAdaptStatus,
+    RegAdaptStart,
     RegAdaptTap,
     RegAdaptLevel,
     RegAdaptTarget,
@@ -198,6 +199,7 @@ package nrx_regs_pkg;
     if (offset == 8'h00) result.kind = RegAdaptCtrl;
     else if (offset == 8'h04) result.kind = RegAdaptInterval;
     else if (offset == 8'h08) result.kind = RegAdaptStatus;
+    else if (offset == 8'h0C) result.kind = RegAdaptStart;
     else if (offset >= 8'h40 && offset < 8'hA0)
       result = array_entry(RegAdaptTap, offset, 8'h40, taps);
     else if (offset >= 8'hC0 && offset < 8'hD0) begin

@@ -181,6 +181,7 @@ module nrx_regs_read
       RegAgcStatus: begin
         front_value[0]     = agc_stat_i.signal_detect;
         front_value[1]     = agc_stat_i.settled;
+        front_value[2]     = agc_stat_i.clip_hold;
         front_value[31:16] = agc_stat_i.clips;
       end
       RegAgcAmplitude: front_value[15:0] = agc_stat_i.amplitude;
@@ -206,6 +207,13 @@ module nrx_regs_read
       RegAdaptStatus: begin
         loop_value[NRX_GROUPS-1:0] = adapt_stat_i.running;
         loop_value[8+:NRX_GROUPS]  = adapt_stat_i.settled;
+      end
+      RegAdaptStart: begin
+        loop_value[0]     = adapt_ctrl_i.blind;
+        loop_value[7:4]   = adapt_ctrl_i.gear_step;
+        loop_value[11:8]  = adapt_ctrl_i.gear_length;
+        loop_value[19:16] = adapt_ctrl_i.settle_count;
+        loop_value[23:20] = adapt_ctrl_i.settle_errors;
       end
       RegAdaptTap:      loop_value[NRX_COEF_W-1:0] = tap_entry;
       RegAdaptLevel:    loop_value[NRX_LVL_W-1:0] = adapt_stat_i.level[level_index];

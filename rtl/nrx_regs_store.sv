@@ -179,6 +179,11 @@ module nrx_regs_store
       adapt_ctrl_q.bank_interval <= 16'd256;
       adapt_ctrl_q.settle_window <= 4'd10;
       adapt_ctrl_q.settle_limit  <= 4'd1;
+      adapt_ctrl_q.settle_count  <= 4'd1;
+      adapt_ctrl_q.settle_errors <= 4'd0;
+      adapt_ctrl_q.blind         <= 1'b0;
+      adapt_ctrl_q.gear_step     <= 4'd4;
+      adapt_ctrl_q.gear_length   <= 4'd0;
     end else begin
       if (written(write_en_i, kind, RegAdaptCtrl)) begin
         adapt_ctrl_q.freeze <= value[NRX_GROUPS-1:0];
@@ -187,6 +192,13 @@ module nrx_regs_store
         adapt_ctrl_q.settle_limit  <= value[31:28];
       end
       if (written(write_en_i, kind, RegAdaptInterval)) adapt_ctrl_q.bank_interval <= value[15:0];
+      if (written(write_en_i, kind, RegAdaptStart)) begin
+        adapt_ctrl_q.blind         <= value[0];
+        adapt_ctrl_q.gear_step     <= value[7:4];
+        adapt_ctrl_q.gear_length   <= value[11:8];
+        adapt_ctrl_q.settle_count  <= value[19:16];
+        adapt_ctrl_q.settle_errors <= value[23:20];
+      end
     end
   end
 

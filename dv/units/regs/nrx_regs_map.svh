@@ -324,8 +324,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.STATUS", addr: 12'h224, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'hFFFF0003,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(0) & 32'hFFFF) << 16),
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'hFFFF0007,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.AMPLITUDE", addr: 12'h228, access: NRX_ACC_RO,
@@ -591,6 +591,11 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   entry = '{name: "adapt.STATUS", addr: 12'h408, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000707,
            reset: ((32'(0) & 32'h7) << 0) | ((32'(0) & 32'h7) << 8),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
+  entry = '{name: "adapt.START", addr: 12'h40C, access: NRX_ACC_RW,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FF0FF1,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(4) & 32'hF) << 4) | ((32'(0) & 32'hF) << 8) | ((32'(1) & 32'hF) << 16) | ((32'(0) & 32'hF) << 20),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[0]", addr: 12'h440, access: NRX_ACC_RO,

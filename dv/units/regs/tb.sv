@@ -361,7 +361,10 @@ module tb;
           end
         end
         "agc.CODES": value = {20'd0, agc_stat.ctle_code, 2'd0, agc_stat.vga_code};
-        "agc.STATUS": value = {agc_stat.clips, 14'd0, agc_stat.settled, agc_stat.signal_detect};
+        "agc.STATUS": begin
+          value = {agc_stat.clips, 13'd0, agc_stat.clip_hold, agc_stat.settled,
+                   agc_stat.signal_detect};
+        end
         "agc.AMPLITUDE": value = 32'(agc_stat.amplitude);
         "ffe.ACTIVE": value = ref_active[index];
         "adapt.STATUS": value = (32'(adapt_stat.settled) << 8) | 32'(adapt_stat.running);
@@ -453,6 +456,7 @@ module tb;
     logic [31:0] table_value = stored("agc.CTLE_TABLE");
     logic [31:0] adc = stored("adc_if.CTRL");
     logic [31:0] adapt = stored("adapt.CTRL");
+    logic [31:0] start = stored("adapt.START");
     logic [31:0] cdr = stored("cdr.CTRL");
     logic [31:0] density = stored("cdr.DENSITY");
     logic [31:0] search = stored("cdr.SEARCH");
@@ -475,7 +479,10 @@ module tb;
     end
     if (adapt_ctrl.freeze !== adapt[2:0] || adapt_ctrl.step !== {adapt[19:16], adapt[15:12], adapt[11:8]} ||
         adapt_ctrl.settle_window !== adapt[27:24] || adapt_ctrl.settle_limit !== adapt[31:28] ||
-        adapt_ctrl.bank_interval !== stored("adapt.INTERVAL")[15:0]) begin
+        adapt_ctrl.bank_interval !== stored("adapt.INTERVAL")[15:0] ||
+        adapt_ctrl.blind !== start[0] || adapt_ctrl.gear_step !== start[7:4] ||
+        adapt_ctrl.gear_length !== start[11:8] || adapt_ctrl.settle_count !== start[19:16] ||
+        adapt_ctrl.settle_errors !== start[23:20]) begin
       fail("adaptation control differs from the adapt registers");
     end
     if (cdr_ctrl.manual !== cdr[0] || cdr_ctrl.freeze !== cdr[1] || cdr_ctrl.fast !== cdr[2] ||
