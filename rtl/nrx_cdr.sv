@@ -23,511 +23,101 @@ module nrx_cdr
   localparam int unsigned Group = (P < 4) ? P : 4;
   localparam int unsigned Groups = P / Group;
   localparam int unsigned Rows8 = (Groups > 1) ? 3 * Groups / 2 : 2;  // rows registered at edge 8
-  localparam int unsigned RefW = NRX_THR_W;
-  localparam int unsigned TrimW = 4;
-  localparam int unsigned ScaleW = TrimW + 2;  // 16 + trim as a signed factor
-  localparam int unsigned ScaledW = RefW + TrimW + 1;
+  localparam int unsigned ScaledW = NRX_THR_W + 5;  // reference times 16 + trim
   localparam int unsigned WeightW = NRX_Y_W + 1;
-  localparam int unsigned Digits = (WeightW + 1) / 2;  // radix-4 digits of a weight
-  localparam int unsigned TermW = WeightW + ScaledW;
-  localparam int unsigned SumW = TermW + $clog2(P);
+  localparam int unsigned SumW = WeightW + ScaledW + $clog2(P);
   localparam int unsigned CountW = $clog2(P + 1);
   localparam int unsigned FracW = NRX_CDR_FRAC_W;
   localparam int unsigned PhaseW = NRX_CODE_W + FracW;
   localparam int signed FreqMax = 161061;  // floor(2.4576 * 2^16), 300 ppm
   localparam int unsigned TermMaxW = 16;  // proportional and direct terms, saturated
-  localparam int unsigned ShiftOffset = TrimW;  // the trim factor is 16 times the gain
   localparam int unsigned FreqW = $clog2(FreqMax + 1) + 1;
   localparam int unsigned IntegW = FreqW + 2;  // beyond twice the frequency range
   localparam int unsigned FreqSumW = IntegW + 1;
-  localparam int unsigned FailW = 24;
-  localparam int unsigned DwellW = 16;
 
-  typedef logic signed [RefW-1:0] ref_t;
-  typedef logic signed [ScaledW-1:0] scaled_t;
-  typedef logic signed [NRX_Y_W-1:0] y_t;
-  typedef logic signed [WeightW-1:0] weight_t;
-  typedef logic [Digits-1:0][2:0] digits_t;
-  typedef logic [SumW-1:0] row_t;
-  typedef logic [NRX_SYM_W-1:0] sym_t;
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
 
-  localparam term_t TermMax = {1'b0, {(TermMaxW - 1) {1'b1}}};
-  localparam term_t TermMin = {1'b1, {(TermMaxW - 1) {1'b0}}};
-  localparam integ_t IntegMax = {1'b0, {(IntegW - 1) {1'b1}}};
-  localparam integ_t IntegMin = {1'b1, {(IntegW - 1) {1'b0}}};
-  typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][RefW-1:0] ref_table_t;
-  typedef logic [NRX_LEVELS-1:0][NRX_LEVELS-1:0][ScaledW-1:0] scaled_table_t;
+  // DETECTOR (EDGES 6 TO 8)
+  logic [ Rows8-1:0][SumW-1:0] rows8;
+  logic [CountW-1:0]           toggles;
+  logic [     P-1:0]           slicer_fail;
+  logic                        valid_s8;
 
-  typedef struct packed {
-    row_t sum;
-    row_t carry;
-  } row_pair_t;
-
-  // Saturation of a shifted sum to Width bits. The overflow test reads the
-  // unshifted sum above the shift plus Width - 1, so it runs beside the shifter
-  // rather than after it.
-  function automatic logic overflows(logic signed [SumW-1:0] value, logic [5:0] top);
-    logic [SumW-1:0] mask;
-    mask = {SumW{1'b1}} << top;
-    return |((value ^ {SumW{value[SumW-1]}}) & mask);
-  endfunction
-
-  // The flags and the other level tables are not used here.
-  logic unused_inputs;
-
-  assign unused_inputs = ^{dec_i.flag, table_i.level, table_i.target, table_i.threshold,
-                           table_i.spec_threshold};
-
-  // Y AND TABLE DELAY (EDGES 6, 7)
-  logic          [P-1:0][NRX_Y_W-1:0] y_d1_q;
-  logic          [P-1:0][NRX_Y_W-1:0] y_d2_q;
-  logic                               y_valid_d1_q;
-  logic                               y_valid_d2_q;
-  ref_table_t                         ref_d1_q;
-  ref_table_t                         ref_d2_q;
-  scaled_table_t                      scaled_q;
-  logic signed   [ ScaleW-1:0]        scale;
-
-  assign scale = $signed({2'b01, ctrl_i.gain_trim});
-
-  always_ff @(posedge clk_i) begin
-    y_d1_q   <= y_i.sample;
-    y_d2_q   <= y_d1_q;
-    ref_d1_q <= table_i.reference;
-    ref_d2_q <= ref_d1_q;
-    for (int i = 0; i < NRX_LEVELS; i++) begin
-      for (int j = 0; j < NRX_LEVELS; j++) begin
-        scaled_q[i][j] <= ScaledW'(ref_t'(ref_d1_q[i][j]) * scale);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      y_valid_d1_q <= 1'b0;
-      y_valid_d2_q <= 1'b0;
-    end else begin
-      y_valid_d1_q <= y_i.valid;
-      y_valid_d2_q <= y_valid_d1_q;
-    end
-  end
-
-  // SLOT WEIGHTS (EDGE 7)
-  // The detector sum is regrouped by reference: q(k) is weighed by
-  // y(k+1) - y(k-1), and q(P-1) by -y(P-2), which leaves a single product per
-  // slot behind the decisions. The weights are registered as radix-4 digits.
-  // Slot 0 keeps two versions, with and without y(-1), because whether the
-  // previous word counts is known at edge 8, and the boundary product
-  // y(0) * q(-1) has its own digits.
-  weight_t                weight           [P];
-  weight_t                weight_first_full;
-  digits_t                digits           [P];
-  digits_t                digits_first_full;
-  digits_t                digits_boundary;
-  logic    [P-1:0][Digits-1:0][2:0] digits_q;
-  digits_t                digits_first_full_q;
-  digits_t                digits_boundary_q;
-
-  always_comb begin
-    for (int k = 0; k < P; k++) begin
-      if (k == 0) begin
-        weight[k] = weight_t'(y_t'(y_d1_q[k+1]));
-      end else if (k == P - 1) begin
-        weight[k] = -weight_t'(y_t'(y_d1_q[k-1]));
-      end else begin
-        weight[k] = weight_t'(y_t'(y_d1_q[k+1])) - weight_t'(y_t'(y_d1_q[k-1]));
-      end
-    end
-    weight_first_full = weight_t'(y_t'(y_d1_q[1])) - weight_t'(y_t'(y_d2_q[P-1]));
-  end
-
-  for (genvar k = 0; k < P; k++) begin : g_weight_digits
-    nrx_csa_digits #(
-        .FactorW(WeightW)
-    ) u_digits (
-        .factor_i(weight[k]),
-        .digit_o (digits[k])
-    );
-  end
-
-  nrx_csa_digits #(
-      .FactorW(WeightW)
-  ) u_first_digits (
-      .factor_i(weight_first_full),
-      .digit_o (digits_first_full)
+  nrx_cdr_detector #(
+      .CFG       (CFG),
+      .y_word_t  (y_word_t),
+      .dec_word_t(dec_word_t),
+      .SumW      (SumW),
+      .Rows      (Rows8),
+      .CountW    (CountW)
+  ) u_detector (
+      .clk_i        (clk_i),
+      .dp_rst_ni    (dp_rst_ni),
+      .y_i          (y_i),
+      .dec_i        (dec_i),
+      .table_i      (table_i),
+      .ctrl_i       (ctrl_i),
+      .rows_o       (rows8),
+      .toggles_o    (toggles),
+      .slicer_fail_o(slicer_fail),
+      .valid_o      (valid_s8)
   );
 
-  nrx_csa_digits #(
-      .FactorW(WeightW)
-  ) u_boundary_digits (
-      .factor_i(weight_t'(y_t'(y_d1_q[0]))),
-      .digit_o (digits_boundary)
+  // LOOP FILTER (EDGE 9)
+  term_t               prop_q;
+  term_t               direct_q;
+  integ_t              integ_q;
+  logic                integ_round_q;  // carry into the frequency sum
+  logic   [CountW-1:0] fail_count_q;
+  logic                valid_s9_q;
+  logic                low_density_q;
+
+  nrx_cdr_filter #(
+      .CFG   (CFG),
+      .SumW  (SumW),
+      .Rows  (Rows8),
+      .CountW(CountW),
+      .TermW (TermMaxW),
+      .IntegW(IntegW)
+  ) u_filter (
+      .clk_i        (clk_i),
+      .dp_rst_ni    (dp_rst_ni),
+      .rows_i       (rows8),
+      .toggles_i    (toggles),
+      .slicer_fail_i(slicer_fail),
+      .valid_i      (valid_s8),
+      .ctrl_i       (ctrl_i),
+      .prop_o       (prop_q),
+      .direct_o     (direct_q),
+      .integ_o      (integ_q),
+      .integ_round_o(integ_round_q),
+      .fail_count_o (fail_count_q),
+      .valid_o      (valid_s9_q),
+      .low_density_o(low_density_q)
   );
 
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < P; k++) begin
-      digits_q[k] <= digits[k];
-    end
-    digits_first_full_q <= digits_first_full;
-    digits_boundary_q   <= digits_boundary;
-  end
+  // FREQUENCY SEARCH (EDGE 10)
+  logic                    search_load;
+  logic signed [FreqW-1:0] grid_next;
+  logic                    search_locked_q;
 
-  // DETECTOR ROWS (EDGE 8)
-  logic                     last_valid_q;
-  scaled_t                  last_scaled_q;
-  sym_t                     last_sym_q;  // last decision of the previous valid word
-  logic                     word_valid;
-  y_t                       y_cur          [     P];
-  ref_t                     ref_cur        [     P];
-  logic    [P-1:0][ScaledW-1:0] scaled_cur;
-  logic    [P-1:0][Digits-1:0][2:0] digits_cur;
-  digits_t                  boundary_digits;
-  row_pair_t                group_pair     [Groups];
-  logic    [     P-1:0]     toggle;
-  logic    [     P-1:0]     slicer_fail;
-  logic    [CountW-1:0]     toggles;
-  row_t                     rows8          [ Rows8];
-  row_t                     rows8_q        [ Rows8];
-  logic    [CountW-1:0]     toggles_q;
-  logic    [     P-1:0]     slicer_fail_q;
-  logic                     valid_s8_q;
-
-  assign word_valid = y_valid_d2_q && dec_i.valid;
-
-  always_comb begin
-    for (int k = 0; k < P; k++) begin
-      sym_t sym_before;
-      logic signed [RefW:0] slicer_error;
-      logic [RefW:0] error_mag;
-
-      sym_before = (k == 0) ? last_sym_q : dec_i.symbol[k-1];
-      y_cur[k] = y_t'(y_d2_q[k]);
-      ref_cur[k] = ref_t'(ref_d2_q[sym_before][dec_i.symbol[k]]);
-      scaled_cur[k] = scaled_q[sym_before][dec_i.symbol[k]];
-      toggle[k] = (dec_i.symbol[k] != sym_before) && ((k != 0) || last_valid_q);
-
-      slicer_error = (RefW + 1)'(y_cur[k]) - (RefW + 1)'(ref_cur[k]);
-      error_mag = slicer_error[RefW] ? $unsigned(-slicer_error) : $unsigned(slicer_error);
-      slicer_fail[k] = error_mag > (RefW + 1)'(ctrl_i.lock_error);
-    end
-
-    // A word after an invalid one has e(0) = 0: y(-1) and the boundary
-    // product y(0) * q(-1) both drop out.
-    for (int k = 0; k < P; k++) begin
-      digits_cur[k] = digits_q[k];
-    end
-    if (last_valid_q) begin
-      digits_cur[0]   = digits_first_full_q;
-      boundary_digits = digits_boundary_q;
-    end else begin
-      boundary_digits = '0;
-    end
-
-    toggles = '0;
-    for (int k = 0; k < P; k++) begin
-      toggles = toggles + CountW'(toggle[k]);
-    end
-  end
-
-  for (genvar g = 0; g < Groups; g++) begin : g_group
-    if (g == 0) begin : g_first
-      // the boundary product joins the first group
-      nrx_csa_sum #(
-          .Terms        (Group + 1),
-          .FactorW      (WeightW),
-          .MultiplicandW(ScaledW),
-          .SumW         (SumW),
-          .DigitInput   (1'b1)
-      ) u_sum (
-          .factor_i      ('0),
-          .digit_i       ({boundary_digits, digits_cur[Group-1:0]}),
-          .multiplicand_i({last_scaled_q, scaled_cur[Group-1:0]}),
-          .addend_i      ('0),
-          .sum_o         (group_pair[g].sum),
-          .carry_o       (group_pair[g].carry)
-      );
-    end else begin : g_other
-      nrx_csa_sum #(
-          .Terms        (Group),
-          .FactorW      (WeightW),
-          .MultiplicandW(ScaledW),
-          .SumW         (SumW),
-          .DigitInput   (1'b1)
-      ) u_sum (
-          .factor_i      ('0),
-          .digit_i       (digits_cur[g*Group+:Group]),
-          .multiplicand_i(scaled_cur[g*Group+:Group]),
-          .addend_i      ('0),
-          .sum_o         (group_pair[g].sum),
-          .carry_o       (group_pair[g].carry)
-      );
-    end
-  end
-
-  // Each two groups meet in one row of full adders, which moves an adder level
-  // from edge 9 to edge 8.
-  if (Groups > 1) begin : g_join
-    for (genvar h = 0; h < Groups / 2; h++) begin : g_pair
-      assign rows8[3*h] = group_pair[2*h].sum ^ group_pair[2*h].carry ^ group_pair[2*h+1].sum;
-      assign rows8[3*h+1] = ((group_pair[2*h].sum & group_pair[2*h].carry) |
-                             (group_pair[2*h].sum & group_pair[2*h+1].sum) |
-                             (group_pair[2*h].carry & group_pair[2*h+1].sum)) << 1;
-      assign rows8[3*h+2] = group_pair[2*h+1].carry;
-    end
-  end else begin : g_single
-    assign rows8[0] = group_pair[0].sum;
-    assign rows8[1] = group_pair[0].carry;
-  end
-
-  always_ff @(posedge clk_i) begin
-    rows8_q       <= rows8;
-    toggles_q     <= toggles;
-    slicer_fail_q <= slicer_fail;
-    last_scaled_q <= scaled_cur[P-1];
-  end
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      valid_s8_q   <= 1'b0;
-      last_valid_q <= 1'b0;
-      last_sym_q   <= '0;
-    end else begin
-      valid_s8_q   <= word_valid;
-      last_valid_q <= word_valid;
-      if (word_valid) begin
-        last_sym_q <= dec_i.symbol[P-1];
-      end
-    end
-  end
-
-  // SUM, GATING AND GAINS (EDGE 9)
-  typedef struct packed {
-    term_t  prop;
-    term_t  direct;
-    integ_t integ;
-    logic   round;  // bit below the integral shift
-  } terms_t;
-
-  // Shifted and saturated terms of one gain setting. The saturation tests run
-  // beside the shifters. The integral term rounds half up: the bit below its
-  // shift is kept apart and enters the frequency sum as its carry, so no add
-  // sits ahead of the shift. An integral term saturated at 2^(IntegW-1) moves
-  // a frequency within the range to the same clamped value as the full term.
-  function automatic terms_t gain_terms(logic signed [SumW-1:0] sum, logic [3:0] kp, logic [3:0] ki,
-                                        logic [1:0] lead);
-    terms_t                   result;
-    logic        [       4:0] prop_shift;
-    logic        [       4:0] direct_shift;
-    logic        [       4:0] integ_shift;
-    logic signed [    SumW:0] integ_twice;
-    term_t                    prop_shifted;
-    term_t                    direct_shifted;
-
-    prop_shift = 5'(kp) + 5'(ShiftOffset);
-    direct_shift = prop_shift - 5'(lead);
-    integ_shift = 5'(ki) + 5'(ShiftOffset);
-    prop_shifted = term_t'(sum >>> prop_shift);
-    direct_shifted = term_t'(sum >>> direct_shift);
-    integ_twice = $signed({sum, 1'b0}) >>> integ_shift;
-
-    if (overflows(sum, 6'(prop_shift) + 6'(TermMaxW - 1))) begin
-      result.prop = sum[SumW-1] ? TermMin : TermMax;
-    end else begin
-      result.prop = prop_shifted;
-    end
-    if (lead == '0) begin
-      result.direct = '0;
-    end else if (overflows(sum, 6'(direct_shift) + 6'(TermMaxW - 1))) begin
-      result.direct = sum[SumW-1] ? TermMin : TermMax;
-    end else begin
-      result.direct = direct_shifted;
-    end
-    if (overflows(sum, 6'(integ_shift) + 6'(IntegW - 1))) begin
-      result.integ = sum[SumW-1] ? IntegMin : IntegMax;
-    end else begin
-      result.integ = IntegW'(integ_twice[SumW:1]);
-    end
-    result.round = integ_twice[0];
-    return result;
-  endfunction
-
-  logic signed [  SumW-1:0] detector_sum;
-  terms_t                   fast_terms;
-  terms_t                   slow_terms;
-  terms_t                   chosen;
-  term_t                    prop;
-  term_t                    direct;
-  integ_t                   integ_floor;
-  logic                     integ_round;
-  logic        [CountW-1:0] fail_count;
-  logic                     low_density;
-  logic                     gate;
-  term_t                    prop_q;
-  term_t                    direct_q;
-  integ_t                   integ_q;
-  logic                     integ_round_q;  // carry into the frequency sum
-  logic        [CountW-1:0] fail_count_q;
-  logic                     valid_s9_q;
-  logic                     low_density_q;
-
-  // Both settings are formed from the sum, and the mode fields only select
-  // and gate at the end, because the sequencer derives them from its state.
-  // The rows are reduced by full adders to two before the one carry-propagate
-  // add, so synthesis does not build the sum as a chain of adders.
-  logic [Rows8-1:0][SumW-1:0] reduce_rows;
-  row_t                       reduced_sum;
-  row_t                       reduced_carry;
-
-  for (genvar r = 0; r < Rows8; r++) begin : g_reduce_row
-    assign reduce_rows[r] = rows8_q[r];
-  end
-
-  nrx_csa_reduce #(
-      .Rows(Rows8),
-      .SumW(SumW)
-  ) u_reduce (
-      .rows_i (reduce_rows),
-      .sum_o  (reduced_sum),
-      .carry_o(reduced_carry)
+  nrx_cdr_search #(
+      .CountW (CountW),
+      .Par    (P),
+      .FreqW  (FreqW),
+      .FreqMax(FreqMax)
+  ) u_search (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dp_rst_ni   (dp_rst_ni),
+      .ctrl_i      (ctrl_i),
+      .valid_i     (valid_s9_q),
+      .fail_count_i(fail_count_q),
+      .load_o      (search_load),
+      .load_value_o(grid_next),
+      .locked_o    (search_locked_q)
   );
-
-  always_comb begin
-    detector_sum = $signed(reduced_sum + reduced_carry);
-
-    fail_count = '0;
-    for (int k = 0; k < P; k++) begin
-      fail_count = fail_count + CountW'(slicer_fail_q[k]);
-    end
-
-    fast_terms = gain_terms(detector_sum, ctrl_i.kp_fast, ctrl_i.ki_fast, ctrl_i.lead_fast);
-    slow_terms = gain_terms(detector_sum, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_slow);
-    chosen = ctrl_i.fast ? fast_terms : slow_terms;
-
-    low_density = valid_s8_q && (9'(toggles_q) < 9'(ctrl_i.density_floor));
-    gate = !valid_s8_q || low_density || ctrl_i.freeze || ctrl_i.manual;
-    prop = gate ? '0 : chosen.prop;
-    direct = gate ? '0 : chosen.direct;
-    if (gate || !ctrl_i.integral_en || ctrl_i.search) begin
-      integ_floor = '0;
-      integ_round = 1'b0;
-    end else begin
-      integ_floor = chosen.integ;
-      integ_round = chosen.round;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prop_q        <= prop;
-    direct_q      <= direct;
-    integ_q       <= integ_floor;
-    integ_round_q <= integ_round;
-    fail_count_q  <= fail_count;
-  end
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      valid_s9_q    <= 1'b0;
-      low_density_q <= 1'b0;
-    end else begin
-      valid_s9_q    <= valid_s8_q;
-      low_density_q <= low_density;
-    end
-  end
-
-  // FREQUENCY SEARCH
-  logic              search_active_q;
-  logic              search_locked_q;
-  logic [DwellW-1:0] dwell_q;
-  logic [ FailW-1:0] fail_q;
-  logic [ FreqW-2:0] grid_mag_q;
-  logic              grid_neg_q;
-  logic [DwellW-1:0] dwell_last;
-  logic              fail_half;
-  logic [ FailW-1:0] fail_word;
-  logic [ FailW-1:0] fail_add;
-  logic              fail_over;
-  logic [   FailW:0] fail_sum;
-  logic [ FailW-1:0] fail_next;
-  logic              dwell_done;
-  logic [ FreqW-2:0] grid_next_mag;
-  logic              grid_next_neg;
-  logic              search_load;
-
-  always_comb begin
-    dwell_last = (ctrl_i.search_dwell == '0) ? '0 : ctrl_i.search_dwell - 1'b1;
-    dwell_done = (dwell_q >= dwell_last);
-
-    fail_half = dwell_q >= (ctrl_i.search_dwell >> 1);
-    fail_word = valid_s9_q ? FailW'(fail_count_q) : FailW'(P);
-    fail_add = fail_half ? fail_word : '0;
-    fail_sum = {1'b0, fail_q} + {1'b0, fail_add};
-    fail_next = fail_sum[FailW] ? '1 : fail_sum[FailW-1:0];
-
-    // The limit is below the saturated count, so the lock test can use the
-    // unsaturated sum. Both outcomes are formed beside the dwell compares.
-    fail_over = fail_half ?
-        ({1'b0, fail_q} + {1'b0, fail_word}) > (FailW + 1)'(ctrl_i.lock_limit) :
-        fail_q > FailW'(ctrl_i.lock_limit);
-
-    grid_next_mag = grid_mag_q;
-    grid_next_neg = 1'b0;
-    if (grid_mag_q == '0) begin
-      grid_next_mag = (FreqW - 1)'(ctrl_i.search_step);
-    end else if (!grid_neg_q) begin
-      grid_next_neg = 1'b1;
-    end else if (grid_mag_q + FreqW'(ctrl_i.search_step) > FreqW'(FreqMax)) begin
-      grid_next_mag = '0;
-    end else begin
-      grid_next_mag = grid_mag_q + (FreqW - 1)'(ctrl_i.search_step);
-    end
-
-    search_load = 1'b0;
-    if (ctrl_i.search && !search_active_q) begin
-      search_load = 1'b1;
-    end else if (ctrl_i.search && !search_locked_q && dwell_done && fail_over) begin
-      search_load = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      search_active_q <= 1'b0;
-      search_locked_q <= 1'b0;
-      dwell_q         <= '0;
-      fail_q          <= '0;
-      grid_mag_q      <= '0;
-      grid_neg_q      <= 1'b0;
-    end else if (!dp_rst_ni || !ctrl_i.search) begin
-      search_active_q <= 1'b0;
-      search_locked_q <= 1'b0;
-      dwell_q         <= '0;
-      fail_q          <= '0;
-      grid_mag_q      <= '0;
-      grid_neg_q      <= 1'b0;
-    end else if (!search_active_q) begin
-      search_active_q <= 1'b1;
-      dwell_q         <= '0;
-      fail_q          <= '0;
-      grid_mag_q      <= '0;
-      grid_neg_q      <= 1'b0;
-    end else if (!search_locked_q) begin
-      if (dwell_done) begin
-        dwell_q <= '0;
-        fail_q  <= '0;
-        if (!fail_over) begin
-          search_locked_q <= 1'b1;
-        end else begin
-          grid_mag_q <= grid_next_mag;
-          grid_neg_q <= grid_next_neg;
-        end
-      end else begin
-        dwell_q <= dwell_q + 1'b1;
-        fail_q  <= fail_next;
-      end
-    end
-  end
 
   // PHASE AND FREQUENCY ACCUMULATORS (EDGE 10)
   function automatic logic signed [FreqW-1:0] clamp_freq(logic signed [NRX_CDR_REG_W-1:0] value);
@@ -540,10 +130,10 @@ module nrx_cdr
   // codes alone.
   function automatic nrx_wrap_t code_wrap(logic [NRX_CODE_W-1:0] code_new,
                                           logic [NRX_CODE_W-1:0] code_old);
-    nrx_wrap_t             wrap;
-    logic [NRX_CODE_W-1:0] step;
-    logic                  carry;
-    logic                  borrow;
+    nrx_wrap_t                  wrap;
+    logic      [NRX_CODE_W-1:0] step;
+    logic                       carry;
+    logic                       borrow;
     step = code_new - code_old;
     carry = (step >= 6'd1) && (step <= 6'd4) && (code_new < code_old);
     borrow = (step >= 6'd60) && (code_new > code_old);
@@ -573,8 +163,6 @@ module nrx_cdr
   logic signed [  FreqSumW-1:0] freq_sum;
   logic signed [     FreqW-1:0] freq_next;
   logic signed [     FreqW-1:0] freq_write_next;
-  logic signed [     FreqW-1:0] grid_next;
-  logic        [     FreqW-1:0] grid_step_sum;
   logic signed [     FreqW-1:0] freq_hold_next;
   nrx_wrap_t                    wrap_next;
   nrx_wrap_t                    wrap_q;
@@ -625,25 +213,9 @@ module nrx_cdr
       wrap_next  = wrap_loop;
     end
 
-    // Grid values pass through the same clamp as a register write, so the
-    // frequency stays in range from any search state. Every candidate is
-    // clamped before the choice, so the late search decision only selects.
+    // Every candidate is clamped before the choice, so the late search
+    // decision only selects.
     freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
-    // The next grid point, clamped case by case: a first step is below the
-    // limit, and a step up is taken only when it stays within it, so only
-    // the flipped point needs the clamp, and that from the register alone.
-    grid_step_sum = {1'b0, grid_mag_q} + FreqW'(ctrl_i.search_step);
-    if (!search_active_q) begin
-      grid_next = '0;
-    end else if (grid_mag_q == '0) begin
-      grid_next = FreqW'(ctrl_i.search_step);
-    end else if (!grid_neg_q) begin
-      grid_next = clamp_freq(-NRX_CDR_REG_W'(grid_mag_q));
-    end else if (grid_step_sum > FreqW'(FreqMax)) begin
-      grid_next = '0;
-    end else begin
-      grid_next = grid_step_sum;
-    end
 
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
     if (ctrl_i.search) begin

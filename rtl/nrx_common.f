@@ -20,6 +20,9 @@ nrx_dfe_la.sv
 nrx_mlse_segment.sv
 nrx_mlse_window.sv
 nrx_mlse.sv
+nrx_cdr_detector.sv
+nrx_cdr_filter.sv
+nrx_cdr_search.sv
 nrx_cdr.sv
 nrx_agc.sv
 nrx_seq.sv
