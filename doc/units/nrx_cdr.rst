@@ -85,14 +85,16 @@ Edges are counted from the edge that registers the ADC word (edge 1).
        word's last y)
    * - 8
      - detector sum of each group of G slots (G = 4, or P when P < 4) in
-       carry-save rows, slicer-error flags, transition count, word valid bit,
-       the word's last scaled reference value and decision
+       carry-save rows, transition count, word valid bit, the word's last
+       scaled reference value and decision, and for the slicer errors a copy
+       of the decisions, y, the reference table and ``lock_error``
    * - 9
      - detector sum, gating, proportional, direct and integral terms,
        per-word count of slicer-error flags
    * - 10
      - phase accumulator, code and the direct term it holds, wrap event,
-       frequency accumulator, search state
+       frequency accumulator, search state, phase-lock window and
+       ``phase_locked``
 
 The loop therefore takes 9 edges from the ADC input register to the code
 register. With the front-end delay D the first ADC word sampled with a
@@ -214,43 +216,120 @@ Frequency search
 ----------------
 
 The proportional path cannot follow 200 ppm (see Loop design, Acquisition),
-so the unit has a frequency search that a
-sequencer or software drives with the ``search`` field. While ``search`` is
-set the integral term is 0, the proportional path runs, and the frequency
-accumulator steps through a grid centred on 0:
+so the unit has a frequency search that a sequencer or software drives with
+the ``search`` field. While ``search`` is set the integral term is 0, the
+proportional path runs, and the frequency accumulator visits each point of a
+grid centred on 0 once, in this order:
 
 .. code-block:: text
 
-   0, +s, -s, +2s, -2s, ... , +ns, -ns, 0, +s, ...     s = search_step, n.s <= FREQ_MAX < (n+1).s
+   0, +s, -s, +2s, -2s, ... , +ns, -ns      s = search_step
+   n = 0 when s = 0, otherwise n = floor(FREQ_MAX / s)
 
-On the first edge 10 with ``search`` set the frequency loads 0 and a dwell
-starts. A dwell lasts ``search_dwell`` edges (a value of 0 counts as 1). In
-the second half of the dwell (dwell index at least ``search_dwell >> 1``) the
-unit adds, each edge, the number of slots of the word at edge 9 whose slicer
-error ``|y(k) - r(k)|`` is greater than ``lock_error``, or P for a word that
-is not valid. The failure counter is 24 bits and saturates. On the last edge
-of the dwell, if the count is at most ``lock_limit``, the grid point passes
-and ``search_locked`` is set, and the frequency then holds until ``search`` is
-cleared. Otherwise the next grid point loads and a new dwell starts. Between
-the edges that load a grid point f holds, so a frequency write during a dwell
-stays until the next grid point loads, and after a lock f holds. Clearing
-``search`` clears ``search_locked`` and the search state, and the frequency
-keeps its value, so the sequencer clears ``search`` and sets ``integral_en``
-after a lock. The search does not end by itself, and the sequencer bounds it
-with its own timer.
+Each point is held for a dwell of D = max(``search_dwell``, 1) edges, and its
+failure count is the number of slots, over the second half of the dwell, whose
+slicer error ``|y(k) - r(k)|`` is greater than ``lock_error``. At the end of
+the sweep the point with the lowest count is loaded. If that count is at most
+``lock_limit`` the search locks on it. Otherwise the sweep starts again from 0
+at once. A sweep therefore takes (2n + 1) x D edges, 13 x 384 = 4,992 words
+with the reset values, and the search either locks at the end of a sweep or
+starts the next one. It never ends by itself, and the sequencer bounds it with
+its own timer.
 
 The slicer error is ``y(k) - r(k)`` with y sign-extended to 10 bits, and its
-magnitude is compared with ``lock_error`` as an unsigned 8-bit value.
+magnitude is compared with ``lock_error`` as an unsigned 8-bit value. The
+per-word count F of a word is the number of its slots that fail, and a word
+that is not valid at edge 9 counts P.
+
+The search state is the active and locked bits, the dwell index i (16 bits),
+the failure count c (24 bits), the present point (magnitude m and sign), the
+best count b (24 bits) and the best point value v. At an edge 10 with the
+datapath reset high, in this order of precedence:
+
+#. ``search`` clear: the whole state clears (the point to +0, b and v to 0).
+#. not active: active is set, f loads 0 and i, c and the point clear.
+#. locked: the state holds.
+#. otherwise, with F the count of the word at edge 9 (P when it is not
+   valid), half = ``search_dwell >> 1`` and last = D - 1,
+
+   .. code-block:: text
+
+      t      = min(c + (i >= half ? F : 0), 2^24 - 1)
+      if i < last:  i' = i + 1, c' = t
+      else:         the point ends with count t, i' = 0, c' = 0
+
+A point that ends is better when it is the first point of the sweep (m = 0)
+or when t < b, so on a tie the earlier point of the order above is kept
+(smaller magnitude first, and + before -). A better point sets b' = t and
+v' = its value, otherwise b and v hold. Then:
+
+- if the point is not the last one, the next point loads (the grid rule
+  below) and f loads its value,
+- if it is the last one and b' <= ``lock_limit``, locked is set and f loads
+  v', the value of the best point,
+- if it is the last one and b' > ``lock_limit``, the point returns to +0 and
+  f loads 0, so the next sweep starts on the following edge with i = 0.
+
+The present point is last when it is negative and m + s > FREQ_MAX or
+s = 0, or when m = 0 and s = 0. The next point after +0 is +s, after +m it
+is -m, and after -m it is +(m + s). The value of a point is m or -m, clamped
+to +-FREQ_MAX like a register write. The test uses the ``search_step`` of the
+edge, so a step changed during a sweep still ends it, because m only grows.
+
+Between the edges that load a point f holds, so a frequency write during a
+dwell stays until the next point loads, and after a lock f holds. Clearing
+``search`` clears the search state and ``search_locked``, and the frequency
+keeps its value, so the sequencer clears ``search`` and sets ``integral_en``
+after a lock. A datapath reset clears the search state the same way.
+
+``search_best`` reads b, the lowest count of the points that have ended in the
+present sweep (or the last sweep, until the first point of the next one ends).
+
+Phase lock
+----------
+
+The phase-lock indication tells the sequencer that the tracking loop has
+settled. It is the net movement of the phase accumulator, less the frequency,
+over a window of W = 2^``phase_window`` words, which is the sum of the
+proportional terms added at edge 10. A word is live when it was valid at
+edge 9 and its detector output was not gated (not low density, not frozen,
+not manual). The window state is a counter j (15 bits), the sum A (31 bits
+signed) and a flag L that every word so far was live. At an edge 10:
+
+.. code-block:: text
+
+   clear when the datapath reset is low, or search, manual or freeze is set:
+       j' = 0, A' = 0, L' = 1, phase_locked' = 0
+   otherwise, with p the proportional term and live the live bit of the word
+   at edge 9:
+       A1 = A + p,  L1 = L and live
+       if j = W - 1:  phase_locked' = L1 and |A1| < phase_threshold * W
+                      j' = 0, A' = 0, L' = 1
+       else:          j' = j + 1, A' = A1, L' = L1, phase_locked' holds
+
+``phase_threshold`` is therefore a bound on the mean proportional term a word,
+in code steps with 16 fraction bits, and the comparison is exact (|A1| is at
+most 2^30 and the product at most 65535 x 2^15). ``rst_ni`` clears the window
+and the flag. The first window starts on the edge after the last edge 10 that
+samples a clear condition, so ``phase_locked`` can first rise W edges later.
+
+The integral path takes up the residual frequency of the search (up to half a
+grid step), after which the proportional terms average to zero, so the
+indication is meant to be used with ``integral_en`` set. A loop that slips
+cycles steadily also moves the phase at about the programmed frequency, so a
+small net movement alone does not prove lock. The best grid point leaves at
+most half a grid step (25 ppm) to the loop, within the reach of the
+proportional and integral paths together.
 
 Datapath reset and reset
 ------------------------
 
-``rst_ni`` clears θ, f, h, the code, the wrap event, the search state and
-every valid bit. The datapath reset register changes after an edge R, so
+``rst_ni`` clears θ, f, h, the code, the wrap event, the search state, the
+phase-lock window and flag, and every valid bit. The datapath reset register changes after an edge R, so
 ``dp_rst_ni`` falls between R and R + 1. The pipeline valid bits, the
 previous-word valid bit and decision and ``low_density`` are reset
 asynchronously by ``dp_rst_ni`` and read 0 from that moment, so edge R + 1
-already samples them as 0. The wrap event and the search state clear at
+already samples them as 0. The wrap event, the search state and the phase-lock window and flag clear at
 every edge with ``dp_rst_ni`` low, the first being R + 1. θ, f, h and the
 code hold, so the code does not step and no wrap is flagged. All of these
 stay cleared until valid words reach the stage again. After ``dp_rst_ni``
@@ -276,7 +355,8 @@ Register timing
        (integral gating)
      - 9
    * - ``manual``, ``manual_code``, ``freq_write``, ``freq_value``,
-       ``search``, ``search_step``, ``search_dwell``, ``lock_limit``
+       ``search``, ``search_step``, ``search_dwell``, ``lock_limit``,
+       ``freeze`` (phase-lock clear), ``phase_window``, ``phase_threshold``
      - 10
 
 A word that reaches edge 9 on the edge after a field is written uses the new
@@ -398,7 +478,17 @@ finds after reset, and the register block holds them.
      - 16
      - RW
      - 1536
-     - failures allowed in the second half of a dwell
+     - the search locks when the best point has at most this many failures
+   * - ``phase_window``
+     - 4
+     - RW
+     - 8
+     - phase-lock window of 2^phase_window words
+   * - ``phase_threshold``
+     - 16
+     - RW
+     - 1024
+     - bound on the mean proportional term a word of a locked window
    * - ``code``
      - 6
      - RO
@@ -428,7 +518,17 @@ finds after reset, and the register block holds them.
      - 1
      - RO
      - 0
-     - the search holds a grid point that passed
+     - the search holds the best grid point of a sweep
+   * - ``search_best``
+     - 24
+     - RO
+     - 0
+     - lowest failure count of the points ended in the sweep
+   * - ``phase_locked``
+     - 1
+     - RO
+     - 0
+     - the last phase-lock window passed
 
 The status fields are registered outputs of the unit, so a read returns the
 state after the previous edge.
@@ -526,14 +626,11 @@ in the jitter tracking table under Verification.
 
 Acquisition. The proportional path corrects at most half a step a word and
 the drift at 200 ppm is 1.64 steps a word, so acquisition uses the frequency
-search, with the fast setting and the integral path off until a grid point
-passes and the slow setting with the integral path after it. On the
-acquisition channel (30 dB SNR) with the search at its reset values (50 ppm
-grid, 384-word dwell, limit 1,536) and the lock error at a quarter of the
-level spacing, the model settled (error within 0.1 UI for the last 2,000 of
-20,000 words) from 8 start phases at each of -200, -100, +100 and +200 ppm,
-the latest at word 3,092, against the target of 20,000. The search visits at
-most 13 grid points, so a full pass takes 4,992 words.
+search, with the fast setting and the integral path off until the search
+locks and the slow setting with the integral path after it. The sweep visits
+13 grid points at the reset values, so the search locks after 4,992 words at
+the earliest, and a second sweep, when the best count is over the limit,
+ends at 9,984 words. Both are within the target of 20,000 words.
 
 Loop delay. The 9 edges are edge 1 to edge 7 for the ADC interface, the FFE
 and the DFE, and edges 8 to 10 here. The products need the decisions of edge
@@ -562,7 +659,13 @@ radix-4 digits of the
 weight, and reduces the digit rows of each group of G slots, with the boundary
 product in group 0, by full adders to a sum row and a carry row, and one more
 row of full adders takes each two groups to three rows. No carry-propagate add
-is left at edge 8. Edge 9 reduces the rows of all groups to two the same way, adds them, and applies the gate, the shifts and the
+is left at edge 8. The decisions come from the DFE's output register, which
+has many loads in the long-reach build, so at edge 8 they drive only the
+selection of q(k) and the transition count. The slicer errors are formed at
+edge 9 from a copy of the decisions, y, the reference table and
+``lock_error`` registered at edge 8, and counted in the same edge, so the
+count reaches the search on the edge it did when the flags were formed at
+edge 8. Edge 9 reduces the rows of all groups to two the same way, adds them, and applies the gate, the shifts and the
 clamps. Each saturation tests the bits of the unshifted sum above its shift
 plus its width, so the test runs beside the shifter rather than after it. The
 integral term is registered as Sg >>> (ki + 4), saturated to 21 bits (which
@@ -572,8 +675,12 @@ at edge 9. Edge 10 holds the
 three-input add of θ, the four-input add of the code, the 6-bit wrap test
 and the frequency clamp. The candidate frequencies (written value, grid
 value, accumulated value) are each clamped before the search decision selects
-one of them, and the lock test of the search compares the unsaturated failure
-sum with ``lock_limit``, for both increments, beside the dwell compares.
+one of them. The count of a point that ends (t) is compared with the best
+count and with ``lock_limit`` beside the dwell compares, for both increments,
+and the best point value is clamped from its register, so the end of a sweep
+only selects at edge 10. The phase-lock window adds a 16-bit term to a 31-bit
+sum and compares the magnitude with the threshold shifted by the window, and
+sits off the loop path.
 
 The measured figures are in the synthesis notes (Synthesis and timing).
 
@@ -589,8 +696,8 @@ Verification
    * - unit testbench at P = 8, seeds 1 to 4, and once from a random start
        state
      - ``make test TESTS=cdr_unit*``
-     - every edge matches the reference (code, phase, frequency, wrap, lock,
-       low density)
+     - every edge matches the reference (code, phase, frequency, wrap, search
+       lock, best count, phase lock, low density)
    * - unit testbench at P = 128, seed 7
      - ``make test TESTS=cdr_unit_full_width``
      - every edge matches the reference
@@ -634,12 +741,20 @@ Verification
 The testbench drives random words, register fields (the trim and the leads
 among them), manual mode, frequency writes and datapath resets, then runs
 3,000 words of one level under a frequency at the limit in each direction, a
-manual slew toward random codes, the frequency search on noisy and then clean
-words, and a latency step. Its reference is written from this page, one word
+manual slew toward random codes, three frequency searches and a latency step.
+The three searches keep the words of one grid point clean and the others
+noisy, keep two points clean for a tie, and make every point of a sweep fail
+the limit before a second sweep that locks. Its reference is written from this page, one word
 at a time. It also checks the step limit and the wrap rule from the code
 alone, and it requires wraps in both directions, the frequency at both
 limits, wraps in the one-level section, manual steps, a manual edge that
-moves a held direct term into the phase, and a search lock. The latency step
+moves a held direct term into the phase, and phase-lock windows that pass, fail
+the bound and fail on a gated word, with the indication both rising and
+falling. Apart from the reference, it checks that each search locks on the
+clean point (the earlier one of the tie) with a count of 0, exactly
+13 x 64 edges after its first edge, or 2 x 13 x 64 when the first sweep is
+over the limit, that the frequency returns to 0 when a sweep fails, and that
+the phase lock never reads 1 while the search is set. The latency step
 changed the code 9 edges after the ADC input edge of the word, which with
 D = 3 is 12 words against the limit of 12.
 
@@ -712,8 +827,9 @@ Known limits
   error within that range at the target jitter, but a phase step beyond it is
   corrected more slowly late than early.
 - The loop delay is unchanged at 9 edges (see Loop design).
-- The search compares the failure count of a dwell with a fixed limit. The
-  unattended start-up runs on the flat and 30 dB channels (``top_seq_acquire_*``,
-  known failures in the long-run list) show it passing a wrong grid point on
-  the flat channel and none at 30 dB. A relative test,
-  taking the best grid point of a pass, is not built.
+- The search always sweeps the whole grid, so acquisition takes at least
+  (2n + 1) x D words even when the first point is right.
+- The phase-lock indication tests the net phase movement only. A loop that
+  slips cycles steadily at about the programmed frequency also shows a small
+  net movement, so the indication relies on the search leaving at most half a
+  grid step to the loop.
