@@ -34,6 +34,7 @@ module nrx_cdr
   localparam int unsigned FreqW = $clog2(FreqMax + 1) + 1;
   localparam int unsigned IntegW = FreqW + 2;  // beyond twice the frequency range
   localparam int unsigned FreqSumW = IntegW + 1;
+  localparam int unsigned FailW = 24;  // search failure counts
 
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
@@ -72,6 +73,7 @@ module nrx_cdr
   logic   [CountW-1:0] fail_count_q;
   logic                valid_s9_q;
   logic                low_density_q;
+  logic                live_s9_q;
 
   nrx_cdr_filter #(
       .CFG   (CFG),
@@ -94,19 +96,22 @@ module nrx_cdr
       .integ_round_o(integ_round_q),
       .fail_count_o (fail_count_q),
       .valid_o      (valid_s9_q),
-      .low_density_o(low_density_q)
+      .low_density_o(low_density_q),
+      .live_o       (live_s9_q)
   );
 
   // FREQUENCY SEARCH (EDGE 10)
   logic                    search_load;
   logic signed [FreqW-1:0] grid_next;
   logic                    search_locked_q;
+  logic        [FailW-1:0] search_best_q;
 
   nrx_cdr_search #(
       .CountW (CountW),
       .Par    (P),
       .FreqW  (FreqW),
-      .FreqMax(FreqMax)
+      .FreqMax(FreqMax),
+      .FailW  (FailW)
   ) u_search (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -116,7 +121,23 @@ module nrx_cdr
       .fail_count_i(fail_count_q),
       .load_o      (search_load),
       .load_value_o(grid_next),
-      .locked_o    (search_locked_q)
+      .locked_o    (search_locked_q),
+      .best_o      (search_best_q)
+  );
+
+  // PHASE LOCK (EDGE 10)
+  logic phase_locked_q;
+
+  nrx_cdr_lock #(
+      .TermW(TermMaxW)
+  ) u_lock (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_ni),
+      .ctrl_i   (ctrl_i),
+      .prop_i   (prop_q),
+      .live_i   (live_s9_q),
+      .locked_o (phase_locked_q)
   );
 
   // PHASE AND FREQUENCY ACCUMULATORS (EDGE 10)
@@ -269,6 +290,8 @@ module nrx_cdr
     stat.wrap          = wrap_q.event_valid;
     stat.low_density   = low_density_q;
     stat.search_locked = search_locked_q;
+    stat.search_best   = search_best_q;
+    stat.phase_locked  = phase_locked_q;
   end
 
   assign code_o = code_q;

@@ -65,7 +65,8 @@ module nrx_cdr_detector
                            ctrl_i.ki_fast, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_fast,
                            ctrl_i.lead_slow, ctrl_i.density_floor, ctrl_i.freq_write,
                            ctrl_i.freq_value, ctrl_i.search, ctrl_i.search_step,
-                           ctrl_i.search_dwell, ctrl_i.lock_limit};
+                           ctrl_i.search_dwell, ctrl_i.lock_limit, ctrl_i.phase_window,
+                           ctrl_i.phase_threshold};
 
   // Y AND TABLE DELAY (EDGES 6, 7)
   logic          [     P-1:0][NRX_Y_W-1:0] y_d1_q;
@@ -166,19 +167,15 @@ module nrx_cdr_detector
   scaled_t last_scaled_q;
   sym_t last_sym_q;  // last decision of the previous valid word
   logic word_valid;
-  y_t y_cur[P];
-  ref_t ref_cur[P];
   logic [P-1:0][ScaledW-1:0] scaled_cur;
   logic [P-1:0][Digits-1:0][2:0] digits_cur;
   digits_t boundary_digits;
   row_pair_t group_pair[Groups];
   logic [P-1:0] toggle;
-  logic [P-1:0] slicer_fail;
   logic [CountW-1:0] toggles;
   row_t rows8[Rows];
   row_t rows8_q[Rows];
   logic [CountW-1:0] toggles_q;
-  logic [P-1:0] slicer_fail_q;
   logic valid_s8_q;
 
   assign word_valid = y_valid_d2_q && dec_i.valid;
@@ -186,18 +183,9 @@ module nrx_cdr_detector
   always_comb begin
     for (int k = 0; k < P; k++) begin
       sym_t sym_before;
-      logic signed [RefW:0] slicer_error;
-      logic [RefW:0] error_mag;
-
       sym_before = (k == 0) ? last_sym_q : dec_i.symbol[k-1];
-      y_cur[k] = y_t'(y_d2_q[k]);
-      ref_cur[k] = ref_t'(ref_d2_q[sym_before][dec_i.symbol[k]]);
       scaled_cur[k] = scaled_q[sym_before][dec_i.symbol[k]];
       toggle[k] = (dec_i.symbol[k] != sym_before) && ((k != 0) || last_valid_q);
-
-      slicer_error = (RefW + 1)'(y_cur[k]) - (RefW + 1)'(ref_cur[k]);
-      error_mag = slicer_error[RefW] ? $unsigned(-slicer_error) : $unsigned(slicer_error);
-      slicer_fail[k] = error_mag > (RefW + 1)'(ctrl_i.lock_error);
     end
 
     // A word after an invalid one has e(0) = 0: y(-1) and the boundary
@@ -271,7 +259,6 @@ module nrx_cdr_detector
   always_ff @(posedge clk_i) begin
     rows8_q       <= rows8;
     toggles_q     <= toggles;
-    slicer_fail_q <= slicer_fail;
     last_scaled_q <= scaled_cur[P-1];
   end
 
@@ -289,13 +276,47 @@ module nrx_cdr_detector
     end
   end
 
+  // SLICER ERRORS (EDGE 9)
+  // The decisions are registered again for the slicer errors, so that at
+  // edge 8 they drive only the reference selection of the detector rows.
+  // The flags reach the count at edge 9 as they did from edge-8 flags.
+  logic [P-1:0][NRX_SYM_W-1:0] sym_s8_q;
+  sym_t sym_first_before_s8_q;  // decision ahead of slot 0
+  logic [P-1:0][NRX_Y_W-1:0] y_d3_q;
+  ref_table_t ref_d3_q;
+  logic [7:0] lock_error_q;
+  logic [P-1:0] slicer_fail;
+
+  always_ff @(posedge clk_i) begin
+    sym_s8_q              <= dec_i.symbol;
+    sym_first_before_s8_q <= last_sym_q;
+    y_d3_q                <= y_d2_q;
+    ref_d3_q              <= ref_d2_q;
+    lock_error_q          <= ctrl_i.lock_error;
+  end
+
+  always_comb begin
+    for (int k = 0; k < P; k++) begin
+      sym_t sym_before;
+      ref_t reference;
+      logic signed [RefW:0] slicer_error;
+      logic [RefW:0] error_mag;
+
+      sym_before = (k == 0) ? sym_first_before_s8_q : sym_s8_q[k-1];
+      reference = ref_t'(ref_d3_q[sym_before][sym_s8_q[k]]);
+      slicer_error = (RefW + 1)'(y_t'(y_d3_q[k])) - (RefW + 1)'(reference);
+      error_mag = slicer_error[RefW] ? $unsigned(-slicer_error) : $unsigned(slicer_error);
+      slicer_fail[k] = error_mag > (RefW + 1)'(lock_error_q);
+    end
+  end
+
   // OUTPUTS
   for (genvar r = 0; r < Rows; r++) begin : g_row_out
     assign rows_o[r] = rows8_q[r];
   end
 
   assign toggles_o     = toggles_q;
-  assign slicer_fail_o = slicer_fail_q;
+  assign slicer_fail_o = slicer_fail;
   assign valid_o       = valid_s8_q;
 
   // ASSERTIONS

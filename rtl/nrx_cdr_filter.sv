@@ -22,7 +22,8 @@ module nrx_cdr_filter
     output logic                                  integ_round_o,
     output logic          [ CountW-1:0]           fail_count_o,
     output logic                                  valid_o,
-    output logic                                  low_density_o
+    output logic                                  low_density_o,
+    output logic                                  live_o          // valid and not gated
 );
 
   localparam int unsigned P = CFG.par;
@@ -101,7 +102,8 @@ module nrx_cdr_filter
 
   assign unused_ctrl = ^{ctrl_i.manual_code, ctrl_i.gain_trim, ctrl_i.freq_write,
                          ctrl_i.freq_value, ctrl_i.search_step, ctrl_i.search_dwell,
-                         ctrl_i.lock_error, ctrl_i.lock_limit};
+                         ctrl_i.lock_error, ctrl_i.lock_limit, ctrl_i.phase_window,
+                         ctrl_i.phase_threshold};
 
   // SUM, GATING AND GAINS (EDGE 9)
   logic signed [  SumW-1:0] detector_sum;
@@ -122,6 +124,7 @@ module nrx_cdr_filter
   logic        [CountW-1:0] fail_count_q;
   logic                     valid_s9_q;
   logic                     low_density_q;
+  logic                     live_q;
 
   // Both settings are formed from the sum, and the mode fields only select
   // and gate at the end, because the sequencer derives them from its state.
@@ -176,9 +179,11 @@ module nrx_cdr_filter
     if (!dp_rst_ni) begin
       valid_s9_q    <= 1'b0;
       low_density_q <= 1'b0;
+      live_q        <= 1'b0;
     end else begin
       valid_s9_q    <= valid_i;
       low_density_q <= low_density;
+      live_q        <= !gate;
     end
   end
 
@@ -190,9 +195,13 @@ module nrx_cdr_filter
   assign fail_count_o  = fail_count_q;
   assign valid_o       = valid_s9_q;
   assign low_density_o = low_density_q;
+  assign live_o        = live_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  live_valid_a :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) live_q |-> valid_s9_q);
+
   low_density_valid_a :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) low_density_q |-> valid_s9_q);
 

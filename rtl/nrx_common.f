@@ -23,6 +23,7 @@ nrx_mlse.sv
 nrx_cdr_detector.sv
 nrx_cdr_filter.sv
 nrx_cdr_search.sv
+nrx_cdr_lock.sv
 nrx_cdr.sv
 nrx_agc.sv
 nrx_seq.sv

@@ -7,5 +7,6 @@ ${NRX_ROOT}/rtl/nrx_csa_sum.sv
 ${NRX_ROOT}/rtl/nrx_cdr_detector.sv
 ${NRX_ROOT}/rtl/nrx_cdr_filter.sv
 ${NRX_ROOT}/rtl/nrx_cdr_search.sv
+${NRX_ROOT}/rtl/nrx_cdr_lock.sv
 ${NRX_ROOT}/rtl/nrx_cdr.sv
 ${NRX_ROOT}/dv/units/cdr/tb.sv

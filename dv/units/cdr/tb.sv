@@ -72,15 +72,29 @@ module tb;
   localparam int LatencyStart = 20000;
   localparam int LatencyStep = 21000;
 
+  // Search sweeps: the grid of the test has 13 points (n = 6) of 64 edges
+  localparam int SearchStep = 26843;
+  localparam int SearchDwell = 64;
+  localparam int GridPoints = 13;
+  localparam int SweepEdges = GridPoints * SearchDwell;
+  localparam int SweepBest = ManualEnd + 10;  // one clean point, index 7 (+4s)
+  localparam int SweepTie = SweepBest + SweepEdges + 20;  // clean points 3 (+2s) and 10 (-5s)
+  localparam int SweepRetry = SweepTie + SweepEdges + 20;  // all noisy, then point 12 (-6s) clean
+  localparam int SweepRetryEnd = SweepRetry + 2 * SweepEdges + 20;
+  localparam int BestIndex = 7;
+  localparam int TieFirst = 3;
+  localparam int TieSecond = 10;
+  localparam int RetryIndex = 12;
+
   function automatic int rand_range(int low, int high);
     return low + int'($urandom_range(high - low));
   endfunction
 
-  function automatic void random_table(int word);
+  function automatic void random_table(int word, int target_max);
     int level  [4];
     int a_level[4];
     int target;
-    target   = rand_range(0, 100);
+    target   = rand_range(0, target_max);
     level[0] = -rand_range(70, 120);
     level[1] = -rand_range(15, 45);
     level[2] = rand_range(15, 45);
@@ -158,6 +172,25 @@ module tb;
     end
   endfunction
 
+  // Grid index of the point held at an edge of a sweep that started at
+  // edge start, or -1 outside it
+  function automatic int sweep_point(int g, int start);
+    if (g <= start || g > start + SweepEdges) return -1;
+    return (g - start - 1) / SearchDwell;
+  endfunction
+
+  // Noise of the word whose slicer errors reach the search at edge g
+  function automatic int search_noise(int g);
+    int point;
+    point = sweep_point(g, SweepBest);
+    if (point >= 0) return (point == BestIndex) ? 4 : 70;
+    point = sweep_point(g, SweepTie);
+    if (point >= 0) return (point == TieFirst || point == TieSecond) ? 4 : 70;
+    point = sweep_point(g, SweepRetry + SweepEdges);
+    if (point >= 0) return (point == RetryIndex) ? 4 : 70;
+    return 70;
+  endfunction
+
   function automatic void build_stimulus();
     nrx_cdr_ctrl_t c;
     c = '0;
@@ -170,8 +203,10 @@ module tb;
     c.lead_slow = 2'd2;
     c.gain_trim = 4'd1;
     c.density_floor = 8'd2;
-    c.search_step = 16'd26843;
-    c.search_dwell = 16'd64;
+    c.search_step = 16'(SearchStep);
+    c.search_dwell = 16'(SearchDwell);
+    c.phase_window = 4'd3;
+    c.phase_threshold = 16'd2000;
     c.lock_error = 8'd24;
     c.lock_limit = 16'd40;
 
@@ -197,6 +232,8 @@ module tb;
           c.freeze = ($urandom_range(7) == 0);
           c.density_floor = 8'($urandom_range(Par / 2));
           c.lock_error = 8'($urandom_range(60));
+          c.phase_window = 4'($urandom_range(6));
+          c.phase_threshold = 16'($urandom_range(20000));
         end
         if ($urandom_range(199) == 0) begin
           c.freq_write = 1'b1;
@@ -237,11 +274,14 @@ module tb;
         c.freq_value = '0;
       end
 
-      // Frequency search, first on noisy words, then on clean ones
-      if (g == ManualEnd + 10) begin
+      // Frequency search: a best point, a tie, and a sweep over the limit
+      // followed by one that locks
+      if (g == SweepBest || g == SweepTie || g == SweepRetry) begin
         c.search = 1'b1;
         c.lock_error = 8'd24;
+        c.lock_limit = 16'd40;
       end
+      if (g == SweepTie - 10 || g == SweepRetry - 10 || g == SweepRetryEnd) c.search = 1'b0;
       if (g == SearchEnd) begin
         c.search = 1'b0;
         c.integral_en = 1'b0;
@@ -259,15 +299,20 @@ module tb;
         c.density_floor = 8'd0;
         c.freq_write = 1'b1;
         c.freq_value = '0;
+        c.phase_window = 4'd3;
+        c.phase_threshold = 16'd64;
       end
-      if (edge_dp_rst[g] && g >= RandomEnd && $urandom_range(999) == 0 && g < LatencyStart) begin
+      if (edge_dp_rst[g] && g >= RandomEnd && $urandom_range(999) == 0 && g < LatencyStart &&
+          !(g >= ManualEnd && g < SearchEnd)) begin
         edge_dp_rst[g] = 1'b0;
       end
       edge_ctrl[g] = c;
     end
 
     for (int w = 0; w < Cycles; w++) begin
-      if (w == 0 || w % 700 == 0) random_table(w);
+      // The search words keep every reference near the sample range, so
+      // that only the noise makes slicer errors.
+      if (w == 0 || w % 700 == 0) random_table(w, (w >= ManualEnd && w < SearchEnd) ? 20 : 100);
       else copy_table(w);
       word_y_valid[w]   = 1'b1;
       word_dec_valid[w] = 1'b1;
@@ -290,10 +335,8 @@ module tb;
         if (w % 97 == 0) word_sym[w][Par/2] = 1;
       end else if (w < ManualEnd) begin
         word_near_reference(w, 60);
-      end else if (w < ManualEnd + 1500) begin
-        word_near_reference(w, 70);
       end else if (w < SearchEnd) begin
-        word_near_reference(w, 4);
+        word_near_reference(w, search_noise(w + 5));
       end else begin
         for (int k = 0; k < Par; k++) begin
           word_sym[w][k] = rand_range(0, 3);
@@ -318,6 +361,7 @@ module tb;
   int     ref_direct       [Cycles];
   int     ref_integ        [Cycles];
   bit     ref_valid9       [Cycles];
+  bit     ref_live9        [Cycles];
   int     ref_fail_count   [Cycles];
   int     last_y;
   int     last_q;
@@ -336,6 +380,15 @@ module tb;
   int     fail_total;
   int     grid_mag;
   bit     grid_neg;
+  int     best_count;
+  int     best_value;
+  int     lock_count;
+  longint lock_sum;
+  bit     lock_live;
+  bit     phase_locked;
+  int     lock_passes;  // phase-lock windows that passed
+  int     lock_misses;  // live windows over the bound
+  int     lock_gated;  // windows failed by a word that was not live
   int     manual_held;  // manual edges that moved a held direct term into the phase
 
   function automatic int saturate(longint value);
@@ -375,6 +428,42 @@ module tb;
     fail_total = 0;
     grid_mag = 0;
     grid_neg = 0;
+    best_count = 0;
+    best_value = 0;
+    lock_count = 0;
+    lock_sum = 0;
+    lock_live = 1;
+    phase_locked = 0;
+  endfunction
+
+  // Phase-lock window at an edge 10, from the notes
+  function automatic void phase_lock_edge(nrx_cdr_ctrl_t c, bit dp_run, int prop, bit live);
+    longint sum;
+    longint magnitude;
+    bit all_live;
+    if (!dp_run || c.search || c.manual || c.freeze) begin
+      lock_count = 0;
+      lock_sum = 0;
+      lock_live = 1;
+      phase_locked = 0;
+      return;
+    end
+    sum = lock_sum + prop;
+    all_live = lock_live && live;
+    if (lock_count == (1 << c.phase_window) - 1) begin
+      magnitude = (sum < 0) ? -sum : sum;
+      phase_locked = all_live && (magnitude < (longint'(c.phase_threshold) << c.phase_window));
+      if (phase_locked) lock_passes++;
+      else if (all_live) lock_misses++;
+      else lock_gated++;
+      lock_count = 0;
+      lock_sum = 0;
+      lock_live = 1;
+    end else begin
+      lock_count = (lock_count + 1) % 32768;
+      lock_sum = sum;
+      lock_live = all_live;
+    end
   endfunction
 
   function automatic void reference_edge(int g);
@@ -396,6 +485,9 @@ module tb;
       fail_total = 0;
       grid_mag = 0;
       grid_neg = 0;
+      best_count = 0;
+      best_value = 0;
+      phase_lock_edge(c, 0, 0, 0);
     end else begin
       longint add_a;
       longint add_b;
@@ -435,6 +527,7 @@ module tb;
       code_ref = code_next;
 
       // Search and frequency
+      phase_lock_edge(c, 1, prop, (w10 >= 0) ? ref_live9[w10] : 0);
       load = 0;
       load_value = 0;
       if (!c.search) begin
@@ -444,41 +537,59 @@ module tb;
         fail_total = 0;
         grid_mag = 0;
         grid_neg = 0;
+        best_count = 0;
+        best_value = 0;
       end else if (!search_active) begin
         search_active = 1;
         load = 1;
         load_value = 0;
+        dwell = 0;
+        fail_total = 0;
+        grid_mag = 0;
+        grid_neg = 0;
       end else if (!search_locked) begin
         int last_index;
         int add;
+        int total;
         last_index = (c.search_dwell == 0) ? 0 : int'(c.search_dwell) - 1;
         add = 0;
         if (dwell >= int'(c.search_dwell) / 2) add = valid9 ? fail_count : Par;
-        if (longint'(fail_total) + add > 24'hffffff) fail_total = 24'hffffff;
-        else fail_total = fail_total + add;
+        if (longint'(fail_total) + add > 24'hffffff) total = 24'hffffff;
+        else total = fail_total + add;
         if (dwell >= last_index) begin
-          if (fail_total <= int'(c.lock_limit)) begin
-            search_locked = 1;
-          end else begin
+          bit last;
+          int step;
+          step = int'(c.search_step);
+          if (grid_mag == 0 || total < best_count) begin
+            best_count = total;
+            best_value = clamp(grid_neg ? -grid_mag : grid_mag, FreqMax);
+          end
+          last = grid_neg ? (grid_mag + step > FreqMax || step == 0) : (grid_mag == 0 && step == 0);
+          load = 1;
+          if (!last) begin
             if (grid_mag == 0) begin
-              grid_mag = int'(c.search_step);
+              grid_mag = step;
               grid_neg = 0;
             end else if (!grid_neg) begin
               grid_neg = 1;
-            end else if (grid_mag + int'(c.search_step) > FreqMax) begin
-              grid_mag = 0;
-              grid_neg = 0;
             end else begin
-              grid_mag = grid_mag + int'(c.search_step);
+              grid_mag = grid_mag + step;
               grid_neg = 0;
             end
-            load = 1;
             load_value = grid_neg ? -grid_mag : grid_mag;
+          end else if (best_count <= int'(c.lock_limit)) begin
+            search_locked = 1;
+            load_value = best_value;
+          end else begin
+            grid_mag = 0;
+            grid_neg = 0;
+            load_value = 0;
           end
           dwell = 0;
           fail_total = 0;
         end else begin
           dwell++;
+          fail_total = total;
         end
       end
 
@@ -498,6 +609,7 @@ module tb;
         ref_direct[w9] = 0;
         ref_integ[w9] = 0;
         ref_valid9[w9] = 0;
+        ref_live9[w9] = 0;
         low_density_flag = 0;
       end else begin
         bit low;
@@ -516,6 +628,7 @@ module tb;
         ref_direct[w9] = (lead == 0) ? 0 : saturate(shift_floor(gated, kp + TrimOffset - lead));
         ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_round(gated, ki + TrimOffset)) : 0;
         ref_valid9[w9] = ref_valid8[w9];
+        ref_live9[w9] = !gate;
         ref_fail_count[w9] = ref_fails[w9];
         low_density_flag = low;
       end
@@ -580,6 +693,13 @@ module tb;
   int manual_steps;
   int manual_max_step;
   int search_locks;
+  int sweep_lock_edge[3];
+  int sweep_lock_freq[3];
+  int sweep_lock_best[3];
+  int retry_restart_freq;
+  bit retry_restart_locked;
+  int phase_lock_rises;
+  int phase_lock_falls;
   int latency_edge;
   int step_four;
 
@@ -623,14 +743,16 @@ module tb;
             stat.freq
         ) != freq || wrap.event_valid !== wrap_valid ||
             (wrap_valid && wrap.repeat_dir !== wrap_repeat) ||
-            stat.search_locked !== search_locked || stat.low_density !== low_density_flag) begin
+            stat.search_locked !== search_locked || stat.low_density !== low_density_flag ||
+            stat.search_best !== 24'(best_count) || stat.phase_locked !== phase_locked) begin
       errors++;
       if (errors <= 10) begin
         $error(
-            "edge %0d: code %0d phase %0d freq %0d wrap %b/%b locked %b low %b, expected %0d %0d %0d %b/%b %b %b",
+            "edge %0d: code %0d phase %0d freq %0d wrap %b/%b locked %b low %b best %0d phase lock %b, expected %0d %0d %0d %b/%b %b %b %0d %b",
             g, code, stat.phase, $signed(stat.freq), wrap.event_valid, wrap.repeat_dir,
-            stat.search_locked, stat.low_density, expected_code, theta, freq, wrap_valid,
-            wrap_repeat, search_locked, low_density_flag);
+            stat.search_locked, stat.low_density, stat.search_best, stat.phase_locked,
+            expected_code, theta, freq, wrap_valid, wrap_repeat, search_locked, low_density_flag,
+            best_count, phase_locked);
       end
     end
 
@@ -654,6 +776,7 @@ module tb;
     if (code !== NRX_CODE_W'(code_ref) || stat.phase !== NRX_CDR_REG_W'(theta) || $signed(
             stat.freq
         ) !== freq || wrap.event_valid !== wrap_valid || stat.search_locked !== search_locked ||
+            stat.search_best !== 24'(best_count) || stat.phase_locked !== phase_locked ||
             (!edge_dp_rst[g] && stat.low_density !== low_density_flag)) begin
       errors++;
       if (errors <= 10) begin
@@ -667,6 +790,9 @@ module tb;
   initial begin
     logic [NRX_CODE_W-1:0] code_before;
     int code_at_step;
+    bit phase_locked_before;
+    phase_locked_before = 0;
+    for (int i = 0; i < 3; i++) sweep_lock_edge[i] = -1;
     build_stimulus();
     reference_reset();
     errors = 0;
@@ -698,6 +824,27 @@ module tb;
         manual_steps++;
       end
       if (cycle > ManualEnd && cycle < SearchEnd && stat.search_locked) search_locks++;
+      for (int i = 0; i < 3; i++) begin
+        int start;
+        start = (i == 0) ? SweepBest : (i == 1) ? SweepTie : SweepRetry;
+        if (cycle >= start && cycle < start + 3 * SweepEdges && stat.search_locked &&
+            sweep_lock_edge[i] < 0) begin
+          sweep_lock_edge[i] = cycle;
+          sweep_lock_freq[i] = $signed(stat.freq);
+          sweep_lock_best[i] = int'(stat.search_best);
+        end
+      end
+      if (cycle == SweepRetry + SweepEdges) begin
+        retry_restart_freq   = $signed(stat.freq);
+        retry_restart_locked = stat.search_locked;
+      end
+      if (edge_rst[cycle] && edge_ctrl[cycle].search && stat.phase_locked) begin
+        errors++;
+        $error("edge %0d: phase lock reported with the search set", cycle);
+      end
+      if (stat.phase_locked && !phase_locked_before) phase_lock_rises++;
+      if (!stat.phase_locked && phase_locked_before) phase_lock_falls++;
+      phase_locked_before = stat.phase_locked;
       if (cycle == LatencyStep + 1) code_at_step = code;
       if (cycle > LatencyStep && cycle < LatencyStep + 20 && latency_edge < 0 &&
           code != code_before) begin
@@ -734,6 +881,36 @@ module tb;
       errors++;
       $error("the frequency search never locked");
     end
+    // Each sweep locks on the point that the stimulus kept clean, at the end
+    // of its 13 points, or of the second sweep when the first is over the limit.
+    for (int i = 0; i < 3; i++) begin
+      int start;
+      int index;
+      int edge_expected;
+      int freq_expected;
+      start = (i == 0) ? SweepBest : (i == 1) ? SweepTie : SweepRetry;
+      index = (i == 0) ? BestIndex : (i == 1) ? TieFirst : RetryIndex;
+      edge_expected = start + ((i == 2) ? 2 : 1) * SweepEdges;
+      freq_expected = ((index + 1) / 2) * SearchStep * ((index % 2 == 1) ? 1 : -1);
+      if (sweep_lock_edge[i] != edge_expected || sweep_lock_freq[i] != freq_expected ||
+          sweep_lock_best[i] != 0) begin
+        errors++;
+        $error("sweep %0d locked at edge %0d on frequency %0d with count %0d, expected edge %0d, frequency %0d (point %0d), count 0",
+               i, sweep_lock_edge[i], sweep_lock_freq[i], sweep_lock_best[i], edge_expected,
+               freq_expected, index);
+      end
+    end
+    if (retry_restart_freq != 0 || retry_restart_locked) begin
+      errors++;
+      $error("the sweep over the limit ended with frequency %0d and lock %b, expected 0 and 0",
+             retry_restart_freq, retry_restart_locked);
+    end
+    if (lock_passes == 0 || lock_misses == 0 || lock_gated == 0 || phase_lock_rises == 0 ||
+        phase_lock_falls == 0) begin
+      errors++;
+      $error("phase-lock windows: %0d passed, %0d over the bound, %0d gated, %0d rises, %0d falls; each must occur",
+             lock_passes, lock_misses, lock_gated, phase_lock_rises, phase_lock_falls);
+    end
     // The word on y_i before edge LatencyStep+1 was registered at the ADC at edge LatencyStep-4.
     if (latency_edge < 0) begin
       errors++;
@@ -749,6 +926,9 @@ module tb;
     $display(
         "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d, %0d from a held direct term; search locked %0d edges",
         saturated_high, saturated_low, manual_steps, manual_held, search_locks);
+    $display("  sweeps locked at edges %0d, %0d, %0d (%0d edges a sweep); phase-lock windows %0d passed, %0d over, %0d gated",
+             sweep_lock_edge[0], sweep_lock_edge[1], sweep_lock_edge[2], SweepEdges, lock_passes,
+             lock_misses, lock_gated);
     $display(
         "  latency: code changed at edge %0d for the word registered at the ADC at edge %0d: %0d edges, %0d words with D = %0d (limit 12)",
         latency_edge, LatencyStep - 4, latency_edge - (LatencyStep - 4),

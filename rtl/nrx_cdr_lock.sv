@@ -1,0 +1,91 @@
+// Clock-recovery phase-lock indication from the net phase movement of a window.
+module nrx_cdr_lock
+  import nrx_pkg::*;
+#(
+    parameter int unsigned TermW = 16  // proportional term
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      dp_rst_ni,
+    input  nrx_cdr_ctrl_t             ctrl_i,
+    input  logic signed   [TermW-1:0] prop_i,     // proportional term of the word at edge 9
+    input  logic                      live_i,     // that word was valid and not gated
+    output logic                      locked_o
+);
+
+  localparam int unsigned WindowW = 4;  // log2 of the window length
+  localparam int unsigned CountW = (1 << WindowW) - 1;
+  localparam int unsigned ThresholdW = 16;
+  localparam int unsigned SumW = TermW + CountW;
+  localparam int unsigned BoundW = ThresholdW + CountW;
+
+  typedef logic signed [SumW-1:0] sum_t;
+
+  // Only the mode and phase-lock fields are read here.
+  logic unused_ctrl;
+
+  assign unused_ctrl = ^{ctrl_i.manual_code, ctrl_i.fast, ctrl_i.integral_en, ctrl_i.kp_fast,
+                         ctrl_i.ki_fast, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_fast,
+                         ctrl_i.lead_slow, ctrl_i.gain_trim, ctrl_i.density_floor,
+                         ctrl_i.freq_write, ctrl_i.freq_value, ctrl_i.search_step,
+                         ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit};
+
+  // WINDOW SUM AND TEST
+  logic [CountW-1:0] count_q;
+  sum_t              sum_q;
+  logic              live_q;  // every word of the window so far was live
+  logic              locked_q;
+  logic              clear;
+  logic              window_end;
+  sum_t              sum_next;
+  logic              live_next;
+  logic [  SumW-1:0] magnitude;
+  logic [BoundW-1:0] bound;
+  logic              below_bound;
+
+  always_comb begin
+    clear = ctrl_i.search || ctrl_i.manual || ctrl_i.freeze;
+    window_end = (count_q == CountW'((32'd1 << ctrl_i.phase_window) - 1));
+    sum_next = sum_q + SumW'(prop_i);
+    live_next = live_q && live_i;
+    magnitude = sum_next[SumW-1] ? $unsigned(-sum_next) : $unsigned(sum_next);
+    bound = BoundW'(ctrl_i.phase_threshold) << ctrl_i.phase_window;
+    below_bound = (BoundW'(magnitude) < bound);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q  <= '0;
+      sum_q    <= '0;
+      live_q   <= 1'b1;
+      locked_q <= 1'b0;
+    end else if (!dp_rst_ni || clear) begin
+      count_q  <= '0;
+      sum_q    <= '0;
+      live_q   <= 1'b1;
+      locked_q <= 1'b0;
+    end else if (window_end) begin
+      count_q  <= '0;
+      sum_q    <= '0;
+      live_q   <= 1'b1;
+      locked_q <= live_next && below_bound;
+    end else begin
+      count_q <= count_q + 1'b1;
+      sum_q   <= sum_next;
+      live_q  <= live_next;
+    end
+  end
+
+  assign locked_o = locked_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  locked_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!dp_rst_ni || clear) |=> !locked_q);
+
+  window_restart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_end && dp_rst_ni && !clear |=> (count_q == '0) && (sum_q == '0));
+`endif
+
+endmodule
