@@ -38,6 +38,7 @@ module nrx_agc
   localparam int unsigned TableLog = $clog2(NRX_CTLE_TABLE);
   localparam int unsigned ShiftedW = AmpAccW + 8;
   localparam int unsigned BandW = 18;
+  localparam int unsigned CleanW = 3;  // clean windows in a row that release the clip hold
 
   typedef logic [MagW-1:0] magnitude_t;
   typedef logic [GroupAmpW-1:0] group_amp_t;
@@ -277,14 +278,18 @@ module nrx_agc
   logic             step_down;
   logic             step_up;
   logic             decide;
+  logic             clear;
   logic             settled_q;
   logic             skip_q;
+  logic             clip_hold_q;
+  logic [CleanW-1:0] clean_q;
 
   assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
   assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
   assign over = clips_q > StatW'(ctrl_i.clip_limit);
   assign step_down = over || (BandW'(amplitude_q) > target_high);
-  assign step_up = !over && (BandW'(amplitude_q) < target_low);
+  assign clear = clips_q == '0;
+  assign step_up = !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -300,6 +305,7 @@ module nrx_agc
   // CODES
   logic                 vga_manual;
   logic                 ctle_manual;
+  logic                 loop_runs;
   logic                 loop_step;
   logic [NRX_VGA_W-1:0] vga_q;
   logic [NRX_VGA_W-1:0] vga_next;
@@ -316,7 +322,8 @@ module nrx_agc
     end
   end
 
-  assign loop_step = decide && run_i && !vga_manual && (vga_next != vga_q);
+  assign loop_runs = run_i && !vga_manual;
+  assign loop_step = decide && loop_runs && (vga_next != vga_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,6 +349,32 @@ module nrx_agc
     end
   end
 
+  // CLIP HOLD
+  // A window over the clip limit blocks the steps up until eight clean windows
+  // in a row, so a high-crest signal cannot pull the code back into clipping
+  // every second window.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_hold_q <= 1'b0;
+      clean_q     <= '0;
+    end else if (!dp_rst_ni || !loop_runs) begin
+      clip_hold_q <= 1'b0;
+      clean_q     <= '0;
+    end else if (decide) begin
+      if (over) begin
+        clip_hold_q <= 1'b1;
+        clean_q     <= '0;
+      end else if (!clear) begin
+        clean_q <= '0;
+      end else if (clean_q == '1) begin
+        clip_hold_q <= 1'b0;
+        clean_q     <= '0;
+      end else begin
+        clean_q <= clean_q + CleanW'(1);
+      end
+    end
+  end
+
   assign vga_code_o = vga_manual ? ctrl_i.vga_code : vga_q;
   assign ctle_code_o = ctle_manual ? ctrl_i.ctle_code :
       ctrl_i.ctle_table[vga_code_o[NRX_VGA_W-1-:TableLog]];
@@ -355,6 +388,7 @@ module nrx_agc
     stat_o.clips         = clips_q;
     stat_o.signal_detect = signal_detect_q;
     stat_o.settled       = vga_manual || settled_q;
+    stat_o.clip_hold     = clip_hold_q;
   end
 
   // ASSERTIONS
@@ -381,6 +415,13 @@ module nrx_agc
 
   window_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q < (CountW'(1) << WindowMax));
+
+  no_step_up_in_clip_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vga_manual && $past(
+      !vga_manual && clip_hold_q
+  ) |-> vga_q <= $past(
+      vga_q
+  ));
 
   codes_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -89,7 +89,7 @@ is below 16.
    * - 11
      - amplitude and clip count of a window that ended at edge 10
    * - 12
-     - settled flag, VGA code
+     - settled flag, clip hold, VGA code
 
 The delay line puts the word at edge 10 beside the low-density flag that the
 clock recovery registers for the same word at edge 9, which the sequencer turns
@@ -126,8 +126,8 @@ registered, and ``stat_o.amplitude`` and ``stat_o.clips`` load:
 
 The amplitude has 8 fraction bits. It can only reach the saturation when
 ``window`` was lowered in mid-window. At the next edge (edge 12 of the last
-word) the decision is taken from these registered values, with ``target``,
-``clip_limit`` and ``run_i`` sampled at edge 12:
+word) the decision is taken from these registered values and the clip hold,
+with ``target``, ``clip_limit`` and ``run_i`` sampled at edge 12:
 
 .. code-block:: text
 
@@ -135,19 +135,37 @@ word) the decision is taken from these registered values, with ``target``,
    high      = amplitude > target * 256 + band
    low       = amplitude < target * 256 - band
    over      = clips > clip_limit
+   clear     = clips == 0
    down      = over or high
-   up        = low and not over
+   up        = low and not over and not clip_hold
    settled'  = not down and not up
 
-The settled flag and the VGA code follow these rules, in order:
+The loop runs at an edge when ``vga_manual_eff`` is low (``enable`` high and
+``vga_manual`` low) and ``run_i`` is high. The settled flag, the clip hold and
+the VGA code follow these rules, in order:
 
-#. If ``skip`` is set, it clears, and neither the code nor the settled flag
-   changes. This leaves out the window in which the previous step reached the
-   front end.
+#. If ``skip`` is set, it clears, neither the code nor the settled flag
+   changes, and the window is not decided for the clip hold below. This leaves
+   out the window in which the previous step reached the front end.
 #. Otherwise the settled flag loads ``settled'``.
-#. If the loop runs (``enable`` high, ``vga_manual`` low, ``run_i`` high at
-   this edge), ``down`` lowers the code by one and ``up`` raises it by one,
-   clamped to 0 and 63. When the code changes, ``skip`` is set.
+#. If the loop runs, ``down`` lowers the code by one and ``up`` raises it by
+   one, clamped to 0 and 63. When the code changes, ``skip`` is set.
+
+The clip hold is a flag of its own, with a 3-bit count of clean windows in a
+row. Both are updated at every edge, by the first rule that applies:
+
+.. code-block:: text
+
+   datapath reset low, or the loop does not run     clip_hold' = 0, clean' = 0
+   decided window with over                         clip_hold' = 1, clean' = 0
+   decided window with clips > 0                    clean' = 0
+   decided window with clear, clean == 7            clip_hold' = 0, clean' = 0
+   decided window with clear                        clean' = clean + 1
+   otherwise                                        both hold
+
+A decided window is one whose result is at edge 12 with ``skip`` low. The
+hold is therefore released by the eighth decided window in a row without a
+clipped sample.
 
 A higher VGA code is a higher gain. Clipping wins over a low mean, so an
 overshoot that clips is stepped down even when the mean magnitude is below the
@@ -156,6 +174,36 @@ target, one step every second window until the clip count is within
 (0.25 dB, 2.9%), so a steady signal does not dither between two codes. The
 skipped window covers the loop delay (11 edges and the front-end delay) only
 when ``window`` is at least 4.
+
+Clip hold
+---------
+
+The raw ADC word of a lossy channel is the line signal before equalization,
+whose peaks stand 2.7 (12 dB) to 4.4 (30 dB) times above its mean magnitude.
+At the reset target of 64 such a signal clips 7% to 11% of its samples, far
+above the reset clip limit of 16 in 8,192. Without the hold the two rules pull
+in opposite directions: the code that meets the clip limit has a mean below
+the band, so the loop steps up, the next window clips, and it steps down
+again, one step every second window for as long as the loop runs.
+
+The clip hold removes that limit cycle. A decided window over the clip limit
+sets it, and while it is set the loop does not step up, so the code stays at
+or below the highest code whose windows are within the limit, and the settled
+flag reads 1 there because neither step is requested. Stepping down is never
+blocked, so an overshoot is still stepped down at the usual rate, and a window
+that exceeds the limit by chance lowers the code by one and keeps the hold,
+so the code can only settle lower and never climbs back into clipping.
+
+Eight clean windows in a row release the hold, so a signal that weakens, or an
+overshoot that has been stepped well below the clipping level, gives the loop
+back its amplitude target. A single clean window would not do, because near
+the clipping level a window holds only a few clipped samples and a window
+without any is common, whereas eight in a row are rare there. The hold is
+also released whenever the loop
+stops running (a manual code, ``enable`` low, or ``run_i`` low while the
+sequencer is in ``IDLE``, ``DETECT`` or ``FAIL``), so a relock starts without
+it. On a signal that never clips (the flat channel) the hold is never set and
+the loop behaves as before.
 
 Codes
 -----
@@ -227,7 +275,8 @@ Reset
        strobes, ``skip``
      - 0
      - 0
-   * - ``high_run``, ``low_run``, signal detect, settled flag
+   * - ``high_run``, ``low_run``, signal detect, settled flag, clip hold,
+       clean count
      - 0
      - 0
    * - ``stat_o.amplitude``, ``stat_o.clips``
@@ -322,6 +371,10 @@ block holds the reset values.
      - 1
      - 0
      - signal detect
+   * - ``stat_o.clip_hold``
+     - 1
+     - 0
+     - the clip hold, so the loop does not step up
    * - ``stat_o.settled``
      - 1
      - 1
@@ -353,7 +406,7 @@ Verification
        state
      - ``make test TESTS='agc_unit*'``
      - every edge matches the reference (codes, amplitude, clips, signal
-       detect, settled)
+       detect, settled, clip hold)
    * - unit testbench at P = 128, seed 5
      - ``make test TESTS=agc_unit_full_width``
      - every edge matches the reference
@@ -379,6 +432,21 @@ words at 0.25 dB a step:
   the 2,049th silent word at edge 10, and the return of the signal, where it
   must rise exactly on the word that completes the detect time.
 
+- a lossy line, PAM4 through the sampled pulse of a 22 dB channel (peaks 3.7
+  times the mean magnitude) at a level where the target needs code 66 and
+  clipping starts near code 47, with windows of 8,192 samples and a clip limit
+  of 16. The loop climbs from code 40, and after the first window over the
+  limit it must take no step up, end at code 42 to 50 with the hold set, move
+  at most once and read settled on at least 80% of the edges of the last 30
+  windows. A limit cycle would move the code every second window.
+- on the same line, an overshoot from a manual code of 63 handed back to the
+  loop, which must step down at least 10 times, end within 2 codes of the
+  settled code, move at most once and read settled on at least 80% of the
+  edges of the last 10 windows, without losing signal detect;
+- the same line 6 dB weaker, where the hold must be released and the code
+  must rise at least 10 codes.
+
 It also requires at least one step down by the clip rule alone (a mean within
-the band and too many clipped samples).
+the band and too many clipped samples) and at least 5 decided windows whose
+step up the hold blocked.
 

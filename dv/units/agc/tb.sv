@@ -13,6 +13,17 @@ module tb;
   localparam int Par = CFG.par;
   localparam int ParLog = $clog2(Par);
   localparam int AfeDelay = 3;
+  // The lossy section sums 8,192 samples a window at every P, as the reset
+  // window does at P = 128.
+  localparam int LossyWindow = 13 - ParLog;
+  localparam int LossyWords = 1 << LossyWindow;
+  // Sampled pulse of a 22 dB channel with its 45 GHz limit, one pre-cursor and
+  // the cursor first. Its peaks reach 3.7 times the mean magnitude.
+  localparam int PulseTaps = 16;
+  localparam real Pulse[PulseTaps] = '{
+      0.259, 1.000, 0.646, 0.373, 0.238, 0.165, 0.122, 0.094,
+      0.075, 0.062, 0.052, 0.044, 0.038, 0.034, 0.030, 0.027
+  };
 
   // Sections of the run, in cycles
   localparam int RandomEnd = 8000;
@@ -20,7 +31,10 @@ module tb;
   localparam int ClipEnd = 20000;
   localparam int InnerEnd = 26000;
   localparam int DetectEnd = 34000;
-  localparam int Cycles = DetectEnd;
+  localparam int LossySettleEnd = DetectEnd + 80 * LossyWords;
+  localparam int LossyOvershootEnd = LossySettleEnd + 55 * LossyWords;
+  localparam int LossyEnd = LossyOvershootEnd + 50 * LossyWords;
+  localparam int Cycles = LossyEnd;
   localparam int WatchdogCycles = Cycles + 1000;
 
   `NRX_TYPEDEF_ALL(CFG)
@@ -81,7 +95,10 @@ module tb;
   int        ref_clips;
   bit        ref_settled;
   bit        ref_skip;
+  bit        ref_clip_hold;
+  int        ref_clean;
   int        ref_vga;
+  int        hold_blocks = 0;  // decided windows whose step up the clip hold blocked
 
   function automatic void ref_reset();
     for (int s = 1; s <= 9; s++) ref_stage[s] = '{valid: 0, amp: 0, clip: 0};
@@ -100,6 +117,8 @@ module tb;
     ref_clips = 0;
     ref_settled = 0;
     ref_skip = 0;
+    ref_clip_hold = 0;
+    ref_clean = 0;
     ref_vga = 0;
   endfunction
 
@@ -147,7 +166,7 @@ module tb;
     low  = longint'(c.target) * 256 - longint'(c.target) * 8;
     over = ref_clips > int'(c.clip_limit);
     down = over || (ref_amplitude > high);
-    up   = !over && (ref_amplitude < low);
+    up   = !over && !ref_clip_hold && (ref_amplitude < low);
   endfunction
 
   function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in, bit hold_in,
@@ -157,6 +176,8 @@ module tb;
     bit down, up;
     int next_vga;
     bit stepped;
+    bit decided;
+    bit runs;
     if (!rst) begin
       ref_reset();
       return;
@@ -165,11 +186,16 @@ module tb;
 
     // Edge 12: decision and code
     ref_decision(c, down, up);
+    decided  = dp && ref_result_valid && !ref_skip;
+    runs     = !ref_vga_manual(c) && run_in;
     next_vga = ref_vga;
     stepped  = 0;
+    if (decided && runs && ref_clip_hold && !down &&
+        ref_amplitude < int'(c.target) * 256 - int'(c.target) * 8)
+      hold_blocks++;
     if (ref_vga_manual(c)) begin
       next_vga = c.vga_code;
-    end else if (dp && ref_result_valid && !ref_skip && run_in) begin
+    end else if (decided && run_in) begin
       if (down && ref_vga > 0) next_vga = ref_vga - 1;
       else if (!down && up && ref_vga < 63) next_vga = ref_vga + 1;
       stepped = (next_vga != ref_vga);
@@ -182,6 +208,22 @@ module tb;
       if (ref_skip) ref_skip = 0;
       else ref_settled = !down && !up;
       if (stepped) ref_skip = 1;
+    end
+    if (!dp || !runs) begin
+      ref_clip_hold = 0;
+      ref_clean = 0;
+    end else if (decided) begin
+      if (ref_clips > int'(c.clip_limit)) begin
+        ref_clip_hold = 1;
+        ref_clean = 0;
+      end else if (ref_clips != 0) begin
+        ref_clean = 0;
+      end else if (ref_clean == 7) begin
+        ref_clip_hold = 0;
+        ref_clean = 0;
+      end else begin
+        ref_clean++;
+      end
     end
     ref_vga = next_vga;
 
@@ -255,7 +297,8 @@ module tb;
   int code_history[$];  // VGA code on the port, one entry per edge
   real base_level = 10.0;
   real noise = 1.0;
-  int symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent
+  int symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent, 3 PAM4 through the pulse
+  int line_history[PulseTaps];  // newest symbol first
   bit word_hold[$];  // hold wanted for the word registered at each edge
 
   function automatic real vga_gain(int code);
@@ -288,6 +331,12 @@ module tb;
       case (symbol_mode)
         0: level = real'(symbols[k]);
         1: level = 1.0;
+        3: begin
+          for (int j = PulseTaps - 1; j > 0; j--) line_history[j] = line_history[j-1];
+          line_history[0] = 2 * $urandom_range(3) - 3;
+          level = 0.0;
+          for (int j = 0; j < PulseTaps; j++) level += Pulse[j] * real'(line_history[j]);
+        end
         default: level = 0.0;
       endcase
       level = level * base_level * gain;
@@ -369,7 +418,7 @@ module tb;
     end
     if (!rst_n) return;
     if (int'(stat.amplitude) !== ref_amplitude || int'(stat.clips) !== ref_clips ||
-        stat.signal_detect !== ref_sd ||
+        stat.signal_detect !== ref_sd || stat.clip_hold !== ref_clip_hold ||
         stat.settled !== (ref_vga_manual(
             ctrl
         ) || ref_settled)) begin
@@ -412,6 +461,20 @@ module tb;
   int detect_edge = -1;
   int return_start = -1;
   int last_vga = 0;
+  int lossy_first_hold = -1;
+  int lossy_late_moves = 0;
+  int lossy_held_ups = 0;
+  int lossy_late_settled = 0;
+  int overshoot_late_settled = 0;
+  int lossy_code = -1;
+  bit lossy_hold = 0;
+  int lossy_clips = 0;
+  int overshoot_steps_down = 0;
+  int overshoot_late_moves = 0;
+  int overshoot_code = -1;
+  bit sd_dropped_in_lossy = 0;
+  bit weak_released = 0;
+  int weak_code = -1;
 
   initial begin
     rst_n = 1'b0;
@@ -450,6 +513,36 @@ module tb;
         loss_edge = cycle;
       if (cycle >= InnerEnd && return_start >= 0 && detect_edge < 0 && stat.signal_detect)
         detect_edge = cycle;
+      if (cycle >= DetectEnd + 200) begin
+        if (!stat.signal_detect) sd_dropped_in_lossy = 1;
+        if (lossy_first_hold < 0 && stat.clip_hold) lossy_first_hold = cycle;
+      end
+      if (cycle >= LossySettleEnd - 30 * LossyWords && cycle < LossySettleEnd &&
+          int'(vga_code) != last_vga)
+        lossy_late_moves++;
+      if (cycle >= LossySettleEnd - 30 * LossyWords && cycle < LossySettleEnd && stat.settled)
+        lossy_late_settled++;
+      if (lossy_first_hold >= 0 && cycle < LossySettleEnd && int'(vga_code) > last_vga)
+        lossy_held_ups++;
+      if (cycle >= LossyOvershootEnd - 10 * LossyWords && cycle < LossyOvershootEnd &&
+          stat.settled)
+        overshoot_late_settled++;
+      if (cycle == LossySettleEnd - 1) begin
+        lossy_code = int'(vga_code);
+        lossy_hold = stat.clip_hold;
+        lossy_clips = int'(stat.clips);
+      end
+      if (cycle >= LossySettleEnd + 300 && cycle < LossyOvershootEnd &&
+          int'(vga_code) == last_vga - 1)
+        overshoot_steps_down++;
+      if (cycle >= LossyOvershootEnd - 10 * LossyWords && cycle < LossyOvershootEnd &&
+          int'(vga_code) != last_vga)
+        overshoot_late_moves++;
+      if (cycle == LossyOvershootEnd - 1) begin
+        overshoot_code = int'(vga_code);
+      end
+      if (cycle >= LossyOvershootEnd && !stat.clip_hold) weak_released = 1;
+      if (cycle == LossyEnd - 1) weak_code = int'(vga_code);
       last_vga = int'(vga_code);
 
       // Inputs for the next edge
@@ -503,7 +596,7 @@ module tb;
         if (cycle == ClipEnd + 5012) symbol_mode = 1;
         if (cycle == ClipEnd + 5012 + 3000) symbol_mode = 0;
         adc = front_end_word();
-      end else begin
+      end else if (cycle < DetectEnd) begin
         // Silence longer than the loss minimum with a short loss time, then the signal returns
         if (cycle == InnerEnd) begin
           ctrl.loss_time   = 16'd100;
@@ -518,6 +611,30 @@ module tb;
           return_start = cycle;
         end
         run = 1'b0;
+        adc = front_end_word();
+      end else begin
+        // A lossy line whose mean at the target would clip 10% of the samples:
+        // the loop climbs from code 40 into clipping and must stay put, then
+        // an overshoot from code 63 is stepped down to the same place, and a
+        // signal 6 dB weaker releases the hold.
+        if (cycle == DetectEnd) begin
+          ctrl = loop_ctrl();
+          ctrl.vga_manual = 1'b1;
+          ctrl.vga_code = 6'd40;
+          ctrl.window = 4'(LossyWindow);
+          ctrl.clip_limit = 8'd16;
+          symbol_mode = 3;
+          base_level = 4.0;
+          noise = 1.0;
+        end
+        if (cycle == DetectEnd + 2 * LossyWords) ctrl.vga_manual = 1'b0;
+        if (cycle == LossySettleEnd) begin
+          ctrl.vga_manual = 1'b1;
+          ctrl.vga_code   = 6'd63;
+        end
+        if (cycle == LossySettleEnd + 300) ctrl.vga_manual = 1'b0;
+        if (cycle == LossyOvershootEnd) base_level = 2.0;
+        run = 1'b1;
         adc = front_end_word();
       end
     end
@@ -571,11 +688,49 @@ module tb;
              return_start + 10 + 299);
     end
 
+    // At base level 4 the clipping starts near code 47 and the target needs
+    // code 66, so the loop must hold just below the clipping code.
+    if (lossy_first_hold < 0 || hold_blocks < 5) begin
+      errors++;
+      $error("lossy line: clip hold first at %0d, %0d steps up blocked", lossy_first_hold,
+             hold_blocks);
+    end
+    // A limit cycle between two codes moves the code every second window, 15
+    // times in 30 windows, and never reads settled. The hold allows a rare step
+    // down on a window that clips by chance, and no step up.
+    if (lossy_late_moves > 1 || lossy_held_ups != 0 || lossy_late_settled < 24 * LossyWords ||
+        !lossy_hold ||
+        lossy_clips > 16 || lossy_code < 42 || lossy_code > 50) begin
+      errors++;
+      $error("lossy line: %0d code moves and %0d settled edges in the last 30 windows, %0d steps up after the hold, code %0d hold %0d clips %0d",
+             lossy_late_moves, lossy_late_settled, lossy_held_ups, lossy_code, lossy_hold,
+             lossy_clips);
+    end
+    if (overshoot_steps_down < 10 || overshoot_late_moves > 1 ||
+        overshoot_late_settled < 8 * LossyWords || overshoot_code < lossy_code - 2 || overshoot_code > lossy_code + 2) begin
+      errors++;
+      $error("lossy overshoot: %0d steps down, %0d moves and %0d settled edges in the last 10 windows, code %0d (before %0d)",
+             overshoot_steps_down, overshoot_late_moves, overshoot_late_settled, overshoot_code,
+             lossy_code);
+    end
+    if (sd_dropped_in_lossy) begin
+      errors++;
+      $error("lossy line: signal detect dropped");
+    end
+    if (!weak_released || weak_code < lossy_code + 10) begin
+      errors++;
+      $error("weaker lossy line: hold released %0d, code %0d against %0d before", weak_released,
+             weak_code, lossy_code);
+    end
+
     $display("agc tb P=%0d: %0d edges checked, %0d errors", Par, checks, errors);
     $display("  closed loop: %0d steps up; overshoot: %0d steps down, settled at cycle %0d",
              loop_steps_up, clip_steps_down, clip_recovered_at);
     $display("  inner level: %0d code moves held, %0d free; loss after %0d silent edges",
              inner_code_moves_held, inner_code_moves_free, loss_edge - silent_start);
+    $display("  lossy line: code %0d, clip hold from cycle %0d, %0d steps up blocked, %0d moves in the last 30 windows; overshoot: %0d steps down to code %0d; weaker line: code %0d",
+             lossy_code, lossy_first_hold, hold_blocks, lossy_late_moves, overshoot_steps_down, overshoot_code,
+             weak_code);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
     $finish;
