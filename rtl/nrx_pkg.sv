@@ -281,7 +281,9 @@ package nrx_pkg;
     logic [15:0]              search_step;    // grid spacing, frequency LSB
     logic [15:0]              search_dwell;   // words per grid point
     logic [7:0]               lock_error;     // slicer error counted as a lock failure, y LSB
-    logic [15:0]              lock_limit;     // failures allowed in the second half of a dwell
+    logic [15:0]              lock_limit;     // the search locks when its best point has at most this count
+    logic [3:0]               phase_window;   // log2 of the words in a phase-lock window
+    logic [15:0]              phase_threshold;  // mean proportional term a word below which the phase is locked
   } nrx_cdr_ctrl_t;
 
   typedef struct packed {
@@ -290,7 +292,9 @@ package nrx_pkg;
     logic [NRX_CDR_REG_W-1:0] freq;           // frequency accumulator, signed, steps a word
     logic                     wrap;           // a wrap on this edge
     logic                     low_density;
-    logic                     search_locked;  // the search holds a grid point that passed
+    logic                     search_locked;  // the search holds the best grid point of a sweep
+    logic [23:0]              search_best;    // lowest failure count of the sweep
+    logic                     phase_locked;   // the last phase-lock window passed
   } nrx_cdr_stat_t;
 
   // Event strobes and counts of one edge, for the saturating counters
