@@ -68,12 +68,15 @@ module nrx_adapt
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)
-  logic                           word_valid;
-  logic [          1:0]           word_group;
-  logic [NRX_SYM_W-1:0]           word_symbol;
-  logic [     Taps-1:0][Frac+1:0] tap_delta;
-  logic [     Frac+1:0]           target_delta;
-  logic [     Frac+1:0]           level_delta;
+  logic                                     word_valid;
+  logic                                     word_blind;
+  logic                                     word_large;
+  logic [            1:0]                   word_group;
+  logic [      NRX_SYM_W-1:0]               word_symbol;
+  logic [NRX_GROUPS-1:0][3:0]               step;
+  logic [           Taps-1:0][    Frac+1:0] tap_delta;
+  logic [           Frac+1:0]               target_delta;
+  logic [     NRX_LEVELS-1:0][    Frac+2:0] level_delta;
 
   nrx_adapt_error #(
       .CFG       (CFG),
@@ -88,10 +91,13 @@ module nrx_adapt
       .y_i           (y_i),
       .dec_i         (dec_i),
       .table_i       (table_i),
+      .blind_i       (ctrl_i.blind),
+      .step_i        (step),
       .valid_o       (word_valid),
+      .blind_o       (word_blind),
+      .large_o       (word_large),
       .group_o       (word_group),
       .symbol_o      (word_symbol),
-      .step_i        (ctrl_i.step),
       .tap_delta_o   (tap_delta),
       .target_delta_o(target_delta),
       .level_delta_o (level_delta)
@@ -137,11 +143,44 @@ module nrx_adapt
   assign owns_o = owns_q;
 
   // UPDATE SELECTION (EDGE 10)
+  // The target holds in start-up mode, so its turns are lost there.
   logic [NRX_GROUPS-1:0] apply;
 
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
       apply[g] = word_valid && !low_density_i && (32'(word_group) == g) && loaded_q[g] && run[g];
+    end
+    apply[GroupTarget] = apply[GroupTarget] && !word_blind;
+  end
+
+  // GEAR
+  // A group counts its applied updates from its load. While the count is
+  // below 2^gear_length the error stage takes gear_step instead of the
+  // group's step. A group updates at most every third edge, so the count read
+  // before edge 9 is still the count before the update at edge 10.
+  logic [NRX_GROUPS-1:0][CountW-1:0] gear_count_q;
+  logic [    CountW-1:0]             gear_last;
+  logic [NRX_GROUPS-1:0]             gear;
+
+  always_comb begin
+    gear_last = (CountW'(1) << ctrl_i.gear_length);
+    for (int g = 0; g < NRX_GROUPS; g++) begin
+      gear[g] = (ctrl_i.gear_length != '0) && (gear_count_q[g] < gear_last);
+      step[g] = gear[g] ? ctrl_i.gear_step : ctrl_i.step[g];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_count_q <= '0;
+    end else begin
+      for (int g = 0; g < NRX_GROUPS; g++) begin
+        if (!run[g] || load[g]) begin
+          gear_count_q[g] <= '0;
+        end else if (apply[g] && !gear_count_q[g][CountW-1]) begin
+          gear_count_q[g] <= gear_count_q[g] + CountW'(1);
+        end
+      end
     end
   end
 
@@ -203,17 +242,20 @@ module nrx_adapt
   end
 
   // LEVEL ACCUMULATORS
-  // Only the level of the slot's decision moves.
+  // A decision-directed update moves the level of the decision only, and a
+  // start-up update moves all four.
   level_acc_t [NRX_LEVELS-1:0] level_acc_q;
-  level_acc_t                  level_acc_d;
+  level_acc_t [NRX_LEVELS-1:0] level_acc_d;
 
   always_comb begin
-    logic signed [LevelAccW:0] sum;
-    sum = (LevelAccW + 1)'(level_acc_q[word_symbol]) + (LevelAccW + 1)'($signed(level_delta));
-    if (sum[LevelAccW] != sum[LevelAccW-1]) begin
-      level_acc_d = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
-    end else begin
-      level_acc_d = sum[LevelAccW-1:0];
+    for (int m = 0; m < NRX_LEVELS; m++) begin
+      logic signed [LevelAccW:0] sum;
+      sum = (LevelAccW + 1)'(level_acc_q[m]) + (LevelAccW + 1)'($signed(level_delta[m]));
+      if (sum[LevelAccW] != sum[LevelAccW-1]) begin
+        level_acc_d[m] = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
+      end else begin
+        level_acc_d[m] = sum[LevelAccW-1:0];
+      end
     end
   end
 
@@ -227,7 +269,7 @@ module nrx_adapt
         level_acc_q[m] <= {table_i.level[m], Frac'(0)};
       end
     end else if (apply[GroupLevels]) begin
-      level_acc_q[word_symbol] <= level_acc_d;
+      level_acc_q <= level_acc_d;
     end
   end
 
@@ -243,7 +285,7 @@ module nrx_adapt
       levels_q <= '0;
       if (apply[GroupLevels]) begin
         levels_q.level_write[word_symbol] <= 1'b1;
-        levels_q.level_value <= level_acc_d[LevelAccW-1-:NRX_LVL_W];
+        levels_q.level_value <= level_acc_d[word_symbol][LevelAccW-1-:NRX_LVL_W];
       end
       if (apply[GroupTarget]) begin
         levels_q.target_write <= 1'b1;
@@ -321,9 +363,17 @@ module nrx_adapt
   // SETTLE WINDOWS
   // Updates of one group are at least three edges apart, so the window is
   // closed on the edge after its last update from the registered values.
+  localparam int unsigned StreakW = 4;
+
   logic [NRX_GROUPS-1:0]                 close_q;
   logic [NRX_GROUPS-1:0]                 settled_q;
   logic [NRX_GROUPS-1:0][    CountW-1:0] count_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] large_count_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] large_window_q;
+  logic [NRX_GROUPS-1:0][   StreakW-1:0] streak_q;
+  logic [NRX_GROUPS-1:0][   StreakW-1:0] streak_next;
+  logic [NRX_GROUPS-1:0]                 window_good;
+  logic [    CountW-1:0]                 large_limit;
   logic [NRX_GROUPS-1:0]                 window_end;
   logic [NRX_GROUPS-1:0]                 still;
   logic [      Taps-1:0][NRX_COEF_W-1:0] tap_ref_q;
@@ -333,6 +383,7 @@ module nrx_adapt
 
   always_comb begin
     window_last = (CountW'(1) << ctrl_i.settle_window) - CountW'(1);
+    large_limit = (CountW'(1) << ctrl_i.settle_window) >> ctrl_i.settle_errors;
     for (int g = 0; g < NRX_GROUPS; g++) begin
       window_end[g] = apply[g] && (count_q[g] >= window_last);
     end
@@ -366,26 +417,52 @@ module nrx_adapt
     end
   end
 
+  // A good window moved no integer part by more than settle_limit and had no
+  // more large errors than its limit. settled needs settle_count good windows
+  // in a row.
+  always_comb begin
+    for (int g = 0; g < NRX_GROUPS; g++) begin
+      window_good[g] = still[g] && (large_window_q[g] <= large_limit);
+      if (!window_good[g]) begin
+        streak_next[g] = '0;
+      end else if (streak_q[g] == '1) begin
+        streak_next[g] = streak_q[g];
+      end else begin
+        streak_next[g] = streak_q[g] + StreakW'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_q   <= '0;
-      settled_q <= '0;
-      count_q   <= '0;
+      close_q        <= '0;
+      settled_q      <= '0;
+      count_q        <= '0;
+      large_count_q  <= '0;
+      large_window_q <= '0;
+      streak_q       <= '0;
     end else begin
       for (int g = 0; g < NRX_GROUPS; g++) begin
         if (!run[g] || load[g]) begin
-          close_q[g]   <= 1'b0;
-          settled_q[g] <= 1'b0;
-          count_q[g]   <= '0;
+          close_q[g]        <= 1'b0;
+          settled_q[g]      <= 1'b0;
+          count_q[g]        <= '0;
+          large_count_q[g]  <= '0;
+          large_window_q[g] <= '0;
+          streak_q[g]       <= '0;
         end else begin
           close_q[g] <= window_end[g];
           if (close_q[g]) begin
-            settled_q[g] <= still[g];
+            streak_q[g]  <= streak_next[g];
+            settled_q[g] <= window_good[g] && (streak_next[g] >= ctrl_i.settle_count);
           end
           if (window_end[g]) begin
-            count_q[g] <= '0;
+            count_q[g]        <= '0;
+            large_count_q[g]  <= '0;
+            large_window_q[g] <= large_count_q[g] + CountW'(word_large);
           end else if (apply[g]) begin
-            count_q[g] <= count_q[g] + CountW'(1);
+            count_q[g]       <= count_q[g] + CountW'(1);
+            large_count_q[g] <= large_count_q[g] + CountW'(word_large);
           end
         end
       end

@@ -24,13 +24,16 @@ module nrx_adapt_error
     // verilator lint_off UNUSEDSIGNAL
     input nrx_level_table_t table_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic blind_i,  // start-up mode, read before edge 9
+    input logic [NRX_GROUPS-1:0][3:0] step_i,  // step shift of each group, gear applied
     output logic valid_o,  // word at edge 9 was valid
+    output logic blind_o,  // word takes the start-up rules
+    output logic large_o,  // slicer error above a quarter of the inner spacing
     output logic [1:0] group_o,  // nrx_group_e of the word
-    output logic [NRX_SYM_W-1:0] symbol_o,  // d(k)
-    input logic [NRX_GROUPS-1:0][3:0] step_i,  // step shift of each group
+    output logic [NRX_SYM_W-1:0] symbol_o,  // level to update
     output logic [CFG.taps-1:0][NRX_ADAPT_FRAC+1:0] tap_delta_o,  // signed step of tap t
     output logic [NRX_ADAPT_FRAC+1:0] target_delta_o,
-    output logic [NRX_ADAPT_FRAC+1:0] level_delta_o  // for the level of d(k)
+    output logic [NRX_LEVELS-1:0][NRX_ADAPT_FRAC+2:0] level_delta_o  // signed step of level m
 );
 
   localparam int unsigned Par = CFG.par;
@@ -210,18 +213,41 @@ module nrx_adapt_error
   // of constants, because -2^k has every bit from k up set.
   localparam logic [Frac+1:0] StepTop = (Frac + 2)'(1) << Frac;
   localparam logic [Frac+1:0] StepBelow = StepTop - (Frac + 2)'(1);
+  localparam int unsigned BlindW = ErrorW + 2;
+  localparam int unsigned LargeW = ErrorW + 3;
 
   logic signed [    ErrorW-1:0]           error;
+  logic        [    ErrorW-1:0]           error_size;
+  logic signed [ NRX_LVL_W:0]             inner_spacing;
+  logic signed [    LargeW-1:0]           error_scaled;
+  logic signed [    BlindW-1:0]           blind_value;
+  logic signed [    BlindW-1:0]           blind_error;
   logic        [ NRX_LVL_W-1:0]           previous_level;
+  logic        [ NRX_LVL_W-1:0]           blind_threshold;
   sign_t                                  error_sign;
   sign_t                                  level_sign;
+  sign_t                                  sato_sign;
+  sign_t                                  gain_sign;
+  sign_t                                  tap_sign;
   logic        [NRX_GROUPS-1:0][Frac+1:0] step_up;
   logic        [NRX_GROUPS-1:0][Frac+1:0] step_down;
+  logic        [  Frac+2:0]               level_up;
+  logic        [  Frac+2:0]               level_down;
+  logic        [  Frac+2:0]               outer_up;
+  logic        [  Frac+2:0]               outer_down;
+  logic        [ NRX_SYM_W-1:0]           blind_level;
   logic        [      Taps-1:0][Frac+1:0] tap_delta_q;
   logic        [      Frac+1:0]           target_delta_q;
-  logic        [      Frac+1:0]           level_delta_q;
+  logic        [NRX_LEVELS-1:0][Frac+2:0] level_delta_q;
   logic        [ NRX_SYM_W-1:0]           symbol_s9_q;
   logic                                   valid_s9_q;
+  logic                                   blind_s9_q;
+  logic                                   large_s9_q;
+  logic        [ NRX_SYM_W-1:0]           slot_low_s8_q;  // s mod 4
+
+  always_ff @(posedge clk_i) begin
+    slot_low_s8_q <= NRX_SYM_W'(slot_s7_q);
+  end
 
   function automatic logic [Frac+1:0] signed_step(sign_t direction, logic [Frac+1:0] up,
                                                   logic [Frac+1:0] down);
@@ -237,10 +263,34 @@ module nrx_adapt_error
     previous_level = table_i.level[previous_s8_q];
     error_sign = {|error, error[ErrorW-1]};
     level_sign = {|previous_level, previous_level[NRX_LVL_W-1]};
+
+    // large error against a quarter of the inner level spacing
+    error_size = error[ErrorW-1] ? ErrorW'(-error) : ErrorW'(error);
+    inner_spacing = (NRX_LVL_W + 1)'($signed(table_i.level[2])) -
+        (NRX_LVL_W + 1)'($signed(table_i.level[1]));
+    error_scaled = $signed({1'b0, error_size, 2'b00});
+
+    // Start-up error: the sample with the previous symbol's target term taken
+    // off, y - aL(d(k-1)) = e + L(d(k)), against the outer threshold of its sign.
+    blind_value = BlindW'(error) + BlindW'($signed(table_i.level[symbol_s8_q]));
+    blind_threshold = blind_value[BlindW-1] ? table_i.threshold[0] : table_i.threshold[2];
+    blind_error = blind_value - BlindW'($signed(blind_threshold));
+    sato_sign = {|blind_error, blind_error[BlindW-1]};
+    gain_sign = {sato_sign[1], sato_sign[0] ^ blind_value[BlindW-1]};
+
+    // The start-up level update moves all four levels as one scale, the outer
+    // two by three steps, and writes level s mod 4 of the slot.
+    blind_level = slot_low_s8_q;
+
     for (int g = 0; g < NRX_GROUPS; g++) begin
       step_up[g]   = StepTop >> step_i[g];
       step_down[g] = ~(StepBelow >> step_i[g]);
     end
+    tap_sign = blind_i ? sato_sign : error_sign;
+    level_up = {1'b0, step_up[NRX_GROUP_LEVELS]};
+    level_down = {1'b1, step_down[NRX_GROUP_LEVELS]};
+    outer_up = level_up + (level_up << 1);
+    outer_down = level_down + (level_down << 1);
   end
 
   // A tap moves against sgn(e).sgn(x), the target with sgn(e).sgn(L(d(k-1)))
@@ -248,9 +298,7 @@ module nrx_adapt_error
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Taps; t++) begin
       tap_delta_q[t] <= signed_step(
-          {
-            error_sign[1] & window_s8_q[t][1], !(error_sign[0] ^ window_s8_q[t][0])
-          },
+          {tap_sign[1] & window_s8_q[t][1], !(tap_sign[0] ^ window_s8_q[t][0])},
           step_up[NRX_GROUP_FFE],
           step_down[NRX_GROUP_FFE]
       );
@@ -262,10 +310,23 @@ module nrx_adapt_error
         step_up[NRX_GROUP_TARGET],
         step_down[NRX_GROUP_TARGET]
     );
-    level_delta_q <= signed_step(
-        error_sign, step_up[NRX_GROUP_LEVELS], step_down[NRX_GROUP_LEVELS]
-    );
-    symbol_s9_q <= symbol_s8_q;
+    level_delta_q <= '0;
+    if (blind_i) begin
+      if (gain_sign[1]) begin
+        level_delta_q[0] <= gain_sign[0] ? outer_up : outer_down;
+        level_delta_q[1] <= gain_sign[0] ? level_up : level_down;
+        level_delta_q[2] <= gain_sign[0] ? level_down : level_up;
+        level_delta_q[3] <= gain_sign[0] ? outer_down : outer_up;
+      end
+      symbol_s9_q <= blind_level;
+    end else begin
+      if (error_sign[1]) begin
+        level_delta_q[symbol_s8_q] <= error_sign[0] ? level_down : level_up;
+      end
+      symbol_s9_q <= symbol_s8_q;
+    end
+    blind_s9_q <= blind_i;
+    large_s9_q <= error_scaled > LargeW'(inner_spacing);
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -277,6 +338,8 @@ module nrx_adapt_error
   end
 
   assign valid_o        = valid_s9_q;
+  assign blind_o        = blind_s9_q;
+  assign large_o        = large_s9_q;
   assign group_o        = turn_s9_q;
   assign symbol_o       = symbol_s9_q;
   assign tap_delta_o    = tap_delta_q;

@@ -323,6 +323,11 @@ package nrx_pkg;
     logic [15:0]                bank_interval;  // words between bank writes of the engine
     logic [3:0]                 settle_window;  // log2 of the updates in a settle window
     logic [3:0]                 settle_limit;   // integer move in a window still counted as settled
+    logic [3:0]                 settle_count;   // consecutive good windows for settled
+    logic [3:0]                 settle_errors;  // large errors allowed in a window, a right shift of its length
+    logic                       blind;          // start-up error rules
+    logic [3:0]                 gear_step;      // step shift of the first updates after a load
+    logic [3:0]                 gear_length;    // log2 of the updates taken with gear_step, 0 off
   } nrx_adapt_ctrl_t;
 
   typedef struct packed {

@@ -11,6 +11,16 @@ bank in bursts at a programmed interval, each ending with a swap request, and
 every level or target step is written to ``nrx_levels``. The engine never
 stalls the datapath and takes a new word on every edge.
 
+From the reset coefficients the eye of a lossy channel is closed and the
+reset levels are far from the real ones, so a decision-directed start
+collapses the inner levels. A start-up mode (``ctrl_i.blind``) therefore
+replaces the decision-directed error for the taps and the levels: the taps
+follow a reduced-constellation error that needs no decision, and the four
+levels move together as one scale toward the spread of the samples, while the
+target holds. The sequencer runs it for a programmed time before the
+decision-directed steps. A gear gives each group a larger step for its first
+updates after a load.
+
 The engine is the same in both builds. In LR the target is the MLSE target,
 in LL it is the DFE tap, and in both it is the one register A of
 ``nrx_levels`` (a = A/128).
@@ -86,7 +96,8 @@ these hold:
   before edge 10.
 
 An applied update changes the group of the word as follows, where ``step`` is
-``2^(15 - ctrl_i.step[g])`` accumulator LSBs (1/2^step of one coefficient LSB):
+``2^(15 - shift)`` accumulator LSBs (1/2^shift of one coefficient LSB), with
+the shift of the group from the gear (``ctrl_i.step[g]`` once the gear is over):
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +111,82 @@ An applied update changes the group of the word as follows, where ``step`` is
    * - levels
      - the level of the decision only: ``Acc_L(d1) = sat(Acc_L(d1) + sgn(e)·step)``
 
+These are the decision-directed rules, used when ``ctrl_i.blind`` was 0 before
+edge 9 of the word (see Start-up mode for the other case).
+
 A word with e = 0, or a tap with xs(t) = 0, changes nothing, but the update
-still counts as applied (it counts toward the settle window and, for the
-levels and the target, is written to ``nrx_levels``). ``ctrl_i.step`` is read
-one edge ahead, before edge 9 of the word, so a step written at edge W is
-first used by an update at W+2.
+still counts as applied (it counts toward the settle window and the gear and,
+for the levels and the target, is written to ``nrx_levels``). The step shift
+(see Gear) is read one edge ahead, before edge 9 of the word, so a step
+written at edge W is first used by an update at W+2.
+
+Start-up mode
+-------------
+
+``ctrl_i.blind`` is read before edge 9 of the word, like the step. When it
+was 1 there, the word's update follows the rules below instead of the table
+above. The conditions for applying an update are unchanged, except that a
+target turn is never applied in start-up mode: it is lost like a turn on an
+invalid word, writes nothing and counts toward neither the settle window nor
+the gear.
+
+.. code-block:: text
+
+   z     = e + level[d1]              13 bits signed, exact (= y(k) - aL(d0))
+   T     = threshold[0] if z < 0, else threshold[2]   8 bits signed, of the same table
+   sato  = sgn(z - T)
+   gain  = sato if z >= 0, else -sato
+
+``threshold`` is the field of ``table_i`` held before edge 9, like
+``reference`` and ``level``. Note that z = 0 takes ``threshold[2]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Accumulators changed in start-up mode
+   * - FFE
+     - every adapted tap t: ``C(t) = sat(C(t) - sato·xs(t)·step)``
+   * - target
+     - none (the turn is lost)
+   * - levels
+     - all four: ``Acc_L(0) = sat(Acc_L(0) - 3·gain·step)``,
+       ``Acc_L(1) = sat(Acc_L(1) - gain·step)``,
+       ``Acc_L(2) = sat(Acc_L(2) + gain·step)``,
+       ``Acc_L(3) = sat(Acc_L(3) + 3·gain·step)``
+
+The tap rule is the sign-sign Sato error: a sample outside the outer
+threshold of its sign is pushed inward and one inside it outward. The level
+rule keeps the outer levels at three times the inner ones (from a start with
+that ratio, such as the reset levels) and moves them until the outer
+threshold sits at the median of ``|z|``, which lies between the inner and the
+outer level once the eye opens. An applied start-up update of the level group
+writes level m = s(n) mod 4 (the low two bits of the word's slot), not the
+level of the decision (see Level and target writes), so every level is
+written once in four level turns.
+
+The mode changes nothing else: ownership, loading, bank bursts and the settle
+rule are the same. The large-error flag of the settle rule (see Settle status)
+uses the decision-directed error e in both modes.
+
+Gear
+----
+
+Each group counts its applied updates since its load in a 16-bit gear count
+G(g). G(g) is 0 after the load edge and after every edge at which the group is
+unloaded, adds one at every applied update of the group and stops once it
+reaches 2^15. The update of word n of group g uses the step shift
+
+.. code-block:: text
+
+   shift = ctrl_i.gear_step      if ctrl_i.gear_length != 0 and G(g) < 2^gear_length
+           ctrl_i.step[g]        otherwise
+
+with G(g), ``gear_length``, ``gear_step`` and ``step[g]`` all as they stood
+before edge 9 of the word. Because one group updates at most every third
+edge, G(g) before edge 9 is also G(g) before the update's own edge 10. With
+``gear_length`` = 0 the gear is off. The gear restarts at every load, so
+a sequencer freeze and release gives the group a new gear.
 
 Accumulators
 ------------
@@ -211,8 +293,11 @@ Level and target writes
 -----------------------
 
 Every applied update of the level group presents, after its edge 10,
-``level_write[d1] = 1`` and ``level_value`` = the new integer part of
-Acc_L(d1). Every applied update of the target group presents
+``level_write[m] = 1`` and ``level_value`` = the new integer part of
+Acc_L(m), where m is d1 for a decision-directed update and s(n) mod 4 for a
+start-up update. The other levels that a start-up update moved are written at
+their own later turns, so the table follows the accumulators within four
+level turns. Every applied update of the target group presents
 ``target_write = 1`` and ``target_value`` = the new integer part of Acc_A.
 All other fields of ``levels_o`` are zero. ``nrx_levels`` registers the value
 at the next edge S (edge 11 of the word), and its whole table changes after
@@ -223,23 +308,48 @@ on one edge.
 Settle status
 -------------
 
-``stat_o.settled[g]`` tells the sequencer that group g has stopped moving.
-While the group is loaded, every applied update of the group counts. The
-settle window is ``2^ctrl_i.settle_window`` applied updates. After the load
-edge the count is 0, the reference copy holds the loaded integer parts and
-``settled`` is 0.
+``stat_o.settled[g]`` tells the sequencer that group g has stopped moving and
+that its eye is open. While the group is loaded, every applied update of the
+group counts. The settle window is ``2^ctrl_i.settle_window`` applied updates.
+A window is good when no integer part of the group moved by more than
+``settle_limit`` across it and it held few large errors, and ``settled``
+needs ``settle_count`` good windows in a row. After the load edge the count,
+the large-error count and the streak are 0, the reference copy holds the
+loaded integer parts and ``settled`` is 0.
+
+Every word carries a large-error flag, set when ``4·|e| > level[2] -
+level[1]`` for the decision-directed error e and the levels of the table held
+before edge 9, that is when the error exceeds a quarter of the inner level
+spacing. An applied update adds its flag to the group's 16-bit large-error
+count.
 
 An applied update at edge E closes the window when the count before E is
 ``2^settle_window - 1`` or more (``settle_window`` read before E). The count
 then restarts at 0, and otherwise it adds one. The count is 16 bits and
-never wraps, because a window closes by 2^15 updates. At E+1 ``settled``
-is set if no integer part of the group (every adapted tap, A, or all four
-levels) held before E+1 differs from its reference copy by more than
-``ctrl_i.settle_limit`` (read before E+1), and cleared otherwise, and the
-reference copy takes those integer parts. The group cannot update at E+1,
-because its turns are three edges apart. ``settled`` and the count are
-cleared at every edge at which the group is unloaded, and a window that
-closed at E is dropped when the group is unloaded at E+1.
+never wraps, because a window closes by 2^15 updates. At E the large-error
+count of the window, including the update at E, is kept as W_large and the
+large-error count restarts at 0. At E+1, with every field read before E+1:
+
+.. code-block:: text
+
+   still   = no integer part of the group (every adapted tap, A, or all four
+             levels) held before E+1 differs from its reference copy by more
+             than settle_limit
+   good    = still and W_large <= (2^settle_window >> settle_errors)
+   streak  = good ? min(streak + 1, 15) : 0             4 bits
+   settled = good and streak >= settle_count            streak after E+1
+
+and the reference copy takes those integer parts. The shift is done in 16
+bits, so a ``settle_errors`` above ``settle_window`` allows no large error and
+0 allows any number. ``settle_count`` 0 and 1 both need one good window. With
+``settle_count`` at most 1 and ``settle_errors`` 0 the rule is the plain
+movement test. The group cannot update at E+1, because its turns are three
+edges apart. ``settled``, the counts and the streak are cleared at every edge
+at which the group is unloaded, and a window that closed at E is dropped when
+the group is unloaded at E+1.
+
+In start-up mode the decision-directed error of a closed eye is large on most
+words, so ``settled`` stays low there unless ``settle_errors`` is 0.
 
 Reset
 -----
@@ -264,7 +374,8 @@ Reset
    * - Acc_L(0..3)
      - -96, -32, 32, 96, fraction 0
      - kept
-   * - settle counts, reference copies, ``settled``
+   * - settle counts, large-error counts, streaks, reference copies,
+       ``settled``, gear counts
      - 0
      - cleared one edge after ``dp_rst_ni`` falls
    * - slot and turn counters, valid pipeline, seed
@@ -399,7 +510,32 @@ The register block builds these fields on ``nrx_adapt_ctrl_t`` and
      - 4
      - 1
      - RW
-     - largest integer move in a window that counts as settled
+     - largest integer move in a good window
+   * - ``settle_count``
+     - 4
+     - 4
+     - RW
+     - good windows in a row for ``settled``
+   * - ``settle_errors``
+     - 4
+     - 3
+     - RW
+     - a good window has at most 2^(settle_window - settle_errors) large errors
+   * - ``blind``
+     - 1
+     - 0
+     - RW
+     - start-up mode, ORed with the sequencer's start-up bit in ``nrx_top``
+   * - ``gear_step``
+     - 4
+     - 4
+     - RW
+     - step shift of every group while its gear runs
+   * - ``gear_length``
+     - 4
+     - 0
+     - RW
+     - the first 2^gear_length applied updates after a load take ``gear_step``, 0 off
    * - ``running[g]``
      - 1 each
      - 0
@@ -445,10 +581,13 @@ Pipeline
    * - 8
      - d(k), d(k-1), valid, seed
    * - 9
-     - the signed step of every accumulator, from sgn(e), xs(t), lsign and
-       ``ctrl_i.step``
+     - the signed step of every accumulator, from sgn(e), xs(t), lsign, the
+       start-up signs and the shift of the gear, the written level index,
+       the start-up bit and the large-error flag
    * - 10
-     - accumulators, ``levels_o``, settle count
+     - accumulators, ``levels_o``, settle, large-error and gear counts
+   * - 11
+     - ``settled`` and the streak, when a window closed at 10
 
 Verification
 ------------

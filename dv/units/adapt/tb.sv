@@ -164,6 +164,7 @@ module tb;
   typedef struct {
     int level[4];
     int target;
+    int threshold[3];
     int reference[4][4];
   } table_t;
 
@@ -175,6 +176,8 @@ module tb;
   int     h_turn                                                       [Hist];
   int     h_seed                                                       [Hist];
   int     h_step                                                       [Hist] [3];
+  bit     h_blind                                                      [Hist];
+  bit     h_gear                                                       [Hist] [3];
 
   int     model_edge;  // number of the edge being modelled
   int     slot_count;
@@ -192,6 +195,10 @@ module tb;
   int     m_burst;  // index presented after the last edge, -1 for none
   int     m_copy                                                       [   M];
   int     m_count                                                      [   3];
+  int     m_large_count                                                [   3];
+  int     m_large_window                                               [   3];
+  int     m_streak                                                     [   3];
+  int     m_gear_count                                                 [   3];
   bit     m_close                                                      [   3];
   bit     m_settled                                                    [   3];
   int     m_tap_ref                                                    [Taps];
@@ -216,6 +223,11 @@ module tb;
   int     cov_settled_rise;
   int     cov_settled_fall;
   int     cov_slot0;
+  int     cov_blind_apply                                              [   3];
+  int     cov_gear_apply;
+  int     cov_gear_end;
+  int     cov_large_fail;
+  int     cov_streak_wait;
 
   function automatic int at(int edge_number);
     return ((edge_number % Hist) + Hist) % Hist;
@@ -267,6 +279,10 @@ module tb;
       m_count[g] = 0;
       m_close[g] = 0;
       m_settled[g] = 0;
+      m_large_count[g] = 0;
+      m_large_window[g] = 0;
+      m_streak[g] = 0;
+      m_gear_count[g] = 0;
     end
     for (int t = 0; t < Taps; t++) begin
       m_tap[t] = 0;
@@ -303,6 +319,12 @@ module tb;
     int     error_sign;
     int     level_sign;
     int     x_sign     [Taps];
+    bit     blind;
+    bit     large_error;
+    int     blind_value;
+    int     sato_sign;
+    int     gain_sign;
+    int     level_index;
     longint step       [   3];
     bit     start;
     int     interval;
@@ -319,13 +341,21 @@ module tb;
     for (int k = 0; k < P; k++) h_dec[at(e)].symbol[k] = int'(dec_in.symbol[k]);
     for (int m = 0; m < 4; m++) h_table[at(e)].level[m] = int'($signed(table_in.level[m]));
     h_table[at(e)].target = int'($signed(table_in.target));
+    for (int m = 0; m < 3; m++) h_table[at(e)].threshold[m] = int'($signed(table_in.threshold[m]));
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
         h_table[at(e)].reference[i][j] = int'($signed(table_in.reference[i][j]));
       end
     end
 
-    for (int g = 0; g < 3; g++) h_step[at(e)][g] = int'(ctrl.step[g]);
+    // the gear picks the step from the count held before this edge
+    for (int g = 0; g < 3; g++) begin
+      bit gear;
+      gear = (ctrl.gear_length != 0) && (m_gear_count[g] < (1 << int'(ctrl.gear_length)));
+      h_step[at(e)][g] = gear ? int'(ctrl.gear_step) : int'(ctrl.step[g]);
+      h_gear[at(e)][g] = gear;
+    end
+    h_blind[at(e)] = ctrl.blind;
 
     // slot and turn counters, held at 0 in the datapath reset
     h_slot[at(e)] = dp_rst_n ? slot_count : 0;
@@ -357,6 +387,14 @@ module tb;
     error = h_y[at(e-4)][slot] - h_table[at(e-1)].reference[d0][d1];
     error_sign = sgn(error);
     level_sign = sgn(h_table[at(e-1)].level[d0]);
+    blind = h_blind[at(e-1)];
+    large_error = 4 * ((error < 0) ? -error : error) >
+        (h_table[at(e-1)].level[2] - h_table[at(e-1)].level[1]);
+    blind_value = error + h_table[at(e-1)].level[d1];
+    sato_sign = sgn(blind_value - ((blind_value < 0) ? h_table[at(e-1)].threshold[0] :
+                                   h_table[at(e-1)].threshold[2]));
+    gain_sign = (blind_value < 0) ? -sato_sign : sato_sign;
+    level_index = slot % 4;
     for (int t = 0; t < Taps; t++) begin
       int index;
       int value;
@@ -377,10 +415,13 @@ module tb;
       step[g] = longint'(1) <<< (FracBits - h_step[at(e-1)][g]);
       m_run_edges[g] = run[g] ? m_run_edges[g] + 1 : 0;
       load[g] = run[g] && !m_loaded[g] && (m_run_edges[g] == 5);
-      apply[g] = word_valid && !low_density && (group == g) && m_loaded[g] && run[g];
+      apply[g] = word_valid && !low_density && (group == g) && m_loaded[g] && run[g] &&
+          !(blind && g == Target);
       if (word_valid && low_density && group == g && m_loaded[g] && run[g]) cov_held_low_density++;
       if (load[g]) cov_load[g]++;
       if (apply[g]) cov_apply[g]++;
+      if (apply[g] && blind) cov_blind_apply[g]++;
+      if (apply[g] && h_gear[at(e-1)][g]) cov_gear_apply++;
     end
     if (apply[Ffe] && slot == 0) cov_slot0++;
 
@@ -392,7 +433,7 @@ module tb;
           m_tap[t] = longint'($signed(active_in[t])) * 32768;
         end else if (apply[Ffe]) begin
           longint sum;
-          sum = m_tap[t] - longint'(error_sign * x_sign[t]) * step[Ffe];
+          sum = m_tap[t] - longint'((blind ? sato_sign : error_sign) * x_sign[t]) * step[Ffe];
           m_tap[t] = saturate(sum, NRX_COEF_W + FracBits);
           if (m_tap[t] != sum && sum > 0) cov_tap_sat_high++;
           if (m_tap[t] != sum && sum < 0) cov_tap_sat_low++;
@@ -417,6 +458,14 @@ module tb;
 
     if (load[Lvl]) begin
       for (int m = 0; m < 4; m++) m_level[m] = longint'(h_table[at(e)].level[m]) * 32768;
+    end else if (apply[Lvl] && blind) begin
+      for (int m = 0; m < 4; m++) begin
+        longint sum;
+        sum = m_level[m] + longint'(gain_sign * ((m >= 2) ? 1 : -1) *
+                                    ((m == 0 || m == 3) ? 3 : 1)) * step[Lvl];
+        m_level[m] = saturate(sum, NRX_LVL_W + FracBits);
+        if (m_level[m] != sum) cov_level_sat++;
+      end
     end else if (apply[Lvl]) begin
       longint sum;
       sum = m_level[d1] + longint'(error_sign) * step[Lvl];
@@ -430,8 +479,10 @@ module tb;
     m_target_write = 0;
     m_target_value = 0;
     if (apply[Lvl]) begin
-      m_level_write[d1] = 1;
-      m_level_value = int'(floor_int(m_level[d1]));
+      int index;
+      index = blind ? level_index : d1;
+      m_level_write[index] = 1;
+      m_level_value = int'(floor_int(m_level[index]));
     end
     if (apply[Target]) begin
       m_target_write = 1;
@@ -484,6 +535,10 @@ module tb;
         m_count[g]   = 0;
         m_close[g]   = 0;
         m_settled[g] = 0;
+        m_large_count[g] = 0;
+        m_large_window[g] = 0;
+        m_streak[g] = 0;
+        m_gear_count[g] = 0;
         if (load[g]) begin
           for (int t = 0; t < Taps; t++) begin
             if (g == Ffe && !held_tap(t)) m_tap_ref[t] = int'(floor_int(m_tap[t]));
@@ -493,9 +548,18 @@ module tb;
         end
       end else begin
         if (m_close[g]) begin
-          if (still[g] && !m_settled[g]) cov_settled_rise++;
-          if (!still[g] && m_settled[g]) cov_settled_fall++;
-          m_settled[g] = still[g];
+          bit good;
+          bit settled;
+          int limit;
+          limit = (1 << int'(ctrl.settle_window)) >> int'(ctrl.settle_errors);
+          good = still[g] && (m_large_window[g] <= limit);
+          if (still[g] && !good) cov_large_fail++;
+          m_streak[g] = good ? ((m_streak[g] < 15) ? m_streak[g] + 1 : 15) : 0;
+          settled = good && (m_streak[g] >= int'(ctrl.settle_count));
+          if (good && !settled) cov_streak_wait++;
+          if (settled && !m_settled[g]) cov_settled_rise++;
+          if (!settled && m_settled[g]) cov_settled_fall++;
+          m_settled[g] = settled;
           if (g == Ffe) begin
             for (int t = 0; t < Taps; t++) begin
               if (!held_tap(t)) m_tap_ref[t] = int'(floor_int(m_tap[t]));
@@ -509,8 +573,16 @@ module tb;
           if (m_count[g] >= (1 << int'(ctrl.settle_window)) - 1) begin
             m_count[g] = 0;
             m_close[g] = 1;
+            m_large_window[g] = m_large_count[g] + int'(large_error);
+            m_large_count[g] = 0;
           end else begin
             m_count[g]++;
+            m_large_count[g] += int'(large_error);
+          end
+          if (m_gear_count[g] < 32768) begin
+            m_gear_count[g]++;
+            if (ctrl.gear_length != 0 && m_gear_count[g] == (1 << int'(ctrl.gear_length)))
+              cov_gear_end++;
           end
         end
       end
@@ -664,6 +736,7 @@ module tb;
         rand_table.reference[i][j] = NRX_THR_W'($urandom);
       end
     end
+    for (int m = 0; m < 3; m++) rand_table.threshold[m] = NRX_LVL_W'($urandom);
   endtask
 
   // Drives the inputs of one random cycle. The lane's valid bits are low in
@@ -696,6 +769,11 @@ module tb;
     if ($urandom_range(199) == 0) ctrl.bank_interval = 16'($urandom_range(3 * M));
     if ($urandom_range(199) == 0) ctrl.settle_window = 4'($urandom_range(4));
     if ($urandom_range(199) == 0) ctrl.settle_limit = 4'($urandom_range(3));
+    if ($urandom_range(199) == 0) ctrl.settle_count = 4'($urandom_range(3));
+    if ($urandom_range(199) == 0) ctrl.settle_errors = 4'($urandom_range(5));
+    if ($urandom_range(149) == 0) ctrl.blind = !ctrl.blind;
+    if ($urandom_range(299) == 0) ctrl.gear_step = 4'($urandom_range(15));
+    if ($urandom_range(299) == 0) ctrl.gear_length = 4'($urandom_range(6));
   endtask
 
   // CLOSED LOOP
@@ -799,6 +877,15 @@ module tb;
   int symbol_errors;
   int symbols_compared;
   bit count_errors;
+  // settle monitor of the convergence run, by blocks of BlockWords words
+  localparam int BlockWords = 1000;
+  bit monitor_on;
+  int block_words;
+  int block_errors;
+  bit block_settled[3];
+  int block_number;
+  int settled_in_drift;
+  int first_settled[3];
   int y_queue[$];  // equalized samples of every valid FFE word, in order
   int last_decision;
   real error_power;
@@ -846,6 +933,7 @@ module tb;
         want = sent.pop_front();
         y = y_queue.pop_front();
         decision = int'(dfe_dec.symbol[k]);
+        if (decision != want) block_errors++;
         if (count_errors) begin
           symbols_compared++;
           if (decision != want) symbol_errors++;
@@ -900,6 +988,34 @@ module tb;
     return 1;
   endfunction
 
+  // A block whose symbol error rate is above 1e-3 belongs to the drift phase,
+  // and no group may report settled in it.
+  task automatic monitor_block();
+    block_words++;
+    for (int g = 0; g < 3; g++) begin
+      if (stat.settled[g] === 1'b1) begin
+        block_settled[g] = 1'b1;
+        if (first_settled[g] < 0) first_settled[g] = block_number * BlockWords + block_words;
+      end
+    end
+    if (block_words == BlockWords) begin
+      bit drift;
+      drift = block_errors > BlockWords * P / 1000;
+      $display("tb adapt block %0d: %0d symbol errors, settled %0d%0d%0d, levels %0d %0d %0d %0d, a = %0d/128%s",
+               block_number, block_errors, block_settled[0], block_settled[1], block_settled[2],
+               signed_field(32'(stat.level[0]), NRX_LVL_W), signed_field(32'(stat.level[1]), NRX_LVL_W),
+               signed_field(32'(stat.level[2]), NRX_LVL_W), signed_field(32'(stat.level[3]), NRX_LVL_W),
+               signed_field(32'(stat.target), NRX_A_W), ctrl.blind ? ", start-up" : "");
+      for (int g = 0; g < 3; g++) begin
+        if (drift && block_settled[g]) settled_in_drift++;
+        block_settled[g] = 1'b0;
+      end
+      block_errors = 0;
+      block_words = 0;
+      block_number++;
+    end
+  endtask
+
   // One cycle: model the coming edge from the inputs as driven, then check
   // the design after it and drive the defaults of the next cycle. Callers
   // change inputs between two calls, before the edge they act on.
@@ -916,6 +1032,7 @@ module tb;
     end
     check_outputs();
     if (closed_loop) compare_decisions();
+    if (monitor_on) monitor_block();
     bank_apb = next_bank_apb;
     levels_apb = next_levels_apb;
     next_bank_apb = '0;
@@ -977,6 +1094,12 @@ module tb;
     if (cov_target_sat == 0) fail("target saturation not reached");
     if (cov_settled_rise == 0 || cov_settled_fall == 0) fail("settled never rose and fell");
     if (cov_slot0 == 0) fail("slot 0 never adapted the taps");
+    if (cov_blind_apply[Ffe] < 100 || cov_blind_apply[Lvl] < 100)
+      fail("too few start-up updates of the taps or the levels");
+    if (cov_blind_apply[Target] != 0) fail("target update applied in start-up mode");
+    if (cov_gear_apply < 100 || cov_gear_end == 0) fail("gear not used or never ended");
+    if (cov_large_fail == 0) fail("no window failed on its large errors alone");
+    if (cov_streak_wait == 0) fail("no good window waited for its streak");
     $display(
         "tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
         cov_load[0], cov_load[1], cov_load[2], cov_apply[0], cov_apply[1], cov_apply[2],
@@ -985,14 +1108,22 @@ module tb;
         "tb adapt random: saturation tap %0d/%0d level %0d target %0d, settled %0d up %0d down, %0d held",
         cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
         cov_settled_fall, cov_held_low_density);
+    $display(
+        "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, streak waits %0d",
+        cov_blind_apply[Ffe], cov_blind_apply[Lvl], cov_gear_apply, cov_gear_end, cov_large_fail,
+        cov_streak_wait);
   endtask
 
   // CONVERGENCE RUN
   // The lane first runs frozen at the reset coefficients, which leave this
-  // channel with symbol errors, and then adapts every group from them.
+  // channel with symbol errors, and then adapts every group from them. With
+  // +startup=N the first N words run in start-up mode, as the sequencer's
+  // start-up step would. Every group must report settled by the end, and none
+  // may report it in a block of the drift phase.
   task automatic run_converge(int words, int settle_words);
     int  frozen_errors;
     int  first_pre;
+    int  startup_words;
     real rms;
 
     count_errors = 1'b1;
@@ -1015,16 +1146,26 @@ module tb;
       apb_swap();
       wait_cycles(4, 1'b0);
     end
+    if (!$value$plusargs("startup=%d", startup_words)) startup_words = 0;
 
     ctrl.step = {4'd4, 4'd4, 4'd4};
     ctrl.bank_interval = 16'd32;
+    ctrl.settle_window = 4'd8;
+    ctrl.settle_limit = 4'd2;
+    ctrl.settle_count = 4'd4;
+    ctrl.settle_errors = 4'd4;
+    ctrl.blind = startup_words > 0;
+    monitor_on = 1'b1;
     ctrl.freeze = '0;
-    wait_cycles(words * 3 / 4, 1'b0);
+    wait_cycles(startup_words, 1'b0);
+    ctrl.blind = 1'b0;
+    wait_cycles(words * 3 / 4 - startup_words, 1'b0);
     ctrl.step = {4'd6, 4'd7, 4'd7};
     wait_cycles(words / 4 - settle_words, 1'b0);
     count_errors = 1'b1;
     wait_cycles(settle_words, 1'b0);
     count_errors = 1'b0;
+    monitor_on = 1'b0;
     rms = $sqrt(error_power / real'(symbols_compared));
     $display("tb adapt converge: a = %0d/128, levels %0d %0d %0d %0d", signed_field(
              32'(stat.target), NRX_A_W), signed_field(32'(stat.level[0]), NRX_LVL_W), signed_field(
@@ -1036,10 +1177,16 @@ module tb;
     end
     $display("tb adapt converge: %0d symbol errors in %0d symbols, error rms %0.2f LSB",
              symbol_errors, symbols_compared, rms);
+    $display("tb adapt converge: first settled after %0d / %0d / %0d words (FFE, target, levels), %0d settled blocks in the drift phase",
+             first_settled[Ffe], first_settled[Target], first_settled[Lvl], settled_in_drift);
     if (symbols_compared < settle_words * P / 2) fail("too few symbols compared");
     if (symbol_errors != 0) fail($sformatf("%0d symbol errors after convergence", symbol_errors));
     // three times the channel noise, well inside half the level spacing
     if (rms > 3.0 * noise_sigma) fail($sformatf("error rms %0.2f LSB after convergence", rms));
+    if (settled_in_drift != 0) fail($sformatf("%0d settled blocks in the drift phase", settled_in_drift));
+    for (int g = 0; g < 3; g++) begin
+      if (stat.settled[g] !== 1'b1) fail($sformatf("group %0d not settled at the end", g));
+    end
   endtask
 
   // TRACKING RUN
@@ -1330,6 +1477,15 @@ module tb;
     symbol_errors = 0;
     symbols_compared = 0;
     count_errors = 0;
+    monitor_on = 0;
+    block_words = 0;
+    block_errors = 0;
+    block_number = 0;
+    settled_in_drift = 0;
+    for (int g = 0; g < 3; g++) begin
+      block_settled[g] = 0;
+      first_settled[g] = -1;
+    end
     last_decision = 0;
     error_power = 0.0;
     for (int j = 0; j < ChannelTaps; j++) line[j] = 0;
@@ -1337,8 +1493,13 @@ module tb;
     for (int g = 0; g < 3; g++) begin
       cov_load[g]  = 0;
       cov_apply[g] = 0;
+      cov_blind_apply[g] = 0;
       refused[g]   = 0;
     end
+    cov_gear_apply = 0;
+    cov_gear_end = 0;
+    cov_large_fail = 0;
+    cov_streak_wait = 0;
     for (int e = 0; e < Hist; e++) begin
       h_x[e].valid = 0;
       h_dec[e].valid = 0;
@@ -1346,6 +1507,8 @@ module tb;
       h_turn[e] = 0;
       h_seed[e] = 0;
       for (int g = 0; g < 3; g++) h_step[e][g] = 0;
+      for (int g = 0; g < 3; g++) h_gear[e][g] = 0;
+      h_blind[e] = 0;
       for (int k = 0; k < P; k++) begin
         h_x[e].sample[k] = 0;
         h_y[e][k] = 0;
@@ -1356,6 +1519,7 @@ module tb;
         for (int j = 0; j < 4; j++) h_table[e].reference[i][j] = 0;
       end
       h_table[e].target = 0;
+      for (int m = 0; m < 3; m++) h_table[e].threshold[m] = 0;
     end
     model_reset();
 
@@ -1373,6 +1537,11 @@ module tb;
     ctrl.bank_interval = 16'd8;
     ctrl.settle_window = 4'd2;
     ctrl.settle_limit = 4'd1;
+    ctrl.settle_count = 4'd1;
+    ctrl.settle_errors = 4'd0;
+    ctrl.blind = 1'b0;
+    ctrl.gear_step = 4'd4;
+    ctrl.gear_length = 4'd0;
     seq_freeze = '0;
     join_swap = 1'b0;
     joined = 0;
