@@ -394,6 +394,7 @@ package nrx_pkg;
     logic                                restart;    // strobe: leave any state for DETECT, timer cleared
     logic [NRX_SEQ_STEPS-1:0][15:0]      timeout;    // words allowed in each step
     logic [31:0]                         acq_limit;  // words from the start of acquisition to failure
+    logic [15:0]                         blind_words;  // words at the start of FFE with the start-up aid
   } nrx_seq_ctrl_t;
 
   // What the sequencer drives while it is enabled
@@ -401,6 +402,7 @@ package nrx_pkg;
     logic                  data_mode;
     logic                  agc_run;
     logic [NRX_GROUPS-1:0] adapt_freeze;
+    logic                  adapt_blind;  // start-up error rules of the adaptation engine
     logic                  update_hold;  // gain and sub-ADC updates held on this word
   } nrx_seq_cmd_t;
 

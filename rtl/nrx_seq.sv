@@ -59,14 +59,91 @@ module nrx_seq
   assign acquiring = is_acquiring(state_q);
   assign acq_expired = acq_timer_q >= ctrl_i.acq_limit;
 
+  // MODES OF EACH STATE
+  // The modes are registered from the next state and the next step timer, so
+  // they reach the clock recovery's gain paths and the engine from flops.
+  typedef struct packed {
+    logic                  data_mode;
+    logic                  agc_run;
+    logic [NRX_GROUPS-1:0] adapt_freeze;
+    logic                  adapt_blind;
+    logic                  cdr_freeze;
+    logic                  cdr_fast;
+    logic                  cdr_integral;
+    logic                  cdr_search;
+  } modes_t;
+
+  function automatic modes_t modes_of(nrx_seq_state_e state, logic aid);
+    modes_t modes;
+    modes = '{
+        data_mode: 1'b0,
+        agc_run: 1'b1,
+        adapt_freeze: FreezeAll,
+        adapt_blind: 1'b0,
+        cdr_freeze: 1'b0,
+        cdr_fast: 1'b0,
+        cdr_integral: 1'b1,
+        cdr_search: 1'b0
+    };
+    case (state)
+      NRX_SEQ_AGC: begin
+        modes.cdr_freeze   = 1'b1;
+        modes.cdr_fast     = 1'b1;
+        modes.cdr_integral = 1'b0;
+      end
+      NRX_SEQ_FREQ: begin
+        modes.cdr_fast     = 1'b1;
+        modes.cdr_integral = 1'b0;
+        modes.cdr_search   = 1'b1;
+      end
+      NRX_SEQ_PHASE: begin
+        modes.cdr_fast = 1'b1;
+      end
+      NRX_SEQ_FFE: begin
+        modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
+        modes.adapt_freeze[NRX_GROUP_LEVELS] = !aid;
+        modes.adapt_blind                    = aid;
+      end
+      NRX_SEQ_LEVELS: begin
+        modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
+        modes.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
+      end
+      NRX_SEQ_TARGET: begin
+        modes.adapt_freeze = FreezeNone;
+      end
+      NRX_SEQ_DATA: begin
+        modes.adapt_freeze = FreezeNone;
+        modes.data_mode    = 1'b1;
+      end
+      default: begin
+        // IDLE, DETECT and FAIL hold the loops
+        modes.agc_run      = 1'b0;
+        modes.cdr_freeze   = 1'b1;
+        modes.cdr_fast     = 1'b1;
+        modes.cdr_integral = 1'b0;
+      end
+    endcase
+    return modes;
+  endfunction
+
+  modes_t modes_q;
+
+  // STEP TIMEOUT
+  // Each entry is read at a constant index, so no read passes the end of the
+  // seven-entry array.
+  always_comb begin
+    timeout = '0;
+    for (int step = 0; step < NRX_SEQ_STEPS; step++) begin
+      if (state_q == nrx_seq_state_e'(int'(NRX_SEQ_DETECT) + step)) begin
+        timeout = ctrl_i.timeout[step];
+      end
+    end
+  end
+
   // STEP END CONDITIONS
   always_comb begin
-    timeout   = '0;
     step_done = 1'b0;
     step_next = state_q;
-    if (acquiring) begin
-      timeout = ctrl_i.timeout[3'(state_q-NRX_SEQ_DETECT)];
-    end
     case (state_q)
       NRX_SEQ_DETECT: begin
         step_done = signal;
@@ -81,11 +158,12 @@ module nrx_seq
         step_next = NRX_SEQ_PHASE;
       end
       NRX_SEQ_PHASE: begin
-        step_done = step_timer_q >= timeout;
+        step_done = cdr_stat_i.phase_locked;
         step_next = NRX_SEQ_FFE;
       end
       NRX_SEQ_FFE: begin
-        step_done = adapt_stat_i.settled[NRX_GROUP_FFE] || adapt_freeze_i[NRX_GROUP_FFE];
+        step_done = (adapt_stat_i.settled[NRX_GROUP_FFE] && !modes_q.adapt_blind) ||
+            adapt_freeze_i[NRX_GROUP_FFE];
         step_next = NRX_SEQ_LEVELS;
       end
       NRX_SEQ_LEVELS: begin
@@ -100,9 +178,7 @@ module nrx_seq
     endcase
   end
 
-  // PHASE is a dwell and never times out.
-  assign timeout_on = acquiring && (state_q != NRX_SEQ_PHASE) && (timeout != '0) &&
-      (step_timer_q >= timeout);
+  assign timeout_on = acquiring && (timeout != '0) && (step_timer_q >= timeout);
 
   // TRANSITIONS
   nrx_seq_state_e state_d;
@@ -112,6 +188,7 @@ module nrx_seq
   nrx_seq_fail_e  cause;
   logic           relock;
   logic           acq_clear;
+  logic [StepW-1:0] step_timer_d;
 
   assign restart = ctrl_i.enable && ctrl_i.restart;
 
@@ -154,6 +231,9 @@ module nrx_seq
             relock  = 1'b1;
           end else if (step_done) begin
             state_d = step_next;
+          end else if (timeout_on && (state_q == NRX_SEQ_PHASE)) begin
+            // A phase timeout searches again rather than failing.
+            state_d = NRX_SEQ_FREQ;
           end else if (timeout_on) begin
             state_d = NRX_SEQ_FAIL;
             fail    = 1'b1;
@@ -168,6 +248,16 @@ module nrx_seq
   end
 
   assign enter = (state_d != state_q) || restart;
+
+  always_comb begin
+    if (enter || (state_d == NRX_SEQ_IDLE)) begin
+      step_timer_d = '0;
+    end else if (step_timer_q != '1) begin
+      step_timer_d = step_timer_q + StepW'(1);
+    end else begin
+      step_timer_d = step_timer_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,13 +281,8 @@ module nrx_seq
       relock_q     <= 1'b0;
       data_event_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-
-      if (enter || (state_d == NRX_SEQ_IDLE)) begin
-        step_timer_q <= '0;
-      end else if (step_timer_q != '1) begin
-        step_timer_q <= step_timer_q + StepW'(1);
-      end
+      state_q      <= state_d;
+      step_timer_q <= step_timer_d;
 
       if (acq_clear) begin
         acq_timer_q <= '0;
@@ -247,82 +332,22 @@ module nrx_seq
     end
   end
 
-  // COMMANDS
-  // The modes of a state are registered from the next state, so they change
-  // at the edge that enters the state and reach the clock recovery's gain
-  // paths straight from flops.
-  typedef struct packed {
-    logic                  data_mode;
-    logic                  agc_run;
-    logic [NRX_GROUPS-1:0] adapt_freeze;
-    logic                  cdr_freeze;
-    logic                  cdr_fast;
-    logic                  cdr_integral;
-    logic                  cdr_search;
-  } modes_t;
+  // MODES REGISTER
+  logic aid_d;
 
-  function automatic modes_t modes_of(nrx_seq_state_e state);
-    modes_t modes;
-    modes = '{
-        data_mode: 1'b0,
-        agc_run: 1'b1,
-        adapt_freeze: FreezeAll,
-        cdr_freeze: 1'b0,
-        cdr_fast: 1'b0,
-        cdr_integral: 1'b1,
-        cdr_search: 1'b0
-    };
-    case (state)
-      NRX_SEQ_AGC: begin
-        modes.cdr_freeze   = 1'b1;
-        modes.cdr_fast     = 1'b1;
-        modes.cdr_integral = 1'b0;
-      end
-      NRX_SEQ_FREQ: begin
-        modes.cdr_fast     = 1'b1;
-        modes.cdr_integral = 1'b0;
-        modes.cdr_search   = 1'b1;
-      end
-      NRX_SEQ_PHASE: begin
-        modes.cdr_fast = 1'b1;
-      end
-      NRX_SEQ_FFE: begin
-        modes.adapt_freeze[NRX_GROUP_FFE] = 1'b0;
-      end
-      NRX_SEQ_LEVELS: begin
-        modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
-        modes.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
-      end
-      NRX_SEQ_TARGET: begin
-        modes.adapt_freeze = FreezeNone;
-      end
-      NRX_SEQ_DATA: begin
-        modes.adapt_freeze = FreezeNone;
-        modes.data_mode    = 1'b1;
-      end
-      default: begin
-        // IDLE, DETECT and FAIL hold the loops
-        modes.agc_run      = 1'b0;
-        modes.cdr_freeze   = 1'b1;
-        modes.cdr_fast     = 1'b1;
-        modes.cdr_integral = 1'b0;
-      end
-    endcase
-    return modes;
-  endfunction
-
-  modes_t modes_q;
+  assign aid_d = step_timer_d < ctrl_i.blind_words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      modes_q <= modes_of(NRX_SEQ_IDLE);
+      modes_q <= modes_of(NRX_SEQ_IDLE, 1'b0);
     end else if (!dp_rst_ni) begin
-      modes_q <= modes_of(NRX_SEQ_IDLE);
+      modes_q <= modes_of(NRX_SEQ_IDLE, 1'b0);
     end else begin
-      modes_q <= modes_of(state_d);
+      modes_q <= modes_of(state_d, aid_d);
     end
   end
 
+  // COMMANDS
   always_comb begin
     cdr_ctrl_o = cdr_ctrl_i;
     cmd_o      = '0;
@@ -341,6 +366,7 @@ module nrx_seq
       cmd_o.data_mode        = modes_q.data_mode;
       cmd_o.agc_run          = modes_q.agc_run;
       cmd_o.adapt_freeze     = modes_q.adapt_freeze;
+      cmd_o.adapt_blind      = modes_q.adapt_blind;
       cmd_o.update_hold      = modes_q.data_mode && low_density_i;
     end
   end
@@ -350,7 +376,7 @@ module nrx_seq
 
   assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
                            agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code, cdr_stat_i.phase, cdr_stat_i.freq,
-                           cdr_stat_i.wrap, cdr_stat_i.low_density, adapt_stat_i.running,
+                           cdr_stat_i.wrap, cdr_stat_i.low_density, cdr_stat_i.search_best, adapt_stat_i.running,
                            adapt_stat_i.tap, adapt_stat_i.level, adapt_stat_i.target,
                            table_i.target, table_i.threshold, table_i.spec_threshold,
                            table_i.reference};
@@ -389,12 +415,18 @@ module nrx_seq
                    ctrl_i.enable && !ctrl_i.restart && !(signal && rearm_q) |=> state_q == NRX_SEQ_FAIL);
 
   modes_follow_state_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(state_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(
+      state_q, modes_q.adapt_blind
+  ));
+
+  aid_only_in_ffe_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q.adapt_blind |->
+                   state_q == NRX_SEQ_FFE);
 
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
                    cdr_ctrl_o == cdr_ctrl_i && cmd_o.data_mode == manual_data_mode_i &&
-                   cmd_o.adapt_freeze == FreezeNone && !cmd_o.update_hold);
+                   cmd_o.adapt_freeze == FreezeNone && !cmd_o.adapt_blind && !cmd_o.update_hold);
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ The sequencer brings the lane from power-up or from a loss of signal to data
 mode without software. It walks through signal detect, gain, frequency
 acquisition, phase acquisition, FFE adaptation, levels and target, and then
 holds data mode. In each state it drives the clock-recovery mode fields, the
-adaptation freezes, the gain loop's run bit and the data mode. Each step ends
+adaptation freezes and start-up aid, the gain loop's run bit and the data
+mode. Each step ends
 on its own condition or, after its programmed time, in failure. An
 acquisition timer that a relock does not clear bounds the whole acquisition,
 so the lane reaches data mode or failure within a programmed number of words
@@ -59,7 +60,7 @@ Ports
    * - ``cdr_stat_i``
      - in
      - ``nrx_cdr_stat_t``
-     - ``search_locked`` of the clock recovery
+     - ``search_locked`` and ``phase_locked`` of the clock recovery
    * - ``adapt_stat_i``
      - in
      - ``nrx_adapt_stat_t``
@@ -79,7 +80,7 @@ Ports
    * - ``cmd_o``
      - out
      - ``nrx_seq_cmd_t``
-     - data mode, gain loop run, adaptation freezes, update hold
+     - data mode, gain loop run, adaptation freezes, start-up aid, update hold
    * - ``stat_o``
      - out
      - ``nrx_seq_stat_t``
@@ -116,11 +117,12 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
      - ``PHASE``
    * - ``PHASE``
      - 4
-     - the step timer reaches ``timeout[3]``
+     - ``cdr_stat_i.phase_locked``
      - ``FFE``
    * - ``FFE``
      - 5
-     - ``adapt_stat_i.settled[FFE]`` or ``adapt_freeze_i[FFE]``
+     - ``adapt_stat_i.settled[FFE]`` while the aid is off, or
+       ``adapt_freeze_i[FFE]``
      - ``LEVELS``
    * - ``LEVELS``
      - 6
@@ -139,10 +141,30 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
      - a new assertion of signal detect
      - ``DETECT``
 
-The clock recovery gives no indication that phase acquisition is complete, so
-``PHASE`` is a dwell of ``timeout[3]`` words and never fails by itself. A step
-whose group is frozen by software ends at the first edge after it was entered,
-because its condition holds at once. The adaptation engine clears a group's
+``FREQ`` ends when the clock recovery's sweep of the frequency grid has loaded
+its best point and that point passed the lock limit. A sweep whose best point
+fails the limit is followed by a new sweep inside the clock recovery, so a
+poor line keeps ``FREQ`` running until its timeout or the acquisition limit.
+``PHASE`` ends on the clock recovery's phase-lock indication, which is cleared
+while ``search`` or ``freeze`` is set, so it is 0 when ``PHASE`` is entered and
+cannot rise before one phase-lock window has passed with the integral path
+running.
+
+A ``PHASE`` timeout is not a failure. It returns to ``FREQ``, which sets
+``search`` again, so the clock recovery starts a new sweep from its first grid
+point. A lock that does not come within ``timeout[3]`` words usually means the
+sweep chose a neighbour of the line's frequency on a noisy dwell, and a second
+sweep costs less than a failure that only software or a new signal detect can
+leave. The acquisition limit bounds the retries.
+
+``FFE`` starts with the adaptation engine's start-up aid (blind error rules,
+the levels moved together as one scale) for ``blind_words`` words and then
+runs decision-directed until the FFE group settles. The aid is on in the
+cycles in which the state is ``FFE`` and the step timer is below
+``blind_words``, and a settled flag seen while it is on does not end the step.
+A ``blind_words`` of 0 leaves the aid out. A step whose group is frozen by
+software ends at the first edge after it was entered, because its condition
+holds at once, so a software-frozen FFE group also skips the aid. The adaptation engine clears a group's
 settled flag while the group is frozen, so a flag from an earlier visit cannot
 end a step. The gain loop's settled flag is high while its VGA code is manual,
 so ``AGC`` ends at once then.
@@ -164,14 +186,16 @@ below, decides the next state. "Acquiring" means the states ``DETECT`` to
    ``FAIL``, cause ``LIMIT``.
 #. Acquiring in a state other than ``DETECT``, ``sd`` low: ``DETECT`` (a relock).
 #. Acquiring, the step's condition holds: the next state of the table.
-#. Acquiring in a state other than ``PHASE``, the step's timeout is not 0 and
+#. ``PHASE``, ``timeout[3]`` is not 0 and ``step_timer >= timeout[3]``:
+   ``FREQ`` (a new search, no failure).
+#. Acquiring in another state, the step's timeout is not 0 and
    ``step_timer >= timeout[i]``: ``FAIL``, cause ``STEP``.
 #. Otherwise stay.
 
 A step entered at edge E with a timeout T other than 0 therefore fails at edge
-E+T+1 at the latest, and ``PHASE`` moves on at edge E+T+1. A timeout of 0
-turns the step's own timeout off, and the acquisition limit still bounds the
-step. ``PHASE`` with a timeout of 0 ends at edge E+1.
+E+T+1 at the latest, and ``PHASE`` returns to ``FREQ`` at edge E+T+1 at the
+latest. A timeout of 0 turns the step's own timeout off, and the acquisition
+limit still bounds the step.
 
 ``rearm`` is set when signal detect was low at some sample from the one before
 the failing edge on:
@@ -236,6 +260,12 @@ Requests that meet
      - relock to ``DETECT``, no failure
    * - a step's end and its timeout
      - the next step
+   * - phase lock and the ``PHASE`` timeout
+     - ``FFE``
+   * - loss of signal and the ``PHASE`` timeout
+     - relock to ``DETECT``
+   * - acquisition expiry and the ``PHASE`` timeout
+     - ``FAIL`` with cause ``LIMIT``
    * - loss of signal in ``FAIL``
      - no change
    * - signal detect rising in ``FAIL`` (or on the failing edge)
@@ -250,8 +280,16 @@ What each state drives
 ----------------------
 
 While ``enable`` is high the outputs below change at the edge that enters a
-state. They come from a register of the state's modes, loaded from the next
-state at every edge, so the clock recovery's gain paths start at a flop.
+state, and in ``FFE`` also at the edge after which the step timer reaches
+``blind_words``. They come from a register of the modes, loaded at every edge
+from the next state and, in ``FFE``, from the next step timer:
+
+.. code-block:: text
+
+   aid' = (next state is FFE) and (next step_timer < blind_words)
+
+so the clock recovery's gain paths and the engine's controls start at a flop.
+``blind_words`` is the value sampled at that edge.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +298,7 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - data mode
      - agc run
      - freeze (FFE, TARGET, LEVELS)
+     - aid
      - CDR freeze
      - CDR fast
      - CDR integral
@@ -268,6 +307,7 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - 0
      - 0
      - 1, 1, 1
+     - 0
      - 1
      - 1
      - 0
@@ -276,6 +316,7 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - 0
      - 1
      - 1, 1, 1
+     - 0
      - 1
      - 1
      - 0
@@ -285,6 +326,7 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - 1
      - 1, 1, 1
      - 0
+     - 0
      - 1
      - 0
      - 1
@@ -293,13 +335,24 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - 1
      - 1, 1, 1
      - 0
+     - 0
      - 1
      - 1
      - 0
-   * - ``FFE``
+   * - ``FFE``, aid on
+     - 0
+     - 1
+     - 0, 1, 0
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``FFE``, aid off
      - 0
      - 1
      - 0, 1, 1
+     - 0
      - 0
      - 0
      - 1
@@ -310,6 +363,7 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - 0, 1, 0
      - 0
      - 0
+     - 0
      - 1
      - 0
    * - ``TARGET``, ``DATA``
@@ -318,8 +372,14 @@ state at every edge, so the clock recovery's gain paths start at a flop.
      - 0, 0, 0
      - 0
      - 0
+     - 0
      - 1
      - 0
+
+During the aid the level group runs in its start-up mode (the four levels as
+one scale) and the target group stays frozen. After the aid the levels are
+frozen again until ``LEVELS``, and their accumulators load from the active
+values when that step unfreezes them.
 
 Every group keeps running once its step is passed. The CDR field ``manual`` is
 0 and ``lock_error`` is the derived value below in every state. The other CDR
@@ -335,7 +395,8 @@ words that the clock recovery found below its density floor.
 
 While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i``, data mode is
 ``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the
-sequencer's adaptation freezes are all clear and ``update_hold`` is 0. The
+sequencer's adaptation freezes and its aid are all clear and ``update_hold``
+is 0. The
 software freeze bits then decide alone, and since they reset to frozen, the
 behaviour of the lane after reset is unchanged. Software can still run each
 group on its own without the sequencer.
@@ -360,6 +421,45 @@ sequencer derives it from the learned levels L(0..3) of ``table_i``:
 The value is registered at every edge from the table before the edge, reset to
 24 by ``rst_ni`` (the value of the reset levels -96, -32, 32 and 96, whose
 spacing is 64), and drives ``cdr_ctrl_o.lock_error`` while ``enable`` is high.
+
+Register fields
+---------------
+
+The control fields are in ``nrx_seq_ctrl_t``, and the register block holds
+their reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Description
+   * - ``enable``
+     - 1
+     - 0
+     - the sequencer drives the modes, freezes, aid and data mode
+   * - ``restart``
+     - 1
+     - 0
+     - strobe, leave any state for ``DETECT`` with both timers cleared
+   * - ``timeout[i]``
+     - 7 x 16
+     - 16384, 4096, 32768, 8192, 16384, 8192, 8192
+     - words allowed in step i (``DETECT`` to ``TARGET``), 0 off. A ``PHASE``
+       timeout restarts the search, any other is a failure
+   * - ``acq_limit``
+     - 32
+     - 200000
+     - words from the start of acquisition to failure
+   * - ``blind_words``
+     - 16
+     - 4096
+     - words at the start of ``FFE`` run with the start-up aid, 0 none
+
+The ``FREQ`` timeout must cover one sweep of the clock recovery's grid
+(4,992 words at its reset values) and the ``FFE`` timeout must cover
+``blind_words`` and the decision-directed settling.
 
 Status
 ------
@@ -431,16 +531,23 @@ Verification
    * - progress bound
      - ``make formal-seq_progress``
      - proved by k-induction at depth 12, limit 0 to 8, every other input
-       free on every edge, and the cover task reaches data mode, a failure at
-       the full limit, a relock that keeps the timer, a return from failure
-       and an acquisition that runs to the limit
+       free on every edge (the locks, the settled flags, the timeouts and
+       ``blind_words`` included), and the cover task (depth 20) reaches data
+       mode, a failure at the full limit, a relock that keeps the timer, a
+       return from failure, an acquisition that runs to the limit, a
+       ``PHASE`` timeout back to ``FREQ`` and the end of the aid inside
+       ``FFE``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,420 cells, worst slack +258 ps (state to the acquisition timer)
+     - 1,562 cells, worst slack +80.8 ps (state to the acquisition timer)
 
 The reference in the testbench is written from this page. Directed sections
-cover an unattended startup, each group frozen by software in turn (its step
-must last exactly one edge), a late transmitter (failure exactly
+cover an unattended startup with an aid of 25 words during which the FFE group
+already reports settled (the aid must be on for exactly 25 cycles and ``FFE``
+must last 26), each group frozen by software in turn (its step must last
+exactly one edge), a phase lock that fails twice (each ``PHASE`` visit must
+end after 41 edges at a timeout of 40, back in ``FREQ`` with no failure and
+the acquisition timer still counting, and the third visit locks), a late transmitter (failure exactly
 ``acq_limit`` + 1 edges after the start, held for 500 words, then data mode
 after the signal returns with no reset or restart), an intermittent signal
 that relocks every 37 words and must fail exactly at the limit with one

@@ -1,10 +1,11 @@
 # The sequencer leaves acquisition for data mode or failure within the
-# acquisition limit, with signal detect, every lock and settled indication,
-# the software freezes, restart, enable, the datapath reset and the step
-# timeouts free on every edge and the limit free within 0 to 8. k-induction
-# with smtbmc bitwuzla at depth 12. The cover task reaches data mode, a
-# failure at the full limit, a relock that keeps the timer, a return from
-# failure, and an acquisition that runs to the limit.
+# acquisition limit, with signal detect, the frequency and phase locks, every
+# settled indication, the software freezes, restart, enable, the datapath
+# reset, the step timeouts and the aid length free on every edge and the limit
+# free within 0 to 8. k-induction with smtbmc bitwuzla at depth 12. The cover
+# task reaches data mode, a failure at the full limit, a relock that keeps the
+# timer, a return from failure, an acquisition that runs to the limit, a phase
+# timeout back to the search, and the end of the aid inside FFE.
 [tasks]
 prove
 cover

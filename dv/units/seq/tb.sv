@@ -73,6 +73,7 @@ module tb;
   bit     ref_relock;
   bit     ref_data_event;
   int     ref_lock_error;
+  bit     ref_aid;  // start-up aid of the current cycle
 
   function automatic void ref_reset(bit port);
     ref_state = S_IDLE;
@@ -84,6 +85,7 @@ module tb;
     ref_fail_event = 0;
     ref_relock = 0;
     ref_data_event = 0;
+    ref_aid = 0;
     if (port) ref_lock_error = 24;
   endfunction
 
@@ -128,13 +130,13 @@ module tb;
       S_DETECT: done = sd;
       S_AGC:    done = agc_stat.settled;
       S_FREQ:   done = cdr_stat.search_locked;
-      S_PHASE:  done = ref_step_timer >= timeout;
-      S_FFE:    done = adapt_stat.settled[NRX_GROUP_FFE] || adapt_freeze[NRX_GROUP_FFE];
+      S_PHASE:  done = cdr_stat.phase_locked;
+      S_FFE:    done = (adapt_stat.settled[NRX_GROUP_FFE] && !ref_aid) || adapt_freeze[NRX_GROUP_FFE];
       S_LEVELS: done = adapt_stat.settled[NRX_GROUP_LEVELS] || adapt_freeze[NRX_GROUP_LEVELS];
       S_TARGET: done = adapt_stat.settled[NRX_GROUP_TARGET] || adapt_freeze[NRX_GROUP_TARGET];
       default:  done = 0;
     endcase
-    // Rules 1 to 10 of the notes, first match
+    // Rules 1 to 11 of the notes, first match
     if (!ctrl.enable) begin
       next = S_IDLE;
     end else if (ctrl.restart) begin
@@ -162,7 +164,9 @@ module tb;
       relock = 1;
     end else if (done) begin
       next = ref_state + 1;
-    end else if (ref_state != S_PHASE && timeout != 0 && ref_step_timer >= timeout) begin
+    end else if (ref_state == S_PHASE && timeout != 0 && ref_step_timer >= timeout) begin
+      next = S_FREQ;
+    end else if (timeout != 0 && ref_step_timer >= timeout) begin
       next  = S_FAIL;
       fail  = 1;
       cause = 1;
@@ -184,6 +188,7 @@ module tb;
     ref_relock = relock;
     ref_data_event = (next == S_DATA) && (ref_state != S_DATA);
     ref_state = next;
+    ref_aid = (next == S_FFE) && (ref_step_timer < longint'(ctrl.blind_words));
   endfunction
 
   // What a state drives, from the table of the notes
@@ -217,7 +222,8 @@ module tb;
         // Freeze bits by group index: FFE 0, TARGET 1, LEVELS 2
         m.adapt_freeze[NRX_GROUP_FFE] = 0;
         m.adapt_freeze[NRX_GROUP_TARGET] = (ref_state == S_FFE || ref_state == S_LEVELS);
-        m.adapt_freeze[NRX_GROUP_LEVELS] = (ref_state == S_FFE);
+        m.adapt_freeze[NRX_GROUP_LEVELS] = (ref_state == S_FFE) && !ref_aid;
+        m.adapt_blind = ref_aid;
         {c.freeze, c.fast, c.integral_en, c.search} = 4'b0010;
         m.update_hold = (ref_state == S_DATA) && low_density;
       end
@@ -325,11 +331,12 @@ module tb;
   endfunction
 
   function automatic void setup_timers(int unsigned limit, int unsigned step_timeout,
-                                       int unsigned phase_dwell);
+                                       int unsigned phase_timeout, int unsigned blind = 0);
     ctrl.enable = 1'b1;
     ctrl.acq_limit = limit;
     for (int i = 0; i < NRX_SEQ_STEPS; i++) ctrl.timeout[i] = 16'(step_timeout);
-    ctrl.timeout[3] = 16'(phase_dwell);
+    ctrl.timeout[3] = 16'(phase_timeout);
+    ctrl.blind_words = 16'(blind);
   endfunction
 
   // Drives the indications of a lane that acquires: each step's condition
@@ -338,6 +345,7 @@ module tb;
     agc_stat.signal_detect = 1'b1;
     agc_stat.settled = (stat.state == NRX_SEQ_AGC) && (stat.step_timer >= 16'(delay));
     cdr_stat.search_locked = (stat.state == NRX_SEQ_FREQ) && (stat.step_timer >= 16'(delay));
+    cdr_stat.phase_locked = (stat.state == NRX_SEQ_PHASE) && (stat.step_timer >= 16'(delay));
     adapt_stat.settled = '0;
     if (stat.step_timer >= 16'(delay)) begin
       if (stat.state == NRX_SEQ_FFE) adapt_stat.settled[NRX_GROUP_FFE] = 1'b1;
@@ -351,6 +359,9 @@ module tb;
     int start;
     int entered;
     int events_before;
+    int aid_cycles;
+    int ffe_cycles;
+    int retries;
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     ctrl = '0;
@@ -376,17 +387,25 @@ module tb;
     end
 
     // UNATTENDED STARTUP
-    setup_timers(5000, 400, 30);
+    // The FFE group reports settled during the aid, which must not end the step.
+    setup_timers(5000, 400, 30, 25);
     quiet_inputs();
     for (int i = 0; i < 50; i++) tick();
     fail_check(stat.state == NRX_SEQ_DETECT, "startup: waits in DETECT without a signal");
     start = cycle;
+    aid_cycles = 0;
+    ffe_cycles = 0;
     while (stat.state != NRX_SEQ_DATA && cycle < start + 2000) begin
       healthy_inputs(7);
       low_density = 1'($urandom_range(1));
       tick();
+      if (cmd.adapt_blind) aid_cycles++;
+      if (stat.state == NRX_SEQ_FFE) ffe_cycles++;
     end
     fail_check(stat.state == NRX_SEQ_DATA, "startup: data mode not reached");
+    fail_check(aid_cycles == 25 && ffe_cycles == 26, $sformatf(
+               "startup: aid on for %0d cycles, FFE for %0d, expected 25 and 26", aid_cycles,
+               ffe_cycles));
     fail_check(
         cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
         "startup: data mode drives the wrong modes");
@@ -481,6 +500,7 @@ module tb;
     start = cycle;
     while (cycle < start + 400) begin
       healthy_inputs(3);
+      cdr_stat.phase_locked = 1'b0;
       tick();
     end
     fail_check(stat.state == NRX_SEQ_PHASE && stat.acq_timer == 32'd400,
@@ -505,6 +525,36 @@ module tb;
     tick();
     fail_check(stat.state == NRX_SEQ_DETECT && stat.acq_timer == 0,
                "rise on the failing edge: DETECT with the timer cleared expected");
+
+    // PHASE TIMEOUT SEARCHES AGAIN
+    // The phase never locks at the first two grid points: each PHASE visit
+    // ends 41 edges after it was entered, back in FREQ, with no failure and
+    // the acquisition timer still counting. The third visit locks.
+    setup_timers(100000, 0, 40);
+    quiet_inputs();
+    ctrl.restart = 1'b1;
+    tick();
+    start = cycle;
+    retries = 0;
+    events_before = fail_events;
+    entered = -1;
+    while (stat.state != NRX_SEQ_DATA && stat.state != NRX_SEQ_FAIL && cycle < start + 3000) begin
+      nrx_seq_state_e previous;
+      healthy_inputs(6);
+      if (retries < 2) cdr_stat.phase_locked = 1'b0;
+      previous = stat.state;
+      tick();
+      if (stat.state == NRX_SEQ_PHASE && previous != NRX_SEQ_PHASE) entered = cycle;
+      if (stat.state == NRX_SEQ_FREQ && previous == NRX_SEQ_PHASE) begin
+        retries++;
+        fail_check(cycle == entered + 41, $sformatf(
+                   "phase timeout: PHASE left after %0d edges, expected 41", cycle - entered));
+        fail_check(stat.acq_timer == 32'(cycle - start), "phase timeout: acquisition timer cleared");
+      end
+    end
+    fail_check(retries == 2 && stat.state == NRX_SEQ_DATA && fail_events == events_before,
+               $sformatf("phase timeout: %0d retries, state %0d, expected 2 and data mode",
+                         retries, stat.state));
 
     // RESTART AND EXPIRY ON ONE EDGE
     setup_timers(200, 0, 1000);
@@ -535,12 +585,14 @@ module tb;
     quiet_inputs();
     for (int i = 0; i < RandomCycles; i++) begin
       if (i % 2000 == 0) begin
-        setup_timers($urandom_range(400, 0), $urandom_range(60, 0), $urandom_range(20, 0));
+        setup_timers($urandom_range(400, 0), $urandom_range(60, 0), $urandom_range(40, 0),
+                     $urandom_range(30, 0));
         ctrl.enable = ($urandom_range(7) != 0);
       end
       if ($urandom_range(30) == 0) agc_stat.signal_detect = !agc_stat.signal_detect;
       if ($urandom_range(6) == 0) agc_stat.settled = 1'($urandom_range(1));
       if ($urandom_range(6) == 0) cdr_stat.search_locked = 1'($urandom_range(1));
+      if ($urandom_range(6) == 0) cdr_stat.phase_locked = 1'($urandom_range(1));
       if ($urandom_range(6) == 0) adapt_stat.settled = 3'($urandom_range(7));
       if ($urandom_range(40) == 0) adapt_freeze = 3'($urandom_range(7));
       if ($urandom_range(700) == 0) ctrl.restart = 1'b1;
