@@ -445,7 +445,7 @@ their reset values.
      - strobe, leave any state for ``DETECT`` with both timers cleared
    * - ``timeout[i]``
      - 7 x 16
-     - 16384, 4096, 32768, 8192, 16384, 8192, 8192
+     - 16384, 4096, 32768, 8192, 40000, 8192, 8192
      - words allowed in step i (``DETECT`` to ``TARGET``), 0 off. A ``PHASE``
        timeout restarts the search, any other is a failure
    * - ``acq_limit``
@@ -454,12 +454,13 @@ their reset values.
      - words from the start of acquisition to failure
    * - ``blind_words``
      - 16
-     - 4096
+     - 20000
      - words at the start of ``FFE`` run with the start-up aid, 0 none
 
-The ``FREQ`` timeout must cover one sweep of the clock recovery's grid
-(4,992 words at its reset values) and the ``FFE`` timeout must cover
-``blind_words`` and the decision-directed settling.
+The ``FREQ`` timeout must cover the clock recovery's survey of the grid and
+its approach to the best point (at most 9,984 words at its reset values), and
+the ``FFE`` timeout must cover ``blind_words`` and the decision-directed
+settling, which takes about 7,000 words on the 22 dB channel after the aid.
 
 Status
 ------
