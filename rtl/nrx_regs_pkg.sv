@@ -27,7 +27,7 @@ package nrx_regs_pkg;
   localparam int unsigned SpecThresholds = NRX_LEVELS * (NRX_LEVELS - 1);
   localparam int unsigned References = NRX_LEVELS * NRX_LEVELS;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [6:0] {
     RegNone,
     // lane
     RegId,
@@ -83,6 +83,8 @@ package nrx_regs_pkg;
     RegCdrPhase,
     RegCdrFreq,
     RegCdrEffective,
+    RegCdrPhaseLock,
+    RegCdrSearchBest,
     // demap
     RegDemapCtrl,
     // mon
@@ -235,6 +237,8 @@ package nrx_regs_pkg;
     else if (offset == 8'h18) result.kind = RegCdrPhase;
     else if (offset == 8'h1C) result.kind = RegCdrFreq;
     else if (offset == 8'h20) result.kind = RegCdrEffective;
+    else if (offset == 8'h24) result.kind = RegCdrPhaseLock;
+    else if (offset == 8'h28) result.kind = RegCdrSearchBest;
     return result;
   endfunction
 
@@ -328,7 +332,7 @@ package nrx_regs_pkg;
                         RegAgcCodes, RegAgcStatus, RegAgcAmplitude, RegFfeActive,
                         RegAdaptStatus, RegAdaptTap, RegAdaptLevel, RegAdaptTarget,
                         RegThreshold, RegSpecThreshold, RegReference, RegCdrStatus,
-                        RegCdrPhase, RegCdrFreq, RegCdrEffective, RegMonStatus,
+                        RegCdrPhase, RegCdrFreq, RegCdrEffective, RegCdrSearchBest, RegMonStatus,
                         RegMonSaturated, RegMonPower, RegSeqStatus, RegSeqStepTimer,
                         RegSeqAcqTimer, RegHistBin};
   endfunction

@@ -256,7 +256,13 @@ module nrx_regs_read
         loop_value[NRX_CODE_W-1:0] = cdr_stat_i.code;
         loop_value[8]              = cdr_stat_i.low_density;
         loop_value[9]              = cdr_stat_i.search_locked;
+        loop_value[10]             = cdr_stat_i.phase_locked;
       end
+      RegCdrPhaseLock: begin
+        loop_value[3:0]   = cdr_ctrl_i.phase_window;
+        loop_value[31:16] = cdr_ctrl_i.phase_threshold;
+      end
+      RegCdrSearchBest: loop_value[23:0] = cdr_stat_i.search_best;
       RegCdrPhase:      loop_value[NRX_CDR_REG_W-1:0] = cdr_stat_i.phase;
       RegCdrFreq:       loop_value[NRX_CDR_REG_W-1:0] = cdr_stat_i.freq;
       RegCdrEffective: begin

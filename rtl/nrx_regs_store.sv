@@ -248,20 +248,22 @@ module nrx_regs_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cdr_ctrl_q               <= '0;
-      cdr_ctrl_q.fast          <= 1'b1;
-      cdr_ctrl_q.kp_fast       <= 4'd2;
-      cdr_ctrl_q.ki_fast       <= 4'd7;
-      cdr_ctrl_q.kp_slow       <= 4'd2;
-      cdr_ctrl_q.ki_slow       <= 4'd7;
-      cdr_ctrl_q.gain_trim     <= 4'd1;
-      cdr_ctrl_q.lead_fast     <= 2'd2;
-      cdr_ctrl_q.lead_slow     <= 2'd2;
-      cdr_ctrl_q.density_floor <= 8'd16;
-      cdr_ctrl_q.lock_error    <= 8'd24;
-      cdr_ctrl_q.search_step   <= 16'd26843;
-      cdr_ctrl_q.search_dwell  <= 16'd384;
-      cdr_ctrl_q.lock_limit    <= 16'd1536;
+      cdr_ctrl_q                 <= '0;
+      cdr_ctrl_q.fast            <= 1'b1;
+      cdr_ctrl_q.kp_fast         <= 4'd2;
+      cdr_ctrl_q.ki_fast         <= 4'd7;
+      cdr_ctrl_q.kp_slow         <= 4'd2;
+      cdr_ctrl_q.ki_slow         <= 4'd7;
+      cdr_ctrl_q.gain_trim       <= 4'd1;
+      cdr_ctrl_q.lead_fast       <= 2'd2;
+      cdr_ctrl_q.lead_slow       <= 2'd2;
+      cdr_ctrl_q.density_floor   <= 8'd16;
+      cdr_ctrl_q.lock_error      <= 8'd24;
+      cdr_ctrl_q.search_step     <= 16'd26843;
+      cdr_ctrl_q.search_dwell    <= 16'd384;
+      cdr_ctrl_q.lock_limit      <= 16'd1536;
+      cdr_ctrl_q.phase_window    <= 4'd8;
+      cdr_ctrl_q.phase_threshold <= 16'd1024;
     end else begin
       cdr_ctrl_q.freq_write <= 1'b0;
       if (written(write_en_i, kind, RegCdrCtrl)) begin
@@ -288,6 +290,10 @@ module nrx_regs_store
         cdr_ctrl_q.search_dwell <= value[31:16];
       end
       if (written(write_en_i, kind, RegCdrLock)) cdr_ctrl_q.lock_limit <= value[15:0];
+      if (written(write_en_i, kind, RegCdrPhaseLock)) begin
+        cdr_ctrl_q.phase_window    <= value[3:0];
+        cdr_ctrl_q.phase_threshold <= value[31:16];
+      end
       if (written(write_en_i, kind, RegCdrFreqLoad) && |strobe_i[2:0]) begin
         cdr_ctrl_q.freq_write <= 1'b1;
         cdr_ctrl_q.freq_value <= value[NRX_CDR_REG_W-1:0];

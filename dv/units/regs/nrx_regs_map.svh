@@ -959,8 +959,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.STATUS", addr: 12'h814, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000033F,
-           reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000073F,
+           reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9) | ((32'(0) & 32'h1) << 10),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.PHASE", addr: 12'h818, access: NRX_ACC_RO,
@@ -976,6 +976,16 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   entry = '{name: "cdr.EFFECTIVE", addr: 12'h820, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FF1F,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(24) & 32'hFF) << 8),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
+  entry = '{name: "cdr.PHASE_LOCK", addr: 12'h824, access: NRX_ACC_RW,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF000F,
+           reset: ((32'(8) & 32'hF) << 0) | ((32'(1024) & 32'hFFFF) << 16),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
+  entry = '{name: "cdr.SEARCH_BEST", addr: 12'h828, access: NRX_ACC_RO,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
+           reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "demap.CTRL", addr: 12'h900, access: NRX_ACC_RW,

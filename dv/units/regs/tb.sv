@@ -394,7 +394,9 @@ module tb;
           value[5:0] = cdr_stat.code;
           value[8]   = cdr_stat.low_density;
           value[9]   = cdr_stat.search_locked;
+          value[10]  = cdr_stat.phase_locked;
         end
+        "cdr.SEARCH_BEST": value[23:0] = cdr_stat.search_best;
         "cdr.PHASE": value[23:0] = cdr_stat.phase;
         "cdr.FREQ": value[23:0] = cdr_stat.freq;
         "cdr.EFFECTIVE": begin
@@ -493,7 +495,9 @@ module tb;
         cdr_ctrl.gain_trim !== density[19:16] || cdr_ctrl.lead_fast !== density[21:20] ||
         cdr_ctrl.lead_slow !== density[23:22] ||
         cdr_ctrl.search_step !== search[15:0] || cdr_ctrl.search_dwell !== search[31:16] ||
-        cdr_ctrl.lock_limit !== stored("cdr.LOCK")[15:0]) begin
+        cdr_ctrl.lock_limit !== stored("cdr.LOCK")[15:0] ||
+        cdr_ctrl.phase_window !== stored("cdr.PHASE_LOCK")[3:0] ||
+        cdr_ctrl.phase_threshold !== stored("cdr.PHASE_LOCK")[31:16]) begin
       fail("clock recovery control differs from the cdr registers");
     end
     if ({demap_ctrl.data_mode, demap_ctrl.precode_en} !== stored("demap.CTRL")[1:0] ||
@@ -785,7 +789,10 @@ module tb;
       cdr_stat.freq          <= NRX_CDR_REG_W'($urandom());
       cdr_stat.low_density   <= 1'($urandom());
       cdr_stat.search_locked <= 1'($urandom());
-      cdr_effective          <= $bits(nrx_cdr_ctrl_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
+      cdr_stat.search_best   <= 24'($urandom());
+      cdr_stat.phase_locked  <= 1'($urandom());
+      cdr_effective          <= $bits(nrx_cdr_ctrl_t)'({$urandom(), $urandom(), $urandom(), $urandom(),
+                                                       $urandom()});
       agc_stat               <= $bits(nrx_agc_stat_t)'({$urandom(), $urandom()});
       adapt_stat             <= $bits(nrx_adapt_stat_t)'({$urandom(), $urandom(), $urandom(),
                                                          $urandom(), $urandom(), $urandom(),
