@@ -45,7 +45,6 @@ module nrx_seq
 
   logic                       signal;
   logic                       acquiring;
-  logic           [StepW-1:0] timeout;
   logic                       timeout_on;
   logic                       step_done;
   nrx_seq_state_e             step_next;
@@ -129,13 +128,19 @@ module nrx_seq
   modes_t modes_q;
 
   // STEP TIMEOUT
-  // Each entry is read at a constant index, so no read passes the end of the
-  // seven-entry array.
+  // Every step's timeout is compared with the timer in parallel, and the state
+  // only selects the result, so the compare does not wait for the state
+  // decode. Each entry is read at a constant index.
+  logic [NRX_SEQ_STEPS-1:0] timeout_hit;
+
   always_comb begin
-    timeout = '0;
-    for (int step = 0; step < NRX_SEQ_STEPS; step++) begin
-      if (state_q == nrx_seq_state_e'(int'(NRX_SEQ_DETECT) + step)) begin
-        timeout = ctrl_i.timeout[step];
+    for (int unsigned step = 0; step < NRX_SEQ_STEPS; step++) begin
+      timeout_hit[step] = (ctrl_i.timeout[step] != '0) && (step_timer_q >= ctrl_i.timeout[step]);
+    end
+    timeout_on = 1'b0;
+    for (int unsigned step = 0; step < NRX_SEQ_STEPS; step++) begin
+      if (state_q == nrx_seq_state_e'(int'(NRX_SEQ_DETECT) + int'(step))) begin
+        timeout_on = timeout_hit[step];
       end
     end
   end
@@ -178,7 +183,6 @@ module nrx_seq
     endcase
   end
 
-  assign timeout_on = acquiring && (timeout != '0) && (step_timer_q >= timeout);
 
   // TRANSITIONS
   nrx_seq_state_e state_d;
@@ -188,7 +192,9 @@ module nrx_seq
   nrx_seq_fail_e  cause;
   logic           relock;
   logic           acq_clear;
+  logic [StepW-1:0] step_timer_next;
   logic [StepW-1:0] step_timer_d;
+  logic [ AcqW-1:0] acq_timer_next;
 
   assign restart = ctrl_i.enable && ctrl_i.restart;
 
@@ -249,15 +255,12 @@ module nrx_seq
 
   assign enter = (state_d != state_q) || restart;
 
-  always_comb begin
-    if (enter || (state_d == NRX_SEQ_IDLE)) begin
-      step_timer_d = '0;
-    end else if (step_timer_q != '1) begin
-      step_timer_d = step_timer_q + StepW'(1);
-    end else begin
-      step_timer_d = step_timer_q;
-    end
-  end
+  // The saturating increment depends on the timer alone, so the state decision
+  // only selects it at the end of the period.
+  assign acq_timer_next = (acq_timer_q == '1) ? acq_timer_q : acq_timer_q + AcqW'(1);
+
+  assign step_timer_next = (step_timer_q == '1) ? step_timer_q : step_timer_q + StepW'(1);
+  assign step_timer_d = (enter || (state_d == NRX_SEQ_IDLE)) ? '0 : step_timer_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,8 +289,8 @@ module nrx_seq
 
       if (acq_clear) begin
         acq_timer_q <= '0;
-      end else if (acquiring && is_acquiring(state_d) && (acq_timer_q != '1)) begin
-        acq_timer_q <= acq_timer_q + 1'b1;
+      end else if (acquiring && is_acquiring(state_d)) begin
+        acq_timer_q <= acq_timer_next;
       end
 
       rearm_q <= !signal || (rearm_q && (state_d == NRX_SEQ_FAIL));
@@ -335,7 +338,8 @@ module nrx_seq
   // MODES REGISTER
   logic aid_d;
 
-  assign aid_d = step_timer_d < ctrl_i.blind_words;
+  // Both compares start from registers, and the state decision selects one.
+  assign aid_d = enter ? (ctrl_i.blind_words != '0) : (step_timer_next < ctrl_i.blind_words);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -540,7 +540,8 @@ Verification
        ``FFE``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,562 cells, worst slack +80.8 ps (state to the acquisition timer)
+     - 1,650 cells, worst slack +27.8 ps endpoint and +85.3 ps layout
+       estimate (the acquisition timer increment)
 
 The reference in the testbench is written from this page. Directed sections
 cover an unattended startup with an aid of 25 words during which the FFE group
