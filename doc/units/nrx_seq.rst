@@ -121,7 +121,7 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
      - ``FFE``
    * - ``FFE``
      - 5
-     - ``adapt_stat_i.settled[FFE]`` while the aid is off, or
+     - ``adapt_stat_i.settled[FFE]`` and not ``aid``, or
        ``adapt_freeze_i[FFE]``
      - ``LEVELS``
    * - ``LEVELS``
@@ -141,10 +141,11 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
      - a new assertion of signal detect
      - ``DETECT``
 
-``FREQ`` ends when the clock recovery's sweep of the frequency grid has loaded
-its best point and that point passed the lock limit. A sweep whose best point
-fails the limit is followed by a new sweep inside the clock recovery, so a
-poor line keeps ``FREQ`` running until its timeout or the acquisition limit.
+``FREQ`` ends on the clock recovery's search lock, which comes after a sweep
+of the frequency grid and a dwell on its best point that passes the lock
+limit (clock recovery notes, Frequency search). When the best point fails,
+the clock recovery starts a new sweep by itself, so a poor line keeps
+``FREQ`` running until its timeout or the acquisition limit.
 ``PHASE`` ends on the clock recovery's phase-lock indication, which is cleared
 while ``search`` or ``freeze`` is set, so it is 0 when ``PHASE`` is entered and
 cannot rise before one phase-lock window has passed with the integral path
@@ -159,14 +160,15 @@ leave. The acquisition limit bounds the retries.
 
 ``FFE`` starts with the adaptation engine's start-up aid (blind error rules,
 the levels moved together as one scale) for ``blind_words`` words and then
-runs decision-directed until the FFE group settles. The aid is on in the
-cycles in which the state is ``FFE`` and the step timer is below
-``blind_words``, and a settled flag seen while it is on does not end the step.
-A ``blind_words`` of 0 leaves the aid out. A step whose group is frozen by
-software ends at the first edge after it was entered, because its condition
-holds at once, so a software-frozen FFE group also skips the aid. The adaptation engine clears a group's
-settled flag while the group is frozen, so a flag from an earlier visit cannot
-end a step. The gain loop's settled flag is high while its VGA code is manual,
+runs decision-directed until the FFE group settles. ``aid`` is the
+registered bit of the current cycle (``cmd_o.adapt_blind``, see What each
+state drives), high in the cycles in which the state is ``FFE`` and the step
+timer is below ``blind_words``, so a settled flag seen during the aid does not
+end the step. A ``blind_words`` of 0 leaves the aid out. A step whose group is
+frozen by software ends at the first edge after it was entered, because its
+condition holds at once, so a software-frozen FFE group also skips the aid.
+The adaptation engine clears a group's settled flag while the group is
+frozen, so a flag from an earlier visit cannot end a step. The gain loop's settled flag is high while its VGA code is manual,
 so ``AGC`` ends at once then.
 
 Transitions
@@ -383,8 +385,8 @@ values when that step unfreezes them.
 
 Every group keeps running once its step is passed. The CDR field ``manual`` is
 0 and ``lock_error`` is the derived value below in every state. The other CDR
-fields (gains, density floor, frequency write, search grid, dwell and lock
-limit) always come from ``cdr_ctrl_i``. The update hold is
+fields (gains, density floor, frequency write, search grid, dwell, lock limit
+and the phase-lock window and threshold) always come from ``cdr_ctrl_i``. The update hold is
 
 .. code-block:: text
 
@@ -396,8 +398,7 @@ words that the clock recovery found below its density floor.
 While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i``, data mode is
 ``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the
 sequencer's adaptation freezes and its aid are all clear and ``update_hold``
-is 0. The
-software freeze bits then decide alone, and since they reset to frozen, the
+is 0. The software freeze bits then decide alone, and since they reset to frozen, the
 behaviour of the lane after reset is unchanged. Software can still run each
 group on its own without the sequencer.
 
