@@ -272,6 +272,70 @@ def design_taps(pulse, cursor, taps, pre_taps, scale, sigma, a=None, fixed_point
     return design
 
 
+def _tap_matrix(pulse, taps, pre_taps, cursor):
+    """Tap covariance parts in symbol offsets: row t holds the pulse that tap t sees."""
+    span = len(pulse) + taps
+    offsets = np.arange(-span, span + 1)
+    column = {m: i for i, m in enumerate(offsets)}
+    matrix = np.zeros((taps, offsets.size))
+    for t in range(taps):
+        for j, value in enumerate(pulse):
+            matrix[t, column[pre_taps - t + cursor - j]] += value
+    return matrix, column
+
+
+def design_held(pulse, cursor, taps, pre_taps, scale, sigma, held, a=None):
+    """MMSE FFE, level and target with some taps held at given values.
+
+    held maps a tap index to its value relative to the main cursor, which
+    must be among them (the lane holds the main cursor and the first
+    pre-cursor tap). The free taps, the level g and b = g*a minimize
+    E[(c'X(k) - g s(k) - b s(k-1))^2] at the sampling phase of pulse, so the
+    levels are g times the symbol values and carry no MMSE bias. With a given,
+    b is tied to a*g.
+    """
+    if pre_taps not in held:
+        raise ValueError("the main cursor must be held")
+    pulse = np.asarray(pulse, dtype=float) * scale
+    matrix, column = _tap_matrix(pulse, taps, pre_taps, cursor)
+    cov = SYMBOL_POWER * matrix @ matrix.T + sigma ** 2 * np.eye(taps)
+    h0 = SYMBOL_POWER * matrix[:, column[0]]
+    h1 = SYMBOL_POWER * matrix[:, column[-1]]
+    fixed = np.array(sorted(held))
+    values = np.array([held[t] for t in fixed], dtype=float)
+    free = np.array([t for t in range(taps) if t not in held])
+
+    # normal equations in the free taps, g and b (or g alone with a given)
+    targets = [h0, h1] if a is None else [h0 + a * h1]
+    powers = [SYMBOL_POWER, SYMBOL_POWER] if a is None else [SYMBOL_POWER * (1.0 + a * a)]
+    size = free.size + len(targets)
+    system = np.zeros((size, size))
+    rhs = np.zeros(size)
+    system[:free.size, :free.size] = cov[np.ix_(free, free)]
+    rhs[:free.size] = -cov[np.ix_(free, fixed)] @ values
+    for i, (target, power) in enumerate(zip(targets, powers)):
+        row = free.size + i
+        system[:free.size, row] = -target[free]
+        system[row, :free.size] = -target[free]
+        system[row, row] = power
+        rhs[row] = target[fixed] @ values
+    solution = np.linalg.solve(system, rhs)
+
+    coef = np.zeros(taps)
+    coef[fixed] = values
+    coef[free] = solution[:free.size]
+    if a is None:
+        level, a = float(solution[free.size]), float(solution[free.size + 1] / solution[free.size])
+    else:
+        level = float(solution[free.size])
+    desired = level * (h0 + a * h1)
+    mse = float(coef @ cov @ coef - 2.0 * coef @ desired + SYMBOL_POWER * level ** 2 * (1.0 + a * a))
+    levels = level * SYMBOL_VALUES
+    return TapDesign(taps=coef, taps_q=_clip_round(coef * COEF_ONE, COEF_W), a=a,
+                     target_q=int(_clip_round(a * A_ONE, A_W)), levels=levels,
+                     levels_q=_clip_round(levels, LVL_W), mse=mse)
+
+
 # SIGN-SIGN ADAPTATION
 @dataclass
 class Adapted:

@@ -26,17 +26,26 @@ POPCOUNT = np.array([0, 1, 1, 2])
 
 
 # FLOAT LANE
-def mlse_stream(y, levels, a, chunk_blocks=2048):
-    """float_model.mlse_blocks over a long stream, a chunk of sub-blocks at a time."""
+def mlse_stream(y, levels, a, chunk_blocks=2048, reference=None):
+    """float_model.mlse_blocks over a long stream, a chunk of sub-blocks at a time.
+
+    reference, if given, holds the 4x4 references of every sample in place of
+    the ones of levels and a.
+    """
     y = np.asarray(y, dtype=float)
     count = y.size // SUB_BLOCK
     padded = np.concatenate([np.zeros(SUB_BLOCK), y[:count * SUB_BLOCK], np.zeros(SUB_BLOCK)])
-    reference = float_model._references(levels, a)
+    if reference is None:
+        reference = float_model._references(levels, a)
+    else:
+        edge = np.zeros((SUB_BLOCK, 4, 4))
+        reference = np.concatenate([edge, reference[:count * SUB_BLOCK], edge])
     decisions = np.empty(count * SUB_BLOCK, dtype=np.int64)
     for first in range(0, count, chunk_blocks):
         blocks = np.arange(first, min(first + chunk_blocks, count))
         index = blocks[:, None] * SUB_BLOCK + np.arange(3 * SUB_BLOCK)[None, :]
-        branch = float_model._metric(padded[index], reference, "abs")
+        table = reference if reference.ndim == 2 else reference[index]
+        branch = float_model._metric(padded[index], table, "abs")
         path = np.zeros((blocks.size, 4))
         back = np.empty((blocks.size, 3 * SUB_BLOCK, 4), dtype=np.int64)
         for k in range(3 * SUB_BLOCK):
@@ -57,6 +66,25 @@ def mlse_stream(y, levels, a, chunk_blocks=2048):
 def float_lane(x, design):
     y = float_model.ffe(x, design.taps, PRE_TAPS)
     return mlse_stream(y, design.levels, design.a)
+
+
+def float_lane_per_word(x, taps, levels, target):
+    """Float lane with register values that change per word.
+
+    taps (1.0 = 256), levels and target (a = target/128) hold one row per word
+    of x. The FFE sum and the references are left unrounded and unsaturated.
+    """
+    x = np.asarray(x, dtype=float)
+    taps = np.asarray(taps, dtype=float) / float_model.COEF_ONE
+    count = taps.shape[1]
+    post = count - PRE_TAPS - 1
+    padded = np.concatenate([np.zeros(post), x, np.zeros(PRE_TAPS)])
+    window = np.lib.stride_tricks.sliding_window_view(padded, count)[:x.size, ::-1]
+    y = np.einsum("kt,kt->k", window, np.repeat(taps, PAR, axis=0))
+    levels = np.asarray(levels, dtype=float)
+    a = np.asarray(target, dtype=float) / float_model.A_ONE
+    reference = levels[:, None, :] + a[:, None, None] * levels[:, :, None]
+    return mlse_stream(y, None, None, reference=np.repeat(reference, PAR, axis=0))
 
 
 def bit_errors(decided, sent):
@@ -85,9 +113,13 @@ def design_for(params, sigma, target, fixed_point=False):
                                    fixed_point=fixed_point)
 
 
-def adc_samples(params, levels, sigma, rng):
-    """ADC words at the symbol centres, as the testbench samples the waveform at code 0."""
+def adc_samples(params, levels, sigma, rng, phase=0):
+    """ADC words at the symbol centres, as the testbench samples the waveform at code 0.
+
+    phase moves the sampling instant by phase/64 UI, as the interpolator code does.
+    """
     pulse, cursor = channel.pulse_response(params)
+    cursor += phase
     h = np.array(channel.cursor_taps(pulse, cursor, pre=4, post=(pulse.size - cursor) // 64 - 1))
     line = (2.0 * levels - 3.0) * params["amplitude_lsb"]
     clean = np.convolve(line, h)[4:4 + line.size]
@@ -95,10 +127,10 @@ def adc_samples(params, levels, sigma, rng):
     return np.clip(np.floor(noisy + 0.5), -128, 127), int(np.count_nonzero(np.abs(noisy) > 127.5))
 
 
-def float_ber(params, design, snr_db, symbols, seed):
+def float_ber(params, design, snr_db, symbols, seed, phase=0):
     rng = np.random.default_rng(seed)
     levels = rng.integers(0, 4, size=symbols)
-    x, clipped = adc_samples(params, levels, sigma_of_snr(snr_db, params["amplitude_lsb"]), rng)
+    x, clipped = adc_samples(params, levels, sigma_of_snr(snr_db, params["amplitude_lsb"]), rng, phase)
     decided = float_lane(x, design)
     # the first and last sub-blocks see the zero padding
     keep = slice(4 * SUB_BLOCK, decided.size - 4 * SUB_BLOCK)
