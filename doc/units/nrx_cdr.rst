@@ -90,11 +90,12 @@ Edges are counted from the edge that registers the ADC word (edge 1).
        of the decisions, y, the reference table and ``lock_error``
    * - 9
      - detector sum, gating, proportional, direct and integral terms,
-       per-word count of slicer-error flags
+       slicer-error flags
    * - 10
      - phase accumulator, code and the direct term it holds, wrap event,
        frequency accumulator, search state, phase-lock window and
-       ``phase_locked``
+       ``phase_locked``, per-word count of slicer-error flags (used by the
+       search on the next edge)
 
 The loop therefore takes 9 edges from the ADC input register to the code
 register. With the front-end delay D the first ADC word sampled with a
@@ -218,8 +219,8 @@ Frequency search
 The proportional path cannot follow 200 ppm (see Loop design, Acquisition),
 so the unit has a frequency search that a sequencer or software drives with
 the ``search`` field. While ``search`` is set the integral term is 0, the
-proportional path runs, and the frequency accumulator visits each point of a
-grid centred on 0 once, in this order:
+proportional path runs, and the frequency accumulator steps through a grid
+centred on 0, in this order:
 
 .. code-block:: text
 
@@ -228,29 +229,42 @@ grid centred on 0 once, in this order:
 
 Each point is held for a dwell of D = max(``search_dwell``, 1) edges, and its
 failure count is the number of slots, over the second half of the dwell, whose
-slicer error ``|y(k) - r(k)|`` is greater than ``lock_error``. At the end of
-the sweep the point with the lowest count is loaded. If that count is at most
-``lock_limit`` the search locks on it. Otherwise the sweep starts again from 0
-at once. A sweep therefore takes (2n + 1) x D edges, 13 x 384 = 4,992 words
-with the reset values, and the search either locks at the end of a sweep or
-starts the next one. It never ends by itself, and the sequencer bounds it with
-its own timer.
+slicer error ``|y(k) - r(k)|`` is greater than ``lock_error``. A survey visits
+all 2n + 1 points and keeps the point with the lowest count. If that count is
+at most ``lock_limit``, an approach walks the grid again from 0 and stops at
+the best point. At the end of its dwell there the search locks if the count of
+that dwell is again at most ``lock_limit``. Otherwise, and when the survey's
+best count is over the limit, a new survey starts at once.
+
+The search locks on the grid point that it holds, at the end of a dwell in
+which the loop has pulled in the phase, because a frequency loaded after the
+survey would leave the phase where the last points rotated it, and the
+tracking loop can then rest at a false null of the detector (see Loop design,
+Acquisition). With j the index of the best
+point in the order above, a search that locks at the first attempt takes
+(2n + 1 + j + 1) x D edges, from 14 x 384 = 5,376 to 26 x 384 = 9,984 words
+with the reset values. The search never ends by itself, and the sequencer
+bounds it with its own timer.
 
 The slicer error is ``y(k) - r(k)`` with y sign-extended to 10 bits, and its
 magnitude is compared with ``lock_error`` as an unsigned 8-bit value. The
-per-word count F of a word is the number of its slots that fail, and a word
-that is not valid at edge 9 counts P.
+failure count F of a word is the number of its slots that fail, or P when the
+word was not valid at edge 9. F is registered at edge 10 of the word and
+reaches the search on the following edge, one edge after the word's
+proportional term reached the accumulators. After a datapath reset F is taken
+as P (not valid) until a valid word's count is registered.
 
-The search state is the active and locked bits, the dwell index i (16 bits),
-the failure count c (24 bits), the present point (magnitude m and sign), the
-best count b (24 bits) and the best point value v. At an edge 10 with the
+The search state is the active, approach and locked bits, the dwell index i
+(16 bits), the failure sum c (24 bits), the present point (magnitude m and
+sign), the best count b (24 bits) and the best point. At an edge 10 with the
 datapath reset high, in this order of precedence:
 
-#. ``search`` clear: the whole state clears (the point to +0, b and v to 0).
-#. not active: active is set, f loads 0 and i, c and the point clear.
+#. ``search`` clear: the whole state clears (the present and the best point
+   to +0, b to 0).
+#. not active: active is set, approach is cleared, f loads 0 and i, c and the
+   present point clear.
 #. locked: the state holds.
-#. otherwise, with F the count of the word at edge 9 (P when it is not
-   valid), half = ``search_dwell >> 1`` and last = D - 1,
+#. otherwise, with half = ``search_dwell >> 1`` and last = D - 1,
 
    .. code-block:: text
 
@@ -258,23 +272,27 @@ datapath reset high, in this order of precedence:
       if i < last:  i' = i + 1, c' = t
       else:         the point ends with count t, i' = 0, c' = 0
 
-A point that ends is better when it is the first point of the sweep (m = 0)
-or when t < b, so on a tie the earlier point of the order above is kept
-(smaller magnitude first, and + before -). A better point sets b' = t and
-v' = its value, otherwise b and v hold. Then:
+When a point ends in a survey, it becomes the best point with b' = t if it is
+the first point (m = 0) or t < b, so on a tie the earlier point in the order
+is kept (smaller magnitude first, and + before -). Then:
 
-- if the point is not the last one, the next point loads (the grid rule
-  below) and f loads its value,
-- if it is the last one and b' <= ``lock_limit``, locked is set and f loads
-  v', the value of the best point,
-- if it is the last one and b' > ``lock_limit``, the point returns to +0 and
-  f loads 0, so the next sweep starts on the following edge with i = 0.
+- if the point is not the last one, the next point loads and f loads its
+  value,
+- if it is the last one, the present point returns to +0, f loads 0, and
+  approach is set when b' <= ``lock_limit`` (otherwise a new survey starts).
+
+When a point ends in an approach, b and the best point hold, and:
+
+- if it is the best point and t <= ``lock_limit``, locked is set and f holds,
+- if it is the best point and t > ``lock_limit``, or if it is the last point,
+  approach is cleared, the present point returns to +0 and f loads 0,
+- otherwise the next point loads and f loads its value.
 
 The present point is last when it is negative and m + s > FREQ_MAX or
 s = 0, or when m = 0 and s = 0. The next point after +0 is +s, after +m it
 is -m, and after -m it is +(m + s). The value of a point is m or -m, clamped
-to +-FREQ_MAX like a register write. The test uses the ``search_step`` of the
-edge, so a step changed during a sweep still ends it, because m only grows.
+to +-FREQ_MAX like a register write. The tests use the ``search_step`` of the
+edge, so a step changed during a pass still ends it, because m only grows.
 
 Between the edges that load a point f holds, so a frequency write during a
 dwell stays until the next point loads, and after a lock f holds. Clearing
@@ -283,7 +301,8 @@ keeps its value, so the sequencer clears ``search`` and sets ``integral_en``
 after a lock. A datapath reset clears the search state the same way.
 
 ``search_best`` reads b, the lowest count of the points that have ended in the
-present sweep (or the last sweep, until the first point of the next one ends).
+present survey, or of the last survey during an approach and until the first
+point of the next survey ends.
 
 Phase lock
 ----------
@@ -293,33 +312,37 @@ settled. It is the net movement of the phase accumulator, less the frequency,
 over a window of W = 2^``phase_window`` words, which is the sum of the
 proportional terms added at edge 10. A word is live when it was valid at
 edge 9 and its detector output was not gated (not low density, not frozen,
-not manual). The window state is a counter j (15 bits), the sum A (31 bits
-signed) and a flag L that every word so far was live. At an edge 10:
+not manual). The window state is a counter j (15 bits, counting modulo 2^15),
+the sum A (31 bits signed), a flag L that every word so far was live, and the
+registered total T, its flag LT and a test bit J. At an edge 10:
 
 .. code-block:: text
 
    clear when the datapath reset is low, or search, manual or freeze is set:
-       j' = 0, A' = 0, L' = 1, phase_locked' = 0
+       j' = 0, A' = 0, L' = 1, J' = 0, phase_locked' = 0
    otherwise, with p the proportional term and live the live bit of the word
    at edge 9:
+       if J = 1:      phase_locked' = LT and |T| < phase_threshold * W
        A1 = A + p,  L1 = L and live
-       if j = W - 1:  phase_locked' = L1 and |A1| < phase_threshold * W
-                      j' = 0, A' = 0, L' = 1
-       else:          j' = j + 1, A' = A1, L' = L1, phase_locked' holds
+       if j = W - 1:  T' = A1, LT' = L1, J' = 1, j' = 0, A' = 0, L' = 1
+       else:          j' = j + 1, A' = A1, L' = L1, J' = 0
 
-``phase_threshold`` is therefore a bound on the mean proportional term a word,
-in code steps with 16 fraction bits, and the comparison is exact (|A1| is at
-most 2^30 and the product at most 65535 x 2^15). ``rst_ni`` clears the window
-and the flag. The first window starts on the edge after the last edge 10 that
-samples a clear condition, so ``phase_locked`` can first rise W edges later.
+The total of a window is therefore tested on the edge after its last word,
+with the ``phase_threshold`` and ``phase_window`` of that edge, and
+``phase_locked`` holds between tests. ``phase_threshold`` is a bound on the
+mean proportional term a word, in code steps with 16 fraction bits, and the
+comparison is exact (|T| is at most 2^30 and the product at most
+65535 x 2^15). ``rst_ni`` clears the window, J and the flag. The first window
+starts on the edge after the last edge 10 that samples a clear condition, so
+``phase_locked`` can first rise W + 1 edges later.
 
 The integral path takes up the residual frequency of the search (up to half a
 grid step), after which the proportional terms average to zero, so the
 indication is meant to be used with ``integral_en`` set. A loop that slips
-cycles steadily also moves the phase at about the programmed frequency, so a
-small net movement alone does not prove lock. The best grid point leaves at
-most half a grid step (25 ppm) to the loop, within the reach of the
-proportional and integral paths together.
+cycles steadily, or rests at a false null of the detector, also shows a small
+net movement, so the indication alone does not prove lock. The search locks
+only at the end of a dwell with few slicer errors, which places the loop near
+the eye centre when the tracking starts.
 
 Datapath reset and reset
 ------------------------
@@ -627,10 +650,18 @@ in the jitter tracking table under Verification.
 Acquisition. The proportional path corrects at most half a step a word and
 the drift at 200 ppm is 1.64 steps a word, so acquisition uses the frequency
 search, with the fast setting and the integral path off until the search
-locks and the slow setting with the integral path after it. The sweep visits
-13 grid points at the reset values, so the search locks after 4,992 words at
-the earliest, and a second sweep, when the best count is over the limit,
-ends at 9,984 words. Both are within the target of 20,000 words.
+locks and the slow setting with the integral path after it. On the
+acquisition channel (30 dB SNR) with the search at its reset values (50 ppm
+grid, 384-word dwell, limit 1,536) and the lock error at a quarter of the
+level spacing, the model settled (error within 0.1 UI for the last 2,000 of
+20,000 words) from 8 start phases at each of -200, -100, +100 and +200 ppm,
+the latest at word 8,086, against the target of 20,000. The phase-lock
+indication at its reset values (256 words, threshold 1,024) rose at word
+8,703 at the latest, and in none of the 32 runs before the error had settled.
+A first version of the search loaded the best point at the end of the survey.
+In the model the loop then rested at the false null near 0.43 UI from every
+start phase at +200 ppm and from 6 of 8 at -100 ppm, and the indication
+reported lock there, which is why the search now locks on a point it holds.
 
 Loop delay. The 9 edges are edge 1 to edge 7 for the ADC interface, the FFE
 and the DFE, and edges 8 to 10 here. The products need the decisions of edge
@@ -663,9 +694,9 @@ is left at edge 8. The decisions come from the DFE's output register, which
 has many loads in the long-reach build, so at edge 8 they drive only the
 selection of q(k) and the transition count. The slicer errors are formed at
 edge 9 from a copy of the decisions, y, the reference table and
-``lock_error`` registered at edge 8, and counted in the same edge, so the
-count reaches the search on the edge it did when the flags were formed at
-edge 8. Edge 9 reduces the rows of all groups to two the same way, adds them, and applies the gate, the shifts and the
+``lock_error`` registered at edge 8, and counted at edge 10, so the count of a
+word reaches the search one edge after its proportional term. Flags and count
+in one edge missed the clock in the unit alone by 159.3 ps. Edge 9 reduces the rows of all groups to two the same way, adds them, and applies the gate, the shifts and the
 clamps. Each saturation tests the bits of the unshifted sum above its shift
 plus its width, so the test runs beside the shifter rather than after it. The
 integral term is registered as Sg >>> (ki + 4), saturated to 21 bits (which
@@ -676,8 +707,7 @@ three-input add of θ, the four-input add of the code, the 6-bit wrap test
 and the frequency clamp. The candidate frequencies (written value, grid
 value, accumulated value) are each clamped before the search decision selects
 one of them. The count of a point that ends (t) is compared with the best
-count and with ``lock_limit`` beside the dwell compares, for both increments,
-and the best point value is clamped from its register, so the end of a sweep
+count and with ``lock_limit`` beside the dwell compares, so the end of a point
 only selects at edge 10. The phase-lock window adds a 16-bit term to a 31-bit
 sum and compares the magnitude with the threshold shifted by the window, and
 sits off the loop path.
@@ -742,19 +772,20 @@ The testbench drives random words, register fields (the trim and the leads
 among them), manual mode, frequency writes and datapath resets, then runs
 3,000 words of one level under a frequency at the limit in each direction, a
 manual slew toward random codes, three frequency searches and a latency step.
-The three searches keep the words of one grid point clean and the others
-noisy, keep two points clean for a tie, and make every point of a sweep fail
-the limit before a second sweep that locks. Its reference is written from this page, one word
-at a time. It also checks the step limit and the wrap rule from the code
-alone, and it requires wraps in both directions, the frequency at both
-limits, wraps in the one-level section, manual steps, a manual edge that
-moves a held direct term into the phase, and phase-lock windows that pass, fail
-the bound and fail on a gated word, with the indication both rising and
-falling. Apart from the reference, it checks that each search locks on the
-clean point (the earlier one of the tie) with a count of 0, exactly
-13 x 64 edges after its first edge, or 2 x 13 x 64 when the first sweep is
-over the limit, that the frequency returns to 0 when a sweep fails, and that
-the phase lock never reads 1 while the search is set. The latency step
+The searches keep the words of one grid point clean and the others noisy,
+keep two points clean for a tie, and in the third search make a whole survey
+fail the limit, then an approach fail on a noisy dwell, before a survey and
+an approach that lock. Its reference is written from this page, one word at a
+time. It also checks the step limit and the wrap rule from the code alone,
+and it requires wraps in both directions, the frequency at both limits, wraps
+in the one-level section, manual steps, a manual edge that moves a held
+direct term into the phase, and phase-lock windows that pass, fail the bound
+and fail on a gated word, with the indication both rising and falling. Apart
+from the reference, it checks that each search locks on the clean point (the
+earlier one of the tie) with a best count of 0, exactly (13 + j + 1) x 64
+edges after its first edge (3 x 13 + 2 x 3 dwells for the third), that the
+frequency returns to 0 after the failed survey and the failed approach, and
+that the phase lock never reads 1 while the search is set. The latency step
 changed the code 9 edges after the ADC input edge of the word, which with
 D = 3 is 12 words against the limit of 12.
 
@@ -827,8 +858,9 @@ Known limits
   error within that range at the target jitter, but a phase step beyond it is
   corrected more slowly late than early.
 - The loop delay is unchanged at 9 edges (see Loop design).
-- The search always sweeps the whole grid, so acquisition takes at least
-  (2n + 1) x D words even when the first point is right.
+- The search always surveys the whole grid and then walks back to the best
+  point, so acquisition takes at least (2n + 2) x D words even when the first
+  point is right, and up to 2 x (2n + 1) x D at the first attempt.
 - The phase-lock indication tests the net phase movement only. A loop that
   slips cycles steadily at about the programmed frequency also shows a small
   net movement, so the indication relies on the search leaving at most half a
