@@ -66,17 +66,15 @@ module nrx_cdr
   );
 
   // LOOP FILTER (EDGE 9)
-  term_t               prop_q;
-  term_t               direct_q;
-  integ_t              integ_q;
-  logic                integ_round_q;  // carry into the frequency sum
-  logic   [CountW-1:0] fail_count_q;
-  logic                valid_s9_q;
-  logic                low_density_q;
-  logic                live_s9_q;
+  term_t  prop_q;
+  term_t  direct_q;
+  integ_t integ_q;
+  logic   integ_round_q;  // carry into the frequency sum
+  logic   valid_s9_q;
+  logic   low_density_q;
+  logic   live_s9_q;
 
   nrx_cdr_filter #(
-      .CFG   (CFG),
       .SumW  (SumW),
       .Rows  (Rows8),
       .CountW(CountW),
@@ -87,14 +85,12 @@ module nrx_cdr
       .dp_rst_ni    (dp_rst_ni),
       .rows_i       (rows8),
       .toggles_i    (toggles),
-      .slicer_fail_i(slicer_fail),
       .valid_i      (valid_s8),
       .ctrl_i       (ctrl_i),
       .prop_o       (prop_q),
       .direct_o     (direct_q),
       .integ_o      (integ_q),
       .integ_round_o(integ_round_q),
-      .fail_count_o (fail_count_q),
       .valid_o      (valid_s9_q),
       .low_density_o(low_density_q),
       .live_o       (live_s9_q)
@@ -107,7 +103,6 @@ module nrx_cdr
   logic        [FailW-1:0] search_best_q;
 
   nrx_cdr_search #(
-      .CountW (CountW),
       .Par    (P),
       .FreqW  (FreqW),
       .FreqMax(FreqMax),
@@ -118,7 +113,7 @@ module nrx_cdr
       .dp_rst_ni   (dp_rst_ni),
       .ctrl_i      (ctrl_i),
       .valid_i     (valid_s9_q),
-      .fail_count_i(fail_count_q),
+      .fail_i      (slicer_fail),
       .load_o      (search_load),
       .load_value_o(grid_next),
       .locked_o    (search_locked_q),

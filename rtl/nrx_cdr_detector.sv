@@ -279,13 +279,13 @@ module nrx_cdr_detector
   // SLICER ERRORS (EDGE 9)
   // The decisions are registered again for the slicer errors, so that at
   // edge 8 they drive only the reference selection of the detector rows.
-  // The flags reach the count at edge 9 as they did from edge-8 flags.
   logic [P-1:0][NRX_SYM_W-1:0] sym_s8_q;
   sym_t sym_first_before_s8_q;  // decision ahead of slot 0
   logic [P-1:0][NRX_Y_W-1:0] y_d3_q;
   ref_table_t ref_d3_q;
   logic [7:0] lock_error_q;
   logic [P-1:0] slicer_fail;
+  logic [P-1:0] slicer_fail_q;
 
   always_ff @(posedge clk_i) begin
     sym_s8_q              <= dec_i.symbol;
@@ -310,13 +310,17 @@ module nrx_cdr_detector
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    slicer_fail_q <= slicer_fail;
+  end
+
   // OUTPUTS
   for (genvar r = 0; r < Rows; r++) begin : g_row_out
     assign rows_o[r] = rows8_q[r];
   end
 
   assign toggles_o     = toggles_q;
-  assign slicer_fail_o = slicer_fail;
+  assign slicer_fail_o = slicer_fail_q;
   assign valid_o       = valid_s8_q;
 
   // ASSERTIONS

@@ -2,31 +2,27 @@
 module nrx_cdr_filter
   import nrx_pkg::*;
 #(
-    parameter nrx_cfg_t    CFG    = NRX_CFG_LR,
     parameter int unsigned SumW   = 31,
     parameter int unsigned Rows   = 96,
     parameter int unsigned CountW = 8,
     parameter int unsigned TermW  = 16,  // proportional and direct terms, saturated
     parameter int unsigned IntegW = 21   // integral term, beyond twice the frequency range
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  dp_rst_ni,
-    input  logic          [   Rows-1:0][SumW-1:0] rows_i,
-    input  logic          [ CountW-1:0]           toggles_i,
-    input  logic          [CFG.par-1:0]           slicer_fail_i,
-    input  logic                                  valid_i,
-    input  nrx_cdr_ctrl_t                         ctrl_i,
-    output logic signed   [  TermW-1:0]           prop_o,
-    output logic signed   [  TermW-1:0]           direct_o,
-    output logic signed   [ IntegW-1:0]           integ_o,
-    output logic                                  integ_round_o,
-    output logic          [ CountW-1:0]           fail_count_o,
-    output logic                                  valid_o,
-    output logic                                  low_density_o,
-    output logic                                  live_o          // valid and not gated
+    input  logic                                 clk_i,
+    input  logic                                 dp_rst_ni,
+    input  logic          [  Rows-1:0][SumW-1:0] rows_i,
+    input  logic          [CountW-1:0]           toggles_i,
+    input  logic                                 valid_i,
+    input  nrx_cdr_ctrl_t                        ctrl_i,
+    output logic signed   [ TermW-1:0]           prop_o,
+    output logic signed   [ TermW-1:0]           direct_o,
+    output logic signed   [IntegW-1:0]           integ_o,
+    output logic                                 integ_round_o,
+    output logic                                 valid_o,
+    output logic                                 low_density_o,
+    output logic                                 live_o          // valid and not gated
 );
 
-  localparam int unsigned P = CFG.par;
   localparam int unsigned ShiftOffset = 4;  // the trim factor is 16 times the gain
 
   typedef logic [SumW-1:0] row_t;
@@ -106,32 +102,30 @@ module nrx_cdr_filter
                          ctrl_i.phase_threshold};
 
   // SUM, GATING AND GAINS (EDGE 9)
-  logic signed [  SumW-1:0] detector_sum;
-  terms_t                   fast_terms;
-  terms_t                   slow_terms;
-  terms_t                   chosen;
-  term_t                    prop;
-  term_t                    direct;
-  integ_t                   integ_floor;
-  logic                     integ_round;
-  logic        [CountW-1:0] fail_count;
-  logic                     low_density;
-  logic                     gate;
-  term_t                    prop_q;
-  term_t                    direct_q;
-  integ_t                   integ_q;
-  logic                     integ_round_q;  // carry into the frequency sum
-  logic        [CountW-1:0] fail_count_q;
-  logic                     valid_s9_q;
-  logic                     low_density_q;
-  logic                     live_q;
+  logic signed [SumW-1:0] detector_sum;
+  terms_t                 fast_terms;
+  terms_t                 slow_terms;
+  terms_t                 chosen;
+  term_t                  prop;
+  term_t                  direct;
+  integ_t                 integ_floor;
+  logic                   integ_round;
+  logic                   low_density;
+  logic                   gate;
+  term_t                  prop_q;
+  term_t                  direct_q;
+  integ_t                 integ_q;
+  logic                   integ_round_q;  // carry into the frequency sum
+  logic                   valid_s9_q;
+  logic                   low_density_q;
+  logic                   live_q;
 
   // Both settings are formed from the sum, and the mode fields only select
   // and gate at the end, because the sequencer derives them from its state.
   // The rows are reduced by full adders to two before the one carry-propagate
   // add, so synthesis does not build the sum as a chain of adders.
-  row_t                     reduced_sum;
-  row_t                     reduced_carry;
+  row_t                   reduced_sum;
+  row_t                   reduced_carry;
 
   nrx_csa_reduce #(
       .Rows(Rows),
@@ -144,11 +138,6 @@ module nrx_cdr_filter
 
   always_comb begin
     detector_sum = $signed(reduced_sum + reduced_carry);
-
-    fail_count   = '0;
-    for (int k = 0; k < P; k++) begin
-      fail_count = fail_count + CountW'(slicer_fail_i[k]);
-    end
 
     fast_terms = gain_terms(detector_sum, ctrl_i.kp_fast, ctrl_i.ki_fast, ctrl_i.lead_fast);
     slow_terms = gain_terms(detector_sum, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_slow);
@@ -172,7 +161,6 @@ module nrx_cdr_filter
     direct_q      <= direct;
     integ_q       <= integ_floor;
     integ_round_q <= integ_round;
-    fail_count_q  <= fail_count;
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -192,7 +180,6 @@ module nrx_cdr_filter
   assign direct_o      = direct_q;
   assign integ_o       = integ_q;
   assign integ_round_o = integ_round_q;
-  assign fail_count_o  = fail_count_q;
   assign valid_o       = valid_s9_q;
   assign low_density_o = low_density_q;
   assign live_o        = live_q;
@@ -204,10 +191,6 @@ module nrx_cdr_filter
 
   low_density_valid_a :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) low_density_q |-> valid_s9_q);
-
-  fail_count_a :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      valid_s9_q |-> (fail_count_q <= CountW'(P)));
 `endif
 
 endmodule

@@ -30,49 +30,78 @@ module nrx_cdr_lock
                          ctrl_i.freq_write, ctrl_i.freq_value, ctrl_i.search_step,
                          ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit};
 
-  // WINDOW SUM AND TEST
+  // WINDOW SUM
   logic [CountW-1:0] count_q;
   sum_t              sum_q;
   logic              live_q;  // every word of the window so far was live
-  logic              locked_q;
   logic              clear;
   logic              window_end;
   sum_t              sum_next;
   logic              live_next;
-  logic [  SumW-1:0] magnitude;
-  logic [BoundW-1:0] bound;
-  logic              below_bound;
 
   always_comb begin
     clear = ctrl_i.search || ctrl_i.manual || ctrl_i.freeze;
     window_end = (count_q == CountW'((32'd1 << ctrl_i.phase_window) - 1));
     sum_next = sum_q + SumW'(prop_i);
     live_next = live_q && live_i;
-    magnitude = sum_next[SumW-1] ? $unsigned(-sum_next) : $unsigned(sum_next);
-    bound = BoundW'(ctrl_i.phase_threshold) << ctrl_i.phase_window;
+  end
+
+  // The window total is registered and tested on the next edge, because the
+  // add, the magnitude and the compare do not fit one edge.
+  sum_t total_q;
+  logic total_live_q;
+  logic judge_q;
+  logic locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      sum_q   <= '0;
+      live_q  <= 1'b1;
+      judge_q <= 1'b0;
+    end else if (!dp_rst_ni || clear) begin
+      count_q <= '0;
+      sum_q   <= '0;
+      live_q  <= 1'b1;
+      judge_q <= 1'b0;
+    end else if (window_end) begin
+      count_q <= '0;
+      sum_q   <= '0;
+      live_q  <= 1'b1;
+      judge_q <= 1'b1;
+    end else begin
+      count_q <= count_q + 1'b1;
+      sum_q   <= sum_next;
+      live_q  <= live_next;
+      judge_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_end) begin
+      total_q      <= sum_next;
+      total_live_q <= live_next;
+    end
+  end
+
+  // WINDOW TEST
+  logic [  SumW-1:0] magnitude;
+  logic [BoundW-1:0] bound;
+  logic              below_bound;
+
+  always_comb begin
+    magnitude   = total_q[SumW-1] ? $unsigned(-total_q) : $unsigned(total_q);
+    bound       = BoundW'(ctrl_i.phase_threshold) << ctrl_i.phase_window;
     below_bound = (BoundW'(magnitude) < bound);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      sum_q    <= '0;
-      live_q   <= 1'b1;
       locked_q <= 1'b0;
     end else if (!dp_rst_ni || clear) begin
-      count_q  <= '0;
-      sum_q    <= '0;
-      live_q   <= 1'b1;
       locked_q <= 1'b0;
-    end else if (window_end) begin
-      count_q  <= '0;
-      sum_q    <= '0;
-      live_q   <= 1'b1;
-      locked_q <= live_next && below_bound;
-    end else begin
-      count_q <= count_q + 1'b1;
-      sum_q   <= sum_next;
-      live_q  <= live_next;
+    end else if (judge_q) begin
+      locked_q <= total_live_q && below_bound;
     end
   end
 
@@ -85,7 +114,7 @@ module nrx_cdr_lock
 
   window_restart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_end && dp_rst_ni && !clear |=> (count_q == '0) && (sum_q == '0));
+      window_end && dp_rst_ni && !clear |=> (count_q == '0) && (sum_q == '0) && judge_q);
 `endif
 
 endmodule

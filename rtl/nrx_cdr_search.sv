@@ -1,26 +1,26 @@
-// Clock-recovery frequency search: one sweep of the grid, then the best point.
+// Clock-recovery frequency search: a survey of the grid, then a lock on its best point.
 module nrx_cdr_search
   import nrx_pkg::*;
 #(
-    parameter int unsigned CountW  = 8,
     parameter int unsigned Par     = 128,
     parameter int unsigned FreqW   = 19,
     parameter int signed   FreqMax = 161061,
     parameter int unsigned FailW   = 24
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       dp_rst_ni,
-    input  nrx_cdr_ctrl_t              ctrl_i,
-    input  logic                       valid_i,       // word at edge 9 was valid
-    input  logic          [CountW-1:0] fail_count_i,
-    output logic                       load_o,        // load the frequency on this edge
-    output logic signed   [ FreqW-1:0] load_value_o,
-    output logic                       locked_o,
-    output logic          [ FailW-1:0] best_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      dp_rst_ni,
+    input  nrx_cdr_ctrl_t             ctrl_i,
+    input  logic                      valid_i,       // word of the flags was valid
+    input  logic          [  Par-1:0] fail_i,        // slicer-error flags, edge 9
+    output logic                      load_o,        // load the frequency on this edge
+    output logic signed   [FreqW-1:0] load_value_o,
+    output logic                      locked_o,
+    output logic          [FailW-1:0] best_o
 );
 
   localparam int unsigned DwellW = 16;
+  localparam int unsigned CountW = $clog2(Par + 1);
 
   typedef logic signed [FreqW-1:0] freq_t;
   typedef logic [FreqW-2:0] mag_t;
@@ -41,17 +41,45 @@ module nrx_cdr_search
                          ctrl_i.density_floor, ctrl_i.freq_write, ctrl_i.freq_value,
                          ctrl_i.lock_error, ctrl_i.phase_window, ctrl_i.phase_threshold};
 
+  // FAILURE COUNT OF A WORD (EDGE 10)
+  // The count is registered once more before the search adds it, so the
+  // count of a word reaches the search one edge after its proportional term.
+  logic [CountW-1:0] fail_count;
+  logic [CountW-1:0] fail_count_q;
+  logic              count_valid_q;
+
+  always_comb begin
+    fail_count = '0;
+    for (int k = 0; k < Par; k++) begin
+      fail_count = fail_count + CountW'(fail_i[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fail_count_q <= fail_count;
+  end
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      count_valid_q <= 1'b0;
+    end else begin
+      count_valid_q <= valid_i;
+    end
+  end
+
   // SEARCH STATE
   logic               active_q;
+  logic               approach_q;  // walking the grid again toward the best point
   logic               locked_q;
   logic  [DwellW-1:0] dwell_q;
   fail_t              fail_q;
   mag_t               grid_mag_q;
   logic               grid_neg_q;
   fail_t              best_q;
-  freq_t              best_value_q;
+  mag_t               best_mag_q;
+  logic               best_neg_q;
 
-  // DWELL AND FAILURE COUNT
+  // DWELL AND FAILURE SUM
   logic  [DwellW-1:0] dwell_last;
   logic               dwell_done;
   logic               fail_half;
@@ -63,23 +91,23 @@ module nrx_cdr_search
     dwell_last = (ctrl_i.search_dwell == '0) ? '0 : ctrl_i.search_dwell - 1'b1;
     dwell_done = (dwell_q >= dwell_last);
     fail_half  = dwell_q >= (ctrl_i.search_dwell >> 1);
-    fail_word  = valid_i ? FailW'(fail_count_i) : FailW'(Par);
+    fail_word  = count_valid_q ? FailW'(fail_count_q) : FailW'(Par);
     fail_sum   = {1'b0, fail_q} + {1'b0, (fail_half ? fail_word : '0)};
     total      = fail_sum[FailW] ? '1 : fail_sum[FailW-1:0];
   end
 
   // GRID
   // The point after +0 is +s, after +m it is -m and after -m it is +(m + s).
-  // The last point of a sweep is the first negative one whose next magnitude
-  // leaves the range, which also ends a sweep whose step was changed midway.
+  // The last point of a pass is the first negative one whose next magnitude
+  // leaves the range, which also ends a pass whose step was changed midway.
   logic  [FreqW-1:0] grid_step_sum;
   logic              step_zero;
   logic              point_first;
   logic              point_last;
+  logic              point_best;
   mag_t              grid_next_mag;
   logic              grid_next_neg;
   freq_t             grid_next_value;
-  freq_t             point_value;
 
   always_comb begin
     grid_step_sum = {1'b0, grid_mag_q} + FreqW'(ctrl_i.search_step);
@@ -87,6 +115,7 @@ module nrx_cdr_search
     point_first = (grid_mag_q == '0);
     point_last = grid_neg_q ? ((grid_step_sum > FreqW'(FreqMax)) || step_zero) :
         (point_first && step_zero);
+    point_best = (grid_mag_q == best_mag_q) && (grid_neg_q == best_neg_q);
 
     grid_next_mag = grid_mag_q;
     grid_next_neg = 1'b0;
@@ -107,94 +136,110 @@ module nrx_cdr_search
     end else begin
       grid_next_value = grid_step_sum;
     end
-
-    point_value = grid_neg_q ? clamp_freq(-NRX_CDR_REG_W'(grid_mag_q)) :
-        clamp_freq(NRX_CDR_REG_W'(grid_mag_q));
   end
 
   // END OF A POINT
-  // The count of the ending point is compared with the best and with the
-  // limit for both outcomes beside the dwell compares, so the end of a sweep
-  // only selects. The first point of a sweep always becomes the best.
+  // The count of the ending point is compared with the best count and with
+  // the limit beside the dwell compares, so the end of a point only selects.
   logic  better;
   fail_t best_next;
-  freq_t best_value_next;
-  freq_t best_value_clamped;
-  logic  lock_next;
+  logic  best_within;  // best count after this point within the limit
+  logic  total_within;
+  logic  advance;  // go on to the next grid point
+  logic  restart;  // start a new survey at +0
+  logic  lock;
 
   always_comb begin
     better = point_first || (total < best_q);
     best_next = better ? total : best_q;
-    best_value_clamped = clamp_freq(NRX_CDR_REG_W'(best_value_q));
-    best_value_next = better ? point_value : best_value_clamped;
-    lock_next = better ? (total <= FailW'(ctrl_i.lock_limit)) :
+    best_within  = better ? (total <= FailW'(ctrl_i.lock_limit)) :
         (best_q <= FailW'(ctrl_i.lock_limit));
+    total_within = (total <= FailW'(ctrl_i.lock_limit));
+
+    advance = 1'b0;
+    restart = 1'b0;
+    lock = 1'b0;
+    if (!approach_q) begin
+      if (!point_last) begin
+        advance = 1'b1;
+      end else begin
+        restart = 1'b1;  // to the approach or to a new survey
+      end
+    end else if (point_best) begin
+      lock    = total_within;
+      restart = !total_within;
+    end else if (!point_last) begin
+      advance = 1'b1;
+    end else begin
+      restart = 1'b1;
+    end
   end
 
   // FREQUENCY LOAD
-  logic  sweeping;
   logic  point_end;
   logic  load;
   freq_t load_value;
 
-  assign sweeping  = ctrl_i.search && active_q && !locked_q;
-  assign point_end = sweeping && dwell_done;
+  assign point_end = ctrl_i.search && active_q && !locked_q && dwell_done;
 
   always_comb begin
-    load = 1'b0;
-    load_value = '0;
-    if (ctrl_i.search && !active_q) begin
-      load = 1'b1;
-    end else if (point_end) begin
-      load = 1'b1;
-      if (!point_last) begin
-        load_value = grid_next_value;
-      end else if (lock_next) begin
-        load_value = best_value_next;
-      end
-    end
+    load       = (ctrl_i.search && !active_q) || (point_end && (advance || restart));
+    load_value = (point_end && advance) ? grid_next_value : '0;
   end
 
   // STATE UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      locked_q     <= 1'b0;
-      dwell_q      <= '0;
-      fail_q       <= '0;
-      grid_mag_q   <= '0;
-      grid_neg_q   <= 1'b0;
-      best_q       <= '0;
-      best_value_q <= '0;
+      active_q   <= 1'b0;
+      approach_q <= 1'b0;
+      locked_q   <= 1'b0;
+      dwell_q    <= '0;
+      fail_q     <= '0;
+      grid_mag_q <= '0;
+      grid_neg_q <= 1'b0;
+      best_q     <= '0;
+      best_mag_q <= '0;
+      best_neg_q <= 1'b0;
     end else if (!dp_rst_ni || !ctrl_i.search) begin
-      active_q     <= 1'b0;
-      locked_q     <= 1'b0;
-      dwell_q      <= '0;
-      fail_q       <= '0;
-      grid_mag_q   <= '0;
-      grid_neg_q   <= 1'b0;
-      best_q       <= '0;
-      best_value_q <= '0;
+      active_q   <= 1'b0;
+      approach_q <= 1'b0;
+      locked_q   <= 1'b0;
+      dwell_q    <= '0;
+      fail_q     <= '0;
+      grid_mag_q <= '0;
+      grid_neg_q <= 1'b0;
+      best_q     <= '0;
+      best_mag_q <= '0;
+      best_neg_q <= 1'b0;
     end else if (!active_q) begin
       active_q   <= 1'b1;
+      approach_q <= 1'b0;
       dwell_q    <= '0;
       fail_q     <= '0;
       grid_mag_q <= '0;
       grid_neg_q <= 1'b0;
     end else if (!locked_q) begin
       if (dwell_done) begin
-        dwell_q      <= '0;
-        fail_q       <= '0;
-        best_q       <= best_next;
-        best_value_q <= best_value_next;
-        if (!point_last) begin
+        dwell_q <= '0;
+        fail_q  <= '0;
+        if (!approach_q) begin
+          best_q <= best_next;
+          if (better) begin
+            best_mag_q <= grid_mag_q;
+            best_neg_q <= grid_neg_q;
+          end
+        end
+        if (advance) begin
           grid_mag_q <= grid_next_mag;
           grid_neg_q <= grid_next_neg;
-        end else if (lock_next) begin
-          locked_q <= 1'b1;
-        end else begin
+        end
+        if (restart) begin
           grid_mag_q <= '0;
           grid_neg_q <= 1'b0;
+          approach_q <= !approach_q && point_last && best_within;
+        end
+        if (lock) begin
+          locked_q <= 1'b1;
         end
       end else begin
         dwell_q <= dwell_q + 1'b1;
@@ -212,7 +257,7 @@ module nrx_cdr_search
   // ASSERTIONS
 `ifndef SYNTHESIS
   locked_in_search_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |-> active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |-> active_q && approach_q);
 
   load_in_search_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> ctrl_i.search);
@@ -220,6 +265,11 @@ module nrx_cdr_search
   load_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load |-> (load_value <= FreqW'(FreqMax)) && (load_value >= -FreqW'(FreqMax)));
+
+  one_outcome_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) point_end |-> $onehot(
+      {advance, restart, lock}
+  ));
 `endif
 
 endmodule

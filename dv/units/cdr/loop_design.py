@@ -54,6 +54,9 @@ SETTINGS = {
 SEARCH_STEP = 26843  # 50 ppm in frequency LSB
 SEARCH_DWELL = 384
 LOCK_LIMIT_PER_WORD = 8
+GRID_POINTS = 2 * (FREQ_MAX // SEARCH_STEP) + 1
+PHASE_WINDOW = 8  # log2 of the words of a phase-lock window
+PHASE_THRESHOLD = 1024
 
 
 def trim_for_spacing(spacing, kp=2):
@@ -168,14 +171,17 @@ def error_at(lin, freq_hz):
 
 # TIME-DOMAIN LOOP
 def simulate(curve, trim, words, rng, ppm=0.0, phase0=0.0, jitter=None, search=False):
-    """Sampling error (UI) per word and the word at which the search passed, if any.
+    """Sampling error (UI) per word, the word at which the search locked and
+    the first word after it at which a phase-lock window passed.
 
     The loop follows the unit notes: the trimmed detector sum, the shifted and
     saturated proportional and direct terms, the rounded integral term, the
     phase accumulator and the held direct term in the code. With search set
-    the frequency steps over the grid with the fast setting and the integral
-    path off until a grid point passes, then the slow setting runs with the
-    integral path, as the sequencer does. Without it the slow setting runs.
+    the fast setting runs with the integral path off while the search surveys
+    the grid for its best point (surveying again when its count is over the
+    limit), walks the grid again and locks at the end of a dwell on the best
+    point. The slow setting then runs with the integral path, as the sequencer
+    does. Without search the slow setting runs.
     """
     drift = ppm * 1e-6 * P  # UI a word
     setting = SETTINGS["fast"] if search else SETTINGS["slow"]
@@ -191,7 +197,13 @@ def simulate(curve, trim, words, rng, ppm=0.0, phase0=0.0, jitter=None, search=F
     grid_index = 0
     dwell = 0
     fails = 0
+    best = None
+    best_index = 0
+    approach = False
     lock_word = None
+    phase_word = None
+    window_sum = 0
+    window_count = 0
     for m in range(words):
         code = history[-LOOP_DELAY] >> FRAC
         phase_in = phase0 + drift * m + (jitter[m] if jitter is not None else 0.0)
@@ -211,23 +223,38 @@ def simulate(curve, trim, words, rng, ppm=0.0, phase0=0.0, jitter=None, search=F
                 fails += rng.binomial(P, min(max(fail, 0.0), 1.0))
             dwell += 1
             if dwell == SEARCH_DWELL:
-                if fails <= LOCK_LIMIT_PER_WORD * SEARCH_DWELL // 2:
+                limit = LOCK_LIMIT_PER_WORD * SEARCH_DWELL // 2
+                if not approach and (grid_index == 0 or fails < best):
+                    best, best_index = fails, grid_index
+                if approach and grid_index == best_index and fails <= limit:
                     searching = False
                     integral = True
                     lock_word = m
                     kp, ki, lead = (SETTINGS["slow"][key] for key in ("kp", "ki", "lead"))
-                else:
+                elif approach and grid_index == best_index:
+                    approach = False
+                    grid_index = 0
+                elif grid_index < GRID_POINTS - 1:
                     grid_index += 1
-                    step = (grid_index + 1) // 2 * SEARCH_STEP
+                else:
+                    approach = not approach and best <= limit
+                    grid_index = 0
+                step = (grid_index + 1) // 2 * SEARCH_STEP
+                if searching:
                     freq = step if grid_index % 2 else -step
-                    if abs(freq) > FREQ_MAX:
-                        grid_index = 0
-                        freq = 0
                 dwell = 0
                 fails = 0
+        elif lock_word is not None and phase_word is None:
+            window_sum += prop
+            window_count += 1
+            if window_count == 1 << PHASE_WINDOW:
+                if abs(window_sum) < PHASE_THRESHOLD << PHASE_WINDOW:
+                    phase_word = m
+                window_sum = 0
+                window_count = 0
         history.append(theta + held)
         history.pop(0)
-    return errors, lock_word
+    return errors, lock_word, phase_word
 
 
 def tracking_error(errors, freq_hz, start):
@@ -295,7 +322,7 @@ def main():
         n = 12000
         m = np.arange(n)
         jitter = amp / 2 * np.sin(2 * math.pi * freq_hz / WORD_RATE * m)
-        err, _ = simulate(curve, trim, n, rng, jitter=jitter)
+        err, _, _ = simulate(curve, trim, n, rng, jitter=jitter)
         tail = err[n // 3:]
         print(f"  {freq_hz / 1e6:4.1f} MHz {amp} UI pp: tracking error "
               f"{tracking_error(err, freq_hz, n // 3) / (amp / 2):.3f} of the jitter, "
@@ -307,17 +334,26 @@ def main():
           "integral path")
     phases = np.linspace(-0.5, 0.5, 4 if args.quick else 8, endpoint=False)
     worst = 0
+    worst_phase = 0
+    early_phase = 0
     for ppm in (-200, -100, 100, 200):
         for phase0 in phases:
-            err, lock = simulate(curve, trim, 20000, rng, ppm=ppm, phase0=phase0, search=True)
+            err, lock, phase = simulate(curve, trim, 20000, rng, ppm=ppm, phase0=phase0,
+                                        search=True)
             s = settled_word(err)
-            if s is None or lock is None:
+            if s is None or lock is None or phase is None:
                 ok = False
-                print(f"  {ppm:+d} ppm phase {phase0:+.3f}: FAILED (search passed at {lock})")
+                print(f"  {ppm:+d} ppm phase {phase0:+.3f}: FAILED (search locked at {lock}, "
+                      f"phase lock at {phase})")
             else:
                 worst = max(worst, s)
+                worst_phase = max(worst_phase, phase)
+                if phase < s:
+                    early_phase += 1
     print(f"  worst settling word over ppm in (-200, -100, 100, 200) and {len(phases)} phases: "
           f"{worst} (limit 20,000)")
+    print(f"  phase lock (window 2^{PHASE_WINDOW}, threshold {PHASE_THRESHOLD}): latest at word "
+          f"{worst_phase}, {early_phase} runs indicated lock before the settling word")
     return 0 if ok else 1
 
 

@@ -68,23 +68,30 @@ module tb;
   localparam int RandomEnd = 9000;
   localparam int LowDensityEnd = 12000;
   localparam int ManualEnd = 14500;
-  localparam int SearchEnd = 19000;
+  localparam int SearchEnd = 19950;
   localparam int LatencyStart = 20000;
   localparam int LatencyStep = 21000;
 
-  // Search sweeps: the grid of the test has 13 points (n = 6) of 64 edges
+  // Searches: the grid of the test has 13 points (n = 6) of 64 edges. A
+  // search locks after a survey of the 13 points and an approach to the best
+  // point j, (13 + j + 1) dwells after its first edge.
   localparam int SearchStep = 26843;
   localparam int SearchDwell = 64;
   localparam int GridPoints = 13;
   localparam int SweepEdges = GridPoints * SearchDwell;
-  localparam int SweepBest = ManualEnd + 10;  // one clean point, index 7 (+4s)
-  localparam int SweepTie = SweepBest + SweepEdges + 20;  // clean points 3 (+2s) and 10 (-5s)
-  localparam int SweepRetry = SweepTie + SweepEdges + 20;  // all noisy, then point 12 (-6s) clean
-  localparam int SweepRetryEnd = SweepRetry + 2 * SweepEdges + 20;
-  localparam int BestIndex = 7;
-  localparam int TieFirst = 3;
+  localparam int BestIndex = 7;  // the one clean point (+4s)
+  localparam int TieFirst = 3;  // two clean points (+2s and -5s)
   localparam int TieSecond = 10;
-  localparam int RetryIndex = 12;
+  localparam int RetryIndex = 2;  // -s
+  localparam int BestDwells = GridPoints + BestIndex + 1;
+  localparam int TieDwells = GridPoints + TieFirst + 1;
+  // A survey over the limit, a survey and an approach that fails on a noisy
+  // dwell, then a survey and an approach that lock
+  localparam int RetryDwells = 3 * GridPoints + 2 * (RetryIndex + 1);
+  localparam int SweepBest = ManualEnd + 10;
+  localparam int SweepTie = SweepBest + BestDwells * SearchDwell + 20;
+  localparam int SweepRetry = SweepTie + TieDwells * SearchDwell + 20;
+  localparam int SweepRetryEnd = SweepRetry + RetryDwells * SearchDwell + 20;
 
   function automatic int rand_range(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -172,22 +179,26 @@ module tb;
     end
   endfunction
 
-  // Grid index of the point held at an edge of a sweep that started at
-  // edge start, or -1 outside it
-  function automatic int sweep_point(int g, int start);
-    if (g <= start || g > start + SweepEdges) return -1;
+  // Dwell number at an edge of a search that started at edge start, or -1
+  // outside it
+  function automatic int search_dwell_number(int g, int start, int dwells);
+    if (g <= start || g > start + dwells * SearchDwell) return -1;
     return (g - start - 1) / SearchDwell;
   endfunction
 
   // Noise of the word whose slicer errors reach the search at edge g
   function automatic int search_noise(int g);
-    int point;
-    point = sweep_point(g, SweepBest);
-    if (point >= 0) return (point == BestIndex) ? 4 : 70;
-    point = sweep_point(g, SweepTie);
-    if (point >= 0) return (point == TieFirst || point == TieSecond) ? 4 : 70;
-    point = sweep_point(g, SweepRetry + SweepEdges);
-    if (point >= 0) return (point == RetryIndex) ? 4 : 70;
+    int k;
+    k = search_dwell_number(g, SweepBest, BestDwells);
+    if (k >= 0) return (k % GridPoints == BestIndex) ? 4 : 70;
+    k = search_dwell_number(g, SweepTie, TieDwells);
+    if (k >= 0) return (k % GridPoints == TieFirst || k % GridPoints == TieSecond) ? 4 : 70;
+    k = search_dwell_number(g, SweepRetry, RetryDwells);
+    if (k >= GridPoints && k < 2 * GridPoints) return (k - GridPoints == RetryIndex) ? 4 : 70;
+    if (k >= 2 * GridPoints + RetryIndex + 1) begin
+      k = k - 2 * GridPoints - RetryIndex - 1;
+      return (k == RetryIndex || k == GridPoints + RetryIndex) ? 4 : 70;
+    end
     return 70;
   endfunction
 
@@ -336,7 +347,7 @@ module tb;
       end else if (w < ManualEnd) begin
         word_near_reference(w, 60);
       end else if (w < SearchEnd) begin
-        word_near_reference(w, search_noise(w + 5));
+        word_near_reference(w, search_noise(w + 6));
       end else begin
         for (int k = 0; k < Par; k++) begin
           word_sym[w][k] = rand_range(0, 3);
@@ -381,11 +392,16 @@ module tb;
   int     grid_mag;
   bit     grid_neg;
   int     best_count;
-  int     best_value;
+  int     best_mag;
+  bit     best_neg;
+  bit     search_approach;
   int     lock_count;
   longint lock_sum;
   bit     lock_live;
   bit     phase_locked;
+  bit     lock_judge;
+  longint lock_total;
+  bit     lock_total_live;
   int     lock_passes;  // phase-lock windows that passed
   int     lock_misses;  // live windows over the bound
   int     lock_gated;  // windows failed by a word that was not live
@@ -429,33 +445,43 @@ module tb;
     grid_mag = 0;
     grid_neg = 0;
     best_count = 0;
-    best_value = 0;
+    best_mag = 0;
+    best_neg = 0;
+    search_approach = 0;
     lock_count = 0;
     lock_sum = 0;
     lock_live = 1;
+    lock_judge = 0;
     phase_locked = 0;
   endfunction
 
   // Phase-lock window at an edge 10, from the notes
   function automatic void phase_lock_edge(nrx_cdr_ctrl_t c, bit dp_run, int prop, bit live);
     longint sum;
-    longint magnitude;
     bit all_live;
     if (!dp_run || c.search || c.manual || c.freeze) begin
       lock_count = 0;
       lock_sum = 0;
       lock_live = 1;
+      lock_judge = 0;
       phase_locked = 0;
       return;
+    end
+    if (lock_judge) begin
+      longint magnitude;
+      magnitude = (lock_total < 0) ? -lock_total : lock_total;
+      phase_locked = lock_total_live &&
+          (magnitude < (longint'(c.phase_threshold) << c.phase_window));
+      if (phase_locked) lock_passes++;
+      else if (lock_total_live) lock_misses++;
+      else lock_gated++;
     end
     sum = lock_sum + prop;
     all_live = lock_live && live;
     if (lock_count == (1 << c.phase_window) - 1) begin
-      magnitude = (sum < 0) ? -sum : sum;
-      phase_locked = all_live && (magnitude < (longint'(c.phase_threshold) << c.phase_window));
-      if (phase_locked) lock_passes++;
-      else if (all_live) lock_misses++;
-      else lock_gated++;
+      lock_total = sum;
+      lock_total_live = all_live;
+      lock_judge = 1;
       lock_count = 0;
       lock_sum = 0;
       lock_live = 1;
@@ -463,6 +489,7 @@ module tb;
       lock_count = (lock_count + 1) % 32768;
       lock_sum = sum;
       lock_live = all_live;
+      lock_judge = 0;
     end
   endfunction
 
@@ -486,7 +513,9 @@ module tb;
       grid_mag = 0;
       grid_neg = 0;
       best_count = 0;
-      best_value = 0;
+      best_mag = 0;
+      best_neg = 0;
+      search_approach = 0;
       phase_lock_edge(c, 0, 0, 0);
     end else begin
       longint add_a;
@@ -504,8 +533,10 @@ module tb;
       prop = (w10 >= 0) ? ref_prop[w10] : 0;
       direct = (w10 >= 0) ? ref_direct[w10] : 0;
       integ = (w10 >= 0) ? ref_integ[w10] : 0;
-      valid9 = (w10 >= 0) ? ref_valid9[w10] : 0;
-      fail_count = (w10 >= 0) ? ref_fail_count[w10] : 0;
+      // The failure count of a word reaches the search one edge after its
+      // proportional term.
+      valid9 = (w10 >= 1) ? ref_valid9[w10-1] && edge_dp_rst[g-1] : 0;
+      fail_count = (w10 >= 1) ? ref_fail_count[w10-1] : 0;
       if (c.manual) begin
         int distance;
         distance  = ((int'(c.manual_code) - code_ref + 32) % 64 + 64) % 64 - 32;
@@ -538,9 +569,12 @@ module tb;
         grid_mag = 0;
         grid_neg = 0;
         best_count = 0;
-        best_value = 0;
+        best_mag = 0;
+        best_neg = 0;
+        search_approach = 0;
       end else if (!search_active) begin
         search_active = 1;
+        search_approach = 0;
         load = 1;
         load_value = 0;
         dwell = 0;
@@ -558,15 +592,46 @@ module tb;
         else total = fail_total + add;
         if (dwell >= last_index) begin
           bit last;
+          bit next;
           int step;
           step = int'(c.search_step);
-          if (grid_mag == 0 || total < best_count) begin
-            best_count = total;
-            best_value = clamp(grid_neg ? -grid_mag : grid_mag, FreqMax);
-          end
           last = grid_neg ? (grid_mag + step > FreqMax || step == 0) : (grid_mag == 0 && step == 0);
-          load = 1;
-          if (!last) begin
+          next = 0;
+          if (!search_approach) begin
+            if (grid_mag == 0 || total < best_count) begin
+              best_count = total;
+              best_mag = grid_mag;
+              best_neg = grid_neg;
+            end
+            if (!last) begin
+              next = 1;
+            end else begin
+              search_approach = (best_count <= int'(c.lock_limit));
+              grid_mag = 0;
+              grid_neg = 0;
+              load = 1;
+              load_value = 0;
+            end
+          end else if (grid_mag == best_mag && grid_neg == best_neg) begin
+            if (total <= int'(c.lock_limit)) begin
+              search_locked = 1;
+            end else begin
+              search_approach = 0;
+              grid_mag = 0;
+              grid_neg = 0;
+              load = 1;
+              load_value = 0;
+            end
+          end else if (!last) begin
+            next = 1;
+          end else begin
+            search_approach = 0;
+            grid_mag = 0;
+            grid_neg = 0;
+            load = 1;
+            load_value = 0;
+          end
+          if (next) begin
             if (grid_mag == 0) begin
               grid_mag = step;
               grid_neg = 0;
@@ -576,14 +641,8 @@ module tb;
               grid_mag = grid_mag + step;
               grid_neg = 0;
             end
-            load_value = grid_neg ? -grid_mag : grid_mag;
-          end else if (best_count <= int'(c.lock_limit)) begin
-            search_locked = 1;
-            load_value = best_value;
-          end else begin
-            grid_mag = 0;
-            grid_neg = 0;
-            load_value = 0;
+            load = 1;
+            load_value = clamp(grid_neg ? -grid_mag : grid_mag, FreqMax);
           end
           dwell = 0;
           fail_total = 0;
@@ -697,6 +756,7 @@ module tb;
   int sweep_lock_freq[3];
   int sweep_lock_best[3];
   int retry_restart_freq;
+  int retry_restarts;
   bit retry_restart_locked;
   int phase_lock_rises;
   int phase_lock_falls;
@@ -827,16 +887,21 @@ module tb;
       for (int i = 0; i < 3; i++) begin
         int start;
         start = (i == 0) ? SweepBest : (i == 1) ? SweepTie : SweepRetry;
-        if (cycle >= start && cycle < start + 3 * SweepEdges && stat.search_locked &&
+        if (cycle >= start && cycle < start + RetryDwells * SearchDwell + 20 && stat.search_locked &&
             sweep_lock_edge[i] < 0) begin
           sweep_lock_edge[i] = cycle;
           sweep_lock_freq[i] = $signed(stat.freq);
           sweep_lock_best[i] = int'(stat.search_best);
         end
       end
-      if (cycle == SweepRetry + SweepEdges) begin
-        retry_restart_freq   = $signed(stat.freq);
-        retry_restart_locked = stat.search_locked;
+      // The survey over the limit and the failed approach both return to +0
+      if (cycle == SweepRetry + SweepEdges ||
+          cycle == SweepRetry + (2 * GridPoints + RetryIndex + 1) * SearchDwell) begin
+        if ($signed(stat.freq) != 0 || stat.search_locked) begin
+          retry_restart_freq   = $signed(stat.freq);
+          retry_restart_locked = stat.search_locked;
+        end
+        retry_restarts++;
       end
       if (edge_rst[cycle] && edge_ctrl[cycle].search && stat.phase_locked) begin
         errors++;
@@ -890,7 +955,8 @@ module tb;
       int freq_expected;
       start = (i == 0) ? SweepBest : (i == 1) ? SweepTie : SweepRetry;
       index = (i == 0) ? BestIndex : (i == 1) ? TieFirst : RetryIndex;
-      edge_expected = start + ((i == 2) ? 2 : 1) * SweepEdges;
+      edge_expected = start + ((i == 0) ? BestDwells : (i == 1) ? TieDwells : RetryDwells) *
+          SearchDwell;
       freq_expected = ((index + 1) / 2) * SearchStep * ((index % 2 == 1) ? 1 : -1);
       if (sweep_lock_edge[i] != edge_expected || sweep_lock_freq[i] != freq_expected ||
           sweep_lock_best[i] != 0) begin
@@ -900,10 +966,10 @@ module tb;
                freq_expected, index);
       end
     end
-    if (retry_restart_freq != 0 || retry_restart_locked) begin
+    if (retry_restart_freq != 0 || retry_restart_locked || retry_restarts != 2) begin
       errors++;
-      $error("the sweep over the limit ended with frequency %0d and lock %b, expected 0 and 0",
-             retry_restart_freq, retry_restart_locked);
+      $error("a survey over the limit or a failed approach left frequency %0d and lock %b (%0d checks), expected 0 and 0",
+             retry_restart_freq, retry_restart_locked, retry_restarts);
     end
     if (lock_passes == 0 || lock_misses == 0 || lock_gated == 0 || phase_lock_rises == 0 ||
         phase_lock_falls == 0) begin
@@ -926,7 +992,7 @@ module tb;
     $display(
         "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d, %0d from a held direct term; search locked %0d edges",
         saturated_high, saturated_low, manual_steps, manual_held, search_locks);
-    $display("  sweeps locked at edges %0d, %0d, %0d (%0d edges a sweep); phase-lock windows %0d passed, %0d over, %0d gated",
+    $display("  searches locked at edges %0d, %0d, %0d (%0d edges a survey); phase-lock windows %0d passed, %0d over, %0d gated",
              sweep_lock_edge[0], sweep_lock_edge[1], sweep_lock_edge[2], SweepEdges, lock_passes,
              lock_misses, lock_gated);
     $display(
