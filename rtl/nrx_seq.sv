@@ -100,7 +100,7 @@ module nrx_seq
       end
       NRX_SEQ_FFE: begin
         modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
-        modes.adapt_freeze[NRX_GROUP_LEVELS] = !aid;
+        modes.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
         modes.adapt_blind                    = aid;
       end
       NRX_SEQ_LEVELS: begin

@@ -353,7 +353,7 @@ so the clock recovery's gain paths and the engine's controls start at a flop.
    * - ``FFE``, aid off
      - 0
      - 1
-     - 0, 1, 1
+     - 0, 1, 0
      - 0
      - 0
      - 0
@@ -379,9 +379,9 @@ so the clock recovery's gain paths and the engine's controls start at a flop.
      - 0
 
 During the aid the level group runs in its start-up mode (the four levels as
-one scale) and the target group stays frozen. After the aid the levels are
-frozen again until ``LEVELS``, and their accumulators load from the active
-values when that step unfreezes them.
+one scale) and the target group stays frozen. The levels keep running after
+the aid, decision-directed, so the FFE group settles on levels that follow
+the eye, and ``LEVELS`` only waits for their settled flag.
 
 Every group keeps running once its step is passed. The CDR field ``manual`` is
 0 and ``lock_error`` is the derived value below in every state. The other CDR
@@ -446,7 +446,7 @@ their reset values.
      - strobe, leave any state for ``DETECT`` with both timers cleared
    * - ``timeout[i]``
      - 7 x 16
-     - 16384, 4096, 32768, 8192, 40000, 8192, 8192
+     - 16384, 4096, 32768, 8192, 32768, 8192, 8192
      - words allowed in step i (``DETECT`` to ``TARGET``), 0 off. A ``PHASE``
        timeout restarts the search, any other is a failure
    * - ``acq_limit``
@@ -455,13 +455,13 @@ their reset values.
      - words from the start of acquisition to failure
    * - ``blind_words``
      - 16
-     - 20000
+     - 8192
      - words at the start of ``FFE`` run with the start-up aid, 0 none
 
 The ``FREQ`` timeout must cover the clock recovery's survey of the grid and
 its approach to the best point (at most 9,984 words at its reset values), and
 the ``FFE`` timeout must cover ``blind_words`` and the decision-directed
-settling, which takes about 7,000 words on the 22 dB channel after the aid.
+settling.
 
 Status
 ------
