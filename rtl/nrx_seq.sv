@@ -255,8 +255,9 @@ module nrx_seq
 
   assign enter = (state_d != state_q) || restart;
 
-  // The saturating increment depends on the timer alone, so the state decision
-  // only selects it at the end of the period.
+  // The timer counts every edge taken in an acquiring state, the failing edge
+  // included, so the increment depends on registers alone and only the clear
+  // waits for the next-state decision.
   assign acq_timer_next = (acq_timer_q == '1) ? acq_timer_q : acq_timer_q + AcqW'(1);
 
   assign step_timer_next = (step_timer_q == '1) ? step_timer_q : step_timer_q + StepW'(1);
@@ -289,7 +290,7 @@ module nrx_seq
 
       if (acq_clear) begin
         acq_timer_q <= '0;
-      end else if (acquiring && is_acquiring(state_d)) begin
+      end else if (acquiring) begin
         acq_timer_q <= acq_timer_next;
       end
 

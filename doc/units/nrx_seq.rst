@@ -227,11 +227,14 @@ Timers
    * - ``acq_timer``
      - 32
      - 0 when the next state is ``IDLE`` or ``DATA``, on a restart and on
-       leaving ``FAIL``; plus one, saturating, when the state before and
-       after the edge is acquiring (a relock included); else it holds
+       leaving ``FAIL``; else plus one, saturating, on every edge taken in
+       an acquiring state (a relock and the edge that enters ``FAIL``
+       included); else it holds
 
-The acquisition timer holds in ``FAIL``, so it shows the count at the failure
-until the lane leaves. It is 0 throughout ``DATA``, so a relock from data mode
+The acquisition timer counts the edge that enters ``FAIL`` and then holds, so
+a failure at the limit shows ``acq_limit`` + 1 until the lane leaves. The
+count does not wait for the next-state decision, which keeps the timer's
+increment off the decision's timing path. It is 0 throughout ``DATA``, so a relock from data mode
 gets the whole limit again.
 
 Bound. Acquisition entered at edge E0 with the timer cleared reaches ``DATA``
@@ -541,7 +544,7 @@ Verification
        ``FFE``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,650 cells, worst slack +27.8 ps endpoint and +85.3 ps layout
+     - 1,636 cells, worst slack +336.1 ps endpoint and +365.0 ps layout
        estimate (the acquisition timer increment)
 
 The reference in the testbench is written from this page. Directed sections

@@ -82,7 +82,7 @@ module nrx_seq_progress_fv
 
   always_comb begin
     cover (rst_ni && stat.fail_event && stat.fail_cause == NRX_FAIL_LIMIT &&
-           stat.acq_timer == 32'(LIMIT_MAX));
+           stat.acq_timer == 32'(LIMIT_MAX + 1));
     cover (rst_ni && stat.relock && stat.acq_timer != '0);
     cover (rst_ni && stat.state == NRX_SEQ_AGC && stat.fail_cause == NRX_FAIL_LIMIT);
     cover (rst_ni && !first_q && previous_q == NRX_SEQ_PHASE && stat.state == NRX_SEQ_FREQ);

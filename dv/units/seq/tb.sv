@@ -177,7 +177,7 @@ module tb;
     if (enter || next == S_IDLE) ref_step_timer = 0;
     else if (ref_step_timer < 65535) ref_step_timer++;
     if (clear_acq) ref_acq_timer = 0;
-    else if (acquiring(ref_state) && acquiring(next) && ref_acq_timer < 64'hffff_ffff)
+    else if (acquiring(ref_state) && ref_acq_timer < 64'hffff_ffff)
       ref_acq_timer++;
     ref_rearm = !sd || (ref_rearm && next == S_FAIL);
     if (fail) begin
