@@ -12,8 +12,12 @@ TAP_ACC_W = 25
 TARGET_ACC_W = 24
 LEVEL_ACC_W = 23
 BANK_TIMER_MAX = (1 << 16) - 1
+COUNT_MAX = (1 << 16) - 1
+GEAR_MAX = 1 << 15
+STREAK_MAX = 15
 LOAD_WAIT = 4
 RESET_ACC_LEVELS = (-96, -32, 32, 96)
+BLIND_LEVEL_WEIGHTS = (-3, -1, 1, 3)  # start-up moves of the four levels, in steps
 
 
 def saturate(value, width):
@@ -35,13 +39,23 @@ class AdaptCtrl:
     bank_interval: int = 256
     settle_window: int = 10
     settle_limit: int = 1
+    settle_count: int = 1
+    settle_errors: int = 0
+    blind: int = 0
+    gear_step: int = 4
+    gear_length: int = 0
 
     @classmethod
-    def of(cls, ctrl, interval):
-        """From the CTRL and INTERVAL registers of the adapt block."""
+    def of(cls, ctrl, interval, start=0x10040, seq_blind=0):
+        """From the CTRL, INTERVAL and START registers of the adapt block and the sequencer's start-up bit.
+
+        The default start word is the START register's reset value.
+        """
         return cls(freeze=ctrl & 7, step=(ctrl >> 8 & 0xF, ctrl >> 12 & 0xF, ctrl >> 16 & 0xF),
                    bank_interval=interval & 0xFFFF, settle_window=ctrl >> 24 & 0xF,
-                   settle_limit=ctrl >> 28 & 0xF)
+                   settle_limit=ctrl >> 28 & 0xF, settle_count=start >> 16 & 0xF,
+                   settle_errors=start >> 20 & 0xF, blind=int(bool(start & 1 or seq_blind)),
+                   gear_step=start >> 4 & 0xF, gear_length=start >> 8 & 0xF)
 
 
 @dataclass(frozen=True)
@@ -76,7 +90,11 @@ class Slot:
     d0: int = 0
     error_sign: int = 0
     level_sign: int = 0
-    step: int = 0  # the group's step field, read before edge 9
+    step: int = 0  # the step shift of the group, from the gear, read before edge 9
+    blind: int = 0
+    sato: int = 0
+    gain: int = 0
+    large: int = 0
 
 
 @dataclass
@@ -87,6 +105,10 @@ class Group:
     closing: bool = False     # the window closed at the last edge
     settled: int = 0
     reference: list = field(default_factory=list)
+    large: int = 0            # large errors in the open window
+    window_large: int = 0     # large errors of the window that closed
+    streak: int = 0           # good windows in a row
+    gear: int = 0             # applied updates since the load
 
 
 class Adapt:
@@ -157,13 +179,14 @@ class Adapt:
                for g in range(GROUPS)]
         bank = IDLE_BANK
         levels = IDLE_LEVELS
+        gears = [group.gear for group in self.groups]
 
-        # edge 10: update of the word's group
+        # edge 10: update of the word's group; a target turn in start-up mode is lost
         word = self.stages[9]
         update = None
         if word is not None and word.valid and not low_density:
             g = word.group
-            if run[g] and self.groups[g].loaded:
+            if run[g] and self.groups[g].loaded and not (word.blind and g == GROUP_TARGET):
                 update = word
 
         for g in range(GROUPS):
@@ -184,8 +207,11 @@ class Adapt:
             # settle test of a window closed at the last edge
             if group.closing:
                 present = self.integers(g)
-                group.settled = int(all(abs(a - b) <= ctrl.settle_limit
-                                        for a, b in zip(present, group.reference)))
+                still = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, group.reference))
+                allowed = ((1 << ctrl.settle_window) & COUNT_MAX) >> ctrl.settle_errors
+                good = still and group.window_large <= allowed
+                group.streak = min(group.streak + 1, STREAK_MAX) if good else 0
+                group.settled = int(good and group.streak >= ctrl.settle_count)
                 group.reference = present
                 group.closing = False
 
@@ -194,16 +220,20 @@ class Adapt:
 
             if update is not None and update.group == g:
                 levels = self._apply(update)
+                group.gear = min(group.gear + 1, GEAR_MAX)
+                group.large = min(group.large + update.large, COUNT_MAX)
                 if group.count >= (1 << ctrl.settle_window) - 1:
                     group.closing = True
                     group.count = 0
+                    group.window_large = group.large
+                    group.large = 0
                 else:
                     group.count += 1
 
         self.owns = run
         self.bank = bank
         self.levels = levels
-        self._pipeline_edge(x_word, y_word, dec_word, table, ctrl, dp_rst_n)
+        self._pipeline_edge(x_word, y_word, dec_word, table, ctrl, dp_rst_n, gears)
 
     def _load(self, g, table, active):
         group = self.groups[g]
@@ -236,7 +266,7 @@ class Adapt:
 
     def _apply(self, word):
         step = 1 << (ADAPT_FRAC - word.step)
-        error = word.error_sign
+        error = word.sato if word.blind else word.error_sign
         if word.group == GROUP_FFE:
             for t in self.adapted:
                 self.tap_acc[t] = saturate(self.tap_acc[t] - error * int(word.x_signs[t]) * step, TAP_ACC_W)
@@ -244,11 +274,16 @@ class Adapt:
         if word.group == GROUP_TARGET:
             self.target_acc = saturate(self.target_acc + error * word.level_sign * step, TARGET_ACC_W)
             return LevelsRequest(target_write=1, target_value=self.target_acc >> ADAPT_FRAC)
+        if word.blind:
+            for m, weight in enumerate(BLIND_LEVEL_WEIGHTS):
+                self.level_acc[m] = saturate(self.level_acc[m] + weight * word.gain * step, LEVEL_ACC_W)
+            m = word.slot % 4
+            return LevelsRequest(level_write=1 << m, level_value=self.level_acc[m] >> ADAPT_FRAC)
         acc = saturate(self.level_acc[word.d1] + error * step, LEVEL_ACC_W)
         self.level_acc[word.d1] = acc
         return LevelsRequest(level_write=1 << word.d1, level_value=acc >> ADAPT_FRAC)
 
-    def _pipeline_edge(self, x_word, y_word, dec_word, table, ctrl, dp_rst_n):
+    def _pipeline_edge(self, x_word, y_word, dec_word, table, ctrl, dp_rst_n, gears):
         cfg = self.cfg
         par = cfg.par
         if not dp_rst_n:
@@ -261,13 +296,22 @@ class Adapt:
         stages = self.stages
         new = {}
 
-        # edge 9: error and level signs from the table of this cycle, and the step
+        # edge 9: error and level signs from the table of this cycle, the
+        # start-up signs, the large-error flag and the step shift of the gear
         word = stages[8]
         if word is not None:
             error = word.y - int(table.reference[word.d0][word.d1])
             word.error_sign = sign(error)
             word.level_sign = sign(int(table.level[word.d0]))
-            word.step = ctrl.step[word.group]
+            level = [int(v) for v in table.level]
+            word.large = int(4 * abs(error) > level[2] - level[1])
+            word.blind = ctrl.blind
+            z = error + level[word.d1]
+            outer = int(table.threshold[0] if z < 0 else table.threshold[2])
+            word.sato = sign(z - outer)
+            word.gain = word.sato if z >= 0 else -word.sato
+            geared = ctrl.gear_length != 0 and gears[word.group] < 1 << ctrl.gear_length
+            word.step = ctrl.gear_step if geared else ctrl.step[word.group]
         new[9] = word
 
         # edge 8: decisions, valid and seed

@@ -127,8 +127,14 @@ def reference_engine(stim):
         d1 = int(stim.d[n][k])
         d0 = int(stim.d[n][k - 1]) if k else seed(n)
         table = stim.tables[n + 9]
-        error = sign(int(stim.y[n][k]) - int(table.reference[d0][d1]))
-        return g, dict(error=error, d1=d1, lsign=sign(int(table.level[d0])), xs=signs(n, k))
+        ctrl = stim.ctrl[n + 9]
+        full = int(stim.y[n][k]) - int(table.reference[d0][d1])
+        level = [int(v) for v in table.level]
+        z = full + level[d1]
+        sato = sign(z - int(table.threshold[0] if z < 0 else table.threshold[2]))
+        return g, dict(error=sign(full), d1=d1, lsign=sign(level[d0]), xs=signs(n, k), slot=k,
+                       blind=ctrl.blind, sato=sato, gain=sato if z >= 0 else -sato,
+                       large=int(4 * abs(full) > level[2] - level[1]))
 
     acc = {"tap": {t: 0 for t in adapted}, "target": 0, "level": [v << 15 for v in RESET_LEVELS]}
     limits = {"tap": 1 << 24, "target": 1 << 23, "level": 1 << 22}
@@ -147,6 +153,9 @@ def reference_engine(stim):
     load = {g: None for g in range(3)}
     window = {g: (0, [], False) for g in range(3)}  # count, reference, closing
     settled = {g: 0 for g in range(3)}
+    large = {g: [0, 0] for g in range(3)}  # open window, closed window
+    streak = {g: 0 for g in range(3)}
+    gear = {g: 0 for g in range(3)}
     burst_at = None
     copy = None
     expected = {}
@@ -154,11 +163,14 @@ def reference_engine(stim):
         bank = ad.IDLE_BANK
         levels = ad.IDLE_LEVELS
         update = word_update(e - 10)
+        if update is not None and update[0] == 1 and update[1]["blind"]:
+            update = None  # a target turn in start-up mode is lost
         for g in range(3):
             if not run[g][e]:
                 start[g], load[g] = None, None
                 window[g] = (0, [], False)
                 settled[g] = 0
+                large[g], streak[g], gear[g] = [0, 0], 0, 0
                 if g == 0:
                     burst_at, copy = None, None
                 continue
@@ -179,8 +191,11 @@ def reference_engine(stim):
             number, reference, closing = window[g]
             if closing:
                 present = ints(g)
-                settled[g] = int(all(abs(a - b) <= stim.ctrl[e].settle_limit
-                                     for a, b in zip(present, reference)))
+                ctrl = stim.ctrl[e]
+                good = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, reference)) and \
+                    large[g][1] <= ((1 << ctrl.settle_window) & 0xFFFF) >> ctrl.settle_errors
+                streak[g] = min(streak[g] + 1, 15) if good else 0
+                settled[g] = int(good and streak[g] >= ctrl.settle_count)
                 reference, closing = present, False
             if g == 0:
                 if e == burst_at:
@@ -191,10 +206,18 @@ def reference_engine(stim):
                     bank = ad.BankRequest(1, adapted[i], copy[1][i], int(i == count - 1))
             if update is not None and update[0] == g:
                 u = update[1]
-                step = 1 << (15 - stim.ctrl[e - 1].step[g])  # read before edge 9 of the word
+                ctrl = stim.ctrl[e - 1]  # read before edge 9 of the word
+                geared = ctrl.gear_length and gear[g] < 1 << ctrl.gear_length
+                step = 1 << (15 - (ctrl.gear_step if geared else ctrl.step[g]))
+                error = u["sato"] if u["blind"] else u["error"]
                 if g == 0:
                     for t in adapted:
-                        acc["tap"][t] = clamp(acc["tap"][t] - u["error"] * u["xs"][t] * step, "tap")
+                        acc["tap"][t] = clamp(acc["tap"][t] - error * u["xs"][t] * step, "tap")
+                elif g == 2 and u["blind"]:
+                    for m_, weight in enumerate((-3, -1, 1, 3)):
+                        acc["level"][m_] = clamp(acc["level"][m_] + weight * u["gain"] * step, "level")
+                    written = u["slot"] % 4
+                    levels = ad.LevelsRequest(level_write=1 << written, level_value=acc["level"][written] >> 15)
                 elif g == 1:
                     acc["target"] = clamp(acc["target"] + u["error"] * u["lsign"] * step, "target")
                     levels = ad.LevelsRequest(target_write=1, target_value=acc["target"] >> 15)
@@ -202,8 +225,12 @@ def reference_engine(stim):
                     acc["level"][u["d1"]] = clamp(acc["level"][u["d1"]] + u["error"] * step, "level")
                     levels = ad.LevelsRequest(level_write=1 << u["d1"],
                                               level_value=acc["level"][u["d1"]] >> 15)
+                gear[g] = min(gear[g] + 1, 1 << 15)
+                large[g][0] += u["large"]
                 closing = number + 1 >= 1 << stim.ctrl[e].settle_window
                 number = 0 if closing else number + 1
+                if closing:
+                    large[g] = [0, large[g][0]]
             window[g] = (number, reference, closing)
         expected[e] = dict(owns=[run[g][e] for g in range(3)], bank=bank, levels=levels,
                            tap=[acc["tap"][t] >> 15 if t in acc["tap"] else 0 for t in range(cfg.taps)],
@@ -276,8 +303,16 @@ def test_hand_updates_of_each_group():
 
 
 def test_random_streams_against_serial_reference():
+    random_streams(start_fields=False)
+
+
+def test_random_streams_with_start_up_mode_gear_and_settle_fields():
+    random_streams(start_fields=True)
+
+
+def random_streams(start_fields):
     cases = [("NRX_CFG_LR_P8", 3), ("NRX_CFG_LL_P8", 4), ("NRX_CFG_LL_P4", 5), ("NRX_CFG_LL", 6)]
-    applied = 0
+    applied = blind_writes = counted_settles = swapped = 0
     for name, seed in cases:
         cfg = m.CONFIGS[name]
         rng = np.random.default_rng(seed)
@@ -298,6 +333,10 @@ def test_random_streams_against_serial_reference():
             if rng.random() < 0.05:
                 ctrl = replace(ctrl, step=tuple(int(v) for v in rng.integers(0, 16, 3)),
                                settle_window=int(rng.integers(0, 4)), settle_limit=int(rng.integers(0, 3)))
+            if start_fields and rng.random() < 0.02:
+                ctrl = replace(ctrl, settle_count=int(rng.integers(0, 4)), settle_errors=int(rng.choice([0, 0, 1, 3])),
+                               blind=int(rng.random() < 0.4), gear_step=int(rng.integers(0, 16)),
+                               gear_length=int(rng.integers(0, 6)))
             if rng.random() < 0.1:
                 levels = np.sort(rng.integers(-128, 128, 4))
                 table = m.level_tables(levels, int(rng.integers(-256, 256)))
@@ -308,8 +347,16 @@ def test_random_streams_against_serial_reference():
             stim.dp[e] = int(not (150 <= e < 154))
         seen, _ = compare(stim)
         applied += sum(1 for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS)
-        assert any(seen[e]["bank"].swap for e in seen), name
+        blind_writes += sum(1 for e in seen if seen[e]["levels"].level_write and stim.ctrl[e - 1].blind)
+        counted_settles += sum(1 for e in seen if e > 1 and any(
+            now and not before for now, before in zip(seen[e]["settled"], seen[e - 1]["settled"]))
+            and stim.ctrl[e].settle_count > 1)
+        swapped += any(seen[e]["bank"].swap for e in seen)
     assert applied > 100
+    # the bursts are the first test's aim; the second aims at the start-up fields
+    assert swapped == len(cases) if not start_fields else swapped > 0, swapped
+    if start_fields:
+        assert blind_writes > 0 and counted_settles > 0, (blind_writes, counted_settles)
 
 
 def test_load_and_first_update_edges():
