@@ -209,7 +209,7 @@ class Adapt:
                 present = self.integers(g)
                 still = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, group.reference))
                 allowed = ((1 << ctrl.settle_window) & COUNT_MAX) >> ctrl.settle_errors
-                good = still and group.window_large <= allowed
+                good = still and (ctrl.settle_errors == 0 or group.window_large <= allowed)
                 group.streak = min(group.streak + 1, STREAK_MAX) if good else 0
                 group.settled = int(good and group.streak >= ctrl.settle_count)
                 group.reference = present

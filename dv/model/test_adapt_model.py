@@ -193,7 +193,7 @@ def reference_engine(stim):
                 present = ints(g)
                 ctrl = stim.ctrl[e]
                 good = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, reference)) and \
-                    large[g][1] <= ((1 << ctrl.settle_window) & 0xFFFF) >> ctrl.settle_errors
+                    (ctrl.settle_errors == 0 or large[g][1] <= ((1 << ctrl.settle_window) & 0xFFFF) >> ctrl.settle_errors)
                 streak[g] = min(streak[g] + 1, 15) if good else 0
                 settled[g] = int(good and streak[g] >= ctrl.settle_count)
                 reference, closing = present, False
