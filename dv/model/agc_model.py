@@ -15,6 +15,7 @@ HIGH_RUN_MAX = (1 << 16) - 1
 LOW_RUN_MAX = (1 << 17) - 1
 LOSS_FLOOR = 2048      # loss of signal needs a low run longer than this
 STAT_W = 16
+CLEAN_RELEASE = 8      # clean decided windows in a row that release the clip hold
 
 
 @dataclass(frozen=True)
@@ -103,6 +104,7 @@ class Agc:
         self.decide = 0                 # window status registered at edge 11
         self.skip = 0
         self.clip_hold = 0
+        self.clean = 0                  # decided windows without a clipped sample in a row
         self.high_run = 0
         self.low_run = 0
         self.signal_detect = 0
@@ -135,7 +137,7 @@ class Agc:
         # edge 12: step and clip hold from the registered window status
         vga_next = self.vga_q
         runs = bool(ctrl.enable and not ctrl.vga_manual and run)
-        clip_hold = self.clip_hold
+        clip_hold, clean = self.clip_hold, self.clean
         if self.decide:
             down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit,
                                    self.clip_hold)
@@ -144,15 +146,19 @@ class Agc:
             else:
                 self.settled_q = int(not down and not up)
                 if self.clips > ctrl.clip_limit:
-                    clip_hold = 1
-                elif self.clips == 0:
-                    clip_hold = 0
+                    clip_hold, clean = 1, 0
+                elif self.clips:
+                    clean = 0
+                elif clean == CLEAN_RELEASE - 1:
+                    clip_hold, clean = 0, 0
+                else:
+                    clean += 1
                 if runs:
                     step = -1 if down else 1 if up else 0
                     vga_next = min(max(self.vga_q + step, 0), VGA_MAX)
                     if vga_next != self.vga_q:
                         self.skip = 1
-        self.clip_hold = clip_hold if runs else 0
+        self.clip_hold, self.clean = (clip_hold, clean) if runs else (0, 0)
         self.vga_q = ctrl.vga_code if ctrl.vga_manual_eff else vga_next
 
         # edge 11: window status

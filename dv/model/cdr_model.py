@@ -15,6 +15,9 @@ CDR_TRIM_BASE = 16
 CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
 CDR_FAIL_MAX = (1 << 24) - 1
+PHASE_WINDOW_RESET = 8
+PHASE_THRESHOLD_RESET = 1024
+PHASE_COUNT_SPAN = 1 << 15
 
 
 def clamp(value, limit):
@@ -41,6 +44,8 @@ class CdrCtrl:
     search_step: int
     search_dwell: int
     lock_limit: int
+    phase_window: int = PHASE_WINDOW_RESET
+    phase_threshold: int = PHASE_THRESHOLD_RESET
 
     @classmethod
     def of(cls, fields):
@@ -48,6 +53,9 @@ class CdrCtrl:
         fast = ctrl >> 2 & 1
         shifts = ctrl >> 16 if fast else ctrl >> 24
         density = fields.cdr_density
+        phase_lock = getattr(fields, "cdr_phase_lock", None)
+        if phase_lock is None:
+            phase_lock = PHASE_WINDOW_RESET | PHASE_THRESHOLD_RESET << 16
         return cls(manual=ctrl & 1, freeze=ctrl >> 1 & 1, integral_en=ctrl >> 3 & 1,
                    search=ctrl >> 4 & 1, manual_code=ctrl >> 8 & 0x3F,
                    kp=shifts & 0xF, ki=shifts >> 4 & 0xF,
@@ -57,7 +65,9 @@ class CdrCtrl:
                    lock_error=fields.cdr_density >> 8 & 0xFF,
                    search_step=fields.cdr_search & 0xFFFF,
                    search_dwell=fields.cdr_search >> 16 & 0xFFFF,
-                   lock_limit=fields.cdr_lock & 0xFFFF)
+                   lock_limit=fields.cdr_lock & 0xFFFF,
+                   phase_window=phase_lock & 0xF,
+                   phase_threshold=phase_lock >> 16 & 0xFFFF)
 
 
 def cdr_detector(y, dec, reference, scaled, last, lock_error):
@@ -99,24 +109,101 @@ def loop_terms(detector, ctrl):
 
 @dataclass
 class Search:
+    """The frequency search: a survey of the grid that keeps the point with the
+    fewest failures, then an approach that walks the grid again and locks at
+    the end of a clean dwell on that point."""
     active: bool = False
+    approach: bool = False
     locked: bool = False
     index: int = 0
     failures: int = 0
     magnitude: int = 0
     negative: bool = False
+    best: int = 0
+    best_point: tuple = (0, False)
 
     @property
     def value(self):
-        return -self.magnitude if self.negative else self.magnitude
+        value = -self.magnitude if self.negative else self.magnitude
+        return clamp(value, CDR_FREQ_MAX)
+
+    def is_last(self, step):
+        if step == 0:
+            return True
+        return self.negative and self.magnitude + step > CDR_FREQ_MAX
 
     def next_point(self, step):
         if self.magnitude and not self.negative:
             self.negative = True
-            return
-        magnitude = self.magnitude + step
-        self.magnitude = magnitude if magnitude <= CDR_FREQ_MAX else 0
+        else:
+            self.magnitude += step
+            self.negative = False
+
+    def restart(self):
+        self.magnitude = 0
         self.negative = False
+        return 0
+
+    def edge(self, failures, ctrl):
+        """One edge 10 of an active, unlocked search. failures is the registered
+        count of the word before. Returns the frequency to load, or None."""
+        dwell = max(ctrl.search_dwell, 1)
+        total = self.failures + (failures if self.index >= ctrl.search_dwell >> 1 else 0)
+        total = min(total, CDR_FAIL_MAX)
+        if self.index < dwell - 1:
+            self.index += 1
+            self.failures = total
+            return None
+        self.index = 0
+        self.failures = 0
+        point = (self.magnitude, self.negative)
+        last = self.is_last(ctrl.search_step)
+        if not self.approach:
+            if self.magnitude == 0 or total < self.best:
+                self.best = total
+                self.best_point = point
+            if not last:
+                self.next_point(ctrl.search_step)
+                return self.value
+            self.approach = self.best <= ctrl.lock_limit
+            return self.restart()
+        if point == self.best_point and total <= ctrl.lock_limit:
+            self.locked = True
+            return None
+        if point == self.best_point or last:
+            self.approach = False
+            return self.restart()
+        self.next_point(ctrl.search_step)
+        return self.value
+
+
+@dataclass
+class PhaseLock:
+    """Net proportional movement over windows of 2^phase_window words, each
+    window's total tested on the edge after its last word."""
+    count: int = 0
+    total: int = 0
+    live: bool = True
+    window_total: int = 0
+    window_live: bool = True
+    test: bool = False
+    locked: bool = False
+
+    def edge(self, prop, live, ctrl):
+        if self.test:
+            self.locked = (self.window_live
+                           and abs(self.window_total) < ctrl.phase_threshold << ctrl.phase_window)
+        total = self.total + prop
+        live = self.live and live
+        if self.count == (1 << ctrl.phase_window) - 1:
+            self.window_total, self.window_live, self.test = total, live, True
+            self.count, self.total, self.live = 0, 0, True
+        else:
+            self.count = (self.count + 1) % PHASE_COUNT_SPAN
+            self.total, self.live, self.test = total, live, False
+
+    def clear(self):
+        self.count, self.total, self.live, self.test, self.locked = 0, 0, True, False, False
 
 
 class Cdr:
@@ -134,6 +221,7 @@ class Cdr:
         self.code = 0
         self.wrap = (0, 0)  # (event, repeat) registered with the code
         self.search = Search()
+        self.phase_lock = PhaseLock()
         self.datapath_reset()
 
     def datapath_reset(self):
@@ -143,17 +231,21 @@ class Cdr:
         self.terms = INVALID             # edge 9
         self.last = (False, 0, 0, 0)
         self.low_density = 0
+        self.fail_count = self.cfg.par  # failures of the word at edge 10, for the search
         self.slip_line = [(0, 0)] * (self.cfg.slip_delay - 1)
         self.slip = (0, 0)
 
     @property
     def status(self):
-        return self.code | self.low_density << 8 | int(self.search.locked) << 9
+        return (self.code | self.low_density << 8 | int(self.search.locked) << 9
+                | int(self.phase_lock.locked) << 10)
 
     def hold(self):
         """An edge with the datapath reset low before it."""
         self.wrap = (0, 0)
         self.search = Search()
+        self.phase_lock.clear()
+        self.fail_count = self.cfg.par
 
     def edge(self, y_word, dec_word, reference, ctrl, load):
         cfg = self.cfg
@@ -162,8 +254,9 @@ class Cdr:
         self.slip = self.slip_line[-1]
         self.slip_line = [self.wrap] + self.slip_line[:-1]
 
-        # edge 10: phase, code, wrap, search and frequency
-        prop, direct, integ, failures = self.terms.data if self.terms.valid else (0, 0, 0, cfg.par)
+        # edge 10: phase, code, wrap, search, phase lock and frequency
+        prop, direct, integ, failures, live = (self.terms.data if self.terms.valid
+                                               else (0, 0, 0, cfg.par, False))
         if ctrl.manual:
             step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
             total = self.theta + (step << CDR_FRAC) + self.direct
@@ -183,36 +276,27 @@ class Cdr:
         self.direct = direct
         self.code = code
 
-        search = self.search
-        grid_load = False
+        grid_value = None
         if not ctrl.search:
             self.search = Search()
-        elif not search.active:
+        elif not self.search.active:
             self.search = Search(active=True)
-            grid_load = True
-        elif not search.locked:
-            dwell = max(ctrl.search_dwell, 1)
-            last = search.index >= dwell - 1
-            before = search.failures
-            if search.index >= dwell >> 1:
-                search.failures = min(search.failures + failures, CDR_FAIL_MAX)
-            tested = search.failures if self.timing.search_counts_last_edge else before
-            if not last:
-                search.index += 1
-            elif tested <= ctrl.lock_limit:
-                search.locked = True
-            else:
-                search.next_point(ctrl.search_step)
-                search.index = 0
-                search.failures = 0
-                grid_load = True
+            grid_value = 0
+        elif not self.search.locked:
+            grid_value = self.search.edge(self.fail_count, ctrl)
+        self.fail_count = failures
+
+        if ctrl.search or ctrl.manual or ctrl.freeze:
+            self.phase_lock.clear()
+        else:
+            self.phase_lock.edge(prop, live, ctrl)
 
         if load is not None:
             load &= (1 << CDR_REG_W) - 1
             signed = load - (1 << CDR_REG_W) if load >> (CDR_REG_W - 1) else load
             self.freq = clamp(signed, CDR_FREQ_MAX)
-        elif grid_load:
-            self.freq = self.search.value
+        elif grid_value is not None:
+            self.freq = grid_value
         elif not ctrl.search:
             self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
 
@@ -222,7 +306,7 @@ class Cdr:
         low = moves < ctrl.density_floor
         gated = not valid or low or ctrl.freeze or ctrl.manual
         terms = loop_terms(0 if gated else total, ctrl)
-        self.terms = Word(valid, terms + (errors if valid else cfg.par,))
+        self.terms = Word(valid, terms + (errors if valid else cfg.par, not gated))
         rule = self.timing.cdr_low_density
         if rule == "valid":
             self.low_density = int(valid and low)

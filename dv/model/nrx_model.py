@@ -111,7 +111,6 @@ class Timing:
     # STATUS.LOW_DENSITY after edge 9: "valid" is T < floor on a valid word and 0
     # otherwise, "gated" is the detector gating, "hold" keeps it over invalid words
     cdr_low_density: str = "valid"
-    search_counts_last_edge: bool = True  # the lock test includes the last edge's failures
 
 
 # FIXED-POINT HELPERS
@@ -506,6 +505,7 @@ class Fields:
     cdr_search = property(lambda self: self.words[("cdr.SEARCH", 0)])
     cdr_lock = property(lambda self: self.words[("cdr.LOCK", 0)])
     cdr_freq_load = property(lambda self: self.words[("cdr.FREQ_LOAD", 0)])
+    cdr_phase_lock = property(lambda self: self.words[("cdr.PHASE_LOCK", 0)])
     seq_enable = property(lambda self: self.words[("seq.CTRL", 0)] & 1)
     adapt_ctrl = property(lambda self: self.words[("adapt.CTRL", 0)])
     adapt_interval = property(lambda self: self.words[("adapt.INTERVAL", 0)])
@@ -524,6 +524,10 @@ class Fields:
                                 words[("mon.PRBS_LOCK", 0)])
 
     @property
+    def seq_blind_words(self):
+        return self.words.get(("seq.BLIND_WORDS", 0), 0) & 0xFFFF
+
+    @property
     def seq_timeouts(self):
         return tuple(self.words[("seq.TIMEOUT", i)] for i in range(SEQ_STEPS))
 
@@ -534,6 +538,7 @@ class CdrFields:
     cdr_density: int
     cdr_search: int
     cdr_lock: int
+    cdr_phase_lock: int
 
 
 # REGISTER MAP
@@ -651,7 +656,8 @@ def _skew_word(lane, index):
 
 def _agc_status(lane, index):
     agc = lane.agc
-    return agc.signal_detect | agc.settled(lane.fields.agc) << 1 | agc.clips << 16
+    return (agc.signal_detect | agc.settled(lane.fields.agc) << 1 | agc.clip_hold << 2
+            | agc.clips << 16)
 
 
 def _agc_codes(lane, index):
@@ -670,8 +676,9 @@ def _seq_status(lane, index):
     data_mode, agc_run, freeze = (cmd.data_mode, cmd.agc_run, cmd.adapt_freeze) if cmd else (
         lane.fields.data_mode, 1, 0)
     hold = seq.update_hold(enable, lane.cdr.low_density)
+    blind = cmd.adapt_blind if cmd else 0
     return (seq.state | seq.failed << 4 | seq.fail_cause << 8 | seq.fail_state << 12
-            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20)
+            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20 | blind << 23)
 
 
 READERS = {
@@ -698,6 +705,7 @@ READERS = {
     "cdr.STATUS": lambda lane, i: lane.cdr.status,
     "cdr.PHASE": lambda lane, i: lane.cdr.theta,
     "cdr.FREQ": lambda lane, i: lane.cdr.freq,
+    "cdr.SEARCH_BEST": lambda lane, i: lane.cdr.search.best,
     "cdr.EFFECTIVE": lambda lane, i: lane.cdr_fields().cdr_ctrl & 0x1F
     | (lane.cdr_fields().cdr_density & 0xFF00),
     "mon.STATUS": lambda lane, i: lane.mon.status,
@@ -1016,7 +1024,7 @@ class Lane:
         modes = cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3 | cmd.cdr_search << 4
         return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
                          (f.cdr_density & ~0xFF00) | self.seq.lock_error << 8,
-                         f.cdr_search, f.cdr_lock)
+                         f.cdr_search, f.cdr_lock, f.cdr_phase_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):
@@ -1085,8 +1093,10 @@ class Lane:
             seq_inputs = SeqInputs(
                 enable=enable, restart=int(restart), signal_detect=self.agc.signal_detect,
                 agc_settled=self.agc.settled(agc_ctrl), search_locked=int(self.cdr.search.locked),
+                phase_locked=int(self.cdr.phase_lock.locked),
                 adapt_settled=_bits(self.adapt.settled), software_freeze=f.adapt_ctrl & 7,
-                timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"))
+                timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"),
+                blind_words=f.seq_blind_words)
         else:
             seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect)
         mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])
@@ -1102,8 +1112,10 @@ class Lane:
         owns, owns_before = list(self.adapt.owns), self.owns_before
         self.owns_before = owns
         if port_active:
+            adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"),
+                                      cmd.adapt_blind if cmd else 0)
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
-                            self.cdr.low_density, f.active, AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval),
+                            self.cdr.low_density, f.active, adapt_ctrl,
                             cmd.adapt_freeze if cmd else 0, self.dp_rst_n)
         else:
             self.adapt.port_reset()

@@ -27,6 +27,7 @@ class SeqCmd:
     cdr_fast: int
     cdr_integral: int
     cdr_search: int
+    adapt_blind: int = 0
 
 
 # data mode, agc run, freezes (bits FFE, TARGET, LEVELS), CDR freeze, fast, integral, search
@@ -37,12 +38,14 @@ _DRIVE = {
     AGC: (0, 1, 0b111, 1, 1, 0, 0),
     FREQ: (0, 1, 0b111, 0, 1, 0, 1),
     PHASE: (0, 1, 0b111, 0, 1, 1, 0),
-    FFE: (0, 1, 0b110, 0, 0, 1, 0),
+    FFE: (0, 1, 0b010, 0, 0, 1, 0),
     LEVELS: (0, 1, 0b010, 0, 0, 1, 0),
     TARGET: (0, 1, 0b000, 0, 0, 1, 0),
     DATA: (1, 1, 0b000, 0, 0, 1, 0),
 }
 DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
+# FFE while the start-up aid runs: the levels run in their start-up mode
+DRIVE_AID = SeqCmd(0, 1, 0b010, 0, 0, 1, 0, 1)
 
 
 @lru_cache(maxsize=256)
@@ -61,10 +64,12 @@ class SeqInputs:
     signal_detect: int = 0
     agc_settled: int = 0
     search_locked: int = 0
+    phase_locked: int = 0
     adapt_settled: int = 0    # bit g for group g
     software_freeze: int = 0  # bit g for group g
-    timeout: tuple = (16384, 4096, 32768, 8192, 16384, 8192, 8192)
+    timeout: tuple = (16384, 4096, 32768, 8192, 32768, 8192, 8192)
     acq_limit: int = 200000
+    blind_words: int = 8192
 
 
 class Seq:
@@ -87,6 +92,7 @@ class Seq:
         self.fail_event = 0
         self.relock = 0
         self.data_event = 0
+        self.aid = 0
 
     @property
     def failed(self):
@@ -94,7 +100,7 @@ class Seq:
 
     def command(self, enable):
         if enable:
-            return DRIVE[self.state]
+            return DRIVE_AID if self.aid else DRIVE[self.state]
         return None  # the register fields drive the lane, and no group is frozen here
 
     def update_hold(self, enable, low_density):
@@ -108,9 +114,12 @@ class Seq:
         if state == FREQ:
             return inputs.search_locked
         if state == PHASE:
-            return self.step_timer >= inputs.timeout[PHASE - 1]
+            return inputs.phase_locked
         group = GROUP_OF_STEP[state]
-        return (inputs.adapt_settled >> group & 1) or (inputs.software_freeze >> group & 1)
+        settled = inputs.adapt_settled >> group & 1
+        if state == FFE and self.aid:
+            settled = 0
+        return settled or (inputs.software_freeze >> group & 1)
 
     def next_state(self, inputs):
         """(next state, clear both timers, relock, failure cause)."""
@@ -135,7 +144,9 @@ class Seq:
         if self.step_condition(state, inputs):
             return state + 1, False, False, FAIL_NONE
         timeout = inputs.timeout[state - 1]
-        if state != PHASE and timeout and self.step_timer >= timeout:
+        if timeout and self.step_timer >= timeout:
+            if state == PHASE:
+                return FREQ, False, False, FAIL_NONE
             return FAIL, False, False, FAIL_STEP
         return state, False, False, FAIL_NONE
 
@@ -151,6 +162,7 @@ class Seq:
             self.acq_timer = 0
             self.rearm = int(not inputs.signal_detect)
             self.fail_event = self.relock = self.data_event = 0
+            self.aid = 0
             return
         state = self.state
         nxt, clear, relock, cause = self.next_state(inputs)
@@ -169,4 +181,5 @@ class Seq:
             self.fail_cause = cause
         self.relock = int(relock)
         self.data_event = int(nxt == DATA and state != DATA)
+        self.aid = int(nxt == FFE and self.step_timer < inputs.blind_words)
         self.state = nxt

@@ -129,12 +129,20 @@ def test_clip_hold_stops_the_limit_cycle():
         bench.edge(word(20, clipped=1))
     bench.idle(11)
     assert bench.agc.vga_q == 9 and bench.agc.clip_hold == 1 and bench.agc.settled_q == 1
-    # no clipped sample: the hold clears on that window, which is still decided
+    # seven windows without a clipped sample keep the hold, a clipped one
+    # within the limit restarts the count
+    for clipped in (0,) * 7 + (1,) + (0,) * 7:
+        for _ in range(2):
+            bench.edge(word(20, clipped=clipped))
+        bench.idle(11)
+        assert bench.agc.clip_hold == 1 and bench.agc.vga_q == 9 and bench.agc.settled_q == 1
+    assert bench.agc.clean == 7
+    # the eighth clean window in a row releases the hold; it is still decided
     # with the hold set, and the next window steps the code up
     for _ in range(2):
         bench.edge(word(20))
     bench.idle(11)
-    assert bench.agc.clip_hold == 0 and bench.agc.vga_q == 9 and bench.agc.settled_q == 1
+    assert bench.agc.clip_hold == 0 and bench.agc.clean == 0 and bench.agc.vga_q == 9
     for _ in range(2):
         bench.edge(word(20))
     bench.idle(11)

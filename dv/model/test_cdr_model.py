@@ -23,6 +23,7 @@ class Bench:
         self.lane = m.Lane(self.cfg)
         self.after = []
         self.loop = []  # phase and frequency after each edge
+        self.status = []  # clock-recovery status after each edge
         self.adc_steps = []  # step index of every ADC word registered, with its data and valid bit
         self.idle_word = np.zeros(self.cfg.par, np.int64)
         self.edge(m.Inputs(0, 0, self.idle_word))
@@ -35,6 +36,7 @@ class Bench:
             inputs = m.Inputs(1, valid, data)
         self.after.append(self.lane.step(inputs))
         self.loop.append((self.lane.cdr.theta, self.lane.cdr.freq))
+        self.status.append(self.lane.cdr.status)
         self.adc_steps.append((len(self.after) - 1, inputs.adc_valid, inputs.adc_data))
         return len(self.after) - 1
 
@@ -112,15 +114,23 @@ class SerialLoop:
         self.point = 0
         self.age = 0
         self.fails = 0
+        self.counts = []  # failure counts of the points ended in this survey
+        self.approach = None  # index of the best point while walking back to it
+        self.fail_reg = par  # failures of the word before, as the search sees them
+        self.window = []  # proportional terms of the phase-lock window, None for a word not live
+        self.phase_locked = False
+        self.ended = None  # the terms of a window that ended on the edge before
 
     def clock(self, word, ctrl, load=None):
         """word: None or (S, T, errors) registered at edge 8 on this edge."""
         oldest = self.pending[0]
         prop = direct = integ = 0
         fails = self.par
+        live = False
         if oldest is not None:
             total, moves, errors, gate = oldest
-            signal = 0 if (moves < gate["floor"] or gate["freeze"] or gate["manual"]) else total
+            live = not (moves < gate["floor"] or gate["freeze"] or gate["manual"])
+            signal = total if live else 0
             prop = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4)))
             if gate["direct"]:
                 direct = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4 - gate["direct"])))
@@ -147,33 +157,65 @@ class SerialLoop:
         self.held = direct
         self.code = code
 
-        new_point = False
+        new_freq = None
+        grid = grid_points(ctrl["step"])
+        fails, self.fail_reg = self.fail_reg, fails
         if ctrl["search"]:
             if not self.search_on:
                 self.search_on, self.locked, self.point, self.age, self.fails = True, False, 0, 0, 0
-                new_point = True
+                self.counts, self.approach = [], None
+                new_freq = 0
             elif not self.locked:
                 dwell = ctrl["dwell"] or 1
-                if self.age >= dwell // 2:
+                if self.age >= ctrl["dwell"] // 2:
                     self.fails = min(self.fails + fails, 2 ** 24 - 1)
                 if self.age == dwell - 1:
-                    if self.fails <= ctrl["limit"]:
+                    count, self.age, self.fails = self.fails, 0, 0
+                    if self.approach is None:
+                        self.counts.append(count)
+                        if self.point < len(grid) - 1:
+                            self.point += 1
+                            new_freq = grid[self.point]
+                        else:
+                            best = min(range(len(self.counts)), key=lambda k: (self.counts[k], k))
+                            if self.counts[best] <= ctrl["limit"]:
+                                self.approach = best
+                            self.counts = []
+                            self.point = 0
+                            new_freq = 0
+                    elif self.point == self.approach and count <= ctrl["limit"]:
                         self.locked = True
+                    elif self.point == self.approach or self.point == len(grid) - 1:
+                        self.approach = None
+                        self.point = 0
+                        new_freq = 0
                     else:
-                        grid = grid_points(ctrl["step"])
-                        self.point = (self.point + 1) % len(grid)
-                        self.age = self.fails = 0
-                        new_point = True
+                        self.point += 1
+                        new_freq = grid[self.point]
                 else:
                     self.age += 1
         else:
             self.search_on = self.locked = False
 
+        # phase lock over windows of 2^phase_window words, each tested on the
+        # edge after its last word
+        if ctrl["search"] or ctrl["manual"] or ctrl["freeze"]:
+            self.window, self.ended = [], None
+            self.phase_locked = False
+        else:
+            if self.ended is not None:
+                self.phase_locked = (None not in self.ended and abs(sum(term or 0 for term in self.ended))
+                                     < ctrl["phase_threshold"] * 2 ** ctrl["phase_window"])
+            self.window.append(prop if live else None)
+            self.ended = None
+            if len(self.window) == 2 ** ctrl["phase_window"]:
+                self.ended, self.window = self.window, []
+
         if load is not None:
             value = load - (1 << 24) if load >= 1 << 23 else load
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
-        elif new_point:
-            self.freq = grid_points(ctrl["step"])[self.point]
+        elif new_freq is not None:
+            self.freq = new_freq
         elif not ctrl["search"]:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
         return wrap
@@ -181,7 +223,8 @@ class SerialLoop:
 
 def default_ctrl(**changes):
     ctrl = dict(kp=2, ki=7, direct=2, trim=1, floor=16, freeze=0, manual=0, manual_code=0, integral=0,
-                search=0, step=26843, dwell=384, limit=1536, lock_error=24)
+                search=0, step=26843, dwell=384, limit=1536, lock_error=24, phase_window=8,
+                phase_threshold=1024)
     ctrl.update(changes)
     return ctrl
 
@@ -234,9 +277,14 @@ def channel_words(cfg, count, target, seed, quiet=(), lead=0.0):
 
 
 # CLOCK RECOVERY
+def phase_lock_word(ctrl):
+    return ctrl["phase_window"] | ctrl["phase_threshold"] << 16
+
+
 def ctrl_of(ctrl):
     fields = SimpleNamespace(cdr_ctrl=ctrl_word(ctrl), cdr_density=density_word(ctrl),
-                             cdr_search=ctrl["step"] | ctrl["dwell"] << 16, cdr_lock=ctrl["limit"])
+                             cdr_search=ctrl["step"] | ctrl["dwell"] << 16, cdr_lock=ctrl["limit"],
+                             cdr_phase_lock=phase_lock_word(ctrl))
     return m.CdrCtrl.of(fields)
 
 
@@ -251,6 +299,7 @@ class CdrBench:
         self.lane = SimpleNamespace(cdr=m.Cdr(cfg, m.Timing()))
         self.after = []
         self.loop = []
+        self.status = []
 
     def run(self, eq, reference, ctrl, load_at, load, extra):
         cdr = self.lane.cdr
@@ -264,6 +313,7 @@ class CdrBench:
             slip, repeat = cdr.slip
             self.after.append(SimpleNamespace(interp_code=cdr.code, pcs_slip=slip, pcs_slip_repeat=repeat))
             self.loop.append((cdr.theta, cdr.freq))
+            self.status.append(cdr.status)
         return first
 
 
@@ -322,6 +372,8 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
         if wrap is not None:
             wraps[step] = wrap
         assert bench.after[step].interp_code == loop.code, (cfg_name, step, step - first)
+        assert bench.status[step] >> 9 & 1 == loop.locked, (cfg_name, step, step - first)
+        assert bench.status[step] >> 10 & 1 == loop.phase_locked, (cfg_name, step, step - first)
         assert bench.lane.cdr.theta == loop.theta or step != len(bench.after) - 1
     slips = {step for step in range(len(bench.after)) if bench.after[step].pcs_slip}
     assert slips == {step + cfg.slip_delay for step in wraps if step + cfg.slip_delay < len(bench.after)}
@@ -337,11 +389,14 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
 def test_cdr_loop_against_serial_reference():
     total_wraps = 0
     cases = [
-        ("NRX_CFG_LR", default_ctrl(integral=1), 70000, 1),
-        ("NRX_CFG_LL", default_ctrl(integral=1, ki=6, trim=14), -120000, 2),
-        ("NRX_CFG_LR", default_ctrl(kp=0, integral=1, ki=0, direct=3, trim=15), 0, 3),
-        ("NRX_CFG_LL", default_ctrl(kp=5, floor=60, direct=0), 150000, 4),
-        ("NRX_CFG_LR_P8", default_ctrl(floor=3, kp=0, integral=1, ki=2, direct=1, trim=7), 30000, 5),
+        ("NRX_CFG_LR", default_ctrl(integral=1, phase_window=3, phase_threshold=3000), 70000, 1),
+        ("NRX_CFG_LL", default_ctrl(integral=1, ki=6, trim=14, phase_window=2, phase_threshold=20000),
+         -120000, 2),
+        ("NRX_CFG_LR", default_ctrl(kp=0, integral=1, ki=0, direct=3, trim=15, phase_window=4), 0, 3),
+        ("NRX_CFG_LL", default_ctrl(kp=5, floor=60, direct=0, phase_window=0, phase_threshold=65535),
+         150000, 4),
+        ("NRX_CFG_LR_P8", default_ctrl(floor=3, kp=0, integral=1, ki=2, direct=1, trim=7, phase_window=1,
+                                       phase_threshold=9000), 30000, 5),
         ("NRX_CFG_LL_P4", default_ctrl(floor=1, kp=0, integral=1, ki=1, direct=3, trim=0), -(1 << 23), 6),
     ]
     for name, ctrl, load, seed in cases:
@@ -427,14 +482,14 @@ def test_wrap_from_the_code_with_the_direct_term():
     ctrl = placed_ctrl(cfg)
     cdr = m.Cdr(cfg, m.Timing())
     cdr.theta, cdr.code = (1 << 22) - 1000, 63
-    cdr.terms = m.Word(True, (0, 20000, 0, 0))
+    cdr.terms = m.Word(True, (0, 20000, 0, 0, True))
     idle = m.Word(False)
     cdr.edge(idle, idle, None, ctrl, None)
     assert cdr.theta == (1 << 22) - 1000 and cdr.code == 0 and cdr.wrap == (1, 1)
     cdr.edge(idle, idle, None, ctrl, None)
     assert cdr.code == 63 and cdr.wrap == (1, 0)
     # manual mode moves the held term into the phase, so the code steps by exactly the step
-    cdr.terms = m.Word(True, (0, 20000, 0, 0))
+    cdr.terms = m.Word(True, (0, 20000, 0, 0, True))
     cdr.edge(idle, idle, None, ctrl, None)
     manual = replace(ctrl, manual=1, manual_code=3)
     cdr.edge(idle, idle, None, manual, None)
@@ -480,6 +535,8 @@ def test_cdr_manual_slew():
 
 
 def test_cdr_search_grid_and_lock():
+    # invalid words fail every slot, so with a limit of 0 no survey passes and
+    # the grid repeats, each survey starting again from 0
     for step, dwell in ((26843, 6), (60000, 5), (26843, 1)):
         bench = Bench("NRX_CFG_LL_P8")
         bench.write(0x808, step | dwell << 16)
@@ -490,33 +547,48 @@ def test_cdr_search_grid_and_lock():
             bench.edge()
             freqs.append(bench.lane.cdr.freq)
         grid = grid_points(step)
-        # invalid words fail every slot, so the search never locks with a limit of 0
         expected = [grid[(k // dwell) % len(grid)] for k in range(len(freqs))]
         assert freqs == expected, (step, dwell)
         assert not bench.lane.cdr.search.locked
 
-    # with invalid words every edge of the second half adds P failures
+    # with invalid words every edge of the second half adds P failures; every
+    # point ties, so a survey that passes keeps the first point, 0, and the
+    # approach locks at the end of its first dwell
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     dwell = 10
     failures = cfg.par * (dwell - dwell // 2)
+    points = len(grid_points(60000))
     for limit, locks in ((failures, True), (failures - 1, False)):
         bench = Bench(cfg)
-        bench.write(0x808, 1000 | dwell << 16)
+        bench.write(0x808, 60000 | dwell << 16)
         bench.write(0x80C, limit)
-        bench.write(0x800, ctrl_word(default_ctrl(search=1)))
-        for _ in range(dwell + 3):
+        start, _ = bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+        # the search starts at W+1 and the approach's first point ends at
+        # W + 1 + (points + 1) x dwell
+        while len(bench.after) <= start + (points + 1) * dwell:
             bench.edge()
+            assert not bench.lane.cdr.search.locked
+            assert bench.lane.cdr.search.approach == (locks and len(bench.after) - 1 > start + points * dwell)
+        bench.edge()
+        assert bench.lane.cdr.search.locked == locks
+        # a failed survey starts again at once, so its first point has just ended
+        assert bench.lane.cdr.freq == (0 if locks else 60000)
+        assert bench.lane.cdr.search.best == failures
         status, _ = bench.read(0x814)
         assert bool(status >> 9 & 1) == locks
-        assert bench.lane.cdr.freq == (0 if locks else 1000)
+        best, _ = bench.read(0x828)
+        assert best == failures
+
     # clearing search clears the lock and keeps the frequency
     bench = Bench(cfg)
-    bench.write(0x808, 1000 | 2 << 16)
+    bench.write(0x808, 60000 | 2 << 16)
     bench.write(0x80C, 10 ** 4)
     bench.write(0x800, ctrl_word(default_ctrl(search=1)))
-    bench.write(0x810, 5000)
-    for _ in range(6):
+    for _ in range(14):
         bench.edge()
+    assert bench.lane.cdr.search.locked
+    bench.write(0x810, 5000)
+    bench.edge()
     # the write lands after the lock and holds, as the frequency holds after a lock
     assert bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
     bench.write(0x800, ctrl_word(default_ctrl()))
@@ -524,12 +596,57 @@ def test_cdr_search_grid_and_lock():
     assert not bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
 
 
+def test_cdr_search_takes_the_best_point():
+    # failure counts placed per edge: the survey keeps the point with the
+    # lowest count, the earlier point on a tie, and the approach walks back and
+    # locks on it when its dwell is within the limit again
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    step = 60000
+    grid = grid_points(step)
+    dwell = 4
+    idle = m.Word(False)
+
+    def run(ctrl, cdr, counts):
+        freqs = []
+        for count in counts:
+            for _ in range(dwell):
+                cdr.fail_count = count
+                cdr.edge(idle, idle, None, ctrl, None)
+            freqs.append(cdr.freq)
+        return freqs
+
+    for survey, limit, want in (([9, 7, 3, 5, 3], 100, 2), ([2, 2, 2, 2, 2], 100, 0),
+                                ([9, 8, 7, 6, 5], 100, 4), ([9, 8, 7, 6, 5], 10, 4),
+                                ([9, 8, 7, 6, 5], 9, None), ([9, 8, 7, 6, 5], 0, None)):
+        ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=dwell, lock_limit=limit)
+        cdr = m.Cdr(cfg, m.Timing())
+        cdr.edge(idle, idle, None, ctrl, None)
+        assert cdr.freq == 0 and cdr.search.active
+        freqs = run(ctrl, cdr, survey)
+        # every point counts its failures over the second half of its dwell
+        assert cdr.search.best == 2 * min(survey) and freqs == grid[1:] + [0]
+        assert cdr.search.approach == (want is not None) and not cdr.search.locked
+        if want is None:
+            continue
+        freqs = run(ctrl, cdr, [0] * (want + 1))
+        assert cdr.search.locked and cdr.freq == grid[want], (survey, limit)
+        assert freqs == grid[1:want + 1] + [grid[want]]
+    # an approach whose dwell on the best point fails starts a new survey
+    ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=dwell, lock_limit=10)
+    cdr = m.Cdr(cfg, m.Timing())
+    cdr.edge(idle, idle, None, ctrl, None)
+    run(ctrl, cdr, [9, 8, 1, 6, 5])
+    freqs = run(ctrl, cdr, [0, 0, 9])
+    assert freqs == [grid[1], grid[2], 0] and not cdr.search.approach and not cdr.search.locked
+    assert cdr.search.best == 2
+
+
 def test_cdr_search_with_live_words():
     # live words at P = 128: failures come from the slicer errors of real words
     cfg = "NRX_CFG_LR"
     for limit in (0, 40, 200, 100000):
-        ctrl = default_ctrl(search=1, dwell=8, step=20000, limit=limit, lock_error=10)
-        run_loop_case(cfg, ctrl, 0, 70, 11, invalid=(9,), quiet=(40,))
+        ctrl = default_ctrl(search=1, dwell=8, step=50000, limit=limit, lock_error=10)
+        run_loop_case(cfg, ctrl, 0, 90, 11, invalid=(9,), quiet=(40,))
 
 
 def test_frequency_write_precedence_and_clamp():

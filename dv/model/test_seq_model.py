@@ -34,26 +34,86 @@ def test_disabled_stays_idle_and_drives_nothing():
 
 def test_walk_to_data_mode():
     # every condition holds from the start, so each step lasts one edge,
-    # except PHASE, which dwells timeout[3] = 3 words
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, adapt_settled=0b111,
-                  timeout=(5, 5, 5, 3, 5, 5, 5))
+    # except FFE, which runs the aid for blind_words = 3 words first
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
+                  adapt_settled=0b111, timeout=(5, 5, 5, 3, 5, 5, 5), blind_words=3)
+    aids = []
     for _ in range(12):
         bench.edge()
-    assert bench.states == [s.DETECT, s.AGC, s.FREQ, s.PHASE, s.PHASE, s.PHASE, s.PHASE,
-                            s.FFE, s.LEVELS, s.TARGET, s.DATA, s.DATA]
+        aids.append(bench.seq.aid)
+    assert bench.states == [s.DETECT, s.AGC, s.FREQ, s.PHASE, s.FFE, s.FFE, s.FFE, s.FFE,
+                            s.LEVELS, s.TARGET, s.DATA, s.DATA]
+    assert aids == [0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0]
     assert bench.seq.acq_timer == 0 and bench.seq.data_event == 0
     assert bench.seq.command(1).data_mode == 1
 
 
+def test_phase_ends_on_the_lock_and_its_timeout_returns_to_freq():
+    # PHASE entered at E with timeout 4 returns to FREQ at E+5, no failure, and
+    # the acquisition timer keeps counting; the lock on the same edge as the
+    # timeout wins
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, timeout=(9, 9, 9, 4, 9, 9, 9),
+                  blind_words=0, software_freeze=0b111)
+    for _ in range(4):
+        bench.edge()
+    assert bench.states[-1] == s.PHASE
+    timer = bench.seq.acq_timer
+    for _ in range(4):
+        bench.edge()
+        assert bench.seq.state == s.PHASE
+    bench.edge()
+    assert bench.seq.state == s.FREQ and bench.seq.fail_event == 0 and bench.seq.step_timer == 0
+    assert bench.seq.fail_cause == s.FAIL_NONE and bench.seq.acq_timer == timer + 5
+    assert bench.seq.command(1).cdr_search == 1
+    bench.edge()
+    assert bench.seq.state == s.PHASE
+    for _ in range(4):
+        bench.edge()
+    bench.edge(phase_locked=1)
+    assert bench.seq.state == s.FFE
+    # with timeout 0 PHASE waits for the lock
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, timeout=(9, 9, 9, 0, 9, 9, 9))
+    for _ in range(200):
+        bench.edge()
+    assert bench.seq.state == s.PHASE
+
+
+def test_aid_holds_off_the_ffe_settle():
+    # the aid is on in the cycles in which the state is FFE and the step timer
+    # is below blind_words; a settled flag during it does not end the step
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
+                  adapt_settled=0b001, timeout=(9, 9, 9, 9, 0, 9, 9), blind_words=25)
+    for _ in range(5):
+        bench.edge()
+    assert bench.seq.state == s.FFE and bench.seq.aid == 1
+    cmd = bench.seq.command(1)
+    assert cmd.adapt_blind == 1 and cmd.adapt_freeze == 0b010
+    cycles = aid_cycles = 0
+    while bench.seq.state == s.FFE:
+        cycles += 1
+        aid_cycles += bench.seq.aid
+        bench.edge()
+    assert (cycles, aid_cycles) == (26, 25) and bench.seq.state == s.LEVELS
+    # a software-frozen FFE group skips the aid
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
+                  software_freeze=0b001, blind_words=25)
+    for _ in range(6):
+        bench.edge()
+    assert bench.states[-2:] == [s.FFE, s.LEVELS]
+    # disabled, the command is that of software
+    assert bench.seq.command(0) is None
+
+
 def test_drive_table():
-    rows = {s.AGC: (0, 1, 0b111, 1, 1, 0, 0), s.FREQ: (0, 1, 0b111, 0, 1, 0, 1),
-            s.FFE: (0, 1, 0b110, 0, 0, 1, 0), s.LEVELS: (0, 1, 0b010, 0, 0, 1, 0)}
+    rows = {(s.AGC, 0): (0, 1, 0b111, 1, 1, 0, 0, 0), (s.FREQ, 0): (0, 1, 0b111, 0, 1, 0, 1, 0),
+            (s.FFE, 1): (0, 1, 0b010, 0, 0, 1, 0, 1), (s.FFE, 0): (0, 1, 0b010, 0, 0, 1, 0, 0),
+            (s.LEVELS, 0): (0, 1, 0b010, 0, 0, 1, 0, 0)}
     seq = s.Seq()
-    for state, row in rows.items():
-        seq.state = state
+    for (state, aid), row in rows.items():
+        seq.state, seq.aid = state, aid
         cmd = seq.command(1)
         assert (cmd.data_mode, cmd.agc_run, cmd.adapt_freeze, cmd.cdr_freeze, cmd.cdr_fast,
-                cmd.cdr_integral, cmd.cdr_search) == row
+                cmd.cdr_integral, cmd.cdr_search, cmd.adapt_blind) == row
     seq.state = s.DATA
     assert seq.update_hold(1, 1) == 1 and seq.update_hold(1, 0) == 0
     seq.state = s.TARGET
@@ -96,13 +156,14 @@ def test_timeout_zero_turns_the_step_timeout_off():
     bench.edge(agc_settled=1)
     bench.edge(search_locked=1)
     assert bench.seq.state == s.PHASE
-    bench.edge()
-    assert bench.seq.state == s.FFE  # PHASE with timeout 0 ends at E+1
+    for _ in range(100):
+        bench.edge()
+    assert bench.seq.state == s.PHASE  # PHASE with timeout 0 waits for the lock
 
 
 def test_software_frozen_step_ends_at_once():
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, software_freeze=0b101,
-                  timeout=(9, 9, 9, 0, 9, 9, 9))
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
+                  software_freeze=0b101, timeout=(9, 9, 9, 0, 9, 9, 9))
     for _ in range(5):
         bench.edge()
     assert bench.states[-1] == s.FFE
@@ -204,8 +265,8 @@ def test_loss_of_signal_alone_never_leaves_fail():
 
 
 def test_data_mode_relock_gets_the_whole_limit():
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, adapt_settled=0b111,
-                  timeout=(5, 5, 5, 0, 5, 5, 5), acq_limit=9)
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
+                  adapt_settled=0b111, timeout=(5, 5, 5, 0, 5, 5, 5), acq_limit=9, blind_words=0)
     for _ in range(9):
         bench.edge()
     assert bench.seq.state == s.DATA and bench.seq.acq_timer == 0
@@ -250,8 +311,9 @@ def test_bounded_progress_under_random_inputs():
         for edge in range(1, 400):
             inputs = s.SeqInputs(enable=1, signal_detect=int(rng.random() < bias),
                                  agc_settled=rng.getrandbits(1), search_locked=rng.getrandbits(1),
+                                 phase_locked=rng.getrandbits(1),
                                  adapt_settled=rng.getrandbits(3), software_freeze=rng.getrandbits(3),
-                                 timeout=timeout, acq_limit=limit)
+                                 timeout=timeout, acq_limit=limit, blind_words=rng.randint(0, 6))
             before = seq.state
             seq.edge(True, inputs, RESET_LEVELS)
             if seq.state in s.ACQUIRING and before not in s.ACQUIRING:
