@@ -660,6 +660,64 @@ task automatic test_cdr_acquire(longint seed);
            starts, worst, budget);
 endtask
 
+// BEST GRID POINT
+// Software runs the frequency search alone on the line, with the code held at
+// its start until the search sets the frequency, the lock error that the
+// sequencer derives from the programmed levels and the reset grid, dwell and
+// limit. When the search holds a grid point, the frequency must be exactly
+// that grid value, and the point must be the one nearest the line's offset.
+task automatic test_cdr_search_grid(longint seed);
+  logic [31:0] status;
+  logic [31:0] value;
+  int          step;
+  int          spacing;
+  real         line;
+  int          nearest;
+  int          chosen;
+  longint      release_word;
+  longint      budget;
+  bit          locked;
+  cdr_start(longint'(limit("cycle_budget", 30000.0)));
+  budget = longint'(limit("search_budget", 12000.0));
+  spacing = int'(limit("level_spacing", 64.0));
+  reg_write("cdr.DENSITY", cdr_density(8'((3 * spacing) >> 3)));
+  reg_read("cdr.SEARCH", value);
+  step = int'(value[15:0]);
+  line = real'($signed(cdr_freq_value(cdr_ppm)[23:0]));
+  nearest = int'($floor(line / real'(step) + 0.5));
+
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0));
+  release_word = current_word;
+  locked = 1'b0;
+  while (!locked && current_word - release_word < budget) begin
+    reg_read("cdr.STATUS", status);
+    locked = status[9];
+  end
+  if (!locked) begin
+    reg_read("cdr.FREQ", value);
+    fail($sformatf("the search held no grid point within %0d words (frequency %0.1f ppm)", budget,
+                   cdr_freq_ppm(value)));
+    return;
+  end
+  reg_read("cdr.FREQ", value);
+  chosen = int'($floor(real'($signed(value[23:0])) / real'(step) + 0.5));
+  $display("search locked after %0d words at grid point %0d (%0.1f ppm), the line at %0.1f ppm is nearest to point %0d",
+           current_word - release_word, chosen, cdr_freq_ppm(value), cdr_ppm, nearest);
+  if (int'($signed(value[23:0])) != chosen * step) begin
+    fail($sformatf("frequency %0d is not a grid value (step %0d)", $signed(value[23:0]), step));
+  end
+  if (chosen != nearest) begin
+    fail($sformatf("the search chose grid point %0d, the line's offset is nearest to %0d", chosen,
+                   nearest));
+  end
+  // the frequency holds while the search holds its point
+  wait_words(64);
+  reg_read("cdr.FREQ", status);
+  if (status[23:0] !== value[23:0]) fail("the frequency moved while the search held its point");
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
 // WRAPS WHILE TRACKING
 // The loop tracks a frequency offset from a loaded frequency. Every wrap the
 // interpolator applied must come out as exactly one slip on the PCS word whose

@@ -126,6 +126,7 @@ bit     seq_log = 1'b0;
 int     seq_prev_state = -1;
 longint seq_first_seen[10] = '{default: -1};
 longint seq_last_seen[10] = '{default: -1};
+logic [31:0] seq_freq_at_phase = '0;  // cdr.FREQ read on the last entry into PHASE
 
 task automatic seq_seen_clear();
   seq_prev_state = -1;
@@ -142,14 +143,15 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
   bit          err;
   longint      done;
   longint      stop = edge_count + max_words;
+  bit          entered;
   seen_edge = -1;
   while (edge_count < stop) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
     if (!err && value[3:0] < 4'd10) begin
-      if (seq_log && int'(value[3:0]) != seq_prev_state) begin
-        $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
-      end
+      entered = int'(value[3:0]) != seq_prev_state;
       seq_prev_state = int'(value[3:0]);
+      if (seq_log && entered) $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
+      if (seq_log && entered && value[3:0] == 4'd4) reg_read("cdr.FREQ", seq_freq_at_phase);
       if (seq_first_seen[value[3:0]] < 0) seq_first_seen[value[3:0]] = done;
       seq_last_seen[value[3:0]] = done;
     end
@@ -161,9 +163,11 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
 endtask
 
 // Register set-up of the sequencer tests: a short signal detect, a gain loop
-// that settles on the first window, a search that locks on its first point,
-// every adaptation group frozen by software and data mode from the sequencer.
-task automatic seq_setup(int acq_limit, int phase_dwell);
+// that settles on the first window, a short search dwell, phase-lock windows
+// of 16 words, every adaptation group frozen by software and data mode from
+// the sequencer. A phase_threshold of 0 never locks, which keeps the lane in
+// acquisition until the PHASE timeout.
+task automatic seq_setup(int acq_limit, int phase_timeout, int phase_threshold = 1024);
   bit err;
   // a density floor of 2, since a word of P = 8 has at most 8 transitions
   apb_write(reg_addr("cdr.DENSITY")[11:0], 32'h2, err, 4'h1);
@@ -172,9 +176,10 @@ task automatic seq_setup(int acq_limit, int phase_dwell);
   reg_write("agc.TIME", 32'h0800_0032);  // detect time 50, loss time 2048
   reg_write("cdr.SEARCH", 32'h0020_68DB);  // dwell of 32 words
   reg_write("cdr.LOCK", 32'd8);
+  reg_write("cdr.PHASE_LOCK", {16'(phase_threshold), 16'd4});
   // DETECT has no step timeout, so only the acquisition limit fails a silent lane
   for (int i = 0; i < 7; i++) begin
-    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 3 ? phase_dwell : 1000);
+    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 3 ? phase_timeout : 1000);
   end
   reg_write("seq.ACQ_LIMIT", acq_limit);
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
@@ -190,10 +195,13 @@ endtask
 task automatic test_seq_startup(longint seed);
   longint      enable_edge;
   longint      data_edge;
-  longint      phase_edge;
+  longint      phase_first;
+  longint      phase_last;
   longint      done;
   logic [31:0] value;
   bit          err;
+  int          after_phase;
+  int          window = 16;  // 2^cdr.PHASE_LOCK.WINDOW of seq_setup
   src_state = 31'(seed * 7919 + 1);
   port_reset(4);
   src_start(SRC_PRBS);
@@ -202,28 +210,115 @@ task automatic test_seq_startup(longint seed);
   timed_write("seq.CTRL", 32'h1, enable_edge);
   // Every group is frozen by software, so FFE, LEVELS and TARGET last one edge
   // each: the first read of DATA comes at most 6 edges after the last of PHASE.
-  phase_edge = -1;
+  phase_first = -1;
+  phase_last = -1;
+  after_phase = -1;
   data_edge = -1;
   while (data_edge < 0 && edge_count < enable_edge + 4000) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
-    if (value[3:0] == 4'd4) phase_edge = done;
+    if (value[3:0] == 4'd4) begin
+      if (phase_first < 0) phase_first = done;
+      phase_last = done;
+    end else if (phase_last >= 0 && after_phase < 0) begin
+      after_phase = int'(value[3:0]);
+    end
     if (value[3:0] == 4'd8) data_edge = done;
   end
   if (data_edge < 0) begin
     fail("the sequencer did not reach data mode within 4,000 words");
     return;
   end
-  if (phase_edge < 0 || data_edge - phase_edge > 6) begin
+  if (phase_last < 0 || data_edge - phase_last > 6) begin
     fail($sformatf("PHASE last read at %0d and DATA first at %0d: a frozen step did not end at once",
-                   phase_edge, data_edge));
+                   phase_last, data_edge));
   end
-  $display("data mode read at edge %0d, %0d edges after the enable", data_edge, data_edge - enable_edge);
+  // PHASE ends on the phase lock of the first window: the window starts on the
+  // edge after the one that enters PHASE, the lock registers at its last edge
+  // and the sequencer leaves one edge later, so PHASE lasts W + 1 edges, which
+  // reads every second edge see as W - 2 to W + 1 edges apart.
+  $display("PHASE read from edge %0d to %0d, then state %0d; data mode read at edge %0d, %0d edges after the enable",
+           phase_first, phase_last, after_phase, data_edge, data_edge - enable_edge);
+  if (after_phase != 5 && after_phase != 6 && after_phase != 7 && after_phase != 8) begin
+    fail($sformatf("PHASE was followed by state %0d, not by the adaptation steps", after_phase));
+  end
+  if (phase_last - phase_first > window + 1 || phase_last - phase_first < window - 2) begin
+    fail($sformatf("PHASE read for %0d edges, the lock of the first %0d-word window ends it after %0d",
+                   phase_last - phase_first, window, window + 1));
+  end
+  expect_reg("cdr.STATUS", 32'h0000_0400, 32'h0000_0400, "phase lock in data mode");
   expect_reg("lane.IRQ_STATUS", 32'h0000_0860, 32'h0000_0840, "start-up");
   // data mode: clock recovery integral only, groups running, lock error of the reset levels
   expect_reg("cdr.EFFECTIVE", 32'h0000_FF1F, 32'h0000_1808, "data mode");
   expect_reg("seq.STATUS", 32'h0073_0010, 32'h0003_0000, "data mode");
   wait_words(2 * N);
   if (pcs_valid !== 1'b1) fail("PCS valid is low in data mode");
+  src_mode = SRC_OFF;
+  adc_mode = 0;
+  wait_words(N + 4);
+  check_marker_latency(seed);
+endtask
+
+// PHASE TIMEOUT AND RETRY
+// The phase lock cannot pass with a threshold of 0, so every PHASE visit ends
+// at its timeout and returns to FREQ, with no failure and the acquisition
+// timer still counting. After two visits the threshold returns to its reset
+// value, and the next visit locks and the lane reaches data mode.
+task automatic test_seq_phase_retry(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      done;
+  longint      entered;
+  longint      visits[$];
+  logic [31:0] value;
+  logic [31:0] timer_before;
+  logic [31:0] timer_after;
+  bit          err;
+  int          state;
+  int          previous;
+  int          timeout = 40;
+  src_state = 31'(seed * 7919 + 1);
+  port_reset(4);
+  src_start(SRC_PRBS);
+  seq_setup(20000, timeout, 0);
+  clear_irq();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  previous = -1;
+  entered = -1;
+  data_edge = -1;
+  while (data_edge < 0 && edge_count < enable_edge + 6000) begin
+    apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    state = int'(value[3:0]);
+    if (value[4]) fail($sformatf("the lane failed in state %0d", value[15:12]));
+    if (state == 4 && previous != 4) entered = done;
+    if (previous == 4 && state != 4) begin
+      $display("PHASE read from edge %0d, left for state %0d read at edge %0d", entered, state, done);
+      if (visits.size() < 2 && state != 3) fail($sformatf("PHASE without a lock left for state %0d", state));
+      if (visits.size() == 2 && state < 5) fail($sformatf("PHASE with the lock left for state %0d", state));
+      visits.push_back(done - entered);
+      if (visits.size() == 2) begin
+        reg_read("seq.ACQ_TIMER", timer_before);
+        reg_write("cdr.PHASE_LOCK", 32'h0400_0004);
+        reg_read("seq.ACQ_TIMER", timer_after);
+        if (timer_after <= timer_before) fail("the acquisition timer stopped after a PHASE timeout");
+      end
+    end
+    if (state == 8) data_edge = done;
+    previous = state;
+  end
+  if (data_edge < 0 || visits.size() < 3) begin
+    fail($sformatf("no data mode after %0d PHASE visits", visits.size()));
+    return;
+  end
+  // a visit entered at E leaves at E + timeout + 1, which reads two edges
+  // apart see as timeout to timeout + 3 edges
+  for (int i = 0; i < 2; i++) begin
+    if (visits[i] < timeout || visits[i] > timeout + 3) begin
+      fail($sformatf("PHASE visit %0d lasted %0d edges in the reads, timeout %0d", i, visits[i], timeout));
+    end
+  end
+  expect_reg("lane.IRQ_STATUS", 32'h0000_0020, 32'h0000_0000, "PHASE retries");
+  expect_reg("seq.STATUS", 32'h0000_0310, 32'h0000_0000, "PHASE retries");
+  wait_words(2 * N);
   src_mode = SRC_OFF;
   adc_mode = 0;
   wait_words(N + 4);
@@ -268,15 +363,15 @@ endtask
 
 // INTERMITTENT SIGNAL
 // The signal drops for longer than the loss time before each acquisition ends
-// (the phase dwell is long), so loss of signal relocks the lane again and
-// again; the acquisition timer runs on and the limit fails the lane.
+// (the phase never locks), so loss of signal relocks the lane again and again;
+// the acquisition timer runs on and the limit fails the lane.
 task automatic test_seq_intermittent(longint seed);
   longint enable_edge;
   longint fail_edge;
   int     limit = 9000;
   port_reset(4);
   src_start(SRC_PRBS);
-  seq_setup(limit, 60000);
+  seq_setup(limit, 60000, 0);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
   fail_edge = -1;
@@ -309,10 +404,16 @@ task automatic test_seq_expiry_at_loss(longint seed);
   longint limit;
   port_reset(4);
   src_start(SRC_PRBS);
-  seq_setup(100000, 60000);
+  seq_setup(100000, 60000, 0);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_words(400);
+  // the phase never locks, so the lane stays in PHASE with no timeout of its own
+  wait_state(4, 2000, fail_edge);
+  if (fail_edge < 0) begin
+    fail("the lane did not reach PHASE");
+    return;
+  end
+  wait_words(20);
   src_start(SRC_SILENT);
   silent_edge = src_first_edge;
   loss_edge = silent_edge + 2048 + 10;
@@ -477,17 +578,14 @@ endtask
 // designed taps and levels of the set-up file; the code is first moved to a
 // start phase of +start_phase/16 UI from the eye centre, then the sequencer is
 // enabled and must reach data mode within the budget, with no further write.
-task automatic test_seq_acquire(longint seed);
+// Returns the edge of the enable and of the first read of DATA, or -1.
+task automatic seq_acquire_start(output longint enable_edge, output longint data_edge);
   longint      budget;
-  longint      enable_edge;
-  longint      data_edge;
   logic [31:0] value;
   real         target;
   real         offset;
   int          delta;
   int          phase16 = 0;
-  int          lag;
-  real         share;
   cdr_start(longint'(limit("cycle_budget", 60000.0)));
   budget = longint'(limit("lock_budget", 20000.0));
   void'($value$plusargs("start_phase=%d", phase16));
@@ -498,10 +596,14 @@ task automatic test_seq_acquire(longint seed);
   if (delta < -32) delta += 64;
   reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'(int'(interp_code) + delta)));
   repeat (2 * D + 24) @(posedge clk);
-  reg_write("agc.DETECT", 32'h0000_0408);  // detect at a mean of 8 LSB, loss below 4
+  // detect at a mean of 8 LSB and loss below 4, unless the case gives the levels
+  value = '0;
+  value[7:0] = 8'(int'(limit("detect_level", 8.0)));
+  value[15:8] = 8'(int'(limit("loss_level", 4.0)));
+  reg_write("agc.DETECT", value);
   reg_write("agc.TIME", 32'h0800_0040);
   // signal detect and the search wait as long as the acquisition limit allows;
-  // the other steps keep their reset timeouts (a phase dwell of 8,192 words)
+  // the other steps keep their reset timeouts
   reg_write("seq.TIMEOUT[0]", 32'h0);
   reg_write("seq.TIMEOUT[2]", 32'h0);
   reg_write("seq.ACQ_LIMIT", 32'(budget));
@@ -522,25 +624,151 @@ task automatic test_seq_acquire(longint seed);
   $display("PHASE read from edge %0d to %0d (%0d words)", seq_first_seen[4], seq_last_seen[4],
            seq_last_seen[4] - seq_first_seen[4]);
   expect_reg("cdr.EFFECTIVE", 32'h0000_001F, 32'h0000_0008, "data mode");
-  // symbol errors of the PCS words against the line, over the hold, and the
-  // latency from the first 64 PCS words
+  seq_check_grid_point();
+endtask
+
+// The grid point that FREQ last handed to PHASE, from cdr.FREQ read on
+// entering PHASE, against the grid point nearest the line's offset. The integral path
+// has moved the frequency by a few LSB at most by then, far below a grid step.
+task automatic seq_check_grid_point();
+  logic [31:0] value;
+  int          step;
+  real         line;
+  int          nearest;
+  int          chosen;
+  reg_read("cdr.SEARCH", value);
+  step = int'(value[15:0]);
+  if (seq_first_seen[4] < 0 || step == 0) return;
+  line = real'($signed(cdr_freq_value(cdr_ppm)[23:0]));
+  nearest = int'($floor(line / real'(step) + 0.5));
+  chosen = int'($floor(real'($signed(seq_freq_at_phase[23:0])) / real'(step) + 0.5));
+  $display("search handed PHASE grid point %0d (%0.1f ppm), nearest to the line %0d (%0.1f ppm)",
+           chosen, cdr_freq_ppm(seq_freq_at_phase), nearest, cdr_ppm);
+  if (limit("grid_check", 0.0) != 0.0 && chosen != nearest) begin
+    fail($sformatf("the search chose grid point %0d, the line's offset is nearest to %0d", chosen,
+                   nearest));
+  end
+endtask
+
+// Symbol errors of the PCS words against the line over the given words, and
+// the latency from the first 64 PCS words. Fails above the case's lock_ser.
+task automatic seq_line_check(longint words, string what);
+  logic [31:0] value;
+  int          lag;
+  real         share;
   cdr_clear_counts();
   cdr_lag_clear();
   cdr_lag_on = 1'b1;
-  wait_words(longint'(limit("hold_words", 1000.0)));
+  wait_words(words);
   reg_read("cdr.FREQ", value);
-  $display("%0d symbol errors (%0d beside slips) in %0d symbols after data mode, %0d slips, frequency %0.1f ppm",
-           cdr_symbol_errors, cdr_window_errors, cdr_symbols, cdr_slips_seen, cdr_freq_ppm(value));
+  $display("%s: %0d symbol errors (%0d beside slips) in %0d symbols, SER %0.2e, %0d slips, frequency %0.1f ppm",
+           what, cdr_symbol_errors, cdr_window_errors, cdr_symbols,
+           real'(cdr_symbol_errors) / real'(cdr_symbols > 0 ? cdr_symbols : 1), cdr_slips_seen,
+           cdr_freq_ppm(value));
   cdr_lag_best(lag, share);
-  $display("latency from the line %0d edges (N = %0d), %0.4f of the slots of %0d PCS words match at it",
-           lag, N, share, cdr_lag_words);
-  if (lag != N) fail($sformatf("latency %0d edges from the line, expected N = %0d", lag, N));
-  if (cdr_symbols == 0) fail("no PCS symbol in data mode");
+  $display("%s: latency from the line %0d edges (N = %0d), %0.4f of the slots of %0d PCS words match at it",
+           what, lag, N, share, cdr_lag_words);
+  if (lag != N) fail($sformatf("%s: latency %0d edges from the line, expected N = %0d", what, lag, N));
+  if (cdr_symbols == 0) fail($sformatf("%s: no PCS symbol in data mode", what));
   else if (real'(cdr_symbol_errors) > limit("lock_ser", 1.0e-3) * real'(cdr_symbols)) begin
-    fail($sformatf("symbol error rate %e after data mode", real'(cdr_symbol_errors) / real'(cdr_symbols)));
+    fail($sformatf("%s: symbol error rate %e", what, real'(cdr_symbol_errors) / real'(cdr_symbols)));
   end
+endtask
+
+task automatic test_seq_acquire(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  seq_acquire_start(enable_edge, data_edge);
+  if (data_edge < 0) return;
+  seq_line_check(longint'(limit("hold_words", 1000.0)), "after data mode");
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "held data mode");
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
+// GAIN LOOP ON A LOSSY CHANNEL
+// The unattended start-up with the gain loop running at its reset target, clip
+// limit and window from code 0, on a line whose amplitude puts the loop's
+// clip-limited code near the design code of the case. In data mode the VGA
+// code must stay within one step of its value at the start of the watch for
+// vga_windows windows. Then a manual code overshoot_codes above it clips the
+// ADC, the loop takes over from there, and after recover_words the clipped
+// samples of a window must be within the limit, the code back within one step
+// of the settled code, and the lane still in data mode with no relock.
+task automatic test_seq_agc_settle(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] value;
+  logic [31:0] ctrl;
+  int          window;
+  int          windows;
+  int          settled_code;
+  int          low_code;
+  int          high_code;
+  int          steps;
+  int          overshoot;
+  int          clip_limit;
+  logic [ 5:0] last;
+  seq_acquire_start(enable_edge, data_edge);
+  if (data_edge < 0) return;
+  reg_read("agc.CTRL", ctrl);
+  window = int'(ctrl[27:24]);
+  reg_read("agc.GAIN", value);
+  clip_limit = int'(value[15:8]);
+  windows = int'(limit("vga_windows", 16.0));
+
+  // the VGA code over the watch, edge by edge
+  settled_code = int'(vga_code);
+  low_code = settled_code;
+  high_code = settled_code;
+  steps = 0;
+  last = vga_code;
+  clear_irq();
+  repeat (windows << window) begin
+    @(posedge clk);
+    if (vga_code !== last) steps++;
+    last = vga_code;
+    if (int'(vga_code) < low_code) low_code = int'(vga_code);
+    if (int'(vga_code) > high_code) high_code = int'(vga_code);
+  end
+  reg_read("agc.STATUS", value);
+  $display("VGA code %0d at the start of the watch (design code %0d), %0d to %0d over %0d windows, %0d steps, last window %0d clipped samples, clip hold %0d",
+           settled_code, int'(limit("agc_code", 0.0)), low_code, high_code, windows, steps,
+           value[31:16], value[2]);
+  if (low_code < settled_code - 1 || high_code > settled_code + 1) begin
+    fail($sformatf("VGA code left %0d +-1 in data mode (%0d to %0d, %0d steps)", settled_code,
+                   low_code, high_code, steps));
+  end
+  seq_line_check(1000, "gain loop settled");
+
+  // overshoot, then the loop takes the code over
+  overshoot = settled_code + int'(limit("overshoot_codes", 8.0));
+  if (overshoot > 63) overshoot = 63;
+  ctrl[1] = 1'b1;
+  ctrl[13:8] = 6'(overshoot);
+  reg_write("agc.CTRL", ctrl);
+  wait_words(4 << window);
+  reg_read("agc.STATUS", value);
+  $display("manual code %0d: %0d clipped samples in a window", overshoot, value[31:16]);
+  if (int'(value[31:16]) <= clip_limit) begin
+    fail($sformatf("code %0d clips only %0d samples a window", overshoot, value[31:16]));
+  end
+  ctrl[1] = 1'b0;
+  reg_write("agc.CTRL", ctrl);
+  wait_words(longint'(limit("recover_words", 2000.0)));
+  reg_read("agc.STATUS", value);
+  $display("after the overshoot: VGA code %0d, %0d clipped samples in the last window, clip hold %0d",
+           vga_code, value[31:16], value[2]);
+  if (int'(value[31:16]) > clip_limit) begin
+    fail($sformatf("still %0d clipped samples a window after the overshoot", value[31:16]));
+  end
+  if (int'(vga_code) < settled_code - 1 || int'(vga_code) > settled_code + 1) begin
+    fail($sformatf("VGA code %0d after the overshoot, settled code %0d", vga_code, settled_code));
+  end
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the overshoot");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the overshoot");
+  seq_line_check(1000, "after the overshoot");
   cdr_monitor_on = 1'b0;
   adc_mode = 0;
 endtask
@@ -548,6 +776,7 @@ endtask
 task automatic run_seq_test(string test, longint seed);
   case (test)
     "seq_startup": test_seq_startup(seed);
+    "seq_phase_retry": test_seq_phase_retry(seed);
     "seq_late_transmitter": test_seq_late_transmitter(seed);
     "seq_intermittent": test_seq_intermittent(seed);
     "seq_expiry_at_loss": test_seq_expiry_at_loss(seed);
@@ -555,6 +784,7 @@ task automatic run_seq_test(string test, longint seed);
     "seq_one_level": test_seq_one_level(seed);
     "seq_agc_overshoot": test_seq_agc_overshoot(seed);
     "seq_acquire": test_seq_acquire(seed);
+    "seq_agc_settle": test_seq_agc_settle(seed);
     default: run_mon_test(test, seed);
   endcase
 endtask

@@ -14,6 +14,7 @@ import sys
 from pathlib import Path
 
 import numpy as np
+from scipy import signal, special
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -49,6 +50,56 @@ def channel_params(arguments, par, words):
     return channel.finish_params(params)
 
 
+VGA_DB_PER_CODE = 0.25
+CLIP_AT = 127.0  # a sample rounds to a clipped code from about here
+
+
+def vga_gain(code):
+    return 10 ** (VGA_DB_PER_CODE * code / 20)
+
+
+def raw_statistics(params, symbols=8192, seed=5):
+    """Samples of the noise-free line signal at every point, for a unit
+    amplitude, and the noise sigma at that amplitude."""
+    pulse, cursor = channel.pulse_response(params)
+    rng = np.random.default_rng(seed)
+    level = 2.0 * rng.integers(0, 4, symbols) - 3.0
+    train = np.zeros(symbols * channel.POINTS_PER_UI)
+    train[::channel.POINTS_PER_UI] = level
+    smooth = signal.fftconvolve(train, pulse)
+    settled = smooth[pulse.size:symbols * channel.POINTS_PER_UI]
+    snr_db = params["snr_db"]
+    sigma = 0.0 if snr_db is None else math.sqrt(5 / 10 ** (snr_db / 10))
+    return settled, sigma
+
+
+def clip_share(values, sigma, level):
+    """Share of samples at or beyond +-level, with Gaussian noise of sigma."""
+    if sigma == 0:
+        return float(np.mean(np.abs(values) >= level))
+    scale = sigma * math.sqrt(2)
+    return float(np.mean(0.5 * special.erfc((level - values) / scale)
+                         + 0.5 * special.erfc((level + values) / scale)))
+
+
+def gain_loop_amplitude(params, code, clips, window, par):
+    """Line amplitude at VGA code 0 for which a window of 2^window words at
+    the given code expects the given number of clipped samples, and the mean
+    magnitude at code 0."""
+    values, sigma = raw_statistics(params)
+    share = clips / (par << window)
+    low, high = 0.05, 50.0  # clip level in units of the line amplitude
+    for _ in range(60):
+        middle = math.sqrt(low * high)
+        if clip_share(values, sigma, middle) > share:
+            low = middle
+        else:
+            high = middle
+    amplitude = CLIP_AT / (high * vga_gain(code))
+    mean = amplitude * float(np.mean(np.abs(values)))
+    return amplitude, mean
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True, type=Path)
@@ -69,6 +120,15 @@ def main():
     if args.snr_db is not None:
         channel_args += ["--snr-db", str(args.snr_db)]
     events = case.get("events", {})
+
+    # With the gain loop running, the line amplitude is set so that the loop
+    # settles near the case's VGA code, where the design is made
+    agc = case.get("agc")
+    if agc:
+        probe = channel_params(channel_args, par, words)
+        amplitude, mean = gain_loop_amplitude(probe, agc["code"], agc["clips"],
+                                              agc.get("window", 6), par)
+        channel_args += ["--amplitude", f"{amplitude:.6f}"]
 
     # The read position runs ahead of the word count by the offset at negative ppm
     probe = channel_params(channel_args, par, words)
@@ -116,9 +176,11 @@ def main():
         levels = [-96, -32, 32, 96]
     else:
         samples = channel.cursor_taps(pulse, cursor, pre=pre_taps + 2, post=taps + 8)
-        sigma = max(params["result"]["noise_sigma_lsb"], 0.5)
+        gain = vga_gain(agc["code"]) if agc else 1.0
+        sigma = max(params["result"]["noise_sigma_lsb"] * gain, 0.5)
         design = float_model.design_taps(samples, pre_taps + 2, taps, pre_taps,
-                                         params["amplitude_lsb"], sigma, a=case.get("target"))
+                                         params["amplitude_lsb"] * gain, sigma,
+                                         a=case.get("target"))
         coef = [int(value) for value in design.taps_q]
         target = design.target_q
         levels = [int(value) for value in design.levels_q]
@@ -134,7 +196,9 @@ def main():
                for m, value in enumerate(levels)]
     writes.append((addresses["levels.TARGET"], to_field(target, 9)))
     writes.append((addresses["cdr.CTRL"], 0x1))
-    writes.append((addresses["agc.CTRL"], 0x0))
+    # gain loop on from code 0 with the CTLE code held at 0, or off
+    agc_ctrl = 0x1 | 0x4 | agc.get("window", 6) << 24 if agc else 0x0
+    writes.append((addresses["agc.CTRL"], agc_ctrl))
     writes.append((addresses["demap.CTRL"], 0x2))
     with open(args.out / "setup.txt", "w") as handle:
         for addr, data in writes:
@@ -146,6 +210,12 @@ def main():
     limits["ppm"] = params["ppm"]
     limits["target"] = target
     limits["level_spacing"] = levels[2] - levels[1]
+    if agc:
+        # signal detect at half the mean magnitude at code 0, loss below a quarter
+        limits["agc_code"] = agc["code"]
+        limits["agc_mean_lsb"] = mean
+        limits["detect_level"] = max(int(mean / 2), 1)
+        limits["loss_level"] = max(int(mean / 4), 1)
     for index, (start, amount) in enumerate(steps):
         limits[f"step{index}_ui"] = start
         limits[f"step{index}_amount"] = amount
