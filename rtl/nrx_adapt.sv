@@ -68,15 +68,15 @@ module nrx_adapt
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)
-  logic                                     word_valid;
-  logic                                     word_blind;
-  logic                                     word_large;
-  logic [            1:0]                   word_group;
-  logic [      NRX_SYM_W-1:0]               word_symbol;
-  logic [NRX_GROUPS-1:0][3:0]               step;
-  logic [           Taps-1:0][    Frac+1:0] tap_delta;
-  logic [           Frac+1:0]               target_delta;
-  logic [     NRX_LEVELS-1:0][    Frac+2:0] level_delta;
+  logic                            word_valid;
+  logic                            word_blind;
+  logic                            word_large;
+  logic [           1:0]           word_group;
+  logic [ NRX_SYM_W-1:0]           word_symbol;
+  logic [NRX_GROUPS-1:0][     3:0] step;
+  logic [      Taps-1:0][Frac+1:0] tap_delta;
+  logic [      Frac+1:0]           target_delta;
+  logic [NRX_LEVELS-1:0][Frac+2:0] level_delta;
 
   nrx_adapt_error #(
       .CFG       (CFG),
@@ -422,7 +422,8 @@ module nrx_adapt
   // in a row.
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
-      window_good[g] = still[g] && (large_window_q[g] <= large_limit);
+      window_good[g] = still[g] &&
+          ((ctrl_i.settle_errors == '0) || (large_window_q[g] <= large_limit));
       if (!window_good[g]) begin
         streak_next[g] = '0;
       end else if (streak_q[g] == '1) begin

@@ -218,7 +218,7 @@ module nrx_adapt_error
 
   logic signed [    ErrorW-1:0]           error;
   logic        [    ErrorW-1:0]           error_size;
-  logic signed [ NRX_LVL_W:0]             inner_spacing;
+  logic signed [   NRX_LVL_W:0]           inner_spacing;
   logic signed [    LargeW-1:0]           error_scaled;
   logic signed [    BlindW-1:0]           blind_value;
   logic signed [    BlindW-1:0]           blind_error;
@@ -231,10 +231,10 @@ module nrx_adapt_error
   sign_t                                  tap_sign;
   logic        [NRX_GROUPS-1:0][Frac+1:0] step_up;
   logic        [NRX_GROUPS-1:0][Frac+1:0] step_down;
-  logic        [  Frac+2:0]               level_up;
-  logic        [  Frac+2:0]               level_down;
-  logic        [  Frac+2:0]               outer_up;
-  logic        [  Frac+2:0]               outer_down;
+  logic        [      Frac+2:0]           level_up;
+  logic        [      Frac+2:0]           level_down;
+  logic        [      Frac+2:0]           outer_up;
+  logic        [      Frac+2:0]           outer_down;
   logic        [ NRX_SYM_W-1:0]           blind_level;
   logic        [      Taps-1:0][Frac+1:0] tap_delta_q;
   logic        [      Frac+1:0]           target_delta_q;
@@ -265,7 +265,7 @@ module nrx_adapt_error
     level_sign = {|previous_level, previous_level[NRX_LVL_W-1]};
 
     // large error against a quarter of the inner level spacing
-    error_size = error[ErrorW-1] ? ErrorW'(-error) : ErrorW'(error);
+    error_size = error[ErrorW-1] ? -error : error;
     inner_spacing = (NRX_LVL_W + 1)'($signed(table_i.level[2])) -
         (NRX_LVL_W + 1)'($signed(table_i.level[1]));
     error_scaled = $signed({1'b0, error_size, 2'b00});
@@ -286,10 +286,10 @@ module nrx_adapt_error
       step_up[g]   = StepTop >> step_i[g];
       step_down[g] = ~(StepBelow >> step_i[g]);
     end
-    tap_sign = blind_i ? sato_sign : error_sign;
-    level_up = {1'b0, step_up[NRX_GROUP_LEVELS]};
+    tap_sign   = blind_i ? sato_sign : error_sign;
+    level_up   = {1'b0, step_up[NRX_GROUP_LEVELS]};
     level_down = {1'b1, step_down[NRX_GROUP_LEVELS]};
-    outer_up = level_up + (level_up << 1);
+    outer_up   = level_up + (level_up << 1);
     outer_down = level_down + (level_down << 1);
   end
 
@@ -298,7 +298,9 @@ module nrx_adapt_error
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Taps; t++) begin
       tap_delta_q[t] <= signed_step(
-          {tap_sign[1] & window_s8_q[t][1], !(tap_sign[0] ^ window_s8_q[t][0])},
+          {
+            tap_sign[1] & window_s8_q[t][1], !(tap_sign[0] ^ window_s8_q[t][0])
+          },
           step_up[NRX_GROUP_FFE],
           step_down[NRX_GROUP_FFE]
       );

@@ -335,15 +335,15 @@ large-error count restarts at 0. At E+1, with every field read before E+1:
    still   = no integer part of the group (every adapted tap, A, or all four
              levels) held before E+1 differs from its reference copy by more
              than settle_limit
-   good    = still and W_large <= (2^settle_window >> settle_errors)
+   good    = still and (settle_errors = 0 or W_large <= (2^settle_window >> settle_errors))
    streak  = good ? min(streak + 1, 15) : 0             4 bits
    settled = good and streak >= settle_count            streak after E+1
 
 and the reference copy takes those integer parts. The shift is done in 16
-bits, so a ``settle_errors`` above ``settle_window`` allows no large error and
-0 allows any number. ``settle_count`` 0 and 1 both need one good window. With
-``settle_count`` at most 1 and ``settle_errors`` 0 the rule is the plain
-movement test. The group cannot update at E+1, because its turns are three
+bits, so a ``settle_errors`` above ``settle_window`` allows no large error,
+and ``settle_errors`` 0 turns the large-error test off. ``settle_count`` 0 and
+1 both need one good window. With ``settle_count`` at most 1 and
+``settle_errors`` 0 the rule is the plain movement test. The group cannot update at E+1, because its turns are three
 edges apart. ``settled``, the counts and the streak are cleared at every edge
 at which the group is unloaded, and a window that closed at E is dropped when
 the group is unloaded at E+1.
@@ -387,7 +387,9 @@ Reset
 
 The register block resets ``freeze`` to all ones, so every group is frozen
 after reset and the lane behaves as it did without the engine until software
-or the sequencer releases a group.
+or the sequencer releases a group. The other resets of the register table
+below are the settings with which the sequencer brings up the 22 dB lane in
+the unit closed loop, so software need not write them.
 
 Target range
 ------------
@@ -493,7 +495,7 @@ The register block builds these fields on ``nrx_adapt_ctrl_t`` and
      - software freeze of group g
    * - ``step[g]``
      - 4 each
-     - 8
+     - 4
      - RW
      - step shift of group g, a step of 2^-step coefficient LSB
    * - ``bank_interval``
@@ -503,12 +505,12 @@ The register block builds these fields on ``nrx_adapt_ctrl_t`` and
      - edges between bank burst starts, at least M
    * - ``settle_window``
      - 4
-     - 10
+     - 8
      - RW
      - log2 of the applied updates in a settle window
    * - ``settle_limit``
      - 4
-     - 1
+     - 2
      - RW
      - largest integer move in a good window
    * - ``settle_count``
@@ -518,9 +520,9 @@ The register block builds these fields on ``nrx_adapt_ctrl_t`` and
      - good windows in a row for ``settled``
    * - ``settle_errors``
      - 4
-     - 3
+     - 4
      - RW
-     - a good window has at most 2^(settle_window - settle_errors) large errors
+     - a good window has at most 2^(settle_window - settle_errors) large errors, 0 off
    * - ``blind``
      - 1
      - 0
@@ -528,12 +530,12 @@ The register block builds these fields on ``nrx_adapt_ctrl_t`` and
      - start-up mode, ORed with the sequencer's start-up bit in ``nrx_top``
    * - ``gear_step``
      - 4
-     - 4
+     - 3
      - RW
      - step shift of every group while its gear runs
    * - ``gear_length``
      - 4
-     - 0
+     - 12
      - RW
      - the first 2^gear_length applied updates after a load take ``gear_step``, 0 off
    * - ``running[g]``
@@ -607,11 +609,13 @@ builds.
      - What they drive
    * - ``adapt_unit_random*``
      - random x, y, decisions, tables and active banks, low-density words,
-       freezes from both sources, steps, intervals and settle fields,
-       datapath resets and a port reset. The run fails unless every group
-       loaded and updated, bursts completed and were cut, every accumulator
-       saturated, ``settled`` rose and fell, and an update was held on a
-       low-density word.
+       freezes from both sources, steps, intervals, settle fields, start-up
+       mode and gear fields, datapath resets and a port reset. The run fails
+       unless every group loaded and updated, bursts completed and were cut,
+       every accumulator saturated, ``settled`` rose and fell, an update was
+       held on a low-density word, the taps and the levels took start-up
+       updates and the target none, the gear ran and ended, a window failed
+       on its large errors alone and a good window waited for its streak.
    * - ``adapt_unit_converge*``
      - the engine in a closed loop with ``nrx_ffe``, ``nrx_levels`` and
        ``nrx_dfe_la`` on PAM4 through an ISI channel made in the testbench
@@ -621,8 +625,13 @@ builds.
        12, 22 and 30 dB, typed into the testbench, with the first pre-cursor
        tap programmed as software would. The lane first runs frozen at the
        reset coefficients and must show symbol errors there. Every group then
-       adapts from the reset values at once, and the last 5,000 words must
-       have no symbol error and an error rms below 3 LSB.
+       adapts from the reset values at once (the 22 and 30 dB lines and
+       ``_startup`` lines start with 20,000 or 10,000 words in start-up mode,
+       and the ``_sequencer`` line releases the groups in the sequencer's
+       order, each until it settled). The last 5,000 words must have no symbol
+       error and an error rms below 3 LSB, every group must report settled at
+       the end, and no group may report settled in a block of 1,000 words
+       whose symbol error rate is above 1e-3.
    * - ``adapt_unit_track*``
      - the same closed loop on the 22 and 30 dB pulses, started from the
        floating-point model's joint design for the channel (taps, levels and
@@ -644,19 +653,73 @@ no-mix checker with this engine as the adaptation writer at
 ``NRX_CFG_LL_P8``, as the FFE notes describe. Both its tasks pass (bounded
 to depth 12, k-induction at depth 6).
 
+Start-up results
+----------------
+
+The unit closed loop (``make test TESTS='adapt_unit_converge*'``) gives these
+figures at P = 128 with steps 4, a settle window of 256 updates, a limit of 2,
+four good windows and at most 16 large errors a window. A block is 1,000
+words, and the drift phase is every block with a symbol error rate above 1e-3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Start
+     - Last drift block
+     - First settled (FFE, target, levels)
+     - Last 5,000 words
+   * - ``adapt_unit_converge_loss12``
+     - decision directed, every group
+     - 34
+     - 39,173, 39,174, 38,404 words
+     - no error, rms 1.28 LSB
+   * - ``adapt_unit_converge_loss12_startup``
+     - 20,000 words in start-up mode
+     - 20
+     - 25,349, 25,377, 24,580 words
+     - no error, rms 1.36 LSB
+   * - ``adapt_unit_converge_loss22``
+     - 20,000 words in start-up mode
+     - 23
+     - 27,653, 26,913, 26,884 words
+     - no error, rms 1.46 LSB
+   * - ``adapt_unit_converge_loss22_sequencer``
+     - 10,000 words in start-up mode (gear 3 for 4,096 updates), then the
+       sequencer's order
+     - 17
+     - 25,349, 31,155, 28,078 words
+     - no error, rms 1.49 LSB
+   * - ``adapt_unit_converge_loss30``
+     - 20,000 words in start-up mode
+     - every block
+     - never
+     - symbol error rate 0.42 (known failure)
+
+No group reported settled in a drift block of any run. Words are counted from
+the release of the groups. Before the start-up mode, the 22 dB line collapsed
+to the levels -96, -16, 18, 95 and kept a symbol error rate of 0.55.
+
 Known limits
 ------------
 
-The engine is decision directed from the first word. At 22 and 30 dB the
-unequalized eye is closed, and a start from the reset bank and levels does
-not converge: the levels collapse toward a three-level eye and the symbol
-error rate stays above one half (``adapt_unit_converge_loss22`` and
-``_loss30``, marked as known failures with their figures). The 12 dB pulse
-and the short channels converge from the reset values. A lane on a long
-channel must start from programmed taps and levels near the optimum, or
-from a start-up step that the engine does not have. From the floating-point
-model's design the engine holds and improves the 22 and 30 dB lanes
-(``adapt_unit_track*``).
+The 30 dB pulse does not converge from the reset coefficients. With the main
+cursor at 256 and the first pre-cursor tap held at -177, the cursor of the
+equalized pulse is 0.46 of the channel's, about 4 LSB. The floating-point
+model's design reaches its eye only with the first post-cursor tap at the top
+of its range (511), which lifts the cursor through the channel's pre-cursor,
+and neither error drives that tap there from zero: at the end of the run that
+tap is at -110 and the levels at -9, -1, 6 and 12. Runs of
+the same test with the target programmed to 64 or 128 before the release
+(``+target0``), with the levels programmed to the design's -41, -14, 14 and 41
+(``+outer0=41``) and the taps adapted alone, and with a 40,000-word start-up
+phase all ended with a symbol error rate of 0.38 or more. Started from the design,
+the 30 dB lane still has symbol errors (``adapt_unit_track_loss30``, 2,012 in
+384,000 symbols in its last window), so the test's error-free criterion is
+out of reach at 1 LSB of noise in any case.
+
+The start-up mode needs a fixed sampling phase. It cannot follow a frequency
+offset, so the sequencer runs it after the frequency and phase steps.
 
 Synthesis
 ---------

@@ -552,7 +552,7 @@ module tb;
           bit settled;
           int limit;
           limit = (1 << int'(ctrl.settle_window)) >> int'(ctrl.settle_errors);
-          good = still[g] && (m_large_window[g] <= limit);
+          good = still[g] && (ctrl.settle_errors == 0 || m_large_window[g] <= limit);
           if (still[g] && !good) cov_large_fail++;
           m_streak[g] = good ? ((m_streak[g] < 15) ? m_streak[g] + 1 : 15) : 0;
           settled = good && (m_streak[g] >= int'(ctrl.settle_count));
@@ -1124,6 +1124,9 @@ module tb;
     int  frozen_errors;
     int  first_pre;
     int  startup_words;
+    int  target0;
+    int  outer0;
+    int  gear_value;
     real rms;
 
     count_errors = 1'b1;
@@ -1147,6 +1150,18 @@ module tb;
       wait_cycles(4, 1'b0);
     end
     if (!$value$plusargs("startup=%d", startup_words)) startup_words = 0;
+    // start values of the target and the levels, as software may program them
+    if ($value$plusargs("target0=%d", target0)) begin
+      void'(apb_write_target(target0));
+      wait_cycles(4, 1'b0);
+    end
+    if ($value$plusargs("outer0=%d", outer0)) begin
+      for (int m = 0; m < 4; m++) begin
+        void'(apb_write_level(m, ((m >= 2) ? 1 : -1) * ((m == 0 || m == 3) ? outer0 : outer0 / 3)));
+        wait_cycles(1, 1'b0);
+      end
+      wait_cycles(4, 1'b0);
+    end
 
     ctrl.step = {4'd4, 4'd4, 4'd4};
     ctrl.bank_interval = 16'd32;
@@ -1154,12 +1169,41 @@ module tb;
     ctrl.settle_limit = 4'd2;
     ctrl.settle_count = 4'd4;
     ctrl.settle_errors = 4'd4;
+    if ($value$plusargs("gear_step=%d", gear_value)) ctrl.gear_step = 4'(gear_value);
+    if ($value$plusargs("gear_length=%d", gear_value)) ctrl.gear_length = 4'(gear_value);
     ctrl.blind = startup_words > 0;
     monitor_on = 1'b1;
-    ctrl.freeze = '0;
-    wait_cycles(startup_words, 1'b0);
-    ctrl.blind = 1'b0;
-    wait_cycles(words * 3 / 4 - startup_words, 1'b0);
+    if ($test$plusargs("sequencer")) begin
+      int used;
+      // the sequencer's order: start-up with the taps and the levels, then
+      // the taps alone, the levels and the target, each until it settled
+      ctrl.freeze = $test$plusargs("startup_hold_levels") ? 3'b110 : 3'b010;
+      wait_cycles(startup_words, 1'b0);
+      ctrl.blind  = 1'b0;
+      ctrl.freeze = $test$plusargs("levels_run") ? 3'b010 : 3'b110;
+      used = startup_words;
+      for (int i = 0; i < 3; i++) begin
+        int g;
+        int waited;
+        g = (i == 0) ? Ffe : ((i == 1) ? Lvl : Target);
+        ctrl.freeze[g] = 1'b0;
+        waited = 0;
+        while (stat.settled[g] !== 1'b1 && waited < 15000) begin
+          tick(1'b0);
+          waited++;
+        end
+        used += waited;
+        $display("tb adapt converge: group %0d settled after %0d words of its step%s", g, waited,
+                 (stat.settled[g] === 1'b1) ? "" : " (step timeout)");
+      end
+      ctrl.freeze = '0;
+      if (used < words * 3 / 4) wait_cycles(words * 3 / 4 - used, 1'b0);
+    end else begin
+      ctrl.freeze = '0;
+      wait_cycles(startup_words, 1'b0);
+      ctrl.blind = 1'b0;
+      wait_cycles(words * 3 / 4 - startup_words, 1'b0);
+    end
     ctrl.step = {4'd6, 4'd7, 4'd7};
     wait_cycles(words / 4 - settle_words, 1'b0);
     count_errors = 1'b1;
