@@ -170,7 +170,7 @@ class Seq:
 
         if clear or nxt in (IDLE, DATA) or (state == FAIL and nxt != FAIL):
             self.acq_timer = 0
-        elif state in ACQUIRING and nxt in ACQUIRING:
+        elif state in ACQUIRING:
             self.acq_timer = min(self.acq_timer + 1, ACQ_TIMER_MAX)
         self.step_timer = 0 if entered or nxt == IDLE else min(self.step_timer + 1, STEP_TIMER_MAX)
 

@@ -212,7 +212,9 @@ def test_expiry_beats_loss_of_signal():
     bench.edge(signal_detect=0)
     assert bench.seq.state == s.FAIL and bench.seq.fail_cause == s.FAIL_LIMIT
     assert bench.seq.relock == 0 and bench.seq.fail_event == 1
-    assert bench.seq.acq_timer == 5  # holds in FAIL
+    assert bench.seq.acq_timer == 6  # counts the edge into FAIL, then holds
+    bench.edge(signal_detect=0)
+    assert bench.seq.acq_timer == 6
 
 
 def test_restart_beats_expiry():
@@ -232,7 +234,7 @@ def test_failure_is_held_and_left_by_a_new_signal_detect():
     assert bench.seq.state == s.FAIL
     for _ in range(3):
         bench.edge()
-    assert bench.seq.state == s.FAIL and bench.seq.acq_timer == 3
+    assert bench.seq.state == s.FAIL and bench.seq.acq_timer == 4
     bench.edge(signal_detect=0)
     bench.edge(signal_detect=0)
     assert bench.seq.state == s.FAIL

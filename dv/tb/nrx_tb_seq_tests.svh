@@ -348,7 +348,8 @@ task automatic test_seq_late_transmitter(longint seed);
   // entered at enable_edge + 1 + limit + 1 at the latest
   if (fail_edge > enable_edge + limit + 2 + 2) fail($sformatf("failure read at %0d, too late", fail_edge));
   expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_1219, "late transmitter failure");
-  expect_reg("seq.ACQ_TIMER", 32'hFFFF_FFFF, limit, "late transmitter failure");
+  // the timer counts the edge that enters FAIL and then holds
+  expect_reg("seq.ACQ_TIMER", 32'hFFFF_FFFF, limit + 1, "late transmitter failure");
   expect_reg("lane.IRQ_STATUS", 32'h0000_00E0, 32'h0000_0020, "late transmitter failure");
   if (irq !== 1'b1) fail("irq_o is low after the failure");
   wait_words(300);
@@ -577,10 +578,14 @@ endtask
 // The line model of the clock-recovery tests (waveform, ppm offset) with the
 // designed taps and levels of the set-up file; the code is first moved to a
 // start phase of +start_phase/16 UI from the eye centre, then the sequencer is
-// enabled and must reach data mode within the budget, with no further write.
-// Returns the edge of the enable and of the first read of DATA, or -1.
+// enabled and must reach data mode within the acquisition limit, with no
+// further write. The clock recovery has acquired when PHASE ends, which must
+// come within lock_budget words of the enable. Returns the edge of the enable
+// and of the first read of DATA, or -1.
 task automatic seq_acquire_start(output longint enable_edge, output longint data_edge);
   longint      budget;
+  longint      acq_limit;
+  longint      acquired;
   logic [31:0] value;
   real         target;
   real         offset;
@@ -588,6 +593,7 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
   int          phase16 = 0;
   cdr_start(longint'(limit("cycle_budget", 60000.0)));
   budget = longint'(limit("lock_budget", 20000.0));
+  acq_limit = longint'(limit("acq_limit", 20000.0));
   void'($value$plusargs("start_phase=%d", phase16));
   target = real'(phase16) / 16.0;
   offset = cdr_offset_now();
@@ -606,25 +612,38 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
   // the other steps keep their reset timeouts
   reg_write("seq.TIMEOUT[0]", 32'h0);
   reg_write("seq.TIMEOUT[2]", 32'h0);
-  reg_write("seq.ACQ_LIMIT", 32'(budget));
+  reg_write("seq.ACQ_LIMIT", 32'(acq_limit));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
   clear_irq();
   seq_seen_clear();
   seq_log = 1'b1;
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, budget + 2000, data_edge);
+  wait_state(8, acq_limit + 2000, data_edge);
   seq_log = 1'b0;
+  acquired = seq_first_seen[5] >= 0 ? seq_first_seen[5] - enable_edge : -1;
+  if (acquired < 0) begin
+    reg_read("seq.STATUS", value);
+    fail($sformatf("the clock recovery did not acquire (PHASE never ended, seq.STATUS %h)", value));
+  end else begin
+    $display("start phase %0d/16 UI, %0.0f ppm: clock recovery acquired (PHASE ended) after %0d words",
+             phase16, cdr_ppm, acquired);
+    if (acquired > budget) begin
+      fail($sformatf("clock recovery acquired after %0d words, above %0d", acquired, budget));
+    end
+  end
+  $display("PHASE read from edge %0d to %0d (%0d words), FFE first read at edge %0d",
+           seq_first_seen[4], seq_last_seen[4], seq_last_seen[4] - seq_first_seen[4],
+           seq_first_seen[5]);
+  seq_check_grid_point();
   if (data_edge < 0) begin
     reg_read("seq.STATUS", value);
-    fail($sformatf("no data mode within %0d words (seq.STATUS %h)", budget, value));
+    fail($sformatf("no data mode within the acquisition limit of %0d words (seq.STATUS %h)",
+                   acq_limit, value));
     return;
   end
   $display("start phase %0d/16 UI, %0.0f ppm: data mode after %0d words", phase16, cdr_ppm,
            data_edge - enable_edge);
-  $display("PHASE read from edge %0d to %0d (%0d words)", seq_first_seen[4], seq_last_seen[4],
-           seq_last_seen[4] - seq_first_seen[4]);
   expect_reg("cdr.EFFECTIVE", 32'h0000_001F, 32'h0000_0008, "data mode");
-  seq_check_grid_point();
 endtask
 
 // The grid point that FREQ last handed to PHASE, from cdr.FREQ read on
