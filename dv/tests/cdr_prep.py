@@ -8,8 +8,10 @@ limits file, so the testbench can work out which symbol each sample lands on.
 """
 
 import argparse
+import hashlib
 import json
 import math
+import os
 import sys
 from pathlib import Path
 
@@ -100,6 +102,29 @@ def gain_loop_amplitude(params, code, clips, window, par):
     return amplitude, mean
 
 
+def cached_generate(params, events, prefix, cache):
+    """channel.generate, or links to the files of an earlier run of the same
+    line. The builds share a line at the same P, so one waveform serves both."""
+    if cache is None:
+        return channel.generate(params, prefix)
+    key = hashlib.sha256(json.dumps([params, events], sort_keys=True).encode()).hexdigest()[:24]
+    stem = cache / key
+    names = (".wave", ".sym", ".result.json")
+    if not all(Path(str(stem) + name).is_file() for name in names):
+        cache.mkdir(parents=True, exist_ok=True)
+        partial = str(stem) + f".{os.getpid()}"
+        result = channel.generate(params, partial)
+        Path(partial + ".result.json").write_text(json.dumps(result))
+        # the result file is renamed last, so a reader never takes a partial line
+        for name in names:
+            os.replace(partial + name, str(stem) + name)
+    for name in (".wave", ".sym"):
+        target = Path(prefix + name)
+        target.unlink(missing_ok=True)
+        os.link(str(stem) + name, target)
+    return json.loads(Path(str(stem) + ".result.json").read_text())
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True, type=Path)
@@ -107,6 +132,8 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--ppm", type=float, help="overrides the case's frequency offset")
     parser.add_argument("--snr-db", type=float, help="overrides the case's SNR")
+    parser.add_argument("--cache", type=Path,
+                        help="folder of waveforms shared by runs with the same line")
     args = parser.parse_args()
 
     case = json.loads(args.case.read_text())
@@ -164,7 +191,7 @@ def main():
 
     channel.warp = warp
     channel.gray_symbols = gray_symbols
-    params["result"] = channel.generate(params, prefix)
+    params["result"] = cached_generate(params, events, prefix, args.cache)
     with open(prefix + ".json", "w") as handle:
         json.dump(params, handle, indent=2)
         handle.write("\n")
