@@ -308,12 +308,18 @@ the demapper takes ``demap.CTRL.DATA_MODE``, the gain loop may run, and the
 adaptation groups follow their software freeze bits alone. While it is 1 the
 sequencer drives the clock recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``,
 ``INTEGRAL_EN``, ``SEARCH`` and ``LOCK_ERROR``, the data mode, the gain
-loop's run bit, the adaptation freezes and the update hold, as its unit note
-gives them for each state. The
-gains, the density floor, the frequency load, the search grid, the dwell and
-the lock limit always come from the registers. The register fields keep the
-software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show what the units
-use.
+loop's run bit, the adaptation freezes, the adaptation start-up aid and the
+update hold, as its unit note gives them for each state. The gains, the
+density floor, the frequency load, the search grid, the dwell, the lock limit,
+the phase-lock window and threshold (``cdr.PHASE_LOCK``) and the length of the
+start-up aid (``seq.BLIND_WORDS``) always come from the registers. The register
+fields keep the software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show
+what the units use.
+
+The adaptation engine runs in its start-up mode while ``adapt.START.BLIND`` or
+the sequencer's aid (``seq.STATUS.ADAPT_BLIND``) is set. The sequencer's aid is
+0 while ``seq.CTRL.ENABLE`` is 0. The other ``adapt.START`` fields (step gear,
+settle count and error limit) always come from the register.
 
 Event counters
 --------------
@@ -458,6 +464,9 @@ setup cycle of a histogram read, and E an edge of the datapath.
    * - Sequencer freeze and software freeze of a group
      - The group runs only when both are clear. A step whose group is frozen
        by software ends one edge after it is entered.
+   * - ``adapt.START.BLIND`` and the sequencer's start-up aid
+     - The engine is in its start-up mode while either is set. Clearing the
+       register bit does not end the sequencer's aid.
    * - A manual gain code and the gain loop
      - The manual code drives the port at once, and the loop's code register
        follows the manual VGA code, so the loop starts from it without a

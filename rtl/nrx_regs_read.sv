@@ -295,7 +295,7 @@ module nrx_regs_read
         back_value[20:16] = mon_ctrl_i.snr_window;
         back_value[31:24] = mon_ctrl_i.eye_offset;
       end
-      RegMonPoly:      back_value[NRX_PRBS_W-1:0] = mon_ctrl_i.prbs_poly;
+      RegMonPoly:       back_value[NRX_PRBS_W-1:0] = mon_ctrl_i.prbs_poly;
       RegMonLock: begin
         back_value[7:0]  = mon_ctrl_i.lock_words;
         back_value[15:8] = mon_ctrl_i.unlock_errors;
@@ -307,12 +307,13 @@ module nrx_regs_read
         back_value[3] = mon_stat_i.snr_running;
         back_value[4] = mon_stat_i.snr_done;
       end
-      RegMonSaturated: back_value[NRX_MON_COUNTERS-1:0] = mon_stat_i.saturated;
-      RegMonWindow:    back_value[1:0] = hist_level_i;
-      RegMonPower:     back_value = index[0] ? DataW'(power[47:32]) : power[31:0];
-      RegSeqCtrl:      back_value[0] = seq_ctrl_i.enable;
-      RegSeqTimeout:   back_value[15:0] = timeout_entry;
-      RegSeqAcqLimit:  back_value = seq_ctrl_i.acq_limit;
+      RegMonSaturated:  back_value[NRX_MON_COUNTERS-1:0] = mon_stat_i.saturated;
+      RegMonWindow:     back_value[1:0] = hist_level_i;
+      RegMonPower:      back_value = index[0] ? DataW'(power[47:32]) : power[31:0];
+      RegSeqCtrl:       back_value[0] = seq_ctrl_i.enable;
+      RegSeqTimeout:    back_value[15:0] = timeout_entry;
+      RegSeqAcqLimit:   back_value = seq_ctrl_i.acq_limit;
+      RegSeqBlindWords: back_value[15:0] = seq_ctrl_i.blind_words;
       RegSeqStatus: begin
         back_value[3:0]            = seq_stat_i.state;
         back_value[4]              = seq_stat_i.failed;
@@ -322,11 +323,12 @@ module nrx_regs_read
         back_value[17]             = seq_cmd_i.agc_run;
         back_value[18]             = seq_cmd_i.update_hold;
         back_value[20+:NRX_GROUPS] = seq_cmd_i.adapt_freeze;
+        back_value[23]             = seq_cmd_i.adapt_blind;
       end
-      RegSeqStepTimer: back_value[15:0] = seq_stat_i.step_timer;
-      RegSeqAcqTimer:  back_value = seq_stat_i.acq_timer;
-      RegHistBin:      back_value[NRX_HIST_W-1:0] = mon_stat_i.hist_data;
-      default:         back_value = '0;
+      RegSeqStepTimer:  back_value[15:0] = seq_stat_i.step_timer;
+      RegSeqAcqTimer:   back_value = seq_stat_i.acq_timer;
+      RegHistBin:       back_value[NRX_HIST_W-1:0] = mon_stat_i.hist_data;
+      default:          back_value = '0;
     endcase
   end
 

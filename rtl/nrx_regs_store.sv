@@ -358,7 +358,7 @@ module nrx_regs_store
 
   // SEQUENCER
   localparam logic [NRX_SEQ_STEPS-1:0][15:0] TimeoutReset = {
-    16'd8192, 16'd8192, 16'd16384, 16'd8192, 16'd32768, 16'd4096, 16'd16384
+    16'd8192, 16'd8192, 16'd40000, 16'd8192, 16'd32768, 16'd4096, 16'd16384
   };
 
   nrx_seq_ctrl_t seq_ctrl_q;
@@ -369,6 +369,7 @@ module nrx_regs_store
       seq_ctrl_q.restart   <= 1'b0;
       seq_ctrl_q.timeout   <= TimeoutReset;
       seq_ctrl_q.acq_limit <= 32'd200000;
+      seq_ctrl_q.blind_words <= 16'd20000;
     end else begin
       seq_ctrl_q.restart <= 1'b0;
       if (written(write_en_i, kind, RegSeqCtrl)) seq_ctrl_q.enable <= value[0];
@@ -377,6 +378,7 @@ module nrx_regs_store
         seq_ctrl_q.timeout[index[2:0]] <= value[15:0];
       end
       if (written(write_en_i, kind, RegSeqAcqLimit)) seq_ctrl_q.acq_limit <= value;
+      if (written(write_en_i, kind, RegSeqBlindWords)) seq_ctrl_q.blind_words <= value[15:0];
     end
   end
 

@@ -247,6 +247,14 @@ module nrx_top
   );
 
   // ADAPTATION
+  // The engine's start-up mode is the software bit or the sequencer's aid
+  nrx_adapt_ctrl_t adapt_engine_ctrl;
+
+  always_comb begin
+    adapt_engine_ctrl       = adapt_ctrl;
+    adapt_engine_ctrl.blind = adapt_ctrl.blind || seq_cmd.adapt_blind;
+  end
+
   nrx_adapt #(
       .CFG       (CFG),
       .x_word_t  (nrx_sample_word_t),
@@ -262,7 +270,7 @@ module nrx_top
       .table_i      (level_table),
       .low_density_i(cdr_stat.low_density),
       .active_i     (ffe_stat.active),
-      .ctrl_i       (adapt_ctrl),
+      .ctrl_i       (adapt_engine_ctrl),
       .seq_freeze_i (seq_cmd.adapt_freeze),
       .bank_o       (adapt_bank),
       .levels_o     (adapt_levels),

@@ -1120,7 +1120,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[4]", addr: 12'hB20, access: NRX_ACC_RW,
            mapped: 1 && (4 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(16384) & 32'hFFFF) << 0),
+           reset: ((32'(40000) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[5]", addr: 12'hB24, access: NRX_ACC_RW,
@@ -1138,9 +1138,14 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            reset: ((32'(200000) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
+  entry = '{name: "seq.BLIND_WORDS", addr: 12'hB34, access: NRX_ACC_RW,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(20000) & 32'hFFFF) << 0),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h0077F31F,
-           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(1) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(0) & 32'h7) << 20),
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h00F7F31F,
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(1) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(0) & 32'h7) << 20) | ((32'(0) & 32'h1) << 23),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STEP_TIMER", addr: 12'hB44, access: NRX_ACC_RO,

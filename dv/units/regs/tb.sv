@@ -422,6 +422,7 @@ module tb;
           value[17]    = seq_cmd.agc_run;
           value[18]    = seq_cmd.update_hold;
           value[22:20] = seq_cmd.adapt_freeze;
+          value[23]    = seq_cmd.adapt_blind;
         end
         "seq.STEP_TIMER": value = 32'(seq_stat.step_timer);
         "seq.ACQ_TIMER": value = seq_stat.acq_timer;
@@ -513,7 +514,8 @@ module tb;
       fail("monitor control differs from the mon registers");
     end
     if (seq_ctrl.enable !== stored("seq.CTRL")[0] ||
-        seq_ctrl.acq_limit !== stored("seq.ACQ_LIMIT")) begin
+        seq_ctrl.acq_limit !== stored("seq.ACQ_LIMIT") ||
+        seq_ctrl.blind_words !== stored("seq.BLIND_WORDS")[15:0]) begin
       fail("sequencer control differs from the seq registers");
     end
     for (int i = 0; i < NRX_SEQ_STEPS; i++) begin
@@ -797,7 +799,7 @@ module tb;
       adapt_stat             <= $bits(nrx_adapt_stat_t)'({$urandom(), $urandom(), $urandom(),
                                                          $urandom(), $urandom(), $urandom(),
                                                          $urandom(), $urandom(), $urandom()});
-      seq_cmd                <= 6'($urandom());
+      seq_cmd                <= $bits(nrx_seq_cmd_t)'($urandom());
       seq_stat.state         <= nrx_seq_state_e'($urandom_range(9));
       seq_stat.step_timer    <= 16'($urandom());
       seq_stat.acq_timer     <= $urandom();
