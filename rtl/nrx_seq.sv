@@ -258,7 +258,7 @@ module nrx_seq
   // The timer counts every edge taken in an acquiring state, the failing edge
   // included, so the increment depends on registers alone and only the clear
   // waits for the next-state decision.
-  assign acq_timer_next = (acq_timer_q == '1) ? acq_timer_q : acq_timer_q + AcqW'(1);
+  assign acq_timer_next = (acq_timer_q == '1) ? acq_timer_q : acq_timer_q + 1'b1;
 
   assign step_timer_next = (step_timer_q == '1) ? step_timer_q : step_timer_q + StepW'(1);
   assign step_timer_d = (enter || (state_d == NRX_SEQ_IDLE)) ? '0 : step_timer_next;
