@@ -368,6 +368,7 @@ module nrx_seq
       cdr_ctrl_o.integral_en = modes_q.cdr_integral;
       cdr_ctrl_o.search      = modes_q.cdr_search;
       cdr_ctrl_o.lock_error  = lock_error_q;
+      cdr_ctrl_o.lock_limit  = '1;
       cmd_o.data_mode        = modes_q.data_mode;
       cmd_o.agc_run          = modes_q.agc_run;
       cmd_o.adapt_freeze     = modes_q.adapt_freeze;

@@ -141,11 +141,15 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
      - a new assertion of signal detect
      - ``DETECT``
 
-``FREQ`` ends on the clock recovery's search lock, which comes after a sweep
-of the frequency grid and a dwell on its best point that passes the lock
-limit (clock recovery notes, Frequency search). When the best point fails,
-the clock recovery starts a new sweep by itself, so a poor line keeps
-``FREQ`` running until its timeout or the acquisition limit.
+``FREQ`` ends on the clock recovery's search lock, which comes after a survey
+of the frequency grid and a dwell on its best point (clock recovery notes,
+Frequency search). The sequencer drives ``lock_limit`` at 65535, so the
+survey always goes on to its best point, because from the reset coefficients
+the eye of a lossy channel is closed and no grid point would pass an absolute
+limit. The clock recovery's own test of the dwell on the best point, relative
+to the survey, still decides the lock, and when it fails the clock recovery
+starts a new survey, so a poor line keeps ``FREQ`` running until its timeout
+or the acquisition limit.
 ``PHASE`` ends on the clock recovery's phase-lock indication, which is cleared
 while ``search`` or ``freeze`` is set, so it is 0 when ``PHASE`` is entered and
 cannot rise before one phase-lock window has passed with the integral path
@@ -387,9 +391,9 @@ the aid, decision-directed, so the FFE group settles on levels that follow
 the eye, and ``LEVELS`` only waits for their settled flag.
 
 Every group keeps running once its step is passed. The CDR field ``manual`` is
-0 and ``lock_error`` is the derived value below in every state. The other CDR
-fields (gains, density floor, frequency write, search grid, dwell, lock limit
-and the phase-lock window and threshold) always come from ``cdr_ctrl_i``. The update hold is
+0, ``lock_error`` is the derived value below and ``lock_limit`` is 65535 in
+every state. The other CDR fields (gains, density floor, frequency write, search grid, dwell and the
+phase-lock window and threshold) always come from ``cdr_ctrl_i``. The update hold is
 
 .. code-block:: text
 
