@@ -13,6 +13,7 @@ from adapt_model import IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
 from agc_model import Agc, AgcCtrl
 from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
                        WORD_ERR, WRAP, Access, Mon, MonCtrl)
+from seq_model import LOCK_LIMIT as SEQ_LOCK_LIMIT
 from seq_model import STEPS as SEQ_STEPS
 from seq_model import Seq, SeqInputs
 
@@ -1024,7 +1025,7 @@ class Lane:
         modes = cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3 | cmd.cdr_search << 4
         return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
                          (f.cdr_density & ~0xFF00) | self.seq.lock_error << 8,
-                         f.cdr_search, f.cdr_lock, f.cdr_phase_lock)
+                         f.cdr_search, (f.cdr_lock & ~0xFFFF) | SEQ_LOCK_LIMIT, f.cdr_phase_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):
