@@ -458,8 +458,67 @@ task automatic test_adapt_converge(longint seed);
   if (ser > limit("max_ser", 0.0)) fail($sformatf("SER %e above the limit %e", ser, limit("max_ser", 0.0)));
 endtask
 
+// COLD START UNDER THE SEQUENCER
+// From the reset coefficients, software does what it must for an unattended
+// start-up: the detect levels of the line, the engine's steps and settle
+// fields with the freezes cleared after the enable, and the enable. The
+// sequencer's timeouts and acquisition limit keep their reset values, and the
+// sequencer runs the gain loop, the search, the phase step and the groups.
+// In data mode the line is checked as in the start-up tests, and the settled
+// flags are judged against the error rate over time by the trace check.
+task automatic test_adapt_cold(longint seed);
+  longint      budget;
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] value;
+  int          tap;
+
+  cdr_start(longint'(limit("cycle_budget", 60000.0)));
+  budget = longint'(limit("lock_budget", 20000.0));
+  value = '0;
+  value[7:0] = 8'(int'(limit("detect_level", 8.0)));
+  value[15:8] = 8'(int'(limit("loss_level", 4.0)));
+  reg_write("agc.DETECT", value);
+  reg_write("agc.TIME", 32'h0800_0040);
+  reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  clear_irq();
+  seq_seen_clear();
+  seq_log = 1'b1;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  reg_read("adapt.CTRL", value);
+  value[2:0] = 3'b000;
+  reg_write("adapt.CTRL", value);
+  wait_state(8, budget + 2000, data_edge);
+  seq_log = 1'b0;
+  if (data_edge < 0) begin
+    reg_read("seq.STATUS", value);
+    fail($sformatf("no data mode within %0d words (seq.STATUS %h)", budget, value));
+  end else begin
+    $display("data mode after %0d words", data_edge - enable_edge);
+    for (int s = 5; s < 8; s++) begin
+      $display("state %0d read from edge %0d to %0d", s, seq_first_seen[s], seq_last_seen[s]);
+    end
+    seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode");
+  end
+  for (int unsigned t = 0; t < ADAPT_TAPS; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+    $display("tap %0d: %0d", t, tap);
+  end
+  for (int m = 0; m < 4; m++) begin
+    read_signed($sformatf("levels.LEVEL[%0d]", m), 8, tap);
+    $display("level %0d: %0d", m, tap);
+  end
+  read_signed("levels.TARGET", 9, tap);
+  $display("target: %0d", tap);
+  reg_read("cdr.STATUS", value);
+  $display("cdr.STATUS %h", value);
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
 task automatic run_adapt_test(string test, longint seed);
   case (test)
+    "adapt_cold": test_adapt_cold(seed);
     "adapt_owned": test_adapt_owned(seed);
     "adapt_swap_same_edge": test_adapt_swap_same_edge(seed);
     "adapt_converge": test_adapt_converge(seed);

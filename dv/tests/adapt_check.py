@@ -5,11 +5,21 @@ The trace check makes the lane and the model agree on every port. The replay
 here counts what the model's engine did in that run, so that a test of a
 running group fails when the group never moved and a test of a frozen group
 fails when it wrote anything.
+
+With --symbols the replay also follows the symbol error rate of the model's
+final decisions over time (MLSE in LR, look-ahead DFE in LL), which exist
+before data mode too, and judges each rise of a group's settled flag: the
+errors of the window before the rise must not be clearly fewer than those of
+the window before that, because a falling error rate means the cold start was
+still converging. Every group that ran must rise at least once.
 """
 
 import argparse
+import math
 import sys
 from pathlib import Path
+
+import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -17,6 +27,82 @@ import check_trace  # noqa: E402
 import nrx_model  # noqa: E402
 
 GROUP_NAMES = ("ffe", "target", "levels")
+MAX_OFFSET = 4  # symbols a word may sit from its place in the line, after slips
+
+
+def word_errors(decisions, line, index, last_offset):
+    """Symbol errors of decided word index against the line, at the offset that fits best."""
+    par = decisions.size
+    best = None
+    for offset in sorted(range(-MAX_OFFSET, MAX_OFFSET + 1), key=lambda o: abs(o - last_offset)):
+        start = index * par + offset
+        if start < 0 or start + par > line.size:
+            continue
+        errors = int(np.count_nonzero(decisions != line[start:start + par]))
+        if best is None or errors < best[0]:
+            best = (errors, offset)
+    return best
+
+
+def replay_settle(path, line):
+    """Symbol errors of every decided word and the word count at each rise of settled, per group."""
+    lines = Path(path).read_text().splitlines()
+    cfg = nrx_model.CONFIGS[check_trace.HEADER.match(lines[0].strip()).group(1)]
+    lane = nrx_model.Lane(cfg)
+    errors = []
+    offset = 0
+    rises = {g: [] for g in GROUP_NAMES}
+    ran = set()
+    before = [0] * 3
+    for lineno, text in enumerate(lines[1:], start=2):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        row = check_trace.parse_line(text, lineno, cfg)
+        if not row["rst_n"]:
+            lane.port_reset()
+        lane.outputs(check_trace.inputs_of(row).apb)
+        lane.step(check_trace.inputs_of(row))
+        final = lane.mlse_line[-1] if cfg.has_mlse else lane.dec_line[0]
+        if lane.dp_rst_n and final.valid:
+            count, offset = word_errors(np.asarray(final.data[0]), line, len(errors), offset)
+            errors.append(count)
+        settled = lane.adapt.settled
+        for g in range(3):
+            if lane.adapt.owns[g]:
+                ran.add(GROUP_NAMES[g])
+            if settled[g] and not before[g]:
+                rises[GROUP_NAMES[g]].append((row["cycle"], len(errors)))
+        before = list(settled)
+    return cfg, np.array(errors), rises, ran
+
+
+def judge_settle(path, symbols, window):
+    line = np.frombuffer(Path(symbols).read_bytes(), dtype=np.uint8).astype(np.int64) & 3
+    cfg, errors, rises, ran = replay_settle(path, line)
+    failures = []
+    symbols_per_window = window * cfg.par
+    print(f"symbol errors of the decided words, windows of {window} words:")
+    for first in range(0, errors.size, window):
+        print(f"  words {first} to {min(first + window, errors.size) - 1}: {int(errors[first:first + window].sum())}")
+    for name in GROUP_NAMES:
+        if name in ran and not rises[name]:
+            failures.append(f"{name} ran but its settled flag never rose")
+        for edge, words in rises[name]:
+            if words < 2 * window:
+                early = late = None
+            else:
+                early = int(errors[words - 2 * window:words - window].sum())
+                late = int(errors[words - window:words].sum())
+            after = int(errors[words:words + window].sum()) if words + window <= errors.size else None
+            print(f"{name} settled rose at edge {edge} after {words} decided words: errors {early} and "
+                  f"{late} in the two windows before, {after} in the window after "
+                  f"({symbols_per_window} symbols a window)")
+            if early is None:
+                failures.append(f"{name} settled at edge {edge}, only {words} words after the start")
+            elif early - late > 3.0 * math.sqrt(early + late) and early > 1.2 * late:
+                failures.append(f"{name} settled at edge {edge} while the error count was still falling "
+                                f"({early} then {late} in {window}-word windows)")
+    return failures
 
 
 def replay(path):
@@ -58,8 +144,12 @@ def main(argv=None):
     parser.add_argument("trace")
     parser.add_argument("--running", default="",
                         help="comma-separated groups released in the test (ffe, target, levels)")
+    parser.add_argument("--lost", default="",
+                        help="comma-separated groups released whose turns are all lost (the target in start-up mode)")
     parser.add_argument("--min-moves", type=int, default=2,
                         help="integer changes a running group must show")
+    parser.add_argument("--symbols", help="line symbols of the run; judge each rise of settled")
+    parser.add_argument("--window", type=int, default=200, help="words in a window of the settle judgement")
     args = parser.parse_args(argv)
 
     code = check_trace.check(args.trace, set())
@@ -67,7 +157,8 @@ def main(argv=None):
         return code
 
     running = {name for name in args.running.split(",") if name}
-    unknown = running - set(GROUP_NAMES)
+    lost = {name for name in args.lost.split(",") if name}
+    unknown = (running | lost) - set(GROUP_NAMES)
     if unknown:
         print(f"FAIL: unknown groups {sorted(unknown)}")
         return 1
@@ -84,9 +175,18 @@ def main(argv=None):
                 failures.append(f"{g} moved {seen['moves']} times, fewer than {args.min_moves}")
             if g == "ffe" and seen["swaps"] == 0:
                 failures.append("the engine never swapped the FFE bank")
+        elif g in lost:
+            if seen["owned_edges"] == 0:
+                failures.append(f"{g} never ran")
+            # the load from the table may move the integer part once
+            if seen["writes"] or seen["moves"] > 1:
+                failures.append(f"{g} ran with its turns lost but wrote {seen['writes']} values and moved "
+                                f"{seen['moves']} times")
         else:
             if seen["owned_edges"] or seen["writes"] or seen.get("swaps", 0):
                 failures.append(f"{g} is frozen but owned {seen['owned_edges']} edges and wrote {seen['writes']} values")
+    if args.symbols:
+        failures += judge_settle(args.trace, args.symbols, args.window)
     for failure in failures:
         print(f"FAIL {args.trace}: {failure}")
     if failures:

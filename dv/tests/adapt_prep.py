@@ -23,10 +23,15 @@ def main():
                         help="adapt.CTRL written last, in place of the case's value")
     parser.add_argument("--interval", type=lambda text: int(text, 0),
                         help="adapt.INTERVAL, in place of the case's value")
+    parser.add_argument("--start", type=lambda text: int(text, 0),
+                        help="adapt.START, written before adapt.CTRL, in place of the case's value")
+    parser.add_argument("--clock-recovery", action="store_true",
+                        help="write the case with the clock-recovery preparation, for the sequencer tests")
     args = parser.parse_args()
 
     case = json.loads(args.case.read_text())
-    subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / "link_prep.py"), "--case", str(args.case),
+    prep_script = "cdr_prep.py" if args.clock_recovery else "link_prep.py"
+    subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / prep_script), "--case", str(args.case),
                     "--cfg", args.cfg, "--out", str(args.out)], check=True)
     addresses = link_prep.register_addresses()
     prep = json.loads((args.out / "prep.json").read_text())
@@ -45,6 +50,11 @@ def main():
     interval = args.interval if args.interval is not None else adapt.get("interval")
     if interval is not None:
         lines.append(f"{addresses['adapt.INTERVAL']:03x} {interval:08x}")
+    start = args.start if args.start is not None else adapt.get("start")
+    if isinstance(start, str):
+        start = int(start, 0)
+    if start is not None:
+        lines.append(f"{addresses['adapt.START']:03x} {start:08x}")
     ctrl = args.ctrl if args.ctrl is not None else adapt.get("ctrl")
     if isinstance(ctrl, str):
         ctrl = int(ctrl, 0)
@@ -52,7 +62,8 @@ def main():
         lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl:08x}")
     setup.write_text("\n".join(lines) + "\n")
 
-    prep["adapt"] = {"ctrl": ctrl, "interval": interval}
+    prep["adapt"] = {"ctrl": ctrl, "interval": interval, "start": start}
+    prep["fixed_point"] = case.get("fixed_point", prep.get("fixed_point", False))
     (args.out / "prep.json").write_text(json.dumps(prep, indent=2) + "\n")
     print(json.dumps(prep["adapt"]))
 
