@@ -555,6 +555,16 @@ module nrx_adapt
   ) |-> !bank_o.write [* LoadDelay])
   else $error("nrx_adapt: bank write within the load delay");
 
+  target_held_in_startup_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_blind |=> !levels_q.target_write)
+  else $error("nrx_adapt: target written by a start-up word");
+
+  for (genvar g = 0; g < NRX_GROUPS; g++) begin : gen_gear_check
+    gear_count_bounded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gear_count_q[g] <= (CountW'(1) << 15))
+    else $error("nrx_adapt: gear count of group %0d past 2^15", g);
+  end
+
   settled_only_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q & ~owns_q) == '0)
   else $error("nrx_adapt: a group is settled while it does not run");

@@ -92,7 +92,7 @@ these hold:
 
 - ``dec_i.valid`` of word n was high,
 - ``low_density_i`` was low before edge 10 (word n had enough transitions),
-- the group of the word is loaded (see Ownership and loading) and still runs
+- the group of the word is loaded (see Freeze and ownership) and still runs
   before edge 10.
 
 An applied update changes the group of the word as follows, where ``step`` is
@@ -162,8 +162,9 @@ that ratio, such as the reset levels) and moves them until the outer
 threshold sits at the median of ``|z|``, which lies between the inner and the
 outer level once the eye opens. An applied start-up update of the level group
 writes level m = s(n) mod 4 (the low two bits of the word's slot), not the
-level of the decision (see Level and target writes), so every level is
-written once in four level turns.
+level of the decision (see Level and target writes). The slot moves by three
+between two level turns, so consecutive level turns write the four levels in
+turn.
 
 The mode changes nothing else: ownership, loading, bank bursts and the settle
 rule are the same. The large-error flag of the settle rule (see Settle status)
@@ -726,10 +727,8 @@ Synthesis
 
 ``make synth-unit UNIT=nrx_adapt`` synthesizes the long-reach engine at
 P = 128 between port registers at the slow corner. It meets the 415.04 MHz
-clock with 265.4 ps of endpoint slack (259.4 ps by the layout estimate) in
-14,919 cells. The tightest paths are the tap accumulator adders at edge 10,
-which is why the signed step of every accumulator is registered at edge 9. In
-``make synth-nrx_top_lr`` the engine's paths meet with 225.3 ps and the FFE's
-with 73.3 ps, while the build failed in the clock recovery (-10.0 ps) at the
-time of the run. ``make synth-nrx_top_ll`` was last run before the signed
-steps moved to edge 9 and then gave the engine 172.5 ps.
+clock with 71.4 ps of endpoint slack (75.7 ps by the layout estimate) in
+16,285 cells. The tightest path runs from the registered decisions through
+the reference selection, the error and the start-up threshold compare to the
+signed tap steps at edge 9. The full builds (``make synth-nrx_top_lr`` and
+``make synth-nrx_top_ll``) have not been run with the start-up mode.
