@@ -175,15 +175,15 @@ module nrx_regs_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adapt_ctrl_q.freeze        <= '1;
-      adapt_ctrl_q.step          <= {NRX_GROUPS{4'd8}};
+      adapt_ctrl_q.step          <= {NRX_GROUPS{4'd4}};
       adapt_ctrl_q.bank_interval <= 16'd256;
-      adapt_ctrl_q.settle_window <= 4'd10;
-      adapt_ctrl_q.settle_limit  <= 4'd1;
-      adapt_ctrl_q.settle_count  <= 4'd1;
-      adapt_ctrl_q.settle_errors <= 4'd0;
+      adapt_ctrl_q.settle_window <= 4'd8;
+      adapt_ctrl_q.settle_limit  <= 4'd2;
+      adapt_ctrl_q.settle_count  <= 4'd4;
+      adapt_ctrl_q.settle_errors <= 4'd4;
       adapt_ctrl_q.blind         <= 1'b0;
-      adapt_ctrl_q.gear_step     <= 4'd4;
-      adapt_ctrl_q.gear_length   <= 4'd0;
+      adapt_ctrl_q.gear_step     <= 4'd3;
+      adapt_ctrl_q.gear_length   <= 4'd12;
     end else begin
       if (written(write_en_i, kind, RegAdaptCtrl)) begin
         adapt_ctrl_q.freeze <= value[NRX_GROUPS-1:0];
@@ -358,7 +358,7 @@ module nrx_regs_store
 
   // SEQUENCER
   localparam logic [NRX_SEQ_STEPS-1:0][15:0] TimeoutReset = {
-    16'd8192, 16'd8192, 16'd40000, 16'd8192, 16'd32768, 16'd4096, 16'd16384
+    16'd8192, 16'd8192, 16'd32768, 16'd8192, 16'd32768, 16'd4096, 16'd16384
   };
 
   nrx_seq_ctrl_t seq_ctrl_q;
@@ -369,7 +369,7 @@ module nrx_regs_store
       seq_ctrl_q.restart   <= 1'b0;
       seq_ctrl_q.timeout   <= TimeoutReset;
       seq_ctrl_q.acq_limit <= 32'd200000;
-      seq_ctrl_q.blind_words <= 16'd20000;
+      seq_ctrl_q.blind_words <= 16'd8192;
     end else begin
       seq_ctrl_q.restart <= 1'b0;
       if (written(write_en_i, kind, RegSeqCtrl)) seq_ctrl_q.enable <= value[0];

@@ -580,7 +580,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "adapt.CTRL", addr: 12'h400, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFF0FFF07,
-           reset: ((32'(1) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(8) & 32'hF) << 8) | ((32'(8) & 32'hF) << 12) | ((32'(8) & 32'hF) << 16) | ((32'(10) & 32'hF) << 24) | ((32'(1) & 32'hF) << 28),
+           reset: ((32'(1) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(4) & 32'hF) << 8) | ((32'(4) & 32'hF) << 12) | ((32'(4) & 32'hF) << 16) | ((32'(8) & 32'hF) << 24) | ((32'(2) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.INTERVAL", addr: 12'h404, access: NRX_ACC_RW,
@@ -595,7 +595,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "adapt.START", addr: 12'h40C, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FF0FF1,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(4) & 32'hF) << 4) | ((32'(0) & 32'hF) << 8) | ((32'(1) & 32'hF) << 16) | ((32'(0) & 32'hF) << 20),
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(3) & 32'hF) << 4) | ((32'(12) & 32'hF) << 8) | ((32'(4) & 32'hF) << 16) | ((32'(4) & 32'hF) << 20),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[0]", addr: 12'h440, access: NRX_ACC_RO,
@@ -1120,7 +1120,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[4]", addr: 12'hB20, access: NRX_ACC_RW,
            mapped: 1 && (4 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(40000) & 32'hFFFF) << 0),
+           reset: ((32'(32768) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[5]", addr: 12'hB24, access: NRX_ACC_RW,
@@ -1140,7 +1140,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "seq.BLIND_WORDS", addr: 12'hB34, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(20000) & 32'hFFFF) << 0),
+           reset: ((32'(8192) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
