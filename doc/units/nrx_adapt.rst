@@ -697,8 +697,13 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
      - never
      - symbol error rate 0.42 (known failure)
 
-No group reported settled in a drift block of any run. Words are counted from
-the release of the groups. Before the start-up mode, the 22 dB line collapsed
+No group reported settled in a drift block of any of these runs. Words are
+counted from the release of the groups. The line
+``adapt_unit_converge_loss22_plain_settle`` repeats the 22 dB start with the
+plain movement rule (``settle_count`` 1, ``settle_errors`` 0): the FFE group
+then reports settled after 1,541 words, at a symbol error rate of 0.45, and a
+group reports settled in 24 drift blocks. The line passes only if that check
+fires. Before the start-up mode, the 22 dB line collapsed
 to the levels -96, -16, 18, 95 and kept a symbol error rate of 0.55.
 
 Known limits

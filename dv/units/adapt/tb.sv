@@ -1126,7 +1126,7 @@ module tb;
     int  startup_words;
     int  target0;
     int  outer0;
-    int  gear_value;
+    int  gear_value;  // also carries the settle fields given on the command line
     real rms;
 
     count_errors = 1'b1;
@@ -1169,6 +1169,8 @@ module tb;
     ctrl.settle_limit = 4'd2;
     ctrl.settle_count = 4'd4;
     ctrl.settle_errors = 4'd4;
+    if ($value$plusargs("settle_count=%d", gear_value)) ctrl.settle_count = 4'(gear_value);
+    if ($value$plusargs("settle_errors=%d", gear_value)) ctrl.settle_errors = 4'(gear_value);
     if ($value$plusargs("gear_step=%d", gear_value)) ctrl.gear_step = 4'(gear_value);
     if ($value$plusargs("gear_length=%d", gear_value)) ctrl.gear_length = 4'(gear_value);
     ctrl.blind = startup_words > 0;
@@ -1227,7 +1229,13 @@ module tb;
     if (symbol_errors != 0) fail($sformatf("%0d symbol errors after convergence", symbol_errors));
     // three times the channel noise, well inside half the level spacing
     if (rms > 3.0 * noise_sigma) fail($sformatf("error rms %0.2f LSB after convergence", rms));
-    if (settled_in_drift != 0) fail($sformatf("%0d settled blocks in the drift phase", settled_in_drift));
+    // With the plain movement rule (+expect_drift_settle and settle_count 1,
+    // settle_errors 0) the drift check must fire, which shows that it can.
+    if ($test$plusargs("expect_drift_settle")) begin
+      if (settled_in_drift == 0) fail("no settled block in the drift phase with the plain movement rule");
+    end else if (settled_in_drift != 0) begin
+      fail($sformatf("%0d settled blocks in the drift phase", settled_in_drift));
+    end
     for (int g = 0; g < 3; g++) begin
       if (stat.settled[g] !== 1'b1) fail($sformatf("group %0d not settled at the end", g));
     end
