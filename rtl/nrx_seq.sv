@@ -126,6 +126,8 @@ module nrx_seq
   endfunction
 
   modes_t modes_q;
+  logic   second_pass_q;  // the aid has run, and the search runs again
+  logic   research;
 
   // STEP TIMEOUT
   // Every step's timeout is compared with the timer in parallel, and the state
@@ -197,6 +199,8 @@ module nrx_seq
   logic [ AcqW-1:0] acq_timer_next;
 
   assign restart = ctrl_i.enable && ctrl_i.restart;
+  assign research = (state_q == NRX_SEQ_FFE) && !modes_q.adapt_blind && !second_pass_q &&
+      (ctrl_i.blind_words != '0) && !adapt_freeze_i[NRX_GROUP_FFE];
 
   always_comb begin
     state_d   = state_q;
@@ -235,6 +239,9 @@ module nrx_seq
           end else if ((state_q != NRX_SEQ_DETECT) && !signal) begin
             state_d = NRX_SEQ_DETECT;
             relock  = 1'b1;
+          end else if (research) begin
+            // The aid has opened the eye, so the search runs again.
+            state_d = NRX_SEQ_FREQ;
           end else if (step_done) begin
             state_d = step_next;
           end else if (timeout_on && (state_q == NRX_SEQ_PHASE)) begin
@@ -306,6 +313,20 @@ module nrx_seq
     end
   end
 
+  // SECOND PASS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_pass_q <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      second_pass_q <= 1'b0;
+    end else if ((state_d == NRX_SEQ_IDLE) || (state_d == NRX_SEQ_DETECT) ||
+                 (state_d == NRX_SEQ_FAIL)) begin
+      second_pass_q <= 1'b0;
+    end else if ((state_q == NRX_SEQ_FFE) && (state_d == NRX_SEQ_FREQ)) begin
+      second_pass_q <= 1'b1;
+    end
+  end
+
   // LOCK ERROR FROM THE LEVEL SPACING
   logic signed [SpacingW-1:0] spacing      [NRX_LEVELS-1];
   logic signed [SpacingW-1:0] spacing_min;
@@ -340,7 +361,8 @@ module nrx_seq
   logic aid_d;
 
   // Both compares start from registers, and the state decision selects one.
-  assign aid_d = enter ? (ctrl_i.blind_words != '0) : (step_timer_next < ctrl_i.blind_words);
+  assign aid_d = !second_pass_q &&
+      (enter ? (ctrl_i.blind_words != '0) : (step_timer_next < ctrl_i.blind_words));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,6 +446,9 @@ module nrx_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(
       state_q, modes_q.adapt_blind
   ));
+
+  no_aid_in_second_pass_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) second_pass_q |-> !modes_q.adapt_blind);
 
   aid_only_in_ffe_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q.adapt_blind |->

@@ -122,8 +122,8 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
    * - ``FFE``
      - 5
      - ``adapt_stat_i.settled[FFE]`` and not ``aid``, or
-       ``adapt_freeze_i[FFE]``
-     - ``LEVELS``
+       ``adapt_freeze_i[FFE]``, or the end of the aid in the first pass
+     - ``LEVELS``, or ``FREQ`` at the end of the aid
    * - ``LEVELS``
      - 6
      - ``adapt_stat_i.settled[LEVELS]`` or ``adapt_freeze_i[LEVELS]``
@@ -171,6 +171,25 @@ timer is below ``blind_words``, so a settled flag seen during the aid does not
 end the step. A ``blind_words`` of 0 leaves the aid out. A step whose group is
 frozen by software ends at the first edge after it was entered, because its
 condition holds at once, so a software-frozen FFE group also skips the aid.
+
+The end of the aid sends the sequencer back to ``FREQ`` once (the second
+pass), and the second visit of ``FFE`` has no aid. The first search runs on
+the eye of the reset coefficients, which on a lossy channel is closed, so its
+best grid point can be far from the line's frequency, and the aid then runs
+while the phase turns. The aid still opens the eye, and the second search on
+the open eye finds the line's frequency. ``FREQ`` and ``PHASE`` freeze every
+group again, so the taps and levels that the aid found are held while the
+search runs, and each visit has its own step timeout. The flag
+``second_pass`` records the second pass:
+
+.. code-block:: text
+
+   second_pass' = 0    next state IDLE, DETECT or FAIL (a relock, a restart,
+                       a failure, the sequencer disabled)
+                = 1    an edge from FFE to FREQ (rule 8 below)
+                = second_pass otherwise
+
+It is reset to 0 by ``rst_ni`` and by the datapath reset.
 The adaptation engine clears a group's settled flag while the group is
 frozen, so a flag from an earlier visit cannot end a step. The gain loop's settled flag is high while its VGA code is manual,
 so ``AGC`` ends at once then.
@@ -191,6 +210,8 @@ below, decides the next state. "Acquiring" means the states ``DETECT`` to
 #. Acquiring, acquisition timer expired (``acq_timer >= acq_limit``):
    ``FAIL``, cause ``LIMIT``.
 #. Acquiring in a state other than ``DETECT``, ``sd`` low: ``DETECT`` (a relock).
+#. ``FFE``, ``aid`` low, ``second_pass`` low, ``blind_words`` not 0 and
+   ``adapt_freeze_i[FFE]`` low: ``FREQ`` (the second pass).
 #. Acquiring, the step's condition holds: the next state of the table.
 #. ``PHASE``, ``timeout[3]`` is not 0 and ``step_timer >= timeout[3]``:
    ``FREQ`` (a new search, no failure).
@@ -271,6 +292,10 @@ Requests that meet
      - the next step
    * - phase lock and the ``PHASE`` timeout
      - ``FFE``
+   * - the end of the aid and the FFE group's settled flag
+     - ``FREQ`` (the second pass)
+   * - the end of the aid and loss of signal
+     - relock to ``DETECT``, ``second_pass`` stays 0
    * - loss of signal and the ``PHASE`` timeout
      - relock to ``DETECT``
    * - acquisition expiry and the ``PHASE`` timeout
@@ -295,7 +320,7 @@ from the next state and, in ``FFE``, from the next step timer:
 
 .. code-block:: text
 
-   aid' = (next state is FFE) and (next step_timer < blind_words)
+   aid' = (next state is FFE) and not second_pass and (next step_timer < blind_words)
 
 so the clock recovery's gain paths and the engine's controls start at a flop.
 ``blind_words`` is the value sampled at that edge.
@@ -544,17 +569,18 @@ Verification
        ``blind_words`` included), and the cover task (depth 20) reaches data
        mode, a failure at the full limit, a relock that keeps the timer, a
        return from failure, an acquisition that runs to the limit, a
-       ``PHASE`` timeout back to ``FREQ`` and the end of the aid inside
-       ``FFE``
+       ``PHASE`` timeout back to ``FREQ`` and the second pass from ``FFE``
+       back to ``FREQ``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,636 cells, worst slack +336.1 ps endpoint and +365.0 ps layout
+     - 1,648 cells, worst slack +380.7 ps endpoint and +390.5 ps layout
        estimate (the acquisition timer increment)
 
 The reference in the testbench is written from this page. Directed sections
 cover an unattended startup with an aid of 25 words during which the FFE group
-already reports settled (the aid must be on for exactly 25 cycles and ``FFE``
-must last 26), each group frozen by software in turn (its step must last
+already reports settled (the aid must be on for exactly 25 cycles, the first
+``FFE`` visit must last 26 cycles and return to ``FREQ`` once, and the second
+visit, without the aid, 8), each group frozen by software in turn (its step must last
 exactly one edge), a phase lock that fails twice (each ``PHASE`` visit must
 end after 41 edges at a timeout of 40, back in ``FREQ`` with no failure and
 the acquisition timer still counting, and the third visit locks), a late transmitter (failure exactly

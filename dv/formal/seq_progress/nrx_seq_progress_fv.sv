@@ -71,13 +71,11 @@ module nrx_seq_progress_fv
 
   // REACHABILITY
   // A failure at the full limit, a relock, a return from failure, a phase
-  // timeout that searches again, and the start-up aid ending inside FFE.
+  // timeout that searches again, and the search again at the end of the aid.
   nrx_seq_state_e previous_q;
-  logic           previous_aid_q;
 
   always_ff @(posedge clk_i) begin
-    previous_q     <= stat.state;
-    previous_aid_q <= cmd.adapt_blind;
+    previous_q <= stat.state;
   end
 
   always_comb begin
@@ -86,8 +84,7 @@ module nrx_seq_progress_fv
     cover (rst_ni && stat.relock && stat.acq_timer != '0);
     cover (rst_ni && stat.state == NRX_SEQ_AGC && stat.fail_cause == NRX_FAIL_LIMIT);
     cover (rst_ni && !first_q && previous_q == NRX_SEQ_PHASE && stat.state == NRX_SEQ_FREQ);
-    cover (rst_ni && !first_q && previous_aid_q && !cmd.adapt_blind &&
-           stat.state == NRX_SEQ_FFE);
+    cover (rst_ni && !first_q && previous_q == NRX_SEQ_FFE && stat.state == NRX_SEQ_FREQ);
   end
 
 endmodule

@@ -5,7 +5,7 @@
 # free within 0 to 8. k-induction with smtbmc bitwuzla at depth 12. The cover
 # task reaches data mode, a failure at the full limit, a relock that keeps the
 # timer, a return from failure, an acquisition that runs to the limit, a phase
-# timeout back to the search, and the end of the aid inside FFE.
+# timeout back to the search, and the search again at the end of the aid.
 [tasks]
 prove
 cover

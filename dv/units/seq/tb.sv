@@ -74,6 +74,7 @@ module tb;
   bit     ref_data_event;
   int     ref_lock_error;
   bit     ref_aid;  // start-up aid of the current cycle
+  bit     ref_second;  // second pass after the aid
 
   function automatic void ref_reset(bit port);
     ref_state = S_IDLE;
@@ -86,6 +87,7 @@ module tb;
     ref_relock = 0;
     ref_data_event = 0;
     ref_aid = 0;
+    ref_second = 0;
     if (port) ref_lock_error = 24;
   endfunction
 
@@ -136,7 +138,7 @@ module tb;
       S_TARGET: done = adapt_stat.settled[NRX_GROUP_TARGET] || adapt_freeze[NRX_GROUP_TARGET];
       default:  done = 0;
     endcase
-    // Rules 1 to 11 of the notes, first match
+    // Rules 1 to 12 of the notes, first match
     if (!ctrl.enable) begin
       next = S_IDLE;
     end else if (ctrl.restart) begin
@@ -162,6 +164,9 @@ module tb;
     end else if (ref_state != S_DETECT && !sd) begin
       next   = S_DETECT;
       relock = 1;
+    end else if (ref_state == S_FFE && !ref_aid && !ref_second && ctrl.blind_words != 0 &&
+                 !adapt_freeze[NRX_GROUP_FFE]) begin
+      next = S_FREQ;
     end else if (done) begin
       next = ref_state + 1;
     end else if (ref_state == S_PHASE && timeout != 0 && ref_step_timer >= timeout) begin
@@ -187,8 +192,10 @@ module tb;
     ref_fail_event = fail;
     ref_relock = relock;
     ref_data_event = (next == S_DATA) && (ref_state != S_DATA);
+    ref_aid = (next == S_FFE) && !ref_second && (ref_step_timer < longint'(ctrl.blind_words));
+    if (next == S_IDLE || next == S_DETECT || next == S_FAIL) ref_second = 0;
+    else if (ref_state == S_FFE && next == S_FREQ) ref_second = 1;
     ref_state = next;
-    ref_aid = (next == S_FFE) && (ref_step_timer < longint'(ctrl.blind_words));
   endfunction
 
   // What a state drives, from the table of the notes
@@ -388,7 +395,9 @@ module tb;
     end
 
     // UNATTENDED STARTUP
-    // The FFE group reports settled during the aid, which must not end the step.
+    // The FFE group reports settled during the aid, which must not end the
+    // step. The end of the aid returns to FREQ once, and the second FFE visit
+    // has no aid.
     setup_timers(5000, 400, 30, 25);
     quiet_inputs();
     for (int i = 0; i < 50; i++) tick();
@@ -396,17 +405,23 @@ module tb;
     start = cycle;
     aid_cycles = 0;
     ffe_cycles = 0;
+    retries = 0;
     while (stat.state != NRX_SEQ_DATA && cycle < start + 2000) begin
+      nrx_seq_state_e previous;
       healthy_inputs(7);
       low_density = 1'($urandom_range(1));
+      previous = stat.state;
       tick();
       if (cmd.adapt_blind) aid_cycles++;
       if (stat.state == NRX_SEQ_FFE) ffe_cycles++;
+      if (previous == NRX_SEQ_FFE && stat.state == NRX_SEQ_FREQ) retries++;
     end
     fail_check(stat.state == NRX_SEQ_DATA, "startup: data mode not reached");
-    fail_check(aid_cycles == 25 && ffe_cycles == 26, $sformatf(
-               "startup: aid on for %0d cycles, FFE for %0d, expected 25 and 26", aid_cycles,
-               ffe_cycles));
+    // 26 cycles of the first visit (the aid and the edge that leaves) and 8 of
+    // the second (settled from a step timer of 7)
+    fail_check(aid_cycles == 25 && ffe_cycles == 34 && retries == 1, $sformatf(
+               "startup: aid on for %0d cycles, FFE for %0d, %0d returns to FREQ, expected 25, 34 and 1",
+               aid_cycles, ffe_cycles, retries));
     fail_check(
         cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
         "startup: data mode drives the wrong modes");
