@@ -6,7 +6,7 @@ usage() {
   cat >&2 <<'USAGE'
 usage: sim_run.sh -f FILELIST [-f FILELIST ...] --top TOP --seed N --build-dir DIR
                   [--define NAME[=VALUE]] [--plusarg +ARG] [--random-init MODULE]
-                  [--threads N] [-- EXTRA ...]
+                  [--threads N] [--cache DIR] [-- EXTRA ...]
 exit: 0 pass, 1 test failed, 2 bad arguments or missing file, 3 build refused
 USAGE
   exit 2
@@ -21,6 +21,7 @@ seed=""
 build_dir=""
 random_module=""
 threads=1
+cache=""
 
 while [[ $# -gt 0 ]]; do
   case "$1" in
@@ -32,6 +33,7 @@ while [[ $# -gt 0 ]]; do
     --plusarg) plusargs+=("$2"); shift 2 ;;
     --random-init) random_module="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
+    --cache) cache="$2"; shift 2 ;;
     --) shift; extra=("$@"); break ;;
     *) echo "sim_run.sh: unknown argument $1" >&2; usage ;;
   esac
@@ -53,6 +55,13 @@ args=()
 for filelist in "${filelists[@]}"; do
   args+=(-F "$filelist")
 done
+
+# Compiled models kept in DIR are reused by later runs with the same sources and
+# options. Poppy checks the sources of a kept model before it uses it.
+if [[ -n "$cache" ]]; then
+  mkdir -p "$cache"
+  args+=(--cache "$cache")
+fi
 
 # Random two-state start of the design under test, drawn from the test seed
 if [[ -n "$random_module" ]]; then
