@@ -71,12 +71,19 @@ $(addprefix lint-slang-,$(PROOF_CFGS)): lint-slang-%:
 
 # TESTS
 # Without a filter, the mutant rows marked for CI run after the test list.
-# The model's own tests run first: a wrong model makes every trace check moot.
-MODEL_TESTS := $(sort $(wildcard dv/model/test_*.py))
+# The model's own tests run in the same pool as the list and start first,
+# because a wrong model makes every trace check moot. The runner starts the
+# longest runs first, keeps compiled models in $(BUILD)/sim-cache for later
+# runs, and runs a channel pre-command shared by several lines once.
+MODEL_TESTS    := $(sort $(wildcard dv/model/test_*.py))
+MODEL_COMMANDS := $(foreach test,$(MODEL_TESTS),\
+                    --command "model_$(basename $(notdir $(test)))=$(PYTHON) $(test)")
 
-test: test-model
+test:
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) \
-	  --out $(BUILD)/tests --jobs $(JOBS) --filter "$(TESTS)"
+	  --out $(BUILD)/tests --jobs $(JOBS) --filter "$(TESTS)" \
+	  --cache $(BUILD)/sim-cache --share-pre --times $(BUILD)/tests/times.csv \
+	  $(MODEL_COMMANDS)
 ifeq ($(strip $(TESTS)),)
 	@$(MAKE) --no-print-directory mutants-ci
 endif

@@ -8,9 +8,11 @@ import hashlib
 import json
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -47,6 +49,7 @@ class Test:
     xfail_verilator: str = ""
     skip_verilator: str = ""
     where: str = ""
+    command: str = ""  # a shell command run from the root in place of a simulation
 
 
 @dataclass
@@ -56,6 +59,7 @@ class Build:
     outcome: str = ""  # pass, build, timeout, missing
     reason: str = ""
     seconds: float = 0.0
+    cpu: float = 0.0
     log: Path = None
 
 
@@ -67,6 +71,7 @@ class Result:
     reason: str
     seconds: float
     log: Path
+    cpu: dict = field(default_factory=dict)  # processor seconds of each step
 
 
 # TEST LIST
@@ -163,8 +168,30 @@ def expand(text, values):
     return text
 
 
-def run_command(command, cwd, log, deadline, root, shell=False):
-    """Run one command into the log; return its exit code or None on time-out."""
+def wait_with_usage(process, deadline):
+    """Wait for the process; return its exit code (None past the deadline) and processor seconds.
+
+    The usage of a reaped child includes every descendant it waited for, so the
+    seconds cover the wrapper and the simulator or script it started.
+    """
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() >= deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.02)
+
+
+def run_command(command, cwd, log, deadline, root, shell=False, usage=None, step=""):
+    """Run one command into the log; return its exit code or None on time-out.
+
+    With a usage dict, the processor seconds are added to usage[step].
+    """
     remaining = deadline - time.monotonic()
     if remaining <= 0:
         return None
@@ -175,12 +202,83 @@ def run_command(command, cwd, log, deadline, root, shell=False):
         stream.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT,
                                    shell=shell, env=environment, start_new_session=True)
+        code, seconds = wait_with_usage(process, deadline)
+    if usage is not None:
+        usage[step] = usage.get(step, 0.0) + seconds
+    return code
+
+
+# SHARED PRE-COMMANDS
+# A pre-command that names neither the seed nor the test writes the same files
+# for every run that has it, so it runs once per runner call into a folder of
+# its own, and each run gets links to those files.
+PER_RUN_FIELDS = ("{seed}", "{name}", "{log}")
+shared_lock = threading.Lock()
+shared_pre = {}
+
+
+def link_files(source, target):
+    for entry in source.iterdir():
+        destination = target / entry.name
+        if destination.exists() or destination.is_symlink():
+            if destination.is_dir() and not destination.is_symlink():
+                shutil.rmtree(destination)
+            else:
+                destination.unlink()
+        if entry.is_dir():
+            shutil.copytree(entry, destination)
+            continue
         try:
-            return process.wait(timeout=remaining)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            os.link(entry, destination)
+        except OSError:
+            shutil.copy2(entry, destination)
+
+
+def run_pre(test, values, run_dir, log, deadline, root, usage, shared_dir):
+    """Run the test's pre-command for one run; return its exit code or None on time-out."""
+    if shared_dir is None or any(text in test.pre for text in PER_RUN_FIELDS):
+        return run_command(expand(test.pre, values), run_dir, log, deadline, root, shell=True,
+                           usage=usage, step="pre")
+    key = hashlib.sha1(f"{root}\n{test.pre}".encode()).hexdigest()[:12]
+    with shared_lock:
+        entry = shared_pre.setdefault(key, {"lock": threading.Lock(), "done": False})
+    folder = shared_dir / key
+    with entry["lock"]:
+        if not entry["done"]:
+            if folder.exists():
+                shutil.rmtree(folder)
+            folder.mkdir(parents=True)
+            entry["code"] = run_command(expand(test.pre, dict(values, dir=folder.resolve())),
+                                        folder, log, deadline, root, shell=True, usage=usage,
+                                        step="pre")
+            entry["done"] = True
+            entry["log"] = log
+        else:
+            with open(log, "a") as stream:
+                stream.write(f"\npre-command shared with {entry['log']} ({folder})\n")
+        code = entry["code"]
+    if code == 0:
+        link_files(folder, run_dir)
+    return code
+
+
+def run_script(test, args, root):
+    """Run a command line of the runner (a model test) from the root."""
+    test_dir = args.out / test.name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    log = test_dir / "run.log"
+    log.write_text(f"command {test.name}\n")
+    start = time.monotonic()
+    usage = {}
+    code = run_command(test.command, root, log, start + test.timeout, root, shell=True,
+                       usage=usage, step="command")
+    if code is None:
+        outcome, reason = "timeout", f"command passed the {test.timeout} s limit"
+    elif code != 0:
+        outcome, reason = "fail", f"command exit {code}"
+    else:
+        outcome, reason = "pass", ""
+    return Result(test, 0, outcome, reason, time.monotonic() - start, log, usage)
 
 
 def build_key(test, root):
@@ -209,8 +307,11 @@ def build_one(build, args, root, threads):
                 "--threads", str(threads), "--build-only"]
     for define in test.defines:
         command += ["--define", expand(define, {"root": root})]
-    code = run_command(command, build.folder, build.log, start + args.build_timeout, root)
+    usage = {}
+    code = run_command(command, build.folder, build.log, start + args.build_timeout, root,
+                       usage=usage, step="build")
     build.seconds = time.monotonic() - start
+    build.cpu = usage.get("build", 0.0)
     if code is None:
         build.outcome, build.reason = "timeout", f"build passed the {args.build_timeout} s limit"
     elif code == EXIT_PASS:
@@ -230,9 +331,10 @@ def run_one(test, seed, args, root, threads, build=None):
     log.write_text(f"test {test.name} seed {seed} ({test.where})\n")
     start = time.monotonic()
     deadline = start + test.timeout
+    usage = {}
 
     def result(outcome, reason):
-        return Result(test, seed, outcome, reason, time.monotonic() - start, log)
+        return Result(test, seed, outcome, reason, time.monotonic() - start, log, usage)
 
     values = {"root": root, "dir": run_dir.resolve(), "seed": seed, "name": test.name,
               "log": log.resolve()}
@@ -248,7 +350,8 @@ def run_one(test, seed, args, root, threads, build=None):
         build_dir = build.folder
 
     if test.pre:
-        code = run_command(expand(test.pre, values), run_dir, log, deadline, root, shell=True)
+        code = run_pre(test, values, run_dir, log, deadline, root, usage,
+                       getattr(args, "shared_pre", None))
         if code is None:
             return result("timeout", f"pre-command passed the {test.timeout} s limit")
         if code != 0:
@@ -265,10 +368,12 @@ def run_one(test, seed, args, root, threads, build=None):
         command += ["--plusarg", expand(plusarg, values)]
     if test.random_init:
         command += ["--random-init", test.random_init]
+    if getattr(args, "cache", None) and build is None:
+        command += ["--cache", str(args.cache)]
     if build is not None:
         command.append("--run-only")
 
-    code = run_command(command, run_dir, log, deadline, root)
+    code = run_command(command, run_dir, log, deadline, root, usage=usage, step="sim")
     if code is None:
         return result("timeout", f"simulation passed the {test.timeout} s limit")
     if code == EXIT_BUILD:
@@ -279,7 +384,8 @@ def run_one(test, seed, args, root, threads, build=None):
         return result("fail", f"simulation failed (exit {code})")
 
     if test.check:
-        code = run_command(expand(test.check, values), run_dir, log, deadline, root, shell=True)
+        code = run_command(expand(test.check, values), run_dir, log, deadline, root, shell=True,
+                           usage=usage, step="check")
         if code is None:
             return result("timeout", f"check passed the {test.timeout} s limit")
         if code != 0:
@@ -318,33 +424,84 @@ def build_all(tests, args, root):
     return {test.name: build for build in builds.values() for test in build.tests}
 
 
+def expected_cost(test):
+    """Rank of a run's expected length, so that the longest start first.
+
+    Commands (the model tests) and channel pre-commands take the most processor
+    time, a trace check adds more, and a lane top is longer than a unit
+    testbench. Runs of one rank keep the order of the list.
+    """
+    if test.command:
+        return 8
+    return 4 * bool(test.pre) + 2 * bool(test.check) + (test.top != "tb")
+
+
 def run_all(tests, args, root):
-    builds = build_all(tests, args, root) if args.shared_builds else {}
+    simulated = [test for test in tests if not test.command]
+    builds = build_all(simulated, args, root) if args.shared_builds else {}
     runs = [(test, seed) for test in tests for seed in test.seeds]
+    runs.sort(key=lambda run: -expected_cost(run[0]))
     threads = max(1, args.jobs // max(1, len(runs)))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, seed, args, root, threads, builds.get(test.name))
+        futures = [pool.submit(run_script, test, args, root) if test.command else
+                   pool.submit(run_one, test, seed, args, root, threads, builds.get(test.name))
                    for test, seed in runs]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             results.append(outcome)
             report(outcome, args.flavour)
-    return results
+    return results, builds
 
 
 def report(result, flavour):
-    label = f"{result.test.name} seed {result.seed}"
+    label = result.test.name if result.test.command else f"{result.test.name} seed {result.seed}"
     issue = known_issue(result.test, flavour)
     # A missing file or a time-out is never a known issue
     excusable = result.outcome in ("fail", "build")
     if result.outcome == "pass":
         tag = "XPASS" if issue else "PASS"
-        print(f"{tag:6} {label} ({result.seconds:.1f} s)", flush=True)
+        print(f"{tag:6} {label} ({result.seconds:.1f} s, {sum(result.cpu.values()):.1f} s CPU)",
+              flush=True)
     elif issue and excusable:
         print(f"XFAIL  {label}: {result.reason} (known issue: {issue})", flush=True)
     else:
         print(f"FAIL   {label}: {result.reason} (log: {result.log})", flush=True)
+
+
+# PROFILE
+PROFILE_LINES = 12
+
+
+def profile(results, builds, seconds, times_path):
+    """Print where the processor time went, and write every run's times if asked."""
+    steps = {}
+    per_line = {}
+    for result in results:
+        for step, cpu in result.cpu.items():
+            steps[step] = steps.get(step, 0.0) + cpu
+        line = per_line.setdefault(result.test.name, {"runs": 0, "cpu": 0.0, "wall": 0.0})
+        line["runs"] += 1
+        line["cpu"] += sum(result.cpu.values())
+        line["wall"] += result.seconds
+    build_cpu = sum(build.cpu for build in {id(b): b for b in builds.values()}.values())
+    if build_cpu:
+        steps["build"] = steps.get("build", 0.0) + build_cpu
+    total = sum(steps.values())
+    parts = ", ".join(f"{step} {cpu:.0f} s" for step, cpu in sorted(steps.items()))
+    print(f"time: {seconds:.0f} s wall, {total:.0f} s CPU ({parts})")
+    ranked = sorted(per_line.items(), key=lambda item: -item[1]["cpu"])
+    for name, line in ranked[:PROFILE_LINES]:
+        share = 100.0 * line["cpu"] / total if total else 0.0
+        print(f"  {line['cpu']:7.1f} s CPU {share:5.1f}%  {line['runs']:3d} runs  {name}")
+    if times_path:
+        times_path.parent.mkdir(parents=True, exist_ok=True)
+        with open(times_path, "w") as stream:
+            stream.write("name,seed,outcome,wall_s,pre_cpu_s,sim_cpu_s,check_cpu_s\n")
+            for result in sorted(results, key=lambda r: (r.test.name, r.seed)):
+                cpu = [f"{result.cpu.get(step, 0.0):.2f}" for step in ("pre", "sim", "check")]
+                stream.write(f"{result.test.name},{result.seed},{result.outcome},"
+                             f"{result.seconds:.2f},{','.join(cpu)}\n")
 
 
 def skip_reason(test, flavour):
@@ -391,12 +548,31 @@ def main():
                         help="wall-clock limit of one shared build in seconds")
     parser.add_argument("--no-skip", action="store_true",
                         help="run the lines marked skip_<flavour> as well")
+    parser.add_argument("--times", type=Path, default=None,
+                        help="write the wall and processor seconds of every run to this CSV file")
+    parser.add_argument("--cache", type=Path, default=None,
+                        help="folder in which the wrapper keeps compiled models for later runs")
+    parser.add_argument("--share-pre", action="store_true",
+                        help="run a pre-command that names neither seed nor test once per call")
+    parser.add_argument("--command", action="append", default=[], metavar="NAME=COMMAND",
+                        help="also run this shell command from the root as a test of its own")
     args = parser.parse_args()
 
     root = args.root.resolve()
     args.sim = args.sim.resolve()
     args.out = args.out.resolve()
     args.jobs = max(1, args.jobs)
+    args.cache = args.cache.resolve() if args.cache else None
+    args.shared_pre = args.out / "shared-pre" if args.share_pre else None
+    commands = []
+    for text in args.command:
+        name, separator, command = text.partition("=")
+        if not separator or not name.strip() or not command.strip():
+            print(f"error: --command needs NAME=COMMAND, got '{text}'")
+            print("0 passed, 1 failed")
+            return 1
+        commands.append(Test(name=name.strip(), filelists=[], top="", seeds=[0],
+                             where="command line", command=command.strip()))
     try:
         tests = parse_list(args.list)
     except (ListError, OSError) as error:
@@ -421,7 +597,9 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    results = run_all(tests, args, root)
+    start = time.monotonic()
+    results, builds = run_all(commands + tests, args, root)
+    profile(results, builds, time.monotonic() - start, args.times)
     failed = summarize(results, args.flavour, skipped)
     return 1 if failed else 0
 
