@@ -144,12 +144,13 @@ class Search:
         self.negative = False
         return 0
 
-    def edge(self, failures, ctrl):
+    def edge(self, failures, ctrl, bound):
         """One edge 10 of an active, unlocked search. failures is the registered
-        count of the word before. Returns the frequency to load, or None."""
+        count of the word before and bound the approach's lock bound. Returns
+        the frequency to load, or None."""
         dwell = max(ctrl.search_dwell, 1)
-        total = self.failures + (failures if self.index >= ctrl.search_dwell >> 1 else 0)
-        total = min(total, CDR_FAIL_MAX)
+        unsaturated = self.failures + (failures if self.index >= ctrl.search_dwell >> 1 else 0)
+        total = min(unsaturated, CDR_FAIL_MAX)
         if self.index < dwell - 1:
             self.index += 1
             self.failures = total
@@ -167,7 +168,7 @@ class Search:
                 return self.value
             self.approach = self.best <= ctrl.lock_limit
             return self.restart()
-        if point == self.best_point and total <= ctrl.lock_limit:
+        if point == self.best_point and unsaturated <= bound:
             self.locked = True
             return None
         if point == self.best_point or last:
@@ -221,6 +222,7 @@ class Cdr:
         self.code = 0
         self.wrap = (0, 0)  # (event, repeat) registered with the code
         self.search = Search()
+        self.search_bound = 0  # lock bound of the approach, from the survey's best count
         self.phase_lock = PhaseLock()
         self.datapath_reset()
 
@@ -277,14 +279,16 @@ class Cdr:
         self.code = code
 
         grid_value = None
+        best = self.search.best
         if not ctrl.search:
             self.search = Search()
         elif not self.search.active:
             self.search = Search(active=True)
             grid_value = 0
         elif not self.search.locked:
-            grid_value = self.search.edge(self.fail_count, ctrl)
+            grid_value = self.search.edge(self.fail_count, ctrl, self.search_bound)
         self.fail_count = failures
+        self.search_bound = best + (best >> 1) + (ctrl.search_dwell >> 1)
 
         if ctrl.search or ctrl.manual or ctrl.freeze:
             self.phase_lock.clear()

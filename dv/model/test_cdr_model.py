@@ -117,6 +117,8 @@ class SerialLoop:
         self.counts = []  # failure counts of the points ended in this survey
         self.approach = None  # index of the best point while walking back to it
         self.fail_reg = par  # failures of the word before, as the search sees them
+        self.best = 0  # lowest count of the survey
+        self.bound = 0  # approach lock bound, from the best count of one edge earlier
         self.window = []  # proportional terms of the phase-lock window, None for a word not live
         self.phase_locked = False
         self.ended = None  # the terms of a window that ended on the edge before
@@ -160,6 +162,7 @@ class SerialLoop:
         new_freq = None
         grid = grid_points(ctrl["step"])
         fails, self.fail_reg = self.fail_reg, fails
+        bound, self.bound = self.bound, self.best + self.best // 2 + ctrl["dwell"] // 2
         if ctrl["search"]:
             if not self.search_on:
                 self.search_on, self.locked, self.point, self.age, self.fails = True, False, 0, 0, 0
@@ -173,6 +176,7 @@ class SerialLoop:
                     count, self.age, self.fails = self.fails, 0, 0
                     if self.approach is None:
                         self.counts.append(count)
+                        self.best = min(self.counts)
                         if self.point < len(grid) - 1:
                             self.point += 1
                             new_freq = grid[self.point]
@@ -183,7 +187,7 @@ class SerialLoop:
                             self.counts = []
                             self.point = 0
                             new_freq = 0
-                    elif self.point == self.approach and count <= ctrl["limit"]:
+                    elif self.point == self.approach and count <= bound:
                         self.locked = True
                     elif self.point == self.approach or self.point == len(grid) - 1:
                         self.approach = None
@@ -196,6 +200,7 @@ class SerialLoop:
                     self.age += 1
         else:
             self.search_on = self.locked = False
+            self.best = 0
 
         # phase lock over windows of 2^phase_window words, each tested on the
         # edge after its last word
@@ -631,14 +636,18 @@ def test_cdr_search_takes_the_best_point():
         freqs = run(ctrl, cdr, [0] * (want + 1))
         assert cdr.search.locked and cdr.freq == grid[want], (survey, limit)
         assert freqs == grid[1:want + 1] + [grid[want]]
-    # an approach whose dwell on the best point fails starts a new survey
-    ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=dwell, lock_limit=10)
-    cdr = m.Cdr(cfg, m.Timing())
-    cdr.edge(idle, idle, None, ctrl, None)
-    run(ctrl, cdr, [9, 8, 1, 6, 5])
-    freqs = run(ctrl, cdr, [0, 0, 9])
-    assert freqs == [grid[1], grid[2], 0] and not cdr.search.approach and not cdr.search.locked
-    assert cdr.search.best == 2
+    # the approach's dwell on the best point locks when its count is within
+    # b + b/2 + dwell/2 of the survey's best count b, and otherwise starts a
+    # new survey: b = 2 x 4 = 8 gives a bound of 8 + 4 + 2 = 14
+    for again, locks in ((7, True), (8, False)):
+        ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=dwell, lock_limit=10)
+        cdr = m.Cdr(cfg, m.Timing())
+        cdr.edge(idle, idle, None, ctrl, None)
+        run(ctrl, cdr, [9, 8, 4, 6, 5])
+        assert cdr.search.best == 8 and cdr.search.approach
+        freqs = run(ctrl, cdr, [0, 0, again])
+        assert cdr.search.locked == locks and cdr.search.approach == locks
+        assert freqs == [grid[1], grid[2], grid[2] if locks else 0]
 
 
 def test_cdr_search_with_live_words():
