@@ -230,11 +230,15 @@ centred on 0, in this order:
 Each point is held for a dwell of D = max(``search_dwell``, 1) edges, and its
 failure count is the number of slots, over the second half of the dwell, whose
 slicer error ``|y(k) - r(k)|`` is greater than ``lock_error``. A survey visits
-all 2n + 1 points and keeps the point with the lowest count. If that count is
-at most ``lock_limit``, an approach walks the grid again from 0 and stops at
-the best point. At the end of its dwell there the search locks if the count of
-that dwell is again at most ``lock_limit``. Otherwise, and when the survey's
-best count is over the limit, a new survey starts at once.
+all 2n + 1 points and keeps the point with the lowest count b. If b is at
+most ``lock_limit``, an approach walks the grid again from 0 and stops at the
+best point. At the end of its dwell there the search locks if the count of
+that dwell comes close to b again (at most b + b/2 + D/2, one failure a
+counted word above 1.5 b). Otherwise, and when b is over the limit, a new
+survey starts at once. A sequencer that must start on a closed eye can set
+``lock_limit`` to 65535, so that every survey goes on to its best point, and
+the repeated dwell still rejects a loop that rests at a false null, where
+about half of the slots fail.
 
 The search locks on the grid point that it holds, at the end of a dwell in
 which the loop has pulled in the phase, because a frequency loaded after the
@@ -283,10 +287,17 @@ is kept (smaller magnitude first, and + before -). Then:
 
 When a point ends in an approach, b and the best point hold, and:
 
-- if it is the best point and t <= ``lock_limit``, locked is set and f holds,
-- if it is the best point and t > ``lock_limit``, or if it is the last point,
-  approach is cleared, the present point returns to +0 and f loads 0,
+- if it is the best point and the unsaturated sum c + (i >= half ? F : 0) is
+  at most the bound R, locked is set and f holds,
+- if it is the best point and t is above that bound, or if it is the last
+  point, approach is cleared, the present point returns to +0 and f loads 0,
 - otherwise the next point loads and f loads its value.
+
+The bound R is a register (26 bits, exact, cleared by ``rst_ni``) loaded on
+every edge 10 with b + (b >> 1) + (``search_dwell`` >> 1), from the b held
+before that edge and the ``search_dwell`` of that edge, so a test uses the b
+of one edge earlier. b holds during an approach, so this matters only when
+D = 1 and the survey's last point changed b on the edge before the test.
 
 The present point is last when it is negative and m + s > FREQ_MAX or
 s = 0, or when m = 0 and s = 0. The next point after +0 is +s, after +m it
@@ -501,7 +512,8 @@ finds after reset, and the register block holds them.
      - 16
      - RW
      - 1536
-     - the search locks when the best point has at most this many failures
+     - a survey goes on to its best point when that point has at most this
+       many failures
    * - ``phase_window``
      - 4
      - RW
@@ -760,9 +772,9 @@ Verification
    * - timing at the ASAP7 slow corner, 415.04 MHz
      - ``make synth-unit UNIT=nrx_cdr``, ``make synth-nrx_top_ll``,
        ``make synth-nrx_top_lr``
-     - no negative slack in the unit: +188.5 ps alone (edge 9), worst unit
-       stage +94.0 ps in the low-latency build (edge 8) and +65.4 ps in the
-       long-reach build (edge 9)
+     - no negative slack in the unit alone: +76.6 ps (edge 9, ``prop_q``),
+       the search's frequency load +236.6 ps. The full builds are in the
+       synthesis notes
    * - loop design figures in this page
      - ``python3 dv/units/cdr/loop_design.py``, run by hand and not by a make
        target
