@@ -92,7 +92,7 @@ module nrx_cdr_lock
   always_comb begin
     magnitude   = total_q[SumW-1] ? $unsigned(-total_q) : $unsigned(total_q);
     bound       = BoundW'(ctrl_i.phase_threshold) << ctrl_i.phase_window;
-    below_bound = (BoundW'(magnitude) < bound);
+    below_bound = (magnitude < bound);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -44,9 +44,12 @@ module nrx_cdr_search
   // FAILURE COUNT OF A WORD (EDGE 10)
   // The count is registered once more before the search adds it, so the
   // count of a word reaches the search one edge after its proportional term.
+  // A word that was not valid counts every slot, and so does the register
+  // under the datapath reset.
+  localparam logic [CountW-1:0] AllSlots = CountW'(Par);
+
   logic [CountW-1:0] fail_count;
-  logic [CountW-1:0] fail_count_q;
-  logic              count_valid_q;
+  logic [CountW-1:0] fail_word_q;
 
   always_comb begin
     fail_count = '0;
@@ -55,15 +58,11 @@ module nrx_cdr_search
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    fail_count_q <= fail_count;
-  end
-
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
-      count_valid_q <= 1'b0;
+      fail_word_q <= AllSlots;
     end else begin
-      count_valid_q <= valid_i;
+      fail_word_q <= valid_i ? fail_count : AllSlots;
     end
   end
 
@@ -80,7 +79,6 @@ module nrx_cdr_search
   logic               best_neg_q;
 
   // DWELL AND FAILURE SUM
-  logic  [DwellW-1:0] dwell_last;
   logic               dwell_done;
   logic               fail_half;
   fail_t              fail_word;
@@ -88,12 +86,13 @@ module nrx_cdr_search
   fail_t              total;
 
   always_comb begin
-    dwell_last = (ctrl_i.search_dwell == '0) ? '0 : ctrl_i.search_dwell - 1'b1;
-    dwell_done = (dwell_q >= dwell_last);
+    // The dwell ends at index max(search_dwell, 1) - 1, tested without a
+    // decrement of the field.
+    dwell_done = ({1'b0, dwell_q} + 1'b1) >= {1'b0, ctrl_i.search_dwell};
     fail_half  = dwell_q >= (ctrl_i.search_dwell >> 1);
-    fail_word  = count_valid_q ? FailW'(fail_count_q) : FailW'(Par);
+    fail_word  = FailW'(fail_word_q);
     fail_sum   = {1'b0, fail_q} + {1'b0, (fail_half ? fail_word : '0)};
-    total      = fail_sum[FailW] ? '1 : fail_sum[FailW-1:0];
+    total      = fail_sum[FailW] ? '1 : fail_sum[FailW-1:0];  // new failure sum of the dwell
   end
 
   // GRID
@@ -138,23 +137,64 @@ module nrx_cdr_search
     end
   end
 
+  // REPEAT BOUND
+  // The bound of the repeated dwell is registered, one edge behind b, so
+  // that its adds stay off the frequency load. b holds during an approach.
+  logic [FailW+1:0] repeat_bound_q;  // b + b/2 + search_dwell/2
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repeat_bound_q <= '0;
+    end else begin
+      repeat_bound_q <= (FailW + 2)'(best_q) + (FailW + 2)'(best_q >> 1) +
+          (FailW + 2)'(ctrl_i.search_dwell >> 1);
+    end
+  end
+
   // END OF A POINT
-  // The count of the ending point is compared with the best count and with
-  // the limit beside the dwell compares, so the end of a point only selects.
-  logic  better;
+  // Each test of the ending point's count is formed for both increments,
+  // beside the dwell compares, and the dwell half only selects, so the end of
+  // a point does not wait for the half test ahead of the add. The limit is
+  // below the saturated count, so the limit tests use the unsaturated sum.
+  logic [FailW:0] fail_with_word;
+  fail_t total_with_word;
+  logic better_with_word;
+  logic better_without;
+  logic within_with_word;
+  logic within_without;
+  logic best_within_limit;
+  logic better;
   fail_t best_next;
-  logic  best_within;  // best count after this point within the limit
-  logic  total_within;
-  logic  advance;  // go on to the next grid point
-  logic  restart;  // start a new survey at +0
-  logic  lock;
+  logic best_within;  // best count after this point within the limit
+  logic total_within;
+  logic [FailW+2:0] repeat_room;
+  logic repeat_with_word;
+  logic repeat_without;
+  logic repeat_within;
+  logic advance;  // go on to the next grid point
+  logic restart;  // start a new survey at +0
+  logic lock;
 
   always_comb begin
-    better = point_first || (total < best_q);
+    fail_with_word = {1'b0, fail_q} + {1'b0, fail_word};
+    total_with_word = fail_with_word[FailW] ? '1 : fail_with_word[FailW-1:0];
+    better_with_word = point_first || (total_with_word < best_q);
+    better_without = point_first || (fail_q < best_q);
+    within_with_word = fail_with_word <= (FailW + 1)'(ctrl_i.lock_limit);
+    within_without = fail_q <= FailW'(ctrl_i.lock_limit);
+    best_within_limit = best_q <= FailW'(ctrl_i.lock_limit);
+
+    better = fail_half ? better_with_word : better_without;
     best_next = better ? total : best_q;
-    best_within  = better ? (total <= FailW'(ctrl_i.lock_limit)) :
-        (best_q <= FailW'(ctrl_i.lock_limit));
-    total_within = (total <= FailW'(ctrl_i.lock_limit));
+    total_within = fail_half ? within_with_word : within_without;
+
+    // R - c - F as one three-input sum, whose sign is the test, so the
+    // compare does not wait for the add of c and F.
+    repeat_room = (FailW + 3)'(repeat_bound_q) - (FailW + 3)'(fail_q) - (FailW + 3)'(fail_word);
+    repeat_with_word = !repeat_room[FailW+2];
+    repeat_without = (FailW + 2)'(fail_q) <= repeat_bound_q;
+    repeat_within = fail_half ? repeat_with_word : repeat_without;
+    best_within = better ? total_within : best_within_limit;
 
     advance = 1'b0;
     restart = 1'b0;
@@ -166,8 +206,8 @@ module nrx_cdr_search
         restart = 1'b1;  // to the approach or to a new survey
       end
     end else if (point_best) begin
-      lock    = total_within;
-      restart = !total_within;
+      lock    = repeat_within;
+      restart = !repeat_within;
     end else if (!point_last) begin
       advance = 1'b1;
     end else begin

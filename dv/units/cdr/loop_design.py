@@ -226,7 +226,8 @@ def simulate(curve, trim, words, rng, ppm=0.0, phase0=0.0, jitter=None, search=F
                 limit = LOCK_LIMIT_PER_WORD * SEARCH_DWELL // 2
                 if not approach and (grid_index == 0 or fails < best):
                     best, best_index = fails, grid_index
-                if approach and grid_index == best_index and fails <= limit:
+                repeat_bound = best + best // 2 + SEARCH_DWELL // 2
+                if approach and grid_index == best_index and fails <= repeat_bound:
                     searching = False
                     integral = True
                     lock_word = m

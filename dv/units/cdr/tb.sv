@@ -392,6 +392,8 @@ module tb;
   int     grid_mag;
   bit     grid_neg;
   int     best_count;
+  int     best_before;
+  longint repeat_bound;
   int     best_mag;
   bit     best_neg;
   bit     search_approach;
@@ -448,6 +450,7 @@ module tb;
     best_mag = 0;
     best_neg = 0;
     search_approach = 0;
+    repeat_bound = 0;
     lock_count = 0;
     lock_sum = 0;
     lock_live = 1;
@@ -512,6 +515,7 @@ module tb;
       fail_total = 0;
       grid_mag = 0;
       grid_neg = 0;
+      repeat_bound = longint'(best_count) + (best_count >> 1) + (c.search_dwell >> 1);
       best_count = 0;
       best_mag = 0;
       best_neg = 0;
@@ -559,6 +563,7 @@ module tb;
 
       // Search and frequency
       phase_lock_edge(c, 1, prop, (w10 >= 0) ? ref_live9[w10] : 0);
+      best_before = best_count;
       load = 0;
       load_value = 0;
       if (!c.search) begin
@@ -613,7 +618,9 @@ module tb;
               load_value = 0;
             end
           end else if (grid_mag == best_mag && grid_neg == best_neg) begin
-            if (total <= int'(c.lock_limit)) begin
+            // The repeated dwell is tested on the unsaturated sum, against
+            // the bound registered on the edge before
+            if (longint'(fail_total) + add <= repeat_bound) begin
               search_locked = 1;
             end else begin
               search_approach = 0;
@@ -651,6 +658,8 @@ module tb;
           fail_total = total;
         end
       end
+
+      repeat_bound = longint'(best_before) + (best_before >> 1) + (c.search_dwell >> 1);
 
       if (c.freq_write) begin
         freq = clamp(longint'($signed(c.freq_value)), FreqMax);
