@@ -33,7 +33,8 @@ all: lint test elab
 
 # LINT
 LINT_TARGETS := $(addprefix lint-verilator-,$(BUILD_TOPS) $(PROOF_CFGS)) \
-                $(addprefix lint-slang-,$(BUILD_TOPS) $(PROOF_CFGS))
+                $(addprefix lint-slang-,$(BUILD_TOPS) $(PROOF_CFGS)) \
+                lint-regs
 
 .PHONY: $(LINT_TARGETS) lint-all
 
@@ -43,6 +44,11 @@ lint:
 
 lint-all: $(LINT_TARGETS)
 	@echo "lint passed: $(words $(LINT_TARGETS)) runs"
+
+# The header, the register tables and the testbench map must match the register source
+lint-regs:
+	@echo "lint register map"
+	@$(PYTHON) sw/gen_regs.py --check
 
 $(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
