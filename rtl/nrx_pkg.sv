@@ -281,7 +281,7 @@ package nrx_pkg;
     logic [15:0]              search_step;    // grid spacing, frequency LSB
     logic [15:0]              search_dwell;   // words per grid point
     logic [7:0]               lock_error;     // slicer error counted as a lock failure, y LSB
-    logic [15:0]              lock_limit;     // the search locks when its best point has at most this count
+    logic [15:0]              lock_limit;     // a survey goes on to its best point at or below this count
     logic [3:0]               phase_window;   // log2 of the words in a phase-lock window
     logic [15:0]              phase_threshold;  // mean proportional term a word below which the phase is locked
   } nrx_cdr_ctrl_t;
