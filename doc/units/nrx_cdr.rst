@@ -874,6 +874,16 @@ Known limits
   point, so acquisition takes at least (2n + 2) x D words even when the first
   point is right, and up to 2 x (2n + 1) x D at the first attempt.
 - The phase-lock indication tests the net phase movement only. A loop that
-  slips cycles steadily at about the programmed frequency also shows a small
-  net movement, so the indication relies on the search leaving at most half a
-  grid step to the loop.
+  slips cycles steadily, or rests at a false null, also shows a small net
+  movement, so the indication relies on the search locking at a point where
+  the loop has pulled in.
+- The search and the indication were modelled only with the detector curve of
+  an open eye (the 12 dB channel with its designed taps). On a closed eye,
+  such as the reset coefficients on a lossy channel, the repeated-dwell bound
+  of 1.5 b and the phase-lock threshold have not been checked, and the
+  start-up runs with the new search (``top_seq_acquire_*``) have not been run
+  here.
+- The change that moved the slicer errors off the decisions at edge 8 was
+  synthesized only in the unit alone, where that stage has several hundred
+  picoseconds to spare. Whether it closes the long-reach build's edge 8 is
+  for the full build to show.
