@@ -540,11 +540,12 @@ Reset
 -----
 
 ``rst_ni`` low, or ``dp_rst_ni`` low at an edge, puts the sequencer in
-``IDLE`` with both timers, ``rearm``, the failure fields and the strobes at
-0. The datapath reset is synchronous, so it acts at every edge that samples
+``IDLE`` with both timers, ``rearm``, ``second_pass``, the failure fields,
+the strobes and the modes register (the modes of ``IDLE``, ``aid`` 0) at 0.
+The datapath reset is synchronous, so it acts at every edge that samples
 ``dp_rst_ni`` low, and the first edge that samples it high runs the
-transition rules from ``IDLE``. The datapath reset
-holds the sequencer there until it is released. ``lock_error`` is reset to 24
+transition rules from ``IDLE``. The datapath reset holds the sequencer there
+until it is released. ``lock_error`` is reset to 24
 by ``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks,
 the levels or the codes, so a relock or a failure never moves the latency and
 never loses a bank swap.
