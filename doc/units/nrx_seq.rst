@@ -540,8 +540,8 @@ Reset
 -----
 
 ``rst_ni`` low, or ``dp_rst_ni`` low at an edge, puts the sequencer in
-``IDLE`` with both timers, ``rearm``, ``second_pass``, the failure fields,
-the strobes and the modes register (the modes of ``IDLE``, ``aid`` 0) at 0.
+``IDLE`` with both timers, ``rearm``, ``second_pass``, the failure fields and
+the strobes at 0, and the modes register at the modes of ``IDLE``.
 The datapath reset is synchronous, so it acts at every edge that samples
 ``dp_rst_ni`` low, and the first edge that samples it high runs the
 transition rules from ``IDLE``. The datapath reset holds the sequencer there
