@@ -94,6 +94,7 @@ class Seq:
         self.relock = 0
         self.data_event = 0
         self.aid = 0
+        self.second_pass = 0
 
     @property
     def failed(self):
@@ -142,6 +143,9 @@ class Seq:
             return FAIL, False, False, FAIL_LIMIT
         if state != DETECT and not sd:
             return DETECT, False, True, FAIL_NONE
+        if (state == FFE and not self.aid and not self.second_pass and inputs.blind_words
+                and not inputs.software_freeze >> GROUP_FFE & 1):
+            return FREQ, False, False, FAIL_NONE
         if self.step_condition(state, inputs):
             return state + 1, False, False, FAIL_NONE
         timeout = inputs.timeout[state - 1]
@@ -163,7 +167,7 @@ class Seq:
             self.acq_timer = 0
             self.rearm = int(not inputs.signal_detect)
             self.fail_event = self.relock = self.data_event = 0
-            self.aid = 0
+            self.aid = self.second_pass = 0
             return
         state = self.state
         nxt, clear, relock, cause = self.next_state(inputs)
@@ -182,5 +186,9 @@ class Seq:
             self.fail_cause = cause
         self.relock = int(relock)
         self.data_event = int(nxt == DATA and state != DATA)
-        self.aid = int(nxt == FFE and self.step_timer < inputs.blind_words)
+        self.aid = int(nxt == FFE and not self.second_pass and self.step_timer < inputs.blind_words)
+        if nxt in (IDLE, DETECT, FAIL):
+            self.second_pass = 0
+        elif state == FFE and nxt == FREQ:
+            self.second_pass = 1
         self.state = nxt

@@ -34,16 +34,20 @@ def test_disabled_stays_idle_and_drives_nothing():
 
 def test_walk_to_data_mode():
     # every condition holds from the start, so each step lasts one edge,
-    # except FFE, which runs the aid for blind_words = 3 words first
+    # except the first FFE visit, which runs the aid for blind_words = 3 words
+    # and returns to FREQ once for the second pass
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
                   adapt_settled=0b111, timeout=(5, 5, 5, 3, 5, 5, 5), blind_words=3)
     aids = []
-    for _ in range(12):
+    passes = []
+    for _ in range(15):
         bench.edge()
         aids.append(bench.seq.aid)
+        passes.append(bench.seq.second_pass)
     assert bench.states == [s.DETECT, s.AGC, s.FREQ, s.PHASE, s.FFE, s.FFE, s.FFE, s.FFE,
-                            s.LEVELS, s.TARGET, s.DATA, s.DATA]
-    assert aids == [0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0]
+                            s.FREQ, s.PHASE, s.FFE, s.LEVELS, s.TARGET, s.DATA, s.DATA]
+    assert aids == [0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0]
+    assert passes == [0] * 8 + [1] * 7
     assert bench.seq.acq_timer == 0 and bench.seq.data_event == 0
     assert bench.seq.command(1).data_mode == 1
 
@@ -93,7 +97,16 @@ def test_aid_holds_off_the_ffe_settle():
         cycles += 1
         aid_cycles += bench.seq.aid
         bench.edge()
-    assert (cycles, aid_cycles) == (26, 25) and bench.seq.state == s.LEVELS
+    assert (cycles, aid_cycles) == (26, 25) and bench.seq.state == s.FREQ
+    # the second visit has no aid and ends on the settled flag
+    bench.edge()
+    bench.edge()
+    assert bench.seq.state == s.FFE and bench.seq.aid == 0 and bench.seq.second_pass == 1
+    bench.edge()
+    assert bench.seq.state == s.LEVELS
+    # a relock clears the second pass
+    bench.edge(signal_detect=0)
+    assert bench.seq.state == s.DETECT and bench.seq.second_pass == 0
     # a software-frozen FFE group skips the aid
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
                   software_freeze=0b001, blind_words=25)
