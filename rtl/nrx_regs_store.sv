@@ -248,22 +248,26 @@ module nrx_regs_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cdr_ctrl_q                 <= '0;
-      cdr_ctrl_q.fast            <= 1'b1;
-      cdr_ctrl_q.kp_fast         <= 4'd2;
-      cdr_ctrl_q.ki_fast         <= 4'd7;
-      cdr_ctrl_q.kp_slow         <= 4'd2;
-      cdr_ctrl_q.ki_slow         <= 4'd7;
-      cdr_ctrl_q.gain_trim       <= 4'd1;
-      cdr_ctrl_q.lead_fast       <= 2'd2;
-      cdr_ctrl_q.lead_slow       <= 2'd2;
-      cdr_ctrl_q.density_floor   <= 8'd16;
-      cdr_ctrl_q.lock_error      <= 8'd24;
-      cdr_ctrl_q.search_step     <= 16'd26843;
-      cdr_ctrl_q.search_dwell    <= 16'd384;
-      cdr_ctrl_q.lock_limit      <= 16'd1536;
-      cdr_ctrl_q.phase_window    <= 4'd8;
+      cdr_ctrl_q               <= '0;
+      cdr_ctrl_q.fast          <= 1'b1;
+      cdr_ctrl_q.kp_fast       <= 4'd2;
+      cdr_ctrl_q.ki_fast       <= 4'd7;
+      cdr_ctrl_q.kp_slow       <= 4'd2;
+      cdr_ctrl_q.ki_slow       <= 4'd7;
+      cdr_ctrl_q.gain_trim     <= 4'd1;
+      cdr_ctrl_q.lead_fast     <= 2'd2;
+      cdr_ctrl_q.lead_slow     <= 2'd2;
+      cdr_ctrl_q.density_floor <= 8'd16;
+      cdr_ctrl_q.lock_error    <= 8'd24;
+      cdr_ctrl_q.search_step   <= 16'd26843;
+      cdr_ctrl_q.search_dwell  <= 16'd384;
+      cdr_ctrl_q.lock_limit    <= 16'd1536;
+      // The mutant table quotes the lines above by their text, so these stay out
+      // of the formatter's alignment
+      // verilog_format: off
+      cdr_ctrl_q.phase_window <= 4'd8;
       cdr_ctrl_q.phase_threshold <= 16'd1024;
+      // verilog_format: on
     end else begin
       cdr_ctrl_q.freq_write <= 1'b0;
       if (written(write_en_i, kind, RegCdrCtrl)) begin
