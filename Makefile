@@ -76,23 +76,30 @@ $(addprefix lint-slang-,$(PROOF_CFGS)): lint-slang-%:
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 # TESTS
-# Without a filter, the mutant rows marked for CI run after the test list.
-# The model's own tests run in the same pool as the list and start first,
-# because a wrong model makes every trace check moot. The runner starts the
-# longest runs first, keeps compiled models in $(BUILD)/sim-cache for later
-# runs, and runs a channel pre-command shared by several lines once.
+# Without a filter, the mutant rows marked for CI run beside the test list,
+# so that their long equivalence proofs overlap the simulations. The model's
+# own tests run in the same pool as the list and start first, because a wrong
+# model makes every trace check moot. The runner starts the longest runs
+# first, keeps compiled models in $(BUILD)/sim-cache for later runs, and runs
+# a channel pre-command shared by several lines once.
 MODEL_TESTS    := $(sort $(wildcard dv/model/test_*.py))
 MODEL_COMMANDS := $(foreach test,$(MODEL_TESTS),\
                     --command "model_$(basename $(notdir $(test)))=$(PYTHON) $(test)")
 
+.PHONY: test-list
+
+ifeq ($(strip $(TESTS)),)
 test:
+	@$(MAKE) --no-print-directory -j2 test-list mutants-ci
+else
+test: test-list
+endif
+
+test-list:
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) \
 	  --out $(BUILD)/tests --jobs $(JOBS) --filter "$(TESTS)" \
 	  --cache $(BUILD)/sim-cache --share-pre --times $(BUILD)/tests/times.csv \
 	  $(MODEL_COMMANDS)
-ifeq ($(strip $(TESTS)),)
-	@$(MAKE) --no-print-directory mutants-ci
-endif
 
 test-model:
 	@mkdir -p $(BUILD)
@@ -117,9 +124,13 @@ test-verilator:
 # ELABORATION
 ELAB_TARGETS := $(addprefix elab-,$(BUILD_TOPS))
 
-.PHONY: $(ELAB_TARGETS)
+.PHONY: $(ELAB_TARGETS) elab-all
 
-elab: $(ELAB_TARGETS)
+# The tops are independent, so they run side by side like the lint runs
+elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target elab-all
+
+elab-all: $(ELAB_TARGETS)
 	@echo "elab passed: $(words $(ELAB_TARGETS)) tops"
 
 $(ELAB_TARGETS): elab-%:
