@@ -481,6 +481,12 @@ setup cycle of a histogram read, and E an edge of the datapath.
      - The load wins over the search grid and the integral update of that
        edge. The datapath reset wins over the load, which is refused with
        PSLVERR anyway.
+   * - ``cdr.PHASE_LOCK`` written while a phase-lock window runs
+     - The window is tested with the ``WINDOW`` and ``THRESHOLD`` of its
+       testing edge. A ``WINDOW`` written below the words already counted in
+       the window ends that window only after its 15-bit count wraps, so
+       software should change it while the search, manual mode or freeze
+       holds the window clear.
    * - APB write to a tap, a level or the target during the datapath reset
      - Accepted and kept, because the banks, levels and target are reset by
        the port reset only.
