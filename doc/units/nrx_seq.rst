@@ -487,7 +487,7 @@ their reset values.
      - words from the start of acquisition to failure
    * - ``blind_words``
      - 16
-     - 8192
+     - 20000
      - words at the start of ``FFE`` run with the start-up aid, 0 none
 
 The ``FREQ`` timeout must cover the clock recovery's survey of the grid and
