@@ -49,7 +49,8 @@ class AdaptCtrl:
     def of(cls, ctrl, interval, start=0x10040, seq_blind=0):
         """From the CTRL, INTERVAL and START registers of the adapt block and the sequencer's start-up bit.
 
-        The default start word is the START register's reset value.
+        The default start word turns the gear off and takes one good window
+        with no large-error test, the rule of the engine before START existed.
         """
         return cls(freeze=ctrl & 7, step=(ctrl >> 8 & 0xF, ctrl >> 12 & 0xF, ctrl >> 16 & 0xF),
                    bank_interval=interval & 0xFFFF, settle_window=ctrl >> 24 & 0xF,

@@ -12,6 +12,8 @@ import nrx_model as m  # noqa: E402
 
 RESET_LEVELS = [-96, -32, 32, 96]
 RUN_ALL = ad.AdaptCtrl(freeze=0)
+START_ADDRESS = 0x40C
+START_PLAIN = 0x00010040  # gear off, one good window, no large-error test
 
 
 def sign(value):
@@ -489,8 +491,14 @@ class LaneRun:
         self.edge_count = 0
         zeros = np.zeros(self.cfg.par, np.int64)
         self.lane.step(m.Inputs(0, 0, zeros))
-        for _ in range(4):
+        for _ in range(2):
             self.lane.step(m.Inputs(1, 0, zeros))
+        # The closed loops were designed without the gear and with the one-window
+        # settle rule. The write takes the last two edges before the first word,
+        # so the words and their slots are those of the lane without it.
+        for enable in (0, 1):
+            self.lane.step(m.Inputs(1, 0, zeros, m.Apb(1, enable, 1, START_ADDRESS, START_PLAIN, 0xF)))
+        assert self.lane.fields.word("adapt.START") == START_PLAIN
 
     def word(self):
         par = self.cfg.par

@@ -224,8 +224,8 @@ task automatic move_group(int unsigned g, int delta, inout int sw[]);
 endtask
 
 // OWNERSHIP, UNFREEZE AND HELD TAPS
-// Each group in turn, at step 8: software moves its values while frozen,
-// releases it, and every write to its values in the next transfer (W+2) and
+// Each group in turn, at step 8 with the gear off: software moves its values
+// while frozen, releases it, and every write to its values in the next transfer (W+2) and
 // later ends with PSLVERR and changes nothing. The engine loads the moved
 // values, so no value read after the release is more than 1 from software's
 // (one downward step from a zero fraction already lowers an integer part by
@@ -243,12 +243,16 @@ task automatic test_adapt_owned(longint seed);
   string       name;
   bit          err;
   logic [31:0] unused;
+  logic [31:0] start;
 
   adapt_stream_start(seed, 20000, words);
   sw[GROUP_FFE] = new[ADAPT_TAPS];
   sw[GROUP_TARGET] = new[1];
   sw[GROUP_LEVELS] = new[4];
   reg_write("adapt.INTERVAL", 32'(ADAPT_M + 8));
+  reg_read("adapt.START", start);
+  start[11:8] = 4'd0;
+  reg_write("adapt.START", start);
   wait_words(40);
 
   for (int unsigned g = 0; g < 3; g++) begin
