@@ -595,8 +595,11 @@ module tb;
     if (mon_access.hist_read !== bin_setup) begin
       fail($sformatf("hist_read %b in a cycle with a bin setup %b", mon_access.hist_read, bin_setup));
     end
+    // The window register clears at once when the port reset falls, before the
+    // reference follows at this edge
     if (bin_setup && mon_access.hist_addr !==
-        8'(64 * stored("mon.HIST_WINDOW")[1:0] + index_of[entry_at[int'(req.paddr)]])) begin
+        8'(64 * (rst_sync_n ? stored("mon.HIST_WINDOW")[1:0] : 2'd0) +
+           index_of[entry_at[int'(req.paddr)]])) begin
       fail($sformatf("hist_addr %0d for 0x%03h", mon_access.hist_addr, req.paddr));
     end
 
