@@ -307,11 +307,12 @@ drives the lane: the clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``,
 the demapper takes ``demap.CTRL.DATA_MODE``, the gain loop may run, and the
 adaptation groups follow their software freeze bits alone. While it is 1 the
 sequencer drives the clock recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``,
-``INTEGRAL_EN``, ``SEARCH`` and ``LOCK_ERROR``, the data mode, the gain
+``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR`` and ``LOCK_LIMIT`` (65535), the
+data mode, the gain
 loop's run bit, the adaptation freezes, the adaptation start-up aid and the
 update hold, as its unit note gives them for each state. The gains, the
-density floor, the frequency load, the search grid, the dwell, the lock limit,
-the phase-lock window and threshold (``cdr.PHASE_LOCK``) and the length of the
+density floor, the frequency load, the search grid, the dwell, the
+phase-lock window and threshold (``cdr.PHASE_LOCK``) and the length of the
 start-up aid (``seq.BLIND_WORDS``) always come from the registers. The register
 fields keep the software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show
 what the units use.
@@ -458,9 +459,9 @@ setup cycle of a histogram read, and E an edge of the datapath.
      - ``IDLE``, and the register fields drive the lane.
    * - The sequencer and software on the clock-recovery mode fields
      - While the sequencer is enabled it drives them, and a write to
-       ``cdr.CTRL`` or ``cdr.DENSITY`` only changes the stored value, which
-       is used again once ``ENABLE`` is 0. The gains and the other fields
-       always come from the registers.
+       ``cdr.CTRL``, ``cdr.DENSITY`` or ``cdr.LOCK`` only changes the stored
+       value, which is used again once ``ENABLE`` is 0. The gains and the
+       other fields always come from the registers.
    * - Sequencer freeze and software freeze of a group
      - The group runs only when both are clear. A step whose group is frozen
        by software ends one edge after it is entered.

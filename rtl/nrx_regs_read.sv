@@ -272,6 +272,7 @@ module nrx_regs_read
         loop_value[3]    = cdr_effective_i.integral_en;
         loop_value[4]    = cdr_effective_i.search;
         loop_value[15:8] = cdr_effective_i.lock_error;
+        loop_value[31:16] = cdr_effective_i.lock_limit;
       end
       default:          loop_value = '0;
     endcase

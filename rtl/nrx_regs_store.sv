@@ -373,7 +373,7 @@ module nrx_regs_store
       seq_ctrl_q.restart   <= 1'b0;
       seq_ctrl_q.timeout   <= TimeoutReset;
       seq_ctrl_q.acq_limit <= 32'd200000;
-      seq_ctrl_q.blind_words <= 16'd8192;
+      seq_ctrl_q.blind_words <= 16'd20000;
     end else begin
       seq_ctrl_q.restart <= 1'b0;
       if (written(write_en_i, kind, RegSeqCtrl)) seq_ctrl_q.enable <= value[0];

@@ -974,8 +974,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.EFFECTIVE", addr: 12'h820, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FF1F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(24) & 32'hFF) << 8),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFF1F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(24) & 32'hFF) << 8) | ((32'(1536) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.PHASE_LOCK", addr: 12'h824, access: NRX_ACC_RW,
@@ -1140,7 +1140,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "seq.BLIND_WORDS", addr: 12'hB34, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(8192) & 32'hFFFF) << 0),
+           reset: ((32'(20000) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,

@@ -400,7 +400,7 @@ module tb;
         "cdr.PHASE": value[23:0] = cdr_stat.phase;
         "cdr.FREQ": value[23:0] = cdr_stat.freq;
         "cdr.EFFECTIVE": begin
-          value = {16'd0, cdr_effective.lock_error, 3'd0, cdr_effective.search,
+          value = {cdr_effective.lock_limit, cdr_effective.lock_error, 3'd0, cdr_effective.search,
                    cdr_effective.integral_en, cdr_effective.fast, cdr_effective.freeze,
                    cdr_effective.manual};
         end
