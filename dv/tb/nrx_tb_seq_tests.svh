@@ -618,9 +618,14 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
   seq_seen_clear();
   seq_log = 1'b1;
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, acq_limit + 2000, data_edge);
+  wait_state(8, acq_limit + 200, data_edge);
   seq_log = 1'b0;
-  acquired = seq_first_seen[5] >= 0 ? seq_first_seen[5] - enable_edge : -1;
+  // the first read of a state after PHASE (a step of one edge can fall
+  // between two reads)
+  acquired = -1;
+  for (int state = 8; state >= 5; state--) begin
+    if (seq_first_seen[state] >= 0) acquired = seq_first_seen[state] - enable_edge;
+  end
   if (acquired < 0) begin
     reg_read("seq.STATUS", value);
     fail($sformatf("the clock recovery did not acquire (PHASE never ended, seq.STATUS %h)", value));
@@ -728,6 +733,7 @@ task automatic test_seq_agc_settle(longint seed);
   int          steps;
   int          overshoot;
   int          clip_limit;
+  int          clips;
   logic [ 5:0] last;
   seq_acquire_start(enable_edge, data_edge);
   if (data_edge < 0) return;
@@ -776,14 +782,29 @@ task automatic test_seq_agc_settle(longint seed);
   ctrl[1] = 1'b0;
   reg_write("agc.CTRL", ctrl);
   wait_words(longint'(limit("recover_words", 2000.0)));
-  reg_read("agc.STATUS", value);
-  $display("after the overshoot: VGA code %0d, %0d clipped samples in the last window, clip hold %0d",
-           vga_code, value[31:16], value[2]);
-  if (int'(value[31:16]) > clip_limit) begin
-    fail($sformatf("still %0d clipped samples a window after the overshoot", value[31:16]));
+  // Then 8 windows: the code stays within one step of the settled code, and
+  // the clipped samples average within the limit. A single window over the
+  // limit by chance is allowed, since the loop steps down on it.
+  low_code = int'(vga_code);
+  high_code = int'(vga_code);
+  clips = 0;
+  for (int w = 0; w < 8; w++) begin
+    repeat ((1 << window) - 2) begin
+      @(posedge clk);
+      if (int'(vga_code) < low_code) low_code = int'(vga_code);
+      if (int'(vga_code) > high_code) high_code = int'(vga_code);
+    end
+    reg_read("agc.STATUS", value);
+    clips += int'(value[31:16]);
   end
-  if (int'(vga_code) < settled_code - 1 || int'(vga_code) > settled_code + 1) begin
-    fail($sformatf("VGA code %0d after the overshoot, settled code %0d", vga_code, settled_code));
+  $display("after the overshoot: VGA code %0d to %0d over 8 windows, %0.1f clipped samples a window on average, clip hold %0d",
+           low_code, high_code, real'(clips) / 8.0, value[2]);
+  if (clips > 8 * clip_limit) begin
+    fail($sformatf("%0.1f clipped samples a window after the overshoot", real'(clips) / 8.0));
+  end
+  if (low_code < settled_code - 1 || high_code > settled_code + 1) begin
+    fail($sformatf("VGA code %0d to %0d after the overshoot, settled code %0d", low_code, high_code,
+                   settled_code));
   end
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the overshoot");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the overshoot");
