@@ -242,9 +242,11 @@ class Cdr:
         return (self.code | self.low_density << 8 | int(self.search.locked) << 9
                 | int(self.phase_lock.locked) << 10)
 
-    def hold(self):
+    def hold(self, ctrl):
         """An edge with the datapath reset low before it."""
         self.wrap = (0, 0)
+        best = self.search.best
+        self.search_bound = best + (best >> 1) + (ctrl.search_dwell >> 1)
         self.search = Search()
         self.phase_lock.clear()
         self.fail_count = self.cfg.par

@@ -1126,7 +1126,7 @@ class Lane:
         if dp_active:
             self._datapath_edge(inputs, f, self.timing, cfg, hold)
         else:
-            self.cdr.hold()
+            self.cdr.hold(CdrCtrl.of(self.cdr_fields()))
         if cfg.has_mlse:
             y_bm = y5.data if y5.valid else np.zeros(cfg.par, dtype=np.int64)
             self.mlse.add(y_bm, self.table.reference)
