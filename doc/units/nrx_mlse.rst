@@ -293,13 +293,32 @@ The testbench also instantiates the checker of the formal proof, so the proof
 property runs there as concurrent SVA.
 
 The proof (``make formal``, ``dv/formal/mlse_viterbi``) compares every
-decision with the serial Viterbi over its window, for free samples, valid bits
-and all 16 references of every word (so the levels and the target are free as
-well), at P = 4 with S = 2 and at the ``NRX_CFG_LR_P8`` sizes (P = 8, S = 4).
-The check forms the branch metrics as the word enters, and the ``_branch``
-tasks prove that they equal the unit's, and the ``_reach`` covers show that a
-valid decision leaves at step 12. The decision property itself is not proved:
-the ``_base`` tasks, run to depth 14 so that they check the decision of step
-12, are left undecided by the solver, and so are the ``_step`` tasks, which
-would extend the result to every depth. The Formal proofs section of the verification notes
-gives the details.
+decision with the serial Viterbi over its window at P = 4 with S = 2 and the
+full 8-bit branch metrics, for free samples, valid bits and all 16 references
+of every word (so the levels and the target are free as well). One window
+against the serial Viterbi as a single solver run was left undecided after
+10 minutes even with the metrics cut to 1 bit, so the proof is split in
+three layers:
+
+- The ``_branch`` task proves that the unit's branch metrics equal the
+  check's.
+- The lemma tasks work on one window with free metrics and a free path. A
+  tree form of the window, written as the RTL computes it, is tied to the
+  serial Viterbi by small steps: slot by slot, no path costs less than the
+  survivor of its end state and a tie never puts a smaller key behind it;
+  no path costs less than the tree's best pair; a path through the tree's
+  decisions reaches that cost; a scan over the 16 pair sums shows that the
+  pair selection always has a winner. From these the ``_decision`` task
+  shows that the tree form decides as the serial Viterbi does.
+- The ``_base`` task (from reset, depth 14) and the ``_step`` task (from any
+  state, checked at step 12 of depth 13) assume both lemmas and prove that
+  every valid decision of the unit equals the serial Viterbi's. A decision
+  at step 12 reads only registers loaded from the inputs of those steps, so
+  the two together cover every depth.
+
+The ``_reach`` cover shows a valid decision from reset with the lemmas
+assumed, and the ``_tie`` cover a second best path with a different key, so
+the tie order is exercised. The tree lemmas are written for S = 2, so the
+P = 8 configuration (S = 4) is not proved. The unit's own range assertions
+are not part of the proof. The Formal proofs section of the verification
+notes gives the tasks, engines and results.

@@ -1,41 +1,94 @@
 # Every MLSE sub-block decision equals a serial Viterbi over the sub-block and
-# its two neighbours, for free samples, references, margin and valid bits, at
-# P = 4 with sub-block 2 and at P = 8 with sub-block 4. The proof has four
-# parts for each size:
-#   _branch  the branch lemma, by k-induction at depth 1 (smtbmc bitwuzla)
-#   _reach   a valid decision leaves the MLSE within 13 steps from reset
-#            (cover, smtbmc bitwuzla), so _base is not vacuous
-#   _base    the decisions from reset, reset free after the first two edges,
-#            by bounded model check to depth 14 (btor btormc)
-#   _step    the decisions after 12 edges from any state with the reset free,
-#            by bounded model check to depth 13 (btor btormc)
-# _base and _step together are a k-induction at k = 12 whose step needs no
-# hypothesis, so the decisions hold at every depth. The unit's own range
-# assertions are not part of this proof.
+# its two neighbours, for free samples, references, margin and valid bits.
+# Configuration: P = 4, sub-block 2, the full 8-bit branch metrics and
+# 14-bit window metrics. The proof has three layers.
 #
-# The first valid decision after reset leaves at step 12. The check's clocked
-# assertion sees the values of a step at the edge that ends it, so _base needs
-# depth 14 to check that decision (at depth 13 it checked none).
+# _branch: the branch metrics of the MLSE equal the check's (k-induction,
+# depth 1, smtbmc bitwuzla).
 #
-# Status: p4_s2_reach and p8_s4_reach pass (a valid decision at step 12).
-# p4_s2_base at depth 14 proved every property through step 12 and left the
-# decision of step 12 undecided after 20 minutes, and the step tasks stay
-# undecided within the time bound of make formal. The equality of the segment
-# trees and the serial Viterbi is a min-plus identity over free 8-bit metrics.
-# One window at P = 4 as a combinational miter was left undecided by btormc
-# after 15 minutes and by ABC after 10, and by ABC after 8 minutes with the
-# metrics cut to 3 bits, so the decision tasks remain a known issue rather
-# than a pass.
+# Lemmas, on one window with free metrics and a free path (BMC at depth 1,
+# smtbmc yices). nrx_mlse_viterbi_tree computes the window as the RTL does.
+#   _serial_bound0 to 5: after slot t every path costs at least the survivor
+#     of its end state and, on a tie, has a key not below the survivor's.
+#     Each assumes the slot before.
+#   _serial_exact0 to 5: each survivor ends in its state and costs its
+#     metric. Each assumes the slot before.
+#   _serial_final, _serial_witness: the same for the chosen end state.
+#   _alpha, _own, _beta, _pair, then _tree_bound: every path costs at least
+#     the tree's best pair and, on a tie, has a key not below the tree's.
+#   _pair_scan0 to 15: a scan over the pair sums finds a pair that wins the
+#     selection among the pairs seen so far, each assuming the one before,
+#     so the selection always has a winner.
+#   _warm_witness, _own_witness, _trace_witness, _pair_witness, then
+#     _tree_witness: a path through the tree's decisions reaches that cost.
+#   _decision: from these, the tree's decisions are the serial Viterbi's.
+# _pair, _pair_scan and _pair_witness cut the 16 pair sums loose, because
+# they are about the selection alone.
+#
+# Pipeline, with the branch lemma and _decision assumed (smtbmc bitwuzla).
+# The design's branch register input is cut loose and the branch lemma ties
+# it to the check's metrics, so the solver sees one set of metric terms.
+#   _base: from reset, BMC to depth 14, which checks the first valid
+#     decisions (step 12 and 13).
+#   _step: from any state with the reset free, BMC to depth 13 with the
+#     check at step 12. A decision there reads only registers loaded from
+#     the inputs of those steps, so _step covers every reachable state from
+#     step 12 on and _base the steps before.
+#
+# Covers: _reach, a valid decision with a symbol other than 0 from reset
+# with both lemmas assumed (depth 13), and _tie, under the assumptions of
+# _decision, a second best path whose key differs from the survivor's, so
+# the tie order is exercised. The unit's own range assertions are not part
+# of this proof. The tree lemmas are written for a sub-block of 2, so P = 8
+# with sub-block 4 is not proved.
 
 [tasks]
 p4_s2_branch branch
 p4_s2_reach reach
 p4_s2_base base
 p4_s2_step step
-p8_s4_branch branch
-p8_s4_reach reach
-p8_s4_base base
-p8_s4_step step
+p4_s2_serial_bound0 lemma
+p4_s2_serial_bound1 lemma
+p4_s2_serial_bound2 lemma
+p4_s2_serial_bound3 lemma
+p4_s2_serial_bound4 lemma
+p4_s2_serial_bound5 lemma
+p4_s2_serial_exact0 lemma
+p4_s2_serial_exact1 lemma
+p4_s2_serial_exact2 lemma
+p4_s2_serial_exact3 lemma
+p4_s2_serial_exact4 lemma
+p4_s2_serial_exact5 lemma
+p4_s2_serial_final lemma
+p4_s2_serial_witness lemma
+p4_s2_alpha lemma
+p4_s2_own lemma
+p4_s2_beta lemma
+p4_s2_pair lemma select
+p4_s2_tree_bound lemma
+p4_s2_warm_witness lemma
+p4_s2_own_witness lemma
+p4_s2_trace_witness lemma
+p4_s2_pair_scan0 lemma select
+p4_s2_pair_scan1 lemma select
+p4_s2_pair_scan2 lemma select
+p4_s2_pair_scan3 lemma select
+p4_s2_pair_scan4 lemma select
+p4_s2_pair_scan5 lemma select
+p4_s2_pair_scan6 lemma select
+p4_s2_pair_scan7 lemma select
+p4_s2_pair_scan8 lemma select
+p4_s2_pair_scan9 lemma select
+p4_s2_pair_scan10 lemma select
+p4_s2_pair_scan11 lemma select
+p4_s2_pair_scan12 lemma select
+p4_s2_pair_scan13 lemma select
+p4_s2_pair_scan14 lemma select
+p4_s2_pair_scan15 lemma select
+p4_s2_pair_witness lemma select
+p4_s2_tree_witness lemma
+p4_s2_decision lemma
+p4_s2_tie tie
 
 [options]
 branch: mode prove
@@ -46,24 +99,79 @@ base: mode bmc
 base: depth 14
 step: mode bmc
 step: depth 13
+lemma: mode bmc
+lemma: depth 1
+tie: mode cover
+tie: depth 1
 
 [engines]
 branch: smtbmc bitwuzla
 reach: smtbmc bitwuzla
-base: btor btormc
-step: btor btormc
+base: smtbmc bitwuzla
+step: smtbmc bitwuzla
+lemma: smtbmc yices
+tie: smtbmc yices
 
 [script]
-p4_s2_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p8_s4_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p4_s2_reach: read_slang -D NRX_MLSE_REACH --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p8_s4_reach: read_slang -D NRX_MLSE_REACH -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p4_s2_base: read_slang --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p8_s4_base: read_slang -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p4_s2_step: read_slang -D NRX_MLSE_ANY_STATE --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-p8_s4_step: read_slang -D NRX_MLSE_ANY_STATE -D NRX_PROOF_P8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
-prep -top nrx_mlse_viterbi_top
+p4_s2_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p4_s2_reach: read_slang -D NRX_MLSE_REACH --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p4_s2_base: read_slang --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p4_s2_step: read_slang -D NRX_MLSE_ANY_STATE --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p4_s2_serial_bound0: read_slang -G Lemma=0 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_bound1: read_slang -G Lemma=1 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_bound2: read_slang -G Lemma=2 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_bound3: read_slang -G Lemma=3 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_bound4: read_slang -G Lemma=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_bound5: read_slang -G Lemma=5 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_exact0: read_slang -G Lemma=100 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_exact1: read_slang -G Lemma=101 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_exact2: read_slang -G Lemma=102 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_exact3: read_slang -G Lemma=103 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_exact4: read_slang -G Lemma=104 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_exact5: read_slang -G Lemma=105 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_final: read_slang -G Lemma=200 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_serial_witness: read_slang -G Lemma=212 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_alpha: read_slang -G Lemma=201 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_own: read_slang -G Lemma=202 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_beta: read_slang -G Lemma=203 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair: read_slang -G Lemma=204 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_tree_bound: read_slang -G Lemma=205 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_warm_witness: read_slang -G Lemma=208 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_own_witness: read_slang -G Lemma=209 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_trace_witness: read_slang -G Lemma=210 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan0: read_slang -G Lemma=400 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan1: read_slang -G Lemma=401 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan2: read_slang -G Lemma=402 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan3: read_slang -G Lemma=403 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan4: read_slang -G Lemma=404 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan5: read_slang -G Lemma=405 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan6: read_slang -G Lemma=406 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan7: read_slang -G Lemma=407 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan8: read_slang -G Lemma=408 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan9: read_slang -G Lemma=409 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan10: read_slang -G Lemma=410 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan11: read_slang -G Lemma=411 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan12: read_slang -G Lemma=412 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan13: read_slang -G Lemma=413 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan14: read_slang -G Lemma=414 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_scan15: read_slang -G Lemma=415 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_pair_witness: read_slang -G Lemma=211 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_tree_witness: read_slang -G Lemma=206 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_decision: read_slang -G Lemma=207 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+p4_s2_tie: read_slang -G Lemma=300 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+branch: prep -top nrx_mlse_viterbi_top
+reach: prep -top nrx_mlse_viterbi_top
+base: prep -top nrx_mlse_viterbi_top
+step: prep -top nrx_mlse_viterbi_top
+lemma: prep -top nrx_mlse_viterbi_lemma
+select: flatten
+select: cutpoint nrx_mlse_viterbi_lemma/w:pair
+tie: prep -top nrx_mlse_viterbi_lemma
 branch: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
+base: flatten
+base: cutpoint nrx_mlse_viterbi_top/w:u_mlse.branch_d
+step: flatten
+step: cutpoint nrx_mlse_viterbi_top/w:u_mlse.branch_d
 step: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
 base: chformal -remove t:$check a:src=*nrx_mlse_viterbi_* %d
 reach: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
@@ -75,5 +183,7 @@ reach: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
 ../../../rtl/nrx_mlse_window.sv
 ../../../rtl/nrx_mlse.sv
 nrx_mlse_viterbi_ref.sv
+nrx_mlse_viterbi_tree.sv
+nrx_mlse_viterbi_lemma.sv
 nrx_mlse_viterbi_check.sv
 nrx_mlse_viterbi_top.sv

@@ -2,7 +2,8 @@
 module nrx_mlse_viterbi_check
   import nrx_pkg::*;
 #(
-    parameter nrx_cfg_t CFG = NRX_CFG_LR_P8
+    parameter nrx_cfg_t    CFG     = NRX_CFG_LR_P8,
+    parameter int unsigned BranchW = NRX_BM_W
 ) (
     input logic                                             clk_i,
     input logic                                             rst_ni,
@@ -17,8 +18,9 @@ module nrx_mlse_viterbi_check
   localparam int unsigned SubBlock = CFG.sub_block;
   localparam int unsigned Segments = Par / SubBlock;
   localparam int unsigned Depth = 11;  // dec_o after edge 15 sees its word in entry 9
+  localparam int unsigned BranchMax = (1 << BranchW) - 1;
 
-  typedef logic [3:0][3:0][7:0] branch_t;
+  typedef logic [3:0][3:0][BranchW-1:0] branch_t;
 
   // BRANCH METRICS
   // The metrics are formed as the word enters, so a proof can hold them
@@ -31,7 +33,7 @@ module nrx_mlse_viterbi_check
       for (int j = 0; j < 4; j++) begin
         distance = (valid ? int'($signed(sample)) : 0) - int'($signed(reference[i][j]));
         if (distance < 0) distance = -distance;
-        result[i][j] = (distance > 255) ? 8'd255 : 8'(distance);
+        result[i][j] = (distance > int'(BranchMax)) ? BranchW'(BranchMax) : BranchW'(distance);
       end
     end
     return result;
@@ -63,10 +65,15 @@ module nrx_mlse_viterbi_check
 
   for (genvar b = 0; b < Segments; b++) begin : g_block
     nrx_mlse_viterbi_ref #(
-        .SubBlock(SubBlock)
+        .SubBlock(SubBlock),
+        .BranchW (BranchW)
     ) u_ref (
-        .metric_i(stream[Par+b*SubBlock-SubBlock+:3*SubBlock]),
-        .symbol_o(expected[b*SubBlock+:SubBlock])
+        .metric_i  (stream[Par+b*SubBlock-SubBlock+:3*SubBlock]),
+        .symbol_o  (expected[b*SubBlock+:SubBlock]),
+        .metric_o  (),
+        .path_o    (),
+        .best_o    (),
+        .survivor_o()
     );
   end
 

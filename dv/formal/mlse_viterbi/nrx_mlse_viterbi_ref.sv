@@ -1,14 +1,20 @@
 // Serial add-compare-select Viterbi over one sub-block window with register-exchange survivors.
 module nrx_mlse_viterbi_ref #(
-    parameter int unsigned SubBlock = 4
+    parameter int unsigned SubBlock = 4,
+    parameter int unsigned BranchW  = 8,
+    parameter int unsigned SumW     = $clog2(3 * SubBlock * ((1 << BranchW) - 1) + 1)
 ) (
-    input  logic [3*SubBlock-1:0][3:0][3:0][7:0] metric_i,  // [slot][previous][current]
-    output logic [  SubBlock-1:0][1:0]           symbol_o
+    input  logic [3*SubBlock-1:0][3:0][3:0][BranchW-1:0] metric_i,  // [slot][previous][current]
+    output logic [  SubBlock-1:0][1:0]                   symbol_o,
+    // trellis for the proof lemmas
+    output logic [3*SubBlock-1:0][3:0][   SumW-1:0]      metric_o,
+    output logic [3*SubBlock-1:0][3:0][3*SubBlock-1:0][1:0] path_o,
+    output logic [      SumW-1:0]                        best_o,
+    output logic [3*SubBlock-1:0][1:0]                   survivor_o
 );
 
   localparam int unsigned Slots = 3 * SubBlock;
   localparam int unsigned Keys = SubBlock + 1;
-  localparam int unsigned SumW = 16;
 
   typedef logic [Slots-1:0][1:0] path_t;
   typedef int unsigned priority_t[Keys];
@@ -46,6 +52,9 @@ module nrx_mlse_viterbi_ref #(
     return 1'b0;
   endfunction
 
+  // ADD-COMPARE-SELECT
+  // metric_o[t][j] and path_o[t][j] are the survivor of state j after slot t,
+  // with the path zero past slot t.
   always_comb begin
     logic  [     3:0][SumW-1:0] metric;
     path_t [     3:0]           path;
@@ -53,8 +62,6 @@ module nrx_mlse_viterbi_ref #(
     path_t [     3:0]           next_path;
     logic  [SumW-1:0]           candidate;
     path_t                      candidate_path;
-    logic  [SumW-1:0]           best;
-    path_t                      survivor;
     metric = '0;
     path   = '0;
     for (int t = 0; t < Slots; t++) begin
@@ -73,19 +80,27 @@ module nrx_mlse_viterbi_ref #(
           end
         end
       end
-      metric = next_metric;
-      path   = next_path;
+      metric      = next_metric;
+      path        = next_path;
+      metric_o[t] = metric;
+      path_o[t]   = path;
     end
-    best     = metric[0];
-    survivor = path[0];
+  end
+
+  // END STATE
+  always_comb begin
+    best_o     = metric_o[Slots-1][0];
+    survivor_o = path_o[Slots-1][0];
     for (int j = 1; j < 4; j++) begin
-      if (metric[j] < best || (metric[j] == best && key_less(path[j], survivor))) begin
-        best     = metric[j];
-        survivor = path[j];
+      if (metric_o[Slots-1][j] < best_o || (metric_o[Slots-1][j] == best_o && key_less(
+              path_o[Slots-1][j], survivor_o
+          ))) begin
+        best_o     = metric_o[Slots-1][j];
+        survivor_o = path_o[Slots-1][j];
       end
     end
     for (int k = 0; k < SubBlock; k++) begin
-      symbol_o[k] = survivor[SubBlock+k];
+      symbol_o[k] = survivor_o[SubBlock+k];
     end
   end
 

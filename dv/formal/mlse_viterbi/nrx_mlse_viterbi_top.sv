@@ -4,13 +4,8 @@
 module nrx_mlse_viterbi_top
   import nrx_pkg::*;
 #(
-`ifdef NRX_PROOF_P8
-    parameter int unsigned Par      = 8,
-    parameter int unsigned SubBlock = 4
-`else
     parameter int unsigned Par      = 4,
     parameter int unsigned SubBlock = 2
-`endif
 ) (
     input logic                                                clk_i,
     input logic                                                rst_ni,
@@ -116,10 +111,11 @@ module nrx_mlse_viterbi_top
   end
 
 `ifdef NRX_MLSE_REACH
-  // A valid decision can leave within the depth of the base tasks
+  // A valid decision with a symbol other than 0 leaves within the depth of
+  // the base task, with both lemmas assumed.
   always_comb begin
     if (steps == 2'd3) begin
-      cover (rst_ni && dec_word.valid);
+      cover (rst_ni && dec_word.valid && dec_word.symbol != '0);
     end
   end
 `else
@@ -133,6 +129,42 @@ module nrx_mlse_viterbi_top
 `endif
 `endif
 `endif
+
+  // TREE LEMMA
+  // The tree form of every window gives the serial Viterbi's decisions. The
+  // lemma tasks prove it for free metrics, so the decision tasks assume it and
+  // only have to match the pipeline to the tree form.
+  localparam int unsigned Segments = Par / SubBlock;
+
+  for (genvar b = 0; b < Segments; b++) begin : g_window
+    logic [SubBlock-1:0][1:0] tree_symbol;
+
+    nrx_mlse_viterbi_tree #(
+        .SubBlock(SubBlock),
+        .BranchW (NRX_BM_W),
+        .WindowW (NRX_METRIC_W)
+    ) u_tree (
+        .metric_i    (u_check.stream[Par+b*SubBlock-SubBlock+:3*SubBlock]),
+        .alpha_o     (),
+        .warm_root_o (),
+        .trace_root_o(),
+        .warm_arg_o  (),
+        .trace_arg_o (),
+        .beta_o      (),
+        .root_o      (),
+        .arg_o       (),
+        .pair_o      (),
+        .pair_index_o(),
+        .best_o      (),
+        .symbol_o    (tree_symbol)
+    );
+
+`ifndef NRX_MLSE_BRANCH_LEMMA
+    always_comb begin
+      assume (tree_symbol == u_check.expected[b*SubBlock+:SubBlock]);
+    end
+`endif
+  end
 
   // BRANCH LEMMA
   // The design's branch metrics equal the check's for every input. The lemma
