@@ -178,22 +178,25 @@ def main():
     lane_errors = 0
     lane_bits = 0
     offsets = {}
+    offset = 0
     for index in range(first, words - 1):
         out = pcs.get(edges[index] + LATENCY + 1)
         if out is None:
             print(f"FAIL: no PCS word for ADC word {index}")
             return 1
-        best = None
-        for offset in range(-MAX_OFFSET, MAX_OFFSET + 1):
-            start = index * acc.PAR + offset
-            if start < 0 or start + acc.PAR > sent.size:
-                continue
-            errors = int(acc.POPCOUNT[np.asarray(out) ^ acc.BITS_OF_LEVEL[sent[start:start + acc.PAR]]].sum())
-            if best is None or errors < best[0] or (errors == best[0] and abs(offset) < abs(best[1])):
-                best = (errors, offset)
-        lane_errors += best[0]
+        counts = {}
+        for candidate in range(-MAX_OFFSET, MAX_OFFSET + 1):
+            start = index * acc.PAR + candidate
+            if 0 <= start and start + acc.PAR <= sent.size:
+                counts[candidate] = int(acc.POPCOUNT[np.asarray(out) ^
+                                                     acc.BITS_OF_LEVEL[sent[start:start + acc.PAR]]].sum())
+        # a slip moves the offset; a word of many errors at every offset does not
+        best = min(counts, key=lambda candidate: (counts[candidate], abs(candidate - offset)))
+        if offset not in counts or 2 * counts[best] < counts[offset]:
+            offset = best
+        lane_errors += counts[offset]
         lane_bits += 2 * acc.PAR
-        offsets[index] = best[1]
+        offsets[index] = offset
     lane = lane_errors / lane_bits
     keep = slice(first * acc.PAR, (words - 1) * acc.PAR)
     bits = 2 * (keep.stop - keep.start)

@@ -31,54 +31,25 @@ MAX_OFFSET = 4  # symbols a word may sit from its place in the line, after slips
 
 
 def word_errors(decisions, line, index, last_offset):
-    """Symbol errors of decided word index against the line, at the offset that fits best."""
+    """Symbol errors of decided word index against the line, and its offset.
+
+    The offset moves from the last word's only where another one has fewer
+    than half the errors, so a slip moves it and a word of many errors at
+    every offset does not.
+    """
     par = decisions.size
-    best = None
-    for offset in sorted(range(-MAX_OFFSET, MAX_OFFSET + 1), key=lambda o: abs(o - last_offset)):
+    counts = {}
+    for offset in range(-MAX_OFFSET, MAX_OFFSET + 1):
         start = index * par + offset
-        if start < 0 or start + par > line.size:
-            continue
-        errors = int(np.count_nonzero(decisions != line[start:start + par]))
-        if best is None or errors < best[0]:
-            best = (errors, offset)
-    return best
+        if 0 <= start and start + par <= line.size:
+            counts[offset] = int(np.count_nonzero(decisions != line[start:start + par]))
+    best = min(counts, key=lambda offset: (counts[offset], abs(offset - last_offset)))
+    offset = last_offset if last_offset in counts and 2 * counts[best] >= counts[last_offset] else best
+    return counts[offset], offset
 
 
-def replay_settle(path, line):
-    """Symbol errors of every decided word and the word count at each rise of settled, per group."""
-    lines = Path(path).read_text().splitlines()
-    cfg = nrx_model.CONFIGS[check_trace.HEADER.match(lines[0].strip()).group(1)]
-    lane = nrx_model.Lane(cfg)
-    errors = []
-    offset = 0
-    rises = {g: [] for g in GROUP_NAMES}
-    ran = set()
-    before = [0] * 3
-    for lineno, text in enumerate(lines[1:], start=2):
-        if not text.strip() or text.lstrip().startswith("#"):
-            continue
-        row = check_trace.parse_line(text, lineno, cfg)
-        if not row["rst_n"]:
-            lane.port_reset()
-        lane.outputs(check_trace.inputs_of(row).apb)
-        lane.step(check_trace.inputs_of(row))
-        final = lane.mlse_line[-1] if cfg.has_mlse else lane.dec_line[0]
-        if lane.dp_rst_n and final.valid:
-            count, offset = word_errors(np.asarray(final.data[0]), line, len(errors), offset)
-            errors.append(count)
-        settled = lane.adapt.settled
-        for g in range(3):
-            if lane.adapt.owns[g]:
-                ran.add(GROUP_NAMES[g])
-            if settled[g] and not before[g]:
-                rises[GROUP_NAMES[g]].append((row["cycle"], len(errors)))
-        before = list(settled)
-    return cfg, np.array(errors), rises, ran
-
-
-def judge_settle(path, symbols, window):
-    line = np.frombuffer(Path(symbols).read_bytes(), dtype=np.uint8).astype(np.int64) & 3
-    cfg, errors, rises, ran = replay_settle(path, line)
+def judge_settle(settle, window):
+    cfg, errors, rises, ran = settle
     failures = []
     symbols_per_window = window * cfg.par
     print(f"symbol errors of the decided words, windows of {window} words:")
@@ -105,8 +76,8 @@ def judge_settle(path, symbols, window):
     return failures
 
 
-def replay(path):
-    """Engine activity of the model over the trace, per group."""
+def replay(path, line_symbols=None):
+    """Engine activity of the model over the trace, per group, and with line_symbols the settle data."""
     lines = Path(path).read_text().splitlines()
     name = check_trace.HEADER.match(lines[0].strip()).group(1)
     cfg = nrx_model.CONFIGS[name]
@@ -114,6 +85,11 @@ def replay(path):
     activity = {g: {"writes": 0, "moves": 0, "owned_edges": 0} for g in GROUP_NAMES}
     activity["ffe"]["swaps"] = 0
     before = None
+    errors = []
+    offset = 0
+    rises = {g: [] for g in GROUP_NAMES}
+    ran = set()
+    settled_before = [0] * 3
     for lineno, line in enumerate(lines[1:], start=2):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
@@ -123,6 +99,17 @@ def replay(path):
         lane.outputs(check_trace.inputs_of(row).apb)
         lane.step(check_trace.inputs_of(row))
         engine = lane.adapt
+        if line_symbols is not None:
+            final = lane.mlse_line[-1] if cfg.has_mlse else lane.dec_line[0]
+            if lane.dp_rst_n and final.valid:
+                count, offset = word_errors(np.asarray(final.data[0]), line_symbols, len(errors), offset)
+                errors.append(count)
+            for g in range(3):
+                if engine.owns[g]:
+                    ran.add(GROUP_NAMES[g])
+                if engine.settled[g] and not settled_before[g]:
+                    rises[GROUP_NAMES[g]].append((row["cycle"], len(errors)))
+            settled_before = list(engine.settled)
         bank, levels = engine.bank, engine.levels
         activity["ffe"]["writes"] += bank.write
         activity["ffe"]["swaps"] += bank.swap
@@ -136,7 +123,7 @@ def replay(path):
             activity[GROUP_NAMES[g]]["owned_edges"] += engine.owns[g]
         before = now
     final = {"tap": list(lane.adapt.tap), "target": lane.adapt.target, "level": list(lane.adapt.level)}
-    return activity, final
+    return activity, final, (cfg, np.array(errors), rises, ran)
 
 
 def main(argv=None):
@@ -162,7 +149,10 @@ def main(argv=None):
     if unknown:
         print(f"FAIL: unknown groups {sorted(unknown)}")
         return 1
-    activity, final = replay(args.trace)
+    line_symbols = None
+    if args.symbols:
+        line_symbols = np.frombuffer(Path(args.symbols).read_bytes(), dtype=np.uint8).astype(np.int64) & 3
+    activity, final, settle = replay(args.trace, line_symbols)
     print(f"engine activity in the model: {activity}")
     print(f"engine integers at the end: {final}")
     failures = []
@@ -186,7 +176,7 @@ def main(argv=None):
             if seen["owned_edges"] or seen["writes"] or seen.get("swaps", 0):
                 failures.append(f"{g} is frozen but owned {seen['owned_edges']} edges and wrote {seen['writes']} values")
     if args.symbols:
-        failures += judge_settle(args.trace, args.symbols, args.window)
+        failures += judge_settle(settle, args.window)
     for failure in failures:
         print(f"FAIL {args.trace}: {failure}")
     if failures:
