@@ -417,13 +417,37 @@ module nrx_adapt
     end
   end
 
-  // A good window moved no integer part by more than settle_limit and had no
-  // more large errors than its limit. settled needs settle_count good windows
-  // in a row.
+  // The levels in use must rise and be spread evenly, each spacing at least
+  // half of every other one. A lane stuck on a degenerate constellation has small
+  // slicer errors and still coefficients, so only this test rejects it.
+  logic signed [NRX_LVL_W+1:0] spacing     [NRX_LEVELS-1];
+  logic                        levels_even;
+
+  always_comb begin
+    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
+      spacing[m] = (NRX_LVL_W + 2)'($signed(table_i.level[m+1])) -
+          (NRX_LVL_W + 2)'($signed(table_i.level[m]));
+    end
+    levels_even = 1'b1;
+    for (int i = 0; i < NRX_LEVELS - 1; i++) begin
+      if (spacing[i] <= 0) begin
+        levels_even = 1'b0;
+      end
+      for (int j = 0; j < NRX_LEVELS - 1; j++) begin
+        if (i != j && (spacing[i] <<< 1) < spacing[j]) begin
+          levels_even = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A good window moved no integer part by more than settle_limit, had no
+  // more large errors than its limit and ended on evenly spread levels.
+  // settled needs settle_count good windows in a row.
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
-      window_good[g] = still[g] &&
-          ((ctrl_i.settle_errors == '0) || (large_window_q[g] <= large_limit));
+      window_good[g] = still[g] && ((ctrl_i.settle_errors == '0) ||
+                                    ((large_window_q[g] <= large_limit) && levels_even));
       if (!window_good[g]) begin
         streak_next[g] = '0;
       end else if (streak_q[g] == '1) begin

@@ -276,7 +276,8 @@ module nrx_adapt_error
     blind_threshold = blind_value[BlindW-1] ? table_i.threshold[0] : table_i.threshold[2];
     blind_error = blind_value - BlindW'($signed(blind_threshold));
     sato_sign = {|blind_error, blind_error[BlindW-1]};
-    gain_sign = {sato_sign[1], sato_sign[0] ^ blind_value[BlindW-1]};
+    // The scale grows when the sample lies beyond the level of its decision.
+    gain_sign = {error_sign[1], error_sign[0] ^ !symbol_s8_q[1]};
 
     // The start-up level update moves all four levels as one scale, the outer
     // two by three steps, and writes level s mod 4 of the slot.

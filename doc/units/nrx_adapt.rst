@@ -135,7 +135,7 @@ the gear.
    z     = e + level[d1]              13 bits signed, exact (= y(k) - aL(d0))
    T     = threshold[0] if z < 0, else threshold[2]   8 bits signed, of the same table
    sato  = sgn(z - T)
-   gain  = sato if z >= 0, else -sato
+   gain  = sgn(e) if d1 >= 2, else -sgn(e)
 
 ``threshold`` is the field of ``table_i`` held before edge 9, like
 ``reference`` and ``level``. Note that z = 0 takes ``threshold[2]``.
@@ -158,9 +158,14 @@ the gear.
 The tap rule is the sign-sign Sato error: a sample outside the outer
 threshold of its sign is pushed inward and one inside it outward. The level
 rule keeps the outer levels at three times the inner ones (from a start with
-that ratio, such as the reset levels) and moves them until the outer
-threshold sits at the median of ``|z|``, which lies between the inner and the
-outer level once the eye opens. An applied start-up update of the level group
+that ratio, such as the reset levels) and scales all four up when the sample
+lies beyond the level of its decision and down when it lies inside it. Tied
+this way the outer levels cannot be abandoned while the inner ones collapse,
+which is what defeats the decision-directed start, and on an open eye the
+scale rests with every level at its cluster. The scale does not follow the
+median of ``|z|``, because on an open eye that median may lie anywhere
+between the inner and the outer cluster, and the thresholds would then wander
+into a cluster. An applied start-up update of the level group
 writes level m = s(n) mod 4 (the low two bits of the word's slot), not the
 level of the decision (see Level and target writes). The slot moves by three
 between two level turns, so consecutive level turns write the four levels in
@@ -313,8 +318,8 @@ Settle status
 that its eye is open. While the group is loaded, every applied update of the
 group counts. The settle window is ``2^ctrl_i.settle_window`` applied updates.
 A window is good when no integer part of the group moved by more than
-``settle_limit`` across it and it held few large errors, and ``settled``
-needs ``settle_count`` good windows in a row. After the load edge the count,
+``settle_limit`` across it, it held few large errors and the levels in use are
+spread evenly, and ``settled`` needs ``settle_count`` good windows in a row. After the load edge the count,
 the large-error count and the streak are 0, the reference copy holds the
 loaded integer parts and ``settled`` is 0.
 
@@ -336,13 +341,20 @@ large-error count restarts at 0. At E+1, with every field read before E+1:
    still   = no integer part of the group (every adapted tap, A, or all four
              levels) held before E+1 differs from its reference copy by more
              than settle_limit
-   good    = still and (settle_errors = 0 or W_large <= (2^settle_window >> settle_errors))
+   even    = every spacing s(m) = level[m+1] - level[m], m = 0 to 2, of the
+             table held before E+1 is above 0, and 2·s(i) >= s(j) for all i, j
+   good    = still and (settle_errors = 0 or
+                        (W_large <= (2^settle_window >> settle_errors) and even))
    streak  = good ? min(streak + 1, 15) : 0             4 bits
    settled = good and streak >= settle_count            streak after E+1
 
 and the reference copy takes those integer parts. The shift is done in 16
 bits, so a ``settle_errors`` above ``settle_window`` allows no large error,
-and ``settle_errors`` 0 turns the large-error test off. ``settle_count`` 0 and
+and ``settle_errors`` 0 turns both the large-error and the level test off. The
+level test rejects a lane stuck on an uneven constellation, where the
+coefficients stand still and the slicer errors are small although most
+decisions are wrong (seen in a 30 dB run from a target programmed to 128,
+which ended on the levels -45, -29, 30 and 46). ``settle_count`` 0 and
 1 both need one good window. With ``settle_count`` at most 1 and
 ``settle_errors`` 0 the rule is the plain movement test. The group cannot update at E+1, because its turns are three
 edges apart. ``settled``, the counts and the streak are cleared at every edge
@@ -629,7 +641,9 @@ builds.
        adapts from the reset values at once (the 22 and 30 dB lines and
        ``_startup`` lines start with 20,000 or 10,000 words in start-up mode,
        and the ``_sequencer`` line releases the groups in the sequencer's
-       order, each until it settled). The last 5,000 words must have no symbol
+       order, each until it settled). The ``_aid_open`` lines put the
+       converged lane into start-up mode for 10,000 words, and no block of
+       them may reach the drift phase. The last 5,000 words must have no symbol
        error and an error rms below 3 LSB, every group must report settled at
        the end, and no group may report settled in a block of 1,000 words
        whose symbol error rate is above 1e-3.
@@ -678,33 +692,42 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
    * - ``adapt_unit_converge_loss12_startup``
      - 20,000 words in start-up mode
      - 20
-     - 25,349, 25,377, 24,580 words
-     - no error, rms 1.36 LSB
+     - 25,349, 24,609, 23,812 words
+     - no error, rms 1.35 LSB
    * - ``adapt_unit_converge_loss22``
      - 20,000 words in start-up mode
      - 23
-     - 27,653, 26,913, 26,884 words
-     - no error, rms 1.46 LSB
+     - 30,725, 27,681, 26,884 words
+     - no error, rms 1.39 LSB
    * - ``adapt_unit_converge_loss22_sequencer``
      - 10,000 words in start-up mode (gear 3 for 4,096 updates), then the
        sequencer's order
-     - 17
-     - 25,349, 31,155, 28,078 words
-     - no error, rms 1.49 LSB
+     - 30
+     - 39,941, 40,371, 36,526 words
+     - no error, rms 1.50 LSB
    * - ``adapt_unit_converge_loss30``
      - 20,000 words in start-up mode
      - every block
      - never
-     - symbol error rate 0.42 (known failure)
+     - symbol error rate 0.38 (known failure)
 
 No group reported settled in a drift block of any of these runs. Words are
-counted from the release of the groups. The line
+counted from the release of the groups. In the sequencer's order the FFE
+group alone (the levels frozen after the start-up part) did not settle within
+the testbench's 15,000 words, and settled during the level step. The line
 ``adapt_unit_converge_loss22_plain_settle`` repeats the 22 dB start with the
 plain movement rule (``settle_count`` 1, ``settle_errors`` 0): the FFE group
-then reports settled after 1,541 words, at a symbol error rate of 0.45, and a
-group reports settled in 24 drift blocks. The line passes only if that check
-fires. Before the start-up mode, the 22 dB line collapsed
-to the levels -96, -16, 18, 95 and kept a symbol error rate of 0.55.
+then reports settled after 2,309 words, while the symbol error rate is still
+about one half, and a group reports settled in 20 drift blocks. The line passes only if
+that check fires.
+
+Start-up mode on an open eye costs a few symbols, because the sign-sign Sato
+rule pushes the taps slightly inward. A converged lane put into start-up mode
+for 10,000 words lost 6 symbols on the short channel
+(``adapt_unit_converge_p128_aid_open``) and 8 on the 12 dB pulse
+(``adapt_unit_converge_loss12_aid_open``) out of 1,280,000, with no block in
+the drift phase, and the decision-directed steps after it returned to no
+error.
 
 Known limits
 ------------
@@ -715,11 +738,17 @@ equalized pulse is 0.46 of the channel's, about 4 LSB. The floating-point
 model's design reaches its eye only with the first post-cursor tap at the top
 of its range (511), which lifts the cursor through the channel's pre-cursor,
 and neither error drives that tap there from zero: at the end of the run that
-tap is at -110 and the levels at -9, -1, 6 and 12. Runs of
-the same test with the target programmed to 64 or 128 before the release
-(``+target0``), with the levels programmed to the design's -41, -14, 14 and 41
-(``+outer0=41``) and the taps adapted alone, and with a 40,000-word start-up
-phase all ended with a symbol error rate of 0.38 or more. Started from the design,
+tap is at -94 and the levels at -11, -2, 6 and 13. Other runs of the same test
+ended no better. With the target programmed to 128 before a 20,000-word
+start-up phase (``+target0=128``) the lane ended at a = 128/128 on the evenly
+spread levels -114, -37, 37 and 112 with a slicer error of 7.2 LSB rms, while
+three decisions in four were wrong, and every group reported settled. With a
+near 1 the decisions can follow another symbol sequence that fits the same
+samples equally well, and no test on the slicer error or the levels can tell
+that apart, so the settle rule does not catch it. With the target at 64 and
+a 40,000-word start-up phase it ended at 0.37. With the levels programmed to
+the design's -41, -14, 14 and 41 (``+outer0=41``), the target at 127 and the
+taps adapted alone from the reset bank it ended at 0.50. Started from the design,
 the 30 dB lane still has symbol errors (``adapt_unit_track_loss30``, 2,012 in
 384,000 symbols in its last window), so the test's error-free criterion is
 out of reach at 1 LSB of noise in any case.

@@ -228,6 +228,8 @@ module tb;
   int     cov_gear_end;
   int     cov_large_fail;
   int     cov_streak_wait;
+  int     cov_uneven_fail;
+  int     cov_eye_pass;
 
   function automatic int at(int edge_number);
     return ((edge_number % Hist) + Hist) % Hist;
@@ -269,6 +271,19 @@ module tb;
 
   function automatic int signed_field(logic [31:0] bits, int width);
     return int'($signed(bits << (32 - width))) >>> (32 - width);
+  endfunction
+
+  // every spacing of the levels positive and at least half of every other one
+  function automatic bit levels_even(int level[4]);
+    int spacing[3];
+    for (int m = 0; m < 3; m++) spacing[m] = level[m+1] - level[m];
+    for (int i = 0; i < 3; i++) begin
+      if (spacing[i] <= 0) return 0;
+      for (int j = 0; j < 3; j++) begin
+        if (i != j && 2 * spacing[i] < spacing[j]) return 0;
+      end
+    end
+    return 1;
   endfunction
 
   task automatic model_reset();
@@ -393,7 +408,7 @@ module tb;
     blind_value = error + h_table[at(e-1)].level[d1];
     sato_sign = sgn(blind_value - ((blind_value < 0) ? h_table[at(e-1)].threshold[0] :
                                    h_table[at(e-1)].threshold[2]));
-    gain_sign = (blind_value < 0) ? -sato_sign : sato_sign;
+    gain_sign = (d1 >= 2) ? error_sign : -error_sign;
     level_index = slot % 4;
     for (int t = 0; t < Taps; t++) begin
       int index;
@@ -552,11 +567,16 @@ module tb;
           bit settled;
           int limit;
           limit = (1 << int'(ctrl.settle_window)) >> int'(ctrl.settle_errors);
-          good = still[g] && (ctrl.settle_errors == 0 || m_large_window[g] <= limit);
+          good = still[g] && (ctrl.settle_errors == 0 ||
+                              (m_large_window[g] <= limit && levels_even(h_table[at(e)].level)));
+          if (still[g] && m_large_window[g] <= limit && ctrl.settle_errors != 0 &&
+              !levels_even(h_table[at(e)].level))
+            cov_uneven_fail++;
           if (still[g] && !good) cov_large_fail++;
           m_streak[g] = good ? ((m_streak[g] < 15) ? m_streak[g] + 1 : 15) : 0;
           settled = good && (m_streak[g] >= int'(ctrl.settle_count));
           if (good && !settled) cov_streak_wait++;
+          if (good && ctrl.settle_errors != 0) cov_eye_pass++;
           if (settled && !m_settled[g]) cov_settled_rise++;
           if (!settled && m_settled[g]) cov_settled_fall++;
           m_settled[g] = settled;
@@ -737,6 +757,14 @@ module tb;
       end
     end
     for (int m = 0; m < 3; m++) rand_table.threshold[m] = NRX_LVL_W'($urandom);
+    // an evenly spread level set now and then, for the settle rule's shape test
+    if ($urandom_range(2) == 0) begin
+      int k;
+      k = $urandom_range(1, 42);
+      for (int m = 0; m < 4; m++) begin
+        rand_table.level[m] = NRX_LVL_W'((2 * m - 3) * k + $urandom_range(2) - 1);
+      end
+    end
   endtask
 
   // Drives the inputs of one random cycle. The lane's valid bits are low in
@@ -880,11 +908,14 @@ module tb;
   // settle monitor of the convergence run, by blocks of BlockWords words
   localparam int BlockWords = 1000;
   bit monitor_on;
+  bit aid_counting;
+  int aid_errors;
   int block_words;
   int block_errors;
   bit block_settled[3];
   int block_number;
   int settled_in_drift;
+  int drift_blocks;
   int first_settled[3];
   int y_queue[$];  // equalized samples of every valid FFE word, in order
   int last_decision;
@@ -934,6 +965,7 @@ module tb;
         y = y_queue.pop_front();
         decision = int'(dfe_dec.symbol[k]);
         if (decision != want) block_errors++;
+        if (decision != want && aid_counting) aid_errors++;
         if (count_errors) begin
           symbols_compared++;
           if (decision != want) symbol_errors++;
@@ -1006,6 +1038,7 @@ module tb;
                signed_field(32'(stat.level[0]), NRX_LVL_W), signed_field(32'(stat.level[1]), NRX_LVL_W),
                signed_field(32'(stat.level[2]), NRX_LVL_W), signed_field(32'(stat.level[3]), NRX_LVL_W),
                signed_field(32'(stat.target), NRX_A_W), ctrl.blind ? ", start-up" : "");
+      if (drift) drift_blocks++;
       for (int g = 0; g < 3; g++) begin
         if (drift && block_settled[g]) settled_in_drift++;
         block_settled[g] = 1'b0;
@@ -1100,6 +1133,8 @@ module tb;
     if (cov_gear_apply < 100 || cov_gear_end == 0) fail("gear not used or never ended");
     if (cov_large_fail == 0) fail("no window failed on its large errors alone");
     if (cov_streak_wait == 0) fail("no good window waited for its streak");
+    if (cov_uneven_fail == 0) fail("no window failed on uneven levels alone");
+    if (cov_eye_pass == 0) fail("no good window passed the large-error and level tests");
     $display(
         "tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
         cov_load[0], cov_load[1], cov_load[2], cov_apply[0], cov_apply[1], cov_apply[2],
@@ -1109,9 +1144,9 @@ module tb;
         cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
         cov_settled_fall, cov_held_low_density);
     $display(
-        "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, streak waits %0d",
+        "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, uneven-level windows %0d, eye passes %0d, streak waits %0d",
         cov_blind_apply[Ffe], cov_blind_apply[Lvl], cov_gear_apply, cov_gear_end, cov_large_fail,
-        cov_streak_wait);
+        cov_uneven_fail, cov_eye_pass, cov_streak_wait);
   endtask
 
   // CONVERGENCE RUN
@@ -1127,6 +1162,7 @@ module tb;
     int  target0;
     int  outer0;
     int  gear_value;  // also carries the settle fields given on the command line
+    int  aid_open_words;
     real rms;
 
     count_errors = 1'b1;
@@ -1206,8 +1242,25 @@ module tb;
       ctrl.blind = 1'b0;
       wait_cycles(words * 3 / 4 - startup_words, 1'b0);
     end
+    // With +aid_open=N the converged lane runs N more words in start-up mode,
+    // which must not close its eye: no block of the window may reach the
+    // drift phase's symbol error rate.
+    if (!$value$plusargs("aid_open=%d", aid_open_words)) aid_open_words = 0;
+    if (aid_open_words > 0) begin
+      int drift_before;
+      drift_before = drift_blocks;
+      aid_counting = 1'b1;
+      ctrl.blind = 1'b1;
+      wait_cycles(aid_open_words, 1'b0);
+      ctrl.blind = 1'b0;
+      aid_counting = 1'b0;
+      $display(
+          "tb adapt converge: %0d symbol errors in %0d words of start-up mode on the open eye, %0d drift blocks",
+          aid_errors, aid_open_words, drift_blocks - drift_before);
+      if (drift_blocks != drift_before) fail("start-up mode closed the open eye");
+    end
     ctrl.step = {4'd6, 4'd7, 4'd7};
-    wait_cycles(words / 4 - settle_words, 1'b0);
+    wait_cycles(words / 4 - settle_words - aid_open_words, 1'b0);
     count_errors = 1'b1;
     wait_cycles(settle_words, 1'b0);
     count_errors = 1'b0;
@@ -1530,10 +1583,13 @@ module tb;
     symbols_compared = 0;
     count_errors = 0;
     monitor_on = 0;
+    aid_counting = 0;
+    aid_errors = 0;
     block_words = 0;
     block_errors = 0;
     block_number = 0;
     settled_in_drift = 0;
+    drift_blocks = 0;
     for (int g = 0; g < 3; g++) begin
       block_settled[g] = 0;
       first_settled[g] = -1;
@@ -1552,6 +1608,8 @@ module tb;
     cov_gear_end = 0;
     cov_large_fail = 0;
     cov_streak_wait = 0;
+    cov_uneven_fail = 0;
+    cov_eye_pass = 0;
     for (int e = 0; e < Hist; e++) begin
       h_x[e].valid = 0;
       h_dec[e].valid = 0;
