@@ -686,45 +686,45 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
      - Last 5,000 words
    * - ``adapt_unit_converge_loss12``
      - decision directed, every group
-     - 34
-     - 39,173, 39,174, 38,404 words
-     - no error, rms 1.28 LSB
+     - 35
+     - 40,709, 39,942, 39,940 words
+     - no error, rms 1.35 LSB
    * - ``adapt_unit_converge_loss12_startup``
      - 20,000 words in start-up mode
      - 20
      - 25,349, 24,609, 23,812 words
-     - no error, rms 1.35 LSB
+     - no error, rms 1.25 LSB
    * - ``adapt_unit_converge_loss22``
      - 20,000 words in start-up mode
-     - 23
-     - 30,725, 27,681, 26,884 words
-     - no error, rms 1.39 LSB
+     - 24
+     - 32,261, 29,217, 28,420 words
+     - no error, rms 1.44 LSB
    * - ``adapt_unit_converge_loss22_sequencer``
      - 10,000 words in start-up mode (gear 3 for 4,096 updates), then the
        sequencer's order
-     - 30
-     - 39,941, 40,371, 36,526 words
+     - 25
+     - 36,101, 34,995, 31,150 words
      - no error, rms 1.50 LSB
    * - ``adapt_unit_converge_loss30``
      - 20,000 words in start-up mode
      - every block
      - never
-     - symbol error rate 0.38 (known failure)
+     - symbol error rate 0.37 (known failure)
 
 No group reported settled in a drift block of any of these runs. Words are
 counted from the release of the groups. In the sequencer's order the FFE
 group alone (the levels frozen after the start-up part) did not settle within
 the testbench's 15,000 words, and settled during the level step. The line
 ``adapt_unit_converge_loss22_plain_settle`` repeats the 22 dB start with the
-plain movement rule (``settle_count`` 1, ``settle_errors`` 0): the FFE group
-then reports settled after 2,309 words, while the symbol error rate is still
-about one half, and a group reports settled in 20 drift blocks. The line passes only if
-that check fires.
+plain movement rule (``settle_count`` 1, ``settle_errors`` 0): the level group
+then reports settled after 3,076 words, while the symbol error rate is still
+about one half, and a group reports settled in 32 drift blocks. The line
+passes only if that check fires.
 
 Start-up mode on an open eye costs a few symbols, because the sign-sign Sato
 rule pushes the taps slightly inward. A converged lane put into start-up mode
-for 10,000 words lost 6 symbols on the short channel
-(``adapt_unit_converge_p128_aid_open``) and 8 on the 12 dB pulse
+for 10,000 words lost 3 symbols on the short channel
+(``adapt_unit_converge_p128_aid_open``) and 1 on the 12 dB pulse
 (``adapt_unit_converge_loss12_aid_open``) out of 1,280,000, with no block in
 the drift phase, and the decision-directed steps after it returned to no
 error.
@@ -738,7 +738,7 @@ equalized pulse is 0.46 of the channel's, about 4 LSB. The floating-point
 model's design reaches its eye only with the first post-cursor tap at the top
 of its range (511), which lifts the cursor through the channel's pre-cursor,
 and neither error drives that tap there from zero: at the end of the run that
-tap is at -94 and the levels at -11, -2, 6 and 13. Other runs of the same test
+tap is at -89 and the levels at -11, -2, 6 and 13. Other runs of the same test
 ended no better. With the target programmed to 128 before a 20,000-word
 start-up phase (``+target0=128``) the lane ended at a = 128/128 on the evenly
 spread levels -114, -37, 37 and 112 with a slicer error of 7.2 LSB rms, while
@@ -746,7 +746,7 @@ three decisions in four were wrong, and every group reported settled. With a
 near 1 the decisions can follow another symbol sequence that fits the same
 samples equally well, and no test on the slicer error or the levels can tell
 that apart, so the settle rule does not catch it. With the target at 64 and
-a 40,000-word start-up phase it ended at 0.37. With the levels programmed to
+a 40,000-word start-up phase it also ended at 0.37. With the levels programmed to
 the design's -41, -14, 14 and 41 (``+outer0=41``), the target at 127 and the
 taps adapted alone from the reset bank it ended at 0.50. Started from the design,
 the 30 dB lane still has symbol errors (``adapt_unit_track_loss30``, 2,012 in
