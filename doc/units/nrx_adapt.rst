@@ -361,8 +361,10 @@ edges apart. ``settled``, the counts and the streak are cleared at every edge
 at which the group is unloaded, and a window that closed at E is dropped when
 the group is unloaded at E+1.
 
-In start-up mode the decision-directed error of a closed eye is large on most
-words, so ``settled`` stays low there unless ``settle_errors`` is 0.
+The same rule holds in start-up mode. While the eye is closed the
+decision-directed error is large on most words, so ``settled`` stays low
+unless ``settle_errors`` is 0, and it can rise once the start-up rules have
+opened the eye.
 
 Reset
 -----
