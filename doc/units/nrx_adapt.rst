@@ -763,8 +763,8 @@ Synthesis
 
 ``make synth-unit UNIT=nrx_adapt`` synthesizes the long-reach engine at
 P = 128 between port registers at the slow corner. It meets the 415.04 MHz
-clock with 71.4 ps of endpoint slack (75.7 ps by the layout estimate) in
-16,285 cells. The tightest path runs from the registered decisions through
+clock with 54.3 ps of endpoint slack (101.3 ps by the layout estimate) in
+16,440 cells. The tightest path runs from the registered decisions through
 the reference selection, the error and the start-up threshold compare to the
 signed tap steps at edge 9. The full builds (``make synth-nrx_top_lr`` and
 ``make synth-nrx_top_ll``) have not been run with the start-up mode.
