@@ -11,9 +11,13 @@ module nrx_ffe_slot
 );
 
   localparam int unsigned Taps = CFG.taps;
-  localparam int unsigned GroupTaps = 4;
-  localparam int unsigned Groups = (Taps + GroupTaps - 1) / GroupTaps;
   localparam int unsigned ProductW = NRX_X_W + NRX_COEF_W;
+
+  // Groups of three taps give the three pre-cursor taps of both builds a group
+  // of their own, so the look-ahead samples, which arrive late behind the next
+  // word's valid gate, feed a tree of three products only.
+  localparam int unsigned GroupTaps = 3;
+  localparam int unsigned Groups = (Taps + GroupTaps - 1) / GroupTaps;
   localparam int unsigned GroupW = ProductW + $clog2(GroupTaps);
   localparam int unsigned SumW = ProductW + $clog2(Taps) + 1;
   localparam int unsigned RoundW = SumW - NRX_COEF_FRAC;
@@ -54,11 +58,14 @@ module nrx_ffe_slot
   logic        [NRX_Y_W-1:0] y_d;
   logic        [NRX_Y_W-1:0] y_q;
 
+  // The rounding half goes in last, in the order of the direct convolution,
+  // because the no-mix proof stays within its time bound only in that order.
   always_comb begin
-    sum = Half;
+    sum = '0;
     for (int g = 0; g < Groups; g++) begin
       sum = sum + SumW'($signed(group_q[g]));
     end
+    sum = sum + Half;
     rounded = RoundW'(sum >>> NRX_COEF_FRAC);
     if (rounded > RoundW'(YMax)) begin
       y_d = NRX_Y_W'(YMax);

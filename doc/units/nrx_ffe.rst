@@ -39,13 +39,16 @@ the first edge at which the word is registered inside the FFE.
      - word n, and the history (the last T-1-pre samples of word n-1)
    * - 4
      - all products of word n with the active bank, and the first half of the
-       adder tree (group sums of up to four taps per slot)
+       adder tree (group sums of three taps per slot, taps 0 to 2, 3 to 5 and
+       so on)
    * - 5
      - the group sums added, rounded and saturated, ``y_o`` of word n
 
 The first ``pre`` samples of word n+1 are taken directly from ``x_i`` at
 edge 4, so word n leaves one cycle after word n+1 has arrived. The latency from
-``x_i`` to ``y_o`` is three edges for every configuration.
+``x_i`` to ``y_o`` is three edges for every configuration. With three
+pre-cursor taps, as in both builds, the look-ahead samples fall in group 0
+only, which keeps their late path through a tree of three products.
 
 Valid words
 -----------
