@@ -272,16 +272,16 @@ module nrx_agc
   // EDGE 12: DECISION
   // The clip count saturates far above any clip limit, so the saturated count
   // compares as the full one.
-  logic [BandW-1:0] target_high;
-  logic [BandW-1:0] target_low;
-  logic             over;
-  logic             step_down;
-  logic             step_up;
-  logic             decide;
-  logic             clear;
-  logic             settled_q;
-  logic             skip_q;
-  logic             clip_hold_q;
+  logic [ BandW-1:0] target_high;
+  logic [ BandW-1:0] target_low;
+  logic              over;
+  logic              step_down;
+  logic              step_up;
+  logic              decide;
+  logic              clear;
+  logic              settled_q;
+  logic              skip_q;
+  logic              clip_hold_q;
   logic [CleanW-1:0] clean_q;
 
   assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);

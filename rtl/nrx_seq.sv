@@ -126,8 +126,8 @@ module nrx_seq
   endfunction
 
   modes_t modes_q;
-  logic   second_pass_q;  // the aid has run, and the search runs again
-  logic   research;
+  logic second_pass_q;  // the aid has run, and the search runs again
+  logic research;
 
   // STEP TIMEOUT
   // Every step's timeout is compared with the timer in parallel, and the state
@@ -187,16 +187,16 @@ module nrx_seq
 
 
   // TRANSITIONS
-  nrx_seq_state_e state_d;
-  logic           restart;
-  logic           enter;
-  logic           fail;
-  nrx_seq_fail_e  cause;
-  logic           relock;
-  logic           acq_clear;
-  logic [StepW-1:0] step_timer_next;
-  logic [StepW-1:0] step_timer_d;
-  logic [ AcqW-1:0] acq_timer_next;
+  nrx_seq_state_e             state_d;
+  logic                       restart;
+  logic                       enter;
+  logic                       fail;
+  nrx_seq_fail_e              cause;
+  logic                       relock;
+  logic                       acq_clear;
+  logic           [StepW-1:0] step_timer_next;
+  logic           [StepW-1:0] step_timer_d;
+  logic           [ AcqW-1:0] acq_timer_next;
 
   assign restart = ctrl_i.enable && ctrl_i.restart;
   assign research = (state_q == NRX_SEQ_FFE) && !modes_q.adapt_blind && !second_pass_q &&

@@ -21,8 +21,22 @@ module tb;
   // the cursor first. Its peaks reach 3.7 times the mean magnitude.
   localparam int PulseTaps = 16;
   localparam real Pulse[PulseTaps] = '{
-      0.259, 1.000, 0.646, 0.373, 0.238, 0.165, 0.122, 0.094,
-      0.075, 0.062, 0.052, 0.044, 0.038, 0.034, 0.030, 0.027
+      0.259,
+      1.000,
+      0.646,
+      0.373,
+      0.238,
+      0.165,
+      0.122,
+      0.094,
+      0.075,
+      0.062,
+      0.052,
+      0.044,
+      0.038,
+      0.034,
+      0.030,
+      0.027
   };
 
   // Sections of the run, in cycles
@@ -78,7 +92,7 @@ module tb;
     int clip;
   } ref_word_t;
 
-  ref_word_t ref_stage                                                 [1:9];
+  ref_word_t ref_stage                                                               [1:9];
   int        clip_only_downs = 0;  // steps down by the clip rule alone
   longint    ref_acc_amp;
   longint    ref_acc_clip;
@@ -524,12 +538,11 @@ module tb;
         lossy_late_settled++;
       if (lossy_first_hold >= 0 && cycle < LossySettleEnd && int'(vga_code) > last_vga)
         lossy_held_ups++;
-      if (cycle >= LossyOvershootEnd - 10 * LossyWords && cycle < LossyOvershootEnd &&
-          stat.settled)
+      if (cycle >= LossyOvershootEnd - 10 * LossyWords && cycle < LossyOvershootEnd && stat.settled)
         overshoot_late_settled++;
       if (cycle == LossySettleEnd - 1) begin
-        lossy_code = int'(vga_code);
-        lossy_hold = stat.clip_hold;
+        lossy_code  = int'(vga_code);
+        lossy_hold  = stat.clip_hold;
         lossy_clips = int'(stat.clips);
       end
       if (cycle >= LossySettleEnd + 300 && cycle < LossyOvershootEnd &&
@@ -702,16 +715,18 @@ module tb;
         !lossy_hold ||
         lossy_clips > 16 || lossy_code < 42 || lossy_code > 50) begin
       errors++;
-      $error("lossy line: %0d code moves and %0d settled edges in the last 30 windows, %0d steps up after the hold, code %0d hold %0d clips %0d",
-             lossy_late_moves, lossy_late_settled, lossy_held_ups, lossy_code, lossy_hold,
-             lossy_clips);
+      $error(
+          "lossy line: %0d code moves and %0d settled edges in the last 30 windows, %0d steps up after the hold, code %0d hold %0d clips %0d",
+          lossy_late_moves, lossy_late_settled, lossy_held_ups, lossy_code, lossy_hold,
+          lossy_clips);
     end
     if (overshoot_steps_down < 10 || overshoot_late_moves > 1 ||
         overshoot_late_settled < 8 * LossyWords || overshoot_code < lossy_code - 2 || overshoot_code > lossy_code + 2) begin
       errors++;
-      $error("lossy overshoot: %0d steps down, %0d moves and %0d settled edges in the last 10 windows, code %0d (before %0d)",
-             overshoot_steps_down, overshoot_late_moves, overshoot_late_settled, overshoot_code,
-             lossy_code);
+      $error(
+          "lossy overshoot: %0d steps down, %0d moves and %0d settled edges in the last 10 windows, code %0d (before %0d)",
+          overshoot_steps_down, overshoot_late_moves, overshoot_late_settled, overshoot_code,
+          lossy_code);
     end
     if (sd_dropped_in_lossy) begin
       errors++;
@@ -728,9 +743,10 @@ module tb;
              loop_steps_up, clip_steps_down, clip_recovered_at);
     $display("  inner level: %0d code moves held, %0d free; loss after %0d silent edges",
              inner_code_moves_held, inner_code_moves_free, loss_edge - silent_start);
-    $display("  lossy line: code %0d, clip hold from cycle %0d, %0d steps up blocked, %0d moves in the last 30 windows; overshoot: %0d steps down to code %0d; weaker line: code %0d",
-             lossy_code, lossy_first_hold, hold_blocks, lossy_late_moves, overshoot_steps_down, overshoot_code,
-             weak_code);
+    $display(
+        "  lossy line: code %0d, clip hold from cycle %0d, %0d steps up blocked, %0d moves in the last 30 windows; overshoot: %0d steps down to code %0d; weaker line: code %0d",
+        lossy_code, lossy_first_hold, hold_blocks, lossy_late_moves, overshoot_steps_down,
+        overshoot_code, weak_code);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
     $finish;

@@ -130,13 +130,13 @@ module tb;
     timeout = acquiring(ref_state) ? int'(ctrl.timeout[ref_state-1]) : 0;
     case (ref_state)
       S_DETECT: done = sd;
-      S_AGC:    done = agc_stat.settled;
-      S_FREQ:   done = cdr_stat.search_locked;
-      S_PHASE:  done = cdr_stat.phase_locked;
-      S_FFE:    done = (adapt_stat.settled[NRX_GROUP_FFE] && !ref_aid) || adapt_freeze[NRX_GROUP_FFE];
+      S_AGC: done = agc_stat.settled;
+      S_FREQ: done = cdr_stat.search_locked;
+      S_PHASE: done = cdr_stat.phase_locked;
+      S_FFE: done = (adapt_stat.settled[NRX_GROUP_FFE] && !ref_aid) || adapt_freeze[NRX_GROUP_FFE];
       S_LEVELS: done = adapt_stat.settled[NRX_GROUP_LEVELS] || adapt_freeze[NRX_GROUP_LEVELS];
       S_TARGET: done = adapt_stat.settled[NRX_GROUP_TARGET] || adapt_freeze[NRX_GROUP_TARGET];
-      default:  done = 0;
+      default: done = 0;
     endcase
     // Rules 1 to 12 of the notes, first match
     if (!ctrl.enable) begin
@@ -182,8 +182,7 @@ module tb;
     if (enter || next == S_IDLE) ref_step_timer = 0;
     else if (ref_step_timer < 65535) ref_step_timer++;
     if (clear_acq) ref_acq_timer = 0;
-    else if (acquiring(ref_state) && ref_acq_timer < 64'hffff_ffff)
-      ref_acq_timer++;
+    else if (acquiring(ref_state) && ref_acq_timer < 64'hffff_ffff) ref_acq_timer++;
     ref_rearm = !sd || (ref_rearm && next == S_FAIL);
     if (fail) begin
       ref_fail_state = ref_state;
@@ -343,7 +342,7 @@ module tb;
     ctrl.enable = 1'b1;
     ctrl.acq_limit = limit;
     for (int i = 0; i < NRX_SEQ_STEPS; i++) ctrl.timeout[i] = 16'(step_timeout);
-    ctrl.timeout[3] = 16'(phase_timeout);
+    ctrl.timeout[3]  = 16'(phase_timeout);
     ctrl.blind_words = 16'(blind);
   endfunction
 
@@ -421,7 +420,10 @@ module tb;
     // the second (settled from a step timer of 7)
     fail_check(aid_cycles == 25 && ffe_cycles == 34 && retries == 1, $sformatf(
                "startup: aid on for %0d cycles, FFE for %0d, %0d returns to FREQ, expected 25, 34 and 1",
-               aid_cycles, ffe_cycles, retries));
+               aid_cycles,
+               ffe_cycles,
+               retries
+               ));
     fail_check(
         cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
         "startup: data mode drives the wrong modes");
@@ -565,12 +567,13 @@ module tb;
         retries++;
         fail_check(cycle == entered + 41, $sformatf(
                    "phase timeout: PHASE left after %0d edges, expected 41", cycle - entered));
-        fail_check(stat.acq_timer == 32'(cycle - start), "phase timeout: acquisition timer cleared");
+        fail_check(stat.acq_timer == 32'(cycle - start),
+                   "phase timeout: acquisition timer cleared");
       end
     end
-    fail_check(retries == 2 && stat.state == NRX_SEQ_DATA && fail_events == events_before,
-               $sformatf("phase timeout: %0d retries, state %0d, expected 2 and data mode",
-                         retries, stat.state));
+    fail_check(
+        retries == 2 && stat.state == NRX_SEQ_DATA && fail_events == events_before, $sformatf(
+        "phase timeout: %0d retries, state %0d, expected 2 and data mode", retries, stat.state));
 
     // RESTART AND EXPIRY ON ONE EDGE
     setup_timers(200, 0, 1000);
