@@ -375,6 +375,12 @@ module nrx_seq
   end
 
   // COMMANDS
+  // A search that the aid will follow runs on the closed eye of the reset
+  // taps, so it locks on the best point of its survey whatever its count.
+  logic aid_planned;
+
+  assign aid_planned = (ctrl_i.blind_words != '0) && !adapt_freeze_i[NRX_GROUP_FFE];
+
   always_comb begin
     cdr_ctrl_o = cdr_ctrl_i;
     cmd_o      = '0;
@@ -390,7 +396,7 @@ module nrx_seq
       cdr_ctrl_o.integral_en = modes_q.cdr_integral;
       cdr_ctrl_o.search      = modes_q.cdr_search;
       cdr_ctrl_o.lock_error  = lock_error_q;
-      cdr_ctrl_o.lock_limit  = '1;
+      cdr_ctrl_o.lock_limit  = aid_planned ? '1 : cdr_ctrl_i.lock_limit;
       cmd_o.data_mode        = modes_q.data_mode;
       cmd_o.agc_run          = modes_q.agc_run;
       cmd_o.adapt_freeze     = modes_q.adapt_freeze;

@@ -15,6 +15,14 @@ whatever the signal does.
 While ``ctrl.enable`` is low the sequencer stays in ``IDLE`` and passes the
 register fields through, so software drives the lane as before.
 
+For an unattended start-up from reset, software clears the three software
+freeze bits of the adaptation groups and then sets ``enable``. Every other
+field can keep its reset value. The freeze bits reset to frozen so that a lane
+without the sequencer stays still, and a step whose group is frozen by
+software ends at once, so with the freezes left set the sequencer skips the
+adaptation, the start-up aid and the second pass, which suits a lane whose
+taps software programs.
+
 Ports
 -----
 
@@ -143,10 +151,13 @@ Acquisition consists of the seven steps ``DETECT`` to ``TARGET``. Step i
 
 ``FREQ`` ends on the clock recovery's search lock, which comes after a survey
 of the frequency grid and a dwell on its best point (clock recovery notes,
-Frequency search). The sequencer drives ``lock_limit`` at 65535, so the
-survey always goes on to its best point, because from the reset coefficients
-the eye of a lossy channel is closed and no grid point would pass an absolute
-limit. The clock recovery's own test of the dwell on the best point, relative
+Frequency search). When the aid is going to run (``blind_words`` not 0 and
+the FFE group not frozen by software) the sequencer drives ``lock_limit`` at
+65535, so the survey always goes on to its best point, because from the
+reset coefficients the eye of a lossy channel is closed and no grid point
+would pass an absolute limit. Otherwise the taps are programmed, the eye is
+open, and the register's ``lock_limit`` rejects a survey whose best point is
+poor. The clock recovery's own test of the dwell on the best point, relative
 to the survey, still decides the lock, and when it fails the clock recovery
 starts a new survey, so a poor line keeps ``FREQ`` running until its timeout
 or the acquisition limit.
@@ -416,9 +427,15 @@ the aid, decision-directed, so the FFE group settles on levels that follow
 the eye, and ``LEVELS`` only waits for their settled flag.
 
 Every group keeps running once its step is passed. The CDR field ``manual`` is
-0, ``lock_error`` is the derived value below and ``lock_limit`` is 65535 in
-every state. The other CDR fields (gains, density floor, frequency write, search grid, dwell and the
-phase-lock window and threshold) always come from ``cdr_ctrl_i``. The update hold is
+0 and ``lock_error`` is the derived value below in every state, and
+
+.. code-block:: text
+
+   lock_limit = (blind_words != 0 and not adapt_freeze_i[FFE]) ? 65535 : cdr_ctrl_i.lock_limit
+
+with both inputs taken in the current cycle. The other CDR fields (gains,
+density floor, frequency write, search grid, dwell and the phase-lock window
+and threshold) always come from ``cdr_ctrl_i``. The update hold is
 
 .. code-block:: text
 
@@ -574,7 +591,7 @@ Verification
        back to ``FREQ``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,648 cells, worst slack +380.7 ps endpoint and +390.5 ps layout
+     - 1,645 cells, worst slack +304.2 ps endpoint and +321.4 ps layout
        estimate (the acquisition timer increment)
 
 The reference in the testbench is written from this page. Directed sections

@@ -209,7 +209,7 @@ module tb;
     end
     c.manual = 0;
     c.lock_error = 8'(ref_lock_error);
-    c.lock_limit = 16'hffff;
+    if (ctrl.blind_words != 0 && !adapt_freeze[NRX_GROUP_FFE]) c.lock_limit = 16'hffff;
     case (ref_state)
       S_AGC: begin
         {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, 3'b111};
