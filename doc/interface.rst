@@ -307,15 +307,17 @@ drives the lane: the clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``,
 the demapper takes ``demap.CTRL.DATA_MODE``, the gain loop may run, and the
 adaptation groups follow their software freeze bits alone. While it is 1 the
 sequencer drives the clock recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``,
-``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR`` and ``LOCK_LIMIT`` (65535), the
-data mode, the gain
+``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR`` and ``LOCK_LIMIT``, the data
+mode, the gain
 loop's run bit, the adaptation freezes, the adaptation start-up aid and the
 update hold, as its unit note gives them for each state. The gains, the
 density floor, the frequency load, the search grid, the dwell, the
 phase-lock window and threshold (``cdr.PHASE_LOCK``) and the length of the
 start-up aid (``seq.BLIND_WORDS``) always come from the registers. The register
 fields keep the software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show
-what the units use.
+what the units use. The sequencer's lock limit is 65535 while
+``seq.BLIND_WORDS`` is not 0 and ``adapt.CTRL.FREEZE_FFE`` is 0, and
+``cdr.LOCK.LIMIT`` otherwise.
 
 The adaptation engine runs in its start-up mode while ``adapt.START.BLIND`` or
 the sequencer's aid (``seq.STATUS.ADAPT_BLIND``) is set. The sequencer's aid is
