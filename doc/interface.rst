@@ -461,9 +461,11 @@ setup cycle of a histogram read, and E an edge of the datapath.
      - ``IDLE``, and the register fields drive the lane.
    * - The sequencer and software on the clock-recovery mode fields
      - While the sequencer is enabled it drives them, and a write to
-       ``cdr.CTRL``, ``cdr.DENSITY`` or ``cdr.LOCK`` only changes the stored
-       value, which is used again once ``ENABLE`` is 0. The gains and the
-       other fields always come from the registers.
+       ``cdr.CTRL`` or ``cdr.DENSITY`` only changes the stored value, which
+       is used again once ``ENABLE`` is 0. A write to ``cdr.LOCK`` takes
+       effect unless the sequencer's lock limit of 65535 applies (see
+       Sequencer). The gains and the other fields always come from the
+       registers.
    * - Sequencer freeze and software freeze of a group
      - The group runs only when both are clear. A step whose group is frozen
        by software ends one edge after it is entered.
