@@ -28,6 +28,12 @@ def sign(value):
     return (value > 0) - (value < 0)
 
 
+def even(levels):
+    """Every level spacing above 0 and none more than twice another."""
+    spacing = [int(levels[m + 1]) - int(levels[m]) for m in range(3)]
+    return min(spacing) > 0 and 2 * min(spacing) >= max(spacing)
+
+
 def adapted_taps(cfg):
     return [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
 
@@ -210,7 +216,7 @@ class Adapt:
                 present = self.integers(g)
                 still = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, group.reference))
                 allowed = ((1 << ctrl.settle_window) & COUNT_MAX) >> ctrl.settle_errors
-                good = still and (ctrl.settle_errors == 0 or group.window_large <= allowed)
+                good = still and (ctrl.settle_errors == 0 or (group.window_large <= allowed and even(table.level)))
                 group.streak = min(group.streak + 1, STREAK_MAX) if good else 0
                 group.settled = int(good and group.streak >= ctrl.settle_count)
                 group.reference = present
@@ -310,7 +316,7 @@ class Adapt:
             z = error + level[word.d1]
             outer = int(table.threshold[0] if z < 0 else table.threshold[2])
             word.sato = sign(z - outer)
-            word.gain = word.sato if z >= 0 else -word.sato
+            word.gain = word.error_sign if word.d1 >= 2 else -word.error_sign
             geared = ctrl.gear_length != 0 and gears[word.group] < 1 << ctrl.gear_length
             word.step = ctrl.gear_step if geared else ctrl.step[word.group]
         new[9] = word

@@ -135,7 +135,7 @@ def reference_engine(stim):
         z = full + level[d1]
         sato = sign(z - int(table.threshold[0] if z < 0 else table.threshold[2]))
         return g, dict(error=sign(full), d1=d1, lsign=sign(level[d0]), xs=signs(n, k), slot=k,
-                       blind=ctrl.blind, sato=sato, gain=sato if z >= 0 else -sato,
+                       blind=ctrl.blind, sato=sato, gain=sign(full) if d1 >= 2 else -sign(full),
                        large=int(4 * abs(full) > level[2] - level[1]))
 
     acc = {"tap": {t: 0 for t in adapted}, "target": 0, "level": [v << 15 for v in RESET_LEVELS]}
@@ -194,8 +194,11 @@ def reference_engine(stim):
             if closing:
                 present = ints(g)
                 ctrl = stim.ctrl[e]
+                spacing = np.diff(np.asarray(stim.tables[e].level, dtype=np.int64))
+                even = spacing.min() > 0 and 2 * spacing.min() >= spacing.max()
                 good = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, reference)) and \
-                    (ctrl.settle_errors == 0 or large[g][1] <= ((1 << ctrl.settle_window) & 0xFFFF) >> ctrl.settle_errors)
+                    (ctrl.settle_errors == 0 or
+                     (large[g][1] <= ((1 << ctrl.settle_window) & 0xFFFF) >> ctrl.settle_errors and even))
                 streak[g] = min(streak[g] + 1, 15) if good else 0
                 settled[g] = int(good and streak[g] >= ctrl.settle_count)
                 reference, closing = present, False
