@@ -667,8 +667,9 @@ builds.
 
 The proof ``ffe_no_mix_adapt`` (``make formal-ffe_no_mix``) runs the FFE
 no-mix checker with this engine as the adaptation writer at
-``NRX_CFG_LL_P8``, as the FFE notes describe. Both its tasks pass (bounded
-to depth 12, k-induction at depth 6).
+``NRX_CFG_LL_P8``, as the FFE notes describe, with every control field of
+the engine (start-up mode, gear and settle fields included) a free input.
+Both its tasks pass (bounded to depth 12, k-induction at depth 6).
 
 Start-up results
 ----------------
