@@ -762,10 +762,15 @@ Verification
        wraps, because the eye centre sits at code 0, and all 225 errors within
        4 slots of a slip. The clipped runs are known failures (SER 0.14 to
        0.16 from clipping)
-   * - acquisition from 16 phases at +-200 ppm, both builds
-     - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_acquire_*'``
-     - every start locked, worst 3,088 words (low-latency +200 ppm), against
-       20,000
+   * - acquisition at +-200 ppm with the survey and approach, low-latency
+       build, 4 of the 16 start phases
+     - ``top_cdr_acquire_ll_p200`` and ``top_cdr_acquire_ll_m200``
+       (``dv/tests_slow.list``), run with ``starts`` set to 4 in the
+       generated limits file, because the 16 starts take about two hours
+     - every start locked, the search after 8,452 (+200 ppm) and 8,072 words
+       (-200 ppm), the test's lock criterion at 8,080 words at the worst,
+       against 20,000. The long-reach runs and the other 12 starts were not
+       run with this search
    * - jitter tracking in both builds
      - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``
      - see the table below
