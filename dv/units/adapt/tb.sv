@@ -1214,7 +1214,8 @@ module tb;
     if ($test$plusargs("sequencer")) begin
       int used;
       // the sequencer's order: start-up with the taps and the levels, then
-      // the taps alone, the levels and the target, each until it settled
+      // the taps (the levels too with +levels_run), the levels and the
+      // target, each until it settled or for at most 15,000 words
       ctrl.freeze = $test$plusargs("startup_hold_levels") ? 3'b110 : 3'b010;
       wait_cycles(startup_words, 1'b0);
       ctrl.blind  = 1'b0;
