@@ -159,14 +159,15 @@ The tap rule is the sign-sign Sato error: a sample outside the outer
 threshold of its sign is pushed inward and one inside it outward. The level
 rule keeps the outer levels at three times the inner ones (from a start with
 that ratio, such as the reset levels) and scales all four up when the sample
-lies beyond the level of its decision and down when it lies inside it. Tied
+lies beyond the reference of its decision, away from zero, and down when it
+lies inside it. Tied
 this way the outer levels cannot be abandoned while the inner ones collapse,
 which is what defeats the decision-directed start, and on an open eye the
 scale rests with every level at its cluster. The scale does not follow the
 median of ``|z|``, because on an open eye that median may lie anywhere
 between the inner and the outer cluster, and the thresholds would then wander
-into a cluster. An applied start-up update of the level group
-writes level m = s(n) mod 4 (the low two bits of the word's slot), not the
+into a cluster. An applied start-up update of the level group writes level
+m = s(n) mod 4 (the low two bits of the word's slot), not the
 level of the decision (see Level and target writes). The slot moves by three
 between two level turns, so consecutive level turns write the four levels in
 turn.
@@ -319,9 +320,9 @@ that its eye is open. While the group is loaded, every applied update of the
 group counts. The settle window is ``2^ctrl_i.settle_window`` applied updates.
 A window is good when no integer part of the group moved by more than
 ``settle_limit`` across it, it held few large errors and the levels in use are
-spread evenly, and ``settled`` needs ``settle_count`` good windows in a row. After the load edge the count,
-the large-error count and the streak are 0, the reference copy holds the
-loaded integer parts and ``settled`` is 0.
+spread evenly, and ``settled`` needs ``settle_count`` good windows in a row.
+After the load edge the count, the large-error count and the streak are 0, the
+reference copy holds the loaded integer parts and ``settled`` is 0.
 
 Every word carries a large-error flag, set when ``4·|e| > level[2] -
 level[1]`` for the decision-directed error e and the levels of the table held
@@ -354,12 +355,13 @@ and ``settle_errors`` 0 turns both the large-error and the level test off. The
 level test rejects a lane stuck on an uneven constellation, where the
 coefficients stand still and the slicer errors are small although most
 decisions are wrong (seen in a 30 dB run from a target programmed to 128,
-which ended on the levels -45, -29, 30 and 46). ``settle_count`` 0 and
-1 both need one good window. With ``settle_count`` at most 1 and
-``settle_errors`` 0 the rule is the plain movement test. The group cannot update at E+1, because its turns are three
-edges apart. ``settled``, the counts and the streak are cleared at every edge
-at which the group is unloaded, and a window that closed at E is dropped when
-the group is unloaded at E+1.
+which ended on the levels -45, -29, 30 and 46). ``settle_count`` 0 and 1
+both need one good window. With ``settle_count`` at most 1 and
+``settle_errors`` 0 the rule is the plain movement test. The group cannot
+update at E+1, because its turns are three edges apart. ``settled``, the
+counts and the streak are cleared at every edge at which the group is
+unloaded, and a window that closed at E is dropped when the group is unloaded
+at E+1.
 
 The same rule holds in start-up mode. While the eye is closed the
 decision-directed error is large on most words, so ``settled`` stays low
