@@ -224,8 +224,15 @@ centred on 0, in this order:
 
 .. code-block:: text
 
-   0, +s, -s, +2s, -2s, ... , +ns, -ns      s = search_step
+   0, +s, +2s, ... , +ns, -s, -2s, ... , -ns      s = search_step
    n = 0 when s = 0, otherwise n = floor(FREQ_MAX / s)
+
+Every point but -s follows its neighbour, where the proportional path can
+hold a phase error that the next point takes back, so a point rarely starts
+its dwell far from the eye centre. With the points in alternating order each
+dwell started after a jump of up to 600 ppm, and the 22 dB start-up run
+(``top_seq_acquire_lr_loss22_p200``) showed the line's own point failing its
+counted half-dwell because the loop had not pulled in.
 
 Each point is held for a dwell of D = max(``search_dwell``, 1) edges, and its
 failure count is the number of slots, over the second half of the dwell, whose
@@ -278,7 +285,8 @@ datapath reset high, in this order of precedence:
 
 When a point ends in a survey, it becomes the best point with b' = t if it is
 the first point (m = 0) or t < b, so on a tie the earlier point in the order
-is kept (smaller magnitude first, and + before -). Then:
+is kept (0, then the positive points upward, then the negative points downward).
+Then:
 
 - if the point is not the last one, the next point loads and f loads its
   value,
@@ -299,11 +307,12 @@ before that edge and the ``search_dwell`` of that edge, so a test uses the b
 of one edge earlier. b holds during an approach, so this matters only when
 D = 1 and the survey's last point changed b on the edge before the test.
 
-The present point is last when it is negative and m + s > FREQ_MAX or
-s = 0, or when m = 0 and s = 0. The next point after +0 is +s, after +m it
-is -m, and after -m it is +(m + s). The value of a point is m or -m, clamped
-to +-FREQ_MAX like a register write. The tests use the ``search_step`` of the
-edge, so a step changed during a pass still ends it, because m only grows.
+The present point is last when s = 0, or when it is negative and
+m + s > FREQ_MAX. The next point after +0 is +s, after +m it is +(m + s)
+when m + s <= FREQ_MAX and -s otherwise, and after -m it is -(m + s). The
+value of a point is m or -m, always within +-FREQ_MAX. The tests use the
+``search_step`` of the edge, so a step changed during a pass still ends it,
+because m only grows on each side.
 
 Between the edges that load a point f holds, so a frequency write during a
 dwell stays until the next point loads, and after a lock f holds. Clearing
@@ -667,9 +676,9 @@ acquisition channel (30 dB SNR) with the search at its reset values (50 ppm
 grid, 384-word dwell, limit 1,536) and the lock error at a quarter of the
 level spacing, the model settled (error within 0.1 UI for the last 2,000 of
 20,000 words) from 8 start phases at each of -200, -100, +100 and +200 ppm,
-the latest at word 8,086, against the target of 20,000. The phase-lock
+the latest at word 8,849, against the target of 20,000. The phase-lock
 indication at its reset values (256 words, threshold 1,024) rose at word
-8,703 at the latest, and in none of the 32 runs before the error had settled.
+9,471 at the latest, and in none of the 32 runs before the error had settled.
 A first version of the search loaded the best point at the end of the survey.
 In the model the loop then rested at the false null near 0.43 UI from every
 start phase at +200 ppm and from 6 of 8 at -100 ppm, and the indication
@@ -777,9 +786,9 @@ Verification
    * - timing at the ASAP7 slow corner, 415.04 MHz
      - ``make synth-unit UNIT=nrx_cdr``, ``make synth-nrx_top_ll``,
        ``make synth-nrx_top_lr``
-     - no negative slack in the unit alone: +76.6 ps (edge 9, ``prop_q``),
-       the search's frequency load +236.6 ps. The full builds are in the
-       synthesis notes
+     - no negative slack in the unit alone: +101.2 ps (the search's
+       frequency load, ``freq_q``), edge 9 +204.0 ps, edge 8 +425.5 ps. The
+       full builds are in the synthesis notes
    * - loop design figures in this page
      - ``python3 dv/units/cdr/loop_design.py``, run by hand and not by a make
        target
