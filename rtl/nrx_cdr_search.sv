@@ -26,12 +26,6 @@ module nrx_cdr_search
   typedef logic [FreqW-2:0] mag_t;
   typedef logic [FailW-1:0] fail_t;
 
-  function automatic freq_t clamp_freq(logic signed [NRX_CDR_REG_W-1:0] value);
-    if (value > NRX_CDR_REG_W'(FreqMax)) return FreqW'(FreqMax);
-    if (value < -NRX_CDR_REG_W'(FreqMax)) return -FreqW'(FreqMax);
-    return FreqW'(value);
-  endfunction
-
   // Only the search fields are read here.
   logic unused_ctrl;
 
@@ -96,11 +90,13 @@ module nrx_cdr_search
   end
 
   // GRID
-  // The point after +0 is +s, after +m it is -m and after -m it is +(m + s).
-  // The last point of a pass is the first negative one whose next magnitude
-  // leaves the range, which also ends a pass whose step was changed midway.
+  // The pass runs 0, +s, +2s, ... , +ns, -s, -2s, ... , -ns, so every point
+  // but -s follows its neighbour and starts with the phase that the loop held
+  // there. A step of 0 ends the pass at the point it meets, which also ends a
+  // pass whose step was cleared midway.
   logic  [FreqW-1:0] grid_step_sum;
   logic              step_zero;
+  logic              step_out;  // m + s leaves the range
   logic              point_first;
   logic              point_last;
   logic              point_best;
@@ -111,29 +107,29 @@ module nrx_cdr_search
   always_comb begin
     grid_step_sum = {1'b0, grid_mag_q} + FreqW'(ctrl_i.search_step);
     step_zero = (ctrl_i.search_step == '0);
+    step_out = (grid_step_sum > FreqW'(FreqMax));
     point_first = (grid_mag_q == '0);
-    point_last = grid_neg_q ? ((grid_step_sum > FreqW'(FreqMax)) || step_zero) :
-        (point_first && step_zero);
+    point_last = step_zero || (grid_neg_q && step_out);
     point_best = (grid_mag_q == best_mag_q) && (grid_neg_q == best_neg_q);
 
-    grid_next_mag = grid_mag_q;
-    grid_next_neg = 1'b0;
+    // Every next value is within the range by construction: a step is below
+    // the limit, and m + s is taken only when it stays within it.
     if (point_first) begin
-      grid_next_mag = (FreqW - 1)'(ctrl_i.search_step);
-    end else if (!grid_neg_q) begin
-      grid_next_neg = 1'b1;
-    end else begin
-      grid_next_mag = grid_step_sum[FreqW-2:0];
-    end
-
-    // The next value is clamped case by case: a first step is below the
-    // limit, and a step up is taken only when it stays within it.
-    if (point_first) begin
+      grid_next_mag   = (FreqW - 1)'(ctrl_i.search_step);
+      grid_next_neg   = 1'b0;
       grid_next_value = FreqW'(ctrl_i.search_step);
-    end else if (!grid_neg_q) begin
-      grid_next_value = clamp_freq(-NRX_CDR_REG_W'(grid_mag_q));
-    end else begin
+    end else if (!grid_neg_q && !step_out) begin
+      grid_next_mag   = grid_step_sum[FreqW-2:0];
+      grid_next_neg   = 1'b0;
       grid_next_value = grid_step_sum;
+    end else if (!grid_neg_q) begin
+      grid_next_mag   = (FreqW - 1)'(ctrl_i.search_step);
+      grid_next_neg   = 1'b1;
+      grid_next_value = -FreqW'(ctrl_i.search_step);
+    end else begin
+      grid_next_mag   = grid_step_sum[FreqW-2:0];
+      grid_next_neg   = 1'b1;
+      grid_next_value = -grid_step_sum;
     end
   end
 

@@ -240,9 +240,9 @@ def simulate(curve, trim, words, rng, ppm=0.0, phase0=0.0, jitter=None, search=F
                 else:
                     approach = not approach and best <= limit
                     grid_index = 0
-                step = (grid_index + 1) // 2 * SEARCH_STEP
+                half = GRID_POINTS // 2
                 if searching:
-                    freq = step if grid_index % 2 else -step
+                    freq = (grid_index if grid_index <= half else half - grid_index) * SEARCH_STEP
                 dwell = 0
                 fails = 0
         elif lock_word is not None and phase_word is None:

@@ -79,10 +79,10 @@ module tb;
   localparam int SearchDwell = 64;
   localparam int GridPoints = 13;
   localparam int SweepEdges = GridPoints * SearchDwell;
-  localparam int BestIndex = 7;  // the one clean point (+4s)
-  localparam int TieFirst = 3;  // two clean points (+2s and -5s)
-  localparam int TieSecond = 10;
-  localparam int RetryIndex = 2;  // -s
+  localparam int BestIndex = 8;  // the one clean point (-2s)
+  localparam int TieFirst = 3;  // two clean points (+3s and -3s)
+  localparam int TieSecond = 9;
+  localparam int RetryIndex = 2;  // +2s
   localparam int BestDwells = GridPoints + BestIndex + 1;
   localparam int TieDwells = GridPoints + TieFirst + 1;
   // A survey over the limit, a survey and an approach that fails on a noisy
@@ -600,7 +600,7 @@ module tb;
           bit next;
           int step;
           step = int'(c.search_step);
-          last = grid_neg ? (grid_mag + step > FreqMax || step == 0) : (grid_mag == 0 && step == 0);
+          last = (step == 0) || (grid_neg && grid_mag + step > FreqMax);
           next = 0;
           if (!search_approach) begin
             if (grid_mag == 0 || total < best_count) begin
@@ -642,11 +642,11 @@ module tb;
             if (grid_mag == 0) begin
               grid_mag = step;
               grid_neg = 0;
-            end else if (!grid_neg) begin
+            end else if (!grid_neg && grid_mag + step > FreqMax) begin
+              grid_mag = step;
               grid_neg = 1;
             end else begin
               grid_mag = grid_mag + step;
-              grid_neg = 0;
             end
             load = 1;
             load_value = clamp(grid_neg ? -grid_mag : grid_mag, FreqMax);
@@ -966,7 +966,8 @@ module tb;
       index = (i == 0) ? BestIndex : (i == 1) ? TieFirst : RetryIndex;
       edge_expected = start + ((i == 0) ? BestDwells : (i == 1) ? TieDwells : RetryDwells) *
           SearchDwell;
-      freq_expected = ((index + 1) / 2) * SearchStep * ((index % 2 == 1) ? 1 : -1);
+      freq_expected = (index <= GridPoints / 2) ? index * SearchStep :
+          -(index - GridPoints / 2) * SearchStep;
       if (sweep_lock_edge[i] != edge_expected || sweep_lock_freq[i] != freq_expected ||
           sweep_lock_best[i] != 0) begin
         errors++;
