@@ -5,7 +5,9 @@ The gain loop measures the raw ADC word, drives the VGA and CTLE codes of the
 front end and decides signal detect. It sums the magnitudes and the clipped
 samples of every word, accumulates them over a window of words, and at the end
 of each window steps the VGA code by at most one toward the amplitude target.
-The CTLE code follows the VGA code through a programmed table. Signal detect
+A window with too many clipped samples steps the code down and holds it from
+stepping up again, so a high-crest signal settles below its clipping level
+instead of hunting on it. The CTLE code follows the VGA code through a programmed table. Signal detect
 is decided word by word from the mean magnitude of the word, with two levels
 and two run lengths for hysteresis.
 
