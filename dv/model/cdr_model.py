@@ -133,11 +133,12 @@ class Search:
         return self.negative and self.magnitude + step > CDR_FREQ_MAX
 
     def next_point(self, step):
-        if self.magnitude and not self.negative:
+        """0, +s, +2s, ... up to +ns, then -s, -2s, ... down to -ns."""
+        if self.magnitude and not self.negative and self.magnitude + step > CDR_FREQ_MAX:
+            self.magnitude = step
             self.negative = True
         else:
             self.magnitude += step
-            self.negative = False
 
     def restart(self):
         self.magnitude = 0

@@ -13,6 +13,7 @@ from adapt_model import IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
 from agc_model import Agc, AgcCtrl
 from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
                        WORD_ERR, WRAP, Access, Mon, MonCtrl)
+from seq_model import GROUP_FFE
 from seq_model import LOCK_LIMIT as SEQ_LOCK_LIMIT
 from seq_model import STEPS as SEQ_STEPS
 from seq_model import Seq, SeqInputs
@@ -1023,9 +1024,13 @@ class Lane:
         if cmd is None:
             return f
         modes = cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3 | cmd.cdr_search << 4
+        # the survey goes on to its best point when the aid will follow
+        lock = f.cdr_lock
+        if f.seq_blind_words and not f.adapt_ctrl & 1 << GROUP_FFE:
+            lock = (lock & ~0xFFFF) | SEQ_LOCK_LIMIT
         return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
                          (f.cdr_density & ~0xFF00) | self.seq.lock_error << 8,
-                         f.cdr_search, (f.cdr_lock & ~0xFFFF) | SEQ_LOCK_LIMIT, f.cdr_phase_lock)
+                         f.cdr_search, lock, f.cdr_phase_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):

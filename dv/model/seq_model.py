@@ -15,7 +15,7 @@ GROUP_OF_STEP = {FFE: GROUP_FFE, LEVELS: GROUP_LEVELS, TARGET: GROUP_TARGET}
 STEP_TIMER_MAX = (1 << 16) - 1
 ACQ_TIMER_MAX = (1 << 32) - 1
 RESET_LOCK_ERROR = 24
-LOCK_LIMIT = 65535  # search lock limit while enabled, so the survey always goes on to its best point
+LOCK_LIMIT = 65535  # search lock limit when the aid will follow, so the survey goes on to its best point
 
 
 @dataclass(frozen=True)

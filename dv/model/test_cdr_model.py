@@ -56,12 +56,9 @@ class Bench:
 
 # SERIAL REFERENCE OF THE LOOP
 def grid_points(step):
-    points = [0]
-    k = 1
-    while step and k * step <= FREQ_LIMIT:
-        points += [k * step, -k * step]
-        k += 1
-    return points
+    """The search order: 0, the positive points upward, the negative points downward."""
+    side = list(range(step, FREQ_LIMIT + 1, step)) if step else []
+    return [0] + side + [-value for value in side]
 
 
 def word_terms(y, d, ref, before, carried, lock_error, trim=0):
