@@ -201,10 +201,13 @@ def main():
     for row in rows:
         if row not in runnable:
             results[row["id"]] = ("baseline-fail", f"test {row['test']} fails unchanged")
+    # Rows with an equivalence proof take longest, so they start first
+    equiv = root / "dv" / "mutants" / "equiv"
+    order = sorted(runnable, key=lambda row: not (equiv / f"{row['id']}.eqy").is_file())
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         proofs = SimpleNamespace(eqy=args.eqy, timeout=args.proof_timeout, table=args.table)
         futures = {row["id"]: pool.submit(judge, row, tests, root, out, sim, proofs)
-                   for row in runnable}
+                   for row in order}
         for row in runnable:
             results[row["id"]] = futures[row["id"]].result()
 
