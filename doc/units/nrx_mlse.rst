@@ -293,32 +293,33 @@ The testbench also instantiates the checker of the formal proof, so the proof
 property runs there as concurrent SVA.
 
 The proof (``make formal``, ``dv/formal/mlse_viterbi``) compares every
-decision with the serial Viterbi over its window at P = 4 with S = 2 and the
-full 8-bit branch metrics, for free samples, valid bits and all 16 references
-of every word (so the levels and the target are free as well). One window
-against the serial Viterbi as a single solver run was left undecided after
-10 minutes even with the metrics cut to 1 bit, so the proof is split in
-three layers:
+decision with the serial Viterbi over its window at P = 4 and P = 8 with
+S = 2 and the full 8-bit branch metrics, for free samples, valid bits and all
+16 references of every word (so the levels and the target are free as well).
+One window against the serial Viterbi as a single solver run was left
+undecided after 10 minutes even with the metrics cut to 1 bit, so the proof
+is split in three layers:
 
-- The ``_branch`` task proves that the unit's branch metrics equal the
+- The ``_branch`` tasks prove that the unit's branch metrics equal the
   check's.
-- The lemma tasks work on one window with free metrics and a free path. A
-  tree form of the window, written as the RTL computes it, is tied to the
-  serial Viterbi by small steps: slot by slot, no path costs less than the
-  survivor of its end state and a tie never puts a smaller key behind it;
-  no path costs less than the tree's best pair; a path through the tree's
-  decisions reaches that cost; a scan over the 16 pair sums shows that the
-  pair selection always has a winner. From these the ``_decision`` task
-  shows that the tree form decides as the serial Viterbi does.
-- The ``_base`` task (from reset, depth 14) and the ``_step`` task (from any
-  state, checked at step 12 of depth 13) assume both lemmas and prove that
-  every valid decision of the unit equals the serial Viterbi's. A decision
-  at step 12 reads only registers loaded from the inputs of those steps, so
-  the two together cover every depth.
+- The lemma tasks work on one window with free metrics and a free path, so
+  they serve both sizes. A tree form of the window, written as the RTL
+  computes it, is tied to the serial Viterbi by small steps. Slot by slot,
+  every path costs at least the survivor of its end state, and on a tie its
+  key is not below the survivor's. Every path costs at least the tree's best
+  pair, with the same tie rule, and a path through the tree's decisions
+  reaches that cost. A scan over the 16 pair sums shows that the pair
+  selection always has a winner. From these the ``s2_decision`` task shows
+  that the tree form decides as the serial Viterbi does.
+- The ``_base`` tasks (from reset, depth 14) and the ``_step`` tasks (from
+  any state, checked at step 12 of depth 13) assume both lemmas and prove
+  that every valid decision of the unit equals the serial Viterbi's. A
+  decision at step 12 reads only registers loaded from the inputs of those
+  steps, so the two together cover every depth.
 
-The ``_reach`` cover shows a valid decision from reset with the lemmas
-assumed, and the ``_tie`` cover a second best path with a different key, so
-the tie order is exercised. The tree lemmas are written for S = 2, so the
-P = 8 configuration (S = 4) is not proved. The unit's own range assertions
-are not part of the proof. The Formal proofs section of the verification
-notes gives the tasks, engines and results.
+The ``_reach`` covers show a valid decision from reset with the lemmas
+assumed, and the ``s2_tie`` cover a second best path with a different key,
+so the tie order is exercised. The tree lemmas are written for S = 2, so the
+sub-block of 4 of ``NRX_CFG_LR_P8`` is not proved. The unit's own range
+assertions are not part of the proof. The Formal proofs section of the
+verification notes gives the tasks, engines and results.

@@ -31,6 +31,7 @@ module nrx_mlse_viterbi_lemma #(
   localparam int TraceWitness = 210;
   localparam int PairWitness = 211;
   localparam int SerialWitness = 212;
+  localparam int SerialCost = 500;  // SerialCost + t covers slot t
   localparam int TieCover = 300;
   localparam int PairScan = 400;  // PairScan + k covers the first k+1 pairs
 
@@ -169,16 +170,32 @@ module nrx_mlse_viterbi_lemma #(
         (value == metric[t][path[t]] && !key_less(upto(path, t), survivor_path[t][path[t]]));
   endfunction
 
-  // Each survivor ends in its state, is zero past its slot and costs its metric.
+  // Each survivor ends in its state, is zero past its slot, and extends the
+  // survivor of its predecessor by one branch.
   function automatic logic serial_exact(int t);
-    logic ok;
+    logic       ok;
+    logic [1:0] previous;
     ok = 1'b1;
     for (int j = 0; j < 4; j++) begin
       ok &= (survivor_path[t][j][t] == 2'(j));
       ok &= (upto(survivor_path[t][j], t) == survivor_path[t][j]);
-      ok &= (prefix_metric(survivor_path[t][j], t) == metric[t][j]);
+      if (t == 0) begin
+        ok &= (metric[t][j] == start_metric(2'(j)));
+      end else begin
+        previous = survivor_path[t][j][(t == 0) ? 0 : t-1];
+        ok &= (upto(survivor_path[t][j], t - 1) == survivor_path[(t == 0) ? 0 : t-1][previous]);
+        ok &= (metric[t][j] == metric[(t == 0) ? 0 : t-1][previous] +
+               sum_t'(metric_i[t][previous][j]));
+      end
     end
     return ok;
+  endfunction
+
+  // A path that agrees with the survivor of its state costs the survivor's
+  // metric.
+  function automatic logic serial_cost(path_t path, int t);
+    return (upto(path, t) != survivor_path[t][path[t]]) ||
+        (prefix_metric(path, t) == metric[t][path[t]]);
   endfunction
 
   function automatic logic serial_final(path_t path);
@@ -300,14 +317,16 @@ module nrx_mlse_viterbi_lemma #(
       if (Lemma == SerialBound + t) assert (serial_bound(path_i, t));
       if (Lemma == SerialBound + t + 1) assume (serial_bound(path_i, t));
       if (Lemma == SerialExact + t) assert (serial_exact(t));
-      if (Lemma == SerialExact + t + 1) assume (serial_exact(t));
+      if (Lemma == SerialCost + t) assume (serial_exact(t));
+      if (Lemma == SerialCost + t) assert (serial_cost(path_i, t));
+      if (Lemma == SerialCost + t + 1) assume (serial_cost(path_i, t));
     end
     if (Lemma == SerialFinal) begin
       assume (serial_bound(path_i, Slots - 1));
       assert (serial_final(path_i));
     end
     if (Lemma == SerialWitness) begin
-      assume (serial_exact(Slots - 1));
+      assume (serial_exact(Slots - 1) && serial_cost(survivor, Slots - 1));
       assert (prefix_metric(survivor, Slots - 1) == best);
     end
     if (Lemma == AlphaBound) assert (alpha_bound(path_i));
