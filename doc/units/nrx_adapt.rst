@@ -705,11 +705,11 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
      - 32,261, 29,217, 28,420 words
      - no error, rms 1.44 LSB
    * - ``adapt_unit_converge_loss22_sequencer``
-     - the sequencer's order, 20,000 words in start-up mode (gear 3 for
-       4,096 updates)
-     - 24
-     - 36,101, 38,076, 29,956 words
-     - no error, rms 1.49 LSB
+     - the sequencer's order, 20,000 words in start-up mode (gear 2 for
+       8,192 updates)
+     - 22
+     - 27,653, 30,729, 25,348 words
+     - no error, rms 1.50 LSB
    * - ``adapt_unit_converge_loss30``
      - 20,000 words in start-up mode
      - every block
@@ -719,9 +719,9 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
 No group reported settled in a drift block of any of these runs. Words are
 counted from the release of the groups. In the sequencer's order (the taps
 and the levels in the start-up part and after it, then the target) the FFE
-group settled 16,101 words after the start-up part, past the testbench's
-15,000-word step, so with the sequencer's FFE timeout of 32,768 words, which
-includes the start-up part, the 22 dB start would fail there. The line
+group settles soon after its gear ends (2^13 updates, 24,576 words), inside
+the sequencer's FFE timeout of 32,768 words. With gear 3 for 2^12 updates
+the same start settled only at 36,101 words, past that timeout. The line
 ``adapt_unit_converge_loss22_plain_settle`` repeats the 22 dB start with the
 plain movement rule (``settle_count`` 1, ``settle_errors`` 0): the level group
 then reports settled after 3,076 words, while the symbol error rate is still
