@@ -717,11 +717,12 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
      - symbol error rate 0.37 (known failure)
 
 No group reported settled in a drift block of any of these runs. Words are
-counted from the release of the groups. In the sequencer's order (the taps
-and the levels in the start-up part and after it, then the target) the FFE
-group settles soon after its gear ends (2^13 updates, 24,576 words), inside
-the sequencer's FFE timeout of 32,768 words. With gear 3 for 2^12 updates
-the same start settled only at 36,101 words, past that timeout. The line
+counted from the release of the groups. The ``_sequencer`` line keeps the
+taps and the levels running through the start-up part and after it, and then
+releases the target. Its FFE group settles soon after its gear ends (2^13
+updates, 24,576 words). With gear 3 for 2^12 updates the same start settled
+at 36,101 words. A gear restarts at every load, so a sequencer that freezes
+and reloads the group after the start-up part gets a new gear there. The line
 ``adapt_unit_converge_loss22_plain_settle`` repeats the 22 dB start with the
 plain movement rule (``settle_count`` 1, ``settle_errors`` 0): the level group
 then reports settled after 3,076 words, while the symbol error rate is still
