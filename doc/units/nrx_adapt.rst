@@ -761,6 +761,14 @@ the 30 dB lane still has symbol errors (``adapt_unit_track_loss30``, 2,012 in
 384,000 symbols in its last window), so the test's error-free criterion is
 out of reach at 1 LSB of noise in any case.
 
+The converge lines program the held first pre-cursor tap as software would
+(-26 at 12 dB, -84 at 22 dB). Left at its reset value of 0, with the same
+start-up phase, the 12 dB pulse still ends without symbol errors but at an
+error rms of 4.4 LSB, and the 22 dB pulse ends at a symbol error rate of 0.19
+(the converge test with ``+first_pre=0``). At a fixed sampling phase the
+engine cannot take the channel's first pre-cursor, so a cold start needs that
+tap programmed or a phase at which the pre-cursor is small.
+
 The start-up mode needs a fixed sampling phase. It cannot follow a frequency
 offset, so the sequencer runs it after the frequency and phase steps.
 
