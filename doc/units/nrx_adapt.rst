@@ -391,10 +391,12 @@ Reset
    * - Acc_L(0..3)
      - -96, -32, 32, 96, fraction 0
      - kept
-   * - settle counts, large-error counts, streaks, reference copies,
-       ``settled``, gear counts
+   * - settle counts, large-error counts, streaks, ``settled``, gear counts
      - 0
      - cleared one edge after ``dp_rst_ni`` falls
+   * - reference copies
+     - 0
+     - kept, and taken again at the next load before any window closes
    * - slot and turn counters, valid pipeline, seed
      - 0
      - 0 while ``dp_rst_ni`` is low
@@ -404,9 +406,9 @@ Reset
 
 The register block resets ``freeze`` to all ones, so every group is frozen
 after reset and the lane behaves as it did without the engine until software
-or the sequencer releases a group. The other resets of the register table
-below are the settings with which the sequencer brings up the 22 dB lane in
-the unit closed loop, so software need not write them.
+or the sequencer releases a group. The step and settle resets of the
+register table below are the settings of the unit closed-loop tests (see
+Start-up results), so software need not write them.
 
 Target range
 ------------
