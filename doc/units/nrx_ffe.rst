@@ -225,6 +225,15 @@ shared terms. Both copies load the same input on every edge and neither is read
 before the first edge after reset, so no reachable behaviour is lost. The same
 checker runs as concurrent assertions in the unit testbench.
 
+The proof decides within its time bound only while the design keeps the
+products as plain signed multiplications of the merged sample registers and
+the active bank, and adds the group sums in the order of the direct
+convolution, with the rounding half last. With the half added first, the
+bounded check of the three-tap groups had no result after 20 minutes. A
+radix-4 carry-save form of the products is out of reach too: the solver took
+83 s to prove one such product equal to the plain product, and had no result
+for a sum of two after 5 minutes.
+
 A second harness of the same proof (``ffe_no_mix_adapt``) replaces the free
 adaptation requests and ownership with ``nrx_adapt`` at ``NRX_CFG_LL_P8``,
 whose x word is the FFE's and whose other inputs, the register writes and
