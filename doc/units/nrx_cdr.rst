@@ -776,8 +776,8 @@ Verification
      - ``top_cdr_acquire_ll_p200`` and ``top_cdr_acquire_ll_m200``
        (``dv/tests_slow.list``), run with ``starts`` set to 4 in the
        generated limits file, because the 16 starts take about two hours
-     - every start locked, the search after 8,452 (+200 ppm) and 8,072 words
-       (-200 ppm), the test's lock criterion at 8,080 words at the worst,
+     - every start locked, the search after 9,222 (+200 ppm) and 6,922 words
+       (-200 ppm), the test's lock criterion at 8,544 words at the worst,
        against 20,000. The long-reach runs and the other 12 starts were not
        run with this search
    * - jitter tracking in both builds
