@@ -243,9 +243,9 @@ best point. At the end of its dwell there the search locks if the count of
 that dwell comes close to b again (at most b + b/2 + D/2, one failure a
 counted word above 1.5 b). Otherwise, and when b is over the limit, a new
 survey starts at once. A sequencer that must start on a closed eye can set
-``lock_limit`` to 65535, so that every survey goes on to its best point, and
-the repeated dwell still rejects a loop that rests at a false null, where
-about half of the slots fail.
+``lock_limit`` to 65535, so that every survey goes on to its best point. The
+repeated dwell still rejects a loop that rests at a false null, where about
+half of the slots fail, as long as b is well below that.
 
 The search locks on the grid point that it holds, at the end of a dwell in
 which the loop has pulled in the phase, because a frequency loaded after the
@@ -297,8 +297,9 @@ When a point ends in an approach, b and the best point hold, and:
 
 - if it is the best point and the unsaturated sum c + (i >= half ? F : 0) is
   at most the bound R, locked is set and f holds,
-- if it is the best point and t is above that bound, or if it is the last
-  point, approach is cleared, the present point returns to +0 and f loads 0,
+- if it is the best point and that sum is above the bound, or if it is the
+  last point, approach is cleared, the present point returns to +0 and f
+  loads 0,
 - otherwise the next point loads and f loads its value.
 
 The bound R is a register (26 bits, exact, cleared by ``rst_ni``) loaded on
@@ -361,8 +362,9 @@ grid step), after which the proportional terms average to zero, so the
 indication is meant to be used with ``integral_en`` set. A loop that slips
 cycles steadily, or rests at a false null of the detector, also shows a small
 net movement, so the indication alone does not prove lock. The search locks
-only at the end of a dwell with few slicer errors, which places the loop near
-the eye centre when the tracking starts.
+only at the end of a dwell whose count comes close to the best of the survey,
+which places the loop near the eye centre when the tracking starts on an open
+eye.
 
 Datapath reset and reset
 ------------------------
@@ -891,6 +893,11 @@ Known limits
   slips cycles steadily, or rests at a false null, also shows a small net
   movement, so the indication relies on the search locking at a point where
   the loop has pulled in.
+- On the 30 dB channel the start-up runs (``top_seq_acquire_lr_loss30_*``)
+  fail: the survey can rank a wrong point first (-250 ppm for a +200 ppm
+  line), and after a survey on the right point the integral path walked the
+  frequency to the -300 ppm clamp in the phase step. Neither is addressed in
+  the unit.
 - The search and the indication were modelled only with the detector curve of
   an open eye (the 12 dB channel with its designed taps). On a closed eye,
   such as the reset coefficients on a lossy channel, the repeated-dwell bound
