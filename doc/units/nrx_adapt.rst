@@ -782,5 +782,6 @@ P = 128 between port registers at the slow corner. It meets the 415.04 MHz
 clock with 54.3 ps of endpoint slack (101.3 ps by the layout estimate) in
 16,440 cells. The tightest path runs from the registered decisions through
 the reference selection, the error and the start-up threshold compare to the
-signed tap steps at edge 9. The full builds (``make synth-nrx_top_lr`` and
-``make synth-nrx_top_ll``) have not been run with the start-up mode.
+signed tap steps at edge 9. In ``make synth-nrx_top_ll`` the same stage
+meets with 95.0 ps. ``make synth-nrx_top_lr`` has not been run with the
+start-up mode.
