@@ -119,7 +119,24 @@ def prove(row, proof, gold, gate, out, eqy, timeout):
     return proved, f"equivalence {'proved' if proved else 'not proved'} (log: {log})"
 
 
+def tidy(folder):
+    """Keep only the logs of a judged row, so a run needs the space of a few trees."""
+    for path in sorted(folder.rglob("*"), key=lambda entry: len(entry.parts), reverse=True):
+        if path.is_symlink() or (path.is_file() and path.suffix != ".log"):
+            path.unlink()
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
+
+
 def judge(row, tests, root, out, sim, proofs):
+    try:
+        return judge_row(row, tests, root, out, sim, proofs)
+    finally:
+        if (out / row["id"]).is_dir():
+            tidy(out / row["id"])
+
+
+def judge_row(row, tests, root, out, sim, proofs):
     test = tests.get(row["test"])
     if test is None:
         return "no-test", f"test '{row['test']}' is not in the test list"
