@@ -3,8 +3,8 @@ Synthesis and timing
 
 The lane is synthesized at the slow corner of the ASAP7 kit, with its regular
 threshold cells, against one clock, the 415.04 MHz word clock (2409 ps). The
-constraints are in ``syn/nrx.sdc`` and the settings of the run are described
-in ``tools/README.rst``.
+constraints are in ``syn/nrx.sdc``, and the settings of the run and the tool
+that makes it are described in ``tools/README.rst``.
 
 Constraints
 -----------
@@ -27,23 +27,30 @@ Constraints
    * - maximum transition
      - 320 ps (the library's default limit)
 
-Every port, resets included, carries a minimum and a maximum delay. The two
-false paths are the only timing exceptions. Before placement only data pins
-are timed, because the reset nets have no buffer tree until the layout builds
-one, so both hold for synthesis alone and the router's flow times the resets.
+Every port, resets included, carries a minimum and a maximum delay.
 Synthesis does not time hold, so the minimum delays act only in the router's
 flow. The transition limit keeps synthesis from leaving wide nets unbuffered
 for the layout.
+
+Timing exceptions
+-----------------
+
+The two false paths are the only exceptions, and both hold for synthesis
+alone:
+
+- ``rst_ni`` is cut because the port reset has no buffer tree before
+  placement, so its arrival at thousands of reset pins cannot be timed yet.
+- Recovery and removal checks at asynchronous reset pins are cut for the same
+  reason. The router's flow builds the reset trees and times both.
 
 Measurement
 -----------
 
 ``make synth`` synthesizes each shipped build top (``nrx_top_lr`` and
 ``nrx_top_ll``) at full size. ``make synth-unit UNIT=nrx_ffe`` synthesizes one
-unit alone at P = 128 inside a top of port registers (``syn/nrx_syn_*.sv``).
-The unit tops bind ``NRX_CFG_LR``, the larger configuration, except the
-look-ahead DFE, which binds ``NRX_CFG_LL`` because it drives the PCS there.
-Netlists and reports go to ``build/syn/TOP``.
+unit alone at P = 128 between port registers (``syn/nrx_syn_*.sv``). The unit
+tops bind ``NRX_CFG_LR``, the larger configuration, except the look-ahead DFE,
+which binds ``NRX_CFG_LL`` because it drives the PCS there.
 
 Each run gives two setup slacks:
 
@@ -52,262 +59,228 @@ Each run gives two setup slacks:
 - the layout estimate, which adds wires by area, the clock tree and port
   buffers, and takes wide nets as buffered by the layout
 
-Synthesis sizes the logic against the layout estimate and spends any time left
-over on area, so the estimate of a large block ends a few picoseconds above
-zero, and the endpoint timing of a stage whose late path starts on a wide net
-can move by 100 ps or more between runs after small changes elsewhere. A run
-fails if either slack is negative, and names the path.
-
-A stage below is a register named without its indexes, for example
-``partial_q`` for every bit of ``partial_q[k][h]``.
+A run fails if either slack is negative, and names the path. A stage is a
+register named without its indexes, for example ``group_q`` for every bit of
+``g_slot[k].u_slot.group_q[b]``.
 
 Results
 -------
 
-Each figure comes from one run of the make target at the commit given. The
-other units were still changing while these runs were made, so a later commit
-can give other figures.
+Each figure comes from one run of the make target on a clean export of the
+commit given, except the MLSE (below). The worst path is named by its
+stages.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 9 11 9 9 9 9 8
+   :widths: 14 26 8 10 9 9 9 30 7
 
    * - Run
      - Make target
      - Commit
      - Cells
-     - Registers
      - Area (um2)
      - Endpoint (ps)
      - Estimate (ps)
+     - Worst path (endpoint timing)
      - Result
    * - Long-reach build
      - ``make synth-nrx_top_lr``
-     - caf6789
-     - 2,710,803
-     - 342,559
-     - 371,345
-     - -10.0
-     - +7.5
+     - 1e2f5ee
+     - 2,754,052
+     - 374,999
+     - -77.0
+     - +4.8
+     - ``u_ffe.history_q`` to ``u_ffe`` ``group_q`` of slot 0
      - **fails**
    * - Low-latency build
      - ``make synth-nrx_top_ll``
-     - 428f340
-     - 654,140
-     - 44,035
-     - 93,249
-     - +116.6
-     - +67.6
-     - meets
+     - 8f08c2a
+     - 667,002
+     - 94,683
+     - +25.6
+     - +68.8
+     - ``u_ffe.history_q`` to ``u_ffe`` ``group_q`` of slot 0
+     - L+4.8ULT
    * - Sub-ADC correction
      - ``make synth-unit UNIT=nrx_adc_if``
-     - 356f30e
+     - 8bb64b7
      - 111,348
-     - 10,929
      - 15,378
      - +240.5
      - +372.4
+     - ``u_offset.value_q`` to ``copy_bias_q``
      - meets
    * - Gain loop
      - ``make synth-unit UNIT=nrx_agc``
-     - 428f340
-     - 8,420
-     - 2,844
-     - 1,477
-     - +459.3
-     - +545.6
+     - 8f08c2a
+     - 8,449
+     - 1,480
+     - +727.8
+     - +807.6
+     - port register ``ctrl_q`` to ``clip_total_q``
      - meets
    * - FFE
      - ``make synth-unit UNIT=nrx_ffe``
-     - 520cb1d
-     - 455,407
-     - 20,619
-     - 68,219
-     - -187.9
-     - +0.5
-     - **fails**
+     - 1e2f5ee
+     - 450,832
+     - 68,915
+     - +63.5
+     - +10.1
+     - port register ``x_q`` (valid) to ``group_q`` of slot 127
+     - meets
    * - Level tables
      - ``make synth-unit UNIT=nrx_levels``
-     - 428f340
+     - 8bb64b7
      - 2,841
-     - 921
      - 489
      - +501.1
      - +534.0
+     - ``target_q`` to ``snap_scaled_q``
      - meets
    * - Look-ahead DFE
      - ``make synth-unit UNIT=nrx_dfe_la``
-     - 896f9df
+     - 8bb64b7
      - 102,927
-     - 3,464
      - 13,960
      - +311.4
      - +218.8
+     - port register ``table_q`` to ``partial_q``
      - meets
    * - MLSE
      - ``make synth-unit UNIT=nrx_mlse``
      - 5ab2c8f
      - 1,891,689
-     - 291,766
      - 252,318
      - +69.4
      - +4.9
+     - ``u_window.alpha_q`` to ``u_window.forward_q`` of window 7
      - meets
    * - Clock recovery
      - ``make synth-unit UNIT=nrx_cdr``
-     - 428f340
-     - 98,359
-     - 7,566
-     - 13,798
-     - +188.5
-     - +71.6
+     - 8f08c2a
+     - 107,181
+     - 14,842
+     - +101.2
+     - +38.8
+     - ``u_search.fail_q`` to ``freq_q``
      - meets
    * - Adaptation
      - ``make synth-unit UNIT=nrx_adapt``
-     - 428f340
-     - 14,569
-     - 5,295
-     - 2,597
-     - +134.6
-     - +156.5
+     - 8f08c2a
+     - 16,440
+     - 2,877
+     - +54.3
+     - +101.3
+     - ``u_error.symbol_s8_q`` to ``u_error.tap_delta_q``
      - meets
    * - Demap
      - ``make synth-unit UNIT=nrx_demap``
-     - 428f340
+     - 8bb64b7
      - 2,923
-     - 1,202
      - 503
      - +1604.3
      - +1395.3
+     - output register ``pcs_valid_o``
      - meets
    * - Monitor
      - ``make synth-unit UNIT=nrx_mon``
-     - 428f340
+     - 8bb64b7
      - 113,193
-     - 18,705
      - 16,468
      - +175.2
      - +263.3
+     - port register ``dec_q`` to ``u_snr.error_q``
      - meets
    * - Sequencer
      - ``make synth-unit UNIT=nrx_seq``
-     - 428f340
-     - 1,420
-     - 582
-     - 242
-     - +257.6
-     - +277.0
+     - 8f08c2a
+     - 1,645
+     - 276
+     - +304.2
+     - +321.4
+     - ``acq_timer_q`` to ``acq_timer_q``
      - meets
    * - Register block
      - ``make synth-unit UNIT=nrx_regs``
-     - 428f340
-     - 9,289
-     - 4,243
-     - 1,778
-     - +609.3
-     - +452.9
+     - 8bb64b7
+     - 9,593
+     - 1,834
+     - +866.2
+     - +692.4
+     - ``decode_q`` to ``u_store.cdr_ctrl_q``
      - meets
 
-The stages of the long-reach build under 150 ps:
+The stages of the full builds under 150 ps:
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20
+   :widths: 60 14 14
 
    * - Stage
-     - Worst slack (ps)
-   * - ``u_cdr.rows8_q``
-     - -10.0
-   * - ``g_mlse.u_mlse.g_window.u_window.forward_q``
-     - +34.2
-   * - ``u_cdr.slicer_fail_q``
-     - +61.1
+     - Long-reach (ps)
+     - Low-latency (ps)
    * - ``u_ffe.g_slot.u_slot.group_q``
-     - +73.3
-   * - ``g_mlse.u_mlse.g_window.u_window.backward_q``
-     - +115.4
+     - -77.0
+     - +25.6
+   * - ``u_cdr.freq_q``
+     - +111.1
+     - +54.8
    * - ``u_cdr.wrap_q``
-     - +142.1
+     - +92.0
+     - +120.5
+   * - ``u_cdr.u_detector.rows8_q``
+     - +101.2
+     - +141.3
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.suffix_q``
+     - +126.6
+     -
+   * - ``u_adc_if.x_sample_q``
+     - +130.4
+     - over 150
+   * - ``u_adapt.u_error.tap_delta_q``
+     - +135.7
+     - over 150
    * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
-     - +142.3
+     - +143.8
+     -
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.arg_q``
+     - +147.3
+     -
 
-The stages of the low-latency build under 150 ps:
+In the FFE alone the tap sums at edge 4 (``group_q``) are the only stage under
+150 ps. Every other unit has more than 150 ps in each stage, except the
+adaptation engine (``u_error.tap_delta_q``, +54.3 ps), the clock recovery
+(``freq_q``, +101.2 ps) and the MLSE, whose run gave only its worst path.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20
-
-   * - Stage
-     - Worst slack (ps)
-   * - ``u_cdr.slicer_fail_q``
-     - +116.6
-   * - ``u_cdr.rows8_q``
-     - +138.2
-   * - ``u_ffe.g_slot.u_slot.group_q``
-     - +138.3
-
-The sub-ADC correction alone, every stage of the unit under 700 ps:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20
-
-   * - Stage
-     - Worst slack (ps)
-   * - ``copy_bias_q``
-     - +240.5
-   * - ``x_sample_q``
-     - +423.8
-   * - ``u_offset.value_q``
-     - +455.3
-   * - ``u_gain.value_q``
-     - +497.5
-   * - ``skew_sum_q``
-     - +558.3
-   * - ``u_offset.fraction_q``
-     - +558.6
-   * - ``skew_carry_q``
-     - +582.8
-   * - ``u_skew.value_q``
-     - +616.3
-   * - ``u_gain.fraction_q``
-     - +619.4
-   * - ``u_skew.fraction_q``
-     - +627.4
-
-The sub-ADC loops update at edge 5 from requests registered at edge 4, and
-each value steps its 16-bit fraction and carries at most one into the value,
-so the loop that missed the clock in the long-reach build (the gain, from its
-direction register) is no longer a long add followed by a clamp. The
-correction at edge 2 adds the selected multiples of four times the gain to a
-per-sub-ADC bias registered one edge earlier, on samples that are registered
-as radix-4 digits at edge 1. In the long-reach build the sub-ADC stages have
-+184.6 ps (``x_sample_q``), +194.5 ps (``copy_bias_q``) and +339.5 ps (the
-gain values) or more.
 
 Known issues
 ------------
 
-- The long-reach build misses the clock by 10.0 ps at edge 8 of the clock
-  recovery (``u_cdr.rows8_q[39][15]``, from the look-ahead DFE's output
-  register ``u_dfe_la.symbol_q[219]``). The same stage has +138.2 ps in the
-  low-latency build and meets in the clock recovery alone, so it is one of the
-  stages that move with the rest of the design (below). It is open.
-- The FFE alone misses the clock by 187.9 ps at edge 4 (``group_q`` of slot
-  127, from the sample port register ``x_q[1024]``), while its layout estimate
-  is +0.5 ps. The sample register drives 15 loads and then an inverter of 17
-  before the products, and synthesis adds the group with a ripple. The same
-  stage meets in both full builds (+73.3 ps long-reach, +138.3 ps
-  low-latency), where the sample comes from the sub-ADC correction instead of
-  a port register.
-- Synthesis sizes every stage against the layout estimate, so the endpoint
-  timing of a stage within about 100 ps of zero can move by 100 ps or more
-  between runs after changes elsewhere. In the long-reach build these are the
-  clock-recovery detector stage (``rows8_q``, ``slicer_fail_q``), the MLSE
-  window (``forward_q`` +34.2 ps) and the FFE group sums (+73.3 ps). Each
-  layout estimate of a full build is within 70 ps of zero.
-- The figures come from the shared working tree at the time of each run,
-  whose last commit is given, and may include work of other units that was not
-  yet committed. The MLSE unit was run at 5ab2c8f. A later run was stopped to
-  give the long-reach build the memory it needs, because the two did not fit
-  in the machine's 24 GiB together.
+- The long-reach build misses the clock by 77.0 ps in the FFE at edge 4
+  (``u_ffe.history_q[57]`` to ``g_slot[0].u_slot.group_q[117]``, four
+  endpoints, all from that register), while its layout estimate is +4.8 ps.
+  Synthesis forms the radix-4 selects of each history sample once and shares
+  them between the slots that read the sample, and leaves one select as an
+  OR2 with 58 loads at a 393 ps slew, above the 320 ps limit, followed by an
+  inverter with 21 loads. The layout estimate takes such nets as buffered by
+  the layout, so the sizing does not see them. The same stage has +25.6 ps in
+  the low-latency build and +63.5 ps in the FFE alone. Copies of the sample
+  registers per group of slots, written in the RTL, do not split this fan-out,
+  because synthesis joins registers that load equal values. Registering the
+  radix-4 selects of the samples at edge 3 would start these nets at
+  registers, but the FFE no-mix proof does not decide within its bound on a
+  recoded form of the products (FFE unit note). It is open.
+- Synthesis sizes every stage against the layout estimate and spends the time
+  left over on area, so the estimate of a large block ends a few picoseconds
+  above zero, and the endpoint timing of a stage whose late path starts on a
+  wide net moves by 100 ps or more between runs after small changes
+  elsewhere. The FFE tap sums, the clock recovery's frequency and detector
+  stages and the MLSE window are such stages. The worst path of the FFE alone
+  starts at the valid register of the unit top, whose look-ahead gate feeds
+  the three-product group of slots 125 to 127.
+- The long-reach build ran at 1e2f5ee. The later commits of the clock
+  recovery (search grid order) and of the sequencer were not in it. The
+  low-latency build ran at 8f08c2a, which has both.
+- The MLSE unit was not run again. Its figures come from a run of the working
+  tree at 5ab2c8f, which may have held uncommitted work of other units. The
+  MLSE files have not changed since that commit.
