@@ -269,7 +269,9 @@ Known issues
   because synthesis joins registers that load equal values. Registering the
   radix-4 selects of the samples at edge 3 would start these nets at
   registers, but the FFE no-mix proof does not decide within its bound on a
-  recoded form of the products (FFE unit note). It is open.
+  recoded form of the products (FFE unit note). A fan-out limit in the
+  synthesis script would make synthesis buffer these nets itself, but it
+  changes every run and has not been tried. It is open.
 - Synthesis sizes every stage against the layout estimate and spends the time
   left over on area, so the estimate of a large block ends a few picoseconds
   above zero, and the endpoint timing of a stage whose late path starts on a
