@@ -444,11 +444,17 @@ def run_all(tests, args, root):
     threads = max(1, args.jobs // max(1, len(runs)))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_script, test, args, root) if test.command else
-                   pool.submit(run_one, test, seed, args, root, threads, builds.get(test.name))
-                   for test, seed in runs]
+        futures = {pool.submit(run_script, test, args, root) if test.command else
+                   pool.submit(run_one, test, seed, args, root, threads, builds.get(test.name)):
+                   (test, seed) for test, seed in runs}
         for future in concurrent.futures.as_completed(futures):
-            outcome = future.result()
+            # A run that breaks the runner itself fails alone and the others go on
+            try:
+                outcome = future.result()
+            except Exception as error:  # noqa: BLE001
+                test, seed = futures[future]
+                outcome = Result(test, seed, "fail", f"runner error: {error!r}", 0.0,
+                                 args.out / test.name)
             results.append(outcome)
             report(outcome, args.flavour)
     return results, builds
