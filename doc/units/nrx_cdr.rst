@@ -789,8 +789,11 @@ Verification
      - ``make synth-unit UNIT=nrx_cdr``, ``make synth-nrx_top_ll``,
        ``make synth-nrx_top_lr``
      - no negative slack in the unit alone: +101.2 ps (the search's
-       frequency load, ``freq_q``), edge 9 +204.0 ps, edge 8 +425.5 ps. The
-       full builds are in the synthesis notes
+       frequency load, ``freq_q``), edge 9 +204.0 ps, edge 8 +425.5 ps. In the
+       long-reach build before the grid order changed (55ca55d) edge 8 has
+       +101.2 ps (it was -10.0 ps), ``freq_q`` +111.1 ps and ``wrap_q``
+       +92.0 ps, and in the low-latency build with the present search
+       ``freq_q`` has +54.8 ps. The build figures are in the synthesis notes
    * - loop design figures in this page
      - ``python3 dv/units/cdr/loop_design.py``, run by hand and not by a make
        target
@@ -904,7 +907,6 @@ Known limits
   of 1.5 b and the phase-lock threshold have not been checked, and the
   start-up runs with the new search (``top_seq_acquire_*``) have not been run
   here.
-- The change that moved the slicer errors off the decisions at edge 8 was
-  synthesized only in the unit alone, where that stage has several hundred
-  picoseconds to spare. Whether it closes the long-reach build's edge 8 is
-  for the full build to show.
+- The search's frequency load (``freq_q``) is now the clock recovery's
+  tightest stage in the low-latency build (+54.8 ps), and the long-reach
+  build has not been synthesized with the present grid order.
