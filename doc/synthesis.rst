@@ -100,7 +100,7 @@ stages.
      - +25.6
      - +68.8
      - ``u_ffe.history_q`` to ``u_ffe`` ``group_q`` of slot 0
-     - L+4.8ULT
+     - meets
    * - Sub-ADC correction
      - ``make synth-unit UNIT=nrx_adc_if``
      - 8bb64b7
