@@ -531,6 +531,8 @@ endtask
 // least half of them with the search done and the integral path on.
 task automatic test_cdr_acquire(longint seed);
   int            starts;
+  int            first_start;
+  int            start_count;
   longint        hold;
   longint        budget;
   real           lock_ser;
@@ -551,6 +553,11 @@ task automatic test_cdr_acquire(longint seed);
 
   cdr_start(longint'(limit("cycle_budget", 2.0e6)));
   starts = int'(limit("starts", 16.0));
+  // a line can take a share of the start phases, so that the shares run in parallel
+  first_start = 0;
+  start_count = starts;
+  void'($value$plusargs("first_start=%d", first_start));
+  void'($value$plusargs("start_count=%d", start_count));
   hold = longint'(limit("hold_words", 1000.0));
   budget = longint'(limit("lock_budget", 20000.0));
   lock_ser = limit("lock_ser", 1.0e-3);
@@ -564,7 +571,7 @@ task automatic test_cdr_acquire(longint seed);
   $display("search lock error %0d for a level spacing of %0d", status[15:8], int'(limit(
            "level_spacing", 64.0)));
 
-  for (int start = 0; start < starts; start++) begin
+  for (int start = first_start; start < first_start + start_count; start++) begin
     // hold the code and the frequency, then restart the stream
     reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, interp_code));
     reg_write("cdr.FREQ_LOAD", 32'h0);
@@ -656,8 +663,8 @@ task automatic test_cdr_acquire(longint seed);
         "start %0d: phase %0.3f UI, search passed after %0d words at %0.1f ppm, lock after %0d words",
         start, offset, switch_word - release_word, search_ppm, clean_since - release_word);
   end
-  $display("acquisition at %0.0f ppm: %0d starts, worst lock %0d words against %0d", cdr_ppm,
-           starts, worst, budget);
+  $display("acquisition at %0.0f ppm: starts %0d to %0d of %0d, worst lock %0d words against %0d",
+           cdr_ppm, first_start, first_start + start_count - 1, starts, worst, budget);
 endtask
 
 // BEST GRID POINT
