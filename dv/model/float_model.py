@@ -285,14 +285,15 @@ def _tap_matrix(pulse, taps, pre_taps, cursor):
 
 
 def design_held(pulse, cursor, taps, pre_taps, scale, sigma, held, a=None):
-    """MMSE FFE, level and target with some taps held at given values.
+    """MMSE FFE, level and target with some taps held in a given ratio to the main cursor.
 
     held maps a tap index to its value relative to the main cursor, which
     must be among them (the lane holds the main cursor and the first
-    pre-cursor tap). The free taps, the level g and b = g*a minimize
-    E[(c'X(k) - g s(k) - b s(k-1))^2] at the sampling phase of pulse, so the
-    levels are g times the symbol values and carry no MMSE bias. With a given,
-    b is tied to a*g.
+    pre-cursor tap). As in design_taps, the target s(k) + a s(k-1) keeps its
+    unit scale and the taps are scaled freely, here with the held taps tied
+    together by one factor, so the design maximizes the SNR at the sampling
+    phase of pulse. The taps are then scaled to a main cursor of 1.0, and the
+    level and the target (unless a is given) are fitted to them without bias.
     """
     if pre_taps not in held:
         raise ValueError("the main cursor must be held")
@@ -301,35 +302,35 @@ def design_held(pulse, cursor, taps, pre_taps, scale, sigma, held, a=None):
     cov = SYMBOL_POWER * matrix @ matrix.T + sigma ** 2 * np.eye(taps)
     h0 = SYMBOL_POWER * matrix[:, column[0]]
     h1 = SYMBOL_POWER * matrix[:, column[-1]]
-    fixed = np.array(sorted(held))
-    values = np.array([held[t] for t in fixed], dtype=float)
-    free = np.array([t for t in range(taps) if t not in held])
 
-    # normal equations in the free taps, g and b (or g alone with a given)
-    targets = [h0, h1] if a is None else [h0 + a * h1]
-    powers = [SYMBOL_POWER, SYMBOL_POWER] if a is None else [SYMBOL_POWER * (1.0 + a * a)]
-    size = free.size + len(targets)
-    system = np.zeros((size, size))
-    rhs = np.zeros(size)
-    system[:free.size, :free.size] = cov[np.ix_(free, free)]
-    rhs[:free.size] = -cov[np.ix_(free, fixed)] @ values
-    for i, (target, power) in enumerate(zip(targets, powers)):
-        row = free.size + i
-        system[:free.size, row] = -target[free]
-        system[row, :free.size] = -target[free]
-        system[row, row] = power
-        rhs[row] = target[fixed] @ values
-    solution = np.linalg.solve(system, rhs)
-
-    coef = np.zeros(taps)
-    coef[fixed] = values
-    coef[free] = solution[:free.size]
+    # c = basis @ w: one column for the held taps together, one a free tap
+    free = [t for t in range(taps) if t not in held]
+    basis = np.zeros((taps, 1 + len(free)))
+    for t, value in held.items():
+        basis[t, 0] = value / held[pre_taps]
+    for i, t in enumerate(free):
+        basis[t, 1 + i] = 1.0
+    inner = basis.T @ cov @ basis
     if a is None:
-        level, a = float(solution[free.size]), float(solution[free.size + 1] / solution[free.size])
+        size = basis.shape[1]
+        system = np.zeros((size + 1, size + 1))
+        system[:size, :size] = inner
+        system[:size, size] = -basis.T @ h1
+        system[size, :size] = -basis.T @ h1
+        system[size, size] = SYMBOL_POWER
+        solution = np.linalg.solve(system, np.concatenate([basis.T @ h0, [0.0]]))
+        weights = solution[:size]
     else:
-        level = float(solution[free.size])
-    desired = level * (h0 + a * h1)
-    mse = float(coef @ cov @ coef - 2.0 * coef @ desired + SYMBOL_POWER * level ** 2 * (1.0 + a * a))
+        weights = np.linalg.solve(inner, basis.T @ (h0 + a * h1))
+    coef = basis @ weights
+    coef = coef / coef[pre_taps]
+
+    # unbiased level and target of the scaled taps
+    level = float(coef @ h0 / SYMBOL_POWER)
+    if a is None:
+        a = float(coef @ h1 / SYMBOL_POWER / level)
+    mse = float(coef @ cov @ coef - 2.0 * level * coef @ (h0 + a * h1)
+                + SYMBOL_POWER * level ** 2 * (1.0 + a * a))
     levels = level * SYMBOL_VALUES
     return TapDesign(taps=coef, taps_q=_clip_round(coef * COEF_ONE, COEF_W), a=a,
                      target_q=int(_clip_round(a * A_ONE, A_W)), levels=levels,
