@@ -85,11 +85,11 @@ stages.
      - Result
    * - Long-reach build
      - ``make synth-nrx_top_lr``
-     - 1e2f5ee
-     - 2,754,052
-     - 374,999
-     - -77.0
-     - +4.8
+     - 6e55daa
+     - 2,728,359
+     - 373,698
+     - -47.0
+     - +39.9
      - ``u_ffe.history_q`` to ``u_ffe`` ``group_q`` of slot 0
      - **fails**
    * - Low-latency build
@@ -220,32 +220,29 @@ The stages of the full builds under 150 ps:
      - Long-reach (ps)
      - Low-latency (ps)
    * - ``u_ffe.g_slot.u_slot.group_q``
-     - -77.0
+     - -47.0
      - +25.6
    * - ``u_cdr.freq_q``
-     - +111.1
+     - +59.0
      - +54.8
+   * - ``u_cdr.u_filter.direct_q``
+     - +64.1
+     - over 150
+   * - ``g_mlse.u_mlse.g_window.u_window.forward_q``
+     - +96.6
+     -
    * - ``u_cdr.wrap_q``
-     - +92.0
+     - over 150
      - +120.5
-   * - ``u_cdr.u_detector.rows8_q``
-     - +101.2
-     - +141.3
-   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.suffix_q``
-     - +126.6
-     -
-   * - ``u_adc_if.x_sample_q``
-     - +130.4
-     - over 150
-   * - ``u_adapt.u_error.tap_delta_q``
-     - +135.7
-     - over 150
-   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
-     - +143.8
-     -
    * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.arg_q``
-     - +147.3
+     - +137.7
      -
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
+     - +137.7
+     -
+   * - ``u_cdr.u_detector.rows8_q``
+     - over 150
+     - +141.3
 
 In the FFE alone the tap sums at edge 4 (``group_q``) are the only stage under
 150 ps. Every other unit has more than 150 ps in each stage, except the
@@ -256,22 +253,23 @@ adaptation engine (``u_error.tap_delta_q``, +54.3 ps), the clock recovery
 Known issues
 ------------
 
-- The long-reach build misses the clock by 77.0 ps in the FFE at edge 4
-  (``u_ffe.history_q[57]`` to ``g_slot[0].u_slot.group_q[117]``, four
-  endpoints, all from that register), while its layout estimate is +4.8 ps.
-  Synthesis forms the radix-4 selects of each history sample once and shares
-  them between the slots that read the sample, and leaves one select as an
-  OR2 with 58 loads at a 393 ps slew, above the 320 ps limit, followed by an
-  inverter with 21 loads. The layout estimate takes such nets as buffered by
-  the layout, so the sizing does not see them. The same stage has +25.6 ps in
-  the low-latency build and +63.5 ps in the FFE alone. Copies of the sample
-  registers per group of slots, written in the RTL, do not split this fan-out,
-  because synthesis joins registers that load equal values. Registering the
-  radix-4 selects of the samples at edge 3 would start these nets at
-  registers, but the FFE no-mix proof does not decide within its bound on a
-  recoded form of the products (FFE unit note). A fan-out limit in the
-  synthesis script would make synthesis buffer these nets itself, but it
-  changes every run and has not been tried. It is open.
+- The long-reach build misses the clock by 47.0 ps in the FFE at edge 4
+  (``u_ffe.history_q[63]`` to ``g_slot[0].u_slot.group_q[117]``, eight
+  endpoints in slots 0 to 7, all from that register), while its layout
+  estimate is +39.9 ps. Synthesis forms the radix-4 selects of each history
+  sample once and shares them between the slots that read the sample. On this
+  path the register drives 91 loads, an inverter 86 loads at a 392 ps slew and
+  the select gate 62 loads at 413 ps, both above the 320 ps limit. The layout
+  estimate takes such nets as buffered by the layout, so the sizing does not
+  see them. The same stage has +25.6 ps in the low-latency build and +63.5 ps
+  in the FFE alone. Copies of the sample registers per group of slots, written
+  in the RTL, do not split this fan-out, because synthesis joins registers
+  that load equal values. Registering the radix-4 selects of the samples at
+  edge 3 would start these nets at registers, but the FFE no-mix proof does
+  not decide within its bound on a recoded form of the products (FFE unit
+  note). A fan-out limit in the synthesis script would make synthesis buffer
+  these nets itself, but it changes every run and has not been tried. It is
+  open.
 - Synthesis sizes every stage against the layout estimate and spends the time
   left over on area, so the estimate of a large block ends a few picoseconds
   above zero, and the endpoint timing of a stage whose late path starts on a
@@ -280,9 +278,8 @@ Known issues
   stages and the MLSE window are such stages. The worst path of the FFE alone
   starts at the valid register of the unit top, whose look-ahead gate feeds
   the three-product group of slots 125 to 127.
-- The long-reach build ran at 1e2f5ee. The later commits of the clock
-  recovery (search grid order) and of the sequencer were not in it. The
-  low-latency build ran at 8f08c2a, which has both.
+- The low-latency build ran at 8f08c2a and the long-reach build at 6e55daa.
+  The RTL is the same at both commits.
 - The MLSE unit was not run again. Its figures come from a run of the working
   tree at 5ab2c8f, which may have held uncommitted work of other units. The
   MLSE files have not changed since that commit.
