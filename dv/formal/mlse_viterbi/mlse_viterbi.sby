@@ -17,8 +17,9 @@
 #   _serial_cost0 to 5: a path that agrees with the survivor of its state
 #     costs the survivor's metric. Each assumes the slot before.
 #   _serial_final, _serial_witness: the same for the chosen end state.
-#   _alpha, _own, _beta, _pair, then _tree_bound: every path costs at least
-#     the tree's best pair and, on a tie, has a key not below the tree's.
+#   _alpha, _own, _beta, _pair, _regroup, _part_bound, then _tree_bound:
+#     every path costs at least the tree's best pair and, on a tie, has a
+#     key not below the tree's.
 #   _pair_scan0 to 15: a scan over the pair sums finds a pair that wins the
 #     selection among the pairs seen so far, each assuming the one before,
 #     so the selection always has a winner.
@@ -78,6 +79,8 @@ s2_alpha lemma
 s2_own lemma
 s2_beta lemma
 s2_pair lemma select
+s2_regroup lemma
+s2_part_bound lemma
 s2_tree_bound lemma
 s2_warm_witness lemma
 s2_own_witness lemma
@@ -158,6 +161,8 @@ s2_alpha: read_slang -G Lemma=201 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_
 s2_own: read_slang -G Lemma=202 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_beta: read_slang -G Lemma=203 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_pair: read_slang -G Lemma=204 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_regroup: read_slang -G Lemma=600 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_part_bound: read_slang -G Lemma=601 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_tree_bound: read_slang -G Lemma=205 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_warm_witness: read_slang -G Lemma=208 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_own_witness: read_slang -G Lemma=209 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv

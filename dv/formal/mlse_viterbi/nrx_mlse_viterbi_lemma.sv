@@ -33,7 +33,9 @@ module nrx_mlse_viterbi_lemma #(
   localparam int SerialWitness = 212;
   localparam int SerialCost = 500;  // SerialCost + t covers slot t
   localparam int TieCover = 300;
-  localparam int PairScan = 400;  // PairScan + k covers the first k+1 pairs
+  localparam int PairScan = 400;
+  localparam int Regroup = 600;
+  localparam int PartBound = 601;  // PairScan + k covers the first k+1 pairs
 
   typedef logic [SumW-1:0] sum_t;
   typedef logic [Slots-1:0][1:0] path_t;
@@ -225,6 +227,25 @@ module nrx_mlse_viterbi_lemma #(
         (pair[{path[1], path[3]}] == pair_best && {path[1], path[3]} >= pair_index);
   endfunction
 
+  // The window cost as the sum of its warm-up, own and traceback parts
+  function automatic logic regroup(path_t path);
+    return prefix_metric(path, Slots - 1) == (start_metric(path[0]) + branch(1, path)) +
+        (branch(2, path) + branch(3, path)) + (branch(4, path) + branch(5, path));
+  endfunction
+
+  // A path costs at least its pair sum, and only as much when every part is tight.
+  function automatic logic part_bound(path_t path);
+    sum_t warm;
+    sum_t own;
+    sum_t trace;
+    warm  = start_metric(path[0]) + branch(1, path);
+    own   = branch(2, path) + branch(3, path);
+    trace = branch(4, path) + branch(5, path);
+    return (WindowW'(prefix_metric(path, Slots - 1)) > pair[{path[1], path[3]}]) ||
+        (warm == sum_t'(alpha[path[1]]) && own == sum_t'(root[path[1]][path[3]]) &&
+         trace == sum_t'(beta[path[3]]));
+  endfunction
+
   function automatic logic tree_bound(path_t path);
     sum_t value;
     value = prefix_metric(path, Slots - 1);
@@ -335,6 +356,7 @@ module nrx_mlse_viterbi_lemma #(
     if (Lemma == PairBound) assert (pair_bound(path_i));
     if (Lemma == TreeBound) begin
       assume (alpha_bound(path_i) && own_bound(path_i) && beta_bound(path_i) && pair_bound(path_i));
+      assume (part_bound(path_i));
       assert (tree_bound(path_i));
     end
     if (Lemma == WarmWitness) assert (warm_witness(path_i[1]));
@@ -343,6 +365,12 @@ module nrx_mlse_viterbi_lemma #(
     if (Lemma == PairWitness) begin
       assume (scan_wins(15));
       assert (pair[pair_index] == pair_best);
+    end
+    if (Lemma == Regroup) assert (regroup(path_i));
+    if (Lemma == PartBound) begin
+      assume (alpha_bound(path_i) && own_bound(path_i) && beta_bound(path_i));
+      assume (regroup(path_i));
+      assert (part_bound(path_i));
     end
     if (Lemma == TreeWitness) begin
       assume (warm_witness(pair_index[3:2]) && trace_witness(pair_index[1:0]));
