@@ -22,12 +22,13 @@
 #     key not below the tree's.
 #   _pair_scan0 to 15: a scan over the pair sums finds a pair that wins the
 #     selection among the pairs seen so far, each assuming the one before,
-#     so the selection always has a winner.
+#     so the selection always has a winner. _pair_case0 to 15 give the
+#     selection for each pair at which the scan can end.
 #   _warm_witness, _own_witness, _trace_witness, _pair_witness, then
 #     _tree_witness: a path through the tree's decisions reaches that cost.
 #   _decision: from these, the tree's decisions are the serial Viterbi's.
-# _pair, _pair_scan and _pair_witness cut the 16 pair sums loose, because
-# they are about the selection alone.
+# _pair, _pair_scan, _pair_case and _pair_witness cut the 16 pair sums
+# loose, because they are about the selection alone.
 #
 # Pipeline, with the branch lemma and _decision assumed (smtbmc bitwuzla).
 # The design's branch register input is cut loose and the branch lemma ties
@@ -101,6 +102,22 @@ s2_pair_scan12 lemma select
 s2_pair_scan13 lemma select
 s2_pair_scan14 lemma select
 s2_pair_scan15 lemma select
+s2_pair_case0 lemma select
+s2_pair_case1 lemma select
+s2_pair_case2 lemma select
+s2_pair_case3 lemma select
+s2_pair_case4 lemma select
+s2_pair_case5 lemma select
+s2_pair_case6 lemma select
+s2_pair_case7 lemma select
+s2_pair_case8 lemma select
+s2_pair_case9 lemma select
+s2_pair_case10 lemma select
+s2_pair_case11 lemma select
+s2_pair_case12 lemma select
+s2_pair_case13 lemma select
+s2_pair_case14 lemma select
+s2_pair_case15 lemma select
 s2_pair_witness lemma select
 s2_tree_witness lemma
 s2_decision lemma
@@ -183,6 +200,22 @@ s2_pair_scan12: read_slang -G Lemma=412 --top nrx_mlse_viterbi_lemma nrx_mlse_vi
 s2_pair_scan13: read_slang -G Lemma=413 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_pair_scan14: read_slang -G Lemma=414 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_pair_scan15: read_slang -G Lemma=415 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case0: read_slang -G Lemma=700 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case1: read_slang -G Lemma=701 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case2: read_slang -G Lemma=702 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case3: read_slang -G Lemma=703 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case4: read_slang -G Lemma=704 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case5: read_slang -G Lemma=705 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case6: read_slang -G Lemma=706 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case7: read_slang -G Lemma=707 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case8: read_slang -G Lemma=708 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case9: read_slang -G Lemma=709 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case10: read_slang -G Lemma=710 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case11: read_slang -G Lemma=711 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case12: read_slang -G Lemma=712 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case13: read_slang -G Lemma=713 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case14: read_slang -G Lemma=714 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_pair_case15: read_slang -G Lemma=715 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_pair_witness: read_slang -G Lemma=211 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_tree_witness: read_slang -G Lemma=206 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_decision: read_slang -G Lemma=207 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv

@@ -35,7 +35,8 @@ module nrx_mlse_viterbi_lemma #(
   localparam int TieCover = 300;
   localparam int PairScan = 400;
   localparam int Regroup = 600;
-  localparam int PartBound = 601;  // PairScan + k covers the first k+1 pairs
+  localparam int PartBound = 601;
+  localparam int PairCase = 700;  // PairCase + k: the selection when the scan ends at pair k  // PairScan + k covers the first k+1 pairs
 
   typedef logic [SumW-1:0] sum_t;
   typedef logic [Slots-1:0][1:0] path_t;
@@ -362,8 +363,16 @@ module nrx_mlse_viterbi_lemma #(
     if (Lemma == WarmWitness) assert (warm_witness(path_i[1]));
     if (Lemma == OwnWitness) assert (own_witness(path_i[1], path_i[3]));
     if (Lemma == TraceWitness) assert (trace_witness(path_i[3]));
+    for (int k = 0; k < 16; k++) begin
+      if (Lemma == PairCase + k) begin
+        assume (scan_wins(15));
+        assert (scan_index[15] != 4'(k) || (pair_index == 4'(k) && pair_best == pair[k]));
+      end
+      if (Lemma == PairWitness) begin
+        assume (scan_index[15] != 4'(k) || (pair_index == 4'(k) && pair_best == pair[k]));
+      end
+    end
     if (Lemma == PairWitness) begin
-      assume (scan_wins(15));
       assert (pair[pair_index] == pair_best);
     end
     if (Lemma == Regroup) assert (regroup(path_i));
