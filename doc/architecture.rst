@@ -283,18 +283,37 @@ cleared, so an unfreeze never steps a coefficient. An APB swap and an
 adaptation swap on the same edge make one swap. A bank swap and a relock on
 the same word both take effect, because a relock never touches the banks.
 
-The adaptation engine is not built yet, so every group belongs to APB and the
-ownership inputs of the FFE and the register block are tied low in
-``nrx_top``.
+Adaptation
+----------
+
+One sign-sign LMS engine (``nrx_adapt``) is shared in time by the FFE taps
+(all but the main cursor and the first pre-cursor), the target a and the four
+levels. It takes one slot a word at a rotating position, forms the error
+y - (L(d) + a.L(d-1)) from the tentative decisions, and updates accumulators
+with a fraction below each value. Every group has a step size, a freeze and a
+settle flag.
+
+- A start-up mode opens a closed eye from the reset coefficients. The taps
+  take a reduced-constellation error against the outer threshold of the
+  sample's sign, the four levels move together as one scale, and the target
+  holds. The sequencer runs it at the start of the FFE step.
+- A step gear uses a larger step for the first updates after a group is
+  released.
+- A group reports settled only after a run of windows in which no value moved
+  beyond a limit, few slicer errors were large and the levels stayed evenly
+  spread.
+- At a programmed interval the engine writes its integer taps to the shadow
+  bank and requests a swap. Level and target changes reach ``nrx_levels``,
+  which switches all its tables at one word boundary.
 
 Gain control and signal detect
 ------------------------------
 
-The gain loop (``nrx_agc``) is not built yet. Until it is, the VGA and CTLE
-codes come from register fields. It will follow these rules.
-
 - The VGA code moves by at most one step per update, toward the amplitude
-  target, and the CTLE code comes from its register or table.
+  target, and the CTLE code comes from its register or table. A window over
+  the clip limit steps the code down and sets a clip hold, which blocks steps
+  up until eight clean windows in a row, so a lossy line with a high crest
+  factor settles below the clipping code.
 - In data mode the gain loop and the sub-ADC offset and gain updates hold on
   every word whose transition density is below the clock-recovery floor. A
   long run of one level then changes neither the gain nor the corrections.
@@ -303,17 +322,28 @@ codes come from register fields. It will follow these rules.
   threshold for more than 2,048 words, which is longer than the 2,000-word
   run of one level the lane must ride through.
 
+Frequency and phase acquisition
+-------------------------------
+
+A proportional loop cannot pull in 200 ppm through its delay, so the clock
+recovery searches the frequency. The search surveys a grid of about 50 ppm
+over +-300 ppm once, dwelling at each point and counting the slots whose
+slicer error exceeds the lock error, then walks the grid back to the point
+with the lowest count and locks after a repeated dwell there comes close to
+that count. The phase lock is set when the net proportional movement of a
+window of live words stays below a threshold, and the sequencer's phase step
+ends on it.
+
 Sequencer
 ---------
 
-The sequencer (``nrx_seq``) is not built yet. Until it is, the clock-recovery
-mode, the data mode and the freezes come from register fields. It will follow
-these rules.
-
-- It runs signal detect, gain, frequency acquisition, phase acquisition, FFE
-  adaptation, levels, target and then data mode. Each step ends on its own
-  condition or on its timeout, and a step whose adaptation group is frozen by
-  software ends at once.
+- The sequencer (``nrx_seq``) runs signal detect, gain, frequency search,
+  phase, FFE adaptation, levels, target and then data mode. Each step ends on
+  its own condition or on its timeout, and a step whose adaptation group is
+  frozen by software ends at once. A phase timeout returns to the search.
+- The FFE step starts with the engine's start-up mode for a programmed number
+  of words and then returns once to the search, because the frequency found
+  on a closed eye can be wrong.
 - Loss of signal in any acquisition or data state starts a relock at signal
   detect, and wins over a step timeout on the same edge.
 - An acquisition timer starts when acquisition starts, is not cleared by a
@@ -328,10 +358,10 @@ these rules.
 Monitor
 -------
 
-The monitor (``nrx_mon``) is not built yet. The histogram store will be a
-1R1W RAM behind a wrapper with read-modify-write forwarding. An APB read of a
+The histogram store of the monitor (``nrx_mon``) is a 1R1W RAM behind a
+wrapper with read-modify-write forwarding. An APB read of a
 bin takes the read port for one cycle and that word's histogram sample is
-skipped. The reference slicer for eye margin will offset the speculative
+skipped. The reference slicer for eye margin offsets the speculative
 thresholds selected by the previous tentative decision, because the plain
 thresholds disagree with the decisions on a large share of symbols once a is
 above zero.

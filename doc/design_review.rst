@@ -212,3 +212,84 @@ Second reading of the plan
      - ``demap_unit`` at every delay from 0 to 3, and
        ``top_cdr_slew_wraps_*`` at every delay, each slip on the word the
        delay line gives
+
+Review of the start-up additions
+--------------------------------
+
+The frequency survey, the phase-lock indication, the engine's start-up mode,
+its settle rule and the gain loop's clip hold changed the start-up part of the
+architecture, so they were reviewed in the same way. The cases below were
+found on the earlier design, mostly by the start-up runs at the top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 32 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - On the flat channel without a bandwidth limit, at +200 ppm, the search
+       passed its first grid point (0 ppm), because a phase that drifts
+       through a wide open eye gives few slicer errors. The lane reached data
+       mode and ran at SER 7.3e-3 to 7.9e-3.
+     - high
+     - The search surveys the whole grid once, keeps the lowest failure
+       count, walks the grid back to that point and locks only after a
+       repeated dwell there comes close to the survey's best count.
+     - ``cdr_unit`` (best point, tie order, failed survey, failed approach,
+       exact lock edge). ``top_cdr_search_grid_*`` and
+       ``top_seq_acquire_*_flat_*`` (slow) lock on the line's grid point.
+   * - On the 30 dB channel, before the FFE has opened the eye, every grid
+       point fails a fixed lock limit, so the search never ends and the lane
+       fails at the acquisition limit.
+     - high
+     - While the engine's start-up aid will follow, the sequencer lets every
+       survey go on to its best point, and it returns to the search once at
+       the end of the aid, so the frequency is found again on the opened eye.
+     - ``seq_unit`` (second pass). At the top the 30 dB start-up still fails
+       (``top_seq_acquire_*_loss30_*``, ``top_adapt_cold_*_loss30``, slow,
+       known issues).
+   * - The phase step was a fixed dwell, so a slow phase acquisition entered
+       the FFE step with the loop still moving.
+     - medium
+     - The clock recovery reports phase lock when the net proportional
+       movement of a window of 2^k live words stays below a threshold. The
+       phase step ends on it, and its timeout returns to the search.
+     - ``cdr_unit`` (lock rising, falling, failing on a gated word),
+       ``seq_unit``, ``top_seq_phase_retry_ll_p8``, and the end of the phase
+       step in every ``top_seq_acquire_*`` run.
+   * - A decision-directed cold start on the 22 dB channel collapses the inner
+       levels (-96, -16, 18, 95), because the reset levels are 2.5 times the
+       unequalized eye and the outer levels never get a decision.
+     - high
+     - A start-up mode: the taps take a reduced-constellation error, the four
+       levels move together as one scale and the target holds. The sequencer
+       runs it at the start of the FFE step.
+     - ``adapt_unit_converge_loss22`` and ``_loss22_sequencer`` reach zero
+       symbol errors. ``adapt_unit_converge_loss30`` still fails (known
+       issue).
+   * - The first version of the start-up mode lost symbols on an eye that was
+       already open (bursts up to SER 0.09), because the level scale moved
+       against the sign of the sample alone.
+     - medium
+     - The start-up level scale follows the decision-directed error.
+     - ``adapt_unit_converge_p128_aid_open`` and
+       ``adapt_unit_converge_loss12_aid_open``: 1 to 3 symbol errors in
+       1,280,000.
+   * - Every group reported settled on its first window, so the sequencer
+       could enter data mode at SER 0.5 on a cold start.
+     - high
+     - A group settles only after a run of good windows, and a window is good
+       only with few large slicer errors and evenly spread levels.
+     - ``adapt_unit_converge_loss22_plain_settle`` shows the old rule failing
+       the check, and the cold-start lines judge the error rate at every rise
+       of settled.
+   * - On a lossy line with a high crest factor the gain target sits above
+       the clipping code, so the VGA code steps up, clips, steps down and
+       repeats.
+     - medium
+     - A window over the clip limit sets a clip hold that blocks steps up
+       until eight clean windows in a row.
+     - ``agc_unit`` (lossy-line section), ``top_seq_agc_settle_*`` (slow) and
+       ``top_seq_agc_overshoot_ll_p8``.

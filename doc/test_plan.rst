@@ -34,6 +34,15 @@ Sequencer
      - ``seq_unit``
    * - a step whose group is frozen by software ends at once
      - ``seq_unit``, ``top_seq_startup_*``
+   * - the phase step ends on the phase lock, a phase timeout returns to the
+       search without failure
+     - ``seq_unit``, ``top_seq_startup_*``, ``top_seq_phase_retry_ll_p8``
+   * - the start-up aid at the start of the FFE step and one return to the
+       search after it
+     - ``seq_unit``, ``top_adapt_cold_*`` (slow)
+   * - the search surveys the grid and locks on the line's grid point
+     - ``cdr_unit``, ``top_cdr_search_grid_*`` (slow),
+       ``top_seq_acquire_*`` (slow)
    * - bank swap and relock on one word, marker latency N after it
      - ``top_seq_swap_at_relock_*``
    * - every state visited, random start state
@@ -61,6 +70,9 @@ Gain loop and signal detect
      - ``agc_unit``, ``top_seq_agc_overshoot_ll_p8``
    * - a step down by the clip rule alone
      - ``agc_unit``
+   * - clip hold on a lossy line: no step up while clipping, released after
+       eight clean windows, no limit cycle
+     - ``agc_unit``, ``top_seq_agc_settle_*`` (slow)
    * - sub-ADC gain target follows the gain loop target
      - the model test ``test_adc_loops.py`` in ``make test``
 
@@ -95,6 +107,13 @@ Adaptation
        model
      - ``top_adapt_ber_lr_*`` (slow), from the reset coefficients (known
        failures) and from the designed ones (``_design``)
+   * - start-up mode, gear and the settle rule, bit-exact at the top
+     - ``adapt_unit_random*``, ``top_adapt_trace_*_blind``,
+       ``top_adapt_trace_*_gear_settle``
+   * - settled never rises while the error rate is still falling
+     - ``adapt_unit_converge_loss22*``, ``top_adapt_cold_*`` (slow)
+   * - start-up mode on an open eye loses almost nothing
+     - ``adapt_unit_converge_*_aid_open``
    * - tracking from the floating-point design at 22 and 30 dB
      - ``adapt_unit_track_loss22``, ``adapt_unit_track_loss30``
 
@@ -134,18 +153,11 @@ Not covered
 - The SNR estimate is checked against the exact noise statistics of the
   direct word source, not against the floating-point model on a waveform
   channel.
-- Unattended start-up fails on the ideal flat channel (the search passes
-  0 ppm) and on the 30 dB channel (the search never passes), so those
-  ``top_seq_acquire_*`` lines are known failures. The flat channel with a
-  45 GHz bandwidth limit passes (``top_seq_acquire_*_flat_bw45_*``).
-- The engine does not converge from the reset coefficients at 22 and 30 dB,
-  in the unit (``adapt_unit_converge_loss22``, ``_loss30``) or at the top
-  (``top_adapt_converge_*_loss22``, ``_loss30``), all known failures, so a
-  long channel must start from programmed coefficients.
-- The marker latency after an unattended start-up is checked only on the
-  direct word source, because the marker needs the reset levels and target 0.
-- No run of the CI ``top_adapt_*`` lines or of ``top_adapt_ber_lr_*_design``
-  is recorded yet, so the engine's cover points at the top level rest on the
-  unit tests until they are run.
+- Start-up on the 30 dB channel and on the flat channel with a 45 GHz limit
+  fails, and the cold starts under the sequencer reach data mode only on the
+  long-reach 12 dB channel, so the aid's return to the search and the phase
+  retry after it are reached on few channels (README, Known issues).
+- The marker latency after a start-up is checked with a marker only on the
+  direct word source. The waveform runs take it from the line data.
 - Line and branch coverage and the test plan's cover points have not been
   measured by a coverage run.

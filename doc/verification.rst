@@ -38,8 +38,11 @@ Simulation
 Every test is one line of a test list. ``dv/tests.list`` is the CI list and
 includes the unit lists and the top-level lists of the engine, the start-up
 and the monitor. The long target runs are in ``dv/tests_slow.list`` and run
-with ``make test TEST_LIST=dv/tests_slow.list``. A failing test that is a
-known issue carries ``xfail`` with its figures and stays in the list.
+with ``make test TEST_LIST=dv/tests_slow.list``, which includes one list an
+area (``dv/tests/slow_*.list``). A failing test that is a known issue carries
+``xfail`` with its figures and stays in the list. ``make test`` runs the
+model tests, the list and the CI mutant rows in one pool, longest first, and
+keeps compiled models in ``$(BUILD)/sim-cache`` for later runs.
 
 The units with a testbench of their own are checked on every edge against a
 reference written in the testbench from the unit notes, most of them at
@@ -100,44 +103,35 @@ P = 128 and at a proof size.
        front-end delay, loop latency
      - ``make test TESTS='top_cdr_*'``
    * - ``top_adapt_*`` (CI list)
-     - lane traces with each group frozen, alone and together, owned values,
-       release with no step, held taps, a swap on the engine's edge,
-       convergence from the reset coefficients
+     - lane traces with each group frozen, alone and together, in start-up
+       mode and with the gear and settle fields, owned values, release with
+       no step, held taps, a swap on the engine's edge, convergence from the
+       reset coefficients
      - ``make test TESTS='top_adapt_*'``
    * - ``top_seq_*`` (CI list)
-     - start-up, late transmitter, intermittent signal, expiry on the loss
-       edge, a swap on the relock edge, one level in data mode, gain
-       overshoot
+     - start-up with the phase step ending on the phase lock, phase
+       timeouts back to the search, late transmitter, intermittent signal,
+       expiry on the loss edge, a swap on the relock edge, one level in data
+       mode, gain overshoot
      - ``make test TESTS='top_seq_*'``
    * - ``top_mon_*``
      - every PRBS pattern, exact error counts, slips, histograms, eye and
        SNR sums, read-to-clear under traffic
      - ``make test TESTS='top_mon_*'``
    * - slow list
-     - acquisition, stay-put, jitter, long-reach BER, unattended start-up,
-       convergence at 22 and 30 dB and the long-reach BER with adapted
-       coefficients (``top_adapt_converge_*_loss2*``, ``top_adapt_ber_*``)
+     - acquisition, the search's grid point, stay-put, jitter, long-reach
+       BER, unattended start-up, the gain loop on lossy lines, convergence at
+       22 and 30 dB, cold starts under the sequencer and the long-reach BER
+       with adapted coefficients (``top_adapt_converge_*_loss2*``,
+       ``top_adapt_cold_*``, ``top_adapt_ber_*``)
      - ``make test TEST_LIST=dv/tests_slow.list TESTS=<name>``
-
-The notes of the engine, the gain loop, the sequencer, the monitor and the
-clock recovery record their unit lines as passing, apart from the two
-convergence lines of the engine listed under Known issues. The list of the
-earlier units passed in full in the last recorded CI run, which preceded the
-new units. The 26 ``top_seq_*`` and ``top_mon_*`` CI lines passed under the
-simulator (``make test TESTS='top_seq_*,top_mon_*'``), the longest seed in
-16.5 s. Under Verilator the same selection gave 24 passed and the 2 P = 128
-long-reach lines skipped. The 27 seeds of ``mon_*`` and ``ram_unit`` pass
-under the simulator and under Verilator. Of the ``top_adapt_*`` lines only
-the slow runs from the reset coefficients have recorded results, all known
-failures (see Known issues). No run of the CI lines of the engine or of the
-``top_adapt_ber_lr_*_design`` runs is recorded yet, and no ``make test`` of
-the whole CI list with the new units is recorded.
 
 Target runs
 -----------
 
-The figures below are the latest recorded result of each run. Runs in the
-slow list are marked as such and need ``TEST_LIST=dv/tests_slow.list``.
+Each figure below is the present result of its run, on the commit named in
+its test list or unit note. Runs marked slow need
+``TEST_LIST=dv/tests_slow.list``.
 
 .. list-table::
    :header-rows: 1
@@ -149,9 +143,11 @@ slow list are marked as such and need ``TEST_LIST=dv/tests_slow.list``.
      - Make target
    * - ADC to PCS latency
      - 16 words (LR), 9 (LL)
-     - 15 (LR) and 7 (LL) after every reset, and after a start-up and a
-       swap on the relock edge
-     - ``make test TESTS='top_latency_*,top_seq_startup_*,top_seq_swap_at_relock_*'``
+     - 15 (LR) and 7 (LL) after every reset, after a start-up and a swap on
+       the relock edge, and from the line data in every waveform start-up
+       that reached data mode
+     - ``make test TESTS='top_latency_*,top_seq_startup_*,top_seq_swap_at_relock_*'``,
+       ``top_seq_acquire_*`` (slow)
    * - Clock-recovery loop, ADC word to code
      - 12 words
      - 9 edges, 12 words with a front-end delay of 3
@@ -160,14 +156,24 @@ slow list are marked as such and need ``TEST_LIST=dv/tests_slow.list``.
      - within 10% of theory at 1e-3
      - 2,010 errors in 2,046,976 symbols, 9.82e-4, ratio 0.982
      - ``make test TESTS=top_ser_ll_flat``
-   * - Long-reach BER 1e-4 against the floating-point model
+   * - Long-reach BER 1e-4 against the floating-point model, designed
+       coefficients
      - within 0.3 dB
      - 0.02 dB (12 dB), -0.06 dB (22 dB), 0.06 dB (30 dB)
      - ``top_lr_ber_*`` (slow)
+   * - The same, adapted by the engine from the designed coefficients
+     - within 0.3 dB
+     - 0.18, 0.08 and 0.15 dB
+     - ``top_adapt_ber_lr_*_design`` (slow)
+   * - The same, adapted from the reset coefficients
+     - within 0.3 dB
+     - missed, see below
+     - ``top_adapt_ber_lr_loss*`` (slow)
    * - Acquisition from 16 phases at +-200 ppm
      - 20,000 words
-     - every start locked, worst 3,088 words (LL +200 ppm)
-     - ``top_cdr_acquire_*`` (slow)
+     - every start locked in both builds, worst 8,576 words (9,222 to the
+       search's own lock)
+     - ``top_cdr_acquire_*`` (slow, 16 lines of 4 phases)
    * - Jitter 0.5 UI pp at 1 MHz
      - BER ratio at most 2
      - 1.33 (LL), 1.16 (LR)
@@ -179,9 +185,7 @@ slow list are marked as such and need ``TEST_LIST=dv/tests_slow.list``.
 
 ``top_ser_ll_p8_flat`` gives 9.81e-4 on the same noise seed, and
 ``top_ser_lr_flat`` makes the same decisions through the MLSE path, so the
-three runs are one measurement. The SER and long-reach BER runs were last
-recorded before the gain loop, the engine, the monitor and the sequencer
-joined the lane, and no later run is recorded.
+three runs are one measurement.
 
 Long-reach accuracy
 ~~~~~~~~~~~~~~~~~~~
@@ -222,6 +226,81 @@ a point in steps of 0.25 dB.
 With 140 to 190 errors a run the BER carries a 95% interval of about +-15%,
 so the three differences are within the noise of one run.
 
+Adapted coefficients
+~~~~~~~~~~~~~~~~~~~~
+
+The ``top_adapt_ber_lr_*`` runs let the engine adapt with the clock
+recovery at code 0 and count the BER over the last 6,000 words. Each run is
+compared with two floating-point references on the same ADC words: the
+design with every tap free, and a design that holds the main cursor and the
+first pre-cursor tap in the ratio the lane holds them, as the architecture
+does, and optimizes the rest for SNR.
+
+- Started from the designed coefficients, the lane stays within 0.18 dB
+  (12 dB), 0.08 dB (22 dB) and 0.15 dB (30 dB) of the free design. At 30 dB
+  it is also 0.15 dB from the held design.
+- Started from the reset coefficients, at 12 dB the lane gives BER 2.18e-3
+  against 1.17e-4 of the free design (2.20 dB) and 1.10e-3 of the held
+  design (0.74 dB). On the free design's curve the 2.20 dB split into
+  +1.58 dB for the first pre-cursor tap held at 0, -0.02 dB for rounding,
+  +0.22 dB for the point the engine settles at, +0.38 dB for the wander of
+  its values around it (FFE step of 1/8 LSB), and +0.02 dB for the datapath.
+  The last three come from a replay of an earlier trace of this run. At 22
+  and 30 dB the lane does not converge (BER 1.89e-1 and 3.13e-1, from traces
+  of an earlier run checked by the present script).
+- At code 0 with the first pre-cursor at 0 the held design loses 1.74 dB
+  (12 dB), 5.29 dB (22 dB) and 1.41 dB (30 dB) of eye SNR against the free
+  design. It comes within 0.3 dB only where the clock recovery moves the
+  phase (codes -11 to -7, -26 to -23 and +6 to +31), so the 30 dB miss is
+  the engine's and not the phase's. This sweep was made with the float model
+  outside a make target.
+
+Cold start
+~~~~~~~~~~
+
+In the unit testbench (P = 128, fixed phase), the engine started from the
+reset coefficients with 20,000 words in start-up mode reaches zero symbol
+errors in the last 640,000 symbols at 12 dB (error rms 1.25 LSB) and 22 dB
+(1.44 LSB), also in the sequencer's order (``adapt_unit_converge_loss12_startup``,
+``_loss22``, ``_loss22_sequencer``). At 30 dB it ends at SER 0.37
+(``adapt_unit_converge_loss30``, known failure). With the old settle rule a
+group reported settled after 3,076 words at SER 0.5; with the new rule no
+group settled in any 1,000-word block above SER 1e-3.
+
+At the top the ``top_adapt_cold_*`` runs start the lane under the sequencer
+from the reset coefficients with the clock recovery and the gain loop
+running, at 0 ppm and an SNR of 30 dB. Software writes the detect levels,
+the interrupt enable, the sequencer's enable and the three adaptation freezes
+cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``top_adapt_cold_ll_flat``, ``top_adapt_cold_lr_flat``
+     - data mode after 34,614 (LL) and 35,382 (LR) words, no symbol error
+       in 256,128 symbols, every rise of settled on error-free windows,
+       latency N from the line data, bit-exact
+   * - ``top_adapt_cold_ll_loss12``, ``top_adapt_cold_lr_loss12``
+     - data mode after 41,466 (LL) and 40,888 (LR) words, no symbol error,
+       every rise of settled on error-free windows, bit-exact
+   * - ``top_adapt_cold_ll_loss22``, ``top_adapt_cold_lr_loss22``
+     - the FFE step after the second search times out with no group
+       settled (failure at edge 71,617 and 72,025), the first post-cursor
+       tap near -181 and the target still 0
+   * - ``top_adapt_cold_ll_loss30``
+     - the same failure (recorded on an earlier tree, SER floor 0.43)
+   * - ``top_adapt_ber_lr_cold_loss12``
+     - at SNR 18.5 dB no data mode within 60,000 words, FFE never settled,
+       SER about 3e-3 at the end (earlier tree)
+   * - ``top_adapt_cold_lr_loss30``, ``top_adapt_ber_lr_cold_loss22``,
+       ``_loss30``
+     - not run
+
+The flat and 12 dB cold starts were run on the present tree; the failures
+recorded on earlier trees carry their figures in the test list.
+
 Clock recovery
 ~~~~~~~~~~~~~~
 
@@ -234,7 +313,9 @@ allowed on a noise-free channel.
 The jitter runs switch the jitter on at word 5,000 on the 12 dB channel and
 compare the bit errors of 8,860 jittered words with the 4,000 words before
 (233 errors LL at 18.5 dB SNR, 632 LR at 17.5 dB). The 0.3 and 4 MHz runs
-check the tracking error against the loop model.
+check the tracking error against the loop model. The 1 and 20 MHz runs and
+the unclipped stay-put runs were repeated after the search was rewritten and
+gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -260,21 +341,59 @@ slow) pass. The LL run has no error and no wrap in 10,812 words. In the LR run
 the eye centre sits at code 0, so the code dithers across the wrap (318
 wraps), and all 225 errors lie within 4 slots of a slip.
 
+The search (``top_cdr_search_grid_*``, slow) locks on the grid point of the
+line's offset on the ideal flat channel at +200 and -200 ppm in both builds,
+after 9,220 and 6,916 words.
+
 Unattended start-up
 ~~~~~~~~~~~~~~~~~~~
 
 ``top_seq_acquire_*`` (slow) let the sequencer start the lane on the line
-model of the clock-recovery tests at +-200 ppm from four start phases. The
-12 dB runs in both builds and the 22 dB LR runs pass, in data mode after
-10,530 to 16,674 words with 8 to 20 errors in 128,256 symbols, all beside
-slips. On the flat channel with the 45 GHz bandwidth limit of the lossy
-channels, which gives the phase detector a slope
-(``top_seq_acquire_*_flat_bw45_*``), all four runs reach data mode after
-11,298 to 16,290 words with no error in 128,256 symbols and 25 or 26 slips,
-at a frequency within 0.4 ppm of the line. The ideal flat channel and the
-30 dB channel are known issues. With the
-direct word source, ``top_seq_startup_*_p8`` reaches data mode 132 edges after
-the enable with every group frozen, each frozen step lasting one edge.
+model of the clock-recovery tests at +-200 ppm from four start phases, with
+the designed taps, levels and target programmed and the adaptation groups
+left frozen by their reset software freezes, so the FFE, level and target
+steps end at once. The clock acquisition is the time from the enable to the
+end of the phase step, and data mode follows 4 edges later. The SER is
+counted over the 1,000 words after data mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Builds
+     - Clock acquisition
+     - After data mode
+   * - ideal flat
+     - LL, LR
+     - 9,504 (+200 ppm), 7,200 (-200 ppm)
+     - no symbol error, the line's grid point, latency N, bit-exact
+   * - 12 dB
+     - LL, LR
+     - 9,504, 7,200
+     - 7 to 13 symbol errors, all beside slips, latency N, bit-exact
+   * - 22 dB
+     - LL, LR
+     - 14,496, 7,200
+     - 13 to 22 symbol errors, all beside slips, latency N, bit-exact
+   * - 30 dB
+     - LL, LR
+     - none
+     - every grid point fails 30 to 34% of its slots, failure in FREQ at
+       28,000 words (known failure)
+   * - flat, 45 GHz limit
+     - LL, LR
+     - none
+     - the survey finds the line's point with no failure, the repeated dwell
+       there fails 3,111 of 24,576 slots against a bound of 192, failure in
+       FREQ (known failure, a regression of the search rewrite)
+
+On the 22 dB channel the gain loop settles without a limit cycle
+(``top_seq_agc_settle_*_loss22``, slow): the VGA code holds at 18 with no
+step over 16 windows in data mode, and an overshoot to code 26 (121 to 131
+clipped samples a window) returns to 18 or 19 with no relock. The 30 dB
+lines of that test fail with the 30 dB start-up. With the direct word
+source, ``top_seq_startup_*_p8`` reaches data mode with every group frozen,
+the phase step ending on the first phase-lock window.
 
 Formal proofs
 -------------
@@ -302,26 +421,26 @@ task passed. The proofs are not part of CI. Yosys reads the harnesses through
      - ``NRX_CFG_LL_P8``, ``NRX_CFG_LL_P4``
      - smtbmc bitwuzla, k-induction
      - 2
-     - passed (100 s, 36 s)
+     - passed
    * - ``dfe_serial`` (``p8_slot``, ``p4_slot``)
      - slot lemma: each slot and hypothesis equals the serial slicer
      - P = 8, P = 4
      - smtbmc bitwuzla, k-induction
      - 1
-     - passed (180 s, 50 s)
+     - passed
    * - ``latency`` (``ll_p4``, ``lr_p8``)
      - a word taken by the ADC input register leaves exactly N edges later,
        and no other PCS word leaves
      - ``NRX_CFG_LL_P4`` (N = 7), ``NRX_CFG_LR_P8`` (N = 15)
      - smtbmc bitwuzla, k-induction
      - 10, 18
-     - passed in the last recorded run, see below
+     - passed
    * - ``latency`` (``*_cover``)
      - a delivered word and a word lost to a reset are reachable
      - as above
      - smtbmc bitwuzla, cover
      - 10, 18
-     - passed in the last recorded run
+     - passed
    * - ``ffe_no_mix`` (``prove``, ``bmc``)
      - no word is equalized with a mix of the two banks, and both banks
        follow the requests
@@ -335,7 +454,7 @@ task passed. The proofs are not part of CI. Yosys reads the harnesses through
      - ``NRX_CFG_LL_P8``
      - smtbmc bitwuzla, k-induction and BMC
      - 6, 12
-     - passed (about 20 s, 70 s)
+     - passed
    * - ``cdr_step`` (``prove``)
      - the code steps by at most 4 a word, the frequency saturates in range,
        wrap events match the code steps, through a datapath reset
@@ -363,35 +482,51 @@ task passed. The proofs are not part of CI. Yosys reads the harnesses through
      - smtbmc bitwuzla, cover
      - 20
      - passed
-   * - ``mlse_viterbi`` (``*_branch``)
+   * - ``mlse_viterbi`` (``p4_s2_branch``, ``p8_s2_branch``)
      - branch lemma: the branch metrics of ``nrx_mlse`` equal the check's
-     - P = 4 S = 2, P = 8 S = 4
+     - P = 4 and 8, sub-block 2
      - smtbmc bitwuzla, k-induction
      - 1
      - passed
-   * - ``mlse_viterbi`` (``*_reach``)
-     - a valid decision leaves the MLSE within 13 steps of reset
-     - P = 4 S = 2, P = 8 S = 4
-     - smtbmc bitwuzla, cover
-     - 13
+   * - ``mlse_viterbi`` (``s2_*``, 47 tasks)
+     - window lemmas: the serial Viterbi slot by slot, the tree's bounds and
+       witnesses, a winner of the pair selection, and then the tree's
+       decisions equal the serial Viterbi's
+     - one window, sub-block 2, 8-bit branch and 14-bit window metrics
+     - smtbmc yices, BMC
+     - 1
      - passed
    * - ``mlse_viterbi`` (``*_base``)
      - every sub-block decision equals a serial Viterbi over the sub-block
-       and its two neighbours, from reset
-     - P = 4 S = 2, P = 8 S = 4
-     - btor btormc, BMC
+       and its two neighbours, from reset, with the lemmas assumed
+     - P = 4 and 8, sub-block 2
+     - smtbmc bitwuzla, BMC
      - 14
-     - undecided (P = 4 proved every property through step 12 and left the
-       decision of step 12 open after 20 minutes)
+     - passed
    * - ``mlse_viterbi`` (``*_step``)
-     - the same decisions 12 edges after any state
-     - P = 4 S = 2, P = 8 S = 4
-     - btor btormc, BMC
+     - the same decisions at step 12 from any state
+     - P = 4 and 8, sub-block 2
+     - smtbmc bitwuzla, BMC
      - 13
-     - undecided
+     - passed
+   * - ``mlse_viterbi`` (``*_reach``, ``s2_tie``)
+     - a valid decision with a symbol other than 0 from reset, and a second
+       best path whose tie key differs from the survivor's
+     - as above
+     - smtbmc, cover
+     - 13, 1
+     - passed
 
-The runtimes given are those of the recorded runs on the shared build
-machine. A k-induction result holds for every depth.
+``make formal FORMAL_JOBS=5`` on the present RTL (commit 99a6ebf) ran all 90
+tasks in one run in 17 minutes on the shared build machine: 90 passed, none
+failed or undecided. The MLSE proof alone has 74 tasks.
+
+A k-induction result holds for every depth. The MLSE ``_step`` task covers
+every reachable state from step 12 on, because a decision there reads only
+registers loaded from the inputs of those steps, and ``_base`` covers the
+steps before. The window lemmas are written for a sub-block of 2, so the
+sub-block of 4 of ``NRX_CFG_LR_P8`` is not proved. The proof file states the
+configuration, engines and depths of every task.
 
 The look-ahead DFE proof closes at P = 8 because the edge 6 registers are
 asserted equal to the registered serial results, which makes the equality
@@ -400,99 +535,49 @@ lemma. Neither narrows the inputs.
 
 The latency harness frees the ADC words, bus requests, port reset, datapath
 reset and data mode on every edge, and the same check is bound into every
-``nrx_top`` of the lane testbench. The recorded run predates the four new
-units in the lane and the check's port-reset assertion, and no run on the
-present lane is recorded.
-
-The MLSE decision property is not proved at any depth. The first valid
-decision leaves at step 12, and the base task needs depth 14 to see it (at
-depth 13 it checked no decision). The equality is a min-plus identity over
-free 8-bit metrics, and one window at P = 4 as a combinational miter was
-left undecided by btormc after 15 minutes and by ABC after 10, and with the
-metrics cut to 3 bits by ABC after 8. The same check runs as concurrent SVA
-in every ``mlse_unit*`` seed.
+``nrx_top`` of the lane testbench.
 
 Mutants
 -------
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.csv``
 to a copy of the RTL and runs its test, and ``make test`` runs the rows
-marked for CI. Nine rows of the first draw left the table because their
-lines are gone (the clock-recovery redesign and the split of the register
-block), three followed their lines into the new register files, and 15 rows
-were drawn from the engine, the gain loop, the sequencer and the monitor. Of
-the 36 rows, ``make mutants`` gives 32 killed, 3 proved equivalent by eqy
-(rows 25, 38 and 44) and 1 survivor (row 31), which is waived with the
-reason in its row. Every row runs in CI. The mutant notes in ``dv/mutants``
-give each survivor's analysis.
+marked for CI beside the test list. The table holds 33 rows, 15 of them in
+control logic. Rows whose lines moved into the split files of the clock
+recovery followed them, and rows 2, 4 and 15 left because the rewritten
+search no longer has their lines. ``make mutants`` (all 33 rows, under heavy
+load) gave 29 killed, 2 proved equivalent by eqy (rows 25 and 44), 1 waived
+(row 31, reason in its row) and row 38 undecided: its equivalence proof,
+which passed in about 1,250 s in earlier runs, passed the runner's limit of
+1,800 s, so that run fails. In the clean-clone CI run of the present commit
+the CI rows (all 33) gave 29 killed, 3 proved equivalent (rows 25, 38 and 44)
+and 1 waived. The mutant notes in ``dv/mutants``
+give each row's analysis.
 
 Verilator
 ---------
 
 Line and branch coverage need Verilator, so every testbench must also build
 there, and ``make test-verilator`` runs the same lists. The P = 128
-long-reach lines are skipped in routine Verilator runs for their build time. The differences between the two simulators are
-described in Tests and simulators. Apart from the monitor, RAM, top-level
-sequencer and top-level monitor lines, no run under Verilator is recorded
-since the four new units joined the lane.
+long-reach lines are skipped in routine Verilator runs for their build time.
+The differences between the two simulators are described in Tests and
+simulators. The gain loop and sequencer unit lines pass under Verilator at
+an intermediate commit of this change. The engine testbench, the top-level
+lists and the random-start list have not been run under Verilator since the
+start-up changes.
 
-Known issues and gaps
----------------------
+Gaps
+----
 
-- The MLSE decision proof is undecided, so ``make formal`` fails on the
-  ``mlse_viterbi`` base and step tasks. Only simulation covers the property.
-- On the ideal flat channel, with no bandwidth limit, the unattended
-  start-up passes its first grid point (0 ppm) with the derived lock error
-  of 24, and data mode follows after 8,610 words with SER 7.3e-3 to 7.9e-3
-  (``top_seq_acquire_*_flat_p200``, ``_m200``, slow, xfail).
-- On the 30 dB channel the unattended start-up fails, because the search
-  never passes with the free design
-  (a = 141/128, level spacing 74, lock error 27), and the lane fails in FREQ
-  at the 20,000-word limit (``top_seq_acquire_lr_loss30_*``, slow, xfail).
-- The engine does not open the 22 and 30 dB eyes from the reset bank, and
-  the levels collapse toward three (``adapt_unit_converge_loss22``,
-  ``_loss30``, xfail). From the floating-point design it holds and improves
-  both lanes (``adapt_unit_track_*``).
-- At the top level, with the gain loop run first and the groups released in
-  the sequencer's order, the engine does not converge from the reset
-  coefficients either. The SER in the last 2,000 of 8,000 words is 0.455 (LL)
-  and 0.428 (LR) at 22 dB, and 0.527 (LL) and 0.554 (LR) at 30 dB, although
-  every group reported settled within 200 edges of its release
-  (``top_adapt_converge_*_loss22``, ``_loss30``, slow, xfail).
-- The long-reach BER with coefficients adapted from the reset values misses
-  the floating-point model on every channel (``top_adapt_ber_lr_loss12``,
-  ``_loss22``, ``_loss30``, slow, xfail). At 12 dB the lane gives 2.18e-3
-  against 1.17e-4 on the same ADC words, 2.20 dB against the limit of 0.3 dB,
-  with the held first pre-cursor tap left at 0. At 22 and 30 dB the lane
-  gives 1.89e-1 and 3.13e-1 against 4.1e-4 and 1.7e-3, beyond the reach of
-  the floating-point sweep.
-- The clipped stay-put runs ``top_cdr_target_ll`` and ``_lr`` (slow, xfail)
-  clip 25% of the ADC samples and give SER 0.157 and 0.144. The code, the
-  frequency and the target stay in bounds.
-- Jitter near the loop crossover is amplified, so 0.1 UI pp at 4 MHz gives a
-  BER ratio of 9.49 (LL) and 4.90 (LR). The requirements name no 4 MHz point.
-  The LL 20 MHz ratio of 1.86 leaves little margin.
-- A random start can leave the reset synchronizer output low with no edge, so
-  the flops behind it keep their start values until the first rising edge.
-  The datapath reset is therefore the AND of its register and the
-  synchronized port reset, the unit assertions are disabled by the port reset
-  as well, and the latency check judges the PCS valid bit one edge after the
-  port reset is seen. ``dv/tests_random_start.list`` runs forty consecutive
-  start states of each random-start line, and all 120 runs pass under the
-  simulator and under Verilator (``make test`` and ``make test-verilator``
-  with ``TEST_LIST=dv/tests_random_start.list TESTS='top_*'``). The
-  assertions of the register block are disabled by its own ready flag, which
-  a random start could leave high, and no seed showed it.
+The known failures and misses are listed in the README. Beyond them:
+
+- Line and branch coverage and the test plan's cover points have not been
+  measured.
+- The split of the 12 dB from-reset BER gap into settle point, wander and
+  datapath comes from a replay of an earlier trace of the run, which the
+  present model no longer matches after the engine's final reset values.
 - Counter, bin and sum saturation are reached only by loading values near
-  the maximum in the unit testbench, because 2^32 events do not fit in a
-  simulation.
-- The SNR sums are checked against the exact noise statistics of the direct
-  word source, not against the floating-point model on a waveform channel.
-- The start-up marker latency is measured only with the direct word source,
-  because the marker needs the reset levels and target 0.
-- No run is recorded of the latency proof on the present lane, the present
-  mutant table, the whole CI list with the new units, the whole
-  list under Verilator, the SER and long-reach BER runs with the new units in
-  the lane, the CI ``top_adapt_*`` lines and ``top_adapt_ber_lr_*_design``,
-  or a gate-level run of the synthesized netlist. Line and branch coverage have not been measured, and the Makefile
-  has no coverage target yet.
+  the maximum in the unit testbench.
+- The latency in the waveform start-up runs is taken from the line data
+  (the lag at which the PCS slots match the transmitted symbols), not from a
+  marker word, because the marker needs the reset levels and target 0.

@@ -33,8 +33,9 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   sub-ADC to the front end. The loops hold on low-transition words in data
   mode.
 - Gain loop with amplitude and clip-rate statistics over a window, a VGA code
-  stepped by one toward the target, a CTLE code from a table, manual overrides,
-  signal detect, and loss of signal only after more than 2,048 low words.
+  stepped by one toward the target, a clip hold that keeps a clipping line
+  from stepping up again, a CTLE code from a table, manual overrides, signal
+  detect, and loss of signal only after more than 2,048 low words.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
   boundary.
 - Adaptation engine: one sign-sign LMS shared in time by the FFE taps (all but
@@ -42,7 +43,11 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   255/128) and the four levels, one rotating slot a word, a step size and a
   freeze per group, ownership of the values of a running group (APB writes end
   with PSLVERR), an unfreeze that loads the active values, and bank writes with
-  a swap at a programmed interval.
+  a swap at a programmed interval. A start-up mode (reduced-constellation tap
+  error, the four levels scaled as one) opens a closed eye, a step gear speeds
+  the first updates after a release, and a group reports settled only after a
+  run of windows with little movement, few large errors and evenly spread
+  levels.
 - Level tables (thresholds, speculative DFE thresholds, MLSE references)
   switched at one word boundary.
 - Look-ahead DFE resolved by a seven-level parallel-prefix tree.
@@ -50,13 +55,16 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   one stated tie order and exact path-metric reliability flags.
 - Digital clock recovery: Mueller-Muller detector with its null at the 1+aD
   target, references scaled by a gain trim, proportional, integral and direct
-  terms, a saturating frequency accumulator (+-300 ppm), frequency search for
-  acquisition, a step limit of 4 codes a word, and density gating that keeps
+  terms, a saturating frequency accumulator (+-300 ppm), a frequency search
+  that surveys a 50 ppm grid and locks on its best point, a phase-lock
+  indication, a step limit of 4 codes a word, and density gating that keeps
   the frequency running.
-- Sequencer: signal detect, gain loop, frequency search, phase, FFE, levels,
-  target, then data mode, each step with its own end condition and timeout; an
-  acquisition limit that a relock does not clear; failure held until a restart
-  or a new signal detect; relock on loss of signal without a datapath reset.
+- Sequencer: signal detect, gain loop, frequency search, phase (ended by the
+  phase lock), FFE with the engine's start-up mode and one return to the
+  search, levels, target, then data mode, each step with its own end
+  condition and timeout; an acquisition limit that a relock does not clear;
+  failure held until a restart or a new signal detect; relock on loss of
+  signal without a datapath reset.
 - Monitor: PRBS checker for any polynomial up to degree 31 on all 256 bits of
   every word, nine saturating 32-bit counters with snapshots and
   read-to-clear, per-level histograms of one slot a word in a 1R1W RAM behind
@@ -79,7 +87,7 @@ says which tool runs each step. Python 3 with NumPy, SciPy and PyYAML runs
 the models. `.ci/run` installs the Python packages and runs the test command.
 
 ```
-make lint test elab        # the test command of CI
+make -j3 --output-sync=target lint test elab   # the test command of CI
 make test TESTS='top_*'    # a part of the list (dv/tests.list and the lists it includes)
 make test TEST_LIST=dv/tests_slow.list TESTS=<name>    # the long target runs
 make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'   # 40 random starts a line
@@ -113,68 +121,80 @@ details and the commit of each synthesis run.
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
 | Jitter tracking, 0.5 UI pp at 1 MHz | at most twice the jitter-free BER | ratio 1.33 (LL), 1.16 (LR) | `top_cdr_jitter_*_1mhz` (slow list) |
 | Jitter tracking, 0.1 UI pp at 20 MHz | at most twice the jitter-free BER | ratio 1.86 (LL), 1.51 (LR) | `top_cdr_jitter_*_20mhz` (slow list) |
-| Acquisition from 16 phases at +-200 ppm | within 20,000 words | worst 3,088 words, every start locked in both builds | `top_cdr_acquire_*` (slow list) |
-| Long-reach BER 1e-4 against the floating-point model, 12 / 22 / 30 dB, adapted from the designed coefficients | within 0.3 dB | 0.16 / 0.07 / 0.15 dB | `top_adapt_ber_lr_loss*_design` (slow list) |
-| The same, adapted from the reset coefficients | within 0.3 dB | 2.20 dB at 12 dB, no convergence at 22 and 30 dB: missed | `top_adapt_ber_lr_loss*` (slow list) |
-| Convergence from the reset coefficients, flat and 12 dB, both builds | | no symbol error in the last 2,000 of 6,000 words | `make test TESTS='top_adapt_converge_*'` |
-| Unattended start-up at +-200 ppm from four phases: 12 dB both builds, 22 dB long-reach, flat channel with a 45 GHz limit both builds | data mode | data mode after 10,530 to 16,674 words | `top_seq_acquire_*` (slow list) |
+| Acquisition from 16 phases at +-200 ppm | within 20,000 words | every start locked in both builds, worst 8,576 words | `top_cdr_acquire_*` (slow list) |
+| Long-reach BER 1e-4 against the floating-point model, 12 / 22 / 30 dB, designed coefficients | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow list) |
+| The same, adapted by the engine from the designed coefficients | within 0.3 dB | 0.18 / 0.08 / 0.15 dB | `top_adapt_ber_lr_loss*_design` (slow list) |
+| The same, adapted from the reset coefficients | within 0.3 dB | 12 dB: 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB: no convergence. Missed | `top_adapt_ber_lr_loss*` (slow list) |
+| Engine cold start from the reset coefficients, unit testbench | | 12 and 22 dB: no symbol error in the last 640,000 symbols; 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
+| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | flat and 12 dB in both builds: data mode after 34,614 to 41,466 words, no symbol error, bit-exact; 22 and 30 dB fail (see known issues) | `top_adapt_cold_*` (slow list) |
+| Start-up by the sequencer at +-200 ppm from four phases, designed coefficients programmed | data mode | ideal flat, 12 and 22 dB in both builds: clock acquired after 7,200 to 14,496 words, data mode 4 words later, latency N, bit-exact; 30 dB and 45 GHz flat fail | `top_seq_acquire_*` (slow list) |
 | Slicer SER on the flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 (2,010 errors) | `make test TESTS=top_ser_ll_flat` |
-| Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone and all groups running | `make test` |
-| Random starts, 40 consecutive seeds of each of 3 lines | every seed | 120 of 120 under the simulator and under Verilator | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
-| Proofs at P = 4 and 8 | proved | 16 tasks proved (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress); MLSE branch lemma and reach cover pass, its decision tasks undecided | `make formal` |
-| Mutants | 30, no survivor, at most two waived | 36 rows: 32 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +116.6 ps; long-reach build -10.0 ps at edge 8 of the clock recovery: missed; every unit alone meets except the FFE (-187.9 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
-| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 687 s on the 8-core build machine, over the aim | `.ci/run` |
+| Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
+| Random starts, 40 consecutive seeds of each of 3 lines | every seed | 120 of 120 under the simulator | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
+| Proofs at P = 4 and 8 | proved | 90 tasks in one run, all proved: latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal` |
+| Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (part of `make test`, every row) |
+| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +25.6 ps; long-reach build -47.0 ps in the FFE: missed; every unit alone meets | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
+| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 728 s on the 8-core build machine, with a proof run and two long simulations beside it: over the aim | `.ci/run` |
 
 ## Known issues
 
 Known-failing tests are marked `xfail` in the test lists with their figures.
 
-- From the reset coefficients the adaptation engine does not converge on the
-  22 and 30 dB channels (SER 0.43 to 0.55 after 8,000 words), and the
-  long-reach BER adapted from reset misses the 0.3 dB target (2.20 dB at
-  12 dB). The engine is decision-directed with no start-up aid, and the first
-  pre-cursor tap is held at its programmed value. Started from the designed
-  coefficients, the engine holds and improves all three channels.
-- Unattended start-up fails on the 30 dB channel, where the frequency search
-  never passes a grid point within 20,000 words, and on the flat channel
-  without a bandwidth limit, where the search passes its first grid point
-  (0 ppm) and the lane reaches data mode with SER 7.3e-3 to 7.9e-3. The search
-  lock test compares against a fixed limit, not the best grid point.
-- The settled status of the adaptation groups is too permissive with the
-  settings tried (every group reports settled on its first window), so the
-  sequencer can enter data mode before the eye has converged. The phase step
-  of the sequencer is a fixed dwell, because the clock recovery gives no phase
-  lock indication.
-- On the lossy channels the gain loop keeps stepping on the clip limit.
-- Jitter near the loop crossover is amplified: 0.1 UI pp at 4 MHz leaves a
-  tracking error of 2.4 times the jitter and a BER ratio of 9.5 (LL) and 4.9
-  (LR). The requirements name no 4 MHz point.
+- Start-up on the 30 dB channel fails. Before the FFE has opened the eye every
+  grid point of the frequency search fails 30 to 34% of its slots, so with
+  programmed coefficients the search never locks, and in a cold start the
+  survey can pick a wrong point or the integral path runs the frequency to
+  the clamp in the phase step. The engine alone, at a fixed phase, ends a
+  30 dB cold start at SER 0.37.
+- Start-up on the flat channel with a 45 GHz bandwidth limit fails since the
+  search was rewritten (it passed before): the survey finds the line's grid
+  point with no failure, but the repeated dwell there fails 3,111 of 24,576
+  slots against its bound of 192.
+- Cold starts under the sequencer from the reset coefficients fail on the
+  22 and 30 dB channels: the FFE step after the second search times out with
+  no group settled, the first post-cursor tap near -181 and the target still
+  0 (it adapts only in its own later step). At SNR 18.5 dB the long-reach
+  12 dB cold start does not settle within 60,000 words, so its BER run has no
+  figure. The long-reach BER runs after a cold start at 22 and 30 dB were not
+  run.
+- The long-reach BER adapted from the reset coefficients misses the 0.3 dB
+  target (2.20 dB at 12 dB). The first pre-cursor tap, held at its reset
+  value 0, accounts for 1.58 dB and the engine's settle point and wander for
+  0.60 dB.
+- An unattended start-up needs the sequencer's enable and the three
+  adaptation freeze bits cleared, because the freezes reset to frozen so that
+  a lane without the sequencer stays still after reset.
+- The settle rule can be fooled near a = 1: a 30 dB run from a target
+  programmed to 128 settled with three decisions in four wrong. The phase
+  lock can be fooled by a loop that slips cycles steadily or rests at a
+  false null.
+- `top_adapt_converge_lr_loss12` (CI list) passed before the gain loop's clip
+  hold and now gives 49 symbol errors in the last 2,000 of 6,000 words.
+- The long-reach build misses the clock by 47.0 ps in the FFE at edge 4
+  (`u_ffe.history_q` to `group_q`, layout estimate +39.9 ps). Synthesis shares
+  the radix-4 select of each history sample between the slots that read it
+  and leaves nets of 62 to 91 loads above the transition limit. The
+  low-latency build and every unit alone meet. This is the third attempt at
+  the long-reach timing (the clock-recovery miss of the second is fixed). A
+  fan-out limit in synthesis has not been tried.
+- The MLSE decision proof covers sub-block 2 at P = 4 and 8, not the
+  sub-block of 4 of the long-reach proof configuration.
+- The equivalence proof of mutant row 38 takes about 450 s of processor time
+  and ran past the runner's limit of 1,800 s on the loaded build machine, so
+  `make mutants` and `make mutants-ci` can fail under heavy load.
+- Jitter near the loop crossover is amplified: 0.1 UI pp at 4 MHz gives a BER
+  ratio of 9.5 (LL) and 4.9 (LR). The requirements name no 4 MHz point.
 - Software must set the clock-recovery gain trim from the level spacing (rule
   in the clock recovery unit note). The sequencer passes it through.
 - When the eye centre sits at code 0, the code dithers across the wrap and
   every wrap is a slip (318 wraps in the long-reach stay-put run, every error
   within 4 slots of a slip). The two clipped stay-put runs clip 25% of the
   samples and are known failures.
-- The MLSE decision proof is undecided at depth 14 from reset and in the step
-  tasks, so `make formal` fails on them. Simulation covers the property.
-- Timing: the long-reach build misses the clock by 10.0 ps at edge 8 of the
-  clock recovery (`u_cdr.rows8_q`, from the look-ahead DFE's output register),
-  a stage that meets alone (+188.5 ps) and in the low-latency build. This is
-  the second attempt at the clock-recovery timing. The FFE synthesized alone misses by 187.9 ps at edge 4,
-  where the unit top's sample register drives the products, and meets in both
-  full builds.
-- `rtl/nrx_cdr.sv` holds about 630 lines of logic, above the split guideline
-  of 600.
 - Counter, histogram-bin and SNR-sum saturation are tested by preloading in
   the unit testbench, because 2^32 events are out of reach in simulation. The
   SNR sums are checked against the exact noise of a direct word source, not
   against the floating-point model on a waveform channel.
-- The reset synchronizer's assertion can fire when `rst_ni` falls exactly on a
-  falling clock edge (an evaluation race of the check, not of the logic). The
-  register block's assertions are disabled by its own ready flag, which a
-  random start could leave high at the first edge. No seed of the
-  random-start runs showed it.
-- CI takes 687 s on the 8-core build machine, over the aim of 10 minutes.
-- Not run: line and branch coverage, the layout (`make pnr`), equivalence of a
-  routed netlist, and a gate-level run of the synthesized netlist.
+- Not run: line and branch coverage, the layout (`make pnr`), equivalence of
+  a routed netlist, a gate-level run of the synthesized netlist, and the
+  Verilator runs of the engine testbench and of the random-start list since
+  the start-up changes.
