@@ -285,21 +285,19 @@ cleared.
    * - ``top_adapt_cold_ll_loss12``, ``top_adapt_cold_lr_loss12``
      - data mode after 41,466 (LL) and 40,888 (LR) words, no symbol error,
        every rise of settled on error-free windows, bit-exact
-   * - ``top_adapt_cold_ll_loss22``, ``top_adapt_cold_lr_loss22``
+   * - ``top_adapt_cold_ll_loss22``, ``_lr_loss22``, ``_ll_loss30``,
+       ``_lr_loss30``
      - the FFE step after the second search times out with no group
-       settled (failure at edge 71,617 and 72,025), the first post-cursor
-       tap near -181 and the target still 0
-   * - ``top_adapt_cold_ll_loss30``
-     - the same failure (recorded on an earlier tree, SER floor 0.43)
+       settled (failure at edges 71,617, 72,025, 72,001 and 73,561), the
+       first post-cursor tap between -168 and -181 and the target still 0
    * - ``top_adapt_ber_lr_cold_loss12``
      - at SNR 18.5 dB no data mode within 60,000 words, FFE never settled,
        SER about 3e-3 at the end (earlier tree)
-   * - ``top_adapt_cold_lr_loss30``, ``top_adapt_ber_lr_cold_loss22``,
-       ``_loss30``
+   * - ``top_adapt_ber_lr_cold_loss22``, ``_loss30``
      - not run
 
-The flat and 12 dB cold starts were run on the present tree; the failures
-recorded on earlier trees carry their figures in the test list.
+Every ``top_adapt_cold_*`` line was run on the present RTL. The
+``top_adapt_ber_lr_cold_loss12`` figure comes from an earlier tree.
 
 Clock recovery
 ~~~~~~~~~~~~~~

@@ -156,7 +156,7 @@ Known-failing tests are marked `xfail` in the test lists with their figures.
   0 (it adapts only in its own later step). At SNR 18.5 dB the long-reach
   12 dB cold start does not settle within 60,000 words, so its BER run has no
   figure. The long-reach BER runs after a cold start at 22 and 30 dB were not
-  run.
+  run, since those starts fail.
 - The long-reach BER adapted from the reset coefficients misses the 0.3 dB
   target (2.20 dB at 12 dB). The first pre-cursor tap, held at its reset
   value 0, accounts for 1.58 dB and the engine's settle point and wander for
