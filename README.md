@@ -134,7 +134,7 @@ details and the commit of each synthesis run.
 | Proofs at P = 4 and 8 | proved | 90 tasks in one run, all proved: latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (part of `make test`, every row) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +25.6 ps; long-reach build -47.0 ps in the FFE: missed; every unit alone meets | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
-| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 728 s on the 8-core build machine, with a proof run and two long simulations beside it: over the aim | `.ci/run` |
+| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 529 s on the 8-core build machine (221 passed, 2 known failures, 33 mutant rows) | `.ci/run` |
 
 ## Known issues
 
