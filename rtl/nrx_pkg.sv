@@ -395,6 +395,8 @@ package nrx_pkg;
     logic [NRX_SEQ_STEPS-1:0][15:0]      timeout;    // words allowed in each step
     logic [31:0]                         acq_limit;  // words from the start of acquisition to failure
     logic [15:0]                         blind_words;  // words at the start of FFE with the start-up aid
+    logic                                adapt_manual; // disabled sequencer leaves the freezes to software
+    logic                                trim_manual;  // clock-recovery gain trim from the register
   } nrx_seq_ctrl_t;
 
   // What the sequencer drives while it is enabled
