@@ -13,13 +13,17 @@ so the lane reaches data mode or failure within a programmed number of words
 whatever the signal does.
 
 While ``ctrl.enable`` is low the sequencer stays in ``IDLE`` and passes the
-register fields through, so software drives the lane as before.
+clock-recovery fields and data mode through. The field ``adapt_manual`` then
+decides the adaptation freezes. At 0 (its reset value) the sequencer freezes
+every group, so a lane without the sequencer stays still after reset. At 1 it
+freezes none and the software freeze bits decide alone, which is how software
+runs the groups without the sequencer.
 
-For an unattended start-up from reset, software clears the three software
-freeze bits of the adaptation groups and then sets ``enable``. Every other
-field can keep its reset value. The freeze bits reset to frozen so that a lane
-without the sequencer stays still, and a step whose group is frozen by
-software ends at once, so with the freezes left set the sequencer skips the
+For an unattended start-up from reset, software sets ``enable`` and nothing
+else. The software freeze bits reset to running, the sequencer freezes and
+releases each group itself, and it drives the clock recovery's gain trim from
+the learned levels. A step whose group is frozen by software ends at once, so
+software that sets the three freeze bits before ``enable`` skips the
 adaptation, the start-up aid and the second pass, which suits a lane whose
 taps software programs.
 
@@ -433,9 +437,10 @@ Every group keeps running once its step is passed. The CDR field ``manual`` is
 
    lock_limit = (blind_words != 0 and not adapt_freeze_i[FFE]) ? 65535 : cdr_ctrl_i.lock_limit
 
-with both inputs taken in the current cycle. The other CDR fields (gains,
-density floor, frequency write, search grid, dwell and the phase-lock window
-and threshold) always come from ``cdr_ctrl_i``. The update hold is
+with both inputs taken in the current cycle. The other CDR fields (gain
+shifts and leads, density floor, frequency write, search grid, dwell and the
+phase-lock window and threshold) always come from ``cdr_ctrl_i``. The update
+hold is
 
 .. code-block:: text
 
@@ -444,17 +449,22 @@ and threshold) always come from ``cdr_ctrl_i``. The update hold is
 and goes to the gain loop and the sub-ADC loops, so their updates hold on the
 words that the clock recovery found below its density floor.
 
-While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i``, data mode is
-``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the
-sequencer's adaptation freezes and its aid are all clear and ``update_hold``
-is 0. The software freeze bits then decide alone, and since they reset to frozen, the
-behaviour of the lane after reset is unchanged. Software can still run each
-group on its own without the sequencer.
+While ``enable`` is high, ``gain_trim`` is the derived trim of Gain trim
+below unless ``trim_manual`` is set, in which case it is
+``cdr_ctrl_i.gain_trim``.
+
+While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i`` (the gain trim
+included, whatever ``trim_manual`` holds), data mode is
+``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the aid is
+clear and ``update_hold`` is 0. The sequencer's adaptation freezes are all set
+(1, 1, 1) while ``adapt_manual`` is 0 and all clear while it is 1, with
+``adapt_manual`` taken in the current cycle.
 
 The commands (``cmd_o`` and ``cdr_ctrl_o``) are a multiplexer on ``enable``
 between the register fields and the modes register (and ``update_hold`` also
 takes ``low_density_i``), so a read of them shows the values of the current
-cycle. After reset they are those of a disabled sequencer.
+cycle. After reset they are those of a disabled sequencer with
+``adapt_manual`` at 0, every group frozen.
 
 Lock error
 ----------
@@ -471,6 +481,75 @@ sequencer derives it from the learned levels L(0..3) of ``table_i``:
 The value is registered at every edge from the table before the edge, reset to
 24 by ``rst_ni`` (the value of the reset levels -96, -32, 32 and 96, whose
 spacing is 64), and drives ``cdr_ctrl_o.lock_error`` while ``enable`` is high.
+
+Gain trim
+---------
+
+The gains of the clock recovery's detector scale with the square of the
+signal, so the sequencer sets the gain trim from the same spacing s as the
+lock error, by the rule of the clock recovery notes (Gains) for the reset
+proportional shift of 2:
+
+.. code-block:: text
+
+   (16 + trim) x 2^-2 = 7.5 x (48 / s)^2
+   trim = round(69120 / s^2 - 16), halves rounded up, clamped to 0..15
+
+No integer spacing from 0 to 255 falls on a half. The RTL has no divider. The
+trim is the number of the fifteen bounds below that s does not exceed, and
+the table lists the result for every spacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spacing s
+     - Trim
+   * - 0 to 47
+     - 15
+   * - 48
+     - 14
+   * - 49
+     - 13
+   * - 50
+     - 12
+   * - 51
+     - 11
+   * - 52
+     - 10
+   * - 53
+     - 9
+   * - 54
+     - 8
+   * - 55
+     - 7
+   * - 56
+     - 6
+   * - 57, 58
+     - 5
+   * - 59
+     - 4
+   * - 60, 61
+     - 3
+   * - 62
+     - 2
+   * - 63, 64
+     - 1
+   * - 65 to 255
+     - 0
+
+The bounds are 64, 62, 61, 59, 58, 56, 55, 54, 53, 52, 51, 50, 49, 48 and 47
+(trim t needs s at most the t-th bound, the largest s with
+s^2 x (31 + 2t) <= 138240).
+
+The trim is registered at every edge from the table before the edge, like
+the lock error, and reset to 1 by ``rst_ni`` only (the value of the reset
+levels, spacing 64). The datapath reset does not touch it. The sequencer
+freezes the levels from ``IDLE`` to ``PHASE``, so the trim holds its value
+while the clock recovery acquires and follows the levels from ``FFE`` on.
+The rule is that of a proportional shift of 2 and does not look at the gain
+fields, so software that programs other shifts sets ``trim_manual`` and its
+own trim. The trim in use, from either source, is readable in
+``cdr.EFFECTIVE_TRIM``.
 
 Register fields
 ---------------
@@ -506,6 +585,17 @@ their reset values.
      - 16
      - 20000
      - words at the start of ``FFE`` run with the start-up aid, 0 none
+   * - ``adapt_manual``
+     - 1
+     - 0
+     - while ``enable`` is low, 0 freezes every adaptation group and 1
+       leaves the freezes to the software bits. No effect while ``enable``
+       is high
+   * - ``trim_manual``
+     - 1
+     - 0
+     - while ``enable`` is high, 1 takes the gain trim from
+       ``cdr_ctrl_i.gain_trim`` instead of the derived trim
 
 The ``FREQ`` timeout must cover the clock recovery's survey of the grid and
 its approach to the best point (at most 9,984 words at its reset values), and
@@ -562,7 +652,7 @@ the strobes at 0, and the modes register at the modes of ``IDLE``.
 The datapath reset is synchronous, so it acts at every edge that samples
 ``dp_rst_ni`` low, and the first edge that samples it high runs the
 transition rules from ``IDLE``. The datapath reset holds the sequencer there
-until it is released. ``lock_error`` is reset to 24
+until it is released. ``lock_error`` is reset to 24 and the derived trim to 1
 by ``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks,
 the levels or the codes, so a relock or a failure never moves the latency and
 never loses a bank swap.
