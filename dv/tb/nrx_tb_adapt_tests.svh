@@ -9,6 +9,9 @@ localparam int unsigned GROUP_FFE = 0;
 localparam int unsigned GROUP_TARGET = 1;
 localparam int unsigned GROUP_LEVELS = 2;
 
+// seq.CTRL.ADAPT_MANUAL: with the sequencer disabled, the software freeze bits decide alone
+localparam logic [31:0] SEQ_ADAPT_MANUAL = 32'h2;
+
 // Symbol errors of each stream word of the running link
 longint adapt_word_errors[];
 bit     adapt_word_seen[];
@@ -246,6 +249,7 @@ task automatic test_adapt_owned(longint seed);
   logic [31:0] start;
 
   adapt_stream_start(seed, 20000, words);
+  reg_write("seq.CTRL", SEQ_ADAPT_MANUAL);
   sw[GROUP_FFE] = new[ADAPT_TAPS];
   sw[GROUP_TARGET] = new[1];
   sw[GROUP_LEVELS] = new[4];
@@ -336,6 +340,7 @@ task automatic test_adapt_swap_same_edge(longint seed);
   int          offsets[3] = '{0, -1, 1};
 
   adapt_stream_start(seed, 20000, words);
+  reg_write("seq.CTRL", SEQ_ADAPT_MANUAL);
   reg_write("adapt.INTERVAL", 32'(INTERVAL));
   wait_words(40);
 
@@ -389,6 +394,7 @@ task automatic test_adapt_converge(longint seed);
     adapt_count_symbols(words);
   join_none
   measure = longint'(limit("measure_words", 2000.0));
+  reg_write("seq.CTRL", SEQ_ADAPT_MANUAL);
   reg_read("adapt.CTRL", ctrl_fields);
   ctrl_fields[2:0] = 3'b111;
 

@@ -12,6 +12,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 import link_prep  # noqa: E402
 
 TARGET_WIDTH = 9
+ADAPT_MANUAL = 0x2  # seq.CTRL: the software freeze bits alone decide while the sequencer is disabled
 
 
 def main():
@@ -27,6 +28,9 @@ def main():
                         help="adapt.START, written before adapt.CTRL, in place of the case's value")
     parser.add_argument("--clock-recovery", action="store_true",
                         help="write the case with the clock-recovery preparation, for the sequencer tests")
+    parser.add_argument("--seq-ctrl", type=lambda text: int(text, 0),
+                        help="seq.CTRL written before the engine's fields; 0x2 (ADAPT_MANUAL) by default, "
+                             "nothing with --clock-recovery, where the test enables the sequencer")
     args = parser.parse_args()
 
     case = json.loads(args.case.read_text())
@@ -42,6 +46,12 @@ def main():
     target_address = f"{addresses['levels.TARGET']:03x}"
     lines = [line for line in lines if not line.startswith(target_address + " ")]
     lines.append(f"{target_address} {link_prep.to_field(prep['target'], TARGET_WIDTH):08x}")
+
+    # A disabled sequencer holds every group unless ADAPT_MANUAL is set, so
+    # the software flow sets it before any freeze bit is cleared
+    seq_ctrl = args.seq_ctrl if args.seq_ctrl is not None else (None if args.clock_recovery else ADAPT_MANUAL)
+    if seq_ctrl is not None:
+        lines.append(f"{addresses['seq.CTRL']:03x} {seq_ctrl:08x}")
 
     # Extra writes of the case, then the interval and the engine control last
     adapt = case.get("adapt", {})
@@ -62,7 +72,7 @@ def main():
         lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl:08x}")
     setup.write_text("\n".join(lines) + "\n")
 
-    prep["adapt"] = {"ctrl": ctrl, "interval": interval, "start": start}
+    prep["adapt"] = {"ctrl": ctrl, "interval": interval, "start": start, "seq_ctrl": seq_ctrl}
     prep["fixed_point"] = case.get("fixed_point", prep.get("fixed_point", False))
     (args.out / "prep.json").write_text(json.dumps(prep, indent=2) + "\n")
     print(json.dumps(prep["adapt"]))
