@@ -420,14 +420,15 @@ module nrx_adapt
   // The levels in use must rise and be spread evenly, each spacing at least
   // half of every other one. A lane stuck on a degenerate constellation has small
   // slicer errors and still coefficients, so only this test rejects it.
-  logic signed [NRX_LVL_W+1:0] spacing     [NRX_LEVELS-1];
-  logic                        levels_even;
+  logic signed        [NRX_LVL_W+1:0] spacing       [NRX_LEVELS-1];
+  logic                               levels_even;
+  nrx_level_spacing_t                 level_spacing;
 
   always_comb begin
-    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
-      spacing[m] = (NRX_LVL_W + 2)'($signed(table_i.level[m+1])) -
-          (NRX_LVL_W + 2)'($signed(table_i.level[m]));
-    end
+    level_spacing = nrx_level_spacing(table_i.level);
+    spacing[0] = (NRX_LVL_W + 2)'($signed(level_spacing.lower));
+    spacing[1] = (NRX_LVL_W + 2)'($signed(level_spacing.inner));
+    spacing[2] = (NRX_LVL_W + 2)'($signed(level_spacing.upper));
     levels_even = 1'b1;
     for (int i = 0; i < NRX_LEVELS - 1; i++) begin
       if (spacing[i] <= 0) begin

@@ -216,34 +216,34 @@ module nrx_adapt_error
   localparam int unsigned BlindW = ErrorW + 2;
   localparam int unsigned LargeW = ErrorW + 3;
 
-  logic signed [    ErrorW-1:0]           error;
-  logic        [    ErrorW-1:0]           error_size;
-  logic signed [   NRX_LVL_W:0]           inner_spacing;
-  logic signed [    LargeW-1:0]           error_scaled;
-  logic signed [    BlindW-1:0]           blind_value;
-  logic signed [    BlindW-1:0]           blind_error;
-  logic        [ NRX_LVL_W-1:0]           previous_level;
-  logic        [ NRX_LVL_W-1:0]           blind_threshold;
-  sign_t                                  error_sign;
-  sign_t                                  level_sign;
-  sign_t                                  sato_sign;
-  sign_t                                  gain_sign;
-  sign_t                                  tap_sign;
-  logic        [NRX_GROUPS-1:0][Frac+1:0] step_up;
-  logic        [NRX_GROUPS-1:0][Frac+1:0] step_down;
-  logic        [      Frac+2:0]           level_up;
-  logic        [      Frac+2:0]           level_down;
-  logic        [      Frac+2:0]           outer_up;
-  logic        [      Frac+2:0]           outer_down;
-  logic        [ NRX_SYM_W-1:0]           blind_level;
-  logic        [      Taps-1:0][Frac+1:0] tap_delta_q;
-  logic        [      Frac+1:0]           target_delta_q;
-  logic        [NRX_LEVELS-1:0][Frac+2:0] level_delta_q;
-  logic        [ NRX_SYM_W-1:0]           symbol_s9_q;
-  logic                                   valid_s9_q;
-  logic                                   blind_s9_q;
-  logic                                   large_s9_q;
-  logic        [ NRX_SYM_W-1:0]           slot_low_s8_q;  // s mod 4
+  logic signed        [    ErrorW-1:0]           error;
+  logic               [    ErrorW-1:0]           error_size;
+  nrx_level_spacing_t                            level_spacing;
+  logic signed        [    LargeW-1:0]           error_scaled;
+  logic signed        [    BlindW-1:0]           blind_value;
+  logic signed        [    BlindW-1:0]           blind_error;
+  logic               [ NRX_LVL_W-1:0]           previous_level;
+  logic               [ NRX_LVL_W-1:0]           blind_threshold;
+  sign_t                                         error_sign;
+  sign_t                                         level_sign;
+  sign_t                                         sato_sign;
+  sign_t                                         gain_sign;
+  sign_t                                         tap_sign;
+  logic               [NRX_GROUPS-1:0][Frac+1:0] step_up;
+  logic               [NRX_GROUPS-1:0][Frac+1:0] step_down;
+  logic               [      Frac+2:0]           level_up;
+  logic               [      Frac+2:0]           level_down;
+  logic               [      Frac+2:0]           outer_up;
+  logic               [      Frac+2:0]           outer_down;
+  logic               [ NRX_SYM_W-1:0]           blind_level;
+  logic               [      Taps-1:0][Frac+1:0] tap_delta_q;
+  logic               [      Frac+1:0]           target_delta_q;
+  logic               [NRX_LEVELS-1:0][Frac+2:0] level_delta_q;
+  logic               [ NRX_SYM_W-1:0]           symbol_s9_q;
+  logic                                          valid_s9_q;
+  logic                                          blind_s9_q;
+  logic                                          large_s9_q;
+  logic               [ NRX_SYM_W-1:0]           slot_low_s8_q;  // s mod 4
 
   always_ff @(posedge clk_i) begin
     slot_low_s8_q <= NRX_SYM_W'(slot_s7_q);
@@ -266,8 +266,7 @@ module nrx_adapt_error
 
     // large error against a quarter of the inner level spacing
     error_size = error[ErrorW-1] ? -error : error;
-    inner_spacing = (NRX_LVL_W + 1)'($signed(table_i.level[2])) -
-        (NRX_LVL_W + 1)'($signed(table_i.level[1]));
+    level_spacing = nrx_level_spacing(table_i.level);
     error_scaled = $signed({1'b0, error_size, 2'b00});
 
     // Start-up error: the sample with the previous symbol's target term taken
@@ -329,7 +328,7 @@ module nrx_adapt_error
       symbol_s9_q <= symbol_s8_q;
     end
     blind_s9_q <= blind_i;
-    large_s9_q <= error_scaled > LargeW'(inner_spacing);
+    large_s9_q <= error_scaled > LargeW'($signed(level_spacing.inner));
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin

@@ -338,6 +338,24 @@ package nrx_pkg;
     nrx_target_t                             target;
   } nrx_adapt_stat_t;
 
+  // Spacings of neighbouring levels, exact in one bit more than a level
+  typedef logic signed [NRX_LVL_W:0] nrx_spacing_t;
+
+  typedef struct packed {
+    nrx_spacing_t lower;  // L(1) - L(0)
+    nrx_spacing_t inner;  // L(2) - L(1)
+    nrx_spacing_t upper;  // L(3) - L(2)
+  } nrx_level_spacing_t;
+
+  function automatic nrx_level_spacing_t nrx_level_spacing(
+      logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0] level);
+    nrx_level_spacing_t spacing;
+    spacing.lower = nrx_spacing_t'($signed(level[1])) - nrx_spacing_t'($signed(level[0]));
+    spacing.inner = nrx_spacing_t'($signed(level[2])) - nrx_spacing_t'($signed(level[1]));
+    spacing.upper = nrx_spacing_t'($signed(level[3])) - nrx_spacing_t'($signed(level[2]));
+    return spacing;
+  endfunction
+
   // GAIN LOOP AND SIGNAL DETECT
   localparam int unsigned NRX_CTLE_TABLE = 8;  // CTLE table entries, by the VGA code's top bits
 

@@ -327,7 +327,9 @@ reference copy holds the loaded integer parts and ``settled`` is 0.
 Every word carries a large-error flag, set when ``4·|e| > level[2] -
 level[1]`` for the decision-directed error e and the levels of the table held
 before edge 9, that is when the error exceeds a quarter of the inner level
-spacing. An applied update adds its flag to the group's 16-bit large-error
+spacing. The inner spacing here and the three spacings of the level test
+below are the exact 9-bit differences of the package function
+``nrx_level_spacing``, which the sequencer's lock error also uses. An applied update adds its flag to the group's 16-bit large-error
 count.
 
 An applied update at edge E closes the window when the count before E is
