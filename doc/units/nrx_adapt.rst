@@ -230,7 +230,12 @@ Freeze and ownership
 --------------------
 
 Group g runs while ``run(g) = dp_rst_ni and not ctrl_i.freeze[g] and not
-seq_freeze_i[g]`` holds. ``owns_o[g]`` is registered: after edge E it is
+seq_freeze_i[g]`` holds, so the effective freeze of a group is its software
+freeze bit OR the sequencer's freeze. ``seq_freeze_i`` is the sequencer's
+``cmd_o.adapt_freeze``: the freeze of the sequencer's state while it is
+enabled, and while it is disabled every group frozen unless
+``seq.CTRL.ADAPT_MANUAL`` is 1, which leaves the software bits to decide
+alone. ``owns_o[g]`` is registered: after edge E it is
 ``run(g)`` as it stood before E. The register block refuses an APB write to
 the values of group g (shadow-bank taps for the FFE group, ``LEVEL[m]`` for
 the levels, ``TARGET`` for the target) whose transfer completes at an edge W
@@ -406,9 +411,11 @@ Reset
      - 0
      - 0 from one edge after ``dp_rst_ni`` falls
 
-The register block resets ``freeze`` to all ones, so every group is frozen
-after reset and the lane behaves as it did without the engine until software
-or the sequencer releases a group. The step and settle resets of the
+The register block resets the software ``freeze`` bits to 0. After reset
+the disabled sequencer holds every group frozen through ``seq_freeze_i``, so
+the lane behaves as it did without the engine until the sequencer is enabled
+and releases a group, or software sets ``seq.CTRL.ADAPT_MANUAL`` and runs
+the groups by their software bits. The step and settle resets of the
 register table below are the settings of the unit closed-loop tests (see
 Start-up results), so software need not write them.
 
@@ -477,7 +484,7 @@ Ports
    * - ``seq_freeze_i``
      - in
      - logic [NRX_GROUPS-1:0]
-     - sequencer freeze per group
+     - sequencer freeze per group, ORed with the software freeze
    * - ``bank_o``
      - out
      - ``nrx_bank_req_t``
@@ -511,7 +518,7 @@ The register block builds these fields on ``nrx_adapt_ctrl_t`` and
      - Description
    * - ``freeze[g]``
      - 1 each
-     - 1
+     - 0
      - RW
      - software freeze of group g
    * - ``step[g]``
