@@ -25,6 +25,7 @@ module nrx_seq
   localparam int unsigned AcqW = 32;
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
   localparam logic [7:0] LockErrorReset = 8'd24;
+  localparam logic [3:0] TrimReset = 4'd1;
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
   localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
 
@@ -184,7 +185,6 @@ module nrx_seq
       default: ;
     endcase
   end
-
 
   // TRANSITIONS
   nrx_seq_state_e             state_d;
@@ -349,11 +349,48 @@ module nrx_seq
     lock_error = 8'((10'(spacing_min) * 10'd3) >> 3);
   end
 
+  // GAIN TRIM FROM THE LEVEL SPACING
+  // The trim rounds 69120 / s^2 - 16 into 0..15. Each bound is the largest
+  // spacing that still earns the next trim value, so the trim is a count of
+  // constant compares.
+  localparam int unsigned TrimSteps = 15;
+  localparam logic [SpacingW-1:0] TrimBound[TrimSteps] = '{
+      SpacingW'(64),
+      SpacingW'(62),
+      SpacingW'(61),
+      SpacingW'(59),
+      SpacingW'(58),
+      SpacingW'(56),
+      SpacingW'(55),
+      SpacingW'(54),
+      SpacingW'(53),
+      SpacingW'(52),
+      SpacingW'(51),
+      SpacingW'(50),
+      SpacingW'(49),
+      SpacingW'(48),
+      SpacingW'(47)
+  };
+
+  logic [3:0] trim;
+  logic [3:0] trim_q;
+
+  always_comb begin
+    trim = '0;
+    for (int t = 0; t < TrimSteps; t++) begin
+      if (unsigned'(spacing_min) <= TrimBound[t]) begin
+        trim = trim + 4'd1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_error_q <= LockErrorReset;
+      trim_q       <= TrimReset;
     end else begin
       lock_error_q <= lock_error;
+      trim_q       <= trim;
     end
   end
 
@@ -385,10 +422,9 @@ module nrx_seq
     cdr_ctrl_o = cdr_ctrl_i;
     cmd_o      = '0;
     if (!ctrl_i.enable) begin
-      // The software freeze bits alone decide while the sequencer is disabled.
       cmd_o.data_mode    = manual_data_mode_i;
       cmd_o.agc_run      = 1'b1;
-      cmd_o.adapt_freeze = FreezeNone;
+      cmd_o.adapt_freeze = ctrl_i.adapt_manual ? FreezeNone : FreezeAll;
     end else begin
       cdr_ctrl_o.manual      = 1'b0;
       cdr_ctrl_o.freeze      = modes_q.cdr_freeze;
@@ -397,6 +433,7 @@ module nrx_seq
       cdr_ctrl_o.search      = modes_q.cdr_search;
       cdr_ctrl_o.lock_error  = lock_error_q;
       cdr_ctrl_o.lock_limit  = aid_planned ? '1 : cdr_ctrl_i.lock_limit;
+      cdr_ctrl_o.gain_trim   = ctrl_i.trim_manual ? cdr_ctrl_i.gain_trim : trim_q;
       cmd_o.data_mode        = modes_q.data_mode;
       cmd_o.agc_run          = modes_q.agc_run;
       cmd_o.adapt_freeze     = modes_q.adapt_freeze;
@@ -463,7 +500,8 @@ module nrx_seq
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
                    cdr_ctrl_o == cdr_ctrl_i && cmd_o.data_mode == manual_data_mode_i &&
-                   cmd_o.adapt_freeze == FreezeNone && !cmd_o.adapt_blind && !cmd_o.update_hold);
+                   cmd_o.adapt_freeze == (ctrl_i.adapt_manual ? FreezeNone : FreezeAll) &&
+                   !cmd_o.adapt_blind && !cmd_o.update_hold);
 `endif
 
 endmodule

@@ -73,6 +73,7 @@ module tb;
   bit     ref_relock;
   bit     ref_data_event;
   int     ref_lock_error;
+  int     ref_trim;
   bit     ref_aid;  // start-up aid of the current cycle
   bit     ref_second;  // second pass after the aid
 
@@ -88,7 +89,10 @@ module tb;
     ref_data_event = 0;
     ref_aid = 0;
     ref_second = 0;
-    if (port) ref_lock_error = 24;
+    if (port) begin
+      ref_lock_error = 24;
+      ref_trim = 1;
+    end
   endfunction
 
   function automatic bit acquiring(int state);
@@ -107,6 +111,25 @@ module tb;
     return (3 * spacing) / 8;
   endfunction
 
+  // The trim rule in real arithmetic, rounded half up and clamped
+  function automatic int trim_of(nrx_level_table_t t);
+    int  spacing;
+    real exact;
+    int  rounded;
+    spacing = 1000;
+    for (int m = 0; m < 3; m++) begin
+      int d;
+      d = int'($signed(t.level[m+1])) - int'($signed(t.level[m]));
+      if (d < spacing) spacing = d;
+    end
+    if (spacing <= 0) return 15;
+    exact   = 69120.0 / (real'(spacing) * real'(spacing)) - 16.0;
+    rounded = int'($floor(exact + 0.5));
+    if (rounded < 0) rounded = 0;
+    if (rounded > 15) rounded = 15;
+    return rounded;
+  endfunction
+
   function automatic void ref_edge(bit rst, bit dp);
     int next;
     bit fail, relock, clear_acq, enter, done;
@@ -117,6 +140,7 @@ module tb;
       return;
     end
     ref_lock_error = lock_error_of(level_table);
+    ref_trim = trim_of(level_table);
     if (!dp) begin
       ref_reset(0);
       return;
@@ -204,11 +228,12 @@ module tb;
     if (!ctrl.enable) begin
       m.data_mode = manual_data_mode;
       m.agc_run = 1;
-      m.adapt_freeze = '0;
+      m.adapt_freeze = ctrl.adapt_manual ? 3'b000 : 3'b111;
       return;
     end
     c.manual = 0;
     c.lock_error = 8'(ref_lock_error);
+    if (!ctrl.trim_manual) c.gain_trim = 4'(ref_trim);
     if (ctrl.blind_words != 0 && !adapt_freeze[NRX_GROUP_FFE]) c.lock_limit = 16'hffff;
     case (ref_state)
       S_AGC: begin
@@ -389,9 +414,13 @@ module tb;
       cdr_ctrl_in = nrx_cdr_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
       manual_data_mode = 1'($urandom_range(1));
       agc_stat.signal_detect = 1'($urandom_range(1));
+      ctrl.adapt_manual = 1'($urandom_range(1));
+      ctrl.trim_manual = 1'($urandom_range(1));
       random_table();
       tick();
     end
+    ctrl.adapt_manual = 1'b0;
+    ctrl.trim_manual  = 1'b0;
 
     // UNATTENDED STARTUP
     // The FFE group reports settled during the aid, which must not end the
@@ -598,6 +627,45 @@ module tb;
     tick();
     fail_check(stat.state == NRX_SEQ_DETECT && stat.relock, "loss and timeout: relock expected");
 
+    // GAIN TRIM OF EVERY SPACING
+    // Evenly spaced levels from -128 give every spacing from 0 to 85, and a
+    // crossed pair gives a negative one. The trim of the clock-recovery notes
+    // is 14 at a spacing of 48 and 1 at 64.
+    setup_timers(100000, 0, 1000);
+    quiet_inputs();
+    for (int spacing = -3; spacing <= 85; spacing++) begin
+      for (int m = 0; m < 4; m++) level_table.level[m] = NRX_LVL_W'(-128 + m * spacing + ((spacing < 0) ? 40 : 0));
+      tick();
+      tick();
+      fail_check(cdr_ctrl_out.gain_trim == 4'(trim_of(level_table)), $sformatf(
+                 "trim: %0d at spacing %0d, expected %0d", cdr_ctrl_out.gain_trim, spacing,
+                 trim_of(level_table)));
+      if (spacing == 48 || spacing == 64) begin
+        fail_check(cdr_ctrl_out.gain_trim == ((spacing == 48) ? 4'd14 : 4'd1), $sformatf(
+                   "trim: %0d at spacing %0d differs from the clock-recovery notes",
+                   cdr_ctrl_out.gain_trim, spacing));
+      end
+    end
+    // Software trim while enabled, and the adapt-manual field without effect
+    ctrl.trim_manual  = 1'b1;
+    ctrl.adapt_manual = 1'b1;
+    cdr_ctrl_in.gain_trim = 4'd9;
+    tick();
+    fail_check(cdr_ctrl_out.gain_trim == 4'd9, "trim: register trim not used while trim_manual is set");
+    fail_check(cmd.adapt_freeze == 3'b111, "adapt_manual: must not act while the sequencer is enabled");
+    ctrl.trim_manual  = 1'b0;
+    ctrl.adapt_manual = 1'b0;
+    // A disabled sequencer holds every group unless adapt_manual is set
+    ctrl.enable = 1'b0;
+    tick();
+    fail_check(cmd.adapt_freeze == 3'b111 && cdr_ctrl_out.gain_trim == 4'd9,
+               "disabled: every group frozen and the register trim expected");
+    ctrl.adapt_manual = 1'b1;
+    tick();
+    fail_check(cmd.adapt_freeze == 3'b000, "disabled with adapt_manual: no freeze expected");
+    ctrl.adapt_manual = 1'b0;
+    random_table();
+
     // RANDOM TRAFFIC
     // Indications, freezes, restarts, enables, resets, tables and timer values
     // change at random, biased so that every state is visited.
@@ -616,6 +684,8 @@ module tb;
       if ($urandom_range(40) == 0) adapt_freeze = 3'($urandom_range(7));
       if ($urandom_range(700) == 0) ctrl.restart = 1'b1;
       if ($urandom_range(3000) == 0) ctrl.enable = !ctrl.enable;
+      if ($urandom_range(500) == 0) ctrl.adapt_manual = !ctrl.adapt_manual;
+      if ($urandom_range(500) == 0) ctrl.trim_manual = !ctrl.trim_manual;
       if ($urandom_range(20) == 0)
         cdr_ctrl_in = nrx_cdr_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
       if ($urandom_range(50) == 0) random_table();
