@@ -85,6 +85,7 @@ package nrx_regs_pkg;
     RegCdrEffective,
     RegCdrPhaseLock,
     RegCdrSearchBest,
+    RegCdrEffectiveTrim,
     // demap
     RegDemapCtrl,
     // mon
@@ -240,6 +241,7 @@ package nrx_regs_pkg;
     else if (offset == 8'h20) result.kind = RegCdrEffective;
     else if (offset == 8'h24) result.kind = RegCdrPhaseLock;
     else if (offset == 8'h28) result.kind = RegCdrSearchBest;
+    else if (offset == 8'h2C) result.kind = RegCdrEffectiveTrim;
     return result;
   endfunction
 
@@ -334,7 +336,8 @@ package nrx_regs_pkg;
                         RegAgcCodes, RegAgcStatus, RegAgcAmplitude, RegFfeActive,
                         RegAdaptStatus, RegAdaptTap, RegAdaptLevel, RegAdaptTarget,
                         RegThreshold, RegSpecThreshold, RegReference, RegCdrStatus,
-                        RegCdrPhase, RegCdrFreq, RegCdrEffective, RegCdrSearchBest, RegMonStatus,
+                        RegCdrPhase, RegCdrFreq, RegCdrEffective, RegCdrSearchBest,
+                        RegCdrEffectiveTrim, RegMonStatus,
                         RegMonSaturated, RegMonPower, RegSeqStatus, RegSeqStepTimer,
                         RegSeqAcqTimer, RegHistBin};
   endfunction

@@ -263,6 +263,7 @@ module nrx_regs_read
         loop_value[31:16] = cdr_ctrl_i.phase_threshold;
       end
       RegCdrSearchBest: loop_value[23:0] = cdr_stat_i.search_best;
+      RegCdrEffectiveTrim: loop_value[3:0] = cdr_effective_i.gain_trim;
       RegCdrPhase:      loop_value[NRX_CDR_REG_W-1:0] = cdr_stat_i.phase;
       RegCdrFreq:       loop_value[NRX_CDR_REG_W-1:0] = cdr_stat_i.freq;
       RegCdrEffective: begin
@@ -311,7 +312,11 @@ module nrx_regs_read
       RegMonSaturated:  back_value[NRX_MON_COUNTERS-1:0] = mon_stat_i.saturated;
       RegMonWindow:     back_value[1:0] = hist_level_i;
       RegMonPower:      back_value = index[0] ? DataW'(power[47:32]) : power[31:0];
-      RegSeqCtrl:       back_value[0] = seq_ctrl_i.enable;
+      RegSeqCtrl: begin
+        back_value[0] = seq_ctrl_i.enable;
+        back_value[1] = seq_ctrl_i.adapt_manual;
+        back_value[2] = seq_ctrl_i.trim_manual;
+      end
       RegSeqTimeout:    back_value[15:0] = timeout_entry;
       RegSeqAcqLimit:   back_value = seq_ctrl_i.acq_limit;
       RegSeqBlindWords: back_value[15:0] = seq_ctrl_i.blind_words;

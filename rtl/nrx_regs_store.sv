@@ -174,7 +174,7 @@ module nrx_regs_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adapt_ctrl_q.freeze        <= '1;
+      adapt_ctrl_q.freeze        <= '0;
       adapt_ctrl_q.step          <= {NRX_GROUPS{4'd4}};
       adapt_ctrl_q.bank_interval <= 16'd256;
       adapt_ctrl_q.settle_window <= 4'd8;
@@ -369,14 +369,20 @@ module nrx_regs_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_ctrl_q.enable    <= 1'b0;
-      seq_ctrl_q.restart   <= 1'b0;
-      seq_ctrl_q.timeout   <= TimeoutReset;
-      seq_ctrl_q.acq_limit <= 32'd200000;
-      seq_ctrl_q.blind_words <= 16'd20000;
+      seq_ctrl_q.enable       <= 1'b0;
+      seq_ctrl_q.restart      <= 1'b0;
+      seq_ctrl_q.timeout      <= TimeoutReset;
+      seq_ctrl_q.acq_limit    <= 32'd200000;
+      seq_ctrl_q.blind_words  <= 16'd20000;
+      seq_ctrl_q.adapt_manual <= 1'b0;
+      seq_ctrl_q.trim_manual  <= 1'b0;
     end else begin
       seq_ctrl_q.restart <= 1'b0;
-      if (written(write_en_i, kind, RegSeqCtrl)) seq_ctrl_q.enable <= value[0];
+      if (written(write_en_i, kind, RegSeqCtrl)) begin
+        seq_ctrl_q.enable       <= value[0];
+        seq_ctrl_q.adapt_manual <= value[1];
+        seq_ctrl_q.trim_manual  <= value[2];
+      end
       if (written(write_en_i, kind, RegSeqRestart)) seq_ctrl_q.restart <= pulse_i[0];
       if (written(write_en_i, kind, RegSeqTimeout)) begin
         seq_ctrl_q.timeout[index[2:0]] <= value[15:0];

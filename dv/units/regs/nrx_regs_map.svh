@@ -580,7 +580,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "adapt.CTRL", addr: 12'h400, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFF0FFF07,
-           reset: ((32'(1) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(4) & 32'hF) << 8) | ((32'(4) & 32'hF) << 12) | ((32'(4) & 32'hF) << 16) | ((32'(8) & 32'hF) << 24) | ((32'(2) & 32'hF) << 28),
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(4) & 32'hF) << 8) | ((32'(4) & 32'hF) << 12) | ((32'(4) & 32'hF) << 16) | ((32'(8) & 32'hF) << 24) | ((32'(2) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.INTERVAL", addr: 12'h404, access: NRX_ACC_RW,
@@ -988,6 +988,11 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            reset: ((32'(0) & 32'hFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
+  entry = '{name: "cdr.EFFECTIVE_TRIM", addr: 12'h82C, access: NRX_ACC_RO,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000000F,
+           reset: ((32'(1) & 32'hF) << 0),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
   entry = '{name: "demap.CTRL", addr: 12'h900, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000003,
            reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1),
@@ -1089,8 +1094,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.CTRL", addr: 12'hB00, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000001,
-           reset: ((32'(0) & 32'h1) << 0),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000007,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.RESTART", addr: 12'hB04, access: NRX_ACC_W1P,
@@ -1145,7 +1150,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h00F7F31F,
-           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(1) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(0) & 32'h7) << 20) | ((32'(0) & 32'h1) << 23),
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(1) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(7) & 32'h7) << 20) | ((32'(0) & 32'h1) << 23),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STEP_TIMER", addr: 12'hB44, access: NRX_ACC_RO,

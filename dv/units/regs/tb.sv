@@ -404,6 +404,7 @@ module tb;
                    cdr_effective.integral_en, cdr_effective.fast, cdr_effective.freeze,
                    cdr_effective.manual};
         end
+        "cdr.EFFECTIVE_TRIM": value[3:0] = cdr_effective.gain_trim;
         "mon.STATUS": begin
           value = {27'd0, drive_mon.snr_done, drive_mon.snr_running, drive_mon.hist_busy,
                    drive_mon.prbs_building, drive_mon.prbs_locked};
@@ -514,6 +515,8 @@ module tb;
       fail("monitor control differs from the mon registers");
     end
     if (seq_ctrl.enable !== stored("seq.CTRL")[0] ||
+        seq_ctrl.adapt_manual !== stored("seq.CTRL")[1] ||
+        seq_ctrl.trim_manual !== stored("seq.CTRL")[2] ||
         seq_ctrl.acq_limit !== stored("seq.ACQ_LIMIT") ||
         seq_ctrl.blind_words !== stored("seq.BLIND_WORDS")[15:0]) begin
       fail("sequencer control differs from the seq registers");
