@@ -259,9 +259,11 @@ The group's state before edge W decides. An adaptation group g runs after
 edge E when, before E, the datapath was out of reset, its software freeze
 ``adapt.CTRL.FREEZE_*`` was 0 and the sequencer's freeze of g was 0. So a
 write that clears a freeze bit at W lets the group own its values after W+1,
-and the next transfer, completing at W+2 at the earliest, is refused. While ``seq.CTRL.ENABLE`` is 0
-the sequencer freezes no group, and the software freeze bits, all set after
-reset, decide alone.
+and the next transfer, completing at W+2 at the earliest, is refused. The
+software freeze bits are all clear after reset. While ``seq.CTRL.ENABLE`` is 0
+the sequencer freezes every group unless ``seq.CTRL.ADAPT_MANUAL`` is 1, so a
+lane stays still after reset until software either enables the sequencer or
+sets ``ADAPT_MANUAL`` and runs the groups with its own freeze bits.
 
 Field timing
 ------------
@@ -302,22 +304,46 @@ notes give the word that first uses a field.
 Sequencer
 ---------
 
-While ``seq.CTRL.ENABLE`` is 0 the sequencer stays in ``IDLE`` and software
-drives the lane: the clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``,
-the demapper takes ``demap.CTRL.DATA_MODE``, the gain loop may run, and the
-adaptation groups follow their software freeze bits alone. While it is 1 the
-sequencer drives the clock recovery's ``MANUAL`` (0), ``FREEZE``, ``FAST``,
-``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR`` and ``LOCK_LIMIT``, the data
-mode, the gain
-loop's run bit, the adaptation freezes, the adaptation start-up aid and the
-update hold, as its unit note gives them for each state. The gains, the
-density floor, the frequency load, the search grid, the dwell, the
+The lane starts unattended. After the port reset, a single write of 1 to
+``seq.CTRL.ENABLE`` (``seq.CTRL`` = 0x1) brings it to data mode, with every
+other register at its reset value. The software freeze bits reset to 0, so
+the sequencer alone freezes and releases the adaptation groups, and it drives
+the clock recovery's gain trim from the learned level spacing.
+
+While ``ENABLE`` is 1 the sequencer drives the clock recovery's ``MANUAL``
+(0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR``,
+``LOCK_LIMIT`` and, unless ``seq.CTRL.TRIM_MANUAL`` is 1, ``GAIN_TRIM``. It
+also drives the data mode, the gain loop's run bit, the adaptation freezes,
+the adaptation start-up aid and the update hold, as its unit note gives them
+for each state. ``ADAPT_MANUAL`` has no effect. The gain shifts and leads,
+the density floor, the frequency load, the search grid, the dwell, the
 phase-lock window and threshold (``cdr.PHASE_LOCK``) and the length of the
-start-up aid (``seq.BLIND_WORDS``) always come from the registers. The register
-fields keep the software values, and ``cdr.EFFECTIVE`` and ``seq.STATUS`` show
-what the units use. The sequencer's lock limit is 65535 while
-``seq.BLIND_WORDS`` is not 0 and ``adapt.CTRL.FREEZE_FFE`` is 0, and
-``cdr.LOCK.LIMIT`` otherwise.
+start-up aid (``seq.BLIND_WORDS``) always come from the registers. The
+register fields keep the software values, and ``cdr.EFFECTIVE``,
+``cdr.EFFECTIVE_TRIM`` and ``seq.STATUS`` show what the units use. The
+sequencer's lock limit is 65535 while ``seq.BLIND_WORDS`` is not 0 and
+``adapt.CTRL.FREEZE_FFE`` is 0, and ``cdr.LOCK.LIMIT`` otherwise.
+
+While ``ENABLE`` is 0 the sequencer stays in ``IDLE`` and software drives the
+lane. The clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY`` (its gain trim
+included, whatever ``TRIM_MANUAL`` holds), the demapper takes
+``demap.CTRL.DATA_MODE`` and the gain loop may run. The adaptation freezes
+follow ``ADAPT_MANUAL``:
+
+* ``ADAPT_MANUAL`` = 0 (reset): the sequencer freezes every group, and
+  ``seq.STATUS.ADAPT_FREEZE`` reads 7. Nothing adapts, whatever the software
+  freeze bits hold.
+* ``ADAPT_MANUAL`` = 1: the sequencer freezes no group, and the software
+  freeze bits decide alone. Software that runs the engine without the
+  sequencer writes ``seq.CTRL`` = 0x2 before it clears a freeze bit.
+
+A group's effective freeze is always its software bit OR the sequencer's
+freeze, and a sequencer step whose group is frozen by software ends at once.
+
+The driven gain trim follows the rule of the sequencer's unit note (Gain
+trim), which gives the spacing used, the edge at which it is registered and
+the bound of each trim value. It is reset to 1 by the port reset only, the
+value of the reset levels, and the datapath reset does not change it.
 
 The adaptation engine runs in its start-up mode while ``adapt.START.BLIND`` or
 the sequencer's aid (``seq.STATUS.ADAPT_BLIND``) is set. The sequencer's aid is
@@ -458,17 +484,31 @@ setup cycle of a histogram read, and E an edge of the datapath.
      - ``DETECT`` at the first edge in ``FAIL`` with signal detect high, the
        acquisition timer cleared.
    * - ``seq.CTRL.ENABLE`` cleared and any other request
-     - ``IDLE``, and the register fields drive the lane.
+     - ``IDLE``, and the register fields drive the lane. The freezes then
+       follow ``ADAPT_MANUAL`` as written by the same transfer, so clearing
+       ``ENABLE`` with ``ADAPT_MANUAL`` at 0 sets the sequencer's freeze of
+       every group after W, and the groups stop after W+1.
+   * - ``seq.CTRL.ADAPT_MANUAL`` and the sequencer's freezes
+     - While ``ENABLE`` is 1 the sequencer's freezes are those of its state,
+       and ``ADAPT_MANUAL`` only changes the stored value. While ``ENABLE``
+       is 0 the field sets (0) or clears (1) the sequencer's freeze of every
+       group after W, and the groups stop or may start after W+1.
+   * - The sequencer's gain trim and ``cdr.DENSITY.GAIN_TRIM``
+     - The sequencer's trim while ``ENABLE`` is 1 and ``TRIM_MANUAL`` is 0,
+       the register field otherwise. A write to ``GAIN_TRIM`` only changes the
+       stored value while the sequencer's trim is used.
+       ``cdr.EFFECTIVE_TRIM`` shows the trim in use.
    * - The sequencer and software on the clock-recovery mode fields
-     - While the sequencer is enabled it drives them, and a write to
-       ``cdr.CTRL`` or ``cdr.DENSITY`` only changes the stored value, which
-       is used again once ``ENABLE`` is 0. A write to ``cdr.LOCK`` takes
+     - While the sequencer is enabled it drives them, and a write to their
+       fields in ``cdr.CTRL`` or ``cdr.DENSITY`` only changes the stored
+       value, which is used again once ``ENABLE`` is 0. A write to ``cdr.LOCK`` takes
        effect unless the sequencer's lock limit of 65535 applies (see
        Sequencer). The gains and the other fields always come from the
        registers.
    * - Sequencer freeze and software freeze of a group
-     - The group runs only when both are clear. A step whose group is frozen
-       by software ends one edge after it is entered.
+     - The group runs only when both are clear, whether or not the sequencer
+       is enabled. A step whose group is frozen by software ends one edge
+       after it is entered.
    * - ``adapt.START.BLIND`` and the sequencer's start-up aid
      - The engine is in its start-up mode while either is set. Clearing the
        register bit does not end the sequencer's aid.
