@@ -180,6 +180,7 @@ and the code the current value of ``code_o``:
 
    manual:   step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
              a    = step * 2^16,  b = h,  h' = 0
+   kick:     a    = 4 * 2^16,     b = h,  h' = 0
    else:     a    = prop,         b = f,  h' = direct
    θ'        = (θ + a + b) mod 2^22
    code'     = bits 21:16 of ((θ + a + b + h') mod 2^22)
@@ -188,7 +189,9 @@ and the code the current value of ``code_o``:
 In manual mode the direct term held in the code moves into θ, so the code
 steps by exactly ``step`` and reaches ``manual_code`` taking the shorter way
 round (a distance of 32 goes down). The fraction of θ + h is kept. The
-frequency accumulator holds in manual mode.
+frequency accumulator holds in manual mode. A kick of the frequency search
+(described below) is the same update with a step of +4, and manual mode takes
+precedence over it.
 
 A wrap is flagged on the edge that loads code' when the code crosses the
 boundary between 63 and 0, found from the old and the new code:
@@ -241,11 +244,26 @@ all 2n + 1 points and keeps the point with the lowest count b. If b is at
 most ``lock_limit``, an approach walks the grid again from 0 and stops at the
 best point. At the end of its dwell there the search locks if the count of
 that dwell comes close to b again (at most b + b/2 + D/2, one failure a
-counted word above 1.5 b). Otherwise, and when b is over the limit, a new
-survey starts at once. A sequencer that must start on a closed eye can set
+counted word above 1.5 b). Otherwise the search kicks the phase by half a UI
+and dwells on the best point once more, and locks if that dwell passes the
+same test. A second failure, and a survey whose b is over the limit, start a
+new survey at once. A sequencer that must start on a closed eye can set
 ``lock_limit`` to 65535, so that every survey goes on to its best point. The
-repeated dwell still rejects a loop that rests at a false null, where about
-half of the slots fail, as long as b is well below that.
+repeated dwell still rejects a loop that rests at a false null, as long as b
+is well below the failures there.
+
+The proportional loop pulls in slowly (about 0.3 UI in 200 words on the flat
+channel with the 45 GHz limit and the main tap alone), and at the line's
+frequency it has a second stable rest point, a false null of the detector
+about half a UI from the eye centre. Which of the two it reaches depends on
+the phase at which the dwell starts, which the previous points set. In the
+low-latency run at +200 ppm (``top_seq_acquire_ll_flat_bw45_p200``) the
+survey's dwell on the line's point settled 0.22 UI early with no failure, and
+the approach's dwell on the same point, entered 0.44 UI late, rested near
+0.3 UI late and failed 3,111 of its 24,576 counted slots against the bound of
+192. The long-reach run rested 0.36 UI late with 2,962 failures or more. A
+kick of half a UI takes the loop from the false null to the eye centre, so
+the second dwell passes.
 
 The search locks on the grid point that it holds, at the end of a dwell in
 which the loop has pulled in the phase, because a frequency loaded after the
@@ -254,7 +272,8 @@ tracking loop can then rest at a false null of the detector (see Loop design,
 Acquisition). With j the index of the best
 point in the order above, a search that locks at the first attempt takes
 (2n + 1 + j + 1) x D edges, from 14 x 384 = 5,376 to 26 x 384 = 9,984 words
-with the reset values. The search never ends by itself, and the sequencer
+with the reset values, and one dwell more (at most 10,368 words) when it
+locks after a kick. The search never ends by itself, and the sequencer
 bounds it with its own timer.
 
 The slicer error is ``y(k) - r(k)`` with y sign-extended to 10 bits, and its
@@ -265,15 +284,15 @@ reaches the search on the following edge, one edge after the word's
 proportional term reached the accumulators. After a datapath reset F is taken
 as P (not valid) until a valid word's count is registered.
 
-The search state is the active, approach and locked bits, the dwell index i
+The search state is the active, approach, retry and locked bits, the dwell index i
 (16 bits), the failure sum c (24 bits), the present point (magnitude m and
 sign), the best count b (24 bits) and the best point. At an edge 10 with the
 datapath reset high, in this order of precedence:
 
 #. ``search`` clear: the whole state clears (the present and the best point
    to +0, b to 0).
-#. not active: active is set, approach is cleared, f loads 0 and i, c and the
-   present point clear.
+#. not active: active is set, approach and retry are cleared, f loads 0 and
+   i, c and the present point clear.
 #. locked: the state holds.
 #. otherwise, with half = ``search_dwell >> 1`` and last = D - 1,
 
@@ -290,17 +309,31 @@ Then:
 
 - if the point is not the last one, the next point loads and f loads its
   value,
-- if it is the last one, the present point returns to +0, f loads 0, and
-  approach is set when b' <= ``lock_limit`` (otherwise a new survey starts).
+- if it is the last one, the present point returns to +0, f loads 0, retry is
+  cleared, and approach is set when b' <= ``lock_limit`` (otherwise a new
+  survey starts).
 
 When a point ends in an approach, b and the best point hold, and:
 
 - if it is the best point and the unsaturated sum c + (i >= half ? F : 0) is
   at most the bound R, locked is set and f holds,
-- if it is the best point and that sum is above the bound, or if it is the
-  last point, approach is cleared, the present point returns to +0 and f
-  loads 0,
+- if it is the best point, that sum is above the bound and retry is clear,
+  retry is set, and the point and f hold, so the next dwell is on the same
+  point and starts with a kick,
+- if it is the best point, that sum is above the bound and retry is set, or
+  if it is the last point, approach and retry are cleared, the present point
+  returns to +0 and f loads 0,
 - otherwise the next point loads and f loads its value.
+
+The kick is on at an edge 10 with the datapath reset high, ``search`` set,
+and the search active, in an approach, with retry set, not locked and
+i < 8 (the state before the edge). It therefore takes the first min(D, 8)
+edges of the repeated dwell, and with D >= 8 it moves the code by exactly 32
+steps, half a UI. The detector is not gated on a kick edge, but its
+proportional and direct terms are not used there, and f is not added, so the
+residual frequency of the point turns the phase by at most 8 words' worth
+during the kick. A frequency load on the same edge (D < 8) still takes
+place.
 
 The bound R is a register (26 bits, exact, cleared by ``rst_ni``) loaded on
 every edge 10 with b + (b >> 1) + (``search_dwell`` >> 1), from the b held
@@ -805,8 +838,9 @@ among them), manual mode, frequency writes and datapath resets, then runs
 manual slew toward random codes, three frequency searches and a latency step.
 The searches keep the words of one grid point clean and the others noisy,
 keep two points clean for a tie, and in the third search make a whole survey
-fail the limit, then an approach fail on a noisy dwell, before a survey and
-an approach that lock. Its reference is written from this page, one word at a
+fail the limit, then an approach fail on a noisy dwell and again on the dwell
+after its kick, before a survey and an approach that fail once and lock after
+the kick. Its reference is written from this page, one word at a
 time. It also checks the step limit and the wrap rule from the code alone,
 and it requires wraps in both directions, the frequency at both limits, wraps
 in the one-level section, manual steps, a manual edge that moves a held
@@ -814,9 +848,10 @@ direct term into the phase, and phase-lock windows that pass, fail the bound
 and fail on a gated word, with the indication both rising and falling. Apart
 from the reference, it checks that each search locks on the clean point (the
 earlier one of the tie) with a best count of 0, exactly (13 + j + 1) x 64
-edges after its first edge (3 x 13 + 2 x 3 dwells for the third), that the
-frequency returns to 0 after the failed survey and the failed approach, and
-that the phase lock never reads 1 while the search is set. The latency step
+edges after its first edge (3 x 13 + 2 x 4 dwells for the third), that the
+frequency returns to 0 after the failed survey and the failed approach, that
+the two kicks took 8 edges each, and that the phase lock never reads 1 while
+the search is set. The latency step
 changed the code 9 edges after the ADC input edge of the word, which with
 D = 3 is 12 words against the limit of 12.
 
@@ -891,7 +926,10 @@ Known limits
 - The loop delay is unchanged at 9 edges (see Loop design).
 - The search always surveys the whole grid and then walks back to the best
   point, so acquisition takes at least (2n + 2) x D words even when the first
-  point is right, and up to 2 x (2n + 1) x D at the first attempt.
+  point is right, and up to 2 x (2n + 1) x D + D at the first attempt.
+- The kick only acts in the approach. A survey whose dwell on the line's
+  point rests at the false null counts it as poor, ranks a wrong point first
+  or fails the limit, and only the next survey can find the line.
 - The phase-lock indication tests the net phase movement only. A loop that
   slips cycles steadily, or rests at a false null, also shows a small net
   movement, so the indication relies on the search locking at a point where
