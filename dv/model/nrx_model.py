@@ -509,6 +509,8 @@ class Fields:
     cdr_freq_load = property(lambda self: self.words[("cdr.FREQ_LOAD", 0)])
     cdr_phase_lock = property(lambda self: self.words[("cdr.PHASE_LOCK", 0)])
     seq_enable = property(lambda self: self.words[("seq.CTRL", 0)] & 1)
+    seq_adapt_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 1 & 1)
+    seq_trim_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 2 & 1)
     adapt_ctrl = property(lambda self: self.words[("adapt.CTRL", 0)])
     adapt_interval = property(lambda self: self.words[("adapt.INTERVAL", 0)])
 
@@ -675,8 +677,8 @@ def _seq_status(lane, index):
     seq = lane.seq
     enable = lane.fields.seq_enable
     cmd = seq.command(enable)
-    data_mode, agc_run, freeze = (cmd.data_mode, cmd.agc_run, cmd.adapt_freeze) if cmd else (
-        lane.fields.data_mode, 1, 0)
+    data_mode, agc_run = (cmd.data_mode, cmd.agc_run) if cmd else (lane.fields.data_mode, 1)
+    freeze = seq.adapt_freeze(enable, lane.fields.seq_adapt_manual)
     hold = seq.update_hold(enable, lane.cdr.low_density)
     blind = cmd.adapt_blind if cmd else 0
     return (seq.state | seq.failed << 4 | seq.fail_cause << 8 | seq.fail_state << 12
@@ -717,6 +719,7 @@ READERS = {
     "mon.ERROR_LO": lambda lane, i: lane.mon.snr.error & 0xFFFFFFFF,
     "mon.ERROR_HI": lambda lane, i: lane.mon.snr.error >> 32,
     "seq.STATUS": _seq_status,
+    "cdr.EFFECTIVE_TRIM": lambda lane, i: lane.cdr_fields().cdr_density >> 16 & 0xF,
     "seq.STEP_TIMER": lambda lane, i: lane.seq.step_timer,
     "seq.ACQ_TIMER": lambda lane, i: lane.seq.acq_timer,
     "hist.BIN": lambda lane, i: lane.mon.hist.data,
@@ -1028,9 +1031,9 @@ class Lane:
         lock = f.cdr_lock
         if f.seq_blind_words and not f.adapt_ctrl & 1 << GROUP_FFE:
             lock = (lock & ~0xFFFF) | SEQ_LOCK_LIMIT
-        return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
-                         (f.cdr_density & ~0xFF00) | self.seq.lock_error << 8,
-                         f.cdr_search, lock, f.cdr_phase_lock)
+        trim = self.seq.gain_trim(1, f.seq_trim_manual, f.cdr_density >> 16 & 0xF)
+        density = (f.cdr_density & ~0xFFF00) | self.seq.lock_error << 8 | trim << 16
+        return CdrFields((f.cdr_ctrl & ~0x1F) | modes, density, f.cdr_search, lock, f.cdr_phase_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):
@@ -1122,7 +1125,7 @@ class Lane:
                                       cmd.adapt_blind if cmd else 0)
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
                             self.cdr.low_density, f.active, adapt_ctrl,
-                            cmd.adapt_freeze if cmd else 0, self.dp_rst_n)
+                            self.seq.adapt_freeze(enable, f.seq_adapt_manual), self.dp_rst_n)
         else:
             self.adapt.port_reset()
 

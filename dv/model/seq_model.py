@@ -15,6 +15,9 @@ GROUP_OF_STEP = {FFE: GROUP_FFE, LEVELS: GROUP_LEVELS, TARGET: GROUP_TARGET}
 STEP_TIMER_MAX = (1 << 16) - 1
 ACQ_TIMER_MAX = (1 << 32) - 1
 RESET_LOCK_ERROR = 24
+RESET_TRIM = 1
+ALL_FROZEN = 0b111
+TRIM_MAX = 15
 LOCK_LIMIT = 65535  # search lock limit when the aid will follow, so the survey goes on to its best point
 
 
@@ -49,12 +52,32 @@ DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
 DRIVE_AID = SeqCmd(0, 1, 0b010, 0, 0, 1, 0, 1)
 
 
+def spacing_of(levels):
+    """Smallest neighbour spacing of the learned levels, 0 when they cross."""
+    return max(0, min(int(levels[1]) - int(levels[0]), int(levels[2]) - int(levels[1]),
+                      int(levels[3]) - int(levels[2]))) & 0x1FF
+
+
 @lru_cache(maxsize=256)
 def lock_error_of(levels):
     """Lock error of the frequency search from the learned levels."""
-    spacing = max(0, min(int(levels[1]) - int(levels[0]), int(levels[2]) - int(levels[1]),
-                         int(levels[3]) - int(levels[2])))
-    return (3 * (spacing & 0x1FF)) >> 3 & 0xFF
+    return (3 * spacing_of(levels)) >> 3 & 0xFF
+
+
+def trim_of_spacing(spacing):
+    """Gain trim for a proportional shift of 2: (16 + trim) / 4 = 7.5 (48 / s)^2,
+    rounded half up and clamped to 0..15. Exact in integers: 4 x 7.5 x 48^2 = 69120."""
+    if spacing == 0:
+        return TRIM_MAX
+    # round(69120 / s^2 - 16) = floor((2 x 69120 + s^2) / (2 s^2)) - 16
+    value = (2 * 69120 + spacing * spacing) // (2 * spacing * spacing) - 16
+    return min(max(value, 0), TRIM_MAX)
+
+
+@lru_cache(maxsize=256)
+def trim_of(levels):
+    """Gain trim that the sequencer derives from the learned levels."""
+    return trim_of_spacing(spacing_of(levels))
 
 
 @dataclass
@@ -81,6 +104,7 @@ class Seq:
 
     def port_reset(self):
         self.lock_error = RESET_LOCK_ERROR
+        self.trim = RESET_TRIM
         self.datapath_reset()
 
     def datapath_reset(self):
@@ -103,7 +127,21 @@ class Seq:
     def command(self, enable):
         if enable:
             return DRIVE_AID if self.aid else DRIVE[self.state]
-        return None  # the register fields drive the lane, and no group is frozen here
+        return None  # the register fields drive the lane
+
+    @staticmethod
+    def disabled_freeze(adapt_manual):
+        """The adaptation freezes of a disabled sequencer: all set unless
+        adapt_manual leaves them to the software bits."""
+        return 0 if adapt_manual else ALL_FROZEN
+
+    def adapt_freeze(self, enable, adapt_manual):
+        cmd = self.command(enable)
+        return cmd.adapt_freeze if cmd else self.disabled_freeze(adapt_manual)
+
+    def gain_trim(self, enable, trim_manual, register_trim):
+        """Gain trim that goes to the clock recovery."""
+        return self.trim if enable and not trim_manual else register_trim
 
     def update_hold(self, enable, low_density):
         return int(bool(enable) and self.state == DATA and bool(low_density))
@@ -158,6 +196,7 @@ class Seq:
     def edge(self, dp_active, inputs, levels):
         """One edge. levels are the learned levels (a tuple) of the table held before it."""
         self.lock_error = lock_error_of(levels)
+        self.trim = trim_of(levels)
         if not dp_active:
             self.datapath_reset()
             return

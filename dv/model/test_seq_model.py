@@ -312,6 +312,52 @@ def test_lock_error_from_levels():
     assert seq.lock_error == 24
 
 
+def test_disabled_freezes_every_group_unless_adapt_manual():
+    seq = s.Seq()
+    assert seq.adapt_freeze(0, 0) == 0b111
+    assert seq.adapt_freeze(0, 1) == 0
+    # while enabled the field has no effect
+    seq.state = s.TARGET
+    assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == 0
+    seq.state = s.FREQ
+    assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == 0b111
+
+
+# Trim for each spacing, from the table of the sequencer notes (Gain trim)
+TRIM_TABLE = [((0, 47), 15), ((48, 48), 14), ((49, 49), 13), ((50, 50), 12), ((51, 51), 11),
+              ((52, 52), 10), ((53, 53), 9), ((54, 54), 8), ((55, 55), 7), ((56, 56), 6),
+              ((57, 58), 5), ((59, 59), 4), ((60, 61), 3), ((62, 62), 2), ((63, 64), 1),
+              ((65, 255), 0)]
+
+
+def test_gain_trim_table():
+    for (low, high), trim in TRIM_TABLE:
+        for spacing in range(low, high + 1):
+            assert s.trim_of_spacing(spacing) == trim, (spacing, trim)
+    # worked by hand: 69120 / 64^2 - 16 = 0.875, 69120 / 48^2 - 16 = 14,
+    # 69120 / 58^2 - 16 = 4.547
+    assert s.trim_of_spacing(64) == 1 and s.trim_of_spacing(48) == 14
+    assert s.trim_of_spacing(58) == 5
+    assert s.trim_of(RESET_LEVELS) == 1
+    assert s.trim_of((-90, -20, 25, 100)) == 15             # spacing 45
+    assert s.trim_of((10, -20, 20, 60)) == 15               # crossed levels, spacing 0
+    assert s.trim_of((-120, -40, 40, 120)) == 0             # spacing 80
+
+
+def test_gain_trim_register_and_source():
+    seq = s.Seq()
+    assert seq.trim == 1
+    seq.edge(False, s.SeqInputs(), (-75, -25, 25, 75))      # spacing 50
+    assert seq.trim == 12  # registered in the datapath reset too
+    assert seq.gain_trim(1, 0, 7) == 12
+    assert seq.gain_trim(1, 1, 7) == 7
+    assert seq.gain_trim(0, 0, 7) == 7
+    seq.edge(True, s.SeqInputs(), (-66, -22, 22, 66))       # spacing 44
+    assert seq.trim == 15
+    seq.port_reset()
+    assert seq.trim == 1
+
+
 def test_bounded_progress_under_random_inputs():
     # With acquisition entered at E0 with the timer cleared, DATA or FAIL is
     # reached by E0 + acq_limit + 1, whatever the inputs do, if there is no
