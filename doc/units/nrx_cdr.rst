@@ -668,11 +668,14 @@ that gives more gain at 1 MHz within the delay:
   takes away near the crossover, so the phase margin stays near 32 degrees and
   the error peaking near 6 dB.
 
-Software sets the trim from the level spacing s of the levels it wrote or
-read back: (16 + gain_trim) x 2^-kp = 7.5 x (48 / s)^2, that is gain_trim 14
-with kp 2 at s = 48, and gain_trim 1 with kp 2 at s = 64 (the reset levels).
-The sequencer passes the gain fields through. The two settings have the same
-reset values. With ki one lower (ki = kp + 4) the phase margin falls to 8
+The trim follows the level spacing s by the rule
+(16 + gain_trim) x 2^-kp = 7.5 x (48 / s)^2, that is gain_trim 14 with kp 2
+at s = 48, and gain_trim 1 with kp 2 at s = 64 (the reset levels). While the
+sequencer is enabled it drives the trim from the learned spacing by this rule
+for kp 2 (sequencer note nrx_seq, Gain trim). The ``gain_trim`` that
+software writes applies when the sequencer is disabled or ``trim_manual`` is
+set, and software that programs other shifts uses it. The sequencer passes
+the other gain fields through. The two settings have the same reset values. With ki one lower (ki = kp + 4) the phase margin falls to 8
 degrees, so a faster integral path is not offered.
 
 .. list-table::
