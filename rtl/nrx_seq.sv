@@ -328,20 +328,20 @@ module nrx_seq
   end
 
   // LOCK ERROR FROM THE LEVEL SPACING
-  logic signed [SpacingW-1:0] spacing      [NRX_LEVELS-1];
+  nrx_level_spacing_t         spacing;
   logic signed [SpacingW-1:0] spacing_min;
   logic        [         7:0] lock_error;
   logic        [         7:0] lock_error_q;
 
+  assign spacing = nrx_level_spacing(table_i.level);
+
   always_comb begin
-    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
-      spacing[m] = SpacingW'($signed(table_i.level[m+1])) - SpacingW'($signed(table_i.level[m]));
+    spacing_min = $signed(spacing.lower);
+    if ($signed(spacing.inner) < spacing_min) begin
+      spacing_min = $signed(spacing.inner);
     end
-    spacing_min = spacing[0];
-    for (int m = 1; m < NRX_LEVELS - 1; m++) begin
-      if (spacing[m] < spacing_min) begin
-        spacing_min = spacing[m];
-      end
+    if ($signed(spacing.upper) < spacing_min) begin
+      spacing_min = $signed(spacing.upper);
     end
     if (spacing_min < 0) begin
       spacing_min = '0;
