@@ -391,7 +391,7 @@ so the clock recovery's gain paths and the engine's controls start at a flop.
    * - ``FFE``, aid on
      - 0
      - 1
-     - 0, 1, 0
+     - 0, 0, 0
      - 1
      - 0
      - 0
@@ -400,7 +400,7 @@ so the clock recovery's gain paths and the engine's controls start at a flop.
    * - ``FFE``, aid off
      - 0
      - 1
-     - 0, 1, 0
+     - 0, 0, 0
      - 0
      - 0
      - 0
@@ -409,7 +409,7 @@ so the clock recovery's gain paths and the engine's controls start at a flop.
    * - ``LEVELS``
      - 0
      - 1
-     - 0, 1, 0
+     - 0, 0, 0
      - 0
      - 0
      - 0
@@ -425,10 +425,14 @@ so the clock recovery's gain paths and the engine's controls start at a flop.
      - 1
      - 0
 
-During the aid the level group runs in its start-up mode (the four levels as
-one scale) and the target group stays frozen. The levels keep running after
-the aid, decision-directed, so the FFE group settles on levels that follow
-the eye, and ``LEVELS`` only waits for their settled flag.
+The sequencer releases all three groups together at the start of ``FFE``.
+During the aid the engine's start-up rules move the levels as one scale and
+hold the target, so the target starts to adapt when the aid ends, together
+with the FFE taps and the levels. On a lossy channel a target held at 0 would
+make the FFE equalize the whole channel, and its first post-cursor tap would
+run to a large value with no group settling, so the target is not kept for
+its own step. ``LEVELS`` and ``TARGET`` then only wait for the settled flags
+of their groups, which may already be high.
 
 Every group keeps running once its step is passed. The CDR field ``manual`` is
 0 and ``lock_error`` is the derived value below in every state, and
