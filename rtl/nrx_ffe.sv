@@ -21,7 +21,6 @@ module nrx_ffe
   localparam int unsigned Taps = CFG.taps;
   localparam int unsigned Pre = CFG.pre_taps;
   localparam int unsigned Post = nrx_post_taps(CFG);
-  localparam int unsigned Span = Post + Par + Pre;
   localparam int unsigned TapW = $clog2(NRX_MAX_TAPS);
   localparam logic [TapW-1:0] MainTap = TapW'(Pre);
   localparam logic [TapW-1:0] FirstPreTap = TapW'(Pre - 1);
@@ -93,11 +92,20 @@ module nrx_ffe
     end
   end
 
-  // WORD AND HISTORY (EDGE 3)
-  logic [ Par-1:0][NRX_X_W-1:0] word_q;
-  logic [Post-1:0][NRX_X_W-1:0] history_q;
-  logic [ Pre-1:0][NRX_X_W-1:0] ahead;
-  logic                         word_valid_q;
+  // SAMPLE COPIES (EDGE 3)
+  // Each group of CopySlots slots reads a copy of its own, so a sample register
+  // and the radix-4 selects that synthesis forms from it load the products of
+  // CopySlots slots at most. The copies are kept because synthesis otherwise
+  // joins equal registers and leaves the shared selects too slow.
+  localparam int unsigned CopySlots = 4;
+  localparam int unsigned Copies = (Par + CopySlots - 1) / CopySlots;
+  localparam int unsigned Stored = Post + Par;
+
+  logic [  Post-1:0][NRX_X_W-1:0] tail_q;
+  logic [  Post-1:0][NRX_X_W-1:0] history;
+  logic [Stored-1:0][NRX_X_W-1:0] stored_d;  // history, then word n
+  logic [   Pre-1:0][NRX_X_W-1:0] ahead;
+  logic                           word_valid_q;
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
@@ -107,19 +115,45 @@ module nrx_ffe
     end
   end
 
-  // An invalid word reads as zeros to its neighbours, so its tail is not kept.
   always_ff @(posedge clk_i) begin
-    word_q    <= x_i.sample;
-    history_q <= word_valid_q ? word_q[Par-Post+:Post] : '0;
+    tail_q <= x_i.sample[Par-Post+:Post];
   end
+
+  // An invalid word reads as zeros to its neighbours, so its tail is not kept.
+  assign history = word_valid_q ? tail_q : '0;
+  assign stored_d = {x_i.sample, history};
 
   // LOOK-AHEAD (EDGE 4)
   // The next word is read straight from the input register.
   assign ahead = x_i.valid ? x_i.sample[Pre-1:0] : '0;
 
-  logic [Span-1:0][NRX_X_W-1:0] window;
+  logic [Par-1:0][Taps-1:0][NRX_X_W-1:0] slot_window;  // window of slot k
 
-  assign window = {ahead, word_q, history_q};
+  for (genvar c = 0; c < Copies; c++) begin : g_copy
+    localparam int unsigned First = c * CopySlots;
+    localparam int unsigned Slots = (Par - First < CopySlots) ? Par - First : CopySlots;
+    localparam int unsigned Reach = Slots + Taps - 1;
+    localparam int unsigned Kept = (First + Reach < Stored) ? Reach : Stored - First;
+
+    (* keep *)logic [ Kept-1:0][NRX_X_W-1:0] sample_q;
+    logic [Reach-1:0][NRX_X_W-1:0] reach;
+
+    always_ff @(posedge clk_i) begin
+      sample_q <= stored_d[First+:Kept];
+    end
+
+    for (genvar i = 0; i < Reach; i++) begin : g_reach
+      if (i < Kept) begin : g_stored
+        assign reach[i] = sample_q[i];
+      end else begin : g_ahead
+        assign reach[i] = ahead[First+i-Stored];
+      end
+    end
+
+    for (genvar j = 0; j < Slots; j++) begin : g_window
+      assign slot_window[First+j] = reach[j+:Taps];
+    end
+  end
 
   // VALID PIPELINE
   logic product_valid_q;
@@ -143,7 +177,7 @@ module nrx_ffe
         .CFG(CFG)
     ) u_slot (
         .clk_i   (clk_i),
-        .window_i(window[k+:Taps]),
+        .window_i(slot_window[k]),
         .coef_i  (active_q),
         .y_o     (y_sample[k])
     );

@@ -44,6 +44,14 @@ the first edge at which the word is registered inside the FFE.
    * - 5
      - the group sums added, rounded and saturated, ``y_o`` of word n
 
+The samples of edge 3 are held in one copy for each group of four output
+slots. The copy of slots 4g to 4g+3 holds the samples that these slots read,
+``x(4g - post)`` to ``x(4g + 3 + pre)`` with post = T-1-pre, less the
+look-ahead. Every copy loads the same values, so the copies change no output
+bit. They bound the load of each sample register, and of the radix-4 selects
+that synthesis forms from it, to the products of four slots. The copies carry
+the ``keep`` attribute, because synthesis joins equal registers otherwise.
+
 The first ``pre`` samples of word n+1 are taken directly from ``x_i`` at
 edge 4, so word n leaves one cycle after word n+1 has arrived. The latency from
 ``x_i`` to ``y_o`` is three edges for every configuration. With three
@@ -220,10 +228,10 @@ and that every valid output word equals the direct convolution of that word
 and its neighbours with the one bank active between the word's edges 3 and 4.
 Bounded model checking runs to depth 10 and k-induction at depth 6 proves the
 properties for every depth. The proof merges the checker's copies of the
-sample registers with the design's, so that the solver sees the products as
-shared terms. Both copies load the same input on every edge and neither is read
-before the first edge after reset, so no reachable behaviour is lost. The same
-checker runs as concurrent assertions in the unit testbench.
+sample registers with every copy of the design's, so that the solver sees the
+products as shared terms. All copies load the same input on every edge and
+none is read before the first edge after reset, so no reachable behaviour is
+lost. The same checker runs as concurrent assertions in the unit testbench.
 
 The proof decides within its time bound only while the design keeps the
 products as plain signed multiplications of the merged sample registers and
