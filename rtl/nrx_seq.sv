@@ -100,13 +100,11 @@ module nrx_seq
         modes.cdr_fast = 1'b1;
       end
       NRX_SEQ_FFE: begin
-        modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
-        modes.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
-        modes.adapt_blind                    = aid;
+        modes.adapt_freeze = FreezeNone;
+        modes.adapt_blind  = aid;
       end
       NRX_SEQ_LEVELS: begin
-        modes.adapt_freeze[NRX_GROUP_FFE]    = 1'b0;
-        modes.adapt_freeze[NRX_GROUP_LEVELS] = 1'b0;
+        modes.adapt_freeze = FreezeNone;
       end
       NRX_SEQ_TARGET: begin
         modes.adapt_freeze = FreezeNone;

@@ -253,7 +253,7 @@ module tb;
         m.agc_run = 1;
         // Freeze bits by group index: FFE 0, TARGET 1, LEVELS 2
         m.adapt_freeze[NRX_GROUP_FFE] = 0;
-        m.adapt_freeze[NRX_GROUP_TARGET] = (ref_state == S_FFE || ref_state == S_LEVELS);
+        m.adapt_freeze[NRX_GROUP_TARGET] = 0;
         m.adapt_freeze[NRX_GROUP_LEVELS] = 0;
         m.adapt_blind = ref_aid;
         {c.freeze, c.fast, c.integral_en, c.search} = 4'b0010;
