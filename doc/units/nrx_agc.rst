@@ -5,9 +5,10 @@ The gain loop measures the raw ADC word, drives the VGA and CTLE codes of the
 front end and decides signal detect. It sums the magnitudes and the clipped
 samples of every word, accumulates them over a window of words, and at the end
 of each window steps the VGA code by at most one toward the amplitude target.
-A window with too many clipped samples steps the code down and holds it from
-stepping up again, so a high-crest signal settles below its clipping level
-instead of hunting on it. The CTLE code follows the VGA code through a programmed table. Signal detect
+A window with too many clipped samples holds the code from stepping up, and
+clipping that persists over the following windows steps it down, so a
+high-crest signal settles at the highest code whose clipping stays within the
+limit instead of hunting on it. The CTLE code follows the VGA code through a programmed table. Signal detect
 is decided word by word from the mean magnitude of the word, with two levels
 and two run lengths for hysteresis.
 
@@ -138,7 +139,9 @@ with ``target``, ``clip_limit`` and ``run_i`` sampled at edge 12:
    low       = amplitude < target * 256 - band
    over      = clips > clip_limit
    clear     = clips == 0
-   down      = over or high
+   sum       = max(0, excess + clips - clip_limit)              exact
+   persists  = sum > 2 * clip_limit
+   down      = high or (over and persists)
    up        = low and not over and not clip_hold
    settled'  = not down and not up
 
@@ -169,10 +172,27 @@ A decided window is one whose result is at edge 12 with ``skip`` low. The
 hold is therefore released by the eighth decided window in a row without a
 clipped sample.
 
+The clip excess ``excess`` (9 bits) sums the clipped samples above the limit
+over the decided windows since the last step, and is updated at every edge by
+the first rule that applies:
+
+.. code-block:: text
+
+   datapath reset low, or the loop does not run     excess' = 0
+   decided window with down or up                   excess' = 0
+   decided window                                   excess' = sum
+   otherwise                                        excess' = excess
+
+A window with ``down`` or ``up`` clears the excess even when the code cannot
+move (at 0 or 63). The excess never exceeds 510, because a value above
+``2 * clip_limit`` is only kept by a window within the limit, which does not
+raise it.
+
 A higher VGA code is a higher gain. Clipping wins over a low mean, so an
-overshoot that clips is stepped down even when the mean magnitude is below the
-target, one step every second window until the clip count is within
-``clip_limit``. The band of plus or minus target/32 is wider than one VGA step
+overshoot that clips more than three times ``clip_limit`` a window is stepped
+down even when the mean magnitude is below the target, one step every second
+window, and a smaller excess steps it down once it has built up over a few
+windows. The band of plus or minus target/32 is wider than one VGA step
 (0.25 dB, 2.9%), so a steady signal does not dither between two codes. The
 skipped window covers the loop delay (11 edges and the front-end delay) only
 when ``window`` is at least 4.
@@ -189,12 +209,21 @@ the band, so the loop steps up, the next window clips, and it steps down
 again, one step every second window for as long as the loop runs.
 
 The clip hold removes that limit cycle. A decided window over the clip limit
-sets it, and while it is set the loop does not step up, so the code stays at
-or below the highest code whose windows are within the limit, and the settled
-flag reads 1 there because neither step is requested. Stepping down is never
-blocked, so an overshoot is still stepped down at the usual rate, and a window
-that exceeds the limit by chance lowers the code by one and keeps the hold,
-so the code can only settle lower and never climbs back into clipping.
+sets it, and while it is set the loop does not step up, so the code never
+climbs back into clipping, and the settled flag reads 1 because neither step
+is requested.
+
+The step down waits for the clip excess, a running sum of each window's clip
+count minus the limit, floored at 0 (a cumulative-sum test). Near the clipping
+level the clip count of a window varies widely, so on a lossy line a window
+over the limit still comes now and then at the highest code whose mean clip
+count is within it. If each such window stepped the code down, the hold would
+keep the lower code, the next chance window would lower it again, and the
+loop would walk down, away from its target, for as long as it runs. With the
+excess, a code whose mean clip count is below the limit keeps the sum near 0
+and stays, and a code whose mean is above it builds the sum up and steps down
+after a few windows, so the loop ends on the highest code that the clip limit
+allows.
 
 Eight clean windows in a row release the hold, so a signal that weakens, or an
 overshoot that has been stepped well below the clipping level, gives the loop
@@ -278,7 +307,7 @@ Reset
      - 0
      - 0
    * - ``high_run``, ``low_run``, signal detect, settled flag, clip hold,
-       clean count
+       clean count, clip excess
      - 0
      - 0
    * - ``stat_o.amplitude``, ``stat_o.clips``
