@@ -13,6 +13,10 @@ import nrx_model as m  # noqa: E402
 RESET_LEVELS = [-96, -32, 32, 96]
 RUN_ALL = ad.AdaptCtrl(freeze=0)
 START_ADDRESS = 0x40C
+CTRL_ADDRESS = 0x400
+SEQ_CTRL_ADDRESS = 0xB00
+ADAPT_MANUAL = 0x2
+FREEZE_ALL = 0x7
 START_PLAIN = 0x00010040  # gear off, one good window, no large-error test
 
 
@@ -496,12 +500,17 @@ class LaneRun:
         self.lane.step(m.Inputs(0, 0, zeros))
         for _ in range(2):
             self.lane.step(m.Inputs(1, 0, zeros))
-        # The closed loops were designed without the gear and with the one-window
-        # settle rule. The write takes the last two edges before the first word,
-        # so the words and their slots are those of the lane without it.
-        for enable in (0, 1):
-            self.lane.step(m.Inputs(1, 0, zeros, m.Apb(1, enable, 1, START_ADDRESS, START_PLAIN, 0xF)))
+        # Software runs the groups with the sequencer disabled, so it freezes
+        # them and sets ADAPT_MANUAL. The closed loops were designed without the
+        # gear and with the one-window settle rule. The writes take the last six
+        # edges before the first word.
+        writes = ((CTRL_ADDRESS, self.lane.fields.word("adapt.CTRL") | FREEZE_ALL),
+                  (SEQ_CTRL_ADDRESS, ADAPT_MANUAL), (START_ADDRESS, START_PLAIN))
+        for address, value in writes:
+            for enable in (0, 1):
+                self.lane.step(m.Inputs(1, 0, zeros, m.Apb(1, enable, 1, address, value, 0xF)))
         assert self.lane.fields.word("adapt.START") == START_PLAIN
+        assert self.lane.fields.word("seq.CTRL") == ADAPT_MANUAL
 
     def word(self):
         par = self.cfg.par

@@ -13,6 +13,7 @@ import link_prep  # noqa: E402
 
 TARGET_WIDTH = 9
 ADAPT_MANUAL = 0x2  # seq.CTRL: the software freeze bits alone decide while the sequencer is disabled
+FREEZE_ALL = 0x7    # adapt.CTRL freeze bits of the three groups
 
 
 def main():
@@ -47,14 +48,23 @@ def main():
     lines = [line for line in lines if not line.startswith(target_address + " ")]
     lines.append(f"{target_address} {link_prep.to_field(prep['target'], TARGET_WIDTH):08x}")
 
-    # A disabled sequencer holds every group unless ADAPT_MANUAL is set, so
-    # the software flow sets it before any freeze bit is cleared
+    adapt = case.get("adapt", {})
+    ctrl = args.ctrl if args.ctrl is not None else adapt.get("ctrl")
+    if isinstance(ctrl, str):
+        ctrl = int(ctrl, 0)
+
+    # A disabled sequencer holds every group unless ADAPT_MANUAL is set, and
+    # the software freeze bits reset to running. The software flow therefore
+    # freezes every group first and then sets ADAPT_MANUAL, so that no group
+    # runs before the engine control of the case is written.
     seq_ctrl = args.seq_ctrl if args.seq_ctrl is not None else (None if args.clock_recovery else ADAPT_MANUAL)
     if seq_ctrl is not None:
+        if ctrl is None:
+            sys.exit("adapt_prep: a case without the clock recovery needs adapt.CTRL")
+        lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl | FREEZE_ALL:08x}")
         lines.append(f"{addresses['seq.CTRL']:03x} {seq_ctrl:08x}")
 
     # Extra writes of the case, then the interval and the engine control last
-    adapt = case.get("adapt", {})
     for name, value in adapt.get("writes", []):
         lines.append(f"{addresses[name]:03x} {int(value, 0) if isinstance(value, str) else value:08x}")
     interval = args.interval if args.interval is not None else adapt.get("interval")
@@ -65,9 +75,6 @@ def main():
         start = int(start, 0)
     if start is not None:
         lines.append(f"{addresses['adapt.START']:03x} {start:08x}")
-    ctrl = args.ctrl if args.ctrl is not None else adapt.get("ctrl")
-    if isinstance(ctrl, str):
-        ctrl = int(ctrl, 0)
     if ctrl is not None:
         lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl:08x}")
     setup.write_text("\n".join(lines) + "\n")
