@@ -42,14 +42,15 @@ _DRIVE = {
     AGC: (0, 1, 0b111, 1, 1, 0, 0),
     FREQ: (0, 1, 0b111, 0, 1, 0, 1),
     PHASE: (0, 1, 0b111, 0, 1, 1, 0),
-    FFE: (0, 1, 0b010, 0, 0, 1, 0),
-    LEVELS: (0, 1, 0b010, 0, 0, 1, 0),
+    FFE: (0, 1, 0b000, 0, 0, 1, 0),
+    LEVELS: (0, 1, 0b000, 0, 0, 1, 0),
     TARGET: (0, 1, 0b000, 0, 0, 1, 0),
     DATA: (1, 1, 0b000, 0, 0, 1, 0),
 }
 DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
-# FFE while the start-up aid runs: the levels run in their start-up mode
-DRIVE_AID = SeqCmd(0, 1, 0b010, 0, 0, 1, 0, 1)
+# FFE while the start-up aid runs, every group released; the engine's start-up
+# rules move the levels as one scale and hold the target
+DRIVE_AID = SeqCmd(0, 1, 0b000, 0, 0, 1, 0, 1)
 
 
 def spacing_of(levels):

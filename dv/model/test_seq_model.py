@@ -91,7 +91,7 @@ def test_aid_holds_off_the_ffe_settle():
         bench.edge()
     assert bench.seq.state == s.FFE and bench.seq.aid == 1
     cmd = bench.seq.command(1)
-    assert cmd.adapt_blind == 1 and cmd.adapt_freeze == 0b010
+    assert cmd.adapt_blind == 1 and cmd.adapt_freeze == 0b000
     cycles = aid_cycles = 0
     while bench.seq.state == s.FFE:
         cycles += 1
@@ -119,8 +119,8 @@ def test_aid_holds_off_the_ffe_settle():
 
 def test_drive_table():
     rows = {(s.AGC, 0): (0, 1, 0b111, 1, 1, 0, 0, 0), (s.FREQ, 0): (0, 1, 0b111, 0, 1, 0, 1, 0),
-            (s.FFE, 1): (0, 1, 0b010, 0, 0, 1, 0, 1), (s.FFE, 0): (0, 1, 0b010, 0, 0, 1, 0, 0),
-            (s.LEVELS, 0): (0, 1, 0b010, 0, 0, 1, 0, 0)}
+            (s.FFE, 1): (0, 1, 0b000, 0, 0, 1, 0, 1), (s.FFE, 0): (0, 1, 0b000, 0, 0, 1, 0, 0),
+            (s.LEVELS, 0): (0, 1, 0b000, 0, 0, 1, 0, 0)}
     seq = s.Seq()
     for (state, aid), row in rows.items():
         seq.state, seq.aid = state, aid
