@@ -15,6 +15,7 @@ CDR_TRIM_BASE = 16
 CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
 CDR_FAIL_MAX = (1 << 24) - 1
+KICK_EDGES = 8  # edges of the +4 kick, half a UI in all
 PHASE_WINDOW_RESET = 8
 PHASE_THRESHOLD_RESET = 1024
 PHASE_COUNT_SPAN = 1 << 15
@@ -111,9 +112,11 @@ def loop_terms(detector, ctrl):
 class Search:
     """The frequency search: a survey of the grid that keeps the point with the
     fewest failures, then an approach that walks the grid again and locks at
-    the end of a clean dwell on that point."""
+    the end of a clean dwell on that point, or of a second dwell on it that
+    starts with a kick of half a UI."""
     active: bool = False
     approach: bool = False
+    retry: bool = False
     locked: bool = False
     index: int = 0
     failures: int = 0
@@ -143,7 +146,15 @@ class Search:
     def restart(self):
         self.magnitude = 0
         self.negative = False
+        self.retry = False
         return 0
+
+    @property
+    def kick(self):
+        """The code steps by +4 on this edge 10: the first edges of the dwell
+        that repeats the best point after a failed approach dwell."""
+        return (self.active and self.approach and self.retry and not self.locked
+                and self.index < KICK_EDGES)
 
     def edge(self, failures, ctrl, bound):
         """One edge 10 of an active, unlocked search. failures is the registered
@@ -171,6 +182,9 @@ class Search:
             return self.restart()
         if point == self.best_point and unsaturated <= bound:
             self.locked = True
+            return None
+        if point == self.best_point and not self.retry:
+            self.retry = True
             return None
         if point == self.best_point or last:
             self.approach = False
@@ -262,8 +276,12 @@ class Cdr:
         # edge 10: phase, code, wrap, search, phase lock and frequency
         prop, direct, integ, failures, live = (self.terms.data if self.terms.valid
                                                else (0, 0, 0, cfg.par, False))
-        if ctrl.manual:
-            step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
+        kick = ctrl.search and self.search.kick
+        if ctrl.manual or kick:
+            if ctrl.manual:
+                step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
+            else:
+                step = CDR_MAX_STEP
             total = self.theta + (step << CDR_FRAC) + self.direct
             direct = 0
         else:

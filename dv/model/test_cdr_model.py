@@ -113,6 +113,7 @@ class SerialLoop:
         self.fails = 0
         self.counts = []  # failure counts of the points ended in this survey
         self.approach = None  # index of the best point while walking back to it
+        self.retry = False  # the dwell on the best point failed once in this approach
         self.fail_reg = par  # failures of the word before, as the search sees them
         self.best = 0  # lowest count of the survey
         self.bound = 0  # approach lock bound, from the best count of one edge earlier
@@ -138,11 +139,17 @@ class SerialLoop:
             fails = errors
         self.pending = [self.pending[1], None if word is None else word + (dict(ctrl),)]
 
+        # the repeated dwell on the best point starts with eight steps of +4
+        kick = (ctrl["search"] and self.search_on and self.approach is not None and self.retry
+                and not self.locked and self.age < 8)
         if ctrl["manual"]:
             diff = (ctrl["manual_code"] - self.code) % 64
             move = diff if diff < 32 else diff - 64
             move = max(-4, min(4, move))
             new = self.theta + move * 65536 + self.held
+            direct = 0
+        elif kick:
+            new = self.theta + 4 * 65536 + self.held
             direct = 0
         else:
             new = self.theta + prop + self.freq
@@ -163,7 +170,7 @@ class SerialLoop:
         if ctrl["search"]:
             if not self.search_on:
                 self.search_on, self.locked, self.point, self.age, self.fails = True, False, 0, 0, 0
-                self.counts, self.approach = [], None
+                self.counts, self.approach, self.retry = [], None, False
                 new_freq = 0
             elif not self.locked:
                 dwell = ctrl["dwell"] or 1
@@ -181,13 +188,15 @@ class SerialLoop:
                             best = min(range(len(self.counts)), key=lambda k: (self.counts[k], k))
                             if self.counts[best] <= ctrl["limit"]:
                                 self.approach = best
-                            self.counts = []
+                            self.counts, self.retry = [], False
                             self.point = 0
                             new_freq = 0
                     elif self.point == self.approach and count <= bound:
                         self.locked = True
+                    elif self.point == self.approach and not self.retry:
+                        self.retry = True
                     elif self.point == self.approach or self.point == len(grid) - 1:
-                        self.approach = None
+                        self.approach, self.retry = None, False
                         self.point = 0
                         new_freq = 0
                     else:
@@ -196,7 +205,7 @@ class SerialLoop:
                 else:
                     self.age += 1
         else:
-            self.search_on = self.locked = False
+            self.search_on = self.locked = self.retry = False
             self.best = 0
 
         # phase lock over windows of 2^phase_window words, each tested on the
@@ -634,17 +643,31 @@ def test_cdr_search_takes_the_best_point():
         assert cdr.search.locked and cdr.freq == grid[want], (survey, limit)
         assert freqs == grid[1:want + 1] + [grid[want]]
     # the approach's dwell on the best point locks when its count is within
-    # b + b/2 + dwell/2 of the survey's best count b, and otherwise starts a
-    # new survey: b = 2 x 4 = 8 gives a bound of 8 + 4 + 2 = 14
-    for again, locks in ((7, True), (8, False)):
+    # b + b/2 + dwell/2 of the survey's best count b: b = 2 x 4 = 8 gives a
+    # bound of 8 + 4 + 2 = 14. A first failure repeats the dwell on the same
+    # point after a kick of +4 a word, a second one starts a new survey.
+    for first, second, locks in ((7, None, True), (8, 7, True), (8, 8, False)):
         ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=dwell, lock_limit=10)
         cdr = m.Cdr(cfg, m.Timing())
         cdr.edge(idle, idle, None, ctrl, None)
         run(ctrl, cdr, [9, 8, 4, 6, 5])
         assert cdr.search.best == 8 and cdr.search.approach
-        freqs = run(ctrl, cdr, [0, 0, again])
+        freqs = run(ctrl, cdr, [0, 0, first])
+        if second is None:
+            assert cdr.search.locked and freqs == [grid[1], grid[2], grid[2]]
+            continue
+        assert not cdr.search.locked and cdr.search.approach and cdr.search.retry
+        assert freqs == [grid[1], grid[2], grid[2]]
+        # idle words: the code moves by exactly 4 on each kick edge, the
+        # frequency not added
+        for _ in range(dwell):
+            before = cdr.code
+            cdr.fail_count = second
+            cdr.edge(idle, idle, None, ctrl, None)
+            assert (cdr.code - before) % 64 == 4
         assert cdr.search.locked == locks and cdr.search.approach == locks
-        assert freqs == [grid[1], grid[2], grid[2] if locks else 0]
+        assert cdr.freq == (grid[2] if locks else 0)
+        assert cdr.search.retry == locks  # a new survey clears it
 
 
 def test_cdr_search_with_live_words():
@@ -712,6 +735,7 @@ def test_cdr_datapath_reset_holds_loop():
 def test_low_density_clears_in_the_datapath_reset():
     # floor 16 at P = 8, so every valid word is a low-density word
     bench = Bench("NRX_CFG_LL_P8")
+    bench.write(0x804, 0x00A11810)
     word = np.array([96, -96] * 4)
     for _ in range(12):
         bench.edge(word=word, valid=1)
