@@ -72,13 +72,20 @@ def window_status(asum, csum, window, log2_par):
     return amplitude, clips
 
 
-def window_step(amplitude, clips, target, clip_limit, clip_hold=0):
-    """Down and up requests of the registered window status."""
+def clip_sum(excess, clips, clip_limit):
+    """The clip excess after a decided window that does not step."""
+    return max(0, excess + clips - clip_limit)
+
+
+def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0):
+    """Down and up requests of the registered window status. Clipping steps
+    down only once the excess summed over the windows passes twice the limit."""
     band = target * 8
     high = amplitude > target * 256 + band
     low = amplitude < target * 256 - band
     over = clips > clip_limit
-    down = over or high
+    persists = clip_sum(excess, clips, clip_limit) > 2 * clip_limit
+    down = high or (over and persists)
     up = low and not over and not clip_hold
     return down, up
 
@@ -105,6 +112,7 @@ class Agc:
         self.skip = 0
         self.clip_hold = 0
         self.clean = 0                  # decided windows without a clipped sample in a row
+        self.excess = 0                 # clipped samples above the limit since the last step
         self.high_run = 0
         self.low_run = 0
         self.signal_detect = 0
@@ -137,14 +145,15 @@ class Agc:
         # edge 12: step and clip hold from the registered window status
         vga_next = self.vga_q
         runs = bool(ctrl.enable and not ctrl.vga_manual and run)
-        clip_hold, clean = self.clip_hold, self.clean
+        clip_hold, clean, excess = self.clip_hold, self.clean, self.excess
         if self.decide:
             down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit,
-                                   self.clip_hold)
+                                   self.clip_hold, self.excess)
             if self.skip:
                 self.skip = 0
             else:
                 self.settled_q = int(not down and not up)
+                excess = 0 if down or up else clip_sum(self.excess, self.clips, ctrl.clip_limit)
                 if self.clips > ctrl.clip_limit:
                     clip_hold, clean = 1, 0
                 elif self.clips:
@@ -158,7 +167,7 @@ class Agc:
                     vga_next = min(max(self.vga_q + step, 0), VGA_MAX)
                     if vga_next != self.vga_q:
                         self.skip = 1
-        self.clip_hold, self.clean = (clip_hold, clean) if runs else (0, 0)
+        self.clip_hold, self.clean, self.excess = (clip_hold, clean, excess) if runs else (0, 0, 0)
         self.vga_q = ctrl.vga_code if ctrl.vga_manual_eff else vga_next
 
         # edge 11: window status

@@ -68,13 +68,21 @@ def test_band_edges():
     cases = ((3967, False, True), (3968, False, False), (4224, False, False), (4225, True, False))
     for amplitude, down, up in cases:
         assert a.window_step(amplitude, 0, 16, 16) == (down, up), amplitude
-    # clips above the limit step down even below the band
-    assert a.window_step(3000, 17, 16, 16) == (True, False)
+    # clips over the limit step down, even below the band, once the excess
+    # summed with this window's passes twice the limit: 49 - 16 = 33 > 32
+    assert a.window_step(3000, 17, 16, 16) == (False, False)
+    assert a.window_step(3000, 48, 16, 16) == (False, False)
+    assert a.window_step(3000, 49, 16, 16) == (True, False)
+    assert a.window_step(3000, 17, 16, 16, 0, 31) == (False, False)
+    assert a.window_step(3000, 17, 16, 16, 0, 32) == (True, False)
+    # a window within the limit never steps down, whatever the excess
+    assert a.window_step(3000, 16, 16, 16, 0, 500) == (False, True)
     assert a.window_step(3000, 16, 16, 16) == (False, True)
     # the clip hold blocks the step up only
     assert a.window_step(3000, 16, 16, 16, 1) == (False, False)
-    assert a.window_step(3000, 17, 16, 16, 1) == (True, False)
+    assert a.window_step(3000, 49, 16, 16, 1) == (True, False)
     assert a.window_step(5000, 0, 16, 16, 1) == (True, False)
+    assert a.clip_sum(5, 2, 16) == 0 and a.clip_sum(20, 2, 16) == 6
     # a window of one word at log2(P) = 8 gives amplitude = Asum; both saturate at 16 bits
     assert a.window_status(3967, 70000, 0, 8) == (3967, 65535)
     assert a.window_status(1 << 20, 0, 0, 8) == (65535, 0)
@@ -98,25 +106,58 @@ def test_loop_steps_every_second_window():
 
 
 def test_clipping_steps_down_below_target():
-    # The mean is low but 2 clipped samples a word exceed a clip limit of 3 over a
-    # two-word window, so the code steps down.
+    # The mean is low but 5 clipped samples a word give 10 over a two-word
+    # window, more than three times the clip limit of 3, so the code steps down
+    # at once.
     bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
     bench.agc.vga_q = 10
     for _ in range(2):
+        bench.edge(word(20, clipped=5))
+    bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.clips == 10 and bench.agc.excess == 0
+
+
+def test_clip_excess_builds_up_to_a_step():
+    # Windows of 4 clipped samples against a limit of 3 add 1 each to the
+    # excess and one of 2 takes 1 off; the step down comes on the window whose
+    # sum passes 6 and clears the excess.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
+    bench.agc.vga_q = 10
+    seen = []
+    for clipped in (2, 2, 1, 2, 2, 2, 2, 2):
+        for _ in range(2):
+            bench.edge(word(20, clipped=clipped))
+        bench.idle(11)
+        seen.append((bench.agc.vga_q, bench.agc.excess, bench.agc.clip_hold))
+    assert seen == [(10, 1, 1), (10, 2, 1), (10, 1, 1), (10, 2, 1), (10, 3, 1), (10, 4, 1),
+                    (10, 5, 1), (10, 6, 1)], seen
+    for _ in range(2):
         bench.edge(word(20, clipped=2))
     bench.idle(11)
-    assert bench.agc.vga_q == 9 and bench.agc.clips == 4
+    assert bench.agc.vga_q == 9 and bench.agc.excess == 0 and bench.agc.skip == 1
+    # the skipped window leaves the excess alone, the loop stopping clears it
+    for _ in range(2):
+        bench.edge(word(20, clipped=2))
+    bench.idle(11)
+    assert bench.agc.excess == 0 and bench.agc.skip == 0
+    for _ in range(2):
+        bench.edge(word(20, clipped=2))
+    bench.idle(11)
+    assert bench.agc.excess == 1
+    bench.run = 0
+    bench.edge()
+    assert bench.agc.excess == 0
 
 
 def test_clip_hold_stops_the_limit_cycle():
-    # A window over the clip limit steps the code down and sets the hold; the
+    # A window far over the clip limit steps the code down and sets the hold; the
     # next decided window has a low mean and clips within the limit, so the
     # code stays and the loop reads settled. A window with no clipped sample
     # releases the hold and the loop steps up again.
     bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
     bench.agc.vga_q = 10
     for _ in range(2):
-        bench.edge(word(20, clipped=2))
+        bench.edge(word(20, clipped=5))
     bench.idle(11)
     assert bench.agc.vga_q == 9 and bench.agc.clip_hold == 1 and bench.agc.skip == 1
     # the skipped window changes nothing
