@@ -39,6 +39,8 @@ module nrx_agc
   localparam int unsigned ShiftedW = AmpAccW + 8;
   localparam int unsigned BandW = 18;
   localparam int unsigned CleanW = 3;  // clean windows in a row that release the clip hold
+  localparam int unsigned ExcessW = 9;  // clip excess, at most twice the largest clip limit
+  localparam int unsigned SumW = StatW + 2;
 
   typedef logic [MagW-1:0] magnitude_t;
   typedef logic [GroupAmpW-1:0] group_amp_t;
@@ -272,22 +274,29 @@ module nrx_agc
   // EDGE 12: DECISION
   // The clip count saturates far above any clip limit, so the saturated count
   // compares as the full one.
-  logic [ BandW-1:0] target_high;
-  logic [ BandW-1:0] target_low;
-  logic              over;
-  logic              step_down;
-  logic              step_up;
-  logic              decide;
-  logic              clear;
-  logic              settled_q;
-  logic              skip_q;
-  logic              clip_hold_q;
-  logic [CleanW-1:0] clean_q;
+  logic [  BandW-1:0] target_high;
+  logic [  BandW-1:0] target_low;
+  logic               over;
+  logic [   SumW-1:0] excess_raw;
+  logic [   SumW-1:0] excess_sum;
+  logic               persists;
+  logic               step_down;
+  logic               step_up;
+  logic               decide;
+  logic               clear;
+  logic               settled_q;
+  logic               skip_q;
+  logic               clip_hold_q;
+  logic [ CleanW-1:0] clean_q;
+  logic [ExcessW-1:0] excess_q;
 
   assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
   assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
   assign over = clips_q > StatW'(ctrl_i.clip_limit);
-  assign step_down = over || (BandW'(amplitude_q) > target_high);
+  assign excess_raw = SumW'(excess_q) + SumW'(clips_q);
+  assign excess_sum = (excess_raw > SumW'(ctrl_i.clip_limit)) ? excess_raw - SumW'(ctrl_i.clip_limit) : '0;
+  assign persists = excess_sum > (SumW'(ctrl_i.clip_limit) << 1);
+  assign step_down = (over && persists) || (BandW'(amplitude_q) > target_high);
   assign clear = clips_q == '0;
   assign step_up = !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
@@ -349,10 +358,12 @@ module nrx_agc
     end
   end
 
-  // CLIP HOLD
+  // CLIP HOLD AND EXCESS
   // A window over the clip limit blocks the steps up until eight clean windows
   // in a row, so a high-crest signal cannot pull the code back into clipping
-  // every second window.
+  // every second window. The step down waits for the excess over the limit to
+  // build up, so a chance window near the clipping level does not walk the
+  // code down.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clip_hold_q <= 1'b0;
@@ -371,6 +382,20 @@ module nrx_agc
         clean_q     <= '0;
       end else begin
         clean_q <= clean_q + CleanW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excess_q <= '0;
+    end else if (!dp_rst_ni || !loop_runs) begin
+      excess_q <= '0;
+    end else if (decide) begin
+      if (step_down || step_up) begin
+        excess_q <= '0;
+      end else begin
+        excess_q <= ExcessW'(excess_sum);
       end
     end
   end
@@ -422,6 +447,9 @@ module nrx_agc
   ) |-> vga_q <= $past(
       vga_q
   ));
+
+  excess_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) excess_q <= ExcessW'(510));
 
   codes_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -326,10 +326,10 @@ module nrx_seq
   end
 
   // LOCK ERROR FROM THE LEVEL SPACING
-  nrx_level_spacing_t         spacing;
-  logic signed [SpacingW-1:0] spacing_min;
-  logic        [         7:0] lock_error;
-  logic        [         7:0] lock_error_q;
+  nrx_level_spacing_t                spacing;
+  logic signed        [SpacingW-1:0] spacing_min;
+  logic               [         7:0] lock_error;
+  logic               [         7:0] lock_error_q;
 
   assign spacing = nrx_level_spacing(table_i.level);
 

@@ -111,6 +111,7 @@ module tb;
   bit        ref_skip;
   bit        ref_clip_hold;
   int        ref_clean;
+  int        ref_excess;
   int        ref_vga;
   int        hold_blocks = 0;  // decided windows whose step up the clip hold blocked
 
@@ -133,6 +134,7 @@ module tb;
     ref_skip = 0;
     ref_clip_hold = 0;
     ref_clean = 0;
+    ref_excess = 0;
     ref_vga = 0;
   endfunction
 
@@ -171,6 +173,13 @@ module tb;
     clips = (ref_total_clip > 65535) ? 65535 : int'(ref_total_clip);
   endfunction
 
+  // Clip excess of the window held before the edge
+  function automatic int excess_sum(nrx_agc_ctrl_t c);
+    int sum;
+    sum = ref_excess + ref_clips - int'(c.clip_limit);
+    return (sum < 0) ? 0 : sum;
+  endfunction
+
   // Decision of edge 12 from the window result held before the edge
   function automatic void ref_decision(nrx_agc_ctrl_t c, output bit down, output bit up);
     longint high;
@@ -179,9 +188,10 @@ module tb;
     high = longint'(c.target) * 256 + longint'(c.target) * 8;
     low  = longint'(c.target) * 256 - longint'(c.target) * 8;
     over = ref_clips > int'(c.clip_limit);
-    down = over || (ref_amplitude > high);
+    down = (over && excess_sum(c) > 2 * int'(c.clip_limit)) || (ref_amplitude > high);
     up   = !over && !ref_clip_hold && (ref_amplitude < low);
   endfunction
+
 
   function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in, bit hold_in,
                                    nrx_agc_ctrl_t c);
@@ -223,6 +233,8 @@ module tb;
       else ref_settled = !down && !up;
       if (stepped) ref_skip = 1;
     end
+    if (!dp || !runs) ref_excess = 0;
+    else if (decided) ref_excess = (down || up) ? 0 : excess_sum(c);
     if (!dp || !runs) begin
       ref_clip_hold = 0;
       ref_clean = 0;
