@@ -1,16 +1,27 @@
-// Checks that an acquisition ends in data mode or failure within the acquisition limit.
+// Acquisition bound, freezes while disabled and gain trim of a sequencer.
 module nrx_seq_progress_check
   import nrx_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  dp_rst_ni,
-    input logic                  restart_i,
-    input logic           [31:0] acq_limit_i,
-    input nrx_seq_state_e        state_i
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       dp_rst_ni,
+    input logic                                       enable_i,
+    input logic                                       restart_i,
+    input logic                                       adapt_manual_i,
+    input logic                                       trim_manual_i,
+    input logic           [                     31:0] acq_limit_i,
+    input nrx_seq_state_e                             state_i,
+    input logic           [NRX_LEVELS-1:0][NRX_LVL_W-1:0] level_i,
+    input logic           [               NRX_GROUPS-1:0] adapt_freeze_i,  // the sequencer's freeze command
+    input logic           [                          3:0] trim_software_i,
+    input logic           [                          3:0] trim_driven_i
 );
 
   localparam int unsigned CountW = 33;
+  localparam int unsigned SpacingW = NRX_LVL_W + 1;
+  localparam int unsigned SquareW = 2 * SpacingW + 6;
+  localparam logic [3:0] TrimReset = 4'd1;
+  localparam logic [3:0] TrimMax = 4'd15;
 
   // EDGES SINCE THE ACQUISITION STARTED
   // An acquisition starts at every edge taken outside DETECT to TARGET and at
@@ -41,21 +52,81 @@ module nrx_seq_progress_check
     end
   end
 
+  // TRIM FROM THE RULE
+  // The trim is rounded from (16 + trim) / 4 = 7.5 (48 / s)^2 directly, with a
+  // division, so that it does not share the sequencer's ladder of bounds.
+  // floor(69120 / s^2 - 16 + 1/2) = floor((138240 - 31 s^2) / (2 s^2)).
+  logic signed [SpacingW-1:0] spacing      [NRX_LEVELS-1];
+  logic        [SpacingW-2:0] spacing_min;
+  logic        [ SquareW-1:0] square;
+  logic        [ SquareW-1:0] quotient;
+  logic        [         3:0] trim_rule;
+  logic        [         3:0] trim_rule_q = TrimReset;
+
+  always_comb begin
+    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
+      spacing[m] = SpacingW'($signed(level_i[m+1])) - SpacingW'($signed(level_i[m]));
+    end
+    spacing_min = '1;
+    for (int m = 0; m < NRX_LEVELS - 1; m++) begin
+      if (spacing[m] < 0) begin
+        spacing_min = '0;
+      end else if ((SpacingW - 1)'(spacing[m]) < spacing_min) begin
+        spacing_min = (SpacingW - 1)'(spacing[m]);
+      end
+    end
+    square   = SquareW'(spacing_min) * SquareW'(spacing_min);
+    quotient = '0;
+    if (SquareW'(31) * square < SquareW'(138240)) begin
+      quotient = (SquareW'(138240) - SquareW'(31) * square) / (SquareW'(2) * square);
+    end
+    if ((spacing_min == '0) || (quotient > SquareW'(TrimMax))) begin
+      trim_rule = TrimMax;
+    end else begin
+      trim_rule = 4'(quotient);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_rule_q <= TrimReset;
+    end else begin
+      trim_rule_q <= trim_rule;
+    end
+  end
+
   // PROPERTIES
   // After limit edges of acquisition the state must have left DETECT to TARGET,
-  // so the lane is in data mode or failure by edge limit + 1.
+  // so the lane is in data mode or failure by edge limit + 1. While disabled,
+  // adapt-manual alone decides the freeze of every group. The trim follows the
+  // register while disabled or in trim-manual, else the rule of the spacing
+  // sampled at the edge before.
   logic progress_ok;
+  logic freeze_ok;
+  logic trim_ok;
 
   assign progress_ok = !rst_ni || !dp_rst_ni || !acquiring || (elapsed_q <= CountW'(limit_q));
+  assign freeze_ok = enable_i ||
+      (adapt_freeze_i == (adapt_manual_i ? {NRX_GROUPS{1'b0}} : {NRX_GROUPS{1'b1}}));
+  assign trim_ok = !rst_ni ||
+      (trim_driven_i == ((!enable_i || trim_manual_i) ? trim_software_i : trim_rule_q));
 
 `ifdef FORMAL
   always_comb begin
     assert (progress_ok);
+    assert (freeze_ok);
+    assert (trim_ok);
   end
 
   always_comb begin
     cover (rst_ni && dp_rst_ni && state_i == NRX_SEQ_DATA);
     cover (rst_ni && dp_rst_ni && acquiring && elapsed_q == CountW'(limit_q) && limit_q == 32'd8);
+    cover (rst_ni && !enable_i && !adapt_manual_i && adapt_freeze_i == '1);
+    cover (rst_ni && !enable_i && adapt_manual_i && adapt_freeze_i == '0);
+    cover (rst_ni && enable_i && !trim_manual_i && trim_driven_i == 4'd0);
+    cover (rst_ni && enable_i && !trim_manual_i && trim_driven_i == 4'd7);
+    cover (rst_ni && enable_i && !trim_manual_i && trim_driven_i == TrimMax);
+    cover (rst_ni && enable_i && trim_manual_i && trim_driven_i != trim_rule_q);
   end
 `else
   seq_progress_a :
@@ -65,6 +136,27 @@ module nrx_seq_progress_check
         "sequencer progress: still acquiring %0d edges after the start, limit %0d",
         elapsed_q,
         limit_q
+    );
+
+  seq_disabled_freeze_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) freeze_ok)
+  else
+    $error(
+        "sequencer disabled: freeze %b with adapt-manual %b",
+        $sampled(adapt_freeze_i),
+        $sampled(adapt_manual_i)
+    );
+
+  seq_gain_trim_a :
+  assert property (@(posedge clk_i) trim_ok)
+  else
+    $error(
+        "sequencer gain trim %0d, expected %0d (enable %b, trim-manual %b, rule %0d)",
+        $sampled(trim_driven_i),
+        $sampled((!enable_i || trim_manual_i) ? trim_software_i : trim_rule_q),
+        $sampled(enable_i),
+        $sampled(trim_manual_i),
+        $sampled(trim_rule_q)
     );
 `endif
 

@@ -1,4 +1,4 @@
-// Proof harness: the sequencer reaches data mode or failure within its acquisition limit.
+// Proof harness of the sequencer: acquisition bound, freezes while disabled and gain trim.
 module nrx_seq_progress_fv
   import nrx_pkg::*;
 #(
@@ -20,8 +20,9 @@ module nrx_seq_progress_fv
 
   // RESET SEQUENCE AND TIMER VALUES
   // The port reset is asserted in the first cycle only. Every other input is
-  // free on every edge, signal detect and every lock indication included, and
-  // the acquisition limit may change on any edge within 0 to LIMIT_MAX.
+  // free on every edge, signal detect, every lock indication, the levels and
+  // the manual fields included, and the acquisition limit may change on any
+  // edge within 0 to LIMIT_MAX.
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -61,12 +62,19 @@ module nrx_seq_progress_fv
   );
 
   nrx_seq_progress_check u_check (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .dp_rst_ni  (dp_rst_ni),
-      .restart_i  (ctrl_i.restart),
-      .acq_limit_i(ctrl_i.acq_limit),
-      .state_i    (stat.state)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dp_rst_ni      (dp_rst_ni),
+      .enable_i       (ctrl_i.enable),
+      .restart_i      (ctrl_i.restart),
+      .adapt_manual_i (ctrl_i.adapt_manual),
+      .trim_manual_i  (ctrl_i.trim_manual),
+      .acq_limit_i    (ctrl_i.acq_limit),
+      .state_i        (stat.state),
+      .level_i        (table_i.level),
+      .adapt_freeze_i (cmd.adapt_freeze),
+      .trim_software_i(cdr_ctrl_i.gain_trim),
+      .trim_driven_i  (cdr_ctrl.gain_trim)
   );
 
   // REACHABILITY

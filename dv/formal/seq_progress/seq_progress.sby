@@ -1,11 +1,16 @@
 # The sequencer leaves acquisition for data mode or failure within the
 # acquisition limit, with signal detect, the frequency and phase locks, every
 # settled indication, the software freezes, restart, enable, the datapath
-# reset, the step timeouts and the aid length free on every edge and the limit
-# free within 0 to 8. k-induction with smtbmc bitwuzla at depth 12. The cover
-# task reaches data mode, a failure at the full limit, a relock that keeps the
-# timer, a return from failure, an acquisition that runs to the limit, a phase
-# timeout back to the search, and the search again at the end of the aid.
+# reset, the step timeouts, the aid length, the levels and the manual fields
+# free on every edge and the limit free within 0 to 8. In the same task, while
+# disabled it freezes every group exactly when adapt-manual is 0, and the gain
+# trim it drives is the register's while disabled or in trim-manual and
+# otherwise the rounded rule of the level spacing of the edge before.
+# k-induction with smtbmc bitwuzla at depth 12. The cover task reaches data
+# mode, a failure at the full limit, a relock that keeps the timer, a return
+# from failure, an acquisition that runs to the limit, a phase timeout back to
+# the search, the search again at the end of the aid, both freeze settings
+# while disabled and the derived trims 0, 7 and 15.
 [tasks]
 prove
 cover
