@@ -9,7 +9,6 @@ module nrx_mlse_viterbi_lemma #(
 );
 
   localparam int unsigned Slots = 3 * SubBlock;
-  localparam int unsigned Keys = SubBlock + 1;
   localparam int unsigned SumW = $clog2(3 * SubBlock * ((1 << BranchW) - 1) + 1);
   localparam int unsigned MetricW = $clog2(((1 << BranchW) - 1) * SubBlock + 1);
   localparam int unsigned WindowW = 14;
@@ -33,14 +32,13 @@ module nrx_mlse_viterbi_lemma #(
   localparam int SerialWitness = 212;
   localparam int SerialCost = 500;  // SerialCost + t covers slot t
   localparam int TieCover = 300;
-  localparam int PairScan = 400;
+  localparam int PairScan = 400;  // PairScan + k covers the first k+1 pairs
   localparam int Regroup = 600;
   localparam int PartBound = 601;
-  localparam int PairCase = 700;  // PairCase + k: the selection when the scan ends at pair k  // PairScan + k covers the first k+1 pairs
+  localparam int PairCase = 700;  // PairCase + k: the selection when the scan ends at pair k
 
   typedef logic [SumW-1:0] sum_t;
   typedef logic [Slots-1:0][1:0] path_t;
-  typedef int unsigned priority_t[Keys];
 
   if (SubBlock != 2) begin : g_size_check
     $error("nrx_mlse_viterbi_lemma: the tree lemmas are written for a sub-block of 2");
@@ -101,34 +99,7 @@ module nrx_mlse_viterbi_lemma #(
   );
 
   // KEYS
-  function automatic priority_t key_positions();
-    priority_t   order;
-    int unsigned count;
-    int unsigned span;
-    order[0] = SubBlock - 1;
-    order[1] = 2 * SubBlock - 1;
-    count    = 2;
-    span     = SubBlock;
-    while (span > 1) begin
-      for (int unsigned low = 0; low < SubBlock; low += span) begin
-        order[count] = SubBlock - 1 + low + span / 2;
-        count++;
-      end
-      span = span / 2;
-    end
-    return order;
-  endfunction
-
-  localparam priority_t Order = key_positions();
-
-  function automatic logic key_less(path_t first, path_t second);
-    for (int n = 0; n < Keys; n++) begin
-      if (first[Order[n]] != second[Order[n]]) begin
-        return first[Order[n]] < second[Order[n]];
-      end
-    end
-    return 1'b0;
-  endfunction
+  typedef nrx_mlse_viterbi_key_pkg::key#(SubBlock) key_t;
 
   function automatic path_t upto(path_t path, int t);
     path_t result;
@@ -170,7 +141,7 @@ module nrx_mlse_viterbi_lemma #(
     sum_t value;
     value = prefix_metric(path, t);
     return (value > metric[t][path[t]]) ||
-        (value == metric[t][path[t]] && !key_less(upto(path, t), survivor_path[t][path[t]]));
+        (value == metric[t][path[t]] && !key_t::less(upto(path, t), survivor_path[t][path[t]]));
   endfunction
 
   // Each survivor ends in its state, is zero past its slot, and extends the
@@ -204,7 +175,7 @@ module nrx_mlse_viterbi_lemma #(
   function automatic logic serial_final(path_t path);
     sum_t value;
     value = prefix_metric(path, Slots - 1);
-    return (value > best) || (value == best && !key_less(path, survivor));
+    return (value > best) || (value == best && !key_t::less(path, survivor));
   endfunction
 
   // TREE LEMMAS
@@ -250,7 +221,7 @@ module nrx_mlse_viterbi_lemma #(
   function automatic logic tree_bound(path_t path);
     sum_t value;
     value = prefix_metric(path, Slots - 1);
-    return (value > pair_best) || (value == pair_best && !key_less(path, tree_path));
+    return (value > pair_best) || (value == pair_best && !key_t::less(path, tree_path));
   endfunction
 
   // A best path of the tree form: the own symbols from the descent, and the
@@ -397,7 +368,7 @@ module nrx_mlse_viterbi_lemma #(
       assume (serial_final(tree_path) && prefix_metric(survivor, Slots - 1) == best);
       assume (tree_bound(survivor) && tree_bound(tree_path));
       assume (prefix_metric(tree_path, Slots - 1) <= pair_best);
-      cover (prefix_metric(path_i, Slots - 1) == best && key_less(survivor, path_i));
+      cover (prefix_metric(path_i, Slots - 1) == best && key_t::less(survivor, path_i));
     end
   end
 

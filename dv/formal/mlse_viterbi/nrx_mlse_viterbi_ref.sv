@@ -1,4 +1,55 @@
 // Serial add-compare-select Viterbi over one sub-block window with register-exchange survivors.
+
+// TIE KEY
+// The reference and the lemmas compare tied paths with the same key. The
+// package sits in this file so that every reader of the reference, the unit
+// testbench included, gets it without a file-list change.
+package nrx_mlse_viterbi_key_pkg;
+
+  virtual class key #(
+      parameter int unsigned SubBlock = 2
+  );
+    localparam int unsigned Slots = 3 * SubBlock;
+    localparam int unsigned Keys = SubBlock + 1;
+
+    typedef logic [Slots-1:0][1:0] path_t;
+    typedef int unsigned priority_t[Keys];
+
+    // Window positions compared on a tie: the entry state, the last own state,
+    // then the tree midpoints root first and left to right within a level.
+    static function automatic priority_t positions();
+      priority_t   order;
+      int unsigned count;
+      int unsigned span;
+      order[0] = SubBlock - 1;
+      order[1] = 2 * SubBlock - 1;
+      count    = 2;
+      span     = SubBlock;
+      while (span > 1) begin
+        for (int unsigned low = 0; low < SubBlock; low += span) begin
+          order[count] = SubBlock - 1 + low + span / 2;
+          count++;
+        end
+        span = span / 2;
+      end
+      return order;
+    endfunction
+
+    localparam priority_t Order = positions();
+
+    // Positions past the current slot are zero in both paths, so they compare equal.
+    static function automatic logic less(path_t first, path_t second);
+      for (int n = 0; n < Keys; n++) begin
+        if (first[Order[n]] != second[Order[n]]) begin
+          return first[Order[n]] < second[Order[n]];
+        end
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+endpackage
+
 module nrx_mlse_viterbi_ref #(
     parameter int unsigned SubBlock = 4,
     parameter int unsigned BranchW  = 8,
@@ -14,43 +65,10 @@ module nrx_mlse_viterbi_ref #(
 );
 
   localparam int unsigned Slots = 3 * SubBlock;
-  localparam int unsigned Keys = SubBlock + 1;
 
   typedef logic [Slots-1:0][1:0] path_t;
-  typedef int unsigned priority_t[Keys];
 
-  // KEY POSITIONS
-  // Window positions compared on a tie: the entry state, the last own state,
-  // then the tree midpoints root first and left to right within a level.
-  function automatic priority_t key_positions();
-    priority_t   order;
-    int unsigned count;
-    int unsigned span;
-    order[0] = SubBlock - 1;
-    order[1] = 2 * SubBlock - 1;
-    count = 2;
-    span = SubBlock;
-    while (span > 1) begin
-      for (int unsigned low = 0; low < SubBlock; low += span) begin
-        order[count] = SubBlock - 1 + low + span / 2;
-        count++;
-      end
-      span = span / 2;
-    end
-    return order;
-  endfunction
-
-  localparam priority_t Order = key_positions();
-
-  // Positions past the current slot are zero in both paths, so they compare equal.
-  function automatic logic key_less(path_t first, path_t second);
-    for (int n = 0; n < Keys; n++) begin
-      if (first[Order[n]] != second[Order[n]]) begin
-        return first[Order[n]] < second[Order[n]];
-      end
-    end
-    return 1'b0;
-  endfunction
+  typedef nrx_mlse_viterbi_key_pkg::key#(SubBlock) key_t;
 
   // ADD-COMPARE-SELECT
   // metric_o[t][j] and path_o[t][j] are the survivor of state j after slot t,
@@ -72,7 +90,7 @@ module nrx_mlse_viterbi_ref #(
           candidate         = metric[i] + SumW'(metric_i[t][i][j]);
           candidate_path    = path[i];
           candidate_path[t] = 2'(j);
-          if (i == 0 || candidate < next_metric[j] || (candidate == next_metric[j] && key_less(
+          if (i == 0 || candidate < next_metric[j] || (candidate == next_metric[j] && key_t::less(
                   candidate_path, next_path[j]
               ))) begin
             next_metric[j] = candidate;
@@ -92,7 +110,7 @@ module nrx_mlse_viterbi_ref #(
     best_o     = metric_o[Slots-1][0];
     survivor_o = path_o[Slots-1][0];
     for (int j = 1; j < 4; j++) begin
-      if (metric_o[Slots-1][j] < best_o || (metric_o[Slots-1][j] == best_o && key_less(
+      if (metric_o[Slots-1][j] < best_o || (metric_o[Slots-1][j] == best_o && key_t::less(
               path_o[Slots-1][j], survivor_o
           ))) begin
         best_o     = metric_o[Slots-1][j];
