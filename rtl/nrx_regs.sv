@@ -138,7 +138,9 @@ module nrx_regs
   // FIELDS
   logic [1:0] hist_level;
 
-  nrx_regs_store u_store (
+  nrx_regs_store #(
+      .CFG(CFG)
+  ) u_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .write_en_i   (write_en),

@@ -2,7 +2,9 @@
 module nrx_regs_store
   import nrx_pkg::*;
   import nrx_regs_pkg::*;
-(
+#(
+    parameter nrx_cfg_t CFG = NRX_CFG_LR
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic write_en_i,  // accepted write completing at this edge
@@ -244,6 +246,10 @@ module nrx_regs_store
   assign mlse_ctrl_o = mlse_ctrl_q;
 
   // CLOCK RECOVERY
+  // The reset density floor is one eighth of the slots, so that a word of a
+  // small configuration can still pass it.
+  localparam logic [7:0] DensityFloorReset = 8'(CFG.par / 8);
+
   nrx_cdr_ctrl_t cdr_ctrl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,7 +263,7 @@ module nrx_regs_store
       cdr_ctrl_q.gain_trim     <= 4'd1;
       cdr_ctrl_q.lead_fast     <= 2'd2;
       cdr_ctrl_q.lead_slow     <= 2'd2;
-      cdr_ctrl_q.density_floor <= 8'd16;
+      cdr_ctrl_q.density_floor <= DensityFloorReset;
       cdr_ctrl_q.lock_error    <= 8'd24;
       cdr_ctrl_q.search_step   <= 16'd26843;
       cdr_ctrl_q.search_dwell  <= 16'd384;

@@ -142,8 +142,17 @@ def write_header(spec, configs):
                 out.append(f"#define {fname}_WIDTH {msb - lsb + 1}u")
                 out.append(f"#define {fname}_MASK 0x{field_mask(field):08X}u")
                 reset = field["reset"]
+                width_mask = (1 << (msb - lsb + 1)) - 1
                 if isinstance(reset, int):
-                    out.append(f"#define {fname}_RESET 0x{reset & ((1 << (msb - lsb + 1)) - 1):X}u")
+                    out.append(f"#define {fname}_RESET 0x{reset & width_mask:X}u")
+                elif not str(reset).startswith("[") and not re.search(r"\bi\b", str(reset)):
+                    # A reset of the configuration alone, given for each build
+                    by_build = {build: evaluate(reset, cfg) & width_mask for build, cfg in configs.items()}
+                    if len(set(by_build.values())) == 1:
+                        out.append(f"#define {fname}_RESET 0x{next(iter(by_build.values())):X}u")
+                    else:
+                        for build, value in by_build.items():
+                            out.append(f"#define {fname}_RESET_{build.upper()} 0x{value:X}u")
         out.append("")
     out.append("#endif")
     return "\n".join(out) + "\n"

@@ -940,7 +940,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.DENSITY", addr: 12'h804, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
-           reset: ((32'(16) & 32'hFF) << 0) | ((32'(24) & 32'hFF) << 8) | ((32'(1) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22),
+           reset: ((32'(cfg.par / 8) & 32'hFF) << 0) | ((32'(24) & 32'hFF) << 8) | ((32'(1) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.SEARCH", addr: 12'h808, access: NRX_ACC_RW,
