@@ -499,9 +499,10 @@ proportional shift of 2:
    (16 + trim) x 2^-2 = 7.5 x (48 / s)^2
    trim = round(69120 / s^2 - 16), halves rounded up, clamped to 0..15
 
-No integer spacing from 0 to 255 falls on a half. The RTL has no divider. The
-trim is the number of the fifteen bounds below that s does not exceed, and
-the table lists the result for every spacing.
+Only the spacings 32 and 96 fall on a half, and both are clamped, so the
+rounding of halves never shows. The RTL has no divider. The trim is the
+number of the fifteen bounds below that s does not exceed, and the table
+lists the result for every spacing.
 
 .. list-table::
    :header-rows: 1
