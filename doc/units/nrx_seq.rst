@@ -702,8 +702,12 @@ after the signal returns with no reset or restart), an intermittent signal
 that relocks every 37 words and must fail exactly at the limit with one
 failure event, expiry on the same edge as loss of signal, a signal that rises
 on the failing edge, restart and expiry on one edge, and loss of signal with a
-step timeout on one edge. A random section of 60,000 edges follows, and every
-state must be visited.
+step timeout on one edge. A sweep of the level table over every spacing from
+-3 to 85 checks the driven trim against the rounded rule in real arithmetic
+(and 14 at a spacing of 48 and 1 at 64, the values of the clock recovery
+notes), and short sections check ``trim_manual`` and ``adapt_manual`` with the
+sequencer enabled and disabled. A random section of 60,000 edges follows, in
+which both fields also toggle, and every state must be visited.
 
 The proof harness (``dv/formal/seq_progress``) counts the edges since the
 acquisition started, independently of the sequencer's own timer, and checks
