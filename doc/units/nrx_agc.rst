@@ -443,7 +443,8 @@ Verification
      - every edge matches the reference
    * - synthesis alone at P = 128, slow corner
      - ``make synth-unit UNIT=nrx_agc``
-     - 8,449 cells, worst slack +727.8 ps (window field to the window clip total)
+     - 8,556 cells, worst slack +660.1 ps (clip limit through the clip
+       excess to the VGA code)
 
 The reference in the testbench is written from this page and steps one edge
 at a time. The run has a random section (register fields, words of every

@@ -686,7 +686,7 @@ Verification
        back to ``FREQ``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,645 cells, worst slack +304.2 ps endpoint and +321.4 ps layout
+     - 1,706 cells, worst slack +445.4 ps endpoint and +460.9 ps layout
        estimate (the acquisition timer increment)
 
 The reference in the testbench is written from this page. Directed sections
