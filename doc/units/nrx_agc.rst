@@ -422,7 +422,9 @@ The magnitude at edge 1 is an inversion and an increment of one sample. The
 group sums at edge 2 are a four-level adder tree of 8 to 12 bits, and edge 3
 adds at most 8 group sums. The window add at edge 10 (30 bits at P = 128) is the longest
 carry chain. The shift of edge 11 and the band compares of edge 12 each start
-from a register.
+from a register. The clip excess of edge 12 (an 18-bit add, a subtract of the
+limit and a compare with twice the limit) sets the worst path of the unit,
+from the clip-limit field to the VGA code.
 
 Verification
 ------------
