@@ -218,7 +218,10 @@ module nrx_adapt_error
 
   logic signed        [    ErrorW-1:0]           error;
   logic               [    ErrorW-1:0]           error_size;
+  // Only the inner spacing is used here.
+  // verilator lint_off UNUSEDSIGNAL
   nrx_level_spacing_t                            level_spacing;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed        [    LargeW-1:0]           error_scaled;
   logic signed        [    BlindW-1:0]           blind_value;
   logic signed        [    BlindW-1:0]           blind_error;
