@@ -407,9 +407,8 @@ function automatic real cdr_freq_ppm(logic [31:0] value);
   return -real'($signed(value[23:0])) / (P * POINTS_PER_UI * 65536.0e-6);
 endfunction
 
-// Loads the waveform and limits, sets the lane up with the code held, and
-// starts the stream at word 0
-task automatic cdr_start(longint extra_cycles);
+// Loads the waveform, the symbols and the limits of the line
+task automatic cdr_load(longint extra_cycles);
   string path;
   if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
   wave = new(path, counts_per_lsb);
@@ -430,7 +429,13 @@ task automatic cdr_start(longint extra_cycles);
   cdr_window = int'(limit("slip_window", 4.0));
   if ($value$plusargs("phase_trace=%s", path)) cdr_trace_fd = $fopen(path, "w");
   max_cycles = cdr_words + extra_cycles;
+endtask
 
+// Loads the line, sets the lane up with the code held, and starts the stream
+// at word 0
+task automatic cdr_start(longint extra_cycles);
+  string path;
+  cdr_load(extra_cycles);
   port_reset(4);
   if (!$value$plusargs("setup=%s", path)) $fatal(1, "no +setup=FILE");
   run_setup_file(path);

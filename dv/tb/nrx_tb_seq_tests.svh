@@ -162,6 +162,16 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
   end
 endtask
 
+// Sets the three software freeze bits, so that the sequencer skips the
+// adaptation steps and the start-up aid, as for a lane whose taps software
+// programs
+task automatic freeze_by_software();
+  logic [31:0] value;
+  reg_read("adapt.CTRL", value);
+  value[2:0] = 3'b111;
+  reg_write("adapt.CTRL", value);
+endtask
+
 // Register set-up of the sequencer tests: a short signal detect, a gain loop
 // that settles on the first window, a short search dwell, phase-lock windows
 // of 16 words, every adaptation group frozen by software and data mode from
@@ -183,6 +193,7 @@ task automatic seq_setup(int acq_limit, int phase_timeout, int phase_threshold =
   end
   reg_write("seq.ACQ_LIMIT", acq_limit);
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  freeze_by_software();
 endtask
 
 task automatic clear_irq();
@@ -614,10 +625,13 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
   reg_write("seq.TIMEOUT[2]", 32'h0);
   reg_write("seq.ACQ_LIMIT", 32'(acq_limit));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  freeze_by_software();
   clear_irq();
   seq_seen_clear();
   seq_log = 1'b1;
-  timed_write("seq.CTRL", 32'h1, enable_edge);
+  // The sequencer's own trim follows the rule for a proportional shift of 2
+  // only; the case's gains take the register's trim otherwise
+  timed_write("seq.CTRL", cdr_kp == 2 ? 32'h1 : 32'h5, enable_edge);
   wait_state(8, acq_limit + 200, data_edge);
   seq_log = 1'b0;
   // the first read of a state after PHASE (a step of one edge can fall
@@ -813,6 +827,185 @@ task automatic test_seq_agc_settle(longint seed);
   adc_mode = 0;
 endtask
 
+// ENABLE ONLY
+// A cold, unattended start-up: from reset the only write is seq.CTRL = 1.
+// Every other field, the banks, the levels and the target keep their reset
+// values, and the test only reads. On a line (+wave) the port reset is
+// released when slot 0 of the word on the ADC port sits start_phase/16 UI
+// from its eye centre at the reset code, and the enable follows at once. The
+// ppm offset moves the line by a few hundredths of a UI a word, so no
+// register write is needed to place the phase. In data mode the PCS words are
+// checked against the line for their latency and symbol errors. On the direct
+// word source the marker latency is checked after data mode instead.
+
+// Taps, levels, target and status at the end of a start-up
+task automatic seq_report_lane(string what);
+  logic [31:0] value;
+  string       text;
+  int          field;
+  text = "";
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, field);
+    text = {text, $sformatf(" %0d", field)};
+  end
+  $display("%s: taps%s", what, text);
+  text = "";
+  for (int m = 0; m < 4; m++) begin
+    read_signed($sformatf("levels.LEVEL[%0d]", m), 8, field);
+    text = {text, $sformatf(" %0d", field)};
+  end
+  read_signed("levels.TARGET", 9, field);
+  $display("%s: levels%s, target %0d", what, text, field);
+  reg_read("seq.STATUS", value);
+  $display("%s: seq.STATUS %h (state %0d, fail state %0d, fail cause %0d)", what, value,
+           value[3:0], value[15:12], value[9:8]);
+  reg_read("seq.ACQ_TIMER", value);
+  $display("%s: seq.ACQ_TIMER %0d", what, value);
+  reg_read("adapt.STATUS", value);
+  $display("%s: adapt.STATUS %h", what, value);
+  reg_read("cdr.STATUS", value);
+  $display("%s: cdr.STATUS %h", what, value);
+  reg_read("cdr.EFFECTIVE", value);
+  $display("%s: cdr.EFFECTIVE %h", what, value);
+  reg_read("cdr.EFFECTIVE_TRIM", value);
+  $display("%s: cdr.EFFECTIVE_TRIM %0d", what, value[3:0]);
+  reg_read("cdr.FREQ", value);
+  $display("%s: cdr.FREQ %0.1f ppm", what, cdr_freq_ppm(value));
+  reg_read("agc.STATUS", value);
+  $display("%s: agc.STATUS %h, VGA code %0d, CTLE code %0d", what, value, vga_code, ctle_code);
+endtask
+
+// Polls seq.STATUS until data mode or failure, or until the edge stop;
+// returns the edge of the first read of the final state, or -1
+task automatic seq_wait_outcome(longint stop, output longint data_edge, output longint fail_edge);
+  logic [31:0] value;
+  bit          err;
+  longint      done;
+  data_edge = -1;
+  fail_edge = -1;
+  while (edge_count < stop) begin
+    apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    if (err) continue;
+    if (int'(value[3:0]) != seq_prev_state) begin
+      $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
+      if (value[3:0] == 4'd4) reg_read("cdr.FREQ", seq_freq_at_phase);
+    end
+    seq_prev_state = int'(value[3:0]);
+    if (value[3:0] < 4'd10) begin
+      if (seq_first_seen[value[3:0]] < 0) seq_first_seen[value[3:0]] = done;
+      seq_last_seen[value[3:0]] = done;
+    end
+    if (value[3:0] == 4'd8) begin
+      data_edge = done;
+      return;
+    end
+    if (value[3:0] == 4'd9) begin
+      fail_edge = done;
+      return;
+    end
+  end
+endtask
+
+// Returns at the edge before the one whose word has slot 0 nearest
+// start_phase/16 UI from its eye centre at the code in use
+task automatic seq_wait_start_phase(int phase16);
+  real    target = real'(phase16) / 16.0;
+  real    drift = cdr_ppm * 1.0e-6 * real'(P);  // UI a word
+  real    half = 0.5 * (drift < 0.0 ? -drift : drift);
+  real    error;
+  longint stop = edge_count + 400;
+  forever begin
+    @(posedge clk);
+    error = cdr_offset_now() + drift - target;
+    error = error - $floor(error + 0.5);
+    if (error <= half && error > -half) return;
+    if (edge_count >= stop) begin
+      fail($sformatf("the line never came within half a word's drift of %0d/16 UI", phase16));
+      return;
+    end
+  end
+endtask
+
+task automatic test_seq_enable_only(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  longint fail_edge;
+  longint stop;
+  longint reset_edge;
+  real    offset;
+  int     phase16 = 0;
+  bit     line = $test$plusargs("wave=");
+
+  if (line) begin
+    cdr_load(4000);
+    void'($value$plusargs("start_phase=%d", phase16));
+    port_reset_assert();
+    repeat (4) @(posedge clk);
+    cdr_rewind();
+    repeat (HISTORY + 2) @(posedge clk);
+    seq_wait_start_phase(phase16);
+    port_reset_release(reset_edge);
+    offset = cdr_offset_now();
+    $display("port reset released at edge %0d on stream word %0d: slot 0 %0.4f UI from its eye centre (start phase %0d/16 UI, %0.0f ppm)",
+             port_release_edge, current_word, offset, phase16, cdr_ppm);
+    offset = offset - real'(phase16) / 16.0;
+    offset = offset - $floor(offset + 0.5);
+    if (offset > 1.0 / 32.0 || offset < -1.0 / 32.0) begin
+      fail($sformatf("start phase %0.4f UI away from %0d/16 UI", offset, phase16));
+    end
+  end else begin
+    src_state = 31'(seed * 7919 + 1);
+    port_reset(4);
+    src_start(SRC_PRBS);
+    max_cycles = longint'(limit("cycle_budget", 210000.0));
+  end
+  seq_seen_clear();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  if (line) begin
+    $display("enable at edge %0d, stream word %0d", enable_edge, current_word);
+    // stop where the line still has the words of the data-mode check
+    stop = cdr_words - longint'(limit("hold_words", 2000.0)) - 64;
+  end else begin
+    stop = max_cycles - 200;
+  end
+  seq_wait_outcome(stop, data_edge, fail_edge);
+
+  if (data_edge < 0) begin
+    seq_report_lane("no data mode");
+    if (fail_edge >= 0) begin
+      fail($sformatf("the lane failed, read at edge %0d, %0d words after the enable", fail_edge,
+                     fail_edge - enable_edge));
+    end else begin
+      fail($sformatf("no data mode and no failure within %0d words of the enable", stop - enable_edge));
+    end
+    if (!line) manual_data_tail();
+    cdr_monitor_on = 1'b0;
+    adc_mode = 0;
+    return;
+  end
+  $display("data mode after %0d words (start phase %0d/16 UI)", data_edge - enable_edge, phase16);
+  for (int s = 1; s < 9; s++) begin
+    $display("state %0d read from edge %0d to %0d", s, seq_first_seen[s], seq_last_seen[s]);
+  end
+  if (line) begin
+    seq_check_grid_point();
+    seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode");
+    expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
+    seq_report_lane("data mode");
+    cdr_monitor_on = 1'b0;
+    adc_mode = 0;
+  end else begin
+    wait_words(2 * N);
+    if (pcs_valid !== 1'b1) fail("PCS valid is low in data mode");
+    expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
+    seq_report_lane("data mode");
+    src_mode = SRC_OFF;
+    adc_mode = 0;
+    wait_words(N + 4);
+    check_marker_latency(seed);
+  end
+endtask
+
 task automatic run_seq_test(string test, longint seed);
   case (test)
     "seq_startup": test_seq_startup(seed);
@@ -825,6 +1018,7 @@ task automatic run_seq_test(string test, longint seed);
     "seq_agc_overshoot": test_seq_agc_overshoot(seed);
     "seq_acquire": test_seq_acquire(seed);
     "seq_agc_settle": test_seq_agc_settle(seed);
+    "seq_enable_only": test_seq_enable_only(seed);
     default: run_mon_test(test, seed);
   endcase
 endtask
