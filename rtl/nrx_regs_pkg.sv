@@ -19,7 +19,7 @@ package nrx_regs_pkg;
   localparam logic [3:0] BlockHist = 4'hC;
 
   localparam logic [15:0] IdMagic = 16'h4E52;
-  localparam logic [15:0] IdVersion = 16'h0002;
+  localparam logic [15:0] IdVersion = 16'h0003;
 
   localparam int unsigned IndexW = 6;
   localparam int unsigned IrqBits = 13;

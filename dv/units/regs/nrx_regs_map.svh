@@ -5,7 +5,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   nrx_reg_entry_t entry;
   entry = '{name: "lane.ID", addr: 12'h000, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
-           reset: ((32'(20050) & 32'hFFFF) << 16) | ((32'(2) & 32'hFFFF) << 0),
+           reset: ((32'(20050) & 32'hFFFF) << 16) | ((32'(3) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "lane.CONFIG0", addr: 12'h004, access: NRX_ACC_RO,
