@@ -8,6 +8,14 @@ read_slang -DSYNTHESIS -I {gate}/rtl {gate}/rtl/nrx_pkg.sv {gate}/rtl/nrx_adapt_
 prep -top nrx_adapt_proof_top
 async2sync
 
+# Only the ports and the registers are matched, so the engine is cut into
+# partitions at its registers alone (556 at NRX_CFG_LR_P8). Matching every
+# named net gives 3,166 partitions, with one proof process each.
+[match *]
+nodefault
+gold-match /[^.]+/
+gold-match /.*_q/
+
 [strategy sat]
 use sat
 depth 5
