@@ -35,6 +35,7 @@ module nrx_cdr
   localparam int unsigned IntegW = FreqW + 2;  // beyond twice the frequency range
   localparam int unsigned FreqSumW = IntegW + 1;
   localparam int unsigned FailW = 24;  // search failure counts
+  localparam int unsigned KickStep = 4;  // code steps a word of a search kick
 
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
@@ -98,6 +99,7 @@ module nrx_cdr
 
   // FREQUENCY SEARCH (EDGE 10)
   logic                    search_load;
+  logic                    search_kick;
   logic signed [FreqW-1:0] grid_next;
   logic                    search_locked_q;
   logic        [FailW-1:0] search_best_q;
@@ -115,6 +117,7 @@ module nrx_cdr
       .valid_i     (valid_s9_q),
       .fail_i      (slicer_fail),
       .load_o      (search_load),
+      .kick_o      (search_kick),
       .load_value_o(grid_next),
       .locked_o    (search_locked_q),
       .best_o      (search_best_q)
@@ -168,11 +171,14 @@ module nrx_cdr
   logic signed [           3:0] manual_step;
   logic        [    PhaseW-1:0] phase_loop;
   logic        [    PhaseW-1:0] phase_manual;
+  logic        [    PhaseW-1:0] phase_kick;
   logic        [NRX_CODE_W-1:0] code_loop;
   logic        [NRX_CODE_W-1:0] code_manual;
+  logic        [NRX_CODE_W-1:0] code_kick;
   logic        [NRX_CODE_W-1:0] code_hold;
   nrx_wrap_t                    wrap_loop;
   nrx_wrap_t                    wrap_manual;
+  nrx_wrap_t                    wrap_kick;
   term_t                        held_next;
   logic        [    PhaseW-1:0] phase_next;
   logic        [NRX_CODE_W-1:0] code_next;
@@ -207,6 +213,11 @@ module nrx_cdr
     wrap_loop = code_wrap(code_loop, code_q);
     wrap_manual = code_wrap(code_manual, code_q);
 
+    // A kick of the search is a manual step of +4 outside manual mode.
+    phase_kick = phase_q + (PhaseW'(KickStep) << FracW) + PhaseW'(held_q);
+    code_kick = NRX_CODE_W'(phase_kick >> FracW);
+    wrap_kick = code_wrap(code_kick, code_q);
+
     // Under the datapath reset the code reloads the value it holds from the
     // phase and the held term, so the three registers cannot drift apart from
     // any start state, which the step proof needs.
@@ -222,6 +233,11 @@ module nrx_cdr
       code_next  = code_manual;
       held_next  = '0;
       wrap_next  = wrap_manual;
+    end else if (search_kick) begin
+      phase_next = phase_kick;
+      code_next  = code_kick;
+      held_next  = '0;
+      wrap_next  = wrap_kick;
     end else begin
       phase_next = phase_loop;
       code_next  = code_loop;

@@ -14,12 +14,14 @@ module nrx_cdr_search
     input  logic                      valid_i,       // word of the flags was valid
     input  logic          [  Par-1:0] fail_i,        // slicer-error flags, edge 9
     output logic                      load_o,        // load the frequency on this edge
+    output logic                      kick_o,        // step the code by +4 on this edge
     output logic signed   [FreqW-1:0] load_value_o,
     output logic                      locked_o,
     output logic          [FailW-1:0] best_o
 );
 
   localparam int unsigned DwellW = 16;
+  localparam int unsigned KickEdges = 8;  // half a UI at 4 steps a word
   localparam int unsigned CountW = $clog2(Par + 1);
 
   typedef logic signed [FreqW-1:0] freq_t;
@@ -63,6 +65,7 @@ module nrx_cdr_search
   // SEARCH STATE
   logic               active_q;
   logic               approach_q;  // walking the grid again toward the best point
+  logic               retry_q;  // the best point is dwelt on again after a kick
   logic               locked_q;
   logic  [DwellW-1:0] dwell_q;
   fail_t              fail_q;
@@ -169,6 +172,7 @@ module nrx_cdr_search
   logic repeat_within;
   logic advance;  // go on to the next grid point
   logic restart;  // start a new survey at +0
+  logic again;  // kick and dwell on the best point again
   logic lock;
 
   always_comb begin
@@ -194,6 +198,7 @@ module nrx_cdr_search
 
     advance = 1'b0;
     restart = 1'b0;
+    again = 1'b0;
     lock = 1'b0;
     if (!approach_q) begin
       if (!point_last) begin
@@ -203,7 +208,8 @@ module nrx_cdr_search
       end
     end else if (point_best) begin
       lock    = repeat_within;
-      restart = !repeat_within;
+      again   = !repeat_within && !retry_q;
+      restart = !repeat_within && retry_q;
     end else if (!point_last) begin
       advance = 1'b1;
     end else begin
@@ -218,6 +224,14 @@ module nrx_cdr_search
 
   assign point_end = ctrl_i.search && active_q && !locked_q && dwell_done;
 
+  // PHASE KICK
+  // A loop that rests at a false null of the detector half a UI from the eye
+  // centre fails the repeated dwell. The first edges of the dwell after such a
+  // failure step the code by half a UI, which puts the loop back in reach of
+  // the true null.
+  assign kick_o = ctrl_i.search && active_q && approach_q && retry_q && !locked_q &&
+      (dwell_q < DwellW'(KickEdges));
+
   always_comb begin
     load       = (ctrl_i.search && !active_q) || (point_end && (advance || restart));
     load_value = (point_end && advance) ? grid_next_value : '0;
@@ -228,6 +242,7 @@ module nrx_cdr_search
     if (!rst_ni) begin
       active_q   <= 1'b0;
       approach_q <= 1'b0;
+      retry_q    <= 1'b0;
       locked_q   <= 1'b0;
       dwell_q    <= '0;
       fail_q     <= '0;
@@ -239,6 +254,7 @@ module nrx_cdr_search
     end else if (!dp_rst_ni || !ctrl_i.search) begin
       active_q   <= 1'b0;
       approach_q <= 1'b0;
+      retry_q    <= 1'b0;
       locked_q   <= 1'b0;
       dwell_q    <= '0;
       fail_q     <= '0;
@@ -250,6 +266,7 @@ module nrx_cdr_search
     end else if (!active_q) begin
       active_q   <= 1'b1;
       approach_q <= 1'b0;
+      retry_q    <= 1'b0;
       dwell_q    <= '0;
       fail_q     <= '0;
       grid_mag_q <= '0;
@@ -273,6 +290,10 @@ module nrx_cdr_search
           grid_mag_q <= '0;
           grid_neg_q <= 1'b0;
           approach_q <= !approach_q && point_last && best_within;
+          retry_q    <= 1'b0;
+        end
+        if (again) begin
+          retry_q <= 1'b1;
         end
         if (lock) begin
           locked_q <= 1'b1;
@@ -304,8 +325,11 @@ module nrx_cdr_search
 
   one_outcome_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) point_end |-> $onehot(
-      {advance, restart, lock}
+      {advance, restart, again, lock}
   ));
+
+  retry_in_approach_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_q |-> active_q && approach_q);
 `endif
 
 endmodule

@@ -68,9 +68,9 @@ module tb;
   localparam int RandomEnd = 9000;
   localparam int LowDensityEnd = 12000;
   localparam int ManualEnd = 14500;
-  localparam int SearchEnd = 19950;
-  localparam int LatencyStart = 20000;
-  localparam int LatencyStep = 21000;
+  localparam int SearchEnd = 20150;
+  localparam int LatencyStart = 20200;
+  localparam int LatencyStep = 21200;
 
   // Searches: the grid of the test has 13 points (n = 6) of 64 edges. A
   // search locks after a survey of the 13 points and an approach to the best
@@ -86,8 +86,11 @@ module tb;
   localparam int BestDwells = GridPoints + BestIndex + 1;
   localparam int TieDwells = GridPoints + TieFirst + 1;
   // A survey over the limit, a survey and an approach that fails on a noisy
-  // dwell, then a survey and an approach that lock
-  localparam int RetryDwells = 3 * GridPoints + 2 * (RetryIndex + 1);
+  // dwell and again after its kick, then a survey and an approach that fail
+  // once and lock after the kick
+  localparam int ApproachDwells = RetryIndex + 2;
+  localparam int RetryDwells = 3 * GridPoints + 2 * ApproachDwells;
+  localparam int KickEdges = 8;
   localparam int SweepBest = ManualEnd + 10;
   localparam int SweepTie = SweepBest + BestDwells * SearchDwell + 20;
   localparam int SweepRetry = SweepTie + TieDwells * SearchDwell + 20;
@@ -195,9 +198,9 @@ module tb;
     if (k >= 0) return (k % GridPoints == TieFirst || k % GridPoints == TieSecond) ? 4 : 70;
     k = search_dwell_number(g, SweepRetry, RetryDwells);
     if (k >= GridPoints && k < 2 * GridPoints) return (k - GridPoints == RetryIndex) ? 4 : 70;
-    if (k >= 2 * GridPoints + RetryIndex + 1) begin
-      k = k - 2 * GridPoints - RetryIndex - 1;
-      return (k == RetryIndex || k == GridPoints + RetryIndex) ? 4 : 70;
+    if (k >= 2 * GridPoints + ApproachDwells) begin
+      k = k - 2 * GridPoints - ApproachDwells;
+      return (k == RetryIndex || k == GridPoints + ApproachDwells - 1) ? 4 : 70;
     end
     return 70;
   endfunction
@@ -397,6 +400,8 @@ module tb;
   int     best_mag;
   bit     best_neg;
   bit     search_approach;
+  bit     search_retry;
+  int     kick_edges;  // edges stepped by a search kick
   int     lock_count;
   longint lock_sum;
   bit     lock_live;
@@ -450,6 +455,7 @@ module tb;
     best_mag = 0;
     best_neg = 0;
     search_approach = 0;
+    search_retry = 0;
     repeat_bound = 0;
     lock_count = 0;
     lock_sum = 0;
@@ -520,6 +526,7 @@ module tb;
       best_mag = 0;
       best_neg = 0;
       search_approach = 0;
+      search_retry = 0;
       phase_lock_edge(c, 0, 0, 0);
     end else begin
       longint add_a;
@@ -548,6 +555,12 @@ module tb;
         add_b     = held;
         held_next = 0;
         if (held != 0) manual_held++;
+      end else if (c.search && search_active && search_approach && search_retry &&
+                   !search_locked && dwell < 8) begin
+        add_a     = longint'(4) << Frac;
+        add_b     = held;
+        held_next = 0;
+        kick_edges++;
       end else begin
         add_a     = prop;
         add_b     = freq;
@@ -577,9 +590,11 @@ module tb;
         best_mag = 0;
         best_neg = 0;
         search_approach = 0;
+        search_retry = 0;
       end else if (!search_active) begin
         search_active = 1;
         search_approach = 0;
+        search_retry = 0;
         load = 1;
         load_value = 0;
         dwell = 0;
@@ -612,6 +627,7 @@ module tb;
               next = 1;
             end else begin
               search_approach = (best_count <= int'(c.lock_limit));
+              search_retry = 0;
               grid_mag = 0;
               grid_neg = 0;
               load = 1;
@@ -622,8 +638,11 @@ module tb;
             // the bound registered on the edge before
             if (longint'(fail_total) + add <= repeat_bound) begin
               search_locked = 1;
+            end else if (!search_retry) begin
+              search_retry = 1;
             end else begin
               search_approach = 0;
+              search_retry = 0;
               grid_mag = 0;
               grid_neg = 0;
               load = 1;
@@ -633,6 +652,7 @@ module tb;
             next = 1;
           end else begin
             search_approach = 0;
+            search_retry = 0;
             grid_mag = 0;
             grid_neg = 0;
             load = 1;
@@ -905,7 +925,7 @@ module tb;
       end
       // The survey over the limit and the failed approach both return to +0
       if (cycle == SweepRetry + SweepEdges ||
-          cycle == SweepRetry + (2 * GridPoints + RetryIndex + 1) * SearchDwell) begin
+          cycle == SweepRetry + (2 * GridPoints + ApproachDwells) * SearchDwell) begin
         if ($signed(stat.freq) != 0 || stat.search_locked) begin
           retry_restart_freq   = $signed(stat.freq);
           retry_restart_locked = stat.search_locked;
@@ -975,6 +995,10 @@ module tb;
                i, sweep_lock_edge[i], sweep_lock_freq[i], sweep_lock_best[i], edge_expected,
                freq_expected, index);
       end
+    end
+    if (kick_edges != 2 * KickEdges) begin
+      errors++;
+      $error("%0d edges stepped by search kicks, expected %0d", kick_edges, 2 * KickEdges);
     end
     if (retry_restart_freq != 0 || retry_restart_locked || retry_restarts != 2) begin
       errors++;
