@@ -16,10 +16,10 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I rtl rtl/nrx_pkg.sv rtl/nrx_ffe_slot.sv rtl/nrx_ffe.sv nrx_ffe_no_mix_check.sv nrx_ffe_no_mix_fv.sv --top nrx_ffe_no_mix_fv
 prep -top nrx_ffe_no_mix_fv
-# The harness copies of the sample registers load the same inputs as the
-# design's. Merging them lets the solver see the products as one term. Neither
-# copy is read before the first edge after reset, so the merge removes no
-# reachable behaviour.
+# The harness copies of the sample registers load the same inputs as every
+# copy the design keeps of them. Merging them all lets the solver see the
+# products as one term. No copy is read before the first edge after reset, so
+# the merge removes no reachable behaviour.
 opt_merge -share_all
 opt_clean
 

@@ -18,7 +18,8 @@ smtbmc bitwuzla
 read_slang -DFORMAL -DSYNTHESIS -I rtl rtl/nrx_pkg.sv rtl/nrx_ffe_slot.sv rtl/nrx_ffe.sv rtl/nrx_adapt_error.sv rtl/nrx_adapt.sv nrx_ffe_no_mix_check.sv nrx_ffe_no_mix_adapt_fv.sv --top nrx_ffe_no_mix_adapt_fv
 prep -top nrx_ffe_no_mix_adapt_fv
 # As in the proof without the engine, the checker's sample registers are
-# merged with the FFE's, which load the same inputs on every edge.
+# merged with every copy of the FFE's, which load the same inputs on every
+# edge.
 opt_merge -share_all
 opt_clean
 
