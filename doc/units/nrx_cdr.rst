@@ -937,11 +937,9 @@ Known limits
   slips cycles steadily, or rests at a false null, also shows a small net
   movement, so the indication relies on the search locking at a point where
   the loop has pulled in.
-- On the 30 dB channel the start-up runs (``top_seq_acquire_lr_loss30_*``)
-  fail: the survey can rank a wrong point first (-250 ppm for a +200 ppm
-  line), and after a survey on the right point the integral path walked the
-  frequency to the -300 ppm clamp in the phase step. Neither is addressed in
-  the unit.
+- The clock recovery does not acquire the 30 dB channel of the start-up runs
+  (``top_seq_acquire_*_loss30_*``), and no change of the search fixes it. See
+  30 dB channel below.
 - The search and the indication were modelled only with the detector curve of
   an open eye (the 12 dB channel with its designed taps). On a closed eye,
   such as the reset coefficients on a lossy channel, the repeated-dwell bound
@@ -951,3 +949,75 @@ Known limits
 - The search's frequency load (``freq_q``) is now the clock recovery's
   tightest stage in the low-latency build (+54.8 ps), and the long-reach
   build has not been synthesized with the present grid order.
+
+30 dB channel
+~~~~~~~~~~~~~
+
+With the coefficients that the start-up runs program on the 30 dB channel,
+every grid point fails 30 to 35% of its slots. We computed the slicer
+failures and the detector output against a fixed sampling phase at the
+symbol rate, with the programmed taps and the serial DFE on the line's pulse
+response at 30 dB SNR and 4,000 symbols a phase
+(``python3 dv/units/cdr/eye_study.py --cfg NRX_CFG_LR``, with ``--unclipped``
+for the scaled taps, run by hand and not by a make target). The programmed
+design has its main tap at 256 and the two taps
+after it clipped to +511 and -512, and the eye is closed at every phase of
+the UI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Coefficients
+     - Failures at the best phase
+     - Failures elsewhere
+     - DFE symbol errors at the best phase
+   * - programmed, long-reach (clipped, a = 141/128)
+     - 0.33
+     - 0.33 to 0.36
+     - 0.67
+   * - programmed, low-latency (clipped, a = 138/128)
+     - 0.30
+     - 0.30 to 0.33
+     - 0.64
+   * - scaled so that no tap clips, long-reach (main tap 98, a = 142/128)
+     - 0.001
+     - 0.02 to 0.04 at 4/64 UI, over 0.26 beyond 8/64 UI
+     - 0.000
+   * - scaled so that no tap clips, low-latency (main tap 117, a = 139/128)
+     - 0.001
+     - 0.04 to 0.05 at 4/64 UI, over 0.27 beyond 8/64 UI
+     - 0.000
+
+So the failure count cannot tell the frequency from the programmed taps, and
+the reference of the lock test (r = L(d(k)) + a L(d(k-1)) from the DFE
+decisions) is right once the eye is open. With the unclipped taps the
+detector has its null within 1/64 UI of the eye centre. Outside about
+8/64 UI either side its output is negative everywhere (the decisions fail),
+so the loop turns the phase earlier until it meets the null from the late
+side, from any start phase, and there is no false null.
+
+We ran the two +200 ppm start-up lines with the unclipped taps programmed
+(the lines of ``top_seq_acquire_{ll,lr}_loss30_p200`` with the taps of the
+float model's fixed-point design, RTL 590d324). The survey now separates the
+line: its point fails 218 (low-latency) and 237 (long-reach) slots against
+5,900 to 9,700 for every point but its neighbour, and the neighbour at
+250 ppm fails 513 and 218, because the proportional path holds 50 ppm there.
+The long-reach search therefore locked on 250 ppm. In tracking the lane
+still fails:
+
+- low-latency: data mode after 11,296 words on the right point, then 2,571
+  symbol errors in 128,256 symbols (SER 2.0e-2) against 1e-3. The offset from
+  the eye centre had a standard deviation of 0.06 UI in data mode, as wide as
+  the eye, and the frequency drifted from 197.9 to 187.6 ppm.
+- long-reach: in the phase step the integral path swung the frequency
+  between 177 and 210 ppm, and 500 words into data mode the loop slipped and
+  the integral path ran to the frequency limit (300 ppm) within 200 words,
+  SER 0.20.
+
+The detector's output on failed decisions is biased, so the integral path
+runs away as soon as the loop leaves the eye. Holding the integral path on
+words with many slicer failures would stop the run-away, and a lower tracking
+gain would narrow the phase spread, but neither was built or run, and the
+eye at 30 dB is too narrow for the present gains. The taps that the
+start-up runs program must first be scaled so that none clips.
+
