@@ -520,7 +520,7 @@ finds after reset, and the register block holds them.
    * - ``density_floor``
      - 8
      - RW
-     - 16
+     - P / 8 (16 at P = 128)
      - transitions a word below which the detector is gated
    * - ``freq_write``
      - 1
@@ -932,7 +932,13 @@ Known limits
   point is right, and up to 2 x (2n + 1) x D + D at the first attempt.
 - The kick only acts in the approach. A survey whose dwell on the line's
   point rests at the false null counts it as poor, ranks a wrong point first
-  or fails the limit, and only the next survey can find the line.
+  or fails the limit, and only the next survey can find the line. In
+  ``top_seq_acquire_ll_flat_bw45_m200`` the first survey's dwell on the line's
+  point failed 2,951 slots at the false null and its best point (1,875) was
+  over the limit, the second survey found the line with 0 failures, its
+  approach fell into the false null again (3,142) and the kick locked it, after
+  12,572 words. Two surveys that miss the line would pass the lock budget of
+  20,000 words.
 - The phase-lock indication tests the net phase movement only. A loop that
   slips cycles steadily, or rests at a false null, also shows a small net
   movement, so the indication relies on the search locking at a point where
@@ -1010,9 +1016,9 @@ still fails:
   the eye centre had a standard deviation of 0.06 UI in data mode, as wide as
   the eye, and the frequency drifted from 197.9 to 187.6 ppm.
 - long-reach: in the phase step the integral path swung the frequency
-  between 177 and 210 ppm, and 500 words into data mode the loop slipped and
-  the integral path ran to the frequency limit (300 ppm) within 200 words,
-  SER 0.20.
+  between 177 and 210 ppm, and a few hundred words into data mode the loop
+  slipped and the integral path ran to the frequency limit (300 ppm) within
+  200 words, SER 0.20.
 
 The detector's output on failed decisions is biased, so the integral path
 runs away as soon as the loop leaves the eye. Holding the integral path on
