@@ -337,8 +337,9 @@ from the next state and, in ``FFE``, from the next step timer:
 
    aid' = (next state is FFE) and not second_pass and (next step_timer < blind_words)
 
-so the clock recovery's gain paths and the engine's controls start at a flop.
-``blind_words`` is the value sampled at that edge.
+so the engine's controls start at a flop. ``blind_words`` is the value
+sampled at that edge. The CDR columns reach ``cdr_ctrl_o`` through the drive
+register (Clock-recovery drive), loaded at the same edge.
 
 .. list-table::
    :header-rows: 1
@@ -434,17 +435,7 @@ run to a large value with no group settling, so the target is not kept for
 its own step. ``LEVELS`` and ``TARGET`` then only wait for the settled flags
 of their groups, which may already be high.
 
-Every group keeps running once its step is passed. The CDR field ``manual`` is
-0 and ``lock_error`` is the derived value below in every state, and
-
-.. code-block:: text
-
-   lock_limit = (blind_words != 0 and not adapt_freeze_i[FFE]) ? 65535 : cdr_ctrl_i.lock_limit
-
-with both inputs taken in the current cycle. The other CDR fields (gain
-shifts and leads, density floor, frequency write, search grid, dwell and the
-phase-lock window and threshold) always come from ``cdr_ctrl_i``. The update
-hold is
+Every group keeps running once its step is passed. The update hold is
 
 .. code-block:: text
 
@@ -453,22 +444,53 @@ hold is
 and goes to the gain loop and the sub-ADC loops, so their updates hold on the
 words that the clock recovery found below its density floor.
 
-While ``enable`` is high, ``gain_trim`` is the derived trim of Gain trim
-below unless ``trim_manual`` is set, in which case it is
-``cdr_ctrl_i.gain_trim``.
+While ``enable`` is low, data mode is ``manual_data_mode_i``, the gain loop
+may run (``agc_run`` is 1), the aid is clear and ``update_hold`` is 0. The
+sequencer's adaptation freezes are all set (1, 1, 1) while ``adapt_manual``
+is 0 and all clear while it is 1, with ``adapt_manual`` taken in the current
+cycle. These commands (``cmd_o``) are a multiplexer on ``enable`` between the
+register fields and the modes register (and ``update_hold`` also takes
+``low_density_i``), so a read of them shows the values of the current cycle.
+After reset they are those of a disabled sequencer with ``adapt_manual`` at
+0, every group frozen.
 
-While ``enable`` is low, ``cdr_ctrl_o`` is ``cdr_ctrl_i`` (the gain trim
-included, whatever ``trim_manual`` holds), data mode is
-``manual_data_mode_i``, the gain loop may run (``agc_run`` is 1), the aid is
-clear and ``update_hold`` is 0. The sequencer's adaptation freezes are all set
-(1, 1, 1) while ``adapt_manual`` is 0 and all clear while it is 1, with
-``adapt_manual`` taken in the current cycle.
+Clock-recovery drive
+--------------------
 
-The commands (``cmd_o`` and ``cdr_ctrl_o``) are a multiplexer on ``enable``
-between the register fields and the modes register (and ``update_hold`` also
-takes ``low_density_i``), so a read of them shows the values of the current
-cycle. After reset they are those of a disabled sequencer with
-``adapt_manual`` at 0, every group frozen.
+Eight fields of ``cdr_ctrl_o`` (``manual``, ``freeze``, ``fast``,
+``integral_en``, ``search``, ``lock_error``, ``lock_limit`` and
+``gain_trim``) come from the drive register, so the clock recovery's gain
+paths start at a flop and not at the ``enable`` multiplexer. At every edge
+the drive register loads, from the inputs sampled at that edge:
+
+.. code-block:: text
+
+   manual'      = enable ? 0                      : cdr_ctrl_i.manual
+   freeze'      = enable ? CDR freeze of modes'   : cdr_ctrl_i.freeze
+   fast'        = enable ? CDR fast of modes'     : cdr_ctrl_i.fast
+   integral_en' = enable ? CDR integral of modes' : cdr_ctrl_i.integral_en
+   search'      = enable ? CDR search of modes'   : cdr_ctrl_i.search
+   lock_error'  = enable ? derived lock error     : cdr_ctrl_i.lock_error
+   lock_limit'  = enable and blind_words != 0 and not adapt_freeze_i[FFE]
+                  ? 65535 : cdr_ctrl_i.lock_limit
+   gain_trim'   = enable and not trim_manual ? derived trim : cdr_ctrl_i.gain_trim
+
+``modes'`` is the value that the modes register loads at the same edge (the
+modes of the next state, or of ``IDLE`` under the datapath reset), so the
+sequencer's CDR modes change at the edge that enters a state, as in the table
+above. The derived lock error and trim are computed from the level table
+before the edge (Lock error, Gain trim). A register field, or a change of
+``enable`` or ``trim_manual``, that takes effect at edge W reaches the clock
+recovery at edge W+1. The other fields of ``cdr_ctrl_o`` (gain shifts and
+leads, manual code, density floor, frequency write, search grid, dwell and
+the phase-lock window and threshold) are ``cdr_ctrl_i`` of the current cycle
+in every state.
+
+The drive register is reset by ``rst_ni`` to the reset values of the
+register fields (``manual`` 0, ``freeze`` 0, ``fast`` 1, ``integral_en`` 0,
+``search`` 0, ``lock_error`` 24, ``lock_limit`` 1536, ``gain_trim`` 1), which
+are what a disabled sequencer passes. It loads at every edge, also during the
+datapath reset. ``cdr.EFFECTIVE`` and ``cdr.EFFECTIVE_TRIM`` read it.
 
 Lock error
 ----------
@@ -482,9 +504,9 @@ sequencer derives it from the learned levels L(0..3) of ``table_i``:
    spacing    = max(0, min(L(1) - L(0), L(2) - L(1), L(3) - L(2)))    9 bits
    lock_error = (3 * spacing) >> 3                                    8 bits
 
-The value is registered at every edge from the table before the edge, reset to
-24 by ``rst_ni`` (the value of the reset levels -96, -32, 32 and 96, whose
-spacing is 64), and drives ``cdr_ctrl_o.lock_error`` while ``enable`` is high.
+The value is computed from the table before each edge and enters the drive
+register while ``enable`` is high. At the reset levels -96, -32, 32 and 96
+(spacing 64) it is 24, the reset value of the register field.
 
 Gain trim
 ---------
@@ -546,11 +568,12 @@ The bounds are 64, 62, 61, 59, 58, 56, 55, 54, 53, 52, 51, 50, 49, 48 and 47
 (trim t needs s at most the t-th bound, the largest s with
 s^2 x (31 + 2t) <= 138240).
 
-The trim is registered at every edge from the table before the edge, like
-the lock error, and reset to 1 by ``rst_ni`` only (the value of the reset
-levels, spacing 64). The datapath reset does not touch it. The sequencer
-freezes the levels from ``IDLE`` to ``PHASE``, so the trim holds its value
-while the clock recovery acquires and follows the levels from ``FFE`` on.
+The trim is computed from the table before each edge, like the lock error,
+and enters the drive register while ``enable`` is high and ``trim_manual`` is
+low. At the reset levels (spacing 64) it is 1, the reset value of the
+register field. The sequencer freezes the levels from ``IDLE`` to ``PHASE``,
+so the trim holds its value while the clock recovery acquires and follows the
+levels from ``FFE`` on.
 The rule is that of a proportional shift of 2 and does not look at the gain
 fields, so software that programs other shifts sets ``trim_manual`` and its
 own trim. The trim in use, from either source, is readable in
@@ -657,8 +680,8 @@ the strobes at 0, and the modes register at the modes of ``IDLE``.
 The datapath reset is synchronous, so it acts at every edge that samples
 ``dp_rst_ni`` low, and the first edge that samples it high runs the
 transition rules from ``IDLE``. The datapath reset holds the sequencer there
-until it is released. ``lock_error`` is reset to 24 and the derived trim to 1
-by ``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks,
+until it is released. The drive register is reset by ``rst_ni``
+only. Nothing in the sequencer resets the datapath, the banks,
 the levels or the codes, so a relock or a failure never moves the latency and
 never loses a bank swap.
 
