@@ -26,6 +26,7 @@ module nrx_seq
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
   localparam logic [7:0] LockErrorReset = 8'd24;
   localparam logic [3:0] TrimReset = 4'd1;
+  localparam logic [15:0] LockLimitReset = 16'd1536;
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
   localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
 
@@ -124,6 +125,7 @@ module nrx_seq
     return modes;
   endfunction
 
+  modes_t modes_d;
   modes_t modes_q;
   logic second_pass_q;  // the aid has run, and the search runs again
   logic research;
@@ -329,7 +331,6 @@ module nrx_seq
   nrx_level_spacing_t                spacing;
   logic signed        [SpacingW-1:0] spacing_min;
   logic               [         7:0] lock_error;
-  logic               [         7:0] lock_error_q;
 
   assign spacing = nrx_level_spacing(table_i.level);
 
@@ -371,7 +372,6 @@ module nrx_seq
   };
 
   logic [3:0] trim;
-  logic [3:0] trim_q;
 
   always_comb begin
     trim = '0;
@@ -382,16 +382,6 @@ module nrx_seq
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_error_q <= LockErrorReset;
-      trim_q       <= TrimReset;
-    end else begin
-      lock_error_q <= lock_error;
-      trim_q       <= trim;
-    end
-  end
-
   // MODES REGISTER
   logic aid_d;
 
@@ -399,44 +389,110 @@ module nrx_seq
   assign aid_d = !second_pass_q &&
       (enter ? (ctrl_i.blind_words != '0) : (step_timer_next < ctrl_i.blind_words));
 
+  assign modes_d = dp_rst_ni ? modes_of(state_d, aid_d) : modes_of(NRX_SEQ_IDLE, 1'b0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       modes_q <= modes_of(NRX_SEQ_IDLE, 1'b0);
-    end else if (!dp_rst_ni) begin
-      modes_q <= modes_of(NRX_SEQ_IDLE, 1'b0);
     end else begin
-      modes_q <= modes_of(state_d, aid_d);
+      modes_q <= modes_d;
+    end
+  end
+
+  // CLOCK-RECOVERY DRIVE
+  // The enable and trim selects are taken before the register, so the clock
+  // recovery's gain paths start at a flop. A register field therefore reaches
+  // the clock recovery one edge after it is written.
+  typedef struct packed {
+    logic        manual;
+    logic        freeze;
+    logic        fast;
+    logic        integral_en;
+    logic        search;
+    logic [7:0]  lock_error;
+    logic [15:0] lock_limit;
+    logic [3:0]  gain_trim;
+  } drive_t;
+
+  localparam drive_t DriveReset = '{
+      manual: 1'b0,
+      freeze: 1'b0,
+      fast: 1'b1,
+      integral_en: 1'b0,
+      search: 1'b0,
+      lock_error: LockErrorReset,
+      lock_limit: LockLimitReset,
+      gain_trim: TrimReset
+  };
+
+  // A search that the aid will follow runs on the closed eye of the reset
+  // taps, so it locks on the best point of its survey whatever its count.
+  logic   aid_planned;
+  drive_t field_drive;  // what a disabled sequencer passes
+  drive_t drive_d;
+  drive_t drive_q;
+
+  assign aid_planned = (ctrl_i.blind_words != '0) && !adapt_freeze_i[NRX_GROUP_FFE];
+
+  assign field_drive = '{
+          manual: cdr_ctrl_i.manual,
+          freeze: cdr_ctrl_i.freeze,
+          fast: cdr_ctrl_i.fast,
+          integral_en: cdr_ctrl_i.integral_en,
+          search: cdr_ctrl_i.search,
+          lock_error: cdr_ctrl_i.lock_error,
+          lock_limit: cdr_ctrl_i.lock_limit,
+          gain_trim: cdr_ctrl_i.gain_trim
+      };
+
+  always_comb begin
+    drive_d = field_drive;
+    if (ctrl_i.enable) begin
+      drive_d.manual      = 1'b0;
+      drive_d.freeze      = modes_d.cdr_freeze;
+      drive_d.fast        = modes_d.cdr_fast;
+      drive_d.integral_en = modes_d.cdr_integral;
+      drive_d.search      = modes_d.cdr_search;
+      drive_d.lock_error  = lock_error;
+      if (aid_planned) begin
+        drive_d.lock_limit = '1;
+      end
+      if (!ctrl_i.trim_manual) begin
+        drive_d.gain_trim = trim;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_q <= DriveReset;
+    end else begin
+      drive_q <= drive_d;
     end
   end
 
   // COMMANDS
-  // A search that the aid will follow runs on the closed eye of the reset
-  // taps, so it locks on the best point of its survey whatever its count.
-  logic aid_planned;
-
-  assign aid_planned = (ctrl_i.blind_words != '0) && !adapt_freeze_i[NRX_GROUP_FFE];
-
   always_comb begin
-    cdr_ctrl_o = cdr_ctrl_i;
-    cmd_o      = '0;
+    cdr_ctrl_o             = cdr_ctrl_i;
+    cdr_ctrl_o.manual      = drive_q.manual;
+    cdr_ctrl_o.freeze      = drive_q.freeze;
+    cdr_ctrl_o.fast        = drive_q.fast;
+    cdr_ctrl_o.integral_en = drive_q.integral_en;
+    cdr_ctrl_o.search      = drive_q.search;
+    cdr_ctrl_o.lock_error  = drive_q.lock_error;
+    cdr_ctrl_o.lock_limit  = drive_q.lock_limit;
+    cdr_ctrl_o.gain_trim   = drive_q.gain_trim;
+    cmd_o                  = '0;
     if (!ctrl_i.enable) begin
       cmd_o.data_mode    = manual_data_mode_i;
       cmd_o.agc_run      = 1'b1;
       cmd_o.adapt_freeze = ctrl_i.adapt_manual ? FreezeNone : FreezeAll;
     end else begin
-      cdr_ctrl_o.manual      = 1'b0;
-      cdr_ctrl_o.freeze      = modes_q.cdr_freeze;
-      cdr_ctrl_o.fast        = modes_q.cdr_fast;
-      cdr_ctrl_o.integral_en = modes_q.cdr_integral;
-      cdr_ctrl_o.search      = modes_q.cdr_search;
-      cdr_ctrl_o.lock_error  = lock_error_q;
-      cdr_ctrl_o.lock_limit  = aid_planned ? '1 : cdr_ctrl_i.lock_limit;
-      cdr_ctrl_o.gain_trim   = ctrl_i.trim_manual ? cdr_ctrl_i.gain_trim : trim_q;
-      cmd_o.data_mode        = modes_q.data_mode;
-      cmd_o.agc_run          = modes_q.agc_run;
-      cmd_o.adapt_freeze     = modes_q.adapt_freeze;
-      cmd_o.adapt_blind      = modes_q.adapt_blind;
-      cmd_o.update_hold      = modes_q.data_mode && low_density_i;
+      cmd_o.data_mode    = modes_q.data_mode;
+      cmd_o.agc_run      = modes_q.agc_run;
+      cmd_o.adapt_freeze = modes_q.adapt_freeze;
+      cmd_o.adapt_blind  = modes_q.adapt_blind;
+      cmd_o.update_hold  = modes_q.data_mode && low_density_i;
     end
   end
 
@@ -497,9 +553,14 @@ module nrx_seq
 
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
-                   cdr_ctrl_o == cdr_ctrl_i && cmd_o.data_mode == manual_data_mode_i &&
+                   cmd_o.data_mode == manual_data_mode_i &&
                    cmd_o.adapt_freeze == (ctrl_i.adapt_manual ? FreezeNone : FreezeAll) &&
                    !cmd_o.adapt_blind && !cmd_o.update_hold);
+
+  disabled_drive_follows_fields_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |=> drive_q == $past(
+      field_drive
+  ));
 `endif
 
 endmodule

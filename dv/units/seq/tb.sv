@@ -72,8 +72,9 @@ module tb;
   bit     ref_fail_event;
   bit     ref_relock;
   bit     ref_data_event;
-  int     ref_lock_error;
+  int     ref_lock_error;  // derived from the table before the edge
   int     ref_trim;
+  nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
   bit     ref_aid;  // start-up aid of the current cycle
   bit     ref_second;  // second pass after the aid
 
@@ -92,6 +93,11 @@ module tb;
     if (port) begin
       ref_lock_error = 24;
       ref_trim = 1;
+      ref_drive = '0;
+      ref_drive.fast = 1;
+      ref_drive.lock_error = 24;
+      ref_drive.lock_limit = 1536;
+      ref_drive.gain_trim = 1;
     end
   endfunction
 
@@ -143,6 +149,7 @@ module tb;
     ref_trim = trim_of(level_table);
     if (!dp) begin
       ref_reset(0);
+      load_drive();
       return;
     end
     sd = agc_stat.signal_detect;
@@ -219,6 +226,30 @@ module tb;
     if (next == S_IDLE || next == S_DETECT || next == S_FAIL) ref_second = 0;
     else if (ref_state == S_FFE && next == S_FREQ) ref_second = 1;
     ref_state = next;
+    load_drive();
+  endfunction
+
+  // The drive register loads what the table gives for the state after the edge
+  function automatic void load_drive();
+    nrx_cdr_ctrl_t c;
+    nrx_seq_cmd_t  m;
+    ref_outputs(c, m);
+    ref_drive = c;
+  endfunction
+
+  // The eight registered fields from the drive, the rest from the register fields of now
+  function automatic nrx_cdr_ctrl_t expected_cdr_of();
+    nrx_cdr_ctrl_t c;
+    c = cdr_ctrl_in;
+    c.manual = ref_drive.manual;
+    c.freeze = ref_drive.freeze;
+    c.fast = ref_drive.fast;
+    c.integral_en = ref_drive.integral_en;
+    c.search = ref_drive.search;
+    c.lock_error = ref_drive.lock_error;
+    c.lock_limit = ref_drive.lock_limit;
+    c.gain_trim = ref_drive.gain_trim;
+    return c;
   endfunction
 
   // What a state drives, from the table of the notes
@@ -281,6 +312,7 @@ module tb;
     nrx_seq_cmd_t  expected_cmd;
     checks++;
     ref_outputs(expected_cdr, expected_cmd);
+    expected_cdr = expected_cdr_of();
     if (cdr_ctrl_out !== expected_cdr || cmd !== expected_cmd) begin
       errors++;
       if (errors < 20)
