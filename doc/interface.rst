@@ -292,6 +292,14 @@ notes give the word that first uses a field.
      - at the unit's input after W. Most units sample them at W+1, and the
        unit notes give the exceptions (the adaptation step size, for example,
        is decoded one edge ahead and first used at W+2)
+   * - the clock recovery's ``MANUAL``, ``FREEZE``, ``FAST``,
+       ``INTEGRAL_EN`` and ``SEARCH`` (``cdr.CTRL``), ``LOCK_ERROR`` and
+       ``GAIN_TRIM`` (``cdr.DENSITY``) and ``cdr.LOCK.LIMIT``, and
+       ``seq.CTRL.ENABLE``, ``TRIM_MANUAL``, ``seq.BLIND_WORDS`` and
+       ``adapt.CTRL.FREEZE_FFE`` as they select these fields
+     - at the clock recovery's input after W+1, because these eight fields
+       pass a register in the sequencer at every edge. ``cdr.EFFECTIVE`` and
+       ``cdr.EFFECTIVE_TRIM`` show them from W+1 on
    * - ``vga_code_o``, ``ctle_code_o`` from a manual code or the CTLE table
      - change at W
    * - ``adc_if.CORR[i]``, ``ffe.SHADOW[t]``, ``ffe.SWAP``,
