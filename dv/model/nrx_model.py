@@ -872,6 +872,9 @@ class Registers:
 
 
 # INTERRUPTS
+# manual 0, freeze 0, fast 1, integral 0, search 0; lock error 24, lock limit 1536, trim 1
+CDR_DRIVE_RESET = (0b00100, 24, 1536, 1)
+
 IRQ_BITS = ("clip", "swap", "wrap", "slip", "saturated", "seq_fail", "seq_data", "relock",
             "prbs_lost", "prbs_lock", "snr_done", "signal_detect", "signal_lost")
 IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_BITS)}
@@ -945,6 +948,7 @@ class Lane:
         self.adc = AdcLoops(cfg)
         self.agc.port_reset()
         self.seq.port_reset()
+        self.cdr_drive = CDR_DRIVE_RESET
         self.mon.port_reset()
         self.irq.__init__()
         self.adapt.port_reset()
@@ -1020,20 +1024,34 @@ class Lane:
         return bool(self.adapt.owns[group])
 
     # SEQUENCER COMMANDS
-    def cdr_fields(self):
-        """The clock-recovery words after the sequencer, from the state before the edge."""
-        f = self.fields
-        cmd = self.seq.command(f.seq_enable)
-        if cmd is None:
-            return f
-        modes = cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3 | cmd.cdr_search << 4
+    def cdr_drive_next(self, f):
+        """The sequencer's drive register as it loads at an edge, from the fields
+        sampled there and the sequencer's modes and derived values loaded there."""
+        enable = f.seq_enable
+        if enable:
+            cmd = self.seq.command(1)
+            modes = (cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3
+                     | cmd.cdr_search << 4)
+            lock_error = self.seq.lock_error
+        else:
+            modes = f.cdr_ctrl & 0x1F
+            lock_error = f.cdr_density >> 8 & 0xFF
         # the survey goes on to its best point when the aid will follow
-        lock = f.cdr_lock
-        if f.seq_blind_words and not f.adapt_ctrl & 1 << GROUP_FFE:
-            lock = (lock & ~0xFFFF) | SEQ_LOCK_LIMIT
-        trim = self.seq.gain_trim(1, f.seq_trim_manual, f.cdr_density >> 16 & 0xF)
-        density = (f.cdr_density & ~0xFFF00) | self.seq.lock_error << 8 | trim << 16
-        return CdrFields((f.cdr_ctrl & ~0x1F) | modes, density, f.cdr_search, lock, f.cdr_phase_lock)
+        if enable and f.seq_blind_words and not f.adapt_ctrl & 1 << GROUP_FFE:
+            lock_limit = SEQ_LOCK_LIMIT
+        else:
+            lock_limit = f.cdr_lock & 0xFFFF
+        trim = self.seq.gain_trim(enable, f.seq_trim_manual, f.cdr_density >> 16 & 0xF)
+        return modes, lock_error, lock_limit, trim
+
+    def cdr_fields(self):
+        """The clock-recovery words in use: the drive register's eight fields
+        and the register fields of the current cycle."""
+        f = self.fields
+        modes, lock_error, lock_limit, trim = self.cdr_drive
+        return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
+                         (f.cdr_density & ~0xFFF00) | lock_error << 8 | trim << 16,
+                         f.cdr_search, (f.cdr_lock & ~0xFFFF) | lock_limit, f.cdr_phase_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):
@@ -1145,9 +1163,11 @@ class Lane:
             word = inputs.adc_data if inputs.adc_valid else None
             self.agc.edge(dp_active, word, agc_ctrl, cmd.agc_run if cmd else 1, hold)
             self.seq.edge(dp_active, seq_inputs, levels)
+            self.cdr_drive = self.cdr_drive_next(f)
         else:
             self.agc.port_reset()
             self.seq.port_reset()
+            self.cdr_drive = CDR_DRIVE_RESET
 
         # level table pipeline
         self.table = level_tables(*self.snapshot)

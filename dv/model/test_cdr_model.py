@@ -553,6 +553,7 @@ def test_cdr_search_grid_and_lock():
         bench.write(0x808, step | dwell << 16)
         bench.write(0x80C, 0)
         bench.write(0x800, ctrl_word(default_ctrl(search=1)))
+        bench.edge()  # the field reaches the clock recovery through the sequencer's drive register
         freqs = []
         for _ in range(dwell * 30):
             bench.edge()
@@ -574,8 +575,10 @@ def test_cdr_search_grid_and_lock():
         bench.write(0x808, 60000 | dwell << 16)
         bench.write(0x80C, limit)
         start, _ = bench.write(0x800, ctrl_word(default_ctrl(search=1)))
-        # the search starts at W+1 and the approach's first point ends at
-        # W + 1 + (points + 1) x dwell
+        # the field reaches the clock recovery one edge after it takes effect,
+        # so the search starts at W+2 and the approach's first point ends at
+        # W + 2 + (points + 1) x dwell
+        start += 1
         while len(bench.after) <= start + (points + 1) * dwell:
             bench.edge()
             assert not bench.lane.cdr.search.locked
@@ -603,6 +606,8 @@ def test_cdr_search_grid_and_lock():
     # the write lands after the lock and holds, as the frequency holds after a lock
     assert bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
     bench.write(0x800, ctrl_word(default_ctrl()))
+    bench.edge()
+    assert bench.lane.cdr.search.locked  # the field is one edge late through the drive register
     bench.edge()
     assert not bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
 
@@ -695,7 +700,7 @@ def test_frequency_write_precedence_and_clamp():
     bench.write(0x808, 1000 | 50 << 16)
     bench.write(0x80C, 0)  # invalid words fail every slot, so no grid point passes
     start, _ = bench.write(0x800, ctrl_word(default_ctrl(search=1)))
-    start += 1  # the first dwell starts here with 0
+    start += 2  # the first dwell starts here with 0, the field one edge late through the drive register
     bench.write(0x810, 777)
     while len(bench.after) < start + 50:
         bench.edge()
