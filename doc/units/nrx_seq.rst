@@ -709,8 +709,9 @@ Verification
        back to ``FREQ``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,706 cells, worst slack +445.4 ps endpoint and +460.9 ps layout
-       estimate (the acquisition timer increment)
+     - 1,758 cells, worst slack +136.3 ps endpoint and +187.6 ps layout
+       estimate (level table through the spacing and the trim bounds into the
+       drive register)
 
 The reference in the testbench is written from this page. Directed sections
 cover an unattended startup with an aid of 25 words during which the FFE group
