@@ -170,7 +170,8 @@ def check(path, skip, out=sys.stdout):
         print(f"FAIL {path}: no cycles in the trace", file=out)
         return 1
     if words == 0:
-        print(f"FAIL {path}: no PCS word was compared", file=out)
+        print(f"FAIL {path}: no PCS word was compared ({cycles} cycles, every other output "
+              f"matched)", file=out)
         return 1
     skipped = ",".join(sorted(skip)) or "none"
     print(f"PASS {path}: cfg {name}, {cycles} cycles, {words} PCS words compared, "
