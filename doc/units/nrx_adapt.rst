@@ -726,6 +726,12 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
      - every block
      - never
      - symbol error rate 0.37 (known failure)
+   * - ``adapt_unit_converge_loss30_main128``
+     - main cursor 128, first pre-cursor tap -88, 20,000 words in start-up
+       mode
+     - every block
+     - never
+     - symbol error rate 0.47 (known failure)
 
 No group reported settled in a drift block of any of these runs. Words are
 counted from the release of the groups. The ``_sequencer`` line keeps the
@@ -772,6 +778,14 @@ the 30 dB lane still has symbol errors (``adapt_unit_track_loss30``, 2,012 in
 384,000 symbols in its last window), so the test's error-free criterion is
 out of reach at 1 LSB of noise in any case.
 
+A lower main cursor does not help the start from reset either. The design
+scaled so that no tap clips has its main cursor near 100 and a positive first
+post-cursor tap. With the main cursor at 128 and the first pre-cursor tap
+scaled to -88 (``adapt_unit_converge_loss30_main128``) the engine drives the
+first post-cursor tap to -59 instead, the levels shrink to -4, 0, 4 and 6 on
+the unit channel's 9-LSB cursor, and the run ends at a symbol error rate of
+0.47. The same start at a main cursor of 96 ended at 0.59.
+
 The converge lines program the held first pre-cursor tap as software would
 (-26 at 12 dB, -84 at 22 dB). Left at its reset value of 0, with the same
 start-up phase, the 12 dB pulse still ends without symbol errors but at an
@@ -780,8 +794,27 @@ error rms of 4.4 LSB, and the 22 dB pulse ends at a symbol error rate of 0.19
 engine cannot take the channel's first pre-cursor, so a cold start needs that
 tap programmed or a phase at which the pre-cursor is small.
 
-The start-up mode needs a fixed sampling phase. It cannot follow a frequency
-offset, so the sequencer runs it after the frequency and phase steps.
+The start-up mode needs a still sampling phase. It cannot follow a frequency
+offset, and its tap rule moves the equalizer's delay, which a running clock
+recovery reads as a phase error.
+
+Cold start at the top
+---------------------
+
+Under the sequencer the 22 dB cold starts
+(``make test TEST_LIST=dv/tests_slow.list TESTS='top_adapt_cold_lr_loss22'``)
+time out in the FFE step after the second search. A replay of the long-reach
+trace through the lane model shows why. Both frequency searches, which run on
+the closed eye of the reset taps and count against the reset levels, end at
+the +300 ppm point on the 0 ppm line. The start-up mode and the
+decision-directed steps then run on a phase that turns by 2.47 codes a word,
+and no group can settle there. When a search does end on the line's point
+and the eye is still half open, the clock recovery's integral path walks the
+frequency away during the decision-directed FFE step while the target is held
+at 0, because the first post-cursor that a = 0 leaves and the wrong decisions
+bias the Mueller-Muller detector. The engine's rules are not at fault here.
+They converge as in the unit tests once the phase stands still. The
+sequencer's order decides the outcome, and its note gives the order in use.
 
 Synthesis
 ---------

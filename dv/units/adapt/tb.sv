@@ -1158,6 +1158,7 @@ module tb;
   task automatic run_converge(int words, int settle_words);
     int  frozen_errors;
     int  first_pre;
+    int  main_cursor;
     int  startup_words;
     int  target0;
     int  outer0;
@@ -1181,6 +1182,14 @@ module tb;
     // programmed, as software would.
     if ($value$plusargs("first_pre=%d", first_pre)) begin
       void'(apb_write_tap(Pre - 1, first_pre));
+      wait_cycles(1, 1'b0);
+      apb_swap();
+      wait_cycles(4, 1'b0);
+    end
+    // A main cursor below 256 keeps a design whose post-cursor taps clip at
+    // 256 within the tap range.
+    if ($value$plusargs("main=%d", main_cursor)) begin
+      void'(apb_write_tap(Pre, main_cursor));
       wait_cycles(1, 1'b0);
       apb_swap();
       wait_cycles(4, 1'b0);
