@@ -818,6 +818,25 @@ Verification
        (-200 ppm), the test's lock criterion at 8,544 words at the worst,
        against 20,000. The long-reach runs and the other 12 starts were not
        run with this search
+   * - start-up under the sequencer on the flat channel with the 45 GHz
+       limit, both builds, +-200 ppm
+     - ``make test TEST_LIST=dv/tests_slow.list
+       TESTS='top_seq_acquire_*_flat_bw45_*'``
+     - all four reach data mode on the line's grid point with no symbol error
+       in 128,256 symbols and latency N, and the traces equal the model. The
+       search locked after 9,884 (low-latency +200 ppm, after a kick), 12,572
+       (low-latency -200 ppm, a second survey and a kick), 9,884 (long-reach
+       +200 ppm, after a kick) and 7,580 words (long-reach -200 ppm), against
+       20,000
+   * - start-up under the sequencer on the flat, 12 dB and 22 dB channels,
+       both builds, +-200 ppm
+     - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_seq_acquire_*'``
+       for the flat, loss12 and loss22 lines
+     - all twelve reach data mode on the line's grid point, SER 1.5e-4 at the
+       most. The eight flat and 12 dB lines pass. The four 22 dB lines fail on
+       one error of the sequencer's bound checker about the gain trim with the
+       sequencer disabled, outside the clock recovery, and their traces were
+       not compared
    * - jitter tracking in both builds
      - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``
      - see the table below
@@ -938,7 +957,14 @@ Known limits
   over the limit, the second survey found the line with 0 failures, its
   approach fell into the false null again (3,142) and the kick locked it, after
   12,572 words. Two surveys that miss the line would pass the lock budget of
-  20,000 words.
+  20,000 words. With ``lock_limit`` at 65535, as the sequencer drives it
+  while the start-up aid is due, such a survey goes on to its best wrong
+  point, and a point where the phase turns fails about as often on every
+  dwell (1,800 to 2,500 here), so its repeated dwell passes the bound of
+  1.5 b + D/2 and the search locks there. A test of b against the other
+  points of the survey would reject it, but it would also stop the first
+  search on the closed eye of the reset coefficients from ending, which the
+  sequencer relies on, so it was not built.
 - The phase-lock indication tests the net phase movement only. A loop that
   slips cycles steadily, or rests at a false null, also shows a small net
   movement, so the indication relies on the search locking at a point where
@@ -949,9 +975,7 @@ Known limits
 - The search and the indication were modelled only with the detector curve of
   an open eye (the 12 dB channel with its designed taps). On a closed eye,
   such as the reset coefficients on a lossy channel, the repeated-dwell bound
-  of 1.5 b and the phase-lock threshold have not been checked, and the
-  start-up runs with the new search (``top_seq_acquire_*``) have not been run
-  here.
+  of 1.5 b and the phase-lock threshold have not been checked.
 - The search's frequency load (``freq_q``) is now the clock recovery's
   tightest stage in the low-latency build (+54.8 ps), and the long-reach
   build has not been synthesized with the present grid order.
