@@ -824,10 +824,10 @@ Verification
        TESTS='top_seq_acquire_*_flat_bw45_*'``
      - all four reach data mode on the line's grid point with no symbol error
        in 128,256 symbols and latency N, and the traces equal the model. The
-       search locked after 9,884 (low-latency +200 ppm, after a kick), 12,572
-       (low-latency -200 ppm, a second survey and a kick), 9,884 (long-reach
-       +200 ppm, after a kick) and 7,580 words (long-reach -200 ppm), against
-       20,000
+       phase step ended after 9,884 (low-latency +200 ppm), 12,572
+       (low-latency -200 ppm, after a second survey), 9,884 (long-reach
+       +200 ppm) and 7,580 words (long-reach -200 ppm), against 20,000, each
+       after one kick
    * - start-up under the sequencer on the flat, 12 dB and 22 dB channels,
        both builds, +-200 ppm
      - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_seq_acquire_*'``
