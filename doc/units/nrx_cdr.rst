@@ -332,7 +332,7 @@ edges of the repeated dwell, and with D >= 8 it moves the code by exactly 32
 steps, half a UI. The detector is not gated on a kick edge, but its
 proportional and direct terms are not used there, and f is not added, so the
 residual frequency of the point turns the phase by at most 8 words' worth
-during the kick. A frequency load on the same edge (D < 8) still takes
+during the kick. A frequency load on the same edge (D <= 8) still takes
 place.
 
 The bound R is a register (26 bits, exact, cleared by ``rst_ni``) loaded on
