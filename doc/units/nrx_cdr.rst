@@ -257,7 +257,8 @@ channel with the 45 GHz limit and the main tap alone), and at the line's
 frequency it has a second stable rest point, a false null of the detector
 about half a UI from the eye centre. Which of the two it reaches depends on
 the phase at which the dwell starts, which the previous points set. In the
-low-latency run at +200 ppm (``top_seq_acquire_ll_flat_bw45_p200``) the
+testbench's phase trace (``+phase_trace``) of the low-latency run at +200 ppm
+(``top_seq_acquire_ll_flat_bw45_p200``, before the kick was added) the
 survey's dwell on the line's point settled 0.22 UI early with no failure, and
 the approach's dwell on the same point, entered 0.44 UI late, rested near
 0.3 UI late and failed 3,111 of its 24,576 counted slots against the bound of
