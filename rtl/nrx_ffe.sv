@@ -97,7 +97,7 @@ module nrx_ffe
   // and the radix-4 selects that synthesis forms from it load the products of
   // CopySlots slots at most. The copies are kept because synthesis otherwise
   // joins equal registers and leaves the shared selects too slow.
-  localparam int unsigned CopySlots = 4;
+  localparam int unsigned CopySlots = 2;
   localparam int unsigned Copies = (Par + CopySlots - 1) / CopySlots;
   localparam int unsigned Stored = Post + Par;
 

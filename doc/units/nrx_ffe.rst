@@ -44,12 +44,12 @@ the first edge at which the word is registered inside the FFE.
    * - 5
      - the group sums added, rounded and saturated, ``y_o`` of word n
 
-The samples of edge 3 are held in one copy for each group of four output
-slots. The copy of slots 4g to 4g+3 holds the samples that these slots read,
-``x(4g - post)`` to ``x(4g + 3 + pre)`` with post = T-1-pre, less the
+The samples of edge 3 are held in one copy for each pair of output slots. The
+copy of slots 2g and 2g+1 holds the samples that these two slots read,
+``x(2g - post)`` to ``x(2g + 1 + pre)`` with post = T-1-pre, less the
 look-ahead. Every copy loads the same values, so the copies change no output
 bit. They bound the load of each sample register, and of the radix-4 selects
-that synthesis forms from it, to the products of four slots. The copies carry
+that synthesis forms from it, to the products of two slots. The copies carry
 the ``keep`` attribute, because synthesis joins equal registers otherwise.
 
 The first ``pre`` samples of word n+1 are taken directly from ``x_i`` at
