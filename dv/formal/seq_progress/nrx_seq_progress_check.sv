@@ -61,7 +61,8 @@ module nrx_seq_progress_check
   logic        [ SquareW-1:0] square;
   logic        [ SquareW-1:0] quotient;
   logic        [         3:0] trim_rule;
-  logic        [         3:0] trim_rule_q = TrimReset;
+  logic        [         3:0] trim_expected_q = TrimReset;
+  logic                       trim_derived_q = 1'b0;  // the expected trim is the rule's
 
   always_comb begin
     for (int m = 0; m < NRX_LEVELS - 1; m++) begin
@@ -87,20 +88,22 @@ module nrx_seq_progress_check
     end
   end
 
+  // The driven trim comes from a register, so a register field or a change
+  // of enable or trim-manual reaches it one edge later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trim_rule_q <= TrimReset;
+      trim_expected_q <= TrimReset;
+      trim_derived_q  <= 1'b0;
     end else begin
-      trim_rule_q <= trim_rule;
+      trim_expected_q <= (enable_i && !trim_manual_i) ? trim_rule : trim_software_i;
+      trim_derived_q  <= enable_i && !trim_manual_i;
     end
   end
 
   // PROPERTIES
   // After limit edges of acquisition the state must have left DETECT to TARGET,
   // so the lane is in data mode or failure by edge limit + 1. While disabled,
-  // adapt-manual alone decides the freeze of every group. The trim follows the
-  // register while disabled or in trim-manual, else the rule of the spacing
-  // sampled at the edge before.
+  // adapt-manual alone decides the freeze of every group.
   logic progress_ok;
   logic freeze_ok;
   logic trim_ok;
@@ -108,8 +111,7 @@ module nrx_seq_progress_check
   assign progress_ok = !rst_ni || !dp_rst_ni || !acquiring || (elapsed_q <= CountW'(limit_q));
   assign freeze_ok = enable_i ||
       (adapt_freeze_i == (adapt_manual_i ? {NRX_GROUPS{1'b0}} : {NRX_GROUPS{1'b1}}));
-  assign trim_ok = !rst_ni ||
-      (trim_driven_i == ((!enable_i || trim_manual_i) ? trim_software_i : trim_rule_q));
+  assign trim_ok = !rst_ni || (trim_driven_i == trim_expected_q);
 
 `ifdef FORMAL
   always_comb begin
@@ -123,10 +125,10 @@ module nrx_seq_progress_check
     cover (rst_ni && dp_rst_ni && acquiring && elapsed_q == CountW'(limit_q) && limit_q == 32'd8);
     cover (rst_ni && !enable_i && !adapt_manual_i && adapt_freeze_i == '1);
     cover (rst_ni && !enable_i && adapt_manual_i && adapt_freeze_i == '0);
-    cover (rst_ni && enable_i && !trim_manual_i && trim_driven_i == 4'd0);
-    cover (rst_ni && enable_i && !trim_manual_i && trim_driven_i == 4'd7);
-    cover (rst_ni && enable_i && !trim_manual_i && trim_driven_i == TrimMax);
-    cover (rst_ni && enable_i && trim_manual_i && trim_driven_i != trim_rule_q);
+    cover (rst_ni && trim_derived_q && trim_driven_i == 4'd0);
+    cover (rst_ni && trim_derived_q && trim_driven_i == 4'd7);
+    cover (rst_ni && trim_derived_q && trim_driven_i == TrimMax);
+    cover (rst_ni && !trim_derived_q && trim_driven_i == 4'd0);
   end
 `else
   seq_progress_a :
@@ -151,12 +153,9 @@ module nrx_seq_progress_check
   assert property (@(posedge clk_i) trim_ok)
   else
     $error(
-        "sequencer gain trim %0d, expected %0d (enable %b, trim-manual %b, rule %0d)",
+        "sequencer gain trim %0d, expected %0d",
         $sampled(trim_driven_i),
-        $sampled((!enable_i || trim_manual_i) ? trim_software_i : trim_rule_q),
-        $sampled(enable_i),
-        $sampled(trim_manual_i),
-        $sampled(trim_rule_q)
+        $sampled(trim_expected_q)
     );
 `endif
 
