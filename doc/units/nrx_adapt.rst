@@ -715,6 +715,11 @@ words, and the drift phase is every block with a symbol error rate above 1e-3.
      - 24
      - 32,261, 29,217, 28,420 words
      - no error, rms 1.44 LSB
+   * - ``adapt_unit_converge_ll_loss22``
+     - low-latency engine, 20,000 words in start-up mode
+     - 24
+     - 32,261, 28,449, 28,420 words
+     - no error, rms 1.52 LSB
    * - ``adapt_unit_converge_loss22_sequencer``
      - the sequencer's order, 20,000 words in start-up mode (gear 2 for
        8,192 updates)
@@ -812,9 +817,15 @@ and no group can settle there. When a search does end on the line's point
 and the eye is still half open, the clock recovery's integral path walks the
 frequency away during the decision-directed FFE step while the target is held
 at 0, because the first post-cursor that a = 0 leaves and the wrong decisions
-bias the Mueller-Muller detector. The engine's rules are not at fault here.
-They converge as in the unit tests once the phase stands still. The
-sequencer's order decides the outcome, and its note gives the order in use.
+bias the Mueller-Muller detector. So the run never gives the engine the
+still phase that its unit tests have, and the sequencer's order and the clock
+recovery's modes during the FFE step decide the outcome. The sequencer's note
+gives the order in use. At a fixed phase the engine still needs a small first
+pre-cursor. The low-latency engine at P = 128 on the 22 dB pulse ends without
+symbol errors with the first pre-cursor tap at -84
+(``adapt_unit_converge_ll_loss22``) and at a symbol error rate of 0.19 with
+it at 0 (``adapt_unit_converge_ll_loss22_first_pre0``, a known failure), as
+the long-reach one does.
 
 Synthesis
 ---------
