@@ -357,6 +357,12 @@ module nrx_cdr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dp_rst_ni |=> $stable(
       code_o
   ) && !wrap_o.event_valid);
+
+  kick_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dp_rst_ni && !ctrl_i.manual && search_kick |=> code_o == $past(
+      code_o
+  ) + NRX_CODE_W'(KickStep));
 `endif
 
 endmodule

@@ -880,8 +880,9 @@ D = 3 is 12 words against the limit of 12.
 
 The proof harness ties the port reset low in the first cycle only and leaves
 every other input free, including the datapath reset and every register
-field. The same properties are concurrent assertions in the unit, with one
-more that the code equals bits 21:16 of θ + h.
+field. The same properties are concurrent assertions in the unit, with two
+more: the code equals bits 21:16 of θ + h, and a kick edge outside manual
+mode steps the code by exactly +4.
 
 Jitter tracking
 ~~~~~~~~~~~~~~~
