@@ -314,9 +314,11 @@ Sequencer
 
 The lane starts unattended. After the port reset, a single write of 1 to
 ``seq.CTRL.ENABLE`` (``seq.CTRL`` = 0x1) brings it to data mode, with every
-other register at its reset value. The software freeze bits reset to 0, so
-the sequencer alone freezes and releases the adaptation groups, and it drives
-the clock recovery's gain trim from the learned level spacing.
+other register at its reset value. The software freeze bits reset to 0 and
+the gain loop resets enabled on its own VGA code (``agc.CTRL.ENABLE`` 1,
+``VGA_MANUAL`` 0), so the sequencer alone runs and holds the gain loop and
+the adaptation groups, and it drives the clock recovery's gain trim from the
+learned level spacing.
 
 While ``ENABLE`` is 1 the sequencer drives the clock recovery's ``MANUAL``
 (0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR``,
@@ -335,15 +337,23 @@ sequencer's lock limit is 65535 while ``seq.BLIND_WORDS`` is not 0 and
 While ``ENABLE`` is 0 the sequencer stays in ``IDLE`` and software drives the
 lane. The clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY`` (its gain trim
 included, whatever ``TRIM_MANUAL`` holds), the demapper takes
-``demap.CTRL.DATA_MODE`` and the gain loop may run. The adaptation freezes
-follow ``ADAPT_MANUAL``:
+``demap.CTRL.DATA_MODE``. The gain loop's run command and the adaptation
+freezes follow ``ADAPT_MANUAL``:
 
-* ``ADAPT_MANUAL`` = 0 (reset): the sequencer freezes every group, and
-  ``seq.STATUS.ADAPT_FREEZE`` reads 7. Nothing adapts, whatever the software
-  freeze bits hold.
-* ``ADAPT_MANUAL`` = 1: the sequencer freezes no group, and the software
-  freeze bits decide alone. Software that runs the engine without the
-  sequencer writes ``seq.CTRL`` = 0x2 before it clears a freeze bit.
+* ``ADAPT_MANUAL`` = 0 (reset): the sequencer freezes every group and its run
+  command holds the gain loop, so ``seq.STATUS.ADAPT_FREEZE`` reads 7 and
+  ``seq.STATUS.AGC_RUN`` reads 0. Nothing adapts, whatever the software
+  freeze bits hold, and the VGA code stays at the loop's own value (0 after
+  reset) while ``agc.CTRL.ENABLE`` is 1 and ``VGA_MANUAL`` is 0. A manual
+  code (``ENABLE`` 0 or ``VGA_MANUAL`` 1) still drives the port.
+* ``ADAPT_MANUAL`` = 1: the sequencer freezes no group and its run command
+  is 1, so the software freeze bits and ``agc.CTRL`` decide alone. Software
+  that runs the engine or the gain loop without the sequencer writes
+  ``seq.CTRL`` = 0x2 first.
+
+Signal detect and loss of signal run whatever the run command is. The sub-ADC
+calibration loops are not under the sequencer, and their freeze bits
+(``adc_if.CTRL``) reset to 1 and are left to software.
 
 A group's effective freeze is always its software bit OR the sequencer's
 freeze, and a sequencer step whose group is frozen by software ends at once.
@@ -492,15 +502,18 @@ setup cycle of a histogram read, and E an edge of the datapath.
      - ``DETECT`` at the first edge in ``FAIL`` with signal detect high, the
        acquisition timer cleared.
    * - ``seq.CTRL.ENABLE`` cleared and any other request
-     - ``IDLE``, and the register fields drive the lane. The freezes then
-       follow ``ADAPT_MANUAL`` as written by the same transfer, so clearing
-       ``ENABLE`` with ``ADAPT_MANUAL`` at 0 sets the sequencer's freeze of
-       every group after W, and the groups stop after W+1.
-   * - ``seq.CTRL.ADAPT_MANUAL`` and the sequencer's freezes
-     - While ``ENABLE`` is 1 the sequencer's freezes are those of its state,
+     - ``IDLE``, and the register fields drive the lane. The freezes and the
+       gain-loop run command then follow ``ADAPT_MANUAL`` as written by the
+       same transfer, so clearing ``ENABLE`` with ``ADAPT_MANUAL`` at 0 sets
+       the sequencer's freeze of every group and clears its run command
+       after W, and the groups and the gain loop stop after W+1.
+   * - ``seq.CTRL.ADAPT_MANUAL`` and the sequencer's freezes and gain-loop
+       run command
+     - While ``ENABLE`` is 1 the sequencer's commands are those of its state,
        and ``ADAPT_MANUAL`` only changes the stored value. While ``ENABLE``
        is 0 the field sets (0) or clears (1) the sequencer's freeze of every
-       group after W, and the groups stop or may start after W+1.
+       group and clears (0) or sets (1) its run command after W, and the
+       groups and the gain loop stop or may start after W+1.
    * - The sequencer's gain trim and ``cdr.DENSITY.GAIN_TRIM``
      - The sequencer's trim while ``ENABLE`` is 1 and ``TRIM_MANUAL`` is 0,
        the register field otherwise. A write to ``GAIN_TRIM`` only changes the

@@ -111,7 +111,7 @@ module nrx_regs_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agc_ctrl_q              <= '0;
-      agc_ctrl_q.vga_manual   <= 1'b1;
+      agc_ctrl_q.enable       <= 1'b1;
       agc_ctrl_q.ctle_manual  <= 1'b1;
       agc_ctrl_q.window       <= 4'd6;
       agc_ctrl_q.target       <= 8'd64;
