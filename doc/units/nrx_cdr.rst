@@ -944,8 +944,9 @@ Known limits
   gain the model keeps 30 degrees of phase margin.
 - The trim rule reaches only spacings from 47 to 64 at kp 2. Below 47 the
   trim stays at 15 and the loop gain falls as (s / 47)^2, to about 0.1 of the
-  design at s = 15, which the enable-only start-up at 22 dB reached, and even
-  kp 0 with trim 15 gives 31 against the 77 that the rule asks there. Such a
+  design at s = 15 (the levels -23, -7, 7 and 23 of
+  ``top_seq_enable_only_ll_loss22_p200`` when it fails), and even kp 0 with
+  trim 15 gives 31 against the 77 that the rule asks there. Such a
   loop is too slow for the loop design above, and the spacing has to be
   brought into range ahead of the clock recovery.
 - The low-latency 20 MHz run passes with a ratio of 1.86 against 2.
