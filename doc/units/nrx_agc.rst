@@ -230,10 +230,10 @@ overshoot that has been stepped well below the clipping level, gives the loop
 back its amplitude target. A single clean window would not do, because near
 the clipping level a window holds only a few clipped samples and a window
 without any is common, whereas eight in a row are rare there. The hold is
-also released whenever the loop
-stops running (a manual code, ``enable`` low, or ``run_i`` low while the
-sequencer is in ``IDLE``, ``DETECT`` or ``FAIL``), so a relock starts without
-it. On a signal that never clips (the flat channel) the hold is never set and
+also released whenever the loop stops running (a manual code, ``enable``
+low, or ``run_i`` low, which the sequencer drives in ``IDLE``, ``DETECT`` and
+``FAIL`` and while it is disabled without its manual bit), so a relock starts
+without it. On a signal that never clips (the flat channel) the hold is never set and
 the loop behaves as before.
 
 Codes
@@ -336,11 +336,11 @@ block holds the reset values.
      - Description
    * - ``enable``
      - 1
-     - 0
+     - 1
      - the loop drives the codes that are not manual
    * - ``vga_manual``
      - 1
-     - 1
+     - 0
      - ``vga_code`` drives the VGA port
    * - ``ctle_manual``
      - 1
@@ -408,9 +408,10 @@ block holds the reset values.
      - the clip hold, so the loop does not step up
    * - ``stat_o.settled``
      - 1
-     - 1
+     - 0
      - the last decided window needed no step, or ``vga_manual_eff`` is high
-       (``enable`` low or ``vga_manual`` high), so it reads 1 after reset
+       (``enable`` low or ``vga_manual`` high). With the reset fields the
+       loop owns the code, so it reads 0 after reset
 
 The status fields are registered except the codes and the manual case of
 ``settled``, which follow the fields at once.

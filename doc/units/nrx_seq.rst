@@ -14,10 +14,11 @@ whatever the signal does.
 
 While ``ctrl.enable`` is low the sequencer stays in ``IDLE`` and passes the
 clock-recovery fields and data mode through. The field ``adapt_manual`` then
-decides the adaptation freezes. At 0 (its reset value) the sequencer freezes
-every group, so a lane without the sequencer stays still after reset. At 1 it
-freezes none and the software freeze bits decide alone, which is how software
-runs the groups without the sequencer.
+decides the adaptation freezes and the gain loop's run command. At 0 (its
+reset value) the sequencer freezes every group and holds the gain loop, so a
+lane without the sequencer stays still after reset. At 1 it freezes none and
+runs the gain loop, and the register fields decide alone, which is how
+software runs the loops without the sequencer.
 
 For an unattended start-up from reset, software sets ``enable`` and nothing
 else. The software freeze bits reset to running, the sequencer freezes and
@@ -444,15 +445,18 @@ Every group keeps running once its step is passed. The update hold is
 and goes to the gain loop and the sub-ADC loops, so their updates hold on the
 words that the clock recovery found below its density floor.
 
-While ``enable`` is low, data mode is ``manual_data_mode_i``, the gain loop
-may run (``agc_run`` is 1), the aid is clear and ``update_hold`` is 0. The
-sequencer's adaptation freezes are all set (1, 1, 1) while ``adapt_manual``
-is 0 and all clear while it is 1, with ``adapt_manual`` taken in the current
-cycle. These commands (``cmd_o``) are a multiplexer on ``enable`` between the
+While ``enable`` is low, data mode is ``manual_data_mode_i``, the aid is
+clear and ``update_hold`` is 0. The sequencer's adaptation freezes are all
+set (1, 1, 1) and the gain loop's run command ``agc_run`` is 0 while
+``adapt_manual`` is 0, and the freezes are all clear and ``agc_run`` is 1
+while it is 1, with ``adapt_manual`` taken in the current cycle. A lane
+without the sequencer therefore holds its gain loop and every adaptation group
+after reset, and ``adapt_manual`` hands them to their own register fields.
+Signal detect and loss of signal do not depend on ``agc_run``. These commands (``cmd_o``) are a multiplexer on ``enable`` between the
 register fields and the modes register (and ``update_hold`` also takes
 ``low_density_i``), so a read of them shows the values of the current cycle.
 After reset they are those of a disabled sequencer with ``adapt_manual`` at
-0, every group frozen.
+0, every group frozen and the gain loop held.
 
 Clock-recovery drive
 --------------------
@@ -478,8 +482,8 @@ the drive register loads, from the inputs sampled at that edge:
 ``modes'`` is the value that the modes register loads at the same edge (the
 modes of the next state, or of ``IDLE`` under the datapath reset), so the
 sequencer's CDR modes change at the edge that enters a state, as in the table
-above. The derived lock error and trim are computed from the level table
-before the edge (Lock error, Gain trim). A register field, or a change of
+above. The derived lock error and trim are computed from the spacing
+register (Lock error, Gain trim). A register field, or a change of
 ``enable`` or ``trim_manual``, that takes effect at edge W reaches the clock
 recovery at edge W+1. The other fields of ``cdr_ctrl_o`` (gain shifts and
 leads, manual code, density floor, frequency write, search grid, dwell and
@@ -501,12 +505,17 @@ sequencer derives it from the learned levels L(0..3) of ``table_i``:
 
 .. code-block:: text
 
-   spacing    = max(0, min(L(1) - L(0), L(2) - L(1), L(3) - L(2)))    9 bits
+   spacing'   = max(0, min(L(1) - L(0), L(2) - L(1), L(3) - L(2)))    9 bits
    lock_error = (3 * spacing) >> 3                                    8 bits
 
-The value is computed from the table before each edge and enters the drive
-register while ``enable`` is high. At the reset levels -96, -32, 32 and 96
-(spacing 64) it is 24, the reset value of the register field.
+The spacing is a register of its own, loaded at every edge from the table
+before the edge (also during the datapath reset) and reset to 64 by
+``rst_ni`` only, the spacing of the reset levels -96, -32, 32 and 96. The
+lock error is computed from the spacing register and enters the drive
+register while ``enable`` is high, so a change of the table reaches
+``cdr_ctrl_o.lock_error`` two edges later. The spacing register keeps the
+subtracts and the minimum out of the edge of the trim bounds. At the reset
+spacing the lock error is 24, the reset value of the register field.
 
 Gain trim
 ---------
@@ -568,9 +577,9 @@ The bounds are 64, 62, 61, 59, 58, 56, 55, 54, 53, 52, 51, 50, 49, 48 and 47
 (trim t needs s at most the t-th bound, the largest s with
 s^2 x (31 + 2t) <= 138240).
 
-The trim is computed from the table before each edge, like the lock error,
-and enters the drive register while ``enable`` is high and ``trim_manual`` is
-low. At the reset levels (spacing 64) it is 1, the reset value of the
+The trim is computed from the spacing register, like the lock error, and
+enters the drive register while ``enable`` is high and ``trim_manual`` is
+low, two edges after the table that it follows. At the reset levels (spacing 64) it is 1, the reset value of the
 register field. The sequencer freezes the levels from ``IDLE`` to ``PHASE``,
 so the trim holds its value while the clock recovery acquires and follows the
 levels from ``FFE`` on.
@@ -616,9 +625,9 @@ their reset values.
    * - ``adapt_manual``
      - 1
      - 0
-     - while ``enable`` is low, 0 freezes every adaptation group and 1
-       leaves the freezes to the software bits. No effect while ``enable``
-       is high
+     - while ``enable`` is low, 0 holds every adaptation group and the gain
+       loop, and 1 leaves them to their own register fields. No effect while
+       ``enable`` is high
    * - ``trim_manual``
      - 1
      - 0
@@ -680,8 +689,8 @@ the strobes at 0, and the modes register at the modes of ``IDLE``.
 The datapath reset is synchronous, so it acts at every edge that samples
 ``dp_rst_ni`` low, and the first edge that samples it high runs the
 transition rules from ``IDLE``. The datapath reset holds the sequencer there
-until it is released. The drive register is reset by ``rst_ni``
-only. Nothing in the sequencer resets the datapath, the banks,
+until it is released. The drive and spacing registers are reset by
+``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks,
 the levels or the codes, so a relock or a failure never moves the latency and
 never loses a bank swap.
 
