@@ -232,10 +232,10 @@ Freeze and ownership
 Group g runs while ``run(g) = dp_rst_ni and not ctrl_i.freeze[g] and not
 seq_freeze_i[g]`` holds, so the effective freeze of a group is its software
 freeze bit OR the sequencer's freeze. ``seq_freeze_i`` is the sequencer's
-``cmd_o.adapt_freeze``: the freeze of the sequencer's state while it is
-enabled, and while it is disabled every group frozen unless
-``seq.CTRL.ADAPT_MANUAL`` is 1, which leaves the software bits to decide
-alone. ``owns_o[g]`` is registered: after edge E it is
+``cmd_o.adapt_freeze``. While the sequencer is enabled it is the freeze of
+its current state. While it is disabled it freezes every group, unless
+``seq.CTRL.ADAPT_MANUAL`` is 1, in which case it freezes none and the
+software bits decide alone. ``owns_o[g]`` is registered: after edge E it is
 ``run(g)`` as it stood before E. The register block refuses an APB write to
 the values of group g (shadow-bank taps for the FFE group, ``LEVEL[m]`` for
 the levels, ``TARGET`` for the target) whose transfer completes at an edge W
