@@ -800,8 +800,7 @@ engine cannot take the channel's first pre-cursor, so a cold start needs that
 tap programmed or a phase at which the pre-cursor is small.
 
 The start-up mode needs a still sampling phase. It cannot follow a frequency
-offset, and its tap rule moves the equalizer's delay, which a running clock
-recovery reads as a phase error.
+offset.
 
 Cold start at the top
 ---------------------
