@@ -677,7 +677,8 @@ def _seq_status(lane, index):
     seq = lane.seq
     enable = lane.fields.seq_enable
     cmd = seq.command(enable)
-    data_mode, agc_run = (cmd.data_mode, cmd.agc_run) if cmd else (lane.fields.data_mode, 1)
+    data_mode = cmd.data_mode if cmd else lane.fields.data_mode
+    agc_run = seq.agc_run(enable, lane.fields.seq_adapt_manual)
     freeze = seq.adapt_freeze(enable, lane.fields.seq_adapt_manual)
     hold = seq.update_hold(enable, lane.cdr.low_density)
     blind = cmd.adapt_blind if cmd else 0
@@ -1161,7 +1162,7 @@ class Lane:
         # gain loop and sequencer
         if port_active:
             word = inputs.adc_data if inputs.adc_valid else None
-            self.agc.edge(dp_active, word, agc_ctrl, cmd.agc_run if cmd else 1, hold)
+            self.agc.edge(dp_active, word, agc_ctrl, self.seq.agc_run(enable, f.seq_adapt_manual), hold)
             self.seq.edge(dp_active, seq_inputs, levels)
             self.cdr_drive = self.cdr_drive_next(f)
         else:

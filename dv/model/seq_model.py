@@ -16,6 +16,7 @@ STEP_TIMER_MAX = (1 << 16) - 1
 ACQ_TIMER_MAX = (1 << 32) - 1
 RESET_LOCK_ERROR = 24
 RESET_TRIM = 1
+RESET_SPACING = 64  # spacing of the reset levels -96, -32, 32 and 96
 ALL_FROZEN = 0b111
 TRIM_MAX = 15
 LOCK_LIMIT = 65535  # search lock limit when the aid will follow, so the survey goes on to its best point
@@ -59,10 +60,14 @@ def spacing_of(levels):
                       int(levels[3]) - int(levels[2]))) & 0x1FF
 
 
+def lock_error_of_spacing(spacing):
+    return (3 * spacing) >> 3 & 0xFF
+
+
 @lru_cache(maxsize=256)
 def lock_error_of(levels):
     """Lock error of the frequency search from the learned levels."""
-    return (3 * spacing_of(levels)) >> 3 & 0xFF
+    return lock_error_of_spacing(spacing_of(levels))
 
 
 def trim_of_spacing(spacing):
@@ -104,6 +109,7 @@ class Seq:
         self.port_reset()
 
     def port_reset(self):
+        self.spacing = RESET_SPACING
         self.lock_error = RESET_LOCK_ERROR
         self.trim = RESET_TRIM
         self.datapath_reset()
@@ -139,6 +145,12 @@ class Seq:
     def adapt_freeze(self, enable, adapt_manual):
         cmd = self.command(enable)
         return cmd.adapt_freeze if cmd else self.disabled_freeze(adapt_manual)
+
+    def agc_run(self, enable, adapt_manual):
+        """The gain loop's run command: held by a disabled sequencer unless
+        adapt_manual hands the loop to its own fields."""
+        cmd = self.command(enable)
+        return cmd.agc_run if cmd else int(bool(adapt_manual))
 
     def gain_trim(self, enable, trim_manual, register_trim):
         """Gain trim that goes to the clock recovery."""
@@ -196,8 +208,11 @@ class Seq:
 
     def edge(self, dp_active, inputs, levels):
         """One edge. levels are the learned levels (a tuple) of the table held before it."""
-        self.lock_error = lock_error_of(levels)
-        self.trim = trim_of(levels)
+        # the lock error and the trim follow the spacing register, which
+        # loads from the table before this edge
+        self.lock_error = lock_error_of_spacing(self.spacing)
+        self.trim = trim_of_spacing(self.spacing)
+        self.spacing = spacing_of(levels)
         if not dp_active:
             self.datapath_reset()
             return

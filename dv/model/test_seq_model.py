@@ -305,17 +305,22 @@ def test_lock_error_from_levels():
     assert s.lock_error_of((-90, -20, 25, 100)) == 16       # spacing 45
     assert s.lock_error_of((10, -20, 20, 60)) == 0          # crossed levels
     assert s.lock_error_of((-128, 127, 127, 127)) == 0
+    # the spacing register loads from the table, and the lock error follows
+    # it, two edges after the table
     seq = s.Seq()
+    seq.edge(False, s.SeqInputs(), (-60, -20, 20, 60))
+    assert seq.spacing == 40 and seq.lock_error == 24
     seq.edge(False, s.SeqInputs(), (-60, -20, 20, 60))
     assert seq.lock_error == 15  # registered in the datapath reset too
     seq.port_reset()
-    assert seq.lock_error == 24
+    assert seq.lock_error == 24 and seq.spacing == 64
 
 
 def test_disabled_freezes_every_group_unless_adapt_manual():
     seq = s.Seq()
-    assert seq.adapt_freeze(0, 0) == 0b111
-    assert seq.adapt_freeze(0, 1) == 0
+    assert seq.adapt_freeze(0, 0) == 0b111 and seq.agc_run(0, 0) == 0
+    assert seq.adapt_freeze(0, 1) == 0 and seq.agc_run(0, 1) == 1
+    assert seq.agc_run(1, 0) == 0  # IDLE holds the gain loop
     # while enabled the field has no effect
     seq.state = s.TARGET
     assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == 0
@@ -348,11 +353,13 @@ def test_gain_trim_register_and_source():
     seq = s.Seq()
     assert seq.trim == 1
     seq.edge(False, s.SeqInputs(), (-75, -25, 25, 75))      # spacing 50
-    assert seq.trim == 12  # registered in the datapath reset too
+    assert seq.trim == 1
+    seq.edge(False, s.SeqInputs(), (-66, -22, 22, 66))      # spacing 44
+    assert seq.trim == 12  # two edges after its table, in the datapath reset too
     assert seq.gain_trim(1, 0, 7) == 12
     assert seq.gain_trim(1, 1, 7) == 7
     assert seq.gain_trim(0, 0, 7) == 7
-    seq.edge(True, s.SeqInputs(), (-66, -22, 22, 66))       # spacing 44
+    seq.edge(True, s.SeqInputs(), (-66, -22, 22, 66))
     assert seq.trim == 15
     seq.port_reset()
     assert seq.trim == 1
