@@ -27,6 +27,7 @@ module nrx_seq
   localparam logic [7:0] LockErrorReset = 8'd24;
   localparam logic [3:0] TrimReset = 4'd1;
   localparam logic [15:0] LockLimitReset = 16'd1536;
+  localparam logic [SpacingW-1:0] SpacingReset = SpacingW'(64);
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
   localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
 
@@ -327,9 +328,12 @@ module nrx_seq
     end
   end
 
-  // LOCK ERROR FROM THE LEVEL SPACING
+  // LEVEL SPACING
+  // The spacing is registered, so its subtracts and minimum stay out of the
+  // edge of the trim bounds.
   nrx_level_spacing_t                spacing;
   logic signed        [SpacingW-1:0] spacing_min;
+  logic               [SpacingW-1:0] spacing_q;
   logic               [         7:0] lock_error;
 
   assign spacing = nrx_level_spacing(table_i.level);
@@ -345,8 +349,18 @@ module nrx_seq
     if (spacing_min < 0) begin
       spacing_min = '0;
     end
-    lock_error = 8'((10'(spacing_min) * 10'd3) >> 3);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_q <= SpacingReset;
+    end else begin
+      spacing_q <= unsigned'(spacing_min);
+    end
+  end
+
+  // LOCK ERROR
+  assign lock_error = 8'((10'(spacing_q) * 10'd3) >> 3);
 
   // GAIN TRIM FROM THE LEVEL SPACING
   // The trim rounds 69120 / s^2 - 16 into 0..15. Each bound is the largest
@@ -376,7 +390,7 @@ module nrx_seq
   always_comb begin
     trim = '0;
     for (int t = 0; t < TrimSteps; t++) begin
-      if (unsigned'(spacing_min) <= TrimBound[t]) begin
+      if (spacing_q <= TrimBound[t]) begin
         trim = trim + 4'd1;
       end
     end
@@ -485,7 +499,7 @@ module nrx_seq
     cmd_o                  = '0;
     if (!ctrl_i.enable) begin
       cmd_o.data_mode    = manual_data_mode_i;
-      cmd_o.agc_run      = 1'b1;
+      cmd_o.agc_run      = ctrl_i.adapt_manual;
       cmd_o.adapt_freeze = ctrl_i.adapt_manual ? FreezeNone : FreezeAll;
     end else begin
       cmd_o.data_mode    = modes_q.data_mode;
@@ -553,7 +567,7 @@ module nrx_seq
 
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
-                   cmd_o.data_mode == manual_data_mode_i &&
+                   cmd_o.data_mode == manual_data_mode_i && cmd_o.agc_run == ctrl_i.adapt_manual &&
                    cmd_o.adapt_freeze == (ctrl_i.adapt_manual ? FreezeNone : FreezeAll) &&
                    !cmd_o.adapt_blind && !cmd_o.update_hold);
 

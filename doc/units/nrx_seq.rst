@@ -718,9 +718,8 @@ Verification
        back to ``FREQ``
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
-     - 1,758 cells, worst slack +136.3 ps endpoint and +187.6 ps layout
-       estimate (level table through the spacing and the trim bounds into the
-       drive register)
+     - 1,749 cells, worst slack +262.8 ps endpoint and +290.1 ps layout
+       estimate (the acquisition timer increment)
 
 The reference in the testbench is written from this page. Directed sections
 cover an unattended startup with an aid of 25 words during which the FFE group

@@ -74,6 +74,7 @@ module tb;
   bit     ref_data_event;
   int     ref_lock_error;  // derived from the table before the edge
   int     ref_trim;
+  int     ref_spacing;  // the spacing register
   nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
   bit     ref_aid;  // start-up aid of the current cycle
   bit     ref_second;  // second pass after the aid
@@ -93,6 +94,7 @@ module tb;
     if (port) begin
       ref_lock_error = 24;
       ref_trim = 1;
+      ref_spacing = 64;
       ref_drive = '0;
       ref_drive.fast = 1;
       ref_drive.lock_error = 24;
@@ -105,7 +107,7 @@ module tb;
     return state >= S_DETECT && state <= S_TARGET;
   endfunction
 
-  function automatic int lock_error_of(nrx_level_table_t t);
+  function automatic int spacing_of(nrx_level_table_t t);
     int spacing;
     spacing = 1000;
     for (int m = 0; m < 3; m++) begin
@@ -113,21 +115,17 @@ module tb;
       d = int'($signed(t.level[m+1])) - int'($signed(t.level[m]));
       if (d < spacing) spacing = d;
     end
-    if (spacing < 0) spacing = 0;
+    return (spacing < 0) ? 0 : spacing;
+  endfunction
+
+  function automatic int lock_error_of(int spacing);
     return (3 * spacing) / 8;
   endfunction
 
   // The trim rule in real arithmetic, rounded half up and clamped
-  function automatic int trim_of(nrx_level_table_t t);
-    int  spacing;
+  function automatic int trim_of(int spacing);
     real exact;
     int  rounded;
-    spacing = 1000;
-    for (int m = 0; m < 3; m++) begin
-      int d;
-      d = int'($signed(t.level[m+1])) - int'($signed(t.level[m]));
-      if (d < spacing) spacing = d;
-    end
     if (spacing <= 0) return 15;
     exact   = 69120.0 / (real'(spacing) * real'(spacing)) - 16.0;
     rounded = int'($floor(exact + 0.5));
@@ -145,8 +143,10 @@ module tb;
       ref_reset(1);
       return;
     end
-    ref_lock_error = lock_error_of(level_table);
-    ref_trim = trim_of(level_table);
+    // The derived values come from the spacing register before it loads
+    ref_lock_error = lock_error_of(ref_spacing);
+    ref_trim = trim_of(ref_spacing);
+    ref_spacing = spacing_of(level_table);
     if (!dp) begin
       ref_reset(0);
       load_drive();
@@ -258,7 +258,7 @@ module tb;
     m = '0;
     if (!ctrl.enable) begin
       m.data_mode = manual_data_mode;
-      m.agc_run = 1;
+      m.agc_run = ctrl.adapt_manual;
       m.adapt_freeze = ctrl.adapt_manual ? 3'b000 : 3'b111;
       return;
     end
@@ -669,9 +669,9 @@ module tb;
       for (int m = 0; m < 4; m++) level_table.level[m] = NRX_LVL_W'(-128 + m * spacing + ((spacing < 0) ? 40 : 0));
       tick();
       tick();
-      fail_check(cdr_ctrl_out.gain_trim == 4'(trim_of(level_table)), $sformatf(
+      fail_check(cdr_ctrl_out.gain_trim == 4'(trim_of(spacing_of(level_table))), $sformatf(
                  "trim: %0d at spacing %0d, expected %0d", cdr_ctrl_out.gain_trim, spacing,
-                 trim_of(level_table)));
+                 trim_of(spacing_of(level_table))));
       if (spacing == 48 || spacing == 64) begin
         fail_check(cdr_ctrl_out.gain_trim == ((spacing == 48) ? 4'd14 : 4'd1), $sformatf(
                    "trim: %0d at spacing %0d differs from the clock-recovery notes",
