@@ -11,6 +11,7 @@ bind nrx_seq nrx_seq_progress_check u_progress_check (
     .state_i        (state_q),
     .level_i        (table_i.level),
     .adapt_freeze_i (cmd_o.adapt_freeze),
+    .agc_run_i      (cmd_o.agc_run),
     .trim_software_i(cdr_ctrl_i.gain_trim),
     .trim_driven_i  (cdr_ctrl_o.gain_trim)
 );

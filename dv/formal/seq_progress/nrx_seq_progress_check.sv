@@ -1,26 +1,28 @@
-// Acquisition bound, freezes while disabled and gain trim of a sequencer.
+// Acquisition bound, holds while disabled and gain trim of a sequencer.
 module nrx_seq_progress_check
   import nrx_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       dp_rst_ni,
-    input logic                                       enable_i,
-    input logic                                       restart_i,
-    input logic                                       adapt_manual_i,
-    input logic                                       trim_manual_i,
-    input logic           [                     31:0] acq_limit_i,
-    input nrx_seq_state_e                             state_i,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     dp_rst_ni,
+    input logic                                     enable_i,
+    input logic                                     restart_i,
+    input logic                                     adapt_manual_i,
+    input logic                                     trim_manual_i,
+    input logic           [                   31:0] acq_limit_i,
+    input nrx_seq_state_e                           state_i,
     input logic           [NRX_LEVELS-1:0][NRX_LVL_W-1:0] level_i,
-    input logic           [               NRX_GROUPS-1:0] adapt_freeze_i,  // the sequencer's freeze command
-    input logic           [                          3:0] trim_software_i,
-    input logic           [                          3:0] trim_driven_i
+    input logic           [         NRX_GROUPS-1:0] adapt_freeze_i,   // the sequencer's freeze command
+    input logic                                     agc_run_i,        // the sequencer's gain-loop run command
+    input logic           [                    3:0] trim_software_i,
+    input logic           [                    3:0] trim_driven_i
 );
 
   localparam int unsigned CountW = 33;
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
   localparam int unsigned SquareW = 2 * SpacingW + 6;
   localparam logic [3:0] TrimReset = 4'd1;
+  localparam logic [SpacingW-2:0] SpacingReset = (SpacingW - 1)'(64);
   localparam logic [3:0] TrimMax = 4'd15;
 
   // EDGES SINCE THE ACQUISITION STARTED
@@ -56,8 +58,11 @@ module nrx_seq_progress_check
   // The trim is rounded from (16 + trim) / 4 = 7.5 (48 / s)^2 directly, with a
   // division, so that it does not share the sequencer's ladder of bounds.
   // floor(69120 / s^2 - 16 + 1/2) = floor((138240 - 31 s^2) / (2 s^2)).
+  // The spacing is registered first, so the rule follows the table of the
+  // edge before the one that loads the trim.
   logic signed [SpacingW-1:0] spacing      [NRX_LEVELS-1];
   logic        [SpacingW-2:0] spacing_min;
+  logic        [SpacingW-2:0] spacing_q = SpacingReset;
   logic        [ SquareW-1:0] square;
   logic        [ SquareW-1:0] quotient;
   logic        [         3:0] trim_rule;
@@ -76,12 +81,23 @@ module nrx_seq_progress_check
         spacing_min = (SpacingW - 1)'(spacing[m]);
       end
     end
-    square   = SquareW'(spacing_min) * SquareW'(spacing_min);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_q <= SpacingReset;
+    end else begin
+      spacing_q <= spacing_min;
+    end
+  end
+
+  always_comb begin
+    square   = SquareW'(spacing_q) * SquareW'(spacing_q);
     quotient = '0;
     if (SquareW'(31) * square < SquareW'(138240)) begin
       quotient = (SquareW'(138240) - SquareW'(31) * square) / (SquareW'(2) * square);
     end
-    if ((spacing_min == '0) || (quotient > SquareW'(TrimMax))) begin
+    if ((spacing_q == '0) || (quotient > SquareW'(TrimMax))) begin
       trim_rule = TrimMax;
     end else begin
       trim_rule = 4'(quotient);
@@ -103,14 +119,16 @@ module nrx_seq_progress_check
   // PROPERTIES
   // After limit edges of acquisition the state must have left DETECT to TARGET,
   // so the lane is in data mode or failure by edge limit + 1. While disabled,
-  // adapt-manual alone decides the freeze of every group.
+  // adapt-manual alone decides the freeze of every group and the gain loop's
+  // run command.
   logic progress_ok;
   logic freeze_ok;
   logic trim_ok;
 
   assign progress_ok = !rst_ni || !dp_rst_ni || !acquiring || (elapsed_q <= CountW'(limit_q));
   assign freeze_ok = enable_i ||
-      (adapt_freeze_i == (adapt_manual_i ? {NRX_GROUPS{1'b0}} : {NRX_GROUPS{1'b1}}));
+      ((adapt_freeze_i == (adapt_manual_i ? {NRX_GROUPS{1'b0}} : {NRX_GROUPS{1'b1}})) &&
+       (agc_run_i == adapt_manual_i));
   assign trim_ok = !rst_ni || (trim_driven_i == trim_expected_q);
 
 `ifdef FORMAL
@@ -123,8 +141,8 @@ module nrx_seq_progress_check
   always_comb begin
     cover (rst_ni && dp_rst_ni && state_i == NRX_SEQ_DATA);
     cover (rst_ni && dp_rst_ni && acquiring && elapsed_q == CountW'(limit_q) && limit_q == 32'd8);
-    cover (rst_ni && !enable_i && !adapt_manual_i && adapt_freeze_i == '1);
-    cover (rst_ni && !enable_i && adapt_manual_i && adapt_freeze_i == '0);
+    cover (rst_ni && !enable_i && !adapt_manual_i && adapt_freeze_i == '1 && !agc_run_i);
+    cover (rst_ni && !enable_i && adapt_manual_i && adapt_freeze_i == '0 && agc_run_i);
     cover (rst_ni && trim_derived_q && trim_driven_i == 4'd0);
     cover (rst_ni && trim_derived_q && trim_driven_i == 4'd7);
     cover (rst_ni && trim_derived_q && trim_driven_i == TrimMax);
@@ -144,8 +162,9 @@ module nrx_seq_progress_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) freeze_ok)
   else
     $error(
-        "sequencer disabled: freeze %b with adapt-manual %b",
+        "sequencer disabled: freeze %b and gain-loop run %b with adapt-manual %b",
         $sampled(adapt_freeze_i),
+        $sampled(agc_run_i),
         $sampled(adapt_manual_i)
     );
 

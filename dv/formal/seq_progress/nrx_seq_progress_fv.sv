@@ -73,6 +73,7 @@ module nrx_seq_progress_fv
       .state_i        (stat.state),
       .level_i        (table_i.level),
       .adapt_freeze_i (cmd.adapt_freeze),
+      .agc_run_i      (cmd.agc_run),
       .trim_software_i(cdr_ctrl_i.gain_trim),
       .trim_driven_i  (cdr_ctrl.gain_trim)
   );
