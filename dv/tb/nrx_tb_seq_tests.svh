@@ -689,27 +689,34 @@ task automatic seq_check_grid_point();
 endtask
 
 // Symbol errors of the PCS words against the line over the given words, and
-// the latency from the first 64 PCS words. Fails above the case's lock_ser.
-task automatic seq_line_check(longint words, string what);
+// the latency from the first 64 PCS words. Fails above the case's lock_ser,
+// which with slips_apart applies to the errors more than cdr_window slots from
+// the slip of a code wrap only. The equalizer and the decision path take the
+// repeated or missing symbol of a slip as an ordinary neighbour, so errors
+// next to a slip are expected (architecture notes, clock recovery and slips).
+task automatic seq_line_check(longint words, string what, bit slips_apart = 1'b0);
   logic [31:0] value;
   int          lag;
   real         share;
+  longint      counted;
   cdr_clear_counts();
   cdr_lag_clear();
   cdr_lag_on = 1'b1;
   wait_words(words);
   reg_read("cdr.FREQ", value);
-  $display("%s: %0d symbol errors (%0d beside slips) in %0d symbols, SER %0.2e, %0d slips, frequency %0.1f ppm",
-           what, cdr_symbol_errors, cdr_window_errors, cdr_symbols,
+  $display("%s: %0d symbol errors (%0d within %0d slots of a slip) in %0d symbols, SER %0.2e, %0d slips, frequency %0.1f ppm",
+           what, cdr_symbol_errors, cdr_window_errors, cdr_window, cdr_symbols,
            real'(cdr_symbol_errors) / real'(cdr_symbols > 0 ? cdr_symbols : 1), cdr_slips_seen,
            cdr_freq_ppm(value));
   cdr_lag_best(lag, share);
   $display("%s: latency from the line %0d edges (N = %0d), %0.4f of the slots of %0d PCS words match at it",
            what, lag, N, share, cdr_lag_words);
   if (lag != N) fail($sformatf("%s: latency %0d edges from the line, expected N = %0d", what, lag, N));
+  counted = slips_apart ? cdr_symbol_errors - cdr_window_errors : cdr_symbol_errors;
   if (cdr_symbols == 0) fail($sformatf("%s: no PCS symbol in data mode", what));
-  else if (real'(cdr_symbol_errors) > limit("lock_ser", 1.0e-3) * real'(cdr_symbols)) begin
-    fail($sformatf("%s: symbol error rate %e", what, real'(cdr_symbol_errors) / real'(cdr_symbols)));
+  else if (real'(counted) > limit("lock_ser", 1.0e-3) * real'(cdr_symbols)) begin
+    fail($sformatf("%s: symbol error rate %e%s", what, real'(counted) / real'(cdr_symbols),
+                   slips_apart ? " away from slips" : ""));
   end
 endtask
 
@@ -888,7 +895,11 @@ task automatic seq_wait_outcome(longint stop, output longint data_edge, output l
     if (err) continue;
     if (int'(value[3:0]) != seq_prev_state) begin
       $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
-      if (value[3:0] == 4'd4) reg_read("cdr.FREQ", seq_freq_at_phase);
+      if (value[3:0] == 4'd4) begin
+        reg_read("cdr.FREQ", seq_freq_at_phase);
+        $display("edge %0d: PHASE entered at %0.1f ppm (line %0.1f ppm)", edge_count,
+                 cdr_freq_ppm(seq_freq_at_phase), cdr_ppm);
+      end
     end
     seq_prev_state = int'(value[3:0]);
     if (value[3:0] < 4'd10) begin
@@ -989,7 +1000,7 @@ task automatic test_seq_enable_only(longint seed);
   end
   if (line) begin
     seq_check_grid_point();
-    seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode");
+    seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode", 1'b1);
     expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
     seq_report_lane("data mode");
     cdr_monitor_on = 1'b0;
