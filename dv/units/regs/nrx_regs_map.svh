@@ -325,7 +325,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "agc.STATUS", addr: 12'h224, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'hFFFF0007,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(1) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'hFFFF) << 16),
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.AMPLITUDE", addr: 12'h228, access: NRX_ACC_RO,
