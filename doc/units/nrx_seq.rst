@@ -203,7 +203,19 @@ search runs, and each visit has its own step timeout. The flag
    second_pass' = 0    next state IDLE, DETECT or FAIL (a relock, a restart,
                        a failure, the sequencer disabled)
                 = 1    an edge from FFE to FREQ (rule 8 below)
+                = 1    an edge from FREQ to PHASE with
+                       cdr_stat_i.search_best <= cdr_ctrl_i.lock_limit
                 = second_pass otherwise
+
+The third line skips the aid when the first search already finds an open eye.
+``search_best`` is the failure count of the grid point that the search holds,
+and ``cdr_ctrl_i.lock_limit`` is the register field (1,536 at reset), not the
+65,535 that the sequencer drives while the aid is planned. On a flat channel
+the reset coefficients fit, the count is small, and the lane goes from
+``PHASE`` to ``FFE`` decision-directed with no aid and no second search,
+because the blind rules of the aid spread the taps of a channel that needs
+none. A lossy channel's closed eye gives a large count, and the aid runs as
+before.
 
 It is reset to 0 by ``rst_ni`` and by the datapath reset.
 The adaptation engine clears a group's settled flag while the group is
