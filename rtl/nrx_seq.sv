@@ -315,6 +315,10 @@ module nrx_seq
   end
 
   // SECOND PASS
+  logic eye_open;
+
+  assign eye_open = cdr_stat_i.search_best <= 24'(cdr_ctrl_i.lock_limit);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       second_pass_q <= 1'b0;
@@ -324,6 +328,10 @@ module nrx_seq
                  (state_d == NRX_SEQ_FAIL)) begin
       second_pass_q <= 1'b0;
     end else if ((state_q == NRX_SEQ_FFE) && (state_d == NRX_SEQ_FREQ)) begin
+      second_pass_q <= 1'b1;
+    end else if ((state_q == NRX_SEQ_FREQ) && (state_d == NRX_SEQ_PHASE) && eye_open) begin
+      // An open eye at the first search needs no aid, and the aid would only
+      // spread taps that already fit.
       second_pass_q <= 1'b1;
     end
   end
@@ -515,7 +523,7 @@ module nrx_seq
 
   assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
                            agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code, cdr_stat_i.phase, cdr_stat_i.freq,
-                           cdr_stat_i.wrap, cdr_stat_i.low_density, cdr_stat_i.search_best, adapt_stat_i.running,
+                           cdr_stat_i.wrap, cdr_stat_i.low_density, adapt_stat_i.running,
                            adapt_stat_i.tap, adapt_stat_i.level, adapt_stat_i.target,
                            table_i.target, table_i.threshold, table_i.spec_threshold,
                            table_i.reference};

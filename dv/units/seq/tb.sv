@@ -225,6 +225,9 @@ module tb;
     ref_aid = (next == S_FFE) && !ref_second && (ref_step_timer < longint'(ctrl.blind_words));
     if (next == S_IDLE || next == S_DETECT || next == S_FAIL) ref_second = 0;
     else if (ref_state == S_FFE && next == S_FREQ) ref_second = 1;
+    else if (ref_state == S_FREQ && next == S_PHASE &&
+             longint'(cdr_stat.search_best) <= longint'(cdr_ctrl_in.lock_limit))
+      ref_second = 1;
     ref_state = next;
     load_drive();
   endfunction
@@ -404,9 +407,13 @@ module tb;
   endfunction
 
   // Drives the indications of a lane that acquires: each step's condition
-  // comes a few words after it was entered.
+  // comes a few words after it was entered. The first search sees a closed
+  // eye unless closed_eye is cleared.
+  bit closed_eye = 1'b1;
+
   task automatic healthy_inputs(int delay);
     agc_stat.signal_detect = 1'b1;
+    cdr_stat.search_best = closed_eye ? 24'hFFFFFF : 24'd0;
     agc_stat.settled = (stat.state == NRX_SEQ_AGC) && (stat.step_timer >= 16'(delay));
     cdr_stat.search_locked = (stat.state == NRX_SEQ_FREQ) && (stat.step_timer >= 16'(delay));
     cdr_stat.phase_locked = (stat.state == NRX_SEQ_PHASE) && (stat.step_timer >= 16'(delay));
@@ -488,6 +495,29 @@ module tb;
     fail_check(
         cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
         "startup: data mode drives the wrong modes");
+
+    // OPEN EYE AT THE FIRST SEARCH
+    // A best count within the lock limit skips the aid and the second search.
+    closed_eye = 1'b0;
+    ctrl.restart = 1'b1;
+    tick();
+    start = cycle;
+    aid_cycles = 0;
+    ffe_cycles = 0;
+    retries = 0;
+    while (stat.state != NRX_SEQ_DATA && cycle < start + 2000) begin
+      nrx_seq_state_e previous;
+      healthy_inputs(7);
+      previous = stat.state;
+      tick();
+      if (cmd.adapt_blind) aid_cycles++;
+      if (stat.state == NRX_SEQ_FFE) ffe_cycles++;
+      if (previous == NRX_SEQ_FFE && stat.state == NRX_SEQ_FREQ) retries++;
+    end
+    fail_check(stat.state == NRX_SEQ_DATA && aid_cycles == 0 && ffe_cycles == 8 && retries == 0,
+               $sformatf("open eye: aid %0d cycles, FFE %0d, %0d returns, expected 0, 8 and 0",
+                         aid_cycles, ffe_cycles, retries));
+    closed_eye = 1'b1;
     for (int i = 0; i < 100; i++) begin
       healthy_inputs(7);
       low_density = 1'($urandom_range(1));
@@ -711,6 +741,7 @@ module tb;
       if ($urandom_range(30) == 0) agc_stat.signal_detect = !agc_stat.signal_detect;
       if ($urandom_range(6) == 0) agc_stat.settled = 1'($urandom_range(1));
       if ($urandom_range(6) == 0) cdr_stat.search_locked = 1'($urandom_range(1));
+      if ($urandom_range(6) == 0) cdr_stat.search_best = 24'($urandom_range(3000));
       if ($urandom_range(6) == 0) cdr_stat.phase_locked = 1'($urandom_range(1));
       if ($urandom_range(6) == 0) adapt_stat.settled = 3'($urandom_range(7));
       if ($urandom_range(40) == 0) adapt_freeze = 3'($urandom_range(7));
