@@ -746,7 +746,9 @@ after the signal returns with no reset or restart), an intermittent signal
 that relocks every 37 words and must fail exactly at the limit with one
 failure event, expiry on the same edge as loss of signal, a signal that rises
 on the failing edge, restart and expiry on one edge, and loss of signal with a
-step timeout on one edge. A sweep of the level table over every spacing from
+step timeout on one edge. A start-up whose first search reports a best count
+within the lock limit must skip the aid and the second search (no aid cycle,
+one ``FFE`` visit of 8 cycles). A sweep of the level table over every spacing from
 -3 to 85 checks the driven trim against the rounded rule in real arithmetic
 (and 14 at a spacing of 48 and 1 at 64, the values of the clock recovery
 notes), and short sections check ``trim_manual`` and ``adapt_manual`` with the
