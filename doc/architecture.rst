@@ -296,7 +296,8 @@ settle flag.
 - A start-up mode opens a closed eye from the reset coefficients. The taps
   take a reduced-constellation error against the outer threshold of the
   sample's sign, the four levels move together as one scale, and the target
-  holds. The sequencer runs it at the start of the FFE step.
+  holds. The sequencer runs it at the start of the FFE step when the first
+  frequency search found a closed eye.
 - A step gear uses a larger step for the first updates after a group is
   released.
 - A group reports settled only after a run of windows in which no value moved
@@ -311,9 +312,13 @@ Gain control and signal detect
 
 - The VGA code moves by at most one step per update, toward the amplitude
   target, and the CTLE code comes from its register or table. A window over
-  the clip limit steps the code down and sets a clip hold, which blocks steps
-  up until eight clean windows in a row, so a lossy line with a high crest
-  factor settles below the clipping code.
+  the clip limit sets a clip hold, which blocks steps up until eight clean
+  windows in a row, so a lossy line with a high crest factor settles below
+  the clipping code. The code steps down on clipping only once the clip
+  excess, summed over windows, passes twice the limit, so a chance window
+  near the clipping level does not walk the code down.
+- The loop resets enabled on its own code. A disabled sequencer holds it
+  unless software sets the manual bit of the sequencer.
 - In data mode the gain loop and the sub-ADC offset and gain updates hold on
   every word whose transition density is below the clock-recovery floor. A
   long run of one level then changes neither the gain nor the corrections.
@@ -330,7 +335,9 @@ recovery searches the frequency. The search surveys a grid of about 50 ppm
 over +-300 ppm once, dwelling at each point and counting the slots whose
 slicer error exceeds the lock error, then walks the grid back to the point
 with the lowest count and locks after a repeated dwell there comes close to
-that count. The phase lock is set when the net proportional movement of a
+that count. Some channels give the proportional loop a false null about half
+a UI from the eye centre, so a repeated dwell that fails kicks the phase by
+half a UI and dwells once more before the survey starts again. The phase lock is set when the net proportional movement of a
 window of live words stays below a threshold, and the sequencer's phase step
 ends on it.
 
@@ -341,9 +348,20 @@ Sequencer
   phase, FFE adaptation, levels, target and then data mode. Each step ends on
   its own condition or on its timeout, and a step whose adaptation group is
   frozen by software ends at once. A phase timeout returns to the search.
-- The FFE step starts with the engine's start-up mode for a programmed number
-  of words and then returns once to the search, because the frequency found
-  on a closed eye can be wrong.
+- An unattended start-up needs only the enable. The software freeze bits
+  reset to running and the gain loop resets enabled, and the sequencer
+  freezes and releases each group itself. While disabled it holds every
+  adaptation group and the gain loop, unless software sets its manual bit,
+  so a lane without the sequencer stays still after reset.
+- While it runs, the sequencer drives the clock recovery's lock error and
+  gain trim from the learned level spacing.
+- When the first search finds a closed eye, the FFE step starts with the
+  engine's start-up mode for a programmed number of words and then returns
+  once to the search, because the frequency found on a closed eye can be
+  wrong. When it finds an open eye the aid and the second search are
+  skipped.
+- The target runs with the taps and the levels from the FFE step on, so the
+  FFE never equalizes the whole channel against a target held at 0.
 - Loss of signal in any acquisition or data state starts a relock at signal
   detect, and wins over a step timeout on the same edge.
 - An acquisition timer starts when acquisition starts, is not cleared by a

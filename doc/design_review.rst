@@ -293,3 +293,77 @@ found on the earlier design, mostly by the start-up runs at the top.
        until eight clean windows in a row.
      - ``agc_unit`` (lossy-line section), ``top_seq_agc_settle_*`` (slow) and
        ``top_seq_agc_overshoot_ll_p8``.
+
+Review of the unattended start-up
+---------------------------------
+
+An unattended start-up, from reset with only the sequencer's enable written,
+was then worked through on the lane. The cases below were found by the
+enable-only runs and the cold starts at the top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 32 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - With only the enable written, the software freeze bits (reset to
+       frozen) ended every adaptation step at once, and the gain loop (reset
+       off, on its manual code) never ran, so a lossy line reached the search
+       at VGA code 0 with the reset taps.
+     - high
+     - The freeze bits reset to running and the gain loop resets enabled on
+       its own code. A disabled sequencer holds every group and the gain loop
+       unless software sets ``seq.CTRL.ADAPT_MANUAL``, so a lane without the
+       sequencer still stays still after reset.
+     - ``top_seq_enable_only_ll_p8`` (only the enable written, data mode,
+       latency N), ``top_adapt_trace_*_p8_held`` (every freeze bit clear, no
+       group or gain step while disabled), ``seq_unit``, and the
+       disabled-command checks of ``make formal-seq_progress``, which also
+       run as assertions in every sequencer and top-level test.
+   * - The clock recovery's gain trim had to be written by software from the
+       level spacing, so an unattended lane tracked with the gain of the
+       reset levels.
+     - medium
+     - While it runs, the sequencer drives the trim from a registered level
+       spacing through a ladder of constant compares. ``TRIM_MANUAL`` keeps
+       the register's trim.
+     - ``seq_unit`` (trim against the rounded rule at every spacing), the
+       trim check of ``make formal-seq_progress``, ``cdr.EFFECTIVE_TRIM`` in
+       every trace.
+   * - The first clip hold walked the VGA code down from 3 to 0 on the 12 dB
+       line, one chance window over the clip limit at a time, and the engine
+       then needed 4,500 words.
+     - medium
+     - The code steps down on clipping only once the excess over the clip
+       limit, summed over windows, passes twice the limit.
+     - ``top_adapt_converge_lr_loss12`` (CI) passes again, ``agc_unit``,
+       ``top_seq_agc_settle_*_loss22`` (slow).
+   * - On the flat channel with a 45 GHz limit the proportional loop has a
+       false null about half a UI from the eye centre. The survey's dwell on
+       the line's point missed it, the approach's repeated dwell rested
+       there and failed 3,111 of 24,576 slots.
+     - high
+     - A failed repeated dwell kicks the phase by half a UI and dwells on the
+       best point once more. A second failure restarts the survey.
+     - ``cdr_unit`` (kick and both outcomes), ``top_seq_acquire_*_flat_bw45_*``
+       (slow) reach data mode on the line's point in both builds.
+   * - With the target held at 0 in the FFE step, the FFE tried to equalize
+       the whole channel and the 22 dB cold start timed out in that step.
+     - high
+     - The target runs with the taps and the levels from the FFE step on.
+       The later steps still end on their own settled flags.
+     - ``top_adapt_cold_ll_loss22`` (slow) reaches data mode with no symbol
+       error. The long-reach 22 dB cold start still fails (known issues).
+   * - On the flat channel the first search already finds an open eye, but
+       the start-up aid followed anyway, and the frequency ran to a clamp
+       during the aid, so the enable-only flat runs never left the search.
+     - high
+     - When the first search's best count is within the register's lock
+       limit, the lane goes from the phase step to decision-directed
+       adaptation with no aid and no second search.
+     - ``seq_unit`` (open-eye section). The enable-only flat runs
+       (``top_seq_enable_only_*_flat_*``, slow) are given in the verification
+       notes.
