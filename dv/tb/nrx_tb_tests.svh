@@ -10,10 +10,11 @@ endfunction
 
 // Fields that count events, follow the clock recovery, the gain loop, the
 // monitor or the sequencer's timer, once the test has written the loop and FFE
-// registers
+// registers. The gain loop's own VGA code keeps a manual code written before
+// the loop took the code back, so agc.CODES is among them.
 function automatic bit is_live(string name);
   return name.substr(0, 3) == "cdr." || name == "lane.IRQ_STATUS" ||
-      name inside {"agc.STATUS", "agc.AMPLITUDE", "seq.STEP_TIMER", "seq.ACQ_TIMER",
+      name inside {"agc.STATUS", "agc.AMPLITUDE", "agc.CODES", "seq.STEP_TIMER", "seq.ACQ_TIMER",
                    "mon.STATUS", "mon.SIGNAL_LO", "mon.SIGNAL_HI", "mon.ERROR_LO",
                    "mon.ERROR_HI"} ||
       (name.substr(0, 3) inside {"lane", "mon."} &&
