@@ -1124,7 +1124,8 @@ class Lane:
                 phase_locked=int(self.cdr.phase_lock.locked),
                 adapt_settled=_bits(self.adapt.settled), software_freeze=f.adapt_ctrl & 7,
                 timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"),
-                blind_words=f.seq_blind_words)
+                blind_words=f.seq_blind_words, search_best=self.cdr.search.best,
+                lock_limit=f.cdr_lock & 0xFFFF)
         else:
             seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect)
         mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])

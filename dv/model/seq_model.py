@@ -100,6 +100,8 @@ class SeqInputs:
     timeout: tuple = (16384, 4096, 32768, 8192, 32768, 8192, 8192)
     acq_limit: int = 200000
     blind_words: int = 8192
+    search_best: int = (1 << 24) - 1  # failure count of the clock recovery's best grid point
+    lock_limit: int = 1536    # the register's lock limit, not the driven one
 
 
 class Seq:
@@ -245,5 +247,8 @@ class Seq:
         if nxt in (IDLE, DETECT, FAIL):
             self.second_pass = 0
         elif state == FFE and nxt == FREQ:
+            self.second_pass = 1
+        elif state == FREQ and nxt == PHASE and inputs.search_best <= inputs.lock_limit:
+            # the first search found an open eye: no aid and no second search
             self.second_pass = 1
         self.state = nxt

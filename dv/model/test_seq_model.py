@@ -117,6 +117,22 @@ def test_aid_holds_off_the_ffe_settle():
     assert bench.seq.command(0) is None
 
 
+def test_open_eye_skips_the_aid_and_the_second_search():
+    # a best count within the register's lock limit on the edge from FREQ to
+    # PHASE sets second_pass, so FFE runs decision-directed once
+    for best, limit, aid in ((1536, 1536, 0), (1537, 1536, 1), (0, 0, 0)):
+        bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
+                      adapt_settled=0b111, blind_words=25, search_best=best, lock_limit=limit)
+        for _ in range(4):
+            bench.edge()
+        assert bench.seq.state == s.PHASE and bench.seq.second_pass == 1 - aid
+        bench.edge()
+        assert bench.seq.state == s.FFE and bench.seq.aid == aid
+        while bench.seq.state == s.FFE:
+            bench.edge()
+        assert bench.seq.state == (s.FREQ if aid else s.LEVELS)
+
+
 def test_drive_table():
     rows = {(s.AGC, 0): (0, 1, 0b111, 1, 1, 0, 0, 0), (s.FREQ, 0): (0, 1, 0b111, 0, 1, 0, 1, 0),
             (s.FFE, 1): (0, 1, 0b000, 0, 0, 1, 0, 1), (s.FFE, 0): (0, 1, 0b000, 0, 0, 1, 0, 0),
