@@ -207,7 +207,8 @@ def main():
         sigma = max(params["result"]["noise_sigma_lsb"] * gain, 0.5)
         design = float_model.design_taps(samples, pre_taps + 2, taps, pre_taps,
                                          params["amplitude_lsb"] * gain, sigma,
-                                         a=case.get("target"))
+                                         a=case.get("target"),
+                                         fixed_point=case.get("fixed_point", False))
         coef = [int(value) for value in design.taps_q]
         target = design.target_q
         levels = [int(value) for value in design.levels_q]
@@ -259,7 +260,7 @@ def main():
             handle.write(f"{key} {float(value)!r}\n")
 
     summary = {"cfg": args.cfg, "words": words, "coef": coef, "target": target,
-               "levels": levels, "limits": limits}
+               "levels": levels, "fixed_point": case.get("fixed_point", False), "limits": limits}
     (args.out / "prep.json").write_text(json.dumps(summary, indent=2) + "\n")
     print(json.dumps(summary))
 
