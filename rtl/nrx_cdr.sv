@@ -169,16 +169,14 @@ module nrx_cdr
   logic        [NRX_CODE_W-1:0] code_distance;
   logic signed [NRX_CODE_W-1:0] distance;
   logic signed [           3:0] manual_step;
+  logic signed [           3:0] slew_step;  // manual step, or the kick's
   logic        [    PhaseW-1:0] phase_loop;
   logic        [    PhaseW-1:0] phase_manual;
-  logic        [    PhaseW-1:0] phase_kick;
   logic        [NRX_CODE_W-1:0] code_loop;
   logic        [NRX_CODE_W-1:0] code_manual;
-  logic        [NRX_CODE_W-1:0] code_kick;
   logic        [NRX_CODE_W-1:0] code_hold;
   nrx_wrap_t                    wrap_loop;
   nrx_wrap_t                    wrap_manual;
-  nrx_wrap_t                    wrap_kick;
   term_t                        held_next;
   logic        [    PhaseW-1:0] phase_next;
   logic        [NRX_CODE_W-1:0] code_next;
@@ -208,15 +206,13 @@ module nrx_cdr
     phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
     code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
                             FracW);
-    phase_manual = phase_q + (PhaseW'(manual_step) << FracW) + PhaseW'(held_q);
+    // A kick of the search is a manual step of +4 outside manual mode, and
+    // shares the manual sum so that edge 10 selects from two results.
+    slew_step = ctrl_i.manual ? manual_step : 4'(KickStep);
+    phase_manual = phase_q + (PhaseW'(slew_step) << FracW) + PhaseW'(held_q);
     code_manual = NRX_CODE_W'(phase_manual >> FracW);
     wrap_loop = code_wrap(code_loop, code_q);
     wrap_manual = code_wrap(code_manual, code_q);
-
-    // A kick of the search is a manual step of +4 outside manual mode.
-    phase_kick = phase_q + (PhaseW'(KickStep) << FracW) + PhaseW'(held_q);
-    code_kick = NRX_CODE_W'(phase_kick >> FracW);
-    wrap_kick = code_wrap(code_kick, code_q);
 
     // Under the datapath reset the code reloads the value it holds from the
     // phase and the held term, so the three registers cannot drift apart from
@@ -228,16 +224,11 @@ module nrx_cdr
       code_next  = code_hold;
       held_next  = held_q;
       wrap_next  = '0;
-    end else if (ctrl_i.manual) begin
+    end else if (ctrl_i.manual || search_kick) begin
       phase_next = phase_manual;
       code_next  = code_manual;
       held_next  = '0;
       wrap_next  = wrap_manual;
-    end else if (search_kick) begin
-      phase_next = phase_kick;
-      code_next  = code_kick;
-      held_next  = '0;
-      wrap_next  = wrap_kick;
     end else begin
       phase_next = phase_loop;
       code_next  = code_loop;
