@@ -802,8 +802,12 @@ Verification
    * - wraps at +-300 ppm, one level for 2,000 words at 200 and 300 ppm,
        manual slews across the wrap at D = 0 to 3
      - ``make test TESTS='top_cdr_*'``
-     - 21 runs pass, every slip flagged, and the lane trace equals the
-       bit-accurate model on every edge
+     - 19 of 21 runs pass, every slip flagged, and the lane trace equals the
+       bit-accurate model on every edge. The two ``top_cdr_wrap_*_p300_late``
+       runs fail since the sequencer registers the clock-recovery fields
+       (404dbb3): the loop starts 0.271 UI late (0.240 before), beyond the
+       basin of the eye centre, and rests at the false null 0.334 UI late
+       with 137,728 (low-latency) and 140,000 (long-reach) symbol errors
    * - stay-put at a = 0.5 without clipping
      - ``make test TEST_LIST=dv/tests_slow.list TESTS='top_cdr_target_*'``
      - low-latency: no error and no wrap in 10,812 words. Long-reach: 318
@@ -974,6 +978,10 @@ Known limits
   points of the survey would reject it, but it would also stop the first
   search on the closed eye of the reset coefficients from ending, which the
   sequencer relies on, so it was not built.
+- Tracking has no escape from a false null, so a loop that starts more than
+  about 0.25 UI from the eye centre on the 12 dB channel can rest 0.33 UI
+  late for good (the two late wrap runs above). The phase-lock indication
+  does not see it.
 - The phase-lock indication tests the net phase movement only. A loop that
   slips cycles steadily, or rests at a false null, also shows a small net
   movement, so the indication relies on the search locking at a point where
