@@ -595,9 +595,9 @@ low, two edges after the table that it follows. At the reset levels (spacing
 64) it is 1, the reset value of the register field. The sequencer freezes the
 levels from ``IDLE`` to ``PHASE``, so the trim holds its value while the
 clock recovery acquires and follows the levels from ``FFE`` on. The rule is
-that of a proportional shift of 2 and does not look at the gain fields, so software that programs other shifts sets ``trim_manual`` and its
-own trim. The trim in use, from either source, is readable in
-``cdr.EFFECTIVE_TRIM``.
+that of a proportional shift of 2 and does not look at the gain fields, so
+software that programs other shifts sets ``trim_manual`` and its own trim.
+The trim in use, from either source, is readable in ``cdr.EFFECTIVE_TRIM``.
 
 Register fields
 ---------------
