@@ -67,8 +67,9 @@ Results
 -------
 
 Each figure comes from one run of the make target on a clean export of the
-commit given, except the MLSE (below). The worst path is named by its
-stages.
+commit given, except the MLSE and the long-reach build (see the known
+issues). The worst path is named by its stages. ``make elab`` passes on both
+build tops at e19a11c.
 
 .. list-table::
    :header-rows: 1
@@ -85,21 +86,21 @@ stages.
      - Result
    * - Long-reach build
      - ``make synth-nrx_top_lr``
-     - 6e55daa
-     - 2,728,359
-     - 373,698
-     - -47.0
-     - +39.9
-     - ``u_ffe.history_q`` to ``u_ffe`` ``group_q`` of slot 0
+     - 3494593, FFE of 6ebddea
+     - 2,796,849
+     - 378,541
+     - -186.6
+     - +13.1
+     - ``u_levels.table_q`` to ``u_seq.trim_q``
      - **fails**
    * - Low-latency build
      - ``make synth-nrx_top_ll``
-     - 8f08c2a
-     - 667,002
-     - 94,683
-     - +25.6
-     - +68.8
-     - ``u_ffe.history_q`` to ``u_ffe`` ``group_q`` of slot 0
+     - e19a11c
+     - 684,958
+     - 96,396
+     - +19.5
+     - +42.1
+     - ``u_cdr.u_search.fail_q`` to ``u_cdr.freq_q``
      - meets
    * - Sub-ADC correction
      - ``make synth-unit UNIT=nrx_adc_if``
@@ -112,22 +113,22 @@ stages.
      - meets
    * - Gain loop
      - ``make synth-unit UNIT=nrx_agc``
-     - 8f08c2a
-     - 8,449
-     - 1,480
-     - +727.8
-     - +807.6
-     - port register ``ctrl_q`` to ``clip_total_q``
+     - e19a11c
+     - 8,556
+     - 1,494
+     - +660.1
+     - +739.5
+     - port register ``ctrl_q`` to ``vga_q``
      - meets
    * - FFE
      - ``make synth-unit UNIT=nrx_ffe``
-     - 1e2f5ee
-     - 450,832
-     - 68,915
-     - +63.5
-     - +10.1
-     - port register ``x_q`` (valid) to ``group_q`` of slot 127
-     - meets
+     - 6ebddea
+     - 518,351
+     - 75,438
+     - -424.4
+     - +1.0
+     - ``g_copy.sample_q`` to ``group_q`` of slot 80
+     - **fails**
    * - Level tables
      - ``make synth-unit UNIT=nrx_levels``
      - 8bb64b7
@@ -157,16 +158,16 @@ stages.
      - meets
    * - Clock recovery
      - ``make synth-unit UNIT=nrx_cdr``
-     - 8f08c2a
-     - 107,181
-     - 14,842
-     - +101.2
-     - +38.8
-     - ``u_search.fail_q`` to ``freq_q``
+     - e19a11c
+     - 107,469
+     - 14,863
+     - +163.8
+     - +56.1
+     - ``u_detector.rows8_q`` to ``u_filter.integ_q``
      - meets
    * - Adaptation
      - ``make synth-unit UNIT=nrx_adapt``
-     - 8f08c2a
+     - e19a11c
      - 16,440
      - 2,877
      - +54.3
@@ -193,20 +194,20 @@ stages.
      - meets
    * - Sequencer
      - ``make synth-unit UNIT=nrx_seq``
-     - 8f08c2a
-     - 1,645
-     - 276
-     - +304.2
-     - +321.4
+     - e19a11c
+     - 1,820
+     - 305
+     - +202.2
+     - +228.8
      - ``acq_timer_q`` to ``acq_timer_q``
      - meets
    * - Register block
      - ``make synth-unit UNIT=nrx_regs``
-     - 8bb64b7
-     - 9,593
-     - 1,834
-     - +866.2
-     - +692.4
+     - e19a11c
+     - 9,617
+     - 1,843
+     - +867.1
+     - +799.5
      - ``decode_q`` to ``u_store.cdr_ctrl_q``
      - meets
 
@@ -219,67 +220,94 @@ The stages of the full builds under 150 ps:
    * - Stage
      - Long-reach (ps)
      - Low-latency (ps)
-   * - ``u_ffe.g_slot.u_slot.group_q``
-     - -47.0
-     - +25.6
-   * - ``u_cdr.freq_q``
-     - +59.0
-     - +54.8
-   * - ``u_cdr.u_filter.direct_q``
-     - +64.1
+   * - ``u_seq.trim_q``
+     - -186.6
      - over 150
-   * - ``g_mlse.u_mlse.g_window.u_window.forward_q``
-     - +96.6
-     -
    * - ``u_cdr.wrap_q``
+     - -17.9
      - over 150
-     - +120.5
-   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.arg_q``
-     - +137.7
+   * - ``u_cdr.freq_q``
+     - +20.3
+     - +19.5
+   * - ``u_adapt.u_error.tap_delta_q``
+     - +37.0
+     - +144.9
+   * - ``g_mlse.u_mlse.g_window.u_window.forward_q``
+     - +42.7
      -
-   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
-     - +137.7
+   * - ``u_ffe.g_slot.u_slot.group_q``
+     - +110.3
+     - +72.2
+   * - ``u_cdr.u_search.fail_q``
+     - +86.4
+     - over 150
+   * - ``u_cdr.u_search.best_q``
+     - +86.8
+     - over 150
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.suffix_q``
+     - +130.0
      -
+   * - ``u_cdr.u_lock.total_q``
+     - over 150
+     - +132.4
+   * - ``u_cdr.u_lock.sum_q``
+     - over 150
+     - +133.7
    * - ``u_cdr.u_detector.rows8_q``
+     - +138.1
      - over 150
-     - +141.3
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
+     - +144.0
+     -
+   * - ``g_mlse.u_mlse.g_window.u_window.backward_q``
+     - +145.9
+     -
 
-In the FFE alone the tap sums at edge 4 (``group_q``) are the only stage under
-150 ps. Every other unit has more than 150 ps in each stage, except the
-adaptation engine (``u_error.tap_delta_q``, +54.3 ps), the clock recovery
-(``freq_q``, +101.2 ps) and the MLSE, whose run gave only its worst path.
-
+The long-reach column is the run of 3494593 with the FFE of 6ebddea, and the
+low-latency column the run of e19a11c.
 
 Known issues
 ------------
 
-- The long-reach build misses the clock by 47.0 ps in the FFE at edge 4
-  (``u_ffe.history_q[63]`` to ``g_slot[0].u_slot.group_q[117]``, eight
-  endpoints in slots 0 to 7, all from that register), while its layout
-  estimate is +39.9 ps. Synthesis forms the radix-4 selects of each history
-  sample once and shares them between the slots that read the sample. On this
-  path the register drives 91 loads, an inverter 86 loads at a 392 ps slew and
-  the select gate 62 loads at 413 ps, both above the 320 ps limit. The layout
-  estimate takes such nets as buffered by the layout, so the sizing does not
-  see them. The same stage has +25.6 ps in the low-latency build and +63.5 ps
-  in the FFE alone. Copies of the sample registers per group of slots, written
-  in the RTL, do not split this fan-out, because synthesis joins registers
-  that load equal values. Registering the radix-4 selects of the samples at
-  edge 3 would start these nets at registers, but the FFE no-mix proof does
-  not decide within its bound on a recoded form of the products (FFE unit
-  note). A fan-out limit in the synthesis script would make synthesis buffer
-  these nets itself, but it changes every run and has not been tried. It is
-  open.
+- The long-reach build was last completed on a clean export of 3494593 with
+  ``rtl/nrx_ffe.sv`` of 6ebddea, which is the FFE of e19a11c. It misses the
+  clock in two stages outside the FFE. ``u_seq.trim_q`` has -186.6 ps
+  (``u_levels.table_q`` to ``trim_q``), because the level spacing, the trim
+  ladder's constant comparisons and the count of passed bounds sat in one
+  edge. ``u_cdr.wrap_q`` has -17.9 ps (``u_cdr.phase_q`` to ``wrap_q``),
+  through the loop sum, a third sum for the search kick and the wrap test.
+  The sequencer registers the spacing since df444db and the clock recovery
+  forms the kick in the manual sum since e19a11c. Both units meet alone at
+  e19a11c, and the run of the long-reach build at e19a11c had not ended
+  when these figures were written.
+- The FFE alone misses the clock by 424.4 ps by endpoint timing, while its
+  layout estimate is +1.0 ps (4,983 endpoints of ``group_q`` under zero). Its
+  RTL holds one copy of the samples for each pair of slots (FFE unit note), so
+  no sample or select net drives the products of more than two slots. With
+  these copies, synthesis builds the radix-4 recoding of each copy as a chain
+  of about 15 gates before the tap sums, mostly the smallest inverters and
+  AND-OR gates with 9 to 20 loads, and sizes it against the layout estimate.
+  The estimate takes about a third of the wire load per pin that endpoint
+  timing takes, and the difference adds up along such a chain. The same RTL
+  gives the tap sums +110.3 ps in the long-reach build (above) and +72.2 ps in
+  the low-latency build, where synthesis forms the selects in eight levels.
+  Without the copies the FFE alone met (+63.5 ps at 1e2f5ee) and the
+  long-reach build missed by 47.0 ps at 6e55daa. With one copy for every four
+  slots the long-reach build missed by 25.9 ps in the FFE (a clean export of
+  848873a with the FFE of 7741246). A variant with groups of two taps at
+  edge 4, not committed, still missed alone by 346.9 ps with an estimate of
+  +67.8 ps, so the miss does not come from the depth of the tap sums. A fan-out
+  limit or heavier wires per pin in the synthesis estimate (settings of the
+  synthesis script) have not been tried. It is open.
 - Synthesis sizes every stage against the layout estimate and spends the time
   left over on area, so the estimate of a large block ends a few picoseconds
-  above zero, and the endpoint timing of a stage whose late path starts on a
-  wide net moves by 100 ps or more between runs after small changes
-  elsewhere. The FFE tap sums, the clock recovery's frequency and detector
-  stages and the MLSE window are such stages. The worst path of the FFE alone
-  starts at the valid register of the unit top, whose look-ahead gate feeds
-  the three-product group of slots 125 to 127.
-- The low-latency build ran at 8f08c2a and the long-reach build at 6e55daa.
-  The RTL is the same at both commits.
+  above zero, and the endpoint timing of a stage whose late path runs through
+  many nets of 10 or more loads moves by 100 ps or more between runs after
+  small changes elsewhere. The FFE tap sums, the clock recovery's frequency
+  stage and the MLSE window are such stages.
 - The MLSE unit was not run again. Its figures come from a run of the working
   tree at 5ab2c8f, which may have held uncommitted work of other units. The
   MLSE files have not changed since that commit.
+- The sub-ADC correction, level tables, look-ahead DFE, demap and monitor
+  were not run again. Their own files have not changed since 8bb64b7, and the
+  shared package has only gained fields of other units since.
