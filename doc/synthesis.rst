@@ -287,10 +287,11 @@ Known issues
   these copies, synthesis builds the radix-4 recoding of each copy as a chain
   of about 15 gates before the tap sums, mostly the smallest inverters and
   AND-OR gates with 9 to 20 loads, and sizes it against the layout estimate.
-  The estimate takes about a third of the wire load per pin that endpoint
-  timing takes, and the difference adds up along such a chain. The same RTL
-  gives the tap sums +110.3 ps in the long-reach build (above) and +72.2 ps in
-  the low-latency build, where synthesis forms the selects in eight levels.
+  The estimate puts less load on such nets than endpoint timing (9.5 fF
+  against 13.4 fF on an inverter that drives 15 pins), and the difference adds
+  up along the chain: the path that the estimate gives +1.0 ps has -297.5 ps
+  by endpoint timing. The same RTL gives the tap sums +110.3 ps in the
+  long-reach build (above) and +72.2 ps in the low-latency build.
   Without the copies the FFE alone met (+63.5 ps at 1e2f5ee) and the
   long-reach build missed by 47.0 ps at 6e55daa. With one copy for every four
   slots the long-reach build missed by 25.9 ps in the FFE (a clean export of
