@@ -726,7 +726,11 @@ Verification
        mode, a failure at the full limit, a relock that keeps the timer, a
        return from failure, an acquisition that runs to the limit, a
        ``PHASE`` timeout back to ``FREQ`` and the second pass from ``FFE``
-       back to ``FREQ``
+       back to ``FREQ``. The same task proves the freezes and the gain-loop
+       run command while disabled and the driven gain trim against the
+       rounded rule of the registered spacing, and the cover task reaches
+       both freezes while disabled and the derived trims 0, 7 and 15 (2
+       passed, 0 undecided)
    * - synthesis alone, slow corner
      - ``make synth-unit UNIT=nrx_seq``
      - 1,749 cells, worst slack +262.8 ps endpoint and +290.1 ps layout
