@@ -67,8 +67,7 @@ Results
 -------
 
 Each figure comes from one run of the make target on a clean export of the
-commit given, except the MLSE and the long-reach build (see the known
-issues). The worst path is named by its stages. ``make elab`` passes on both
+commit given, except the MLSE (see the known issues). The worst path is named by its stages. ``make elab`` passes on both
 build tops at e19a11c.
 
 .. list-table::
@@ -86,12 +85,12 @@ build tops at e19a11c.
      - Result
    * - Long-reach build
      - ``make synth-nrx_top_lr``
-     - 3494593, FFE of 6ebddea
-     - 2,796,849
-     - 378,541
-     - -186.6
+     - e19a11c
+     - 2,767,228
+     - 377,038
+     - -20.5
      - +13.1
-     - ``u_levels.table_q`` to ``u_seq.trim_q``
+     - ``u_cdr.u_search.fail_q`` to ``u_cdr.freq_q``
      - **fails**
    * - Low-latency build
      - ``make synth-nrx_top_ll``
@@ -211,7 +210,7 @@ build tops at e19a11c.
      - ``decode_q`` to ``u_store.cdr_ctrl_q``
      - meets
 
-The stages of the full builds under 150 ps:
+The stages of the full builds under 150 ps, both at e19a11c:
 
 .. list-table::
    :header-rows: 1
@@ -220,66 +219,61 @@ The stages of the full builds under 150 ps:
    * - Stage
      - Long-reach (ps)
      - Low-latency (ps)
-   * - ``u_seq.trim_q``
-     - -186.6
-     - over 150
-   * - ``u_cdr.wrap_q``
-     - -17.9
-     - over 150
    * - ``u_cdr.freq_q``
-     - +20.3
+     - -20.5
      - +19.5
-   * - ``u_adapt.u_error.tap_delta_q``
-     - +37.0
-     - +144.9
-   * - ``g_mlse.u_mlse.g_window.u_window.forward_q``
-     - +42.7
-     -
-   * - ``u_ffe.g_slot.u_slot.group_q``
-     - +110.3
-     - +72.2
-   * - ``u_cdr.u_search.fail_q``
-     - +86.4
-     - over 150
    * - ``u_cdr.u_search.best_q``
-     - +86.8
+     - +53.5
      - over 150
-   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.suffix_q``
-     - +130.0
-     -
+   * - ``u_cdr.u_search.fail_q``
+     - +54.6
+     - over 150
+   * - ``u_ffe.g_slot.u_slot.group_q``
+     - +135.2
+     - +72.2
+   * - ``u_cdr.wrap_q``
+     - +76.2
+     - over 150
+   * - ``u_cdr.u_detector.rows8_q``
+     - +77.2
+     - over 150
+   * - ``g_mlse.u_mlse.g_window.u_window.forward_q``
+     - +85.7
+     - -
    * - ``u_cdr.u_lock.total_q``
-     - over 150
+     - +103.9
      - +132.4
    * - ``u_cdr.u_lock.sum_q``
-     - over 150
+     - +105.5
      - +133.7
-   * - ``u_cdr.u_detector.rows8_q``
-     - +138.1
-     - over 150
-   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
-     - +144.0
-     -
    * - ``g_mlse.u_mlse.g_window.u_window.backward_q``
-     - +145.9
-     -
+     - +118.0
+     - -
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``
+     - +136.3
+     - -
+   * - ``g_mlse.u_mlse.g_segment.u_segment.g_level.suffix_q``
+     - +144.4
+     - -
+   * - ``u_adapt.u_error.tap_delta_q``
+     - over 150
+     - +144.9
+   * - ``u_adc_if.copy_bias_q``
+     - +145.5
+     - over 150
 
-The long-reach column is the run of 3494593 with the FFE of 6ebddea, and the
-low-latency column the run of e19a11c.
 
 Known issues
 ------------
 
-- The long-reach build was last completed on a clean export of 3494593 with
-  ``rtl/nrx_ffe.sv`` of 6ebddea, which is the FFE of e19a11c. It misses the
-  clock in two stages outside the FFE. ``u_seq.trim_q`` has -186.6 ps
-  (``u_levels.table_q`` to ``trim_q``), because the level spacing, the trim
-  ladder's constant comparisons and the count of passed bounds sat in one
-  edge. ``u_cdr.wrap_q`` has -17.9 ps (``u_cdr.phase_q`` to ``wrap_q``),
-  through the loop sum, a third sum for the search kick and the wrap test.
-  The sequencer registers the spacing since df444db and the clock recovery
-  forms the kick in the manual sum since e19a11c. Both units meet alone at
-  e19a11c, and the run of the long-reach build at e19a11c had not ended
-  when these figures were written.
+- The long-reach build misses the clock by 20.5 ps in the clock recovery's
+  frequency stage (``u_cdr.u_search.fail_q[0]`` to ``u_cdr.freq_q[5]``, six
+  endpoints of ``freq_q`` under zero), while its layout estimate is +13.1 ps.
+  The path runs through a carry ripple of about 24 full adders, then a gate
+  with 17 loads, before the frequency register. The clock recovery alone meets
+  with +163.8 ps, and the same stage has +19.5 ps in the low-latency build.
+  The FFE tap sums, which missed by 47.0 ps at 6e55daa, have +135.2 ps. It is
+  open.
 - The FFE alone misses the clock by 424.4 ps by endpoint timing, while its
   layout estimate is +1.0 ps (4,983 endpoints of ``group_q`` under zero). Its
   RTL holds one copy of the samples for each pair of slots (FFE unit note), so
@@ -290,8 +284,8 @@ Known issues
   The estimate puts less load on such nets than endpoint timing (9.5 fF
   against 13.4 fF on an inverter that drives 15 pins), and the difference adds
   up along the chain: the path that the estimate gives +1.0 ps has -297.5 ps
-  by endpoint timing. The same RTL gives the tap sums +110.3 ps in the
-  long-reach build (above) and +72.2 ps in the low-latency build.
+  by endpoint timing. The same RTL gives the tap sums +135.2 ps in the
+  long-reach build and +72.2 ps in the low-latency build.
   Without the copies the FFE alone met (+63.5 ps at 1e2f5ee) and the
   long-reach build missed by 47.0 ps at 6e55daa. With one copy for every four
   slots the long-reach build missed by 25.9 ps in the FFE (a clean export of
