@@ -4,7 +4,7 @@ Synthesis and timing
 The lane is synthesized at the slow corner of the ASAP7 kit, with its regular
 threshold cells, against one clock, the 415.04 MHz word clock (2409 ps). The
 constraints are in ``syn/nrx.sdc``, and the settings of the run and the tool
-that makes it are described in ``tools/README.rst``.
+that makes it are described in the Tools note of the tools folder.
 
 Constraints
 -----------

@@ -17,8 +17,17 @@ Sequencer
 
    * - Case
      - Tests
-   * - unattended start-up to data mode
+   * - unattended start-up to data mode with only the enable written
+     - ``top_seq_enable_only_ll_p8``, ``top_seq_enable_only_*`` (slow)
+   * - start-up to data mode with programmed coefficients
      - ``seq_unit``, ``top_seq_startup_*``, ``top_seq_acquire_*`` (slow)
+   * - a disabled sequencer holds every group and the gain loop unless its
+       manual bit is set
+     - ``seq_unit``, ``top_adapt_trace_*_p8_held``, ``make
+       formal-seq_progress``
+   * - the derived gain trim follows the rounded rule at every spacing, and
+       the register's trim in trim-manual
+     - ``seq_unit``, ``make formal-seq_progress``
    * - progress within the acquisition limit from any input sequence
      - ``make formal-seq_progress``, and its check as SVA in every sequencer
        and top-level test
@@ -38,9 +47,10 @@ Sequencer
        search without failure
      - ``seq_unit``, ``top_seq_startup_*``, ``top_seq_phase_retry_ll_p8``
    * - the start-up aid at the start of the FFE step and one return to the
-       search after it
+       search after it, and neither when the first search finds an open eye
      - ``seq_unit``, ``top_adapt_cold_*`` (slow)
-   * - the search surveys the grid and locks on the line's grid point
+   * - the search surveys the grid and locks on the line's grid point, with
+       a kick out of a false null
      - ``cdr_unit``, ``top_cdr_search_grid_*`` (slow),
        ``top_seq_acquire_*`` (slow)
    * - bank swap and relock on one word, marker latency N after it
@@ -68,8 +78,9 @@ Gain loop and signal detect
      - ``agc_unit``
    * - ADC clipping after overshoot, recovered without a relock
      - ``agc_unit``, ``top_seq_agc_overshoot_ll_p8``
-   * - a step down by the clip rule alone
-     - ``agc_unit``
+   * - a step down by the clip rule alone, only once the clip excess has
+       built up
+     - ``agc_unit``, ``top_adapt_converge_lr_loss12``
    * - clip hold on a lossy line: no step up while clipping, released after
        eight clean windows, no limit cycle
      - ``agc_unit``, ``top_seq_agc_settle_*`` (slow)
@@ -153,10 +164,9 @@ Not covered
 - The SNR estimate is checked against the exact noise statistics of the
   direct word source, not against the floating-point model on a waveform
   channel.
-- Start-up on the 30 dB channel and on the flat channel with a 45 GHz limit
-  fails, and the cold starts under the sequencer reach data mode only on the
-  long-reach 12 dB channel, so the aid's return to the search and the phase
-  retry after it are reached on few channels (README, Known issues).
+- Start-up fails on the 30 dB channel, and the unattended start-up reaches
+  error-free data mode only on the 12 dB channel, so the later steps of an
+  unattended start are reached on few channels (Navy-RXDSP, Known issues).
 - The marker latency after a start-up is checked with a marker only on the
   direct word source. The waveform runs take it from the line data.
 - Line and branch coverage and the test plan's cover points have not been

@@ -261,17 +261,21 @@ Cold start
 In the unit testbench (P = 128, fixed phase), the engine started from the
 reset coefficients with 20,000 words in start-up mode reaches zero symbol
 errors in the last 640,000 symbols at 12 dB (error rms 1.25 LSB) and 22 dB
-(1.44 LSB), also in the sequencer's order (``adapt_unit_converge_loss12_startup``,
-``_loss22``, ``_loss22_sequencer``). At 30 dB it ends at SER 0.37
-(``adapt_unit_converge_loss30``, known failure). With the old settle rule a
-group reported settled after 3,076 words at SER 0.5; with the new rule no
-group settled in any 1,000-word block above SER 1e-3.
+(1.44 LSB in the long-reach configuration, 1.52 LSB in the low-latency one),
+also in the sequencer's order (``adapt_unit_converge_loss12_startup``,
+``_loss22``, ``_ll_loss22``, ``_loss22_sequencer``). These lines program the
+held first pre-cursor tap as software would. Left at 0, the low-latency
+22 dB run ends at SER 0.19 (``adapt_unit_converge_ll_loss22_first_pre0``,
+known failure). At 30 dB the engine ends at SER 0.37
+(``adapt_unit_converge_loss30``), and with the main cursor at 128 at SER 0.47
+(``_loss30_main128``), both known failures. With the old settle rule a group
+reported settled after 3,076 words at SER 0.5. With the present rule no group
+settled in any 1,000-word block above SER 1e-3.
 
 At the top the ``top_adapt_cold_*`` runs start the lane under the sequencer
 from the reset coefficients with the clock recovery and the gain loop
-running, at 0 ppm and an SNR of 30 dB. Software writes the detect levels,
-the interrupt enable, the sequencer's enable and the three adaptation freezes
-cleared.
+running, at 0 ppm and an SNR of 30 dB. Every rise of a settled flag is judged
+against the model's error rate, and the trace is compared on every edge.
 
 .. list-table::
    :header-rows: 1
@@ -279,25 +283,31 @@ cleared.
    * - Run
      - Result
    * - ``top_adapt_cold_ll_flat``, ``top_adapt_cold_lr_flat``
-     - data mode after 34,614 (LL) and 35,382 (LR) words, no symbol error
-       in 256,128 symbols, every rise of settled on error-free windows,
-       latency N from the line data, bit-exact
-   * - ``top_adapt_cold_ll_loss12``, ``top_adapt_cold_lr_loss12``
-     - data mode after 41,466 (LL) and 40,888 (LR) words, no symbol error,
-       every rise of settled on error-free windows, bit-exact
-   * - ``top_adapt_cold_ll_loss22``, ``_lr_loss22``, ``_ll_loss30``,
-       ``_lr_loss30``
-     - the FFE step after the second search times out with no group
-       settled (failure at edges 71,617, 72,025, 72,001 and 73,561), the
-       first post-cursor tap between -168 and -181 and the target still 0
-   * - ``top_adapt_ber_lr_cold_loss12``
-     - at SNR 18.5 dB no data mode within 60,000 words, FFE never settled,
-       SER about 3e-3 at the end (earlier tree)
+     - the first search finds an open eye, so there is no aid. Data mode
+       after 8,016 words in both builds, no symbol error in 256,256 symbols,
+       latency N, bit-exact
+   * - ``top_adapt_cold_ll_loss12``
+     - known failure, a regression of this change: the first search takes
+       the aid path and the FFE step after the second search times out
+       (failure at edge 72,257, first post-cursor tap -78, target 26)
+   * - ``top_adapt_cold_lr_loss12``
+     - the aid path, data mode after 36,916 words, no symbol error in
+       256,256 symbols, latency 15, bit-exact
+   * - ``top_adapt_cold_ll_loss22``
+     - data mode after 43,762 words, no symbol error in 256,256 symbols,
+       latency 7, bit-exact
+   * - ``top_adapt_cold_lr_loss22``
+     - data mode after 49,334 words, latency 15, but 2 symbol errors in
+       256,256 symbols where none is allowed (known failure)
+   * - ``top_adapt_cold_ll_loss30``, ``_lr_loss30``
+     - the FFE step after the aid and the second search times out (failure
+       at edges 73,537 and 69,721), no group settled (known failures)
    * - ``top_adapt_ber_lr_cold_loss22``, ``_loss30``
-     - not run
-
-Every ``top_adapt_cold_*`` line was run on the present RTL. The
-``top_adapt_ber_lr_cold_loss12`` figure comes from an earlier tree.
+     - at the BER run's SNR the FFE step times out (failure at edges 69,721
+       and 70,489), so no BER was measured (known failures)
+   * - ``top_adapt_ber_lr_cold_loss12``
+     - at SNR 18.5 dB no data mode within 60,000 words (earlier tree, not
+       run again)
 
 Clock recovery
 ~~~~~~~~~~~~~~
@@ -346,13 +356,51 @@ after 9,220 and 6,916 words.
 Unattended start-up
 ~~~~~~~~~~~~~~~~~~~
 
-``top_seq_acquire_*`` (slow) let the sequencer start the lane on the line
-model of the clock-recovery tests at +-200 ppm from four start phases, with
-the designed taps, levels and target programmed and the adaptation groups
-left frozen by their reset software freezes, so the FFE, level and target
-steps end at once. The clock acquisition is the time from the enable to the
-end of the phase step, and data mode follows 4 edges later. The SER is
-counted over the 1,000 words after data mode.
+The ``top_seq_enable_only_*`` runs (slow) are the unattended start-up: after
+reset the only register write is ``seq.CTRL = 1``, so the coefficients,
+levels and target start at their reset values, on the line model of the
+clock-recovery tests at +-200 ppm, one start phase a line spread over 0, 4,
+8 and 12 sixteenths of a UI. Each run gives the words to data mode, the
+latency from the line data and the symbol errors of 2,000 words in data
+mode, with errors within 4 slots of a code-wrap slip counted apart, and the
+trace is compared with the model on every edge.
+``top_seq_enable_only_ll_p8`` (CI) does the same on the direct word source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Builds, offsets
+     - Result
+   * - ideal flat
+     - LL and LR, +-200 ppm
+     - data mode after 22,808 to 25,112 words with no aid, latency N,
+       bit-exact, but SER 3.8e-3 to 7.8e-3 away from the slips: the integral
+       path leaves the line during the decision-directed FFE step and tracks
+       -47, -182, +230 and 0 ppm (known failures)
+   * - 12 dB
+     - LL and LR, +-200 ppm
+     - data mode after 54,206 to 59,966 words, no symbol error away from the
+       slips (24 to 44 beside them), latency N, bit-exact
+   * - 22 dB
+     - LL and LR, +-200 ppm
+     - the second FFE visit times out with the frequency at the +300 ppm
+       clamp, 67,000 to 72,000 words after the enable (known failures; the
+       +200 ppm figures are from the tree before the gain loop ran from
+       reset)
+   * - 30 dB
+     - LL and LR, +-200 ppm
+     - the same, 72,700 to 74,800 words after the enable (known failures)
+   * - direct word source, P = 8
+     - LL
+     - data mode after 41,532 words, latency N, bit-exact
+
+``top_seq_acquire_*`` (slow) start the lane the same way with the designed
+taps, levels and target programmed and the adaptation groups frozen by
+software, so the FFE, level and target steps end at once. The clock
+acquisition is the time from the enable to the end of the phase step, and
+data mode follows 4 edges later. The SER is counted over the 1,000 words
+after data mode.
 
 .. list-table::
    :header-rows: 1
@@ -363,32 +411,35 @@ counted over the 1,000 words after data mode.
      - After data mode
    * - ideal flat
      - LL, LR
-     - 9,504 (+200 ppm), 7,200 (-200 ppm)
+     - 9,500 (+200 ppm), 7,196 (-200 ppm)
      - no symbol error, the line's grid point, latency N, bit-exact
    * - 12 dB
      - LL, LR
-     - 9,504, 7,200
+     - 9,500, 7,196
      - 7 to 13 symbol errors, all beside slips, latency N, bit-exact
    * - 22 dB
      - LL, LR
-     - 14,496, 7,200
+     - 14,492, 7,196
      - 13 to 22 symbol errors, all beside slips, latency N, bit-exact
-   * - 30 dB
-     - LL, LR
-     - none
-     - every grid point fails 30 to 34% of its slots, failure in FREQ at
-       28,000 words (known failure)
    * - flat, 45 GHz limit
      - LL, LR
-     - none
-     - the survey finds the line's point with no failure, the repeated dwell
-       there fails 3,111 of 24,576 slots against a bound of 192, failure in
-       FREQ (known failure, a regression of the search rewrite)
+     - 9,888 (LL +200 ppm), 12,576, 9,888, 7,584, each after one kick
+     - no symbol error, the line's grid point, latency N, bit-exact
+   * - 30 dB, fixed-point design
+     - LL, LR
+     - LL 11,296 and 7,200; LR +200 ppm locks the 250 ppm neighbour, LR
+       -200 ppm never ends the phase step
+     - LL SER 2.0e-2 and 1.9e-2 (the phase spreads over the narrow eye), LR
+       +200 ppm SER 0.20, LR -200 ppm failure at the limit (known failures)
+
+The 30 dB lines program the floating-point design scaled so that no tap
+clips. The earlier design with the main cursor at 256 clipped the first two
+post-cursor taps and closed the eye at every phase (clock recovery unit
+note, 30 dB channel).
 
 On the 22 dB channel the gain loop settles without a limit cycle
-(``top_seq_agc_settle_*_loss22``, slow): the VGA code holds at 18 with no
-step over 16 windows in data mode, and an overshoot to code 26 (121 to 131
-clipped samples a window) returns to 18 or 19 with no relock. The 30 dB
+(``top_seq_agc_settle_*_loss22``, slow): the VGA code holds with no step over
+16 windows in data mode, and an overshoot returns with no relock. The 30 dB
 lines of that test fail with the 30 dB start-up. With the direct word
 source, ``top_seq_startup_*_p8`` reaches data mode with every group frozen,
 the phase step ending on the first phase-lock window.
@@ -468,14 +519,20 @@ task passed. The proofs are not part of CI. Yosys reads the harnesses through
      - passed
    * - ``seq_progress`` (``prove``)
      - the sequencer leaves acquisition for data mode or failure within the
-       acquisition limit, every input free, limit 0 to 8
+       acquisition limit, every input free, limit 0 to 8. While disabled it
+       freezes every group and holds the gain loop exactly when
+       ``adapt_manual`` is 0, and the driven gain trim is the register's
+       while disabled or in trim-manual and otherwise the rounded rule of the
+       spacing two edges after the level table (the reference divides, the
+       RTL compares)
      - ``nrx_seq``
      - smtbmc bitwuzla, k-induction
      - 12
      - passed
    * - ``seq_progress`` (``cover``)
      - data mode, failure at the full limit, a relock that keeps the timer,
-       a return from failure
+       a return from failure, both disabled settings, the derived trims 0, 7
+       and 15 and a software trim of 0 at the output
      - ``nrx_seq``
      - smtbmc bitwuzla, cover
      - 20
@@ -515,9 +572,15 @@ task passed. The proofs are not part of CI. Yosys reads the harnesses through
      - 13, 1
      - passed
 
-``make formal FORMAL_JOBS=5`` on the present RTL (commit 99a6ebf) ran all 90
-tasks in one run in 17 minutes on the shared build machine: 90 passed, none
-failed or undecided. The MLSE proof alone has 74 tasks.
+The proofs were not run as one ``make formal`` run on the final RTL,
+because the MLSE part takes about an hour at two jobs on the loaded build
+machine. The runner of ``make formal`` ran the 16 tasks of every proof but
+the MLSE one on the final RTL (commit e19a11c) in 7 minutes 45 seconds: 16
+passed, none failed or undecided. ``make formal-mlse_viterbi`` ran its 74
+tasks after the tie key was given one home in a parameterized class of the
+reference's package (commit 6e62651), in 63 minutes at two jobs: 74 passed,
+none failed or undecided. The MLSE RTL has not changed since. Together all
+90 tasks are proved.
 
 A k-induction result holds for every depth. The MLSE ``_step`` task covers
 every reachable state from step 12 on, because a decision there reads only
@@ -541,16 +604,15 @@ Mutants
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.csv``
 to a copy of the RTL and runs its test, and ``make test`` runs the rows
 marked for CI beside the test list. The table holds 33 rows, 15 of them in
-control logic. Rows whose lines moved into the split files of the clock
-recovery followed them, and rows 2, 4 and 15 left because the rewritten
-search no longer has their lines. ``make mutants`` (all 33 rows, under heavy
-load) gave 29 killed, 2 proved equivalent by eqy (rows 25 and 44), 1 waived
-(row 31, reason in its row) and row 38 undecided: its equivalence proof,
-which passed in about 1,250 s in earlier runs, passed the runner's limit of
-1,800 s, so that run fails. In the clean-clone CI run of the present commit
-the CI rows (all 33) gave 29 killed, 3 proved equivalent (rows 25, 38 and 44)
-and 1 waived. The mutant notes in ``dv/mutants``
-give each row's analysis.
+control logic. Rows whose lines moved keep their text and follow it, and
+rows 2, 4 and 15 left earlier because the rewritten search no longer has
+their lines. ``make mutants-ci`` on the final sequencer and gain-loop RTL
+(commit 1bd667d) gave 29 killed, 3 proved equivalent by eqy (rows 25, 38 and
+44) and 1 waived (row 31, reason in its row). Row 38's equivalence proof is
+now cut at the ports and registers (556 partitions instead of 3,166) and took
+487 seconds on the loaded machine, where it had run past the runner's limit
+of 1,800 seconds. The mutant notes in ``dv/mutants`` give each row's
+analysis.
 
 Verilator
 ---------
@@ -559,15 +621,20 @@ Line and branch coverage need Verilator, so every testbench must also build
 there, and ``make test-verilator`` runs the same lists. The P = 128
 long-reach lines are skipped in routine Verilator runs for their build time.
 The differences between the two simulators are described in Tests and
-simulators. The gain loop and sequencer unit lines pass under Verilator at
-an intermediate commit of this change. The engine testbench, the top-level
-lists and the random-start list have not been run under Verilator since the
-start-up changes.
+simulators. The MLSE unit at P = 8 passes under Verilator with the moved tie
+key. The engine's unit list did not build under Verilator on the loaded
+machine: each testbench build ran past the runner's limit of 3,600 seconds,
+so that run failed. In the random-start list under Verilator,
+``top_link_ll_random_start`` passed 40 of 40 seeds. The other two lines
+failed every seed on the reset read of ``agc.STATUS``, because the tree they
+ran on held the gain loop's new reset in the RTL but not yet in the register
+source. They have not been run again under Verilator on the final tree.
 
 Gaps
 ----
 
-The known failures and misses are listed in the README. Beyond them:
+The known failures and misses are listed in the project overview
+(Navy-RXDSP, Known issues). Beyond them:
 
 - Line and branch coverage and the test plan's cover points have not been
   measured.
@@ -579,3 +646,9 @@ The known failures and misses are listed in the README. Beyond them:
 - The latency in the waveform start-up runs is taken from the line data
   (the lag at which the PCS slots match the transmitted symbols), not from a
   marker word, because the marker needs the reset levels and target 0.
+- The BER runs of the engine with software releasing the groups
+  (``top_adapt_ber_lr_*``, slow) were not run again on the final tree. The
+  engine's bit behaviour did not change, but the gain loop's did.
+- The sub-ADC offset, gain and skew loops stay under software control, so the
+  unattended start-up runs them frozen, and no start-up run has a sub-ADC
+  mismatch.
