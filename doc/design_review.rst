@@ -355,8 +355,10 @@ enable-only runs and the cold starts at the top.
      - high
      - The target runs with the taps and the levels from the FFE step on.
        The later steps still end on their own settled flags.
-     - ``top_adapt_cold_ll_loss22`` (slow) reaches data mode with no symbol
-       error. The long-reach 22 dB cold start still fails (known issues).
+     - ``top_adapt_cold_lr_loss12`` (slow) reaches data mode with no symbol
+       error. ``top_adapt_cold_ll_loss22`` did too on the tree of this fix,
+       but fails on the final tree, and the long-reach 22 dB cold start ends
+       with 2 symbol errors (known issues).
    * - On the flat channel the first search already finds an open eye, but
        the start-up aid followed anyway, and the frequency ran to a clamp
        during the aid, so the enable-only flat runs never left the search.

@@ -132,11 +132,11 @@ details and the commit of each synthesis run.
 | The same, adapted from the reset coefficients | within 0.3 dB | 12 dB: 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB: no convergence; after a cold start under the sequencer at 22 and 30 dB no data mode at the BER run's SNR. Missed | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow list) |
 | Unattended start-up, only the enable written after reset, +-200 ppm, four start phases, both builds | data mode | 12 dB: data mode after 54,206 to 59,966 words, no error away from slips, latency N, bit-exact. Flat: data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3. 22 and 30 dB: no data mode. Missed (see known issues) | `top_seq_enable_only_*` (slow list), `top_seq_enable_only_ll_p8` (CI) |
 | Engine cold start from the reset coefficients, unit testbench | | 12 and 22 dB: no symbol error in the last 640,000 symbols (first pre-cursor tap programmed); 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
-| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | flat both builds, 12 dB LR and 22 dB LL: data mode after 8,016 to 43,762 words, no symbol error, bit-exact; 22 dB LR: data mode with 2 errors in 256,256 symbols; 12 dB LL and 30 dB: no data mode. Missed | `top_adapt_cold_*` (slow list) |
+| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | flat both builds and 12 dB LR: data mode after 8,016 to 36,916 words, no symbol error, bit-exact; 22 dB LR: data mode with 2 errors in 256,256 symbols; 12 and 22 dB LL and 30 dB: no data mode. Missed | `top_adapt_cold_*` (slow list) |
 | Start-up with designed coefficients programmed, +-200 ppm, four start phases | data mode | ideal flat, 12 and 22 dB in both builds: clock acquired after 7,196 to 14,492 words, data mode 4 words later, latency N, bit-exact, errors only beside slips; flat with a 45 GHz limit: 7,584 to 12,576 words; 30 dB fails | `top_seq_acquire_*` (slow list) |
 | Slicer SER on the flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 (2,010 errors) | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
-| Random starts, 40 consecutive seeds of each of 3 lines | every seed | 120 of 120 under the simulator | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
+| Random starts, 40 consecutive seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
 | Proofs at P = 4 and 8 | proved | 90 tasks, all proved on the final RTL in two runs (the MLSE part takes an hour on the loaded machine): latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress with its disabled commands and derived trim, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal`, `make formal-mlse_viterbi` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (part of `make test`, every row) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +19.5 ps; long-reach build -20.5 ps in the clock recovery's frequency stage: missed; every unit alone meets except the FFE (-424.4 ps, layout estimate +1.0 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
@@ -155,9 +155,10 @@ Known-failing tests are marked `xfail` in the test lists with their figures.
   attempt at the start-up target.
 - Cold starts under the sequencer at 0 ppm fail at 30 dB in both builds (FFE
   step timeout after the second search), the long-reach 22 dB cold start
-  ends with 2 symbol errors in 256,256 symbols, and the low-latency 12 dB
-  cold start no longer reaches data mode since the gain loop runs from reset
-  (the first search takes the aid path and the FFE step times out). The
+  ends with 2 symbol errors in 256,256 symbols, and the low-latency 12 and
+  22 dB cold starts, which passed on earlier trees of this change, no longer
+  reach data mode (the first search takes the aid path and the FFE step
+  after the second search times out). The
   long-reach BER runs after a cold start at 22 and 30 dB reach no data mode
   at their SNR, so they have no figure.
 - The trim rule covers level spacings of 47 to 64. On the lossy lines the
@@ -207,5 +208,5 @@ Known-failing tests are marked `xfail` in the test lists with their figures.
 - Not run: line and branch coverage, the layout (`make pnr`), equivalence of
   a routed netlist, and a gate-level run of the synthesized netlist. Under
   Verilator the engine's unit testbench did not build within the runner's
-  limit on the loaded machine, and two of the three random-start lines have
-  not been run on the final tree.
+  limit on the loaded machine, and the random-start link line was last run
+  on an earlier tree.
