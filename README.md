@@ -140,7 +140,7 @@ details and the commit of each synthesis run.
 | Proofs at P = 4 and 8 | proved | 90 tasks, all proved on the final RTL in two runs (the MLSE part takes an hour on the loaded machine): latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress with its disabled commands and derived trim, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal`, `make formal-mlse_viterbi` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (part of `make test`, every row) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | low-latency build +19.5 ps; long-reach build -20.5 ps in the clock recovery's frequency stage: missed; every unit alone meets except the FFE (-424.4 ps, layout estimate +1.0 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
-| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 529 s on the 8-core build machine (221 passed, 2 known failures, 33 mutant rows) | `.ci/run` |
+| CI (`make lint test elab`) on a clean clone with an empty HOME | aim of 10 minutes | 376 s on the 8-core build machine (224 passed, 5 known failures, 33 mutant rows: 29 killed, 3 equivalent, 1 waived; lint 11 runs, elab 2 tops) | `.ci/run` |
 
 ## Known issues
 
