@@ -258,7 +258,7 @@ reference model on every cycle, random stimulus, every branch  ``make test TESTS
 register emulation: refused writes, swap on one edge,          ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
 unfreeze after software moves
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
-closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass
+closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
 synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    +54.3 ps endpoint, +101.3 ps layout estimate, 16,440 cells
 =============================================================  ====================================================  ======================================================
