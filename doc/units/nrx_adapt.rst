@@ -255,7 +255,7 @@ Results
 Check                                                          Make target                                           Result
 =============================================================  ====================================================  ======================================================
 reference model on every cycle, random stimulus, every branch  ``make test TESTS='adapt_unit_random*'``              pass at LR P = 8, LL P = 8 and 4, P = 128
-register block emulated: refusals, swaps, unfreezes           ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
+register block emulated: refusals, swaps, unfreezes            ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
