@@ -1,371 +1,321 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and reported only faults they could
-show. A later reading of the plan and the requirements added the cases in the
-second table. Each row gives the failing case, its severity, the fix taken
-into the architecture and the test or run that covers it. Tests marked slow
-are in the long-run list and the others run in CI.
+Each row gives a case that failed on the design as it stood, its severity, the
+fix taken into the architecture (or the reason for none) and the test or run
+that covers it. Tests marked slow are in the long-run list and the others run
+in CI. A known failure is listed in the project overview (Navy-RXDSP, Known
+issues).
 
 Plan review
 -----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 32 32
+   :widths: 30 8 32 30
 
    * - Failing case
      - Severity
      - Fix
      - Covering test or run
    * - A plain Mueller-Muller detector averages a.E[L^2] per slot at the
-       trained phase (about +327,000 a word at a = 0.5 with levels of 32 and
-       96), so the integral path runs to its clamp and a adapts towards 0.
+       trained phase, so the integral path runs to its clamp and a adapts
+       towards 0.
      - high
-     - The detector uses the target values r(k) = L(d(k)) + a.L(d(k-1)), so it
-       rests at the 1+aD target. The first pre-cursor tap is held like the
-       main cursor.
-     - ``top_cdr_target_ll_unclipped`` and ``top_cdr_target_lr_unclipped``
-       (slow) at a = 0.5 pass. The LL run has no error and no wrap in 10,812
-       words. In the LR run the code dithers across the wrap at code 0, and
-       every error lies within 4 slots of a slip.
-   * - At +200 ppm the code moves 1.64 steps a word. Holding the whole loop for
-       2,000 one-level words stops the code, the line drifts 51 UI and 51
-       symbols are lost with no slip flag.
+     - The detector uses r(k) = L(d(k)) + a.L(d(k-1)) and rests at the 1+aD
+       target. The first pre-cursor tap is held like the main cursor.
+     - ``top_cdr_target_*_unclipped`` (slow)
+   * - Holding the whole loop for 2,000 one-level words at +200 ppm stops the
+       code, and 51 symbols are lost with no slip flag.
      - high
-     - On low-density words only the detector output is gated. The phase
-       accumulator keeps adding the frequency and every wrap is flagged.
-     - ``top_cdr_one_level_*``: 2,000 words of one level at +200 and
-       +300 ppm, every repeat or drop matched to one slip flag
-   * - Signal detect asserts and loss of signal returns before each step
-       ends. Relock restarts every timer, so the sequencer reaches neither
-       data mode nor failure.
+     - On low-density words only the detector is gated. The frequency is still
+       added and every wrap is flagged.
+     - ``top_cdr_one_level_*``
+   * - Signal detect and loss of signal alternate and every relock restarts
+       the timers, so the sequencer reaches neither data mode nor failure.
      - high
      - An acquisition timer that a relock does not clear, whose expiry is a
-       failure. See also the second table for leaving failure.
-     - ``seq_unit``: a signal that relocks every 37 words fails exactly at
-       the acquisition limit with one failure event. ``make
-       formal-seq_progress`` proves progress within the limit by k-induction
-       at depth 12, with loss of signal and every lock free, and the same
-       check runs as SVA in every sequencer and top-level test.
-       ``top_seq_intermittent_ll_p8`` (3 relocks, then failure at the limit)
-       and ``top_seq_expiry_at_loss_ll_p8``.
-   * - Two paths tie (levels 32 and 96, a = 0.5, a two-slot event of cost 64
-       either way). The tree picks one at its root and a serial Viterbi with
-       lower-index ties picks the other.
+       failure.
+     - ``seq_unit``, ``make formal-seq_progress``,
+       ``top_seq_intermittent_ll_p8``, ``top_seq_expiry_at_loss_ll_p8``
+   * - Two MLSE paths tie. The tree picks one and a serial Viterbi with
+       lower-index ties the other.
      - high
-     - One tie order (boundary pair, then tree order, lower state first),
-       applied by the RTL, the bit-accurate model and the serial reference.
-     - ``mlse_unit`` and ``mlse_unit_p8`` against a serial Viterbi with
-       register-exchange survivors, with many tied decisions a run. The
-       ``mlse_viterbi`` decision tasks are undecided, so the proof does not
-       cover this case yet.
+     - One tie order (boundary pair, then tree order, lower state first) in
+       the RTL, the bit-accurate model and the serial reference.
+     - ``mlse_unit``, ``mlse_unit_p8``, ``make formal-mlse_viterbi``
+       (sub-block 2)
    * - A two-symbol event of true margin 2 LSB shows a gap of 34 at the leaf
        deciding the slot, so the slot is not flagged at a threshold of 8.
      - high
-     - Forward and backward metrics at every slot from prefix and suffix
-       products, and the margin as the best metric with a different symbol
-       minus the best metric. LR latency becomes N = 15.
-     - ``mlse_unit``: near-tie two-symbol events against margins found by
-       exhaustive search of the window, and ``top_latency_lr`` at N = 15
-   * - An APB write completing on the edge before the synchronized reset
-       releases is lost. A datapath reset returns the code from 37 to 0 in one
-       edge. APB writes reach logic held in the datapath reset with no stated
-       outcome.
+     - Forward and backward metrics at every slot, the margin taken as the
+       best metric with another symbol minus the best. LR latency N = 15.
+     - ``mlse_unit``, ``top_latency_lr``
+   * - An APB write just before the reset release is lost, a datapath reset
+       returns the code to 0 in one edge, and APB writes to logic held in the
+       datapath reset have no stated outcome.
      - high
-     - PREADY low until the synchronized reset releases. Codes, banks, levels
-       and target on ``rst_ni`` only. Accesses to state held in the datapath
-       reset end with PSLVERR. The datapath reset asserts and releases at an
-       edge.
-     - ``top_resets_*`` (each reset alone in mid-traffic, an access on the
-       first edge after each), ``regs_unit`` (PREADY during reset release),
-       ``mon_resets``, and the step-limit assertion of ``nrx_cdr`` and
-       ``make formal-cdr_step``, which hold through a datapath reset
-   * - APB writes a level while the level group runs and the engine
-       overwrites it. Software writes a tap with the group frozen and
-       unfreezes, and the engine writes its old value back, a 28 LSB step.
+     - PREADY low until the release. Codes, banks, levels and target reset by
+       the port reset only. Accesses to DP registers end with PSLVERR. The
+       datapath reset asserts and releases at an edge.
+     - ``top_resets_*``, ``regs_unit``, ``mon_resets``,
+       ``make formal-cdr_step``
+   * - APB writes a level that the running engine overwrites, and an unfreeze
+       writes an old tap value back (a 28 LSB step).
      - medium
      - A running group owns its values and APB writes to them end with
-       PSLVERR. Unfreezing loads the accumulators from the active values with
-       the fractions cleared. Freeze is software OR sequencer, and a step
-       whose group software froze ends at once.
-     - ``adapt_unit_directed*``: a write refused on each running group, an
-       owned strobe that changes nothing, an unfreeze after software moved
-       every value by 25 to 40 LSB with no value more than 1 LSB off.
-       ``top_adapt_owned_*``: the same on every group at the top, and held
-       taps kept. ``top_adapt_swap_same_edge_*``, ``make
-       formal-ffe_no_mix`` with the engine as writer, ``regs_unit``,
-       ``ffe_unit``, and ``seq_unit`` and ``top_seq_startup_*`` (every
-       frozen step lasts one edge). No run of the CI ``top_adapt_*`` lines
-       is recorded yet.
-   * - A zero-wait APB read of a histogram bin needs the 1R1W RAM's read port
-       on the edge the histogram update uses it.
+       PSLVERR. An unfreeze loads the accumulators from the active values.
+     - ``adapt_unit_directed*``, ``top_adapt_owned_*``,
+       ``top_adapt_swap_same_edge_*``, ``make formal-ffe_no_mix``
+   * - A zero-wait histogram read needs the RAM read port on the edge the
+       histogram update uses it.
      - medium
-     - The APB read takes the port and that word's histogram sample is
-       skipped.
-     - ``mon_hist``, ``mon_hist_p128`` and ``mon_random*``: every bin read
-       under traffic against the model, skipped samples counted (793 of
-       2,330 in ``mon_hist`` seed 1). ``ram_unit`` for the wrapper's
-       forwarding, and ``top_mon_histogram_*`` at the top.
-   * - With the loop at 10 edges plus the external delay, a loop with 45
-       degrees of margin crosses near 4 MHz and leaves about 0.13 UI pp of the
-       1 MHz jitter untracked.
+     - The read takes the port and that word's sample is skipped.
+     - ``mon_hist``, ``mon_hist_p128``, ``mon_random*``, ``ram_unit``,
+       ``top_mon_histogram_*``
+   * - With 10 edges plus the external delay, a loop with 45 degrees of margin
+       leaves about 0.13 UI pp of the 1 MHz jitter untracked.
      - medium
-     - Proportional and integral paths merged into the accumulator edge, the
-       external delay bounded at 3 words. The first gains missed, because the
-       detector gain on the 12 dB channel was 0.42 of the model's and its
-       range shrinks under decision errors. The loop now has a gain trim set
-       from the level spacing, an integral zero near 2.4 MHz and a direct
-       term that is not integrated, with the delay unchanged.
-     - ``top_cdr_jitter_*_1mhz`` (slow) pass with BER ratios of 1.33 (LL)
-       and 1.16 (LR) against 2, and the 20 MHz runs with 1.86 and 1.51.
-   * - The target runs need at least 135,000 words at P = 128, well beyond the
-       CI aim if each run acquires afresh.
+     - Both paths merged into the accumulator edge, the external delay bounded
+       at 3 words, a gain trim from the level spacing, an integral zero near
+       2.4 MHz and a direct term.
+     - ``top_cdr_jitter_*_1mhz``, ``top_cdr_jitter_*_20mhz`` (slow)
+   * - The target runs need at least 135,000 words at P = 128, beyond the CI
+       aim if each run acquires afresh.
      - medium
-     - Acquire once per channel and sweep within the run, stream the waveform
-       in blocks, run channels in parallel, measure words per second.
-     - ``make model-speed`` gives 860 to 950 words a second (LR) and 1,450
-       to 1,600 (LL) for the present lane. No run of ``make sim-speed`` is
-       recorded since the new units joined the lane. The long runs are in
-       the slow list outside CI.
-   * - The 2^14 metric bound needs a fixed metric and y width. A squared
-       distance overflows.
+     - Acquire once per channel and sweep within the run, stream the waveform,
+       run channels in parallel. The long runs are outside CI.
+     - ``make model-speed``
+   * - A squared distance overflows the 14-bit metric bound.
      - medium
-     - Absolute distance with the branch metric saturated at 255, widths fixed
-       in the package, so a 48-slot window stays below 12,240.
-     - ``mlse_unit``: saturated inputs reach the bound of 12,240, and the
-       metric range assertions of the MLSE stay silent
+     - Absolute distance with the branch metric saturated at 255, so a
+       48-slot window stays below 12,240.
+     - ``mlse_unit``
    * - A reference slicer on the plain thresholds disagrees with the decisions
        on about 37% of noiseless symbols at a = 0.5.
      - medium
      - The reference slicer offsets the speculative thresholds selected by the
        previous decision.
-     - ``mon_eye`` and ``mon_eye_p128``: no disagreement at offset 0 at
-       a = 0.5, counts rising with the offset. ``top_mon_eye_ll_p8``: 0, 48,
-       589 and 965 disagreements at offsets 0, 8, 16 and 24 over 400
-       words.
+     - ``mon_eye``, ``mon_eye_p128``, ``top_mon_eye_ll_p8``
    * - At P = 8 a 16-slot sub-block or 32 sub-ADCs do not fit, and a shallower
        prefix tree would change N.
      - medium
      - Elaboration checks the configuration, and the pipeline depth does not
        depend on P.
-     - ``make lint`` on the three proof configurations,
-       ``top_latency_*_p8``, ``top_latency_ll_p4`` and ``make
-       formal-latency`` at P = 4 and P = 8
+     - ``make lint``, ``top_latency_*_p8``, ``top_latency_ll_p4``,
+       ``make formal-latency``
 
 Second reading of the plan
 --------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 32 32
+   :widths: 30 8 32 30
 
    * - Failing case
      - Severity
      - Fix
      - Covering test or run
-   * - The loop starts with the frequency accumulator at 0 and a 200 ppm
-       offset. A 12-word loop delay turns the beat by about 111 degrees, so
-       the mean detector output pushes the integral path the wrong way, and a
-       stable proportional gain cannot follow the drift.
+   * - At 200 ppm the 12-word loop delay turns the beat by about 111 degrees,
+       so the integral path is pushed the wrong way and a stable proportional
+       gain cannot follow.
      - high
-     - A frequency search in the clock recovery steps the frequency across
-       the range on a 50 ppm grid with a bounded dwell and a slicer-error
-       lock check, with the integral path off until it locks.
-     - ``top_cdr_acquire_*`` (slow): 16 start phases at +200 and -200 ppm
-       in both builds, every start locked, worst 3,088 words against
-       20,000
-   * - The far transmitter is off at power-up and the acquisition timer
-       expires. Loss of signal restarts acquisition from failure, the timer is
-       still expired, and every later attempt fails at once, so the lane
-       stays down until a reset.
+     - A frequency search on a 50 ppm grid with a bounded dwell and a
+       slicer-error lock test, the integral path off until it locks.
+     - ``top_cdr_acquire_*`` (slow)
+   * - A transmitter that is off at power-up lets the acquisition timer
+       expire, and every later attempt fails at once.
      - high
-     - Failure is held whatever loss of signal does. It is left only by a
-       software restart or a new signal-detect assertion, and that exit
-       clears the acquisition timer. Timer expiry wins over loss of signal on
-       the same edge.
-     - ``seq_unit``: signal off until failure at the limit, failure held for
-       500 words, then data mode with no reset or restart, and a signal that
-       rises on the failing edge. ``top_seq_late_transmitter_ll_p8``: failure
-       exactly at the limit with cause LIMIT in DETECT, and data mode after
-       the new signal detect.
-   * - A run of 2,000 words of level +1 halves the mean amplitude. The gain
-       loop raises the VGA code about 15 times, so the outer levels clip when
-       data returns, and a signal-detect threshold above half the amplitude
-       raises loss of signal on a good link.
+     - Failure is held whatever loss of signal does and left by a restart or a
+       new signal detect, which clear the timer. Expiry wins over loss of
+       signal.
+     - ``seq_unit``, ``top_seq_late_transmitter_ll_p8``
+   * - 2,000 words of one level halve the amplitude, the VGA code rises about
+       15 steps and the outer levels clip when data returns, and loss of
+       signal falls on a good link.
      - medium
-     - In data mode the gain loop and the sub-ADC corrections hold on
-       low-density words, and loss of signal needs low amplitude for more
-       than 2,048 words.
-     - ``agc_unit``: 2,000 words of one inner level with the hold give no
-       code move and no loss of signal, the same run without the hold moves
-       the code, and loss needs exactly the 2,049th low word.
-       ``top_seq_one_level_inner_ll_p8`` and ``_outer_ll_p8``: no code or
-       correction move and no relock in data mode.
-   * - The slip delay line uses the worst-case front-end delay of 3 words. An
-       integrator's front end that applies the code after 1 word gets every
-       slip flag two words late and the PCS realigns at the wrong boundary.
+     - In data mode the gain loop and the sub-ADC loops hold on low-density
+       words, and loss of signal needs more than 2,048 low words.
+     - ``agc_unit``, ``top_seq_one_level_inner_ll_p8``,
+       ``top_seq_one_level_outer_ll_p8``
+   * - A slip delay line built for a front-end delay of 3 words flags every
+       slip two words late behind a front end of 1 word.
      - high
-     - The exact front-end delay (0 to 3 words) is a field of the
-       configuration struct, and the slip delay is 1 + D + N edges.
-     - ``demap_unit`` at every delay from 0 to 3, and
-       ``top_cdr_slew_wraps_*`` at every delay, each slip on the word the
-       delay line gives
+     - The exact front-end delay (0 to 3) is in the configuration, and the
+       slip delay is 1 + D + N edges.
+     - ``demap_unit``, ``top_cdr_slew_wraps_*``
 
-Review of the start-up additions
---------------------------------
-
-The frequency survey, the phase-lock indication, the engine's start-up mode,
-its settle rule and the gain loop's clip hold changed the start-up part of the
-architecture, so they were reviewed in the same way. The cases below were
-found on the earlier design, mostly by the start-up runs at the top.
+Start-up additions
+------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 32 32
+   :widths: 30 8 32 30
 
    * - Failing case
      - Severity
      - Fix
      - Covering test or run
-   * - On the flat channel without a bandwidth limit, at +200 ppm, the search
-       passed its first grid point (0 ppm), because a phase that drifts
-       through a wide open eye gives few slicer errors. The lane reached data
-       mode and ran at SER 7.3e-3 to 7.9e-3.
+   * - On the flat channel at +200 ppm the search passed its first grid point,
+       because a phase drifting through a wide eye gives few slicer errors
+       (SER 7.3e-3 in data mode).
      - high
-     - The search surveys the whole grid once, keeps the lowest failure
-       count, walks the grid back to that point and locks only after a
-       repeated dwell there comes close to the survey's best count.
-     - ``cdr_unit`` (best point, tie order, failed survey, failed approach,
-       exact lock edge). ``top_cdr_search_grid_*`` and
-       ``top_seq_acquire_*_flat_*`` (slow) lock on the line's grid point.
-   * - On the 30 dB channel, before the FFE has opened the eye, every grid
-       point fails a fixed lock limit, so the search never ends and the lane
-       fails at the acquisition limit.
+     - The search surveys the whole grid, walks back to the best point and
+       locks only after a dwell there comes close to the survey's best count.
+     - ``cdr_unit``, ``top_cdr_search_grid_*`` and
+       ``top_seq_acquire_*_flat_*`` (slow)
+   * - On the 30 dB channel before the FFE has opened the eye, every grid
+       point fails a fixed lock limit and the search never ends.
      - high
-     - While the engine's start-up aid will follow, the sequencer lets every
-       survey go on to its best point, and it returns to the search once at
-       the end of the aid, so the frequency is found again on the opened eye.
-     - ``seq_unit`` (second pass). At the top the 30 dB start-up still fails
-       (``top_seq_acquire_*_loss30_*``, ``top_adapt_cold_*_loss30``, slow,
-       known issues).
-   * - The phase step was a fixed dwell, so a slow phase acquisition entered
-       the FFE step with the loop still moving.
+     - While the start-up aid will follow, every survey goes on to its best
+       point, and the sequencer returns to the search once after the aid.
+     - ``seq_unit``. The 30 dB start-ups ``top_seq_acquire_*_loss30_*`` and
+       ``top_adapt_cold_*_loss30`` (slow) still fail (known issue)
+   * - A fixed phase dwell entered the FFE step with the loop still moving.
      - medium
-     - The clock recovery reports phase lock when the net proportional
-       movement of a window of 2^k live words stays below a threshold. The
-       phase step ends on it, and its timeout returns to the search.
-     - ``cdr_unit`` (lock rising, falling, failing on a gated word),
-       ``seq_unit``, ``top_seq_phase_retry_ll_p8``, and the end of the phase
-       step in every ``top_seq_acquire_*`` run.
+     - A phase-lock indication ends the phase step, and its timeout returns to
+       the search.
+     - ``cdr_unit``, ``seq_unit``, ``top_seq_phase_retry_ll_p8``
    * - A decision-directed cold start on the 22 dB channel collapses the inner
-       levels (-96, -16, 18, 95), because the reset levels are 2.5 times the
-       unequalized eye and the outer levels never get a decision.
+       levels.
      - high
-     - A start-up mode: the taps take a reduced-constellation error, the four
-       levels move together as one scale and the target holds. The sequencer
-       runs it at the start of the FFE step.
-     - ``adapt_unit_converge_loss22`` and ``_loss22_sequencer`` reach zero
-       symbol errors. ``adapt_unit_converge_loss30`` still fails (known
-       issue).
-   * - The first version of the start-up mode lost symbols on an eye that was
-       already open (bursts up to SER 0.09), because the level scale moved
-       against the sign of the sample alone.
+     - A start-up mode with a reduced-constellation tap error, the levels moved
+       as one scale and the target held.
+     - ``adapt_unit_converge_loss22``, ``adapt_unit_converge_loss22_sequencer``.
+       ``adapt_unit_converge_loss30`` still fails (known issue)
+   * - The first start-up mode lost symbols on an open eye (bursts up to
+       SER 0.09), because the level scale followed the sample's sign alone.
      - medium
-     - The start-up level scale follows the decision-directed error.
-     - ``adapt_unit_converge_p128_aid_open`` and
-       ``adapt_unit_converge_loss12_aid_open``: 1 to 3 symbol errors in
-       1,280,000.
-   * - Every group reported settled on its first window, so the sequencer
-       could enter data mode at SER 0.5 on a cold start.
+     - The level scale follows the decision-directed error.
+     - ``adapt_unit_converge_p128_aid_open``,
+       ``adapt_unit_converge_loss12_aid_open``
+   * - Every group reported settled on its first window, so data mode could
+       start at SER 0.5.
      - high
-     - A group settles only after a run of good windows, and a window is good
-       only with few large slicer errors and evenly spread levels.
-     - ``adapt_unit_converge_loss22_plain_settle`` shows the old rule failing
-       the check, and the cold-start lines judge the error rate at every rise
-       of settled.
-   * - On a lossy line with a high crest factor the gain target sits above
-       the clipping code, so the VGA code steps up, clips, steps down and
-       repeats.
+     - A group settles after a run of good windows with few large errors and
+       evenly spread levels.
+     - ``adapt_unit_converge_loss22_plain_settle``
+   * - On a lossy line with a high crest factor the VGA code steps up, clips,
+       steps down and repeats.
      - medium
-     - A window over the clip limit sets a clip hold that blocks steps up
-       until eight clean windows in a row.
-     - ``agc_unit`` (lossy-line section), ``top_seq_agc_settle_*`` (slow) and
-       ``top_seq_agc_overshoot_ll_p8``.
+     - A window over the clip limit blocks steps up until eight clean windows
+       in a row.
+     - ``agc_unit``, ``top_seq_agc_settle_*`` (slow),
+       ``top_seq_agc_overshoot_ll_p8``
 
-Review of the unattended start-up
----------------------------------
-
-An unattended start-up, from reset with only the sequencer's enable written,
-was then worked through on the lane. The cases below were found by the
-enable-only runs and the cold starts at the top.
+Unattended start-up
+-------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 32 32
+   :widths: 30 8 32 30
 
    * - Failing case
      - Severity
      - Fix
      - Covering test or run
-   * - With only the enable written, the software freeze bits (reset to
-       frozen) ended every adaptation step at once, and the gain loop (reset
-       off, on its manual code) never ran, so a lossy line reached the search
-       at VGA code 0 with the reset taps.
+   * - With only the enable written, the frozen reset of the freeze bits ended
+       every adaptation step at once and the gain loop never ran.
      - high
-     - The freeze bits reset to running and the gain loop resets enabled on
-       its own code. A disabled sequencer holds every group and the gain loop
-       unless software sets ``seq.CTRL.ADAPT_MANUAL``, so a lane without the
-       sequencer still stays still after reset.
-     - ``top_seq_enable_only_ll_p8`` (only the enable written, data mode,
-       latency N), ``top_adapt_trace_*_p8_held`` (every freeze bit clear, no
-       group or gain step while disabled), ``seq_unit``, and the
-       disabled-command checks of ``make formal-seq_progress``, which also
-       run as assertions in every sequencer and top-level test.
-   * - The clock recovery's gain trim had to be written by software from the
-       level spacing, so an unattended lane tracked with the gain of the
-       reset levels.
+     - The freeze bits reset to running and the gain loop resets enabled. A
+       disabled sequencer holds every group and the gain loop unless
+       ``seq.CTRL.ADAPT_MANUAL`` is set.
+     - ``top_seq_enable_only_ll_p8``, ``top_adapt_trace_*_p8_held``,
+       ``seq_unit``, ``make formal-seq_progress``
+   * - An unattended lane tracked with the clock-recovery gain of the reset
+       levels.
      - medium
-     - While it runs, the sequencer drives the trim from a registered level
-       spacing through a ladder of constant compares. ``TRIM_MANUAL`` keeps
-       the register's trim.
-     - ``seq_unit`` (trim against the rounded rule at every spacing), the
-       trim check of ``make formal-seq_progress``, ``cdr.EFFECTIVE_TRIM`` in
-       every trace.
-   * - The first clip hold walked the VGA code down from 3 to 0 on the 12 dB
-       line, one chance window over the clip limit at a time, and the engine
-       then needed 4,500 words.
+     - The sequencer drives the gain trim from the learned level spacing.
+     - ``seq_unit``, ``make formal-seq_progress``
+   * - The clip hold walked the VGA code down one chance window at a time on
+       the 12 dB line.
      - medium
-     - The code steps down on clipping only once the excess over the clip
-       limit, summed over windows, passes twice the limit.
-     - ``top_adapt_converge_lr_loss12`` (CI) passes again, ``agc_unit``,
-       ``top_seq_agc_settle_*_loss22`` (slow).
-   * - On the flat channel with a 45 GHz limit the proportional loop has a
-       false null about half a UI from the eye centre. The survey's dwell on
-       the line's point missed it, the approach's repeated dwell rested
-       there and failed 3,111 of 24,576 slots.
+     - The code steps down only once the clip excess summed over windows
+       passes twice the limit.
+     - ``top_adapt_converge_lr_loss12``, ``agc_unit``,
+       ``top_seq_agc_settle_*_loss22`` (slow)
+   * - With a 45 GHz limit the proportional loop has a false null half a UI
+       from the eye centre, and the approach's dwell rested there.
      - high
-     - A failed repeated dwell kicks the phase by half a UI and dwells on the
-       best point once more. A second failure restarts the survey.
-     - ``cdr_unit`` (kick and both outcomes), ``top_seq_acquire_*_flat_bw45_*``
-       (slow) reach data mode on the line's point in both builds.
-   * - With the target held at 0 in the FFE step, the FFE tried to equalize
-       the whole channel and the 22 dB cold start timed out in that step.
+     - A failed dwell on the best point kicks the phase by half a UI and dwells
+       once more. A second failure restarts the survey.
+     - ``cdr_unit``, ``top_seq_acquire_*_flat_bw45_*`` (slow)
+   * - With the target held at 0 the FFE tried to equalize the whole channel
+       and the 22 dB cold start timed out.
      - high
-     - The target runs with the taps and the levels from the FFE step on.
-       The later steps still end on their own settled flags.
-     - ``top_adapt_cold_lr_loss12`` (slow) reaches data mode with no symbol
-       error. ``top_adapt_cold_ll_loss22`` did too on the tree of this fix,
-       but fails on the final tree, and the long-reach 22 dB cold start ends
-       with 2 symbol errors (known issues).
-   * - On the flat channel the first search already finds an open eye, but
-       the start-up aid followed anyway, and the frequency ran to a clamp
-       during the aid, so the enable-only flat runs never left the search.
+     - The target runs with the taps and levels from the FFE step on.
+     - ``top_adapt_cold_lr_loss12`` (slow). ``top_adapt_cold_ll_loss22`` and
+       ``top_adapt_cold_lr_loss22`` fail (known issue)
+   * - On the flat channel the start-up aid followed an open-eye search and
+       the frequency ran to a clamp.
      - high
-     - When the first search's best count is within the register's lock
-       limit, the lane goes from the phase step to decision-directed
-       adaptation with no aid and no second search.
-     - ``seq_unit`` (open-eye section). The enable-only flat runs
-       (``top_seq_enable_only_*_flat_*``, slow) are given in the verification
-       notes.
+     - When the first search's best count is within the lock limit, the aid
+       and the second search are skipped.
+     - ``seq_unit``. ``top_seq_enable_only_*_flat_*`` (slow) reach data mode
+       but miss on SER (known issue)
+
+Start-up revision
+-----------------
+
+The fixes below are being built. Where the covering test does not exist yet,
+the column gives its planned name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - On the closed 30 dB eye at +200 ppm every word fails a slicer-failure
+       gate, so an integral path gated by it stays at zero and the frequency
+       step times out.
+     - high
+     - The gate applies only from phase lock on. The acquisition frequency
+       comes from a mechanism that the floating-point start-up model shows to
+       work on the closed eye.
+     - ``top_seq_enable_only_*_loss22_*`` and ``top_seq_enable_only_*_loss30_*``
+       (slow, known failures until the fix is in)
+   * - A frequency criterion of 5 ppm still lets the clock recovery and the FFE
+       walk together. After one UI the main cursor has moved by a tap while
+       only a wrap was flagged.
+     - high
+     - The pinned quantity shows no mean drift, the main cursor stays on its
+       tap, and the mean frequency stays within 1 ppm of the line.
+     - planned: ``top_seq_data_long_*``, a long data-mode run with every group
+       running, on each channel
+   * - The detector gain on the reset coefficients is about a quarter at 30 dB
+       of that on the flat channel, while one gain setting keeps its phase
+       margin over about 2:1 at 12.5 words of effective delay.
+     - medium
+     - The acquisition gain comes from a measured detector gain, or from a
+       start shown to keep the spread within the margin. The tracking gains
+       are fixed.
+     - planned: ``top_cdr_loop_gain_*``, acquisition on the flat and 30 dB
+       channels with the same registers and the loop gain measured at each
+   * - With the FFE group frozen the main cursor no longer regulates the scale
+       while the levels' common scale is pinned, so a lane 10% off nominal
+       gain keeps its outer thresholds about 1.6 dB off. A VGA step in data
+       mode is a 6% step of the scale.
+     - high
+     - The main cursor joins a gain group with its own freeze, so the scale
+       has one owner in every mode. In data mode the VGA steps only on a
+       clip-rate alarm.
+     - planned: ``top_adapt_frozen_gain90_*`` (frozen software taps at 0.9 of
+       nominal gain reach the model's BER) and ``top_seq_vga_step_data_*`` (a
+       forced VGA step in data mode with no symbol error)
+   * - Slicer thresholds fixed at design values contradict adaptive thresholds
+       that track compression. A 5 LSB offset or 10% outer compression costs
+       1.4 to 1.7 dB.
+     - medium
+     - Decision thresholds, speculative thresholds and MLSE references are all
+       formed from the learned levels and a. Only the lock bounds, failure
+       margins, detector gain and step sizes are design constants.
+     - planned: ``top_levels_offset_*`` and ``top_levels_compression_*``,
+       the offset and compression cases at the top with the thresholds
+       following the levels
+
+Planned tests: ``top_seq_data_long_*``, ``top_cdr_loop_gain_*``,
+``top_adapt_frozen_gain90_*``, ``top_seq_vga_step_data_*``,
+``top_levels_offset_*`` and ``top_levels_compression_*``.
