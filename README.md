@@ -131,9 +131,10 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - The unattended start-up misses on the flat, 22 dB and 30 dB lines, because
   the clock recovery's frequency leaves the line during the FFE step.
 - Cold starts under the sequencer fail at 30 dB and in the low-latency 12 and
-  22 dB lines, because the FFE step after the second search times out.
+  22 dB lines, where the FFE step after the second search times out for a
+  cause not yet bisected.
 - The long-reach 22 dB cold start ends with 2 symbol errors in 256,256
-  symbols, for a reason not yet found.
+  symbols, for a cause not yet bisected.
 - The trim rule covers level spacings of 47 to 64 only, so on lossy lines the
   loop gain is about a tenth of the design's.
 - Start-up with the designed coefficients fails at 30 dB, because the phase
