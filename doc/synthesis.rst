@@ -66,7 +66,9 @@ Sequencer                 ``make synth-unit UNIT=nrx_seq``        e19a11c  1,820
 Register block            ``make synth-unit UNIT=nrx_regs``       e19a11c  9,617      1,843       +867.1    +799.5    ``decode_q`` to ``u_store.cdr_ctrl_q``
 ========================  ======================================  =======  =========  ==========  ========  ========  =======================================================
 
-Slacks are in ps. The stages of the two builds under 150 ps of endpoint slack
+Slacks are in ps. The monitor row was run with the register-file macro's
+Liberty added to ``SYNTH_LIBS``, without which the macro is built from
+flip-flops (138,869 cells, +320.5 ps). The stages of the two builds under 150 ps of endpoint slack
 (``make synth-nrx_top_lr`` and ``make synth-nrx_top_ll`` at e19a11c):
 
 ======================================================  ===============  ================
