@@ -36,7 +36,7 @@ Metrics
 
 with the difference exact. A word uses the table sampled with it at edge 6,
 and warm-up and traceback slots keep the metrics of their own word. An invalid
-word counts as zero samples, bm = min(|reference[i][j]|, 255) under its own
+word counts as zero samples, ``bm = min(|reference[i][j]|, 255)`` under its own
 table, and produces no decisions.
 
 Slots of the window are t = 0 to 3S-1, and a path is a start state x(-1) and
