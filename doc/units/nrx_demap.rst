@@ -68,6 +68,5 @@ Results
 -------
 
 ``make test TESTS=demap_unit`` runs both builds and checks the Gray map, the
-precoding inverse with
-its carried symbol and flag, data mode and the slip delay at every front-end
-delay from 0 to 3.
+precoding inverse with its carried symbol and flag, data mode and the slip
+delay at every front-end delay from 0 to 3.
