@@ -211,7 +211,7 @@ takes ``cdr.CTRL`` and ``cdr.DENSITY`` (the trim included), the demapper takes
 
 Signal detect and loss of signal run whatever the run command is. The sub-ADC
 loops are not under the sequencer, and their freeze bits reset to 1. The
-driven trim follows the sequencer notes (Gain trim), is reset to 1 by the port
+driven trim follows the sequencer notes (Lock error and gain trim), is reset to 1 by the port
 reset only and is kept through the datapath reset. The engine is in start-up
 mode while ``adapt.START.BLIND`` or the sequencer's aid is set, and the aid is
 0 while ``ENABLE`` is 0.

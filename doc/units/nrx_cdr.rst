@@ -310,7 +310,7 @@ the word itself) limits the bandwidth. The gains follow the spacing by
 
 which gives trim 14 with kp 2 at s = 48 and trim 1 with kp 2 at s = 64 (the
 reset levels). The sequencer drives the trim by this rule (sequencer notes,
-Gain trim). The fast and slow settings both reset to kp 2, ki 7 and lead 2.
+Lock error and gain trim). The fast and slow settings both reset to kp 2, ki 7 and lead 2.
 The integral zero near 2.4 MHz (ki = kp + 5) gives the gain at 1 MHz, and the
 direct term (four times the proportional gain) restores the phase lead that
 the integral path takes near the crossover. With ki = kp + 4 the loop is close
