@@ -255,110 +255,75 @@ Requests that meet
 W is the completing edge of an APB transfer and S the edge that ends the setup
 cycle of a histogram read.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Requests on one edge or resource
-     - Outcome
-   * - APB write to a value of a group running before W
-     - PSLVERR, nothing changes, the group keeps the value.
-   * - APB write at W, group starts running after W
-     - The write reaches the unit at W+1, and the engine loads four edges
-       after taking ownership, so the written value is loaded. No
-       coefficient steps.
-   * - APB swap and engine swap on one edge
-     - One swap, which includes the engine's last tap write.
-   * - APB swap while the FFE group runs
-     - Taken, copying the shadow bank as it stands.
-   * - APB shadow write and an engine swap at W+1
-     - The write is in the copy.
-   * - Freeze during an engine bank burst
-     - The burst ends, the written taps stay in the shadow bank, no swap.
-   * - A swap and a relock
-     - Both take effect, because the sequencer never touches the banks or
-       the datapath reset.
-   * - APB level or target write and an engine write on one edge of
-       ``nrx_levels``
-     - Cannot happen (the write is refused while owned and the engine loads
-       four edges after taking ownership). Should both arrive, the engine's
-       value is taken.
-   * - APB write to a tap, level or target, or to ``adc_if.CORR[i]``, during
-       the datapath reset
-     - Accepted and kept.
-   * - APB access to a DP register during the datapath reset
-     - PSLVERR, nothing changes.
-   * - APB access to the monitor during the datapath reset
-     - Accepted, only the word pipeline is held.
-   * - RC counter read at W and an increment on W
-     - The read returns the count before W, and the counter restarts from
-       the increment of W.
-   * - Saturated counter, increment and read-to-clear on one edge
-     - The read returns 0xFFFFFFFF and the counter restarts from the
-       increment. Without the read it stays saturated.
-   * - ``SNAPSHOT.CAPTURE`` at W and an increment on W
-     - The snapshot takes the count before W, the counter adds the increment.
-   * - ``CAPTURE`` and ``CLEAR`` at W and an increment on W
-     - The snapshot takes the count before W, the counter restarts from the
-       increment.
-   * - Clearing an ``IRQ_STATUS`` bit at W and its source on W
-     - The bit stays set.
-   * - Histogram bin read (RAM read at S) and a histogram update
-     - The read takes the port, and the sample whose RAM read falls at S is
-       skipped. A sample that writes its bin at S is in the value read.
-   * - Histogram bin read during a histogram clear
-     - Returns 0. Samples whose write falls in the clear are dropped.
-   * - ``mon.CMD.HIST_CLEAR`` during a clear
-     - The clear starts again from bin 0.
-   * - ``mon.CMD.SNR_START`` during a window
-     - The sums clear and a new window starts, the old one never completes.
-   * - ``mon.PRBS_POLY`` written while locked
-     - The checker unlocks (``PRBS_LOST``), builds its masks for 2P edges,
-       then seeds and locks again.
-   * - ``cdr.FREQ_LOAD`` (load at W+1), the search and the integral path
-     - The load wins. The datapath reset wins over the load, which is refused
-       anyway.
-   * - ``cdr.PHASE_LOCK`` written during a phase-lock window
-     - The window is tested with the fields of its testing edge. A
-       ``WINDOW`` written below the words already counted ends that window
-       only after its 15-bit count wraps.
-   * - Sequencer and software on the clock-recovery mode fields
-     - While ``ENABLE`` is 1 the sequencer drives them and a write only
-       changes the stored value. A write to ``cdr.LOCK`` takes effect unless
-       the sequencer's limit of 65535 applies.
-   * - Sequencer trim and ``cdr.DENSITY.GAIN_TRIM``
-     - The sequencer's trim while ``ENABLE`` is 1 and ``TRIM_MANUAL`` is 0,
-       the field otherwise.
-   * - Sequencer freeze and software freeze of a group
-     - The group runs only when both are clear. A step whose group software
-       froze ends one edge after it is entered.
-   * - ``adapt.START.BLIND`` and the sequencer's aid
-     - Start-up mode while either is set. Clearing the bit does not end the
-       aid.
-   * - ``seq.CTRL.ENABLE`` cleared with any other request
-     - ``IDLE``. The freezes and run command follow the ``ADAPT_MANUAL`` of
-       the same transfer after W, so the groups and the gain loop stop or
-       may start after W+1.
-   * - ``ADAPT_MANUAL`` and the sequencer's commands
-     - No effect on the commands while ``ENABLE`` is 1.
-   * - Manual gain code and the gain loop
-     - The manual code drives the port at once, and the loop's code register
-       follows it, so the loop restarts from it without a step.
-   * - ``seq.RESTART`` and the acquisition limit, or loss of signal
-     - The restart wins: ``DETECT``, timers cleared, no failure, no
-       interrupt, no relock.
-   * - ``seq.RESTART`` in ``FAIL``
-     - ``DETECT``, timers cleared, ``FAILED`` clears.
-   * - Acquisition limit and loss of signal, or the end of a step
-     - ``FAIL`` with cause 2 (limit) and ``SEQ_FAIL``, no relock.
-   * - Loss of signal and a step timeout
-     - Relock to ``DETECT``, no failure.
-   * - The end of a step and its timeout
-     - The next step.
-   * - Loss of signal in ``FAIL``
-     - No change.
-   * - Signal detect rising in ``FAIL`` or on the failing edge
-     - ``DETECT`` at the first edge in ``FAIL`` with signal detect high, the
-       acquisition timer cleared.
+=====================================================  ============================================================
+Requests on one edge or resource                       Outcome
+=====================================================  ============================================================
+APB write to a value of a group running before W       PSLVERR, nothing changes, the group keeps the value.
+APB write at W, group starts running after W           The write reaches the unit at W+1 and the engine loads four
+                                                       edges after taking ownership, so the written value is
+                                                       loaded. No coefficient steps.
+APB swap and engine swap on one edge                   One swap, which includes the engine's last tap write.
+APB swap while the FFE group runs                      Taken, copying the shadow bank as it stands.
+APB shadow write and an engine swap at W+1             The write is in the copy.
+Freeze during an engine bank burst                     The burst ends, the written taps stay in the shadow bank, no
+                                                       swap.
+A swap and a relock                                    Both take effect, because the sequencer never touches the
+                                                       banks or the datapath reset.
+APB and engine write of one field of the levels        Cannot happen (a write is refused while owned and the engine
+                                                       loads four edges after taking ownership). Should both
+                                                       arrive, the engine's value is taken.
+Tap, level, target or sub-ADC write in datapath reset  Accepted and kept.
+Access to a DP register in datapath reset              PSLVERR, nothing changes.
+Access to the monitor in datapath reset                Accepted, only the word pipeline is held.
+RC counter read at W and an increment on W             The read returns the count before W, and the counter
+                                                       restarts from the increment of W.
+Saturated counter, increment and read-to-clear         The read returns 0xFFFFFFFF and the counter restarts from
+                                                       the increment. Without the read it stays saturated.
+``SNAPSHOT.CAPTURE`` at W and an increment on W        The snapshot takes the count before W, the counter adds the
+                                                       increment.
+``CAPTURE`` and ``CLEAR`` at W, increment on W         The snapshot takes the count before W, the counter restarts
+                                                       from the increment.
+Clearing an ``IRQ_STATUS`` bit and its source on W     The bit stays set.
+Bin read (RAM read at S) and a histogram update        The read takes the port, and the sample whose RAM read falls
+                                                       at S is skipped. A sample that writes its bin at S is in the
+                                                       value read.
+Bin read during a histogram clear                      Returns 0. Samples whose write falls in the clear are
+                                                       dropped.
+``mon.CMD.HIST_CLEAR`` during a clear                  The clear starts again from bin 0.
+``mon.CMD.SNR_START`` during a window                  The sums clear and a new window starts, the old one never
+                                                       completes.
+``mon.PRBS_POLY`` written while locked                 The checker unlocks (``PRBS_LOST``), builds its masks for 2P
+                                                       edges, then seeds and locks again.
+``cdr.FREQ_LOAD``, the search and the integral path    The load (at W+1) wins. The datapath reset wins over the
+                                                       load, which is refused anyway.
+``cdr.PHASE_LOCK`` written during a window             The window is tested with the fields of its testing edge. A
+                                                       ``WINDOW`` below the words already counted ends that window
+                                                       only after its 15-bit count wraps.
+Sequencer and software on the CDR mode fields          While ``ENABLE`` is 1 the sequencer drives them and a write
+                                                       only changes the stored value. A write to ``cdr.LOCK`` takes
+                                                       effect unless the sequencer's limit of 65535 applies.
+Sequencer trim and ``cdr.DENSITY.GAIN_TRIM``           The sequencer's trim while ``ENABLE`` is 1 and
+                                                       ``TRIM_MANUAL`` is 0, the field otherwise.
+Sequencer freeze and software freeze of a group        The group runs only when both are clear. A step whose group
+                                                       software froze ends one edge after it is entered.
+``adapt.START.BLIND`` and the sequencer's aid          Start-up mode while either is set. Clearing the bit does not
+                                                       end the aid.
+``seq.CTRL.ENABLE`` cleared with any request           ``IDLE``. The freezes and run command follow the
+                                                       ``ADAPT_MANUAL`` of the same transfer after W, so the groups
+                                                       and the gain loop stop or may start after W+1.
+``ADAPT_MANUAL`` and the sequencer's commands          No effect on the commands while ``ENABLE`` is 1.
+Manual gain code and the gain loop                     The manual code drives the port at once and the loop's code
+                                                       register follows it, so the loop restarts from it without a
+                                                       step.
+``seq.RESTART`` and the limit or loss of signal        The restart wins: ``DETECT``, timers cleared, no failure, no
+                                                       interrupt, no relock.
+``seq.RESTART`` in ``FAIL``                            ``DETECT``, timers cleared, ``FAILED`` clears.
+Acquisition limit and loss of signal or step end       ``FAIL`` with cause 2 (limit) and ``SEQ_FAIL``, no relock.
+Loss of signal and a step timeout                      Relock to ``DETECT``, no failure.
+The end of a step and its timeout                      The next step.
+Loss of signal in ``FAIL``                             No change.
+Signal detect rising in ``FAIL`` or on failing edge    ``DETECT`` at the first edge in ``FAIL`` with signal detect
+                                                       high, the acquisition timer cleared.
+=====================================================  ============================================================
 
 .. include:: registers.rst
