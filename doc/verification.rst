@@ -17,7 +17,7 @@ Models and stimulus
 
 - The bit-accurate model steps the lane one edge at a time with every register,
   table and counter of the RTL, and has its own tests, which ``make test`` runs
-  before the list.
+  first in the pool of the list.
 - The floating-point model runs the same architecture with unrounded
   coefficients and metrics, on the same ADC words as the RTL.
 - The channel model writes the waveform at 64 points a UI with insertion loss,
