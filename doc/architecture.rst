@@ -159,25 +159,12 @@ meet (Interface, Requests that meet).
 Loops and sequencing
 --------------------
 
-- The adaptation engine is one sign-sign LMS shared in time by the FFE taps
-  (all but the main cursor and the first pre-cursor), the target and the four
-  levels, one slot a word. A start-up mode opens a closed eye, a gear speeds
-  the first updates after a release, and a group reports settled after a run
-  of quiet windows with few large errors and evenly spread levels.
-- The gain loop steps the VGA code by one toward an amplitude target, with a
-  clip hold so that a high-crest line settles below clipping. In data mode the
-  gain loop and the sub-ADC loops hold on low-density words, and loss of
-  signal needs more than 2,048 low words, longer than the 2,000-word run of
-  one level the lane must ride through.
-- The clock recovery searches the frequency over a 50 ppm grid, because a
-  proportional loop cannot pull in 200 ppm through its delay, then tracks with
-  a proportional, integral and direct path and reports phase lock.
-- The sequencer runs signal detect, gain, frequency, phase, FFE, levels,
-  target and data mode, each step with its end condition and timeout, under an
-  acquisition timer that a relock does not clear. Failure is held until a
-  restart or a new signal detect, and relock never resets the datapath, so the
-  latency does not move.
-- The monitor's histogram RAM gives its read port to APB, and that word's
-  sample is skipped. Its eye-margin slicer offsets the speculative thresholds
-  selected by the previous decision, because the plain thresholds disagree
-  with the decisions once a is above zero.
+One sign-sign LMS engine, shared in time, adapts the FFE taps (all but the
+main cursor and the first pre-cursor), the target and the four levels. The
+gain loop steps the VGA code toward an amplitude target below clipping, and
+in data mode it and the sub-ADC loops hold on low-density words. The clock
+recovery searches the frequency on a 50 ppm grid, because a proportional loop
+cannot pull in 200 ppm through its delay, then tracks and reports phase lock.
+The sequencer runs these in order under an acquisition timer that a relock
+does not clear, and relock never resets the datapath, so the latency does not
+move. Each is specified in its unit note.

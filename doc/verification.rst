@@ -39,39 +39,9 @@ and the monitor. The long runs are in ``dv/tests_slow.list``. A known failure
 carries ``xfail`` with its figures and stays in its list. ``make test`` runs
 the model tests, the list and the CI mutant rows in one pool.
 
-==============================================  ============================================================
-Tests                                           What they show
-==============================================  ============================================================
-``dfe_la_unit``                                 decisions equal a serial DFE
-``mlse_unit*``                                  decisions equal a serial Viterbi with the stated tie order,
-                                                flags equal margins from exhaustive search, saturated inputs
-                                                reach the metric bound
-``ffe_unit*``, ``levels_unit``                  direct convolution with both banks, swaps from either source
-                                                and both on one edge, refused writes, tables switched at one
-                                                word
-``cdr_unit*``                                   code, phase, frequency, wraps, search and lock on every edge
-``adc_if_unit*``, ``demap_unit``,               sub-ADC loops, slips at every front-end delay, every
-``regs_unit*``, ``csa_unit``                    register rule, the carry-save sum
-``adapt_unit_*``                                engine state on every edge, closed-loop convergence
-``agc_unit*``, ``seq_unit*``                    codes, signal detect and hold, states, timers and failures
-``mon_*``, ``ram_unit``                         PRBS checker, counters, histograms, SNR sums, eye reference,
-                                                RAM forwarding
-``top_apb_smoke_*``, ``top_resets_*``,          every register, each reset alone in mid-traffic with an
-``top_latency_*``                               access on the first edge after it, latency after every reset
-``top_link_*``, ``top_ser_*``                   lane traces on the flat and 12 dB channels, SER
-``top_bank_*``, ``top_levels_traffic_*``        swaps, level and target writes under traffic
-``top_cdr_*``                                   wraps at +-300 ppm, one-level runs, slews at every delay,
-                                                loop latency
-``top_adapt_*``                                 each group frozen, alone and together, start-up mode, owned
-                                                values, release with no step, held taps, one-edge swap
-``top_seq_*``                                   start-up on the word source, phase retries, late
-                                                transmitter, intermittent signal, swap on the relock edge
-``top_mon_*``                                   every PRBS pattern, exact counts, histograms, eye, SNR,
-                                                read-to-clear under traffic
-==============================================  ============================================================
-
 The unit testbenches compare every edge with a reference written in the
 testbench from the unit notes, most of them at P = 128 and at a proof size.
+The test plan gives the cases each test reaches.
 
 Long-reach accuracy
 -------------------
