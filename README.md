@@ -106,23 +106,23 @@ Each figure comes from the make target beside it. "slow" marks a run of
 |---|---|---|---|
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
-| Clock-recovery loop, ADC word to new code | at most 12 words | 12 (9 edges + 3 words front-end delay) | `make test TESTS='top_cdr_loop_latency_*'` |
+| Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
 | Jitter, 0.5 UI pp at 1 MHz | BER at most twice jitter-free | ratio 1.33 (LL), 1.16 (LR) | `top_cdr_jitter_*_1mhz` (slow) |
 | Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR) | `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.18 / 0.08 / 0.15 dB | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same, adapted from the reset coefficients | within 0.3 dB | missed: 2.20 dB at 12 dB, no convergence at 22 and 30 dB (not rerun on the final tree) | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 54,206 to 59,966 words with no error away from slips; flat SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
-| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: flat and 12 dB LR data mode with no error; 22 dB LR 2 errors in 256,256 symbols; 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
-| Start-up with designed coefficients, +-200 ppm, four phases | data mode | flat, 45 GHz flat, 12 and 22 dB: data mode after 7,196 to 14,492 words, errors only beside slips; 30 dB fails | `top_seq_acquire_*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 54,206 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
+| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: flat (both builds) and 12 dB LR data mode after 8,016 to 36,916 words, no symbol error, bit-exact; 22 dB LR 2 errors in 256,256 symbols; 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
+| Start-up with designed coefficients, +-200 ppm, four phases | data mode | ideal flat, 12 and 22 dB, both builds: clock acquired after 7,196 to 14,492 words, data mode 4 words later, latency N, bit-exact, errors only beside slips; flat with a 45 GHz limit 7,584 to 12,576 words; 30 dB fails | `top_seq_acquire_*` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
-| Bit-exact against the bit-accurate model | every word | every output on every edge of every trace-writing test | `make test` |
+| Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
 | Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
-| Proofs at P = 4 and 8 | proved | 90 of 90 tasks proved, in two runs | `make formal`, `make formal-mlse_viterbi` |
+| Proofs at P = 4 and 8 | proved | 90 tasks, all proved on the final RTL in two runs: latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress with its disabled commands and derived trim, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal`, `make formal-mlse_viterbi` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LL +19.5 ps; LR -20.5 ps, missed | `make synth-nrx_top_ll`, `make synth-nrx_top_lr` |
-| CI on a clean clone | aim of 10 minutes | 376 s | `.ci/run` |
+| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LL +19.5 ps; LR -20.5 ps in the clock recovery's frequency stage, missed; every unit alone meets except the FFE (-424.4 ps, layout estimate +1.0 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
+| CI on a clean clone | aim of 10 minutes | 376 s on the 8-core build machine (224 passed, 5 known failures, 33 mutant rows: 29 killed, 3 equivalent, 1 waived; lint 11 runs, elab 2 tops) | `.ci/run` |
 
 ## Known issues
 
