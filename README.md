@@ -112,13 +112,14 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.18 / 0.08 / 0.15 dB | `top_adapt_ber_lr_loss*_design` (slow) |
-| The same, adapted from the reset coefficients | within 0.3 dB | missed: 2.20 dB at 12 dB, no convergence at 22 and 30 dB (not rerun on the final tree) | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
+| The same, adapted from the reset coefficients | within 0.3 dB | missed: 12 dB 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB no convergence (not rerun on the final tree); after a cold start under the sequencer at 22 and 30 dB no data mode at the BER run's SNR | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
 | Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 54,206 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
+| Engine cold start from the reset coefficients, unit testbench | none stated | 12 and 22 dB: no symbol error in the last 640,000 symbols (first pre-cursor tap programmed); 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
 | Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: flat (both builds) and 12 dB LR data mode after 8,016 to 36,916 words, no symbol error, bit-exact; 22 dB LR 2 errors in 256,256 symbols; 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
 | Start-up with designed coefficients, +-200 ppm, four phases | data mode | ideal flat, 12 and 22 dB, both builds: clock acquired after 7,196 to 14,492 words, data mode 4 words later, latency N, bit-exact, errors only beside slips; flat with a 45 GHz limit 7,584 to 12,576 words; 30 dB fails | `top_seq_acquire_*` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
-| Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
+| Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
 | Proofs at P = 4 and 8 | proved | 90 tasks, all proved on the final RTL in two runs: latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress with its disabled commands and derived trim, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal`, `make formal-mlse_viterbi` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LL +19.5 ps; LR -20.5 ps in the clock recovery's frequency stage, missed; every unit alone meets except the FFE (-424.4 ps, layout estimate +1.0 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
