@@ -4,7 +4,7 @@ Synthesis and timing
 The lane is synthesized at the slow corner of the ASAP7 kit, with its regular
 threshold cells, against one clock, the 415.04 MHz word clock (2409 ps). The
 constraints are in ``syn/nrx.sdc``, and the tool and its settings are described
-in the tools note.
+in the Tools note (Steps).
 
 Constraints
 -----------
