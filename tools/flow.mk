@@ -20,6 +20,8 @@ VERILATOR_RUN   := $(TOOLS_DIR)/verilator_run.sh
 # --no-data-files. --portable extends the checks to logic that no output reads.
 SYNTH           ?= gatesyn
 SYNTH_LINT      := $(SYNTH) lint --rules chip --no-latches --portable
+# Macro models are read as trusted text and kept as black boxes
+SYNTH_LINT_MACROS = $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_CELLS))
 
 # FORMAL
 SBY             ?= sby
