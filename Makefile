@@ -19,6 +19,13 @@ BUILD_TOPS          := nrx_top_lr nrx_top_ll
 FILELIST_nrx_top_lr := rtl/nrx_lr.f
 FILELIST_nrx_top_ll := rtl/nrx_ll.f
 
+# SIMULATION MODELS OF MACROS
+# Lint, elaboration and the simulator read these models. Synthesis and layout
+# take the macros from their Liberty and LEF files instead.
+MACRO_LIST   := dv/macros/nrx_macros.f
+MACRO_MODELS := dv/macros/fakeregfile_128x64.sv
+MACRO_CELLS  := fakeregfile_128x64
+
 # Verilator's -G takes no struct, so the lint top picks the configuration by
 # number (see dv/lint/nrx_lint_top.sv).
 PROOF_CFGS                 := NRX_CFG_LR_P8 NRX_CFG_LL_P8 NRX_CFG_LL_P4
@@ -53,26 +60,26 @@ lint-regs:
 $(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint verilator $*"
-	@$(VERILATOR_LINT) lint/verilator.vlt -F $(FILELIST_$*) --top-module $* \
+	@$(VERILATOR_LINT) lint/verilator.vlt -F $(FILELIST_$*) -F $(MACRO_LIST) --top-module $* \
 	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 
 $(addprefix lint-verilator-,$(PROOF_CFGS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint verilator nrx_top $*"
-	@$(VERILATOR_LINT) lint/verilator.vlt -F rtl/nrx_common.f dv/lint/nrx_lint_top.sv \
+	@$(VERILATOR_LINT) lint/verilator.vlt -F rtl/nrx_common.f -F $(MACRO_LIST) dv/lint/nrx_lint_top.sv \
 	  --top-module nrx_lint_top -GCONFIG=$(CONFIG_INDEX_$*) \
 	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 
 $(addprefix lint-slang-,$(BUILD_TOPS)): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint slang $*"
-	@$(SLANG_LINT) -F lint/slang.f -F $(FILELIST_$*) --top $* \
+	@$(SLANG_LINT) -F lint/slang.f -F $(FILELIST_$*) -F $(MACRO_LIST) --top $* \
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 $(addprefix lint-slang-,$(PROOF_CFGS)): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint slang nrx_top $*"
-	@$(SLANG_LINT) -F lint/slang.f -F rtl/nrx_common.f --top nrx_top -G CFG=$* \
+	@$(SLANG_LINT) -F lint/slang.f -F rtl/nrx_common.f -F $(MACRO_LIST) --top nrx_top -G CFG=$* \
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 # TESTS
@@ -136,7 +143,7 @@ elab-all: $(ELAB_TARGETS)
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab $*"
-	@$(SYNTH_LINT) --top $* -F $(FILELIST_$*) \
+	@$(SYNTH_LINT) $(SYNTH_LINT_MACROS) --top $* -F $(FILELIST_$*) \
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 
 # SYNTHESIS

@@ -28,7 +28,6 @@ nrx_cdr.sv
 nrx_agc.sv
 nrx_seq.sv
 nrx_demap.sv
-fakeregfile_128x64.sv
 nrx_ram_1r1w.sv
 nrx_mon_count.sv
 nrx_mon_prbs.sv

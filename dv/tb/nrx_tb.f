@@ -1,5 +1,6 @@
 +incdir+.
 +incdir+../units/regs
+-F ../macros/nrx_macros.f
 nrx_tb_pkg.sv
 nrx_tb.sv
 nrx_tb_tops.sv

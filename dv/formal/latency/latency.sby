@@ -19,8 +19,8 @@ lr: depth 18
 smtbmc bitwuzla
 
 [script]
-ll: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LL_P4
-lr: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LR_P8
+ll: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f macros/fakeregfile_128x64.sv nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LL_P4
+lr: read_slang -DFORMAL -DSYNTHESIS -I rtl -F rtl/nrx_common.f macros/fakeregfile_128x64.sv nrx_latency_check.sv nrx_latency_fv.sv --top nrx_latency_fv -G CFG=NRX_CFG_LR_P8
 prep -top nrx_latency_fv
 flatten
 
@@ -41,5 +41,6 @@ opt_clean -purge
 
 [files]
 rtl ../../../rtl
+macros ../../macros
 nrx_latency_check.sv
 nrx_latency_fv.sv

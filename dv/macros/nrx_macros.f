@@ -1,0 +1,1 @@
+fakeregfile_128x64.sv
