@@ -1,9 +1,28 @@
 # Synthesis of one top at the slow corner, with timing reports by endpoint.
 # Words: TOP OUT_DIR SDC SOURCE... (a source ending in .f is a file list).
 # SYNTH_LIBS, SYNTH_DONT_USE and SYNTH_THREADS come from flow.mk.
+# SYNTH_PARAMETERS holds NAME=VALUE words for the parameters of the top.
+# With SYNTH_SCOPE set to an instance name, the run is judged on the paths
+# that start or end inside that instance, and the harness around it is only
+# reported.
 
 lassign $argv top out_dir sdc
 set sources [lrange $argv 3 end]
+set scope ""
+if {[info exists env(SYNTH_SCOPE)]} {
+  set scope $env(SYNTH_SCOPE)
+}
+
+set parameter_args {}
+if {[info exists env(SYNTH_PARAMETERS)]} {
+  foreach parameter $env(SYNTH_PARAMETERS) {
+    lappend parameter_args -parameter $parameter
+  }
+}
+
+proc in_scope {scope name} {
+  return [expr {$scope eq "" || [string match "$scope.*" $name]}]
+}
 
 # FILE LISTS
 # Paths in a list given by -F count from the list's folder, as the simulators
@@ -52,7 +71,7 @@ set_design_rules -same_polarity
 
 set include_args {}
 foreach dir [lsort -unique $dirs] { lappend include_args -include $dir }
-read_rtl -top $top {*}$include_args {*}$files
+read_rtl -top $top {*}$include_args {*}$parameter_args {*}$files
 read_sdc $sdc
 
 # BUILD
@@ -82,6 +101,9 @@ array set stage_count {}
 array set seen {}
 set timed_slack ""
 set timed_path ""
+set timed_end ""
+set harness_slack ""
+set harness_path ""
 foreach line [split [read_text $out_dir/endpoints.txt] "\n"] {
   if {![regexp {^Endpoint (\S+), slack (\S+)(?:, from (\S+))?} $line -> end slack start]} {
     continue
@@ -98,10 +120,21 @@ foreach line [split [read_text $out_dir/endpoints.txt] "\n"] {
     set stage_slack($stage) $slack
   }
   incr stage_count($stage)
-  if {$timed_slack eq "" || $slack < $timed_slack} {
-    set timed_slack $slack
-    set timed_path $path
+  if {[in_scope $scope $end] || [in_scope $scope $start]} {
+    if {$timed_slack eq "" || $slack < $timed_slack} {
+      set timed_slack $slack
+      set timed_path $path
+      set timed_end $end
+    }
+  } elseif {$harness_slack eq "" || $slack < $harness_slack} {
+    set harness_slack $slack
+    set harness_path $path
   }
+}
+
+# The worst judged path in full, when the harness holds a worse one
+if {$scope ne "" && $timed_end ne ""} {
+  report_checks -to [list $timed_end] -path_count 1 -digits 1 > $out_dir/worst_path.txt
 }
 
 # LAYOUT ESTIMATE
@@ -111,6 +144,9 @@ set estimate_slack ""
 set estimate_path ""
 foreach line [split [read_text $out_dir/estimate.txt] "\n"] {
   if {[regexp {^Path from (\S+) to (\S+): .*slack (\S+)} $line -> start end slack]} {
+    if {![in_scope $scope $start] && ![in_scope $scope $end]} {
+      continue
+    }
     if {$estimate_slack eq "" || $slack < $estimate_slack} {
       set estimate_slack $slack
       set estimate_path "from [regsub {\$_.*$} $start {}] to [regsub {\$_.*$} $end {}]"
@@ -138,6 +174,12 @@ puts $summary "registers       $registers"
 puts $summary "area            $area um2"
 puts $summary "worst slack     $timed_slack ps (endpoint timing, $timed_path)"
 puts $summary "estimate slack  [format %.1f $estimate_slack] ps (layout estimate, $estimate_path)"
+if {$scope ne ""} {
+  puts $summary "judged on       paths that start or end in $scope"
+  if {$harness_slack ne ""} {
+    puts $summary "harness slack   $harness_slack ps (endpoint timing, $harness_path, not judged)"
+  }
+}
 puts $summary ""
 puts $summary [format "%-60s %10s %9s" stage "slack/ps" endpoints]
 foreach stage [lsort [array names stage_slack]] {
