@@ -14,6 +14,8 @@ SLANG_LINT      := $(SLANG) --quiet -Wextra -Werror
 SIM             ?= poppy
 SIM_RUN         := $(TOOLS_DIR)/sim_run.sh
 VERILATOR_RUN   := $(TOOLS_DIR)/verilator_run.sh
+# Netlists with the kit's cell models, without their timing
+SIM_GATE_RUN    := $(TOOLS_DIR)/sim_gate_run.sh
 
 # SYNTHESIS LINT
 # The chip rules also imply --ignore-assertions, --confine-includes and
