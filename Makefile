@@ -149,7 +149,8 @@ $(ELAB_TARGETS): elab-%:
 # SYNTHESIS
 # Each run writes its netlist and reports to $(BUILD)/syn/TOP and fails on a
 # negative slack. Units run alone at P = 128 inside a top of port registers
-# (syn/nrx_syn_UNIT.sv), for example make synth-unit UNIT=nrx_ffe.
+# (syn/nrx_syn_UNIT.sv), for example make synth-unit UNIT=nrx_ffe, and are
+# judged on the paths that start or end inside the unit (u_unit).
 SYN_DIR     := $(BUILD)/syn
 SYNTH_SDC   := syn/nrx.sdc
 SYNTH_UNITS := nrx_adc_if nrx_ffe nrx_levels nrx_dfe_la nrx_mlse nrx_cdr nrx_demap nrx_regs \
@@ -173,7 +174,7 @@ synth-unit:
 	  echo "synth-unit: UNIT must be one of $(SYNTH_UNITS)"; exit 1; fi
 	@mkdir -p $(SYN_DIR)/$(UNIT)
 	@echo "synth $(UNIT) alone"
-	@$(SYNTH_RUN) nrx_syn_$(UNIT:nrx_%=%) $(SYN_DIR)/$(UNIT) $(SYNTH_SDC) \
+	@SYNTH_SCOPE=u_unit $(SYNTH_RUN) nrx_syn_$(UNIT:nrx_%=%) $(SYN_DIR)/$(UNIT) $(SYNTH_SDC) \
 	  rtl/nrx_common.f syn/nrx_syn_$(UNIT:nrx_%=%).sv \
 	  > $(SYN_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$(UNIT)/synth.log; exit 1; }
 	@cat $(SYN_DIR)/$(UNIT)/summary.txt

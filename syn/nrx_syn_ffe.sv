@@ -21,17 +21,35 @@ module nrx_syn_ffe
   `NRX_TYPEDEF_ALL(Cfg)
 
   // INPUT REGISTERS
-  nrx_sample_word_t x_q;
-  nrx_bank_req_t bank_apb_q;
-  nrx_bank_req_t bank_adapt_q;
-  logic adapt_owns_q;
+  // The sample word is held as the sub-ADC correction holds it in the lane,
+  // in a register for each sample bit and a valid bit with a reset, so the
+  // unit's input paths see the drive they have there.
+  logic                                        x_valid_q;
+  logic             [Cfg.par-1:0][NRX_X_W-1:0] x_sample_q;
+  nrx_sample_word_t                            x_word;
+  nrx_bank_req_t                               bank_apb_q;
+  nrx_bank_req_t                               bank_adapt_q;
+  logic                                        adapt_owns_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_valid_q <= 1'b0;
+    end else begin
+      x_valid_q <= x_valid_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    x_q.valid <= x_valid_i;
-    x_q.sample <= x_sample_i;
-    bank_apb_q <= bank_apb_i;
+    x_sample_q   <= x_sample_i;
+    bank_apb_q   <= bank_apb_i;
     bank_adapt_q <= bank_adapt_i;
     adapt_owns_q <= adapt_owns_i;
+  end
+
+  always_comb begin
+    x_word        = '0;
+    x_word.valid  = x_valid_q;
+    x_word.sample = x_sample_q;
   end
 
   // UNIT
@@ -46,7 +64,7 @@ module nrx_syn_ffe
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .dp_rst_ni(rst_ni),
-      .x_i(x_q),
+      .x_i(x_word),
       .bank_apb_i(bank_apb_q),
       .bank_adapt_i(bank_adapt_q),
       .adapt_owns_i(adapt_owns_q),
