@@ -149,8 +149,7 @@ $(ELAB_TARGETS): elab-%:
 # SYNTHESIS
 # Each run writes its netlist and reports to $(BUILD)/syn/TOP and fails on a
 # negative slack. Units run alone at P = 128 inside a top of port registers
-# (syn/nrx_syn_UNIT.sv), for example make synth-unit UNIT=nrx_ffe, and are
-# judged on the paths that start or end inside the unit (u_unit).
+# (syn/nrx_syn_UNIT.sv), for example make synth-unit UNIT=nrx_ffe.
 SYN_DIR     := $(BUILD)/syn
 SYNTH_SDC   := syn/nrx.sdc
 SYNTH_UNITS := nrx_adc_if nrx_ffe nrx_levels nrx_dfe_la nrx_mlse nrx_cdr nrx_demap nrx_regs \
@@ -178,6 +177,33 @@ synth-unit:
 	  rtl/nrx_common.f syn/nrx_syn_$(UNIT:nrx_%=%).sv \
 	  > $(SYN_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$(UNIT)/synth.log; exit 1; }
 	@cat $(SYN_DIR)/$(UNIT)/summary.txt
+
+# GATE LEVEL
+# The lane at one proof configuration (CFG), synthesized into $(BUILD)/gate/CFG
+# and simulated with the kit's cell models from an unknown start: the reset
+# check and the flat link test with its trace check (dv/gate/tests.list).
+CFG       ?= NRX_CFG_LL_P8
+GATE_CFGS := NRX_CFG_LL_P8 NRX_CFG_LR_P8
+GATE_DIR   = $(BUILD)/gate/$(CFG)
+GATE_TESTS_NRX_CFG_LL_P8 := *_ll_p8*
+GATE_TESTS_NRX_CFG_LR_P8 := *_lr_p8*
+
+.PHONY: synth-gate gate
+
+synth-gate:
+	@if [ -z "$(filter $(CFG),$(GATE_CFGS))" ]; then \
+	  echo "synth-gate: CFG must be one of $(GATE_CFGS)"; exit 1; fi
+	@mkdir -p $(GATE_DIR)
+	@echo "synth nrx_top $(CFG) for gate level"
+	@SYNTH_PARAMETERS="CFG=nrx_pkg::$(CFG)" $(SYNTH_RUN) nrx_syn_gate $(GATE_DIR) $(SYNTH_SDC) \
+	  rtl/nrx_common.f syn/nrx_syn_gate.sv \
+	  > $(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+	@cat $(GATE_DIR)/summary.txt
+
+gate: synth-gate
+	@NRX_GATE_NETLIST=$(abspath $(GATE_DIR)/nrx_syn_gate.v) \
+	  $(PYTHON) dv/run_tests.py --list dv/gate/tests.list --sim $(SIM_GATE_RUN) \
+	  --out $(GATE_DIR)/tests --jobs $(JOBS) --filter "$(GATE_TESTS_$(CFG))"
 
 # FORMAL
 # Every task of every proof runs on its own under a time bound of

@@ -1,0 +1,1 @@
+nrx_reset_known_tb.sv
