@@ -183,10 +183,11 @@ synth-unit:
 # and simulated with the kit's cell models from an unknown start: the reset
 # check and the flat link test with its trace check (dv/gate/tests.list).
 CFG       ?= NRX_CFG_LL_P8
-GATE_CFGS := NRX_CFG_LL_P8 NRX_CFG_LR_P8
+GATE_CFGS := NRX_CFG_LL_P8 NRX_CFG_LR_P8 NRX_CFG_LL_P4
 GATE_DIR   = $(BUILD)/gate/$(CFG)
 GATE_TESTS_NRX_CFG_LL_P8 := *_ll_p8*
 GATE_TESTS_NRX_CFG_LR_P8 := *_lr_p8*
+GATE_TESTS_NRX_CFG_LL_P4 := *_ll_p4*
 
 .PHONY: synth-gate gate
 

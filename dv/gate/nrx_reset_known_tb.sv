@@ -196,3 +196,7 @@ endmodule
 module tb_reset_known_lr_p8;
   nrx_reset_known_tb #(.CFG(nrx_pkg::NRX_CFG_LR_P8)) u_tb ();
 endmodule
+
+module tb_reset_known_ll_p4;
+  nrx_reset_known_tb #(.CFG(nrx_pkg::NRX_CFG_LL_P4)) u_tb ();
+endmodule
