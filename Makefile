@@ -19,6 +19,13 @@ BUILD_TOPS          := nrx_top_lr nrx_top_ll
 FILELIST_nrx_top_lr := rtl/nrx_lr.f
 FILELIST_nrx_top_ll := rtl/nrx_ll.f
 
+# SIMULATION MODELS OF MACROS
+# Lint, elaboration and the simulator read these models. Synthesis and layout
+# take the macros from their Liberty and LEF files instead.
+MACRO_LIST   := dv/macros/nrx_macros.f
+MACRO_MODELS := dv/macros/fakeregfile_128x64.sv
+MACRO_CELLS  := fakeregfile_128x64
+
 # Verilator's -G takes no struct, so the lint top picks the configuration by
 # number (see dv/lint/nrx_lint_top.sv).
 PROOF_CFGS                 := NRX_CFG_LR_P8 NRX_CFG_LL_P8 NRX_CFG_LL_P4
@@ -53,26 +60,26 @@ lint-regs:
 $(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint verilator $*"
-	@$(VERILATOR_LINT) lint/verilator.vlt -F $(FILELIST_$*) --top-module $* \
+	@$(VERILATOR_LINT) lint/verilator.vlt -F $(FILELIST_$*) -F $(MACRO_LIST) --top-module $* \
 	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 
 $(addprefix lint-verilator-,$(PROOF_CFGS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint verilator nrx_top $*"
-	@$(VERILATOR_LINT) lint/verilator.vlt -F rtl/nrx_common.f dv/lint/nrx_lint_top.sv \
+	@$(VERILATOR_LINT) lint/verilator.vlt -F rtl/nrx_common.f -F $(MACRO_LIST) dv/lint/nrx_lint_top.sv \
 	  --top-module nrx_lint_top -GCONFIG=$(CONFIG_INDEX_$*) \
 	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 
 $(addprefix lint-slang-,$(BUILD_TOPS)): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint slang $*"
-	@$(SLANG_LINT) -F lint/slang.f -F $(FILELIST_$*) --top $* \
+	@$(SLANG_LINT) -F lint/slang.f -F $(FILELIST_$*) -F $(MACRO_LIST) --top $* \
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 $(addprefix lint-slang-,$(PROOF_CFGS)): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint slang nrx_top $*"
-	@$(SLANG_LINT) -F lint/slang.f -F rtl/nrx_common.f --top nrx_top -G CFG=$* \
+	@$(SLANG_LINT) -F lint/slang.f -F rtl/nrx_common.f -F $(MACRO_LIST) --top nrx_top -G CFG=$* \
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 # TESTS
@@ -136,7 +143,7 @@ elab-all: $(ELAB_TARGETS)
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab $*"
-	@$(SYNTH_LINT) --top $* -F $(FILELIST_$*) \
+	@$(SYNTH_LINT) $(SYNTH_LINT_MACROS) --top $* -F $(FILELIST_$*) \
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 
 # SYNTHESIS
@@ -166,10 +173,38 @@ synth-unit:
 	  echo "synth-unit: UNIT must be one of $(SYNTH_UNITS)"; exit 1; fi
 	@mkdir -p $(SYN_DIR)/$(UNIT)
 	@echo "synth $(UNIT) alone"
-	@$(SYNTH_RUN) nrx_syn_$(UNIT:nrx_%=%) $(SYN_DIR)/$(UNIT) $(SYNTH_SDC) \
+	@SYNTH_SCOPE=u_unit $(SYNTH_RUN) nrx_syn_$(UNIT:nrx_%=%) $(SYN_DIR)/$(UNIT) $(SYNTH_SDC) \
 	  rtl/nrx_common.f syn/nrx_syn_$(UNIT:nrx_%=%).sv \
 	  > $(SYN_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$(UNIT)/synth.log; exit 1; }
 	@cat $(SYN_DIR)/$(UNIT)/summary.txt
+
+# GATE LEVEL
+# The lane at one proof configuration (CFG), synthesized into $(BUILD)/gate/CFG
+# and simulated with the kit's cell models from an unknown start: the reset
+# check and the flat link test with its trace check (dv/gate/tests.list).
+CFG       ?= NRX_CFG_LL_P8
+GATE_CFGS := NRX_CFG_LL_P8 NRX_CFG_LR_P8 NRX_CFG_LL_P4
+GATE_DIR   = $(BUILD)/gate/$(CFG)
+GATE_TESTS_NRX_CFG_LL_P8 := *_ll_p8*
+GATE_TESTS_NRX_CFG_LR_P8 := *_lr_p8*
+GATE_TESTS_NRX_CFG_LL_P4 := *_ll_p4*
+
+.PHONY: synth-gate gate
+
+synth-gate:
+	@if [ -z "$(filter $(CFG),$(GATE_CFGS))" ]; then \
+	  echo "synth-gate: CFG must be one of $(GATE_CFGS)"; exit 1; fi
+	@mkdir -p $(GATE_DIR)
+	@echo "synth nrx_top $(CFG) for gate level"
+	@SYNTH_PARAMETERS="CFG=nrx_pkg::$(CFG)" $(SYNTH_RUN) nrx_syn_gate $(GATE_DIR) $(SYNTH_SDC) \
+	  rtl/nrx_common.f syn/nrx_syn_gate.sv \
+	  > $(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+	@cat $(GATE_DIR)/summary.txt
+
+gate: synth-gate
+	@NRX_GATE_NETLIST=$(abspath $(GATE_DIR)/nrx_syn_gate.v) \
+	  $(PYTHON) dv/run_tests.py --list dv/gate/tests.list --sim $(SIM_GATE_RUN) \
+	  --out $(GATE_DIR)/tests --jobs $(JOBS) --filter "$(GATE_TESTS_$(CFG))"
 
 # FORMAL
 # Every task of every proof runs on its own under a time bound of

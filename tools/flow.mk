@@ -14,12 +14,16 @@ SLANG_LINT      := $(SLANG) --quiet -Wextra -Werror
 SIM             ?= poppy
 SIM_RUN         := $(TOOLS_DIR)/sim_run.sh
 VERILATOR_RUN   := $(TOOLS_DIR)/verilator_run.sh
+# Netlists with the kit's cell models, without their timing
+SIM_GATE_RUN    := $(TOOLS_DIR)/sim_gate_run.sh
 
 # SYNTHESIS LINT
 # The chip rules also imply --ignore-assertions, --confine-includes and
 # --no-data-files. --portable extends the checks to logic that no output reads.
 SYNTH           ?= gatesyn
 SYNTH_LINT      := $(SYNTH) lint --rules chip --no-latches --portable
+# Macro models are read as trusted text and kept as black boxes
+SYNTH_LINT_MACROS = $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_CELLS))
 
 # FORMAL
 SBY             ?= sby
