@@ -1,0 +1,65 @@
+#!/usr/bin/env python3
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+import float_model  # noqa: E402
+import startup_model as model  # noqa: E402
+
+
+def test_lookahead_matches_serial_dfe():
+    rng = np.random.default_rng(5)
+    for a in (0.0, 0.37, 0.72):
+        y = rng.normal(0.0, 45.0, model.PAR)
+        levels = model.GRID + rng.normal(0.0, 2.0, 4)
+        for last in range(4):
+            serial = float_model.dfe(y, levels, a, last)
+            assert np.array_equal(model.lookahead(y, levels, a, last), serial)
+
+
+def test_sampler_matches_direct_sum():
+    line = model.LINES["loss30"]
+    pulse, cursor = model.line_pulse(line)
+    rng = np.random.default_rng(2)
+    symbols = rng.integers(0, 4, 4000)
+    sampler = model.Sampler(pulse, cursor, 10.0, symbols)
+    u = 3000 + rng.uniform(0.0, 1.0, 16)
+    points = np.arange(pulse.size)
+    direct = [sum(10.0 * (2 * symbols[j] - 3) * np.interp((t - j) * model.POINTS + cursor, points,
+                                                         pulse, left=0.0, right=0.0)
+                  for j in range(int(t) - 300, int(t) + 20)) for t in u]
+    # the tail is interpolated between whole UI, well below one ADC LSB
+    assert np.abs(sampler.at(u) - direct).max() < 0.05
+
+
+def test_presets_fit_coefficient_range():
+    presets, targets = model.build_presets()
+    assert presets.shape == (4, model.TAPS)
+    assert np.all(presets > model.TAP_MIN) and np.all(presets < model.TAP_MAX)
+    assert np.all(np.argmax(np.abs(presets), axis=1) == model.MAIN)
+    assert np.all((targets >= 0) & (targets < model.TARGET_MAX))
+
+
+def test_flat_start_reaches_data_mode_error_free():
+    ppm = 200.0
+    options = model.Options(ppm=ppm, start_phase=0.5, data_words=1024,
+                            words=model.DATA_BOUND + 1100)
+    result = model.StartupModel(model.LINES["flat_bw45"], options).run()
+    assert result.state == "DATA", result.state
+    assert 0 < result.data_word <= model.DATA_BOUND
+    assert result.slips == 0
+    assert result.mlse_counted > 90000
+    assert result.mlse_errors == 0 and result.errors == 0
+    # the lane's code must follow the line's own frequency offset
+    assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
+    assert abs((result.levels[3] - result.levels[0]) / 3 - model.SPACING) < 0.5
+
+
+if __name__ == "__main__":
+    for name, function in sorted(globals().items()):
+        if name.startswith("test_") and callable(function):
+            function()
+            print(f"PASS {name}")
