@@ -26,7 +26,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
+.PHONY: all lint test test-model model-speed startup-model sim-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -112,6 +112,10 @@ test-model:
 
 model-speed:
 	@$(PYTHON) dv/model/bench_speed.py
+
+# Floating-point start-up matrix, outside CI (about an hour on two processes)
+startup-model:
+	@$(PYTHON) dv/model/startup_matrix.py --processes $(or $(filter 1 2 3,$(JOBS)),2)
 
 sim-speed:
 	@$(PYTHON) dv/tests/sim_speed.py --sim $(SIM_RUN) --out $(BUILD)/speed
