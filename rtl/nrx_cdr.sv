@@ -236,8 +236,8 @@ module nrx_cdr
       wrap_next  = wrap_loop;
     end
 
-    // Every candidate is clamped before the choice, so the late search
-    // decision only selects.
+    // Every candidate is clamped before the choice, and the search's load
+    // comes from a register, so the frequency only selects.
     freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
 
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);

@@ -13,7 +13,7 @@ module nrx_cdr_search
     input  nrx_cdr_ctrl_t             ctrl_i,
     input  logic                      valid_i,       // word of the flags was valid
     input  logic          [  Par-1:0] fail_i,        // slicer-error flags, edge 9
-    output logic                      load_o,        // load the frequency on this edge
+    output logic                      load_o,        // load the frequency on this edge, registered
     output logic                      kick_o,        // step the code by +4 on this edge
     output logic signed   [FreqW-1:0] load_value_o,
     output logic                      locked_o,
@@ -218,9 +218,13 @@ module nrx_cdr_search
   end
 
   // FREQUENCY LOAD
+  // The load and its value are registered, so the frequency takes a point's
+  // value on the edge after the point's decision and loads from a register.
   logic  point_end;
   logic  load;
   freq_t load_value;
+  logic  load_q;
+  freq_t load_value_q;
 
   assign point_end = ctrl_i.search && active_q && !locked_q && dwell_done;
 
@@ -235,6 +239,16 @@ module nrx_cdr_search
   always_comb begin
     load       = (ctrl_i.search && !active_q) || (point_end && (advance || restart));
     load_value = (point_end && advance) ? grid_next_value : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q       <= 1'b0;
+      load_value_q <= '0;
+    end else begin
+      load_q       <= dp_rst_ni && load;
+      load_value_q <= load_value;
+    end
   end
 
   // STATE UPDATE
@@ -306,8 +320,8 @@ module nrx_cdr_search
   end
 
   // OUTPUTS
-  assign load_o       = load;
-  assign load_value_o = load_value;
+  assign load_o       = load_q;
+  assign load_value_o = load_value_q;
   assign locked_o     = locked_q;
   assign best_o       = best_q;
 

@@ -238,6 +238,7 @@ class Cdr:
         self.wrap = (0, 0)  # (event, repeat) registered with the code
         self.search = Search()
         self.search_bound = 0  # lock bound of the approach, from the survey's best count
+        self.grid_load = None  # frequency of the search, loaded on the next edge
         self.phase_lock = PhaseLock()
         self.datapath_reset()
 
@@ -263,6 +264,7 @@ class Cdr:
         best = self.search.best
         self.search_bound = best + (best >> 1) + (ctrl.search_dwell >> 1)
         self.search = Search()
+        self.grid_load = None
         self.phase_lock.clear()
         self.fail_count = self.cfg.par
 
@@ -316,14 +318,17 @@ class Cdr:
         else:
             self.phase_lock.edge(prop, live, ctrl)
 
+        # the search's frequency is registered and loads one edge after the
+        # point ends
         if load is not None:
             load &= (1 << CDR_REG_W) - 1
             signed = load - (1 << CDR_REG_W) if load >> (CDR_REG_W - 1) else load
             self.freq = clamp(signed, CDR_FREQ_MAX)
-        elif grid_value is not None:
-            self.freq = grid_value
+        elif ctrl.search and self.grid_load is not None:
+            self.freq = self.grid_load
         elif not ctrl.search:
             self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
+        self.grid_load = grid_value
 
         # edge 9: gating and loop filter terms
         valid = self.detect.valid

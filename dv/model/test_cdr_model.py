@@ -115,6 +115,7 @@ class SerialLoop:
         self.approach = None  # index of the best point while walking back to it
         self.retry = False  # the dwell on the best point failed once in this approach
         self.fail_reg = par  # failures of the word before, as the search sees them
+        self.grid_reg = None  # search frequency of the edge before
         self.best = 0  # lowest count of the survey
         self.bound = 0  # approach lock bound, from the best count of one edge earlier
         self.window = []  # proportional terms of the phase-lock window, None for a word not live
@@ -222,11 +223,13 @@ class SerialLoop:
             if len(self.window) == 2 ** ctrl["phase_window"]:
                 self.ended, self.window = self.window, []
 
+        # the search's frequency loads one edge after the point ends
+        grid_load, self.grid_reg = self.grid_reg, new_freq
         if load is not None:
             value = load - (1 << 24) if load >= 1 << 23 else load
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
-        elif new_freq is not None:
-            self.freq = new_freq
+        elif ctrl["search"] and grid_load is not None:
+            self.freq = grid_load
         elif not ctrl["search"]:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
         return wrap
@@ -559,7 +562,8 @@ def test_cdr_search_grid_and_lock():
             bench.edge()
             freqs.append(bench.lane.cdr.freq)
         grid = grid_points(step)
-        expected = [grid[(k // dwell) % len(grid)] for k in range(len(freqs))]
+        # each point's frequency loads on the edge after the one that starts its dwell
+        expected = [grid[((k - 1) // dwell) % len(grid)] if k else 0 for k in range(len(freqs))]
         assert freqs == expected, (step, dwell)
         assert not bench.lane.cdr.search.locked
 
@@ -585,7 +589,10 @@ def test_cdr_search_grid_and_lock():
             assert bench.lane.cdr.search.approach == (locks and len(bench.after) - 1 > start + points * dwell)
         bench.edge()
         assert bench.lane.cdr.search.locked == locks
-        # a failed survey starts again at once, so its first point has just ended
+        # a failed survey starts again at once, so its first point has just
+        # ended and the next point's frequency loads on the next edge
+        assert bench.lane.cdr.freq == 0
+        bench.edge()
         assert bench.lane.cdr.freq == (0 if locks else 60000)
         assert bench.lane.cdr.search.best == failures
         status, _ = bench.read(0x814)
@@ -622,13 +629,15 @@ def test_cdr_search_takes_the_best_point():
     dwell = 4
     idle = m.Word(False)
 
+    # the frequency of each dwell, which loads on its first edge
     def run(ctrl, cdr, counts):
         freqs = []
         for count in counts:
-            for _ in range(dwell):
+            for index in range(dwell):
                 cdr.fail_count = count
                 cdr.edge(idle, idle, None, ctrl, None)
-            freqs.append(cdr.freq)
+                if index == 0:
+                    freqs.append(cdr.freq)
         return freqs
 
     for survey, limit, want in (([9, 7, 3, 5, 3], 100, 2), ([2, 2, 2, 2, 2], 100, 0),
@@ -640,13 +649,13 @@ def test_cdr_search_takes_the_best_point():
         assert cdr.freq == 0 and cdr.search.active
         freqs = run(ctrl, cdr, survey)
         # every point counts its failures over the second half of its dwell
-        assert cdr.search.best == 2 * min(survey) and freqs == grid[1:] + [0]
+        assert cdr.search.best == 2 * min(survey) and freqs == grid
         assert cdr.search.approach == (want is not None) and not cdr.search.locked
         if want is None:
             continue
         freqs = run(ctrl, cdr, [0] * (want + 1))
         assert cdr.search.locked and cdr.freq == grid[want], (survey, limit)
-        assert freqs == grid[1:want + 1] + [grid[want]]
+        assert freqs == grid[:want + 1]
     # the approach's dwell on the best point locks when its count is within
     # b + b/2 + dwell/2 of the survey's best count b: b = 2 x 4 = 8 gives a
     # bound of 8 + 4 + 2 = 14. A first failure repeats the dwell on the same
@@ -658,11 +667,11 @@ def test_cdr_search_takes_the_best_point():
         run(ctrl, cdr, [9, 8, 4, 6, 5])
         assert cdr.search.best == 8 and cdr.search.approach
         freqs = run(ctrl, cdr, [0, 0, first])
+        assert freqs == grid[:3]
         if second is None:
-            assert cdr.search.locked and freqs == [grid[1], grid[2], grid[2]]
+            assert cdr.search.locked
             continue
         assert not cdr.search.locked and cdr.search.approach and cdr.search.retry
-        assert freqs == [grid[1], grid[2], grid[2]]
         # idle words: the code moves by exactly 4 on each kick edge, the
         # frequency not added
         for _ in range(dwell):
@@ -671,6 +680,7 @@ def test_cdr_search_takes_the_best_point():
             cdr.edge(idle, idle, None, ctrl, None)
             assert (cdr.code - before) % 64 == 4
         assert cdr.search.locked == locks and cdr.search.approach == locks
+        cdr.edge(idle, idle, None, ctrl, None)
         assert cdr.freq == (grid[2] if locks else 0)
         assert cdr.search.retry == locks  # a new survey clears it
 
@@ -705,8 +715,10 @@ def test_frequency_write_precedence_and_clamp():
     while len(bench.after) < start + 50:
         bench.edge()
         assert bench.lane.cdr.freq == 777
-    bench.edge()  # the last edge of the dwell (index 49 before it) loads the next grid point
-    assert bench.lane.cdr.freq == 1000 and bench.lane.cdr.search.index == 0
+    bench.edge()  # the last edge of the dwell (index 49 before it) ends the point
+    assert bench.lane.cdr.freq == 777 and bench.lane.cdr.search.index == 0
+    bench.edge()  # and the next grid point loads one edge later
+    assert bench.lane.cdr.freq == 1000 and bench.lane.cdr.search.index == 1
 
 
 def test_cdr_datapath_reset_holds_loop():

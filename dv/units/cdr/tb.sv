@@ -401,6 +401,8 @@ module tb;
   bit     best_neg;
   bit     search_approach;
   bit     search_retry;
+  bit     grid_load;  // search frequency registered for the next edge
+  int     grid_value;
   int     kick_edges;  // edges stepped by a search kick
   int     lock_count;
   longint lock_sum;
@@ -456,6 +458,8 @@ module tb;
     best_neg = 0;
     search_approach = 0;
     search_retry = 0;
+    grid_load = 0;
+    grid_value = 0;
     repeat_bound = 0;
     lock_count = 0;
     lock_sum = 0;
@@ -527,6 +531,7 @@ module tb;
       best_neg = 0;
       search_approach = 0;
       search_retry = 0;
+      grid_load = 0;
       phase_lock_edge(c, 0, 0, 0);
     end else begin
       longint add_a;
@@ -681,13 +686,16 @@ module tb;
 
       repeat_bound = longint'(best_before) + (best_before >> 1) + (c.search_dwell >> 1);
 
+      // The search's frequency loads on the edge after its decision
       if (c.freq_write) begin
         freq = clamp(longint'($signed(c.freq_value)), FreqMax);
       end else if (c.search) begin
-        if (load) freq = clamp(load_value, FreqMax);
+        if (grid_load) freq = grid_value;
       end else begin
         freq = clamp(longint'(freq) + integ, FreqMax);
       end
+      grid_load  = load;
+      grid_value = clamp(load_value, FreqMax);
     end
 
     // Gains, edge w+4
@@ -923,9 +931,10 @@ module tb;
           sweep_lock_best[i] = int'(stat.search_best);
         end
       end
-      // The survey over the limit and the failed approach both return to +0
-      if (cycle == SweepRetry + SweepEdges ||
-          cycle == SweepRetry + (2 * GridPoints + ApproachDwells) * SearchDwell) begin
+      // The survey over the limit and the failed approach both return to +0,
+      // which loads on the edge after the point ends
+      if (cycle == SweepRetry + SweepEdges + 1 ||
+          cycle == SweepRetry + (2 * GridPoints + ApproachDwells) * SearchDwell + 1) begin
         if ($signed(stat.freq) != 0 || stat.search_locked) begin
           retry_restart_freq   = $signed(stat.freq);
           retry_restart_locked = stat.search_locked;
