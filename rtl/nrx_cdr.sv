@@ -98,17 +98,19 @@ module nrx_cdr
   );
 
   // FREQUENCY SEARCH (EDGE 10)
-  logic                    search_load;
-  logic                    search_kick;
-  logic signed [FreqW-1:0] grid_next;
-  logic                    search_locked_q;
-  logic        [FailW-1:0] search_best_q;
+  logic                     search_load;
+  logic                     search_kick;
+  logic signed [ FreqW-1:0] grid_next;
+  logic                     search_locked_q;
+  logic        [ FailW-1:0] search_best_q;
+  logic        [CountW-1:0] fail_word_q;
 
   nrx_cdr_search #(
       .Par    (P),
       .FreqW  (FreqW),
       .FreqMax(FreqMax),
-      .FailW  (FailW)
+      .FailW  (FailW),
+      .CountW (CountW)
   ) u_search (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -120,14 +122,18 @@ module nrx_cdr
       .kick_o      (search_kick),
       .load_value_o(grid_next),
       .locked_o    (search_locked_q),
-      .best_o      (search_best_q)
+      .best_o      (search_best_q),
+      .fail_word_o (fail_word_q)
   );
 
-  // PHASE LOCK (EDGE 10)
+  // PHASE LOCK AND TRACKING KICK (EDGE 10)
   logic phase_locked_q;
+  logic track_kick;
 
   nrx_cdr_lock #(
-      .TermW(TermMaxW)
+      .Par       (P),
+      .TermW     (TermMaxW),
+      .FailCountW(CountW)
   ) u_lock (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -135,7 +141,9 @@ module nrx_cdr
       .ctrl_i   (ctrl_i),
       .prop_i   (prop_q),
       .live_i   (live_s9_q),
-      .locked_o (phase_locked_q)
+      .fail_i   (fail_word_q),
+      .locked_o (phase_locked_q),
+      .kick_o   (track_kick)
   );
 
   // PHASE AND FREQUENCY ACCUMULATORS (EDGE 10)
@@ -170,6 +178,8 @@ module nrx_cdr
   logic signed [NRX_CODE_W-1:0] distance;
   logic signed [           3:0] manual_step;
   logic signed [           3:0] slew_step;  // manual step, or the kick's
+  logic        [    PhaseW-1:0] loop_step;  // proportional term, or the tracking kick's step
+  logic        [    PhaseW-1:0] loop_direct;
   logic        [    PhaseW-1:0] phase_loop;
   logic        [    PhaseW-1:0] phase_manual;
   logic        [NRX_CODE_W-1:0] code_loop;
@@ -203,9 +213,14 @@ module nrx_cdr
     // formed and the mode selects at the end, because the sequencer derives
     // it from its state. In manual mode the direct term moves into the phase,
     // so the code steps by the manual step alone.
-    phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
-    code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
-                            FracW);
+    // A tracking kick adds one step in place of the proportional term and
+    // moves the held direct term into the phase, so with the frequency the
+    // code moves by less than 4 steps. Both operands are registers, so the
+    // kick costs a select ahead of the sum.
+    loop_step = track_kick ? (PhaseW'(1) << FracW) + PhaseW'(held_q) : PhaseW'(prop_q);
+    loop_direct = track_kick ? '0 : PhaseW'(direct_q);
+    phase_loop = phase_q + loop_step + PhaseW'(freq_q);
+    code_loop = NRX_CODE_W'((phase_q + loop_step + PhaseW'(freq_q) + loop_direct) >> FracW);
     // A kick of the search is a manual step of +4 outside manual mode, and
     // shares the manual sum so that edge 10 selects from two results.
     slew_step = ctrl_i.manual ? manual_step : 4'(KickStep);
@@ -232,7 +247,7 @@ module nrx_cdr
     end else begin
       phase_next = phase_loop;
       code_next  = code_loop;
-      held_next  = direct_q;
+      held_next  = term_t'(loop_direct);
       wrap_next  = wrap_loop;
     end
 
@@ -241,7 +256,7 @@ module nrx_cdr
     freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
 
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
-    if (ctrl_i.search) begin
+    if (ctrl_i.search || track_kick) begin
       freq_hold_next = freq_q;
     end else if (freq_sum > FreqSumW'(FreqMax)) begin
       freq_hold_next = FreqW'(FreqMax);
@@ -348,6 +363,12 @@ module nrx_cdr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dp_rst_ni |=> $stable(
       code_o
   ) && !wrap_o.event_valid);
+
+  track_kick_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dp_rst_ni && track_kick && !ctrl_i.freq_write && !ctrl_i.search |=> $stable(
+      freq_q
+  ));
 
   kick_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,16 +1,20 @@
-// Clock-recovery phase-lock indication from the net phase movement of a window.
+// Clock-recovery phase-lock indication and tracking kick from windows of words.
 module nrx_cdr_lock
   import nrx_pkg::*;
 #(
-    parameter int unsigned TermW = 16  // proportional term
+    parameter int unsigned Par        = 128,
+    parameter int unsigned TermW      = 16,              // proportional term
+    parameter int unsigned FailCountW = $clog2(Par + 1)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      dp_rst_ni,
-    input  nrx_cdr_ctrl_t             ctrl_i,
-    input  logic signed   [TermW-1:0] prop_i,     // proportional term of the word at edge 9
-    input  logic                      live_i,     // that word was valid and not gated
-    output logic                      locked_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           dp_rst_ni,
+    input  nrx_cdr_ctrl_t                  ctrl_i,
+    input  logic signed   [     TermW-1:0] prop_i,     // proportional term of the word at edge 9
+    input  logic                           live_i,     // that word was valid and not gated
+    input  logic          [FailCountW-1:0] fail_i,     // failure count that the search adds now
+    output logic                           locked_o,
+    output logic                           kick_o      // one step and the frequency on this edge
 );
 
   localparam int unsigned WindowW = 4;  // log2 of the window length
@@ -18,8 +22,13 @@ module nrx_cdr_lock
   localparam int unsigned ThresholdW = 16;
   localparam int unsigned SumW = TermW + CountW;
   localparam int unsigned BoundW = ThresholdW + CountW;
+  localparam int unsigned FailSumW = FailCountW + CountW;
+  localparam int unsigned KickEdges = 32;  // half a UI at one step a word
+  localparam int unsigned KickW = $clog2(KickEdges + 1);
+  localparam int unsigned KickShift = 4;  // more than one slot in 16 failed
 
   typedef logic signed [SumW-1:0] sum_t;
+  typedef logic [FailSumW-1:0] fail_sum_t;
 
   // Only the mode and phase-lock fields are read here.
   logic unused_ctrl;
@@ -30,82 +39,112 @@ module nrx_cdr_lock
                          ctrl_i.freq_write, ctrl_i.freq_value, ctrl_i.search_step,
                          ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit};
 
-  // WINDOW SUM
-  logic [CountW-1:0] count_q;
-  sum_t              sum_q;
-  logic              live_q;  // every word of the window so far was live
-  logic              clear;
-  logic              window_end;
-  sum_t              sum_next;
-  logic              live_next;
+  // WINDOW SUMS
+  logic      [CountW-1:0] count_q;
+  sum_t                   sum_q;
+  fail_sum_t              fail_sum_q;
+  logic                   live_q;  // every word of the window so far was live
+  logic      [ KickW-1:0] kick_q;  // kick edges still to come
+  logic                   clear;
+  logic                   kicking;
+  logic                   window_end;
+  sum_t                   sum_next;
+  fail_sum_t              fail_sum_next;
+  logic                   live_next;
 
   always_comb begin
     clear = ctrl_i.search || ctrl_i.manual || ctrl_i.freeze;
+    kicking = (kick_q != '0);
     window_end = (count_q == CountW'((32'd1 << ctrl_i.phase_window) - 1));
     sum_next = sum_q + SumW'(prop_i);
+    fail_sum_next = fail_sum_q + FailSumW'(fail_i);
     live_next = live_q && live_i;
   end
 
-  // The window total is registered and tested on the next edge, because the
-  // add, the magnitude and the compare do not fit one edge.
-  sum_t total_q;
-  logic total_live_q;
-  logic judge_q;
-  logic locked_q;
+  // The window totals are registered and tested on the next edge, because
+  // the add, the magnitude and the compare do not fit one edge.
+  sum_t      total_q;
+  fail_sum_t fail_total_q;
+  logic      total_live_q;
+  logic      judge_q;
+  logic      locked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      sum_q   <= '0;
-      live_q  <= 1'b1;
-      judge_q <= 1'b0;
-    end else if (!dp_rst_ni || clear) begin
-      count_q <= '0;
-      sum_q   <= '0;
-      live_q  <= 1'b1;
-      judge_q <= 1'b0;
+      count_q    <= '0;
+      sum_q      <= '0;
+      fail_sum_q <= '0;
+      live_q     <= 1'b1;
+      judge_q    <= 1'b0;
+    end else if (!dp_rst_ni || clear || kicking) begin
+      count_q    <= '0;
+      sum_q      <= '0;
+      fail_sum_q <= '0;
+      live_q     <= 1'b1;
+      judge_q    <= 1'b0;
     end else if (window_end) begin
-      count_q <= '0;
-      sum_q   <= '0;
-      live_q  <= 1'b1;
-      judge_q <= 1'b1;
+      count_q    <= '0;
+      sum_q      <= '0;
+      fail_sum_q <= '0;
+      live_q     <= 1'b1;
+      judge_q    <= 1'b1;
     end else begin
-      count_q <= count_q + 1'b1;
-      sum_q   <= sum_next;
-      live_q  <= live_next;
-      judge_q <= 1'b0;
+      count_q    <= count_q + 1'b1;
+      sum_q      <= sum_next;
+      fail_sum_q <= fail_sum_next;
+      live_q     <= live_next;
+      judge_q    <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (window_end) begin
       total_q      <= sum_next;
+      fail_total_q <= fail_sum_next;
       total_live_q <= live_next;
     end
   end
 
   // WINDOW TEST
-  logic [  SumW-1:0] magnitude;
-  logic [BoundW-1:0] bound;
-  logic              below_bound;
+  // A window that passes while the loop is locked, but fails more than one
+  // slot in 16, marks a rest at the detector's false null half a UI from the
+  // eye centre. It kicks the phase half a UI instead of holding the lock.
+  localparam fail_sum_t SlotsPerWord = FailSumW'(Par);
+
+  logic      [  SumW-1:0] magnitude;
+  logic      [BoundW-1:0] bound;
+  logic                   below_bound;
+  fail_sum_t              fail_bound;
+  logic                   passed;
+  logic                   kick_start;
 
   always_comb begin
     magnitude   = total_q[SumW-1] ? $unsigned(-total_q) : $unsigned(total_q);
     bound       = BoundW'(ctrl_i.phase_threshold) << ctrl_i.phase_window;
     below_bound = (magnitude < bound);
+    fail_bound  = (SlotsPerWord << ctrl_i.phase_window) >> KickShift;
+    passed      = total_live_q && below_bound;
+    kick_start  = judge_q && passed && locked_q && (fail_total_q > fail_bound);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
+      kick_q   <= '0;
     end else if (!dp_rst_ni || clear) begin
       locked_q <= 1'b0;
+      kick_q   <= '0;
+    end else if (kicking) begin
+      locked_q <= 1'b0;
+      kick_q   <= kick_q - 1'b1;
     end else if (judge_q) begin
-      locked_q <= total_live_q && below_bound;
+      locked_q <= passed && !kick_start;
+      kick_q   <= kick_start ? KickW'(KickEdges) : '0;
     end
   end
 
   assign locked_o = locked_q;
+  assign kick_o   = kicking;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -114,7 +153,14 @@ module nrx_cdr_lock
 
   window_restart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_end && dp_rst_ni && !clear |=> (count_q == '0) && (sum_q == '0) && judge_q);
+      window_end && dp_rst_ni && !clear && !kicking |=> (count_q == '0) && (sum_q == '0) && judge_q);
+
+  kick_unlocked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kicking |-> !locked_q);
+
+  kick_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dp_rst_ni && !clear && kick_start |=> kick_q == KickW'(KickEdges));
 `endif
 
 endmodule

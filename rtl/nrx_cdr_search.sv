@@ -5,24 +5,25 @@ module nrx_cdr_search
     parameter int unsigned Par     = 128,
     parameter int unsigned FreqW   = 19,
     parameter int signed   FreqMax = 161061,
-    parameter int unsigned FailW   = 24
+    parameter int unsigned FailW   = 24,
+    parameter int unsigned CountW  = $clog2(Par + 1)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      dp_rst_ni,
-    input  nrx_cdr_ctrl_t             ctrl_i,
-    input  logic                      valid_i,       // word of the flags was valid
-    input  logic          [  Par-1:0] fail_i,        // slicer-error flags, edge 9
-    output logic                      load_o,        // load the frequency on this edge, registered
-    output logic                      kick_o,        // step the code by +4 on this edge
-    output logic signed   [FreqW-1:0] load_value_o,
-    output logic                      locked_o,
-    output logic          [FailW-1:0] best_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       dp_rst_ni,
+    input  nrx_cdr_ctrl_t              ctrl_i,
+    input  logic                       valid_i,       // word of the flags was valid
+    input  logic          [   Par-1:0] fail_i,        // slicer-error flags, edge 9
+    output logic                       load_o,        // load the frequency on this edge, registered
+    output logic                       kick_o,        // step the code by +4 on this edge
+    output logic signed   [ FreqW-1:0] load_value_o,
+    output logic                       locked_o,
+    output logic          [ FailW-1:0] best_o,
+    output logic          [CountW-1:0] fail_word_o    // failure count of the word, added now
 );
 
   localparam int unsigned DwellW = 16;
   localparam int unsigned KickEdges = 8;  // half a UI at 4 steps a word
-  localparam int unsigned CountW = $clog2(Par + 1);
 
   typedef logic signed [FreqW-1:0] freq_t;
   typedef logic [FreqW-2:0] mag_t;
@@ -324,6 +325,7 @@ module nrx_cdr_search
   assign load_value_o = load_value_q;
   assign locked_o     = locked_q;
   assign best_o       = best_q;
+  assign fail_word_o  = fail_word_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

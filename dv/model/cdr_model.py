@@ -16,6 +16,8 @@ CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
 CDR_FAIL_MAX = (1 << 24) - 1
 KICK_EDGES = 8  # edges of the +4 kick, half a UI in all
+TRACK_KICK_EDGES = 32  # edges of the tracking kick, one step and the frequency each
+TRACK_KICK_SHIFT = 4  # a window fails more than one slot in 16 to kick
 PHASE_WINDOW_RESET = 8
 PHASE_THRESHOLD_RESET = 1024
 PHASE_COUNT_SPAN = 1 << 15
@@ -195,31 +197,50 @@ class Search:
 
 @dataclass
 class PhaseLock:
-    """Net proportional movement over windows of 2^phase_window words, each
-    window's total tested on the edge after its last word."""
+    """Net proportional movement and slicer failures over windows of
+    2^phase_window words, each window tested on the edge after its last word.
+    A window that passes while the loop is phase-locked, but fails more than
+    one slot in 16, starts a tracking kick of half a UI."""
     count: int = 0
     total: int = 0
+    failures: int = 0
     live: bool = True
     window_total: int = 0
+    window_failures: int = 0
     window_live: bool = True
     test: bool = False
     locked: bool = False
+    kick: int = 0  # tracking-kick edges still to come
 
-    def edge(self, prop, live, ctrl):
+    def edge(self, prop, live, failures, ctrl, par):
+        """failures is the count that reaches the search on this edge."""
+        if self.kick:
+            self.kick -= 1
+            self.count, self.total, self.failures, self.live = 0, 0, 0, True
+            self.test = self.locked = False
+            return
         if self.test:
-            self.locked = (self.window_live
-                           and abs(self.window_total) < ctrl.phase_threshold << ctrl.phase_window)
+            passed = (self.window_live
+                      and abs(self.window_total) < ctrl.phase_threshold << ctrl.phase_window)
+            bound = (par << ctrl.phase_window) >> TRACK_KICK_SHIFT
+            start = passed and self.locked and self.window_failures > bound
+            self.locked = passed and not start
+            if start:
+                self.kick = TRACK_KICK_EDGES
         total = self.total + prop
+        failures = self.failures + failures
         live = self.live and live
         if self.count == (1 << ctrl.phase_window) - 1:
-            self.window_total, self.window_live, self.test = total, live, True
-            self.count, self.total, self.live = 0, 0, True
+            self.window_total, self.window_failures, self.window_live = total, failures, live
+            self.test = True
+            self.count, self.total, self.failures, self.live = 0, 0, 0, True
         else:
             self.count = (self.count + 1) % PHASE_COUNT_SPAN
-            self.total, self.live, self.test = total, live, False
+            self.total, self.failures, self.live, self.test = total, failures, live, False
 
     def clear(self):
-        self.count, self.total, self.live, self.test, self.locked = 0, 0, True, False, False
+        self.count, self.total, self.failures, self.live = 0, 0, 0, True
+        self.test, self.locked, self.kick = False, False, 0
 
 
 class Cdr:
@@ -279,12 +300,17 @@ class Cdr:
         prop, direct, integ, failures, live = (self.terms.data if self.terms.valid
                                                else (0, 0, 0, cfg.par, False))
         kick = ctrl.search and self.search.kick
+        tracking_kick = self.phase_lock.kick > 0
         if ctrl.manual or kick:
             if ctrl.manual:
                 step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
             else:
                 step = CDR_MAX_STEP
             total = self.theta + (step << CDR_FRAC) + self.direct
+            direct = 0
+        elif tracking_kick:
+            # one step and the frequency, with the held direct term moved into the phase
+            total = self.theta + (1 << CDR_FRAC) + self.direct + self.freq
             direct = 0
         else:
             total = self.theta + prop + self.freq
@@ -302,6 +328,7 @@ class Cdr:
         self.code = code
 
         grid_value = None
+        failures_before = self.fail_count
         best = self.search.best
         if not ctrl.search:
             self.search = Search()
@@ -316,7 +343,7 @@ class Cdr:
         if ctrl.search or ctrl.manual or ctrl.freeze:
             self.phase_lock.clear()
         else:
-            self.phase_lock.edge(prop, live, ctrl)
+            self.phase_lock.edge(prop, live, failures_before, ctrl, cfg.par)
 
         # the search's frequency is registered and loads one edge after the
         # point ends
@@ -326,7 +353,7 @@ class Cdr:
             self.freq = clamp(signed, CDR_FREQ_MAX)
         elif ctrl.search and self.grid_load is not None:
             self.freq = self.grid_load
-        elif not ctrl.search:
+        elif not ctrl.search and not tracking_kick:
             self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
         self.grid_load = grid_value
 

@@ -121,6 +121,10 @@ class SerialLoop:
         self.window = []  # proportional terms of the phase-lock window, None for a word not live
         self.phase_locked = False
         self.ended = None  # the terms of a window that ended on the edge before
+        self.window_fails = []  # failure counts reaching the search in the window
+        self.ended_fails = None
+        self.track_kick = 0  # tracking-kick edges still to come
+        self.kick_edges = 0
 
     def clock(self, word, ctrl, load=None):
         """word: None or (S, T, errors) registered at edge 8 on this edge."""
@@ -152,6 +156,10 @@ class SerialLoop:
         elif kick:
             new = self.theta + 4 * 65536 + self.held
             direct = 0
+        elif self.track_kick:
+            new = self.theta + 65536 + self.held + self.freq
+            direct = 0
+            self.kick_edges += 1
         else:
             new = self.theta + prop + self.freq
         code = (new + direct) % PHASE_SPAN // 65536
@@ -210,18 +218,29 @@ class SerialLoop:
             self.best = 0
 
         # phase lock over windows of 2^phase_window words, each tested on the
-        # edge after its last word
-        if ctrl["search"] or ctrl["manual"] or ctrl["freeze"]:
-            self.window, self.ended = [], None
+        # edge after its last word; a window that passes while locked but
+        # fails more than one slot in 16 kicks for 32 edges, which clear it
+        kicking = self.track_kick > 0
+        if ctrl["search"] or ctrl["manual"] or ctrl["freeze"] or kicking:
+            self.window, self.ended, self.window_fails = [], None, []
             self.phase_locked = False
+            self.track_kick = 0 if not kicking or ctrl["search"] or ctrl["manual"] or ctrl["freeze"] \
+                else self.track_kick - 1
         else:
             if self.ended is not None:
-                self.phase_locked = (None not in self.ended and abs(sum(term or 0 for term in self.ended))
-                                     < ctrl["phase_threshold"] * 2 ** ctrl["phase_window"])
+                passed = (None not in self.ended and abs(sum(term or 0 for term in self.ended))
+                          < ctrl["phase_threshold"] * 2 ** ctrl["phase_window"])
+                start = (passed and self.phase_locked
+                         and sum(self.ended_fails) > self.par * 2 ** ctrl["phase_window"] / 16)
+                self.phase_locked = passed and not start
+                if start:
+                    self.track_kick = 32
             self.window.append(prop if live else None)
+            self.window_fails.append(fails)
             self.ended = None
             if len(self.window) == 2 ** ctrl["phase_window"]:
                 self.ended, self.window = self.window, []
+                self.ended_fails, self.window_fails = self.window_fails, []
 
         # the search's frequency loads one edge after the point ends
         grid_load, self.grid_reg = self.grid_reg, new_freq
@@ -230,7 +249,7 @@ class SerialLoop:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
         elif ctrl["search"] and grid_load is not None:
             self.freq = grid_load
-        elif not ctrl["search"]:
+        elif not ctrl["search"] and not kicking:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
         return wrap
 
@@ -397,6 +416,7 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
     for step in range(len(bench.after)):
         if not bench.after[step].pcs_slip:
             assert bench.after[step].pcs_slip_repeat == 0
+    bench.kick_edges = loop.kick_edges
     return wraps, bench
 
 
@@ -421,6 +441,27 @@ def test_cdr_loop_against_serial_reference():
                              invalid=(5,), lane=True)
     total_wraps += len(wraps)
     assert total_wraps > 12
+
+
+def test_tracking_kick_against_serial_reference():
+    # Noisy words against a small lock error fail most slots while the
+    # detector averages out, so with a loose threshold every window passes
+    # and the second one kicks. A large lock error leaves the loop alone.
+    cases = [
+        ("NRX_CFG_LL_P8", default_ctrl(integral=1, floor=1, lock_error=3, phase_window=3, phase_threshold=65535),
+         20000, 300, 11, True),
+        ("NRX_CFG_LR", default_ctrl(integral=1, lock_error=3, phase_window=2, phase_threshold=65535),
+         -90000, 160, 12, True),
+        ("NRX_CFG_LL_P4", default_ctrl(integral=1, floor=1, lock_error=2, phase_window=0,
+                                       phase_threshold=65535), 160000, 200, 13, True),
+        ("NRX_CFG_LL_P8", default_ctrl(integral=1, floor=1, lock_error=200, phase_window=3, phase_threshold=65535),
+         20000, 300, 14, False),
+    ]
+    for name, ctrl, load, count, seed, kicks in cases:
+        _, bench = run_loop_case(name, ctrl, load, count, seed, invalid=(40,))
+        assert (bench.kick_edges > 0) == kicks, (name, bench.kick_edges)
+        if kicks:
+            assert bench.kick_edges % 32 == 0 and bench.kick_edges >= 64, (name, bench.kick_edges)
 
 
 def test_detector_terms_against_slot_loop():

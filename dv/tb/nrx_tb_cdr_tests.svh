@@ -446,7 +446,9 @@ task automatic cdr_start(longint extra_cycles);
   void'($value$plusargs("cdr_lead=%d", cdr_lead));
   $display("loop gains for a level spacing of %0d: trim %0d, kp %0d, ki %0d, lead %0d",
            int'(limit("level_spacing", 64.0)), cdr_trim, cdr_kp, cdr_kp + 5, cdr_lead);
-  reg_write("cdr.DENSITY", cdr_density(regs[find_reg(regs, "cdr.DENSITY")].reset[15:8]));
+  // the lock error the sequencer derives from the level spacing, which the
+  // tracking kick counts failures against
+  reg_write("cdr.DENSITY", cdr_density(8'((3 * int'(limit("level_spacing", 64.0))) >> 3)));
   reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'd0));
   repeat (16) @(posedge clk);
   cdr_rewind();
@@ -741,6 +743,7 @@ task automatic test_cdr_wrap(longint seed);
   longint run;
   longint wraps_read;
   longint slips_read;
+  real end_offset;
   logic [31:0] value;
 
   cdr_start(longint'(limit("cycle_budget", 20000.0)));
@@ -768,6 +771,13 @@ task automatic test_cdr_wrap(longint seed);
   end
   if (cdr_ppm != 0.0 && (cdr_carries != 0) != (cdr_ppm < 0.0)) begin
     fail($sformatf("%0d carries of %0d wraps at %0.0f ppm", cdr_carries, cdr_wraps, cdr_ppm));
+  end
+  end_offset = cdr_offset_now();
+  $display("wrap: eye offset %0.3f UI at the end", end_offset);
+  if (limit("max_end_offset_ui", 0.0) > 0.0 &&
+      (end_offset > limit("max_end_offset_ui", 0.0) || -end_offset > limit("max_end_offset_ui", 0.0)))
+      begin
+    fail($sformatf("the loop ends %0.3f UI from the eye centre", end_offset));
   end
   cdr_check_tracking();
 endtask

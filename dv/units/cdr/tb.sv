@@ -253,6 +253,17 @@ module tb;
           c.freq_write = 1'b1;
           c.freq_value = 24'($signed(rand_range(-300000, 300000)));
         end
+        // The last two blocks enter manual mode from a loop that holds a
+        // direct term. No slot fails the lock error there, so no tracking
+        // kick has cleared the held term.
+        if (g >= RandomEnd - 300) begin
+          c.manual = (g >= RandomEnd - 150);
+          c.freeze = 1'b0;
+          c.lead_fast = 2'd2;
+          c.lead_slow = 2'd2;
+          c.density_floor = 8'd1;
+          c.lock_error = 8'd255;
+        end
         if (g > 100 && $urandom_range(499) == 0) begin
           for (int j = g; j < g + 1 + int'($urandom_range(6)) && j < RandomEnd; j++) begin
             edge_dp_rst[j] = 1'b0;
@@ -409,6 +420,11 @@ module tb;
   bit     lock_live;
   bit     phase_locked;
   bit     lock_judge;
+  longint lock_fails;
+  longint lock_fail_total;
+  int     track_kick_left;  // tracking-kick edges still to come
+  int     track_kicks;  // tracking kicks started
+  int     track_kick_edges;  // edges stepped by tracking kicks
   longint lock_total;
   bit     lock_total_live;
   int     lock_passes;  // phase-lock windows that passed
@@ -465,42 +481,61 @@ module tb;
     lock_sum = 0;
     lock_live = 1;
     lock_judge = 0;
+    lock_fails = 0;
+    track_kick_left = 0;
     phase_locked = 0;
   endfunction
 
-  // Phase-lock window at an edge 10, from the notes
-  function automatic void phase_lock_edge(nrx_cdr_ctrl_t c, bit dp_run, int prop, bit live);
+  // Phase-lock window and tracking kick at an edge 10, from the notes. fails
+  // is the failure count that the search adds on the same edge.
+  function automatic void phase_lock_edge(nrx_cdr_ctrl_t c, bit dp_run, int prop, bit live,
+                                          int fails);
     longint sum;
+    longint fail_sum;
     bit all_live;
-    if (!dp_run || c.search || c.manual || c.freeze) begin
+    if (!dp_run || c.search || c.manual || c.freeze || track_kick_left > 0) begin
       lock_count = 0;
       lock_sum = 0;
+      lock_fails = 0;
       lock_live = 1;
       lock_judge = 0;
       phase_locked = 0;
+      if (!dp_run || c.search || c.manual || c.freeze) track_kick_left = 0;
+      else track_kick_left--;
       return;
     end
     if (lock_judge) begin
       longint magnitude;
+      bit passed;
+      bit kick;
       magnitude = (lock_total < 0) ? -lock_total : lock_total;
-      phase_locked = lock_total_live &&
-          (magnitude < (longint'(c.phase_threshold) << c.phase_window));
+      passed = lock_total_live && (magnitude < (longint'(c.phase_threshold) << c.phase_window));
+      kick = passed && phase_locked && (lock_fail_total > ((longint'(Par) << c.phase_window) >> 4));
+      phase_locked = passed && !kick;
+      if (kick) begin
+        track_kick_left = 32;
+        track_kicks++;
+      end
       if (phase_locked) lock_passes++;
       else if (lock_total_live) lock_misses++;
       else lock_gated++;
     end
     sum = lock_sum + prop;
+    fail_sum = lock_fails + fails;
     all_live = lock_live && live;
     if (lock_count == (1 << c.phase_window) - 1) begin
       lock_total = sum;
+      lock_fail_total = fail_sum;
       lock_total_live = all_live;
       lock_judge = 1;
       lock_count = 0;
       lock_sum = 0;
+      lock_fails = 0;
       lock_live = 1;
     end else begin
       lock_count = (lock_count + 1) % 32768;
       lock_sum = sum;
+      lock_fails = fail_sum;
       lock_live = all_live;
       lock_judge = 0;
     end
@@ -532,7 +567,7 @@ module tb;
       search_approach = 0;
       search_retry = 0;
       grid_load = 0;
-      phase_lock_edge(c, 0, 0, 0);
+      phase_lock_edge(c, 0, 0, 0, 0);
     end else begin
       longint add_a;
       longint add_b;
@@ -546,6 +581,7 @@ module tb;
       int fail_count;
       bit load;
       int load_value;
+      bit tracking;
       prop = (w10 >= 0) ? ref_prop[w10] : 0;
       direct = (w10 >= 0) ? ref_direct[w10] : 0;
       integ = (w10 >= 0) ? ref_integ[w10] : 0;
@@ -553,6 +589,7 @@ module tb;
       // proportional term.
       valid9 = (w10 >= 1) ? ref_valid9[w10-1] && edge_dp_rst[g-1] : 0;
       fail_count = (w10 >= 1) ? ref_fail_count[w10-1] : 0;
+      tracking = (track_kick_left > 0);
       if (c.manual) begin
         int distance;
         distance  = ((int'(c.manual_code) - code_ref + 32) % 64 + 64) % 64 - 32;
@@ -566,6 +603,11 @@ module tb;
         add_b     = held;
         held_next = 0;
         kick_edges++;
+      end else if (track_kick_left > 0) begin
+        add_a     = (longint'(1) << Frac) + held;
+        add_b     = freq;
+        held_next = 0;
+        track_kick_edges++;
       end else begin
         add_a     = prop;
         add_b     = freq;
@@ -580,7 +622,7 @@ module tb;
       code_ref = code_next;
 
       // Search and frequency
-      phase_lock_edge(c, 1, prop, (w10 >= 0) ? ref_live9[w10] : 0);
+      phase_lock_edge(c, 1, prop, (w10 >= 0) ? ref_live9[w10] : 0, valid9 ? fail_count : Par);
       best_before = best_count;
       load = 0;
       load_value = 0;
@@ -691,7 +733,7 @@ module tb;
         freq = clamp(longint'($signed(c.freq_value)), FreqMax);
       end else if (c.search) begin
         if (grid_load) freq = grid_value;
-      end else begin
+      end else if (!tracking) begin
         freq = clamp(longint'(freq) + integ, FreqMax);
       end
       grid_load  = load;
@@ -1005,6 +1047,11 @@ module tb;
                freq_expected, index);
       end
     end
+    if (track_kicks == 0 || track_kick_edges == 0 || track_kick_edges > 32 * track_kicks) begin
+      errors++;
+      $error("%0d tracking kicks stepped %0d edges; at least one kick of at most 32 edges each must occur",
+             track_kicks, track_kick_edges);
+    end
     if (kick_edges != 2 * KickEdges) begin
       errors++;
       $error("%0d edges stepped by search kicks, expected %0d", kick_edges, 2 * KickEdges);
@@ -1029,7 +1076,8 @@ module tb;
       $error("loop latency %0d words exceeds 12", latency_edge - (LatencyStep - 4) + AfeDelay);
     end
 
-    $display("cdr tb P=%0d: %0d edges checked, %0d errors", Par, checks, errors);
+    $display("cdr tb P=%0d: %0d edges checked, %0d tracking kicks over %0d edges, %0d errors", Par, checks,
+             track_kicks, track_kick_edges, errors);
     $display("  wraps %0d repeat %0d drop, %0d in the one-level section, steps of 4: %0d",
              wraps_repeat, wraps_drop, low_density_wraps, step_four);
     $display(
