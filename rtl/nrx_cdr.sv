@@ -177,9 +177,8 @@ module nrx_cdr
   logic        [NRX_CODE_W-1:0] code_distance;
   logic signed [NRX_CODE_W-1:0] distance;
   logic signed [           3:0] manual_step;
-  logic signed [           3:0] slew_step;  // manual step, or the kick's
-  logic        [    PhaseW-1:0] loop_step;  // proportional term, or the tracking kick's step
-  logic        [    PhaseW-1:0] loop_direct;
+  logic signed [           3:0] slew_step;  // manual step, or a kick's
+  logic        [    PhaseW-1:0] slew_freq;  // frequency of a tracking kick
   logic        [    PhaseW-1:0] phase_loop;
   logic        [    PhaseW-1:0] phase_manual;
   logic        [NRX_CODE_W-1:0] code_loop;
@@ -213,18 +212,22 @@ module nrx_cdr
     // formed and the mode selects at the end, because the sequencer derives
     // it from its state. In manual mode the direct term moves into the phase,
     // so the code steps by the manual step alone.
-    // A tracking kick adds one step in place of the proportional term and
-    // moves the held direct term into the phase, so with the frequency the
-    // code moves by less than 4 steps. Both operands are registers, so the
-    // kick costs a select ahead of the sum.
-    loop_step = track_kick ? (PhaseW'(1) << FracW) + PhaseW'(held_q) : PhaseW'(prop_q);
-    loop_direct = track_kick ? '0 : PhaseW'(direct_q);
-    phase_loop = phase_q + loop_step + PhaseW'(freq_q);
-    code_loop = NRX_CODE_W'((phase_q + loop_step + PhaseW'(freq_q) + loop_direct) >> FracW);
-    // A kick of the search is a manual step of +4 outside manual mode, and
-    // shares the manual sum so that edge 10 selects from two results.
-    slew_step = ctrl_i.manual ? manual_step : 4'(KickStep);
-    phase_manual = phase_q + (PhaseW'(slew_step) << FracW) + PhaseW'(held_q);
+    phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
+    code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
+                            FracW);
+    // A kick of the search is a manual step of +4 outside manual mode, and a
+    // tracking kick a step of +1 with the frequency added, so that the code
+    // moves by less than 4 steps. Both share the manual sum, so that edge 10
+    // selects from two results.
+    if (ctrl_i.manual) begin
+      slew_step = manual_step;
+    end else if (search_kick) begin
+      slew_step = 4'(KickStep);
+    end else begin
+      slew_step = 4'sd1;
+    end
+    slew_freq = (!ctrl_i.manual && !search_kick) ? PhaseW'(freq_q) : '0;
+    phase_manual = phase_q + (PhaseW'(slew_step) << FracW) + PhaseW'(held_q) + slew_freq;
     code_manual = NRX_CODE_W'(phase_manual >> FracW);
     wrap_loop = code_wrap(code_loop, code_q);
     wrap_manual = code_wrap(code_manual, code_q);
@@ -239,7 +242,7 @@ module nrx_cdr
       code_next  = code_hold;
       held_next  = held_q;
       wrap_next  = '0;
-    end else if (ctrl_i.manual || search_kick) begin
+    end else if (ctrl_i.manual || search_kick || track_kick) begin
       phase_next = phase_manual;
       code_next  = code_manual;
       held_next  = '0;
@@ -247,7 +250,7 @@ module nrx_cdr
     end else begin
       phase_next = phase_loop;
       code_next  = code_loop;
-      held_next  = term_t'(loop_direct);
+      held_next  = direct_q;
       wrap_next  = wrap_loop;
     end
 

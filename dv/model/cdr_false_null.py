@@ -1,12 +1,3 @@
-"""Word-rate study of the tracking loop from far off the eye centre.
-
-The equalized line is formed in floating point at the sampling phase of each
-word, quantized to the y width, decided by the 1+aD slicer and fed to the
-Mueller-Muller sum and the loop terms with the integer arithmetic of the
-clock recovery. The code reaches the sampling phase 13 words after the word
-that moved it. Many runs go at once, one column each.
-"""
-
 import math
 import os
 import sys
@@ -64,11 +55,10 @@ class Loop:
 @dataclass
 class Rule:
     """Kick half a UI when a window of 2^phase_window words that passes the
-    phase-lock test fails more than one slot in 2^bound_shift, and with
-    after_lock only when the window before it passed as well."""
+    phase-lock test, after a window that passed as well, fails more than one
+    slot in 2^bound_shift."""
     enabled: bool = True
     bound_shift: int = 4
-    after_lock: bool = True
     kick_edges: int = 32
 
 
@@ -106,6 +96,12 @@ def equalized_table(line):
 
 def simulate(line, loop, rule, starts, ppms, words, seed=1, jitter=None, tail=256, rule_on=None):
     """Run one column per (start, ppm) pair and return the results in that order.
+
+    The equalized line is formed in floating point at the sampling phase of
+    each word, quantized to the y width, decided by the 1+aD slicer and fed
+    to the Mueller-Muller sum and the loop terms in the integer arithmetic of
+    the clock recovery. The code reaches the sampling phase 13 words after the
+    word that moved it.
     rule_on selects the columns that apply the rule, every column by default.
     jitter is (UI pp, frequency), each a number or one value a column."""
     table, design, sigma = equalized_table(line)
@@ -229,9 +225,7 @@ def simulate(line, loop, rule, starts, ppms, words, seed=1, jitter=None, tail=25
         passed = ended & (np.abs(window_prop) < loop.phase_threshold << loop.phase_window)
         if rule.enabled:
             bound = (PAR << loop.phase_window) >> rule.bound_shift
-            kick = passed & (window_fail > bound) & enabled
-            if rule.after_lock:
-                kick &= locked
+            kick = passed & locked & (window_fail > bound) & enabled
             kick_left = np.where(kick, rule.kick_edges, kick_left)
             kicks += kick
             first_kick = np.where(kick & (first_kick < 0), word, first_kick)
