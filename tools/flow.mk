@@ -48,3 +48,24 @@ SYNTH_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS   ?= 8
 SYNTH_RUN       := SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
                    SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) $(TOOLS_DIR)/synth.tcl
+
+# LAYOUT
+# The stock OpenROAD flow, with laypnr in place of openroad and the netlist of
+# synthesis in place of the flow's own. Each call of the flow's make would
+# redo every stage from synthesis on, unless both outputs of its synthesis
+# step are named by -o, so the netlist and constraints are copied there first.
+PNR_EXE         ?= $(shell command -v $(PNR))
+PNR_CORES       ?= 3
+PNR_FLOW        := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+# Results of one layout: $(call PNR_RESULTS,WORK_HOME,DESIGN_NAME)
+PNR_RESULTS      = $(1)/results/asap7/$(2)/base
+PNR_REPORTS      = $(1)/reports/asap7/$(2)/base
+PNR_LOGS         = $(1)/logs/asap7/$(2)/base
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+# The reference is the RTL written flat in word cells, with the register-file
+# macro a black box of its Liberty. eqcheck runs in its own folder with every
+# input one folder below, since it refuses inputs beside it.
+EQUIV_WALL_S    ?= 3600
+EQUIV_RUN       := $(TOOLS_DIR)/equiv_run.sh

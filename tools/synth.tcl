@@ -1,6 +1,7 @@
 # Synthesis of one top at the slow corner, with timing reports by endpoint.
 # Words: TOP OUT_DIR SDC SOURCE... (a source ending in .f is a file list).
-# SYNTH_LIBS, SYNTH_DONT_USE and SYNTH_THREADS come from flow.mk.
+# SYNTH_LIBS, SYNTH_DONT_USE and SYNTH_THREADS come from flow.mk, and
+# SYNTH_STAGES may name a folder for the stages.
 
 lassign $argv top out_dir sdc
 set sources [lrange $argv 3 end]
@@ -56,7 +57,12 @@ read_rtl -top $top {*}$include_args {*}$files
 read_sdc $sdc
 
 # BUILD
-synthesize
+# SYNTH_STAGES names a folder for the inner stages that guide eqcheck.
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS
