@@ -1,4 +1,4 @@
-# Lint, tests, elaboration, synthesis, proofs and mutants of the lane. Every tool is
+# Lint, tests, elaboration, synthesis, layout, proofs and mutants of the lane. Every tool is
 # named in tools/flow.mk.
 include tools/flow.mk
 
@@ -26,7 +26,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
+.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit pnr pnr-equiv formal mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -170,6 +170,66 @@ synth-unit:
 	  rtl/nrx_common.f syn/nrx_syn_$(UNIT:nrx_%=%).sv \
 	  > $(SYN_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$(UNIT)/synth.log; exit 1; }
 	@cat $(SYN_DIR)/$(UNIT)/summary.txt
+
+# LAYOUT
+# Each build is laid out whole at the smallest proof configuration that keeps
+# every unit and the pipeline depth (syn/nrx_layout_BUILD.sv), because the
+# shipped builds (2.77 and 0.68 million cells) are far past what the router
+# takes in an hour. Synthesis writes its
+# stages for the equivalence proof, the flow runs to GDS, and the layout check
+# fails on an unrouted net, a routing violation or a negative slack at either
+# corner. The register-file macro comes from its Liberty and LEF, so its
+# simulation model is left out of the sources.
+PNR_DIR     := $(BUILD)/pnr
+PNR_BUILDS  := lr ll
+PNR_CONFIG  := $(CURDIR)/pnr/config.mk
+PNR_SOURCES := $(PNR_DIR)/sources.f
+PNR_TARGETS := $(addprefix pnr-,$(PNR_BUILDS))
+EQUIV_TARGETS := $(addprefix pnr-equiv-,$(PNR_BUILDS))
+
+.PHONY: $(PNR_TARGETS) $(EQUIV_TARGETS) $(PNR_SOURCES)
+
+pnr: $(PNR_TARGETS)
+	@$(PYTHON) pnr/check_layout.py $(foreach b,$(PNR_BUILDS),$(b)=$(call PNR_REPORTS,$(abspath $(PNR_DIR)/$(b)),nrx_layout_$(b)))
+
+pnr-equiv: $(EQUIV_TARGETS)
+	@echo "pnr-equiv passed: $(words $(EQUIV_TARGETS)) routed netlists"
+
+$(PNR_SOURCES):
+	@mkdir -p $(dir $@)
+	@sed -e '/fakeregfile_128x64/d' -e 's|^+incdir+\.|+incdir+$(CURDIR)/rtl|' \
+	  -e 's|^\([A-Za-z_]\)|$(CURDIR)/rtl/\1|' rtl/nrx_common.f > $@
+
+$(PNR_TARGETS): pnr-%: $(PNR_SOURCES)
+	@mkdir -p $(PNR_DIR)/$*/syn
+	@echo "synth nrx_layout_$*"
+	@rm -rf $(PNR_DIR)/$*/syn/stages
+	@SYNTH_STAGES=$(PNR_DIR)/$*/syn/stages $(SYNTH_RUN) nrx_layout_$* $(PNR_DIR)/$*/syn \
+	  $(SYNTH_SDC) $(PNR_SOURCES) syn/nrx_layout_$*.sv \
+	  > $(PNR_DIR)/$*/syn/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$*/syn/synth.log; exit 1; }
+	@echo "layout nrx_layout_$*"
+	@results=$(call PNR_RESULTS,$(abspath $(PNR_DIR)/$*),nrx_layout_$*); \
+	  rm -rf $(abspath $(PNR_DIR)/$*)/{results,reports,logs,objects}; \
+	  mkdir -p $$results; \
+	  cp $(PNR_DIR)/$*/syn/nrx_layout_$*.v $$results/1_2_yosys.v; \
+	  cp pnr/nrx.sdc $$results/1_2_yosys.sdc; \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=nrx_layout_$* \
+	    WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/syn/nrx_layout_$*.v) \
+	    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
+	    > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@status=0; \
+	  $(MAKE) --no-print-directory pnr-equiv-$* || status=1; \
+	  $(PYTHON) pnr/check_layout.py $*=$(call PNR_REPORTS,$(abspath $(PNR_DIR)/$*),nrx_layout_$*) || status=1; \
+	  exit $$status
+
+$(EQUIV_TARGETS): pnr-equiv-%: $(PNR_SOURCES)
+	@echo "equivalence of the routed nrx_layout_$*"
+	@$(EQUIV_RUN) --top nrx_layout_$* --clock clk_i \
+	  --netlist $(call PNR_RESULTS,$(PNR_DIR)/$*,nrx_layout_$*)/6_final.v \
+	  --stages $(PNR_DIR)/$*/syn/stages --out $(PNR_DIR)/$*/equiv \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) --wall $(EQUIV_WALL_S) \
+	  -- $(PNR_SOURCES) syn/nrx_layout_$*.sv
 
 # FORMAL
 # Every task of every proof runs on its own under a time bound of
