@@ -38,10 +38,13 @@ foreach inst [$block getInsts] {
     set cuts {}
     foreach strap $straps {
       lassign $strap strap_left strap_bottom strap_right strap_top
-      if {$strap_right > $left && $strap_left < $right && $strap_top > $bottom
+      set spacing [$m5 getSpacing [expr {$strap_right - $strap_left}] \
+                     [expr {$strap_top - $strap_bottom}]]
+      set cut_left [expr {$strap_left - $spacing}]
+      set cut_right [expr {$strap_right + $spacing}]
+      if {$cut_right > $left && $cut_left < $right && $strap_top > $bottom
           && $strap_bottom < $top} {
-        set spacing [$m5 getSpacing [expr {$strap_right - $strap_left}] [expr {$strap_top - $strap_bottom}]]
-        lappend cuts [list [expr {$strap_left - $spacing}] [expr {$strap_right + $spacing}]]
+        lappend cuts [list $cut_left $cut_right]
       }
     }
     set start $left
