@@ -1,6 +1,7 @@
 # Synthesis of one top at the slow corner, with timing reports by endpoint.
 # Words: TOP OUT_DIR SDC SOURCE... (a source ending in .f is a file list).
-# SYNTH_LIBS, SYNTH_DONT_USE and SYNTH_THREADS come from flow.mk.
+# SYNTH_LIBS, SYNTH_DONT_USE and SYNTH_THREADS come from flow.mk, and
+# SYNTH_STAGES may name a folder for the stages.
 # SYNTH_PARAMETERS holds NAME=VALUE words for the parameters of the top.
 # With SYNTH_SCOPE set to an instance name, the run is judged on the paths
 # that start or end inside that instance, and the harness around it is only
@@ -75,7 +76,12 @@ read_rtl -top $top {*}$include_args {*}$parameter_args {*}$files
 read_sdc $sdc
 
 # BUILD
-synthesize
+# SYNTH_STAGES names a folder for the inner stages that guide eqcheck.
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS
