@@ -117,6 +117,9 @@ module nrx_tb #(
   logic [NRX_CODE_W-1:0] code_history[HISTORY];  // code as the front end applies it
   logic [NRX_CODE_W-1:0] last_code = '0;
   longint clip_count = 0;
+  bit adc_silent = 1'b0;  // the line carries no signal
+  real adc_compression = 0.0;  // share by which a sample of compression_ref_lsb is compressed
+  real adc_compression_ref_lsb = 96.0;
 
   function automatic real vga_gain(logic [NRX_VGA_W-1:0] code);
     return 10.0 ** (0.25 * real'(code) / 20.0);
@@ -124,6 +127,16 @@ module nrx_tb #(
 
   function automatic real ctle_boost(logic [NRX_CTLE_W-1:0] code);
     return real'(code) / 16.0;
+  endfunction
+
+  // Odd-order compression v (1 - k (v/V)^2), which takes k of a sample at V and
+  // k/9 of one at V/3. It is held flat beyond its peak to stay monotonic.
+  function automatic real compress(real value);
+    real ratio = value / adc_compression_ref_lsb;
+    real peak = 1.0 / $sqrt(3.0 * adc_compression);
+    if (ratio > peak) ratio = peak;
+    if (ratio < -peak) ratio = -peak;
+    return adc_compression_ref_lsb * ratio * (1.0 - adc_compression * ratio * ratio);
   endfunction
 
   // The interpolator turns only within one UI: slot m is sampled code/64 UI
@@ -138,6 +151,8 @@ module nrx_tb #(
     early = wave.at(position - POINTS_PER_UI);
     value = value + ctle_boost(ctle_code) * (value - early);
     value = value * vga_gain(vga_code);
+    if (adc_silent) value = 0.0;
+    if (adc_compression != 0.0) value = compress(value);
     value = value * adc_gain[sub_adc] + adc_offset_lsb[sub_adc];
     level = round_half_up(value);
     if (level > 127 || level < -128) clip_count++;
@@ -382,6 +397,7 @@ module nrx_tb #(
   `include "nrx_tb_seq_tests.svh"
   `include "nrx_tb_mon_tests.svh"
   `include "nrx_tb_adapt_tests.svh"
+  `include "nrx_tb_lane_tests.svh"
 
   initial begin
     string  test;
@@ -415,6 +431,7 @@ module nrx_tb #(
     $display("test %s on %s (P = %0d, N = %0d, D = %0d)", test, NAME, P, N, D);
 
     if (test.len() > 6 && test.substr(0, 5) == "adapt_") run_adapt_test(test, seed);
+    else if (test.len() > 5 && test.substr(0, 4) == "lane_") run_lane_test(test, seed);
     else run_test(test, seed);
 
     if (trace_fd != 0) $fclose(trace_fd);
