@@ -1,0 +1,455 @@
+// Relock, gain, level and long-run tests of the lane on the line model, included in nrx_tb.
+
+int lane_design_level[4];  // levels of the set-up file
+
+// START-UP ON THE LINE
+// The line and set-up of cdr_prep.py with the groups running unless the case
+// freezes them. The front end takes the case's common offset and compression,
+// and the programmed taps are scaled by tap_scale before the enable. The code
+// is first moved to start_phase/16 UI from the eye centre, then the sequencer
+// is enabled. Returns the edge of the enable and of the first read of DATA,
+// or -1.
+task automatic lane_start(output longint enable_edge, output longint data_edge);
+  longint      acq_limit;
+  longint      fail_edge;
+  logic [31:0] value;
+  real         scale;
+  real         offset;
+  int          delta;
+  int          tap;
+  int          phase16 = 0;
+
+  cdr_start(longint'(limit("cycle_budget", 60000.0)));
+  acq_limit = longint'(limit("acq_limit", 20000.0));
+
+  for (int m = 0; m < 4; m++) read_signed($sformatf("levels.LEVEL[%0d]", m), 8, lane_design_level[m]);
+
+  // front end
+  for (int s = 0; s < S; s++) adc_offset_lsb[s] = limit("adc_common_offset_lsb", 0.0);
+  adc_compression = limit("compression", 0.0);
+  adc_compression_ref_lsb = limit("compression_ref_lsb", 96.0);
+  if (adc_compression != 0.0 || limit("adc_common_offset_lsb", 0.0) != 0.0) begin
+    $display("front end: common offset %0.1f LSB, compression %0.3f at %0.1f LSB",
+             limit("adc_common_offset_lsb", 0.0), adc_compression, adc_compression_ref_lsb);
+  end
+
+  // scaled taps through the shadow bank
+  scale = limit("tap_scale", 1.0);
+  if (scale != 1.0) begin
+    for (int unsigned t = 0; t < CFG.taps; t++) begin
+      read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+      reg_write($sformatf("ffe.SHADOW[%0d]", t), 32'(int'($floor(scale * real'(tap) + 0.5))) & 32'h3FF);
+    end
+    reg_write("ffe.SWAP", 32'h1);
+    lane_report_taps($sformatf("taps scaled by %0.3f", scale));
+  end
+
+  void'($value$plusargs("start_phase=%d", phase16));
+  offset = cdr_offset_now();
+  delta  = int'($floor((real'(phase16) / 16.0 - offset) * 64.0 + 0.5));
+  if (delta > 31) delta -= 64;
+  if (delta < -32) delta += 64;
+  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'(int'(interp_code) + delta)));
+  repeat (2 * D + 24) @(posedge clk);
+
+  value = '0;
+  value[7:0] = 8'(int'(limit("detect_level", 8.0)));
+  value[15:8] = 8'(int'(limit("loss_level", 4.0)));
+  reg_write("agc.DETECT", value);
+  reg_write("agc.TIME", 32'h0800_0040);
+  // The reset grid of 50 ppm at P = 128 is 800 ppm at P = 8, where a 50 ppm
+  // grid would hold 193 points, so the P = 8 cases search a single point and
+  // leave the line's offset to the integral path.
+  if (limit("search_step", -1.0) >= 0.0) begin
+    reg_read("cdr.SEARCH", value);
+    value[15:0] = 16'(int'(limit("search_step", 0.0)));
+    reg_write("cdr.SEARCH", value);
+  end
+  reg_write("seq.TIMEOUT[0]", 32'h0);
+  reg_write("seq.TIMEOUT[2]", 32'h0);
+  reg_write("seq.ACQ_LIMIT", 32'(acq_limit));
+  reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  reg_read("adapt.CTRL", value);
+  value[2:0] = 3'(int'(limit("freeze", 0.0)));
+  reg_write("adapt.CTRL", value);
+  clear_irq();
+  seq_seen_clear();
+
+  // the sequencer's trim rule holds for a proportional shift of 2 only
+  timed_write("seq.CTRL", cdr_kp == 2 ? 32'h1 : 32'h5, enable_edge);
+  seq_wait_outcome(edge_count + acq_limit + 200, data_edge, fail_edge);
+  seq_check_grid_point();
+  if (data_edge < 0) begin
+    seq_report_lane("no data mode");
+    fail($sformatf("no data mode within %0d words of the enable%s", acq_limit,
+                   fail_edge >= 0 ? ", the lane failed" : ""));
+    return;
+  end
+  $display("data mode after %0d words", data_edge - enable_edge);
+endtask
+
+task automatic lane_report_taps(string what);
+  string text = "";
+  int    tap;
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+    text = {text, $sformatf(" %0d", tap)};
+  end
+  $display("%s: taps%s", what, text);
+endtask
+
+task automatic lane_stop();
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
+// Silences the line from the next word on; returns the edge that registers
+// the first silent word
+task automatic lane_silence(output longint first_edge);
+  @(negedge clk);
+  #1;
+  adc_silent = 1'b1;
+  first_edge = edge_count + 1;
+endtask
+
+task automatic lane_signal_back();
+  @(negedge clk);
+  #1;
+  adc_silent = 1'b0;
+endtask
+
+task automatic lane_freeze(logic [2:0] bits);
+  logic [31:0] value;
+  reg_read("adapt.CTRL", value);
+  value[2:0] = bits;
+  reg_write("adapt.CTRL", value);
+endtask
+
+// RELOCK
+// In data mode the FFE group is frozen by software, a changed bank is written
+// to the shadow bank and the line goes silent. The swap is timed to act on the
+// edge at which loss of signal relocks the lane, and the whole bank must be
+// active after it. The FFE group is released and the signal returns; once the
+// lane is in the FFE step the line goes silent again, which must relock it
+// from there. With the signal back the lane must reach data mode with the
+// latency N from the line and no symbol error away from slips. The trace
+// check then compares every word with the model, whose FFE takes a bank whole.
+task automatic test_lane_relock(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      fail_edge;
+  longint      silent_edge;
+  longint      relock_edge;
+  longint      swap_edge;
+  longint      done;
+  longint      hold;
+  logic [31:0] value;
+  logic [31:0] swaps_before;
+  logic [31:0] swaps_after;
+  bit          err;
+  int          bank         [$];
+  int          tap;
+  int          state;
+  int          previous;
+
+  lane_start(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    lane_stop();
+    return;
+  end
+  hold = longint'(limit("hold_words", 2000.0));
+  seq_line_check(hold, "first data mode", 1'b1);
+  seq_report_lane("first data mode");
+
+  // loss of signal in data mode, with a swap on the relock edge
+  lane_freeze(3'b001);
+  wait_words(8);
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+    if (t == CFG.pre_taps + 1) tap += int'(limit("relock_tap_step", 8.0));
+    bank.push_back(tap);
+    reg_write($sformatf("ffe.SHADOW[%0d]", t), 32'(tap) & 32'h3FF);
+  end
+  reg_read("lane.SWAP_COUNT", swaps_before);  // read to clear
+  clear_irq();
+  lane_silence(silent_edge);
+  relock_edge = silent_edge + 2048 + 10;
+  wait_edge(relock_edge - 3);
+  timed_write("ffe.SWAP", 32'h1, swap_edge);
+  if (swap_edge + 1 != relock_edge) begin
+    fail($sformatf("swap at edge %0d missed the relock edge %0d", swap_edge + 1, relock_edge));
+  end
+  wait_words(4);
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0001, "relock from data mode");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_0080, 32'h0000_0080, "relock from data mode");
+  reg_read("lane.SWAP_COUNT", swaps_after);
+  if (swaps_after != 1) fail($sformatf("%0d swaps counted over the relock, expected the APB swap alone", swaps_after));
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+    if (tap != bank[t]) fail($sformatf("ACTIVE[%0d] reads %0d after the swap at the relock, shadow %0d", t, tap, bank[t]));
+  end
+  seq_report_lane("relock from data mode");
+
+  // signal back, then loss of signal in the FFE step
+  lane_freeze(3'b000);
+  clear_irq();
+  seq_seen_clear();
+  lane_signal_back();
+  seq_log = 1'b1;
+  wait_state(5, longint'(limit("acq_limit", 20000.0)), done);
+  seq_log = 1'b0;
+  if (done < 0) begin
+    seq_report_lane("no FFE step after the first relock");
+    fail("the lane did not reach the FFE step after the first relock");
+    lane_stop();
+    return;
+  end
+  lane_silence(silent_edge);
+  previous = 5;
+  state = 5;
+  while (state == 5 && edge_count < silent_edge + 2048 + 400) begin
+    apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+    state = int'(value[3:0]);
+  end
+  $display("edge %0d: left the FFE step for state %0d, %0d edges after the first silent word", done,
+           state, done - silent_edge);
+  if (state != 1) fail($sformatf("the silent line in the FFE step led to state %0d, not a relock", state));
+  expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_0080, "relock from the FFE step");
+  seq_report_lane("relock from the FFE step");
+
+  // signal back, data mode again
+  clear_irq();
+  seq_seen_clear();
+  lane_signal_back();
+  seq_wait_outcome(edge_count + longint'(limit("acq_limit", 20000.0)) + 200, data_edge, fail_edge);
+  if (data_edge < 0) begin
+    seq_report_lane("no data mode after the relocks");
+    fail("no data mode after the relock from the FFE step");
+    lane_stop();
+    return;
+  end
+  $display("data mode again after %0d words", data_edge - silent_edge);
+  seq_line_check(hold, "data mode after the relocks", 1'b1);
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0008, "data mode after the relocks");
+  seq_report_lane("data mode after the relocks");
+  lane_stop();
+endtask
+
+// FORCED VGA STEP
+// In data mode software takes the VGA code on its manual path and moves it by
+// one. The lane must stay in data mode with no symbol error away from slips.
+task automatic test_lane_vga_step(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] ctrl;
+  int          code;
+  lane_start(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    lane_stop();
+    return;
+  end
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "before the VGA step", 1'b1);
+  code = int'(vga_code);
+  reg_read("agc.CTRL", ctrl);
+  ctrl[1] = 1'b1;
+  ctrl[13:8] = 6'(code + int'(limit("vga_step", 1.0)));
+  clear_irq();
+  reg_write("agc.CTRL", ctrl);
+  wait_words(4);
+  $display("VGA code %0d stepped to %0d by software", code, vga_code);
+  if (int'(vga_code) != int'(ctrl[13:8])) fail($sformatf("VGA code %0d after the manual write of %0d", vga_code, ctrl[13:8]));
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "after the VGA step", 1'b1);
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0008, "after the VGA step");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the VGA step");
+  seq_report_lane("after the VGA step");
+  lane_stop();
+endtask
+
+// OFFSET AND COMPRESSION
+// The front end adds a common offset and compresses the outer levels. The
+// levels group learns them, and every threshold, speculative threshold and
+// reference read back must follow the learned levels and target by the table
+// formulas of the level unit. The groups are frozen by software before the
+// reads so that the values stand still.
+task automatic test_lane_levels(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  int     level        [4];
+  int     target;
+  int     product      [4];
+  int     threshold    [3];
+  int     value;
+  int     mismatches;
+  lane_start(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    lane_stop();
+    return;
+  end
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "with offset and compression", 1'b1);
+  lane_freeze(3'b111);
+  wait_words(8);
+  for (int m = 0; m < 4; m++) read_signed($sformatf("levels.LEVEL[%0d]", m), 8, level[m]);
+  read_signed("levels.TARGET", 9, target);
+  for (int h = 0; h < 4; h++) product[h] = (target * level[h] + 64) >>> 7;
+  mismatches = 0;
+  for (int m = 0; m < 3; m++) begin
+    threshold[m] = (level[m] + level[m+1]) >>> 1;
+    read_signed($sformatf("levels.THRESHOLD[%0d]", m), 8, value);
+    if (value != threshold[m]) begin
+      mismatches++;
+      fail($sformatf("THRESHOLD[%0d] reads %0d, the levels give %0d", m, value, threshold[m]));
+    end
+  end
+  for (int h = 0; h < 4; h++) begin
+    for (int m = 0; m < 3; m++) begin
+      read_signed($sformatf("levels.SPEC_THRESHOLD[%0d]", 3 * h + m), 10, value);
+      if (value != threshold[m] + product[h]) begin
+        mismatches++;
+        fail($sformatf("SPEC_THRESHOLD[%0d] reads %0d, the levels give %0d", 3 * h + m, value,
+                       threshold[m] + product[h]));
+      end
+    end
+    for (int j = 0; j < 4; j++) begin
+      read_signed($sformatf("levels.REFERENCE[%0d]", 4 * h + j), 10, value);
+      if (value != level[j] + product[h]) begin
+        mismatches++;
+        fail($sformatf("REFERENCE[%0d] reads %0d, the levels give %0d", 4 * h + j, value,
+                       level[j] + product[h]));
+      end
+    end
+  end
+  $display("learned levels %0d %0d %0d %0d, target %0d, thresholds %0d %0d %0d, %0d of 31 table values differ",
+           level[0], level[1], level[2], level[3], target, threshold[0], threshold[1], threshold[2],
+           mismatches);
+  $display("learned centre %0.1f (outer) and %0.1f (inner), outer to inner spacing %0.3f",
+           real'(level[0] + level[3]) / 2.0, real'(level[1] + level[2]) / 2.0,
+           real'(level[3] - level[0]) / (3.0 * real'(level[2] - level[1])));
+  seq_report_lane("offset and compression");
+  lane_stop();
+endtask
+
+// FROZEN SCALED TAPS
+// The designed taps scaled by tap_scale, written by software with the FFE
+// group frozen. The levels and target run, so the learned outer level spacing
+// must carry the scale against the designed one, within level_scale_tol, and
+// the lane must reach the case's symbol error rate.
+task automatic test_lane_frozen_scale(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  int     level[4];
+  real    ratio;
+  real    scale;
+  lane_start(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    lane_stop();
+    return;
+  end
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "frozen scaled taps", 1'b1);
+  for (int m = 0; m < 4; m++) read_signed($sformatf("levels.LEVEL[%0d]", m), 8, level[m]);
+  scale = limit("tap_scale", 1.0);
+  ratio = real'(level[3] - level[0]) / real'(lane_design_level[3] - lane_design_level[0]);
+  $display("learned outer spacing %0d against %0d designed, ratio %0.3f for taps scaled by %0.3f",
+           level[3] - level[0], lane_design_level[3] - lane_design_level[0], ratio, scale);
+  if (ratio > scale + limit("level_scale_tol", 0.03) || ratio < scale - limit("level_scale_tol", 0.03)) begin
+    fail($sformatf("the levels carry a scale of %0.3f, the taps %0.3f", ratio, scale));
+  end
+  seq_report_lane("frozen scaled taps");
+  lane_stop();
+endtask
+
+// LONG DATA-MODE RUN
+// The start-up runs with the groups the case freezes, and every group is
+// released in data mode and runs for run_words words. The main cursor and the
+// first pre-cursor tap are held by the engine, so they must keep their values
+// and the main cursor must stay the largest tap. The mean of the frequency
+// register must lie within max_freq_error_ppm of the line, and every slip must
+// match a wrap of the code with its repeated or dropped symbol.
+task automatic test_lane_long_run(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      run;
+  longint      samples;
+  logic [31:0] value;
+  real         freq_sum;
+  real         mean;
+  real         share;
+  int          lag;
+  int          tap;
+  int          main_tap;
+  int          pre_tap;
+  int          largest;
+  int          largest_index;
+  int          moved;
+  lane_start(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    lane_stop();
+    return;
+  end
+  run = longint'(limit("run_words", 50000.0));
+  lane_freeze(3'b000);
+  wait_words(8);
+  read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps), 10, main_tap);
+  read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps - 1), 10, pre_tap);
+  lane_report_taps("start of the long run");
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_lag_clear();
+  cdr_lag_on = 1'b1;
+  samples = 0;
+  freq_sum = 0.0;
+  moved = 0;
+  while (cdr_last_word < cdr_strict_from + run && cdr_monitor_on) begin
+    wait_words(longint'(limit("sample_words", 256.0)));
+    reg_read("cdr.FREQ", value);
+    freq_sum += cdr_freq_ppm(value);
+    samples++;
+    largest = -1024;
+    largest_index = -1;
+    for (int unsigned t = 0; t < CFG.taps; t++) begin
+      read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+      if ((t == CFG.pre_taps && tap != main_tap) || (t == CFG.pre_taps - 1 && tap != pre_tap)) begin
+        moved++;
+        if (moved <= 5) fail($sformatf("stream word %0d: held tap %0d moved to %0d", cdr_last_word, t, tap));
+      end
+      if (tap > largest) begin
+        largest = tap;
+        largest_index = int'(t);
+      end
+    end
+    if (largest_index != int'(CFG.pre_taps)) begin
+      moved++;
+      if (moved <= 5) begin
+        fail($sformatf("stream word %0d: the largest tap %0d is tap %0d, not the main cursor",
+                       cdr_last_word, largest, largest_index));
+      end
+    end
+  end
+  mean = samples > 0 ? freq_sum / real'(samples) : 0.0;
+  cdr_report("long run");
+  cdr_lag_best(lag, share);
+  $display("long run: %0d samples over %0d words, mean frequency %0.3f ppm for a line at %0.1f ppm, %0d samples with a held tap moved or the main cursor not the largest",
+           samples, run, mean, cdr_ppm, moved);
+  $display("long run: latency from the line %0d edges (N = %0d), %0.4f of the slots match at it", lag, N, share);
+  lane_report_taps("end of the long run");
+  if (lag != N) fail($sformatf("latency %0d edges from the line, expected N = %0d", lag, N));
+  if (samples == 0) fail("no sample in the long run");
+  if (mean - cdr_ppm > limit("max_freq_error_ppm", 1.0) || cdr_ppm - mean > limit("max_freq_error_ppm", 1.0)) begin
+    fail($sformatf("mean frequency %0.3f ppm, line %0.1f ppm", mean, cdr_ppm));
+  end
+  cdr_check_tracking();
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0008, "after the long run");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the long run");
+  seq_report_lane("after the long run");
+  lane_stop();
+endtask
+
+task automatic run_lane_test(string test, longint seed);
+  case (test)
+    "lane_relock": test_lane_relock(seed);
+    "lane_vga_step": test_lane_vga_step(seed);
+    "lane_levels": test_lane_levels(seed);
+    "lane_frozen_scale": test_lane_frozen_scale(seed);
+    "lane_long_run": test_lane_long_run(seed);
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+endtask
