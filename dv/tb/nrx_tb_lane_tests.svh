@@ -131,7 +131,8 @@ endtask
 // edge at which loss of signal relocks the lane, and the whole bank must be
 // active after it. The FFE group is released and the signal returns; once the
 // lane is in the FFE step the line goes silent again, which must relock it
-// from there. With the signal back the lane must reach data mode with the
+// from there. A case can freeze more groups over the first silence with
+// silence_freeze. With the signal back the lane must reach data mode with the
 // latency N from the line and no symbol error away from slips. The trace
 // check then compares every word with the model, whose FFE takes a bank whole.
 task automatic test_lane_relock(longint seed);
@@ -162,7 +163,7 @@ task automatic test_lane_relock(longint seed);
   seq_report_lane("first data mode");
 
   // loss of signal in data mode, with a swap on the relock edge
-  lane_freeze(3'b001);
+  lane_freeze(3'(int'(limit("silence_freeze", 1.0))) | 3'b001);
   wait_words(8);
   for (int unsigned t = 0; t < CFG.taps; t++) begin
     read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
