@@ -151,7 +151,6 @@ task automatic test_lane_relock(longint seed);
   int          bank         [$];
   int          tap;
   int          state;
-  int          previous;
 
   lane_start(enable_edge, data_edge);
   if (data_edge < 0) begin
@@ -206,7 +205,6 @@ task automatic test_lane_relock(longint seed);
     return;
   end
   lane_silence(silent_edge);
-  previous = 5;
   state = 5;
   while (state == 5 && edge_count < silent_edge + 2048 + 400) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
