@@ -207,6 +207,14 @@ package nrx_pkg;
     logic data_mode;   // manual data mode until the sequencer drives it
   } nrx_demap_ctrl_t;
 
+  localparam int unsigned NRX_ADC_LOOPS = 3;
+
+  typedef enum int unsigned {
+    NRX_ADC_OFFSET = 0,
+    NRX_ADC_GAIN   = 1,
+    NRX_ADC_SKEW   = 2
+  } nrx_adc_loop_e;
+
   typedef struct packed {
     logic [NRX_MAX_SUB_ADCS-1:0][NRX_OFF_W-1:0]  offset;
     logic [NRX_MAX_SUB_ADCS-1:0][NRX_GAIN_W-1:0] gain;
@@ -415,15 +423,17 @@ package nrx_pkg;
     logic [15:0]                         blind_words;  // words at the start of FFE with the start-up aid
     logic                                adapt_manual; // disabled sequencer leaves the freezes to software
     logic                                trim_manual;  // clock-recovery gain trim from the register
+    logic                                adc_manual;   // enabled sequencer leaves the sub-ADC freezes to software
   } nrx_seq_ctrl_t;
 
   // What the sequencer drives while it is enabled
   typedef struct packed {
-    logic                  data_mode;
-    logic                  agc_run;
-    logic [NRX_GROUPS-1:0] adapt_freeze;
-    logic                  adapt_blind;  // start-up error rules of the adaptation engine
-    logic                  update_hold;  // gain and sub-ADC updates held on this word
+    logic                     data_mode;
+    logic                     agc_run;
+    logic [NRX_GROUPS-1:0]    adapt_freeze;
+    logic                     adapt_blind;  // start-up error rules of the adaptation engine
+    logic                     update_hold;  // gain and sub-ADC updates held on this word
+    logic [NRX_ADC_LOOPS-1:0] adc_freeze;   // sub-ADC loop freezes in use, by nrx_adc_loop_e
   } nrx_seq_cmd_t;
 
   typedef struct packed {

@@ -92,8 +92,9 @@ module nrx_regs
   end
 
   // ERRORS
-  assign offset_running = !adcif_ctrl_o.offset_freeze && dp_rst_ni;
-  assign gain_running   = !adcif_ctrl_o.gain_freeze && dp_rst_ni;
+  // The sequencer decides the sub-ADC freezes in use
+  assign offset_running = !seq_cmd_i.adc_freeze[NRX_ADC_OFFSET] && dp_rst_ni;
+  assign gain_running   = !seq_cmd_i.adc_freeze[NRX_ADC_GAIN] && dp_rst_ni;
 
   always_comb begin
     owned_hit = 1'b0;

@@ -316,20 +316,22 @@ module nrx_regs_read
         back_value[0] = seq_ctrl_i.enable;
         back_value[1] = seq_ctrl_i.adapt_manual;
         back_value[2] = seq_ctrl_i.trim_manual;
+        back_value[3] = seq_ctrl_i.adc_manual;
       end
       RegSeqTimeout:    back_value[15:0] = timeout_entry;
       RegSeqAcqLimit:   back_value = seq_ctrl_i.acq_limit;
       RegSeqBlindWords: back_value[15:0] = seq_ctrl_i.blind_words;
       RegSeqStatus: begin
-        back_value[3:0]            = seq_stat_i.state;
-        back_value[4]              = seq_stat_i.failed;
-        back_value[9:8]            = seq_stat_i.fail_cause;
-        back_value[15:12]          = seq_stat_i.fail_state;
-        back_value[16]             = seq_cmd_i.data_mode;
-        back_value[17]             = seq_cmd_i.agc_run;
-        back_value[18]             = seq_cmd_i.update_hold;
-        back_value[20+:NRX_GROUPS] = seq_cmd_i.adapt_freeze;
-        back_value[23]             = seq_cmd_i.adapt_blind;
+        back_value[3:0]               = seq_stat_i.state;
+        back_value[4]                 = seq_stat_i.failed;
+        back_value[9:8]               = seq_stat_i.fail_cause;
+        back_value[15:12]             = seq_stat_i.fail_state;
+        back_value[16]                = seq_cmd_i.data_mode;
+        back_value[17]                = seq_cmd_i.agc_run;
+        back_value[18]                = seq_cmd_i.update_hold;
+        back_value[20+:NRX_GROUPS]    = seq_cmd_i.adapt_freeze;
+        back_value[23]                = seq_cmd_i.adapt_blind;
+        back_value[24+:NRX_ADC_LOOPS] = seq_cmd_i.adc_freeze;
       end
       RegSeqStepTimer:  back_value[15:0] = seq_stat_i.step_timer;
       RegSeqAcqTimer:   back_value = seq_stat_i.acq_timer;

@@ -382,12 +382,14 @@ module nrx_regs_store
       seq_ctrl_q.blind_words  <= 16'd20000;
       seq_ctrl_q.adapt_manual <= 1'b0;
       seq_ctrl_q.trim_manual  <= 1'b0;
+      seq_ctrl_q.adc_manual   <= 1'b0;
     end else begin
       seq_ctrl_q.restart <= 1'b0;
       if (written(write_en_i, kind, RegSeqCtrl)) begin
         seq_ctrl_q.enable       <= value[0];
         seq_ctrl_q.adapt_manual <= value[1];
         seq_ctrl_q.trim_manual  <= value[2];
+        seq_ctrl_q.adc_manual   <= value[3];
       end
       if (written(write_en_i, kind, RegSeqRestart)) seq_ctrl_q.restart <= pulse_i[0];
       if (written(write_en_i, kind, RegSeqTimeout)) begin

@@ -4,21 +4,22 @@ module nrx_seq
 #(
     parameter nrx_cfg_t CFG = NRX_CFG_LR
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              dp_rst_ni,
-    input  nrx_seq_ctrl_t                     ctrl_i,
-    input  nrx_cdr_ctrl_t                     cdr_ctrl_i,
-    input  logic                              manual_data_mode_i,
-    input  logic             [NRX_GROUPS-1:0] adapt_freeze_i,
-    input  nrx_agc_stat_t                     agc_stat_i,
-    input  nrx_cdr_stat_t                     cdr_stat_i,
-    input  nrx_adapt_stat_t                   adapt_stat_i,
-    input  nrx_level_table_t                  table_i,
-    input  logic                              low_density_i,
-    output nrx_cdr_ctrl_t                     cdr_ctrl_o,
-    output nrx_seq_cmd_t                      cmd_o,
-    output nrx_seq_stat_t                     stat_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 dp_rst_ni,
+    input  nrx_seq_ctrl_t                        ctrl_i,
+    input  nrx_cdr_ctrl_t                        cdr_ctrl_i,
+    input  logic                                 manual_data_mode_i,
+    input  logic             [   NRX_GROUPS-1:0] adapt_freeze_i,
+    input  logic             [NRX_ADC_LOOPS-1:0] adc_freeze_i,
+    input  nrx_agc_stat_t                        agc_stat_i,
+    input  nrx_cdr_stat_t                        cdr_stat_i,
+    input  nrx_adapt_stat_t                      adapt_stat_i,
+    input  nrx_level_table_t                     table_i,
+    input  logic                                 low_density_i,
+    output nrx_cdr_ctrl_t                        cdr_ctrl_o,
+    output nrx_seq_cmd_t                         cmd_o,
+    output nrx_seq_stat_t                        stat_o
 );
 
   localparam int unsigned StepW = 16;
@@ -30,6 +31,8 @@ module nrx_seq
   localparam logic [SpacingW-1:0] SpacingReset = SpacingW'(64);
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
   localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
+  localparam logic [NRX_ADC_LOOPS-1:0] AdcFreezeAll = '1;
+  localparam logic [NRX_ADC_LOOPS-1:0] AdcFreezeSkew = NRX_ADC_LOOPS'(1) << NRX_ADC_SKEW;
 
   if (!nrx_cfg_valid(CFG)) begin : g_cfg_check
     $error("nrx_seq: configuration fails nrx_cfg_valid");
@@ -65,14 +68,15 @@ module nrx_seq
   // The modes are registered from the next state and the next step timer, so
   // they reach the clock recovery's gain paths and the engine from flops.
   typedef struct packed {
-    logic                  data_mode;
-    logic                  agc_run;
-    logic [NRX_GROUPS-1:0] adapt_freeze;
-    logic                  adapt_blind;
-    logic                  cdr_freeze;
-    logic                  cdr_fast;
-    logic                  cdr_integral;
-    logic                  cdr_search;
+    logic                     data_mode;
+    logic                     agc_run;
+    logic [NRX_GROUPS-1:0]    adapt_freeze;
+    logic                     adapt_blind;
+    logic                     cdr_freeze;
+    logic                     cdr_fast;
+    logic                     cdr_integral;
+    logic                     cdr_search;
+    logic [NRX_ADC_LOOPS-1:0] adc_freeze;
   } modes_t;
 
   function automatic modes_t modes_of(nrx_seq_state_e state, logic aid);
@@ -85,21 +89,25 @@ module nrx_seq
         cdr_freeze: 1'b0,
         cdr_fast: 1'b0,
         cdr_integral: 1'b1,
-        cdr_search: 1'b0
+        cdr_search: 1'b0,
+        adc_freeze: '0
     };
     case (state)
       NRX_SEQ_AGC: begin
         modes.cdr_freeze   = 1'b1;
         modes.cdr_fast     = 1'b1;
         modes.cdr_integral = 1'b0;
+        modes.adc_freeze   = AdcFreezeSkew;
       end
       NRX_SEQ_FREQ: begin
         modes.cdr_fast     = 1'b1;
         modes.cdr_integral = 1'b0;
         modes.cdr_search   = 1'b1;
+        modes.adc_freeze   = AdcFreezeSkew;
       end
       NRX_SEQ_PHASE: begin
-        modes.cdr_fast = 1'b1;
+        modes.cdr_fast   = 1'b1;
+        modes.adc_freeze = AdcFreezeSkew;
       end
       NRX_SEQ_FFE: begin
         modes.adapt_freeze = FreezeNone;
@@ -121,6 +129,7 @@ module nrx_seq
         modes.cdr_freeze   = 1'b1;
         modes.cdr_fast     = 1'b1;
         modes.cdr_integral = 1'b0;
+        modes.adc_freeze   = AdcFreezeAll;
       end
     endcase
     return modes;
@@ -505,6 +514,7 @@ module nrx_seq
     cdr_ctrl_o.lock_limit  = drive_q.lock_limit;
     cdr_ctrl_o.gain_trim   = drive_q.gain_trim;
     cmd_o                  = '0;
+    cmd_o.adc_freeze       = adc_freeze_i;
     if (!ctrl_i.enable) begin
       cmd_o.data_mode    = manual_data_mode_i;
       cmd_o.agc_run      = ctrl_i.adapt_manual;
@@ -515,6 +525,9 @@ module nrx_seq
       cmd_o.adapt_freeze = modes_q.adapt_freeze;
       cmd_o.adapt_blind  = modes_q.adapt_blind;
       cmd_o.update_hold  = modes_q.data_mode && low_density_i;
+      if (!ctrl_i.adc_manual) begin
+        cmd_o.adc_freeze = modes_q.adc_freeze;
+      end
     end
   end
 
@@ -577,7 +590,11 @@ module nrx_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
                    cmd_o.data_mode == manual_data_mode_i && cmd_o.agc_run == ctrl_i.adapt_manual &&
                    cmd_o.adapt_freeze == (ctrl_i.adapt_manual ? FreezeNone : FreezeAll) &&
-                   !cmd_o.adapt_blind && !cmd_o.update_hold);
+                   !cmd_o.adapt_blind && !cmd_o.update_hold && cmd_o.adc_freeze == adc_freeze_i);
+
+  adc_manual_passes_through_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.adc_manual |->
+                   cmd_o.adc_freeze == adc_freeze_i);
 
   disabled_drive_follows_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |=> drive_q == $past(

@@ -136,6 +136,12 @@ module nrx_top
   // SEQUENCER
   // While it is disabled it passes the register fields through, and software
   // drives the lane.
+  logic [NRX_ADC_LOOPS-1:0] adc_software_freeze;
+
+  assign adc_software_freeze[NRX_ADC_OFFSET] = adcif_ctrl.offset_freeze;
+  assign adc_software_freeze[NRX_ADC_GAIN]   = adcif_ctrl.gain_freeze;
+  assign adc_software_freeze[NRX_ADC_SKEW]   = adcif_ctrl.skew_freeze;
+
   nrx_seq #(
       .CFG(CFG)
   ) u_seq (
@@ -146,6 +152,7 @@ module nrx_top
       .cdr_ctrl_i        (cdr_reg_ctrl),
       .manual_data_mode_i(demap_reg_ctrl.data_mode),
       .adapt_freeze_i    (adapt_ctrl.freeze),
+      .adc_freeze_i      (adc_software_freeze),
       .agc_stat_i        (agc_stat),
       .cdr_stat_i        (cdr_stat),
       .adapt_stat_i      (adapt_stat),
@@ -179,8 +186,17 @@ module nrx_top
   );
 
   // SUB-ADC CORRECTION
+  // The loop freezes are those the sequencer passes on
   nrx_sample_word_t       x_word;
   logic             [7:0] clip_count;
+  nrx_adcif_ctrl_t        adcif_loop_ctrl;
+
+  always_comb begin
+    adcif_loop_ctrl               = adcif_ctrl;
+    adcif_loop_ctrl.offset_freeze = seq_cmd.adc_freeze[NRX_ADC_OFFSET];
+    adcif_loop_ctrl.gain_freeze   = seq_cmd.adc_freeze[NRX_ADC_GAIN];
+    adcif_loop_ctrl.skew_freeze   = seq_cmd.adc_freeze[NRX_ADC_SKEW];
+  end
 
   nrx_adc_if #(
       .CFG   (CFG),
@@ -193,7 +209,7 @@ module nrx_top
       .x_o        (x_word),
       .skew_code_o(skew_code_o),
       .clip_o     (clip_count),
-      .ctrl_i     (adcif_ctrl),
+      .ctrl_i     (adcif_loop_ctrl),
       .hold_i     (seq_cmd.update_hold),
       .stat_o     (adcif_stat)
   );

@@ -69,13 +69,16 @@ class AdcLoops:
         """Offsets and gains that the correction of this edge uses."""
         return self.copy_offset, self.copy_gain
 
-    def edge(self, x_word, x_before, fields, gain_target=RESET_GAIN_TARGET, hold=0):
+    def edge(self, x_word, x_before, fields, freeze=None, gain_target=RESET_GAIN_TARGET, hold=0):
         """One edge with the datapath out of reset.
 
         x_word is the word on x (registered at edge 2), x_before the word x held
         one edge earlier. fields gives adc_ctrl and the offset and gain values,
-        which this edge updates in place.
+        which this edge updates in place. freeze gives the loop freezes in use
+        (bit 0 offset, 1 gain, 2 skew), the freeze bits of adc_ctrl if None.
         """
+        if freeze is None:
+            freeze = fields.adc_ctrl & 7
         cfg = self.cfg
         copies = fields.offset.copy(), fields.gain.copy()
 
@@ -85,7 +88,7 @@ class AdcLoops:
         requests = None
         values = {"offset": fields.offset, "gain": fields.gain, "skew": self.skew}
         for index, (name, freeze_bit, step_shift, low, high) in enumerate(ADC_LOOPS):
-            frozen = fields.adc_ctrl >> freeze_bit & 1
+            frozen = freeze >> freeze_bit & 1
             if not frozen and not self.run[name]:
                 self.fraction[name][:] = 0
             elif not frozen and word.valid and not hold:

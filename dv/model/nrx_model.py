@@ -511,6 +511,7 @@ class Fields:
     seq_enable = property(lambda self: self.words[("seq.CTRL", 0)] & 1)
     seq_adapt_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 1 & 1)
     seq_trim_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 2 & 1)
+    seq_adc_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 3 & 1)
     adapt_ctrl = property(lambda self: self.words[("adapt.CTRL", 0)])
     adapt_interval = property(lambda self: self.words[("adapt.INTERVAL", 0)])
 
@@ -683,7 +684,8 @@ def _seq_status(lane, index):
     hold = seq.update_hold(enable, lane.cdr.low_density)
     blind = cmd.adapt_blind if cmd else 0
     return (seq.state | seq.failed << 4 | seq.fail_cause << 8 | seq.fail_state << 12
-            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20 | blind << 23)
+            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20 | blind << 23
+            | lane.adc_freeze() << 24)
 
 
 READERS = {
@@ -1015,12 +1017,17 @@ class Lane:
         return self.sync[-1]
 
     # OWNERSHIP
+    def adc_freeze(self):
+        """The sub-ADC loop freezes in use, after the sequencer."""
+        f = self.fields
+        return self.seq.adc_freeze(f.seq_enable, f.seq_adc_manual, f.adc_ctrl & 7)
+
     def owner_running(self, owner):
-        ctrl = self.fields.adc_ctrl
+        freeze = self.adc_freeze()
         if owner == "offset":
-            return bool(self.dp_rst_n and not ctrl & 1)
+            return bool(self.dp_rst_n and not freeze & 1)
         if owner == "gain":
-            return bool(self.dp_rst_n and not ctrl & 2)
+            return bool(self.dp_rst_n and not freeze & 2)
         group = {"ffe": 0, "target": 1, "levels": 2}[owner]
         return bool(self.adapt.owns[group])
 
@@ -1226,7 +1233,7 @@ class Lane:
             x_new = INVALID
 
         # edges 3 to 5: calibration loops, after the correction of this edge
-        self.adc.edge(self.x_line[0], self.x_line[1], f,
+        self.adc.edge(self.x_line[0], self.x_line[1], f, self.adc_freeze(),
                       gain_target=f.word("agc.GAIN") & 0xFF, hold=hold)
 
         # edge 4: FFE products and sums with the active bank

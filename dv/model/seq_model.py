@@ -18,6 +18,8 @@ RESET_LOCK_ERROR = 24
 RESET_TRIM = 1
 RESET_SPACING = 64  # spacing of the reset levels -96, -32, 32 and 96
 ALL_FROZEN = 0b111
+ADC_ALL_FROZEN = 0b111  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
+ADC_SKEW_FROZEN = 0b100
 TRIM_MAX = 15
 LOCK_LIMIT = 65535  # search lock limit when the aid will follow, so the survey goes on to its best point
 
@@ -32,26 +34,28 @@ class SeqCmd:
     cdr_fast: int
     cdr_integral: int
     cdr_search: int
+    adc_freeze: int     # bit 0 offset, 1 gain, 2 skew
     adapt_blind: int = 0
 
 
-# data mode, agc run, freezes (bits FFE, TARGET, LEVELS), CDR freeze, fast, integral, search
+# data mode, agc run, freezes (bits FFE, TARGET, LEVELS), CDR freeze, fast, integral, search,
+# sub-ADC freezes (bits offset, gain, skew)
 _DRIVE = {
-    IDLE: (0, 0, 0b111, 1, 1, 0, 0),
-    DETECT: (0, 0, 0b111, 1, 1, 0, 0),
-    FAIL: (0, 0, 0b111, 1, 1, 0, 0),
-    AGC: (0, 1, 0b111, 1, 1, 0, 0),
-    FREQ: (0, 1, 0b111, 0, 1, 0, 1),
-    PHASE: (0, 1, 0b111, 0, 1, 1, 0),
-    FFE: (0, 1, 0b000, 0, 0, 1, 0),
-    LEVELS: (0, 1, 0b000, 0, 0, 1, 0),
-    TARGET: (0, 1, 0b000, 0, 0, 1, 0),
-    DATA: (1, 1, 0b000, 0, 0, 1, 0),
+    IDLE: (0, 0, 0b111, 1, 1, 0, 0, 0b111),
+    DETECT: (0, 0, 0b111, 1, 1, 0, 0, 0b111),
+    FAIL: (0, 0, 0b111, 1, 1, 0, 0, 0b111),
+    AGC: (0, 1, 0b111, 1, 1, 0, 0, 0b100),
+    FREQ: (0, 1, 0b111, 0, 1, 0, 1, 0b100),
+    PHASE: (0, 1, 0b111, 0, 1, 1, 0, 0b100),
+    FFE: (0, 1, 0b000, 0, 0, 1, 0, 0b000),
+    LEVELS: (0, 1, 0b000, 0, 0, 1, 0, 0b000),
+    TARGET: (0, 1, 0b000, 0, 0, 1, 0, 0b000),
+    DATA: (1, 1, 0b000, 0, 0, 1, 0, 0b000),
 }
 DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
 # FFE while the start-up aid runs, every group released; the engine's start-up
 # rules move the levels as one scale and hold the target
-DRIVE_AID = SeqCmd(0, 1, 0b000, 0, 0, 1, 0, 1)
+DRIVE_AID = SeqCmd(0, 1, 0b000, 0, 0, 1, 0, 0b000, 1)
 
 
 def spacing_of(levels):
@@ -153,6 +157,12 @@ class Seq:
         adapt_manual hands the loop to its own fields."""
         cmd = self.command(enable)
         return cmd.agc_run if cmd else int(bool(adapt_manual))
+
+    def adc_freeze(self, enable, adc_manual, software_freeze):
+        """The sub-ADC loop freezes in use: the sequencer's while it is enabled
+        and adc_manual is 0, else the software bits."""
+        cmd = self.command(enable)
+        return software_freeze if cmd is None or adc_manual else cmd.adc_freeze
 
     def gain_trim(self, enable, trim_manual, register_trim):
         """Gain trim that goes to the clock recovery."""

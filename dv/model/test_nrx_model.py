@@ -328,8 +328,9 @@ def test_reads_after_reset_give_the_reset_values():
         # the mask build and the histogram clear started by the reset still run
         assert bench.read(0xA10) == (0x6, 0)
         # the commands of a disabled sequencer: with ADAPT_MANUAL at 0 the
-        # gain loop is held and every group is frozen
-        assert bench.read(0xB40) == (0x700000, 0)
+        # gain loop is held and every group is frozen, and the sub-ADC loops
+        # keep the freezes of adc_if.CTRL
+        assert bench.read(0xB40) == (0x7700000, 0)
         for reg in bench.lane.registers.map.values():
             if reg.key in ("mon.STATUS", "seq.STATUS"):
                 continue

@@ -112,6 +112,7 @@ module nrx_tb #(
   real adc_offset_lsb[S];
   real adc_gain[S];
   real adc_skew_ui[S];
+  real skew_code_ui = 0.0;  // sampling instant moved earlier a step of the skew code
   longint phase_now = 0;  // unwrapped code after the last edge
   longint phase_history[HISTORY];
   logic [NRX_CODE_W-1:0] code_history[HISTORY];  // code as the front end applies it
@@ -133,7 +134,8 @@ module nrx_tb #(
                                                       logic [NRX_CODE_W-1:0] code);
     real position, value, early;
     int level;
-    position = (real'(slot) + real'(code) / POINTS_PER_UI + adc_skew_ui[sub_adc]) * POINTS_PER_UI;
+    position = (real'(slot) + real'(code) / POINTS_PER_UI + adc_skew_ui[sub_adc] -
+                real'($signed(skew_code[sub_adc])) * skew_code_ui) * POINTS_PER_UI;
     value = wave.at(position);
     early = wave.at(position - POINTS_PER_UI);
     value = value + ctle_boost(ctle_code) * (value - early);

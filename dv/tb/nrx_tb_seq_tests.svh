@@ -925,6 +925,8 @@ task automatic seq_wait_start_phase(int phase16);
   real    half = 0.5 * (drift < 0.0 ? -drift : drift);
   real    error;
   longint stop = edge_count + 400;
+  // a slow drift (small P) needs up to one UI of it
+  if (drift != 0.0 && 2.0 * half * 400.0 < 1.0) stop = edge_count + longint'(1.0 / (2.0 * half)) + 2;
   forever begin
     @(posedge clk);
     error = cdr_offset_now() + drift - target;
@@ -934,6 +936,84 @@ task automatic seq_wait_start_phase(int phase16);
       fail($sformatf("the line never came within half a word's drift of %0d/16 UI", phase16));
       return;
     end
+  end
+endtask
+
+// Sub-ADC offset, gain and skew of the front end, drawn within the case's
+// spans, and the front end's response to the skew codes
+task automatic adc_mismatch_draw(longint seed);
+  nrx_draw draw = new(seed * 104729 + 17);
+  for (int s = 0; s < S; s++) begin
+    adc_offset_lsb[s] = draw.uniform(limit("adc_offset_lsb", 0.0));
+    adc_gain[s] = 1.0 + draw.uniform(limit("adc_gain_span", 0.0));
+    adc_skew_ui[s] = draw.uniform(limit("adc_skew_ui", 0.0));
+  end
+  skew_code_ui = limit("skew_code_ui", 0.0);
+endtask
+
+// The corrections against the drawn mismatch. The offset of sub-ADC j must be
+// 4 x its offset in quarter LSB and its gain times the front-end gain within
+// adc_gain_tol of the mean over the sub-ADCs. The spread of the sampling
+// instants after the skew codes must be below the drawn spread, and within
+// adc_skew_tol of sub-ADC 0's if the case gives it.
+task automatic adc_mismatch_check(string what);
+  logic [31:0] value;
+  int          offset;
+  int          code;
+  real         product[S];
+  real         instant[S];
+  real         mean;
+  real         worst_offset;
+  real         worst_gain;
+  real         worst_skew;
+  real         drawn_skew;
+  real         error;
+  logic [ 9:0] gain;
+  drawn_skew = 0.0;
+  worst_offset = 0.0;
+  worst_gain = 0.0;
+  worst_skew = 0.0;
+  mean = 0.0;
+  for (int j = 0; j < S; j++) begin
+    reg_read($sformatf("adc_if.CORR[%0d]", j), value);
+    offset = sext(value[7:0], 8);
+    gain = value[25:16];
+    product[j] = real'(gain) / 512.0 * adc_gain[j];
+    mean += product[j] / real'(S);
+    error = real'(offset) - 4.0 * adc_offset_lsb[j];
+    if (error < 0.0) error = -error;
+    if (error > worst_offset) worst_offset = error;
+    reg_read($sformatf("adc_if.SKEW[%0d]", j / 4), value);
+    code = sext(32'(value[8*(j%4)+:6]), 6);
+    instant[j] = adc_skew_ui[j] - real'(code) * skew_code_ui;
+    $display("%s: sub-ADC %0d offset %0d (front end %0.2f LSB), gain %0d (front end %0.4f), skew code %0d (front end %0.4f UI)",
+             what, j, offset, adc_offset_lsb[j], gain, adc_gain[j], code, adc_skew_ui[j]);
+  end
+  for (int j = 0; j < S; j++) begin
+    error = product[j] / mean - 1.0;
+    if (error < 0.0) error = -error;
+    if (error > worst_gain) worst_gain = error;
+    error = instant[j] - instant[0];
+    if (error < 0.0) error = -error;
+    if (error > worst_skew) worst_skew = error;
+    error = adc_skew_ui[j] - adc_skew_ui[0];
+    if (error < 0.0) error = -error;
+    if (error > drawn_skew) drawn_skew = error;
+  end
+  $display("%s: worst offset error %0.2f quarter LSB, gain error %0.4f, skew error %0.4f UI (drawn %0.4f UI)",
+           what, worst_offset, worst_gain, worst_skew, drawn_skew);
+  if (worst_offset > limit("adc_offset_tol", 4.0)) begin
+    fail($sformatf("%s: sub-ADC offset %0.2f quarter LSB from the front end's", what, worst_offset));
+  end
+  if (worst_gain > limit("adc_gain_tol", 0.01)) begin
+    fail($sformatf("%s: sub-ADC gain %0.4f from the mean", what, worst_gain));
+  end
+  if (skew_code_ui > 0.0 && worst_skew >= drawn_skew) begin
+    fail($sformatf("%s: the skew codes left a spread of %0.4f UI, drawn %0.4f UI", what, worst_skew,
+                   drawn_skew));
+  end
+  if (skew_code_ui > 0.0 && worst_skew > limit("adc_skew_tol", 1.0)) begin
+    fail($sformatf("%s: sub-ADC sampling instant %0.4f UI from sub-ADC 0's", what, worst_skew));
   end
 endtask
 
@@ -949,6 +1029,7 @@ task automatic test_seq_enable_only(longint seed);
 
   if (line) begin
     cdr_load(4000);
+    adc_mismatch_draw(seed);
     void'($value$plusargs("start_phase=%d", phase16));
     port_reset_assert();
     repeat (4) @(posedge clk);
@@ -1003,6 +1084,7 @@ task automatic test_seq_enable_only(longint seed);
     seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode", 1'b1);
     expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
     seq_report_lane("data mode");
+    if (limit_value.exists("adc_offset_lsb")) adc_mismatch_check("data mode");
     cdr_monitor_on = 1'b0;
     adc_mode = 0;
   end else begin

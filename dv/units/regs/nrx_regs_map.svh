@@ -1094,8 +1094,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.CTRL", addr: 12'hB00, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000007,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000000F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.RESTART", addr: 12'hB04, access: NRX_ACC_W1P,
@@ -1149,8 +1149,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h00F7F31F,
-           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(7) & 32'h7) << 20) | ((32'(0) & 32'h1) << 23),
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h07F7F31F,
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(7) & 32'h7) << 20) | ((32'(0) & 32'h1) << 23) | ((32'(7) & 32'h7) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STEP_TIMER", addr: 12'hB44, access: NRX_ACC_RO,

@@ -66,8 +66,17 @@ module tb;
   nrx_mon_stat_t    mon_stat;
   nrx_seq_ctrl_t    seq_ctrl;
   nrx_seq_cmd_t     seq_cmd;
+  nrx_seq_cmd_t     seq_cmd_in;
   nrx_seq_stat_t    seq_stat;
   nrx_event_t       events;
+
+  // The sub-ADC freezes come back as a disabled sequencer passes them on
+  always_comb begin
+    seq_cmd_in = seq_cmd;
+    seq_cmd_in.adc_freeze[NRX_ADC_OFFSET] = adcif_ctrl.offset_freeze;
+    seq_cmd_in.adc_freeze[NRX_ADC_GAIN] = adcif_ctrl.gain_freeze;
+    seq_cmd_in.adc_freeze[NRX_ADC_SKEW] = adcif_ctrl.skew_freeze;
+  end
 
   nrx_regs #(
       .CFG      (CFG),
@@ -105,7 +114,7 @@ module tb;
       .mon_access_o   (mon_access),
       .mon_stat_i     (mon_stat),
       .seq_ctrl_o     (seq_ctrl),
-      .seq_cmd_i      (seq_cmd),
+      .seq_cmd_i      (seq_cmd_in),
       .seq_stat_i     (seq_stat),
       .event_i        (events)
   );
@@ -424,6 +433,7 @@ module tb;
           value[18]    = seq_cmd.update_hold;
           value[22:20] = seq_cmd.adapt_freeze;
           value[23]    = seq_cmd.adapt_blind;
+          value[26:24] = seq_cmd_in.adc_freeze;
         end
         "seq.STEP_TIMER": value = 32'(seq_stat.step_timer);
         "seq.ACQ_TIMER": value = seq_stat.acq_timer;
@@ -517,6 +527,7 @@ module tb;
     if (seq_ctrl.enable !== stored("seq.CTRL")[0] ||
         seq_ctrl.adapt_manual !== stored("seq.CTRL")[1] ||
         seq_ctrl.trim_manual !== stored("seq.CTRL")[2] ||
+        seq_ctrl.adc_manual !== stored("seq.CTRL")[3] ||
         seq_ctrl.acq_limit !== stored("seq.ACQ_LIMIT") ||
         seq_ctrl.blind_words !== stored("seq.BLIND_WORDS")[15:0]) begin
       fail("sequencer control differs from the seq registers");

@@ -16,6 +16,7 @@ module tb;
   nrx_cdr_ctrl_t                     cdr_ctrl_in;
   logic                              manual_data_mode;
   logic             [NRX_GROUPS-1:0] adapt_freeze;
+  logic                        [2:0] adc_freeze;  // offset, gain, skew from bit 0
   nrx_agc_stat_t                     agc_stat;
   nrx_cdr_stat_t                     cdr_stat;
   nrx_adapt_stat_t                   adapt_stat;
@@ -35,6 +36,7 @@ module tb;
       .cdr_ctrl_i        (cdr_ctrl_in),
       .manual_data_mode_i(manual_data_mode),
       .adapt_freeze_i    (adapt_freeze),
+      .adc_freeze_i      (adc_freeze),
       .agc_stat_i        (agc_stat),
       .cdr_stat_i        (cdr_stat),
       .adapt_stat_i      (adapt_stat),
@@ -259,6 +261,7 @@ module tb;
   function automatic void ref_outputs(output nrx_cdr_ctrl_t c, output nrx_seq_cmd_t m);
     c = cdr_ctrl_in;
     m = '0;
+    m.adc_freeze = adc_freeze;
     if (!ctrl.enable) begin
       m.data_mode = manual_data_mode;
       m.agc_run = ctrl.adapt_manual;
@@ -269,6 +272,14 @@ module tb;
     c.lock_error = 8'(ref_lock_error);
     if (!ctrl.trim_manual) c.gain_trim = 4'(ref_trim);
     if (ctrl.blind_words != 0 && !adapt_freeze[NRX_GROUP_FFE]) c.lock_limit = 16'hffff;
+    // Sub-ADC loops: offset and gain from AGC on, skew from FFE on
+    if (!ctrl.adc_manual) begin
+      case (ref_state)
+        S_AGC, S_FREQ, S_PHASE: m.adc_freeze = 3'b100;
+        S_FFE, S_LEVELS, S_TARGET, S_DATA: m.adc_freeze = 3'b000;
+        default: m.adc_freeze = 3'b111;
+      endcase
+    end
     case (ref_state)
       S_AGC: begin
         {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, 3'b111};
@@ -436,6 +447,7 @@ module tb;
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     ctrl = '0;
+    adc_freeze = 3'b111;
     cdr_ctrl_in = '0;
     manual_data_mode = 1'b0;
     quiet_inputs();
@@ -495,6 +507,11 @@ module tb;
     fail_check(
         cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
         "startup: data mode drives the wrong modes");
+    fail_check(cmd.adc_freeze == 3'b000, "startup: sub-ADC loops frozen in data mode");
+    ctrl.adc_manual = 1'b1;
+    tick();
+    fail_check(cmd.adc_freeze == 3'b111, "adc_manual: the software freezes must decide");
+    ctrl.adc_manual = 1'b0;
 
     // OPEN EYE AT THE FIRST SEARCH
     // A best count within the lock limit skips the aid and the second search.
@@ -726,6 +743,10 @@ module tb;
     tick();
     fail_check(cmd.adapt_freeze == 3'b000, "disabled with adapt_manual: no freeze expected");
     ctrl.adapt_manual = 1'b0;
+    // Sub-ADC freezes: the software bits while disabled or with adc_manual
+    adc_freeze = 3'b010;
+    tick();
+    fail_check(cmd.adc_freeze == 3'b010, "disabled: sub-ADC freezes differ from the software bits");
     random_table();
 
     // RANDOM TRAFFIC
@@ -749,6 +770,8 @@ module tb;
       if ($urandom_range(3000) == 0) ctrl.enable = !ctrl.enable;
       if ($urandom_range(500) == 0) ctrl.adapt_manual = !ctrl.adapt_manual;
       if ($urandom_range(500) == 0) ctrl.trim_manual = !ctrl.trim_manual;
+      if ($urandom_range(500) == 0) ctrl.adc_manual = !ctrl.adc_manual;
+      if ($urandom_range(60) == 0) adc_freeze = 3'($urandom_range(7));
       if ($urandom_range(20) == 0)
         cdr_ctrl_in = nrx_cdr_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
       if ($urandom_range(50) == 0) random_table();
