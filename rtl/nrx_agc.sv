@@ -11,6 +11,7 @@ module nrx_agc
     input word_t adc_i,
     input logic run_i,
     input logic hold_i,
+    input logic data_mode_i,
     input nrx_agc_ctrl_t ctrl_i,
     output logic [NRX_VGA_W-1:0] vga_code_o,
     output logic [NRX_CTLE_W-1:0] ctle_code_o,
@@ -273,13 +274,15 @@ module nrx_agc
 
   // EDGE 12: DECISION
   // The clip count saturates far above any clip limit, so the saturated count
-  // compares as the full one.
+  // compares as the full one. In data mode only the clip alarm steps the code,
+  // because every VGA step is a scale step that the adaptation must remove.
   logic [  BandW-1:0] target_high;
   logic [  BandW-1:0] target_low;
   logic               over;
   logic [   SumW-1:0] excess_raw;
   logic [   SumW-1:0] excess_sum;
   logic               persists;
+  logic               clip_alarm;
   logic               step_down;
   logic               step_up;
   logic               decide;
@@ -296,9 +299,10 @@ module nrx_agc
   assign excess_raw = SumW'(excess_q) + SumW'(clips_q);
   assign excess_sum = (excess_raw > SumW'(ctrl_i.clip_limit)) ? excess_raw - SumW'(ctrl_i.clip_limit) : '0;
   assign persists = excess_sum > (SumW'(ctrl_i.clip_limit) << 1);
-  assign step_down = (over && persists) || (BandW'(amplitude_q) > target_high);
+  assign clip_alarm = over && persists;
+  assign step_down = clip_alarm || (!data_mode_i && (BandW'(amplitude_q) > target_high));
   assign clear = clips_q == '0;
-  assign step_up = !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
+  assign step_up = !data_mode_i && !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,6 +451,17 @@ module nrx_agc
   ) |-> vga_q <= $past(
       vga_q
   ));
+
+  data_mode_steps_on_alarm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vga_manual && $past(
+      !vga_manual && data_mode_i
+  ) && (vga_q != $past(
+      vga_q
+  )) |-> $past(
+      clip_alarm
+  ) && (vga_q == $past(
+      vga_q
+  ) - NRX_VGA_W'(1)));
 
   excess_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) excess_q <= ExcessW'(510));

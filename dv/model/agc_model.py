@@ -77,15 +77,16 @@ def clip_sum(excess, clips, clip_limit):
     return max(0, excess + clips - clip_limit)
 
 
-def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0):
+def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0, data_mode=0):
     """Down and up requests of the registered window status. Clipping steps
-    down only once the excess summed over the windows passes twice the limit."""
+    down only once the excess summed over the windows passes twice the limit
+    (the clip alarm). In data mode only the alarm steps, and only down."""
     band = target * 8
-    high = amplitude > target * 256 + band
-    low = amplitude < target * 256 - band
+    high = amplitude > target * 256 + band and not data_mode
+    low = amplitude < target * 256 - band and not data_mode
     over = clips > clip_limit
-    persists = clip_sum(excess, clips, clip_limit) > 2 * clip_limit
-    down = high or (over and persists)
+    alarm = over and clip_sum(excess, clips, clip_limit) > 2 * clip_limit
+    down = high or alarm
     up = low and not over and not clip_hold
     return down, up
 
@@ -134,7 +135,7 @@ class Agc:
         return 1 if ctrl.vga_manual_eff else self.settled_q
 
     # CLOCK EDGE
-    def edge(self, dp_active, word, ctrl, run, hold):
+    def edge(self, dp_active, word, ctrl, run, hold, data_mode=0):
         """One edge. word is the raw ADC word at the lane input or None when not valid."""
         if not dp_active:
             if ctrl.vga_manual_eff:
@@ -148,7 +149,7 @@ class Agc:
         clip_hold, clean, excess = self.clip_hold, self.clean, self.excess
         if self.decide:
             down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit,
-                                   self.clip_hold, self.excess)
+                                   self.clip_hold, self.excess, data_mode)
             if self.skip:
                 self.skip = 0
             else:

@@ -1170,7 +1170,8 @@ class Lane:
         # gain loop and sequencer
         if port_active:
             word = inputs.adc_data if inputs.adc_valid else None
-            self.agc.edge(dp_active, word, agc_ctrl, self.seq.agc_run(enable, f.seq_adapt_manual), hold)
+            self.agc.edge(dp_active, word, agc_ctrl, self.seq.agc_run(enable, f.seq_adapt_manual), hold,
+                          self.data_mode)
             self.seq.edge(dp_active, seq_inputs, levels)
             self.cdr_drive = self.cdr_drive_next(f)
         else:

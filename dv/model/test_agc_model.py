@@ -88,6 +88,12 @@ def test_band_edges():
     assert a.window_status(1 << 20, 0, 0, 8) == (65535, 0)
     assert a.window_step(65535, 0, 200, 16) == (True, False)
     assert a.window_step(65535, 0, 255, 16) == (False, False)
+    # data mode: no band step either way, the clip alarm alone steps down
+    assert a.window_step(5000, 0, 16, 16, data_mode=1) == (False, False)
+    assert a.window_step(3000, 0, 16, 16, data_mode=1) == (False, False)
+    assert a.window_step(5000, 48, 16, 16, data_mode=1) == (False, False)
+    assert a.window_step(3000, 49, 16, 16, data_mode=1) == (True, False)
+    assert a.window_step(3000, 17, 16, 16, 0, 32, data_mode=1) == (True, False)
 
 
 def test_loop_steps_every_second_window():

@@ -585,6 +585,75 @@ task automatic test_seq_agc_overshoot(longint seed);
   adc_mode = 0;
 endtask
 
+// GAIN LOOP IN DATA MODE
+// With the front-end model and the gain loop running: in data mode the ADC
+// gain drops by 3 dB, which takes the amplitude out of the target band
+// without clipping, and the VGA code must not move. Then a burst of clipping
+// (ADC gain x 4) must step the code down and never up.
+task automatic test_seq_agc_data_mode(longint seed);
+  string       path;
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] value;
+  int          moves;
+  int          ups;
+  int          downs;
+  logic [ 5:0] last;
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  port_reset(4);
+  if ($value$plusargs("setup=%s", path)) run_setup_file(path);
+  seq_setup(100000, 64);
+  reg_write("agc.GAIN", 32'h0000_0440);  // target 64, clip limit 4 a window
+  clear_irq();
+  @(negedge clk);
+  next_stream_word = 0;
+  adc_mode = 2;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, 6000, data_edge);
+  if (data_edge < 0) begin
+    fail("no data mode before the amplitude change");
+    return;
+  end
+  wait_words(200);
+
+  // 3 dB weaker, no clipping: 30 windows of 16 words
+  for (int s = 0; s < S; s++) adc_gain[s] = 0.708;
+  moves = 0;
+  last = vga_code;
+  repeat (480) begin
+    @(posedge clk);
+    if (vga_code !== last) moves++;
+    last = vga_code;
+  end
+  reg_read("agc.STATUS", value);
+  $display("3 dB weaker in data mode: VGA code %0d, %0d moves, amplitude %0.2f, %0d clipped samples a window",
+           vga_code, moves, real'(value[15:0]) / 256.0, value[31:16]);
+  if (moves != 0) fail($sformatf("the VGA code moved %0d times without clipping in data mode", moves));
+  if (real'(value[15:0]) / 256.0 > 62.0) begin
+    fail("the weaker line left the amplitude within the target band, so the case tests nothing");
+  end
+
+  // clipping burst: 10 windows
+  for (int s = 0; s < S; s++) adc_gain[s] = 4.0;
+  ups = 0;
+  downs = 0;
+  last = vga_code;
+  repeat (160) begin
+    @(posedge clk);
+    if (vga_code > last) ups++;
+    if (vga_code < last) downs++;
+    last = vga_code;
+  end
+  $display("clipping burst in data mode: VGA code %0d, %0d steps down, %0d up", vga_code, downs, ups);
+  if (downs == 0) fail("the clipping burst did not step the VGA code down");
+  if (ups != 0) fail("the VGA code stepped up in data mode");
+  for (int s = 0; s < S; s++) adc_gain[s] = 1.0;
+  wait_words(64);
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the clipping burst");
+  adc_mode = 0;
+endtask
+
 // UNATTENDED ACQUISITION
 // The line model of the clock-recovery tests (waveform, ppm offset) with the
 // designed taps and levels of the set-up file; the code is first moved to a
@@ -1109,6 +1178,7 @@ task automatic run_seq_test(string test, longint seed);
     "seq_swap_at_relock": test_seq_swap_at_relock(seed);
     "seq_one_level": test_seq_one_level(seed);
     "seq_agc_overshoot": test_seq_agc_overshoot(seed);
+    "seq_agc_data_mode": test_seq_agc_data_mode(seed);
     "seq_acquire": test_seq_acquire(seed);
     "seq_agc_settle": test_seq_agc_settle(seed);
     "seq_enable_only": test_seq_enable_only(seed);

@@ -48,7 +48,8 @@ module tb;
   localparam int LossySettleEnd = DetectEnd + 80 * LossyWords;
   localparam int LossyOvershootEnd = LossySettleEnd + 55 * LossyWords;
   localparam int LossyEnd = LossyOvershootEnd + 50 * LossyWords;
-  localparam int Cycles = LossyEnd;
+  localparam int DataEnd = LossyEnd + 3000;
+  localparam int Cycles = DataEnd;
   localparam int WatchdogCycles = Cycles + 1000;
 
   `NRX_TYPEDEF_ALL(CFG)
@@ -60,6 +61,7 @@ module tb;
   nrx_sample_word_t                  adc;
   logic                              run;
   logic                              hold;
+  logic                              data_mode;
   nrx_agc_ctrl_t                     ctrl;
   logic             [ NRX_VGA_W-1:0] vga_code;
   logic             [NRX_CTLE_W-1:0] ctle_code;
@@ -75,6 +77,7 @@ module tb;
       .adc_i      (adc),
       .run_i      (run),
       .hold_i     (hold),
+      .data_mode_i(data_mode),
       .ctrl_i     (ctrl),
       .vga_code_o (vga_code),
       .ctle_code_o(ctle_code),
@@ -181,20 +184,23 @@ module tb;
   endfunction
 
   // Decision of edge 12 from the window result held before the edge
-  function automatic void ref_decision(nrx_agc_ctrl_t c, output bit down, output bit up);
+  // In data mode only the clip alarm steps, and only down.
+  function automatic void ref_decision(nrx_agc_ctrl_t c, bit data, output bit down, output bit up);
     longint high;
     longint low;
     bit over;
-    high = longint'(c.target) * 256 + longint'(c.target) * 8;
-    low  = longint'(c.target) * 256 - longint'(c.target) * 8;
-    over = ref_clips > int'(c.clip_limit);
-    down = (over && excess_sum(c) > 2 * int'(c.clip_limit)) || (ref_amplitude > high);
-    up   = !over && !ref_clip_hold && (ref_amplitude < low);
+    bit alarm;
+    high  = longint'(c.target) * 256 + longint'(c.target) * 8;
+    low   = longint'(c.target) * 256 - longint'(c.target) * 8;
+    over  = ref_clips > int'(c.clip_limit);
+    alarm = over && excess_sum(c) > 2 * int'(c.clip_limit);
+    down  = alarm || (!data && ref_amplitude > high);
+    up    = !data && !over && !ref_clip_hold && (ref_amplitude < low);
   endfunction
 
 
   function automatic void ref_edge(bit rst, bit dp, nrx_sample_word_t word, bit run_in, bit hold_in,
-                                   nrx_agc_ctrl_t c);
+                                   bit data, nrx_agc_ctrl_t c);
     ref_word_t w9;
     int amplitude, clips;
     bit down, up;
@@ -209,7 +215,7 @@ module tb;
     w9 = ref_stage[9];
 
     // Edge 12: decision and code
-    ref_decision(c, down, up);
+    ref_decision(c, data, down, up);
     decided  = dp && ref_result_valid && !ref_skip;
     runs     = !ref_vga_manual(c) && run_in;
     next_vga = ref_vga;
@@ -468,7 +474,7 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    ref_edge(rst_n, dp_rst_n, adc, run, hold, ctrl);
+    ref_edge(rst_n, dp_rst_n, adc, run, hold, data_mode, ctrl);
     code_history.push_back(int'(vga_code));
   end
 
@@ -501,12 +507,17 @@ module tb;
   bit sd_dropped_in_lossy = 0;
   bit weak_released = 0;
   int weak_code = -1;
+  int data_quiet_moves = 0;
+  int data_burst_downs = 0;
+  int data_ups = 0;
+  int free_ups = 0;
 
   initial begin
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     run = 1'b0;
     hold = 1'b0;
+    data_mode = 1'b0;
     ctrl = '0;
     adc = '0;
     ref_reset();
@@ -568,6 +579,14 @@ module tb;
       end
       if (cycle >= LossyOvershootEnd && !stat.clip_hold) weak_released = 1;
       if (cycle == LossyEnd - 1) weak_code = int'(vga_code);
+      if (cycle >= LossyEnd + 100 && cycle < LossyEnd + 1100 && int'(vga_code) != last_vga) begin
+        data_quiet_moves++;
+      end
+      if (cycle >= LossyEnd + 1100 && cycle < LossyEnd + 1400 && int'(vga_code) == last_vga - 1) begin
+        data_burst_downs++;
+      end
+      if (cycle >= LossyEnd + 40 && cycle < LossyEnd + 1400 && int'(vga_code) > last_vga) data_ups++;
+      if (cycle >= LossyEnd + 1400 && int'(vga_code) == last_vga + 1) free_ups++;
       last_vga = int'(vga_code);
 
       // Inputs for the next edge
@@ -586,11 +605,13 @@ module tb;
         adc  = random_word();
         run  = ($urandom_range(7) != 0);
         hold = ($urandom_range(5) == 0);
+        data_mode = (cycle % 1600) >= 1200;  // no draw, so later sections keep their streams
         if ($urandom_range(400) == 0) dp_rst_n = 1'b0;
         if ($urandom_range(2500) == 0) rst_n = 1'b0;
       end else if (cycle < LoopEnd) begin
         // Closed loop from a low gain to the target
         if (cycle == RandomEnd) begin
+          data_mode = 1'b0;
           ctrl = loop_ctrl();
           ctrl.enable = 1'b0;
           ctrl.vga_code = 6'd0;
@@ -637,7 +658,7 @@ module tb;
         end
         run = 1'b0;
         adc = front_end_word();
-      end else begin
+      end else if (cycle < LossyEnd) begin
         // A lossy line whose mean at the target would clip 10% of the samples:
         // the loop climbs from code 40 into clipping and must stay put, then
         // an overshoot from code 63 is stepped down to the same place, and a
@@ -659,6 +680,29 @@ module tb;
         end
         if (cycle == LossySettleEnd + 300) ctrl.vga_manual = 1'b0;
         if (cycle == LossyOvershootEnd) base_level = 2.0;
+        run = 1'b1;
+        adc = front_end_word();
+      end else begin
+        // Data mode from code 40 on the clean line: the amplitude drops by
+        // 3 dB without clipping and no code may move, then a clipping burst
+        // must step the code down and never up. Out of data mode the loop
+        // climbs again.
+        if (cycle == LossyEnd) begin
+          ctrl = loop_ctrl();
+          ctrl.vga_manual = 1'b1;
+          ctrl.vga_code = 6'd40;
+          symbol_mode = 0;
+          base_level = 10.0;
+          noise = 2.0;
+          data_mode = 1'b1;
+        end
+        if (cycle == LossyEnd + 40) ctrl.vga_manual = 1'b0;
+        if (cycle == LossyEnd + 100) base_level = 7.0;
+        if (cycle == LossyEnd + 1100) base_level = 60.0;
+        if (cycle == LossyEnd + 1400) begin
+          base_level = 7.0;
+          data_mode  = 1'b0;
+        end
         run = 1'b1;
         adc = front_end_word();
       end
@@ -750,6 +794,12 @@ module tb;
              weak_code, lossy_code);
     end
 
+    if (data_quiet_moves != 0 || data_burst_downs < 1 || data_ups != 0 || free_ups < 3) begin
+      errors++;
+      $error("data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
+             data_quiet_moves, data_burst_downs, data_ups, free_ups);
+    end
+
     $display("agc tb P=%0d: %0d edges checked, %0d errors", Par, checks, errors);
     $display("  closed loop: %0d steps up; overshoot: %0d steps down, settled at cycle %0d",
              loop_steps_up, clip_steps_down, clip_recovered_at);
@@ -759,6 +809,8 @@ module tb;
         "  lossy line: code %0d, clip hold from cycle %0d, %0d steps up blocked, %0d moves in the last 30 windows; overshoot: %0d steps down to code %0d; weaker line: code %0d",
         lossy_code, lossy_first_hold, hold_blocks, lossy_late_moves, overshoot_steps_down,
         overshoot_code, weak_code);
+    $display("  data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
+             data_quiet_moves, data_burst_downs, data_ups, free_ups);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
     $finish;
