@@ -71,6 +71,8 @@ module nrx_adapt
   logic                            word_valid;
   logic                            word_blind;
   logic                            word_large;
+  logic                            word_outer;
+  logic                            word_flip;
   logic [           1:0]           word_group;
   logic [ NRX_SYM_W-1:0]           word_symbol;
   logic [NRX_GROUPS-1:0][     3:0] step;
@@ -96,6 +98,8 @@ module nrx_adapt
       .valid_o       (word_valid),
       .blind_o       (word_blind),
       .large_o       (word_large),
+      .outer_o       (word_outer),
+      .flip_o        (word_flip),
       .group_o       (word_group),
       .symbol_o      (word_symbol),
       .tap_delta_o   (tap_delta),
@@ -370,6 +374,14 @@ module nrx_adapt
   logic [NRX_GROUPS-1:0][    CountW-1:0] count_q;
   logic [NRX_GROUPS-1:0][    CountW-1:0] large_count_q;
   logic [NRX_GROUPS-1:0][    CountW-1:0] large_window_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] outer_count_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] outer_window_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] flip_count_q;
+  logic [NRX_GROUPS-1:0][    CountW-1:0] flip_window_q;
+  logic [NRX_GROUPS-1:0]                 decisions_mixed;
+  logic [    CountW-1:0]                 window_size;
+  logic [    CountW-1:0]                 quarter_low;
+  logic [    CountW-1:0]                 quarter_high;
   logic [NRX_GROUPS-1:0][   StreakW-1:0] streak_q;
   logic [NRX_GROUPS-1:0][   StreakW-1:0] streak_next;
   logic [NRX_GROUPS-1:0]                 window_good;
@@ -382,10 +394,16 @@ module nrx_adapt
   logic [    CountW-1:0]                 window_last;
 
   always_comb begin
-    window_last = (CountW'(1) << ctrl_i.settle_window) - CountW'(1);
-    large_limit = (CountW'(1) << ctrl_i.settle_window) >> ctrl_i.settle_errors;
+    window_size  = CountW'(1) << ctrl_i.settle_window;
+    window_last  = window_size - CountW'(1);
+    large_limit  = window_size >> ctrl_i.settle_errors;
+    quarter_low  = window_size >> 2;
+    quarter_high = window_size - quarter_low;
     for (int g = 0; g < NRX_GROUPS; g++) begin
       window_end[g] = apply[g] && (count_q[g] >= window_last);
+      decisions_mixed[g] = (outer_window_q[g] >= quarter_low) &&
+          (outer_window_q[g] <= quarter_high) && (flip_window_q[g] >= quarter_low) &&
+          (flip_window_q[g] <= quarter_high);
     end
 
     still = '1;
@@ -443,12 +461,16 @@ module nrx_adapt
   end
 
   // A good window moved no integer part by more than settle_limit, had no
-  // more large errors than its limit and ended on evenly spread levels.
-  // settled needs settle_count good windows in a row.
+  // more large errors than its limit, ended on evenly spread levels, and had
+  // a quarter to three quarters of its decisions outer and of a new polarity,
+  // where random data gives half. Decisions alternating on one pair of levels
+  // fit samples near 0 at a near 1 with small errors, and only the decision
+  // test rejects them. settled needs settle_count good windows in a row.
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
       window_good[g] = still[g] && ((ctrl_i.settle_errors == '0) ||
-                                    ((large_window_q[g] <= large_limit) && levels_even));
+                                    ((large_window_q[g] <= large_limit) && levels_even &&
+                                     decisions_mixed[g]));
       if (!window_good[g]) begin
         streak_next[g] = '0;
       end else if (streak_q[g] == '1) begin
@@ -466,6 +488,10 @@ module nrx_adapt
       count_q        <= '0;
       large_count_q  <= '0;
       large_window_q <= '0;
+      outer_count_q  <= '0;
+      outer_window_q <= '0;
+      flip_count_q   <= '0;
+      flip_window_q  <= '0;
       streak_q       <= '0;
     end else begin
       for (int g = 0; g < NRX_GROUPS; g++) begin
@@ -475,6 +501,10 @@ module nrx_adapt
           count_q[g]        <= '0;
           large_count_q[g]  <= '0;
           large_window_q[g] <= '0;
+          outer_count_q[g]  <= '0;
+          outer_window_q[g] <= '0;
+          flip_count_q[g]   <= '0;
+          flip_window_q[g]  <= '0;
           streak_q[g]       <= '0;
         end else begin
           close_q[g] <= window_end[g];
@@ -486,9 +516,15 @@ module nrx_adapt
             count_q[g]        <= '0;
             large_count_q[g]  <= '0;
             large_window_q[g] <= large_count_q[g] + CountW'(word_large);
+            outer_count_q[g]  <= '0;
+            outer_window_q[g] <= outer_count_q[g] + CountW'(word_outer);
+            flip_count_q[g]   <= '0;
+            flip_window_q[g]  <= flip_count_q[g] + CountW'(word_flip);
           end else if (apply[g]) begin
             count_q[g]       <= count_q[g] + CountW'(1);
             large_count_q[g] <= large_count_q[g] + CountW'(word_large);
+            outer_count_q[g] <= outer_count_q[g] + CountW'(word_outer);
+            flip_count_q[g]  <= flip_count_q[g] + CountW'(word_flip);
           end
         end
       end

@@ -29,6 +29,8 @@ module nrx_adapt_error
     output logic valid_o,  // word at edge 9 was valid
     output logic blind_o,  // word takes the start-up rules
     output logic large_o,  // slicer error above a quarter of the inner spacing
+    output logic outer_o,  // decision on an outer level
+    output logic flip_o,  // decision of the other polarity than the one before
     output logic [1:0] group_o,  // nrx_group_e of the word
     output logic [NRX_SYM_W-1:0] symbol_o,  // level to update
     output logic [CFG.taps-1:0][NRX_ADAPT_FRAC+1:0] tap_delta_o,  // signed step of tap t
@@ -246,6 +248,8 @@ module nrx_adapt_error
   logic                                          valid_s9_q;
   logic                                          blind_s9_q;
   logic                                          large_s9_q;
+  logic                                          outer_s9_q;
+  logic                                          flip_s9_q;
   logic               [ NRX_SYM_W-1:0]           slot_low_s8_q;  // s mod 4
 
   always_ff @(posedge clk_i) begin
@@ -332,6 +336,8 @@ module nrx_adapt_error
     end
     blind_s9_q <= blind_i;
     large_s9_q <= error_scaled > LargeW'($signed(level_spacing.inner));
+    outer_s9_q <= (symbol_s8_q == '0) || (symbol_s8_q == '1);
+    flip_s9_q  <= symbol_s8_q[1] ^ previous_s8_q[1];
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -345,6 +351,8 @@ module nrx_adapt_error
   assign valid_o        = valid_s9_q;
   assign blind_o        = blind_s9_q;
   assign large_o        = large_s9_q;
+  assign outer_o        = outer_s9_q;
+  assign flip_o         = flip_s9_q;
   assign group_o        = turn_s9_q;
   assign symbol_o       = symbol_s9_q;
   assign tap_delta_o    = tap_delta_q;

@@ -34,6 +34,33 @@ def even(levels):
     return min(spacing) > 0 and 2 * min(spacing) >= max(spacing)
 
 
+def decision_marks(d1, d0):
+    """Outer decision and polarity change of one update, for the decision test."""
+    return int(d1 in (0, 3)), int((d1 >= 2) != (d0 >= 2))
+
+
+def within_quarters(count, window):
+    """A count of a window of 2^window updates from a quarter to three quarters of it."""
+    size = 1 << window
+    quarter = size >> 2
+    return quarter <= count <= size - quarter
+
+
+def window_good(still, ctrl, window_large, window_outer, window_flips, levels):
+    """Settle test of one closed window. With settle_errors 0 only the movement
+    counts; otherwise the large errors, the level spread and the decisions must
+    pass too. Decisions of random data are outer and change polarity on half of
+    the updates, and a wrong eye that the slicer error cannot show (decisions
+    alternating on the inner levels at a near 1, or levels collapsed) misses one
+    of the two by far."""
+    if ctrl.settle_errors == 0:
+        return still
+    allowed = ((1 << ctrl.settle_window) & COUNT_MAX) >> ctrl.settle_errors
+    decisions = (within_quarters(window_outer, ctrl.settle_window)
+                 and within_quarters(window_flips, ctrl.settle_window))
+    return still and window_large <= allowed and even(levels) and decisions
+
+
 def adapted_taps(cfg):
     return [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
 
@@ -102,6 +129,8 @@ class Slot:
     sato: int = 0
     gain: int = 0
     large: int = 0
+    outer: int = 0
+    flip: int = 0
 
 
 @dataclass
@@ -114,6 +143,10 @@ class Group:
     reference: list = field(default_factory=list)
     large: int = 0            # large errors in the open window
     window_large: int = 0     # large errors of the window that closed
+    outer: int = 0            # outer decisions in the open window
+    window_outer: int = 0
+    flips: int = 0            # polarity changes from the decision before, in the open window
+    window_flips: int = 0
     streak: int = 0           # good windows in a row
     gear: int = 0             # applied updates since the load
 
@@ -215,8 +248,8 @@ class Adapt:
             if group.closing:
                 present = self.integers(g)
                 still = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, group.reference))
-                allowed = ((1 << ctrl.settle_window) & COUNT_MAX) >> ctrl.settle_errors
-                good = still and (ctrl.settle_errors == 0 or (group.window_large <= allowed and even(table.level)))
+                good = window_good(still, ctrl, group.window_large, group.window_outer,
+                                   group.window_flips, table.level)
                 group.streak = min(group.streak + 1, STREAK_MAX) if good else 0
                 group.settled = int(good and group.streak >= ctrl.settle_count)
                 group.reference = present
@@ -229,11 +262,14 @@ class Adapt:
                 levels = self._apply(update)
                 group.gear = min(group.gear + 1, GEAR_MAX)
                 group.large = min(group.large + update.large, COUNT_MAX)
+                group.outer = min(group.outer + update.outer, COUNT_MAX)
+                group.flips = min(group.flips + update.flip, COUNT_MAX)
                 if group.count >= (1 << ctrl.settle_window) - 1:
                     group.closing = True
                     group.count = 0
-                    group.window_large = group.large
-                    group.large = 0
+                    group.window_large, group.window_outer = group.large, group.outer
+                    group.window_flips = group.flips
+                    group.large = group.outer = group.flips = 0
                 else:
                     group.count += 1
 
@@ -312,6 +348,7 @@ class Adapt:
             word.level_sign = sign(int(table.level[word.d0]))
             level = [int(v) for v in table.level]
             word.large = int(4 * abs(error) > level[2] - level[1])
+            word.outer, word.flip = decision_marks(word.d1, word.d0)
             word.blind = ctrl.blind
             z = error + level[word.d1]
             outer = int(table.threshold[0] if z < 0 else table.threshold[2])

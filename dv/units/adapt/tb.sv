@@ -197,6 +197,10 @@ module tb;
   int     m_count                                                      [   3];
   int     m_large_count                                                [   3];
   int     m_large_window                                               [   3];
+  int     m_outer_count                                                [   3];
+  int     m_outer_window                                               [   3];
+  int     m_flip_count                                                 [   3];
+  int     m_flip_window                                                [   3];
   int     m_streak                                                     [   3];
   int     m_gear_count                                                 [   3];
   bit     m_close                                                      [   3];
@@ -229,6 +233,7 @@ module tb;
   int     cov_large_fail;
   int     cov_streak_wait;
   int     cov_uneven_fail;
+  int     cov_decision_fail;
   int     cov_eye_pass;
 
   function automatic int at(int edge_number);
@@ -296,6 +301,10 @@ module tb;
       m_settled[g] = 0;
       m_large_count[g] = 0;
       m_large_window[g] = 0;
+      m_outer_count[g] = 0;
+      m_outer_window[g] = 0;
+      m_flip_count[g] = 0;
+      m_flip_window[g] = 0;
       m_streak[g] = 0;
       m_gear_count[g] = 0;
     end
@@ -336,6 +345,8 @@ module tb;
     int     x_sign     [Taps];
     bit     blind;
     bit     large_error;
+    bit     outer;
+    bit     flip;
     int     blind_value;
     int     sato_sign;
     int     gain_sign;
@@ -405,6 +416,8 @@ module tb;
     blind = h_blind[at(e-1)];
     large_error = 4 * ((error < 0) ? -error : error) >
         (h_table[at(e-1)].level[2] - h_table[at(e-1)].level[1]);
+    outer = (d1 == 0) || (d1 == 3);
+    flip = (d1 >= 2) != (d0 >= 2);
     blind_value = error + h_table[at(e-1)].level[d1];
     sato_sign = sgn(blind_value - ((blind_value < 0) ? h_table[at(e-1)].threshold[0] :
                                    h_table[at(e-1)].threshold[2]));
@@ -552,6 +565,10 @@ module tb;
         m_settled[g] = 0;
         m_large_count[g] = 0;
         m_large_window[g] = 0;
+        m_outer_count[g] = 0;
+        m_outer_window[g] = 0;
+        m_flip_count[g] = 0;
+        m_flip_window[g] = 0;
         m_streak[g] = 0;
         m_gear_count[g] = 0;
         if (load[g]) begin
@@ -565,13 +582,23 @@ module tb;
         if (m_close[g]) begin
           bit good;
           bit settled;
+          bit mixed;
           int limit;
-          limit = (1 << int'(ctrl.settle_window)) >> int'(ctrl.settle_errors);
+          int size;
+          size = 1 << int'(ctrl.settle_window);
+          limit = size >> int'(ctrl.settle_errors);
+          // outer decisions and polarity changes from a quarter to three quarters
+          mixed = m_outer_window[g] >= size / 4 && m_outer_window[g] <= size - size / 4 &&
+              m_flip_window[g] >= size / 4 && m_flip_window[g] <= size - size / 4;
           good = still[g] && (ctrl.settle_errors == 0 ||
-                              (m_large_window[g] <= limit && levels_even(h_table[at(e)].level)));
+                              (m_large_window[g] <= limit && levels_even(h_table[at(e)].level) &&
+                               mixed));
           if (still[g] && m_large_window[g] <= limit && ctrl.settle_errors != 0 &&
               !levels_even(h_table[at(e)].level))
             cov_uneven_fail++;
+          if (still[g] && m_large_window[g] <= limit && ctrl.settle_errors != 0 &&
+              levels_even(h_table[at(e)].level) && !mixed)
+            cov_decision_fail++;
           if (still[g] && !good) cov_large_fail++;
           m_streak[g] = good ? ((m_streak[g] < 15) ? m_streak[g] + 1 : 15) : 0;
           settled = good && (m_streak[g] >= int'(ctrl.settle_count));
@@ -595,9 +622,15 @@ module tb;
             m_close[g] = 1;
             m_large_window[g] = m_large_count[g] + int'(large_error);
             m_large_count[g] = 0;
+            m_outer_window[g] = m_outer_count[g] + int'(outer);
+            m_outer_count[g] = 0;
+            m_flip_window[g] = m_flip_count[g] + int'(flip);
+            m_flip_count[g] = 0;
           end else begin
             m_count[g]++;
             m_large_count[g] += int'(large_error);
+            m_outer_count[g] += int'(outer);
+            m_flip_count[g] += int'(flip);
           end
           if (m_gear_count[g] < 32768) begin
             m_gear_count[g]++;
@@ -769,21 +802,37 @@ module tb;
 
   // Drives the inputs of one random cycle. The lane's valid bits are low in
   // a datapath reset and for the words that follow it, as nrx_top gives them.
+  bit alternate;  // decisions alternate on the inner levels and fit y
+
   task automatic drive_random();
     bit lane_on;
     lane_on = dp_rst_n && (quiet == 0);
     x_word.valid = lane_on && ($urandom_range(9) != 0);
     for (int k = 0; k < P; k++) x_word.sample[k] = random_sample();
     rand_y.valid = lane_on;
+    // Now and then a run of the wrong eye that only the settle rule's decision
+    // test rejects: the decisions alternate on levels 1 and 2, y is the
+    // reference of each pair, and the table holds evenly spread levels.
+    if ($urandom_range(499) == 0) begin
+      alternate = !alternate;
+      if (alternate) begin
+        int k;
+        k = $urandom_range(1, 42);
+        for (int m = 0; m < 4; m++) rand_table.level[m] = NRX_LVL_W'((2 * m - 3) * k);
+      end
+    end
     for (int k = 0; k < P; k++) begin
       // small values make the error sign zero now and then
       rand_y.sample[k] = ($urandom_range(3) == 0) ? rand_table.reference[0][0][7:0] :
           NRX_Y_W'($urandom);
+      if (alternate) rand_y.sample[k] = rand_table.reference[2-k%2][1+k%2][7:0];
     end
     rand_dec.valid = lane_on && ($urandom_range(7) != 0);
-    for (int k = 0; k < P; k++) rand_dec.symbol[k] = NRX_SYM_W'($urandom);
+    for (int k = 0; k < P; k++) begin
+      rand_dec.symbol[k] = alternate ? NRX_SYM_W'(1 + k % 2) : NRX_SYM_W'($urandom);
+    end
     rand_dec.flag = '0;
-    if ($urandom_range(4) == 0) random_table();
+    if ($urandom_range(4) == 0 && !alternate) random_table();
     if ($urandom_range(19) == 0) begin
       for (int t = 0; t < NRX_MAX_TAPS; t++) rand_active[t] = random_coef();
     end
@@ -919,7 +968,12 @@ module tb;
   int first_settled[3];
   int y_queue[$];  // equalized samples of every valid FFE word, in order
   int last_decision;
+  int last_sent;
   real error_power;
+  // neighbouring decisions and symbols sent, as centred levels -3 to 3
+  longint decision_product;
+  longint sent_product;
+  longint outer_decisions;
 
   function automatic real gaussian();
     real u1;
@@ -969,11 +1023,15 @@ module tb;
         if (count_errors) begin
           symbols_compared++;
           if (decision != want) symbol_errors++;
+          decision_product += longint'((2 * decision - 3) * (2 * last_decision - 3));
+          sent_product += longint'((2 * want - 3) * (2 * last_sent - 3));
+          if (decision == 0 || decision == 3) outer_decisions++;
           error_power += real'((y - int'($signed(
               level_table.reference[last_decision][decision]
           ))) ** 2);
         end
         last_decision = decision;
+        last_sent = want;
       end
     end
   endtask
@@ -1134,6 +1192,7 @@ module tb;
     if (cov_large_fail == 0) fail("no window failed on its large errors alone");
     if (cov_streak_wait == 0) fail("no good window waited for its streak");
     if (cov_uneven_fail == 0) fail("no window failed on uneven levels alone");
+    if (cov_decision_fail == 0) fail("no window failed on its decisions alone");
     if (cov_eye_pass == 0) fail("no good window passed the large-error and level tests");
     $display(
         "tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
@@ -1144,9 +1203,9 @@ module tb;
         cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
         cov_settled_fall, cov_held_low_density);
     $display(
-        "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, uneven-level windows %0d, eye passes %0d, streak waits %0d",
+        "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, uneven-level windows %0d, decision windows %0d, eye passes %0d, streak waits %0d",
         cov_blind_apply[Ffe], cov_blind_apply[Lvl], cov_gear_apply, cov_gear_end, cov_large_fail,
-        cov_uneven_fail, cov_eye_pass, cov_streak_wait);
+        cov_uneven_fail, cov_decision_fail, cov_eye_pass, cov_streak_wait);
   endtask
 
   // CONVERGENCE RUN
@@ -1177,6 +1236,9 @@ module tb;
     symbol_errors = 0;
     symbols_compared = 0;
     error_power = 0.0;
+    decision_product = 0;
+    sent_product = 0;
+    outer_decisions = 0;
 
     // The first pre-cursor tap is held, so a channel with a large one gets it
     // programmed, as software would.
@@ -1286,9 +1348,23 @@ module tb;
     end
     $display("tb adapt converge: %0d symbol errors in %0d symbols, error rms %0.2f LSB",
              symbol_errors, symbols_compared, rms);
+    $display("tb adapt converge: neighbouring decisions' product %0.3f (symbols sent %0.3f), outer decisions %0.3f",
+             real'(decision_product) / real'(symbols_compared),
+             real'(sent_product) / real'(symbols_compared),
+             real'(outer_decisions) / real'(symbols_compared));
     $display("tb adapt converge: first settled after %0d / %0d / %0d words (FFE, target, levels), %0d settled blocks in the drift phase",
              first_settled[Ffe], first_settled[Target], first_settled[Lvl], settled_in_drift);
     if (symbols_compared < settle_words * P / 2) fail("too few symbols compared");
+    // With +expect_wrong_eye the lane is known to end on a wrong eye, on which
+    // no group may ever report settled.
+    if ($test$plusargs("expect_wrong_eye")) begin
+      if (symbol_errors * 10 < symbols_compared) fail("the lane did not end on a wrong eye");
+      if (settled_in_drift != 0) fail($sformatf("%0d settled blocks on the wrong eye", settled_in_drift));
+      for (int g = 0; g < 3; g++) begin
+        if (first_settled[g] >= 0) fail($sformatf("group %0d settled on the wrong eye", g));
+      end
+      return;
+    end
     if (symbol_errors != 0) fail($sformatf("%0d symbol errors after convergence", symbol_errors));
     // three times the channel noise, well inside half the level spacing
     if (rms > 3.0 * noise_sigma) fail($sformatf("error rms %0.2f LSB after convergence", rms));
@@ -1397,6 +1473,9 @@ module tb;
     symbol_errors = 0;
     symbols_compared = 0;
     error_power = 0.0;
+    decision_product = 0;
+    sent_product = 0;
+    outer_decisions = 0;
     count_errors = 1'b1;
     wait_cycles(window_words, 1'b0);
     count_errors = 1'b0;
@@ -1412,6 +1491,9 @@ module tb;
       symbol_errors = 0;
       symbols_compared = 0;
       error_power = 0.0;
+      decision_product = 0;
+      sent_product = 0;
+      outer_decisions = 0;
       count_errors = 1'b1;
       wait_cycles(window_words, 1'b0);
       count_errors = 1'b0;
@@ -1605,7 +1687,11 @@ module tb;
       first_settled[g] = -1;
     end
     last_decision = 0;
+    last_sent = 0;
     error_power = 0.0;
+    decision_product = 0;
+    sent_product = 0;
+    outer_decisions = 0;
     for (int j = 0; j < ChannelTaps; j++) line[j] = 0;
     pick_channel();
     for (int g = 0; g < 3; g++) begin
@@ -1619,6 +1705,7 @@ module tb;
     cov_large_fail = 0;
     cov_streak_wait = 0;
     cov_uneven_fail = 0;
+    cov_decision_fail = 0;
     cov_eye_pass = 0;
     for (int e = 0; e < Hist; e++) begin
       h_x[e].valid = 0;
