@@ -13,6 +13,7 @@ module nrx_syn_agc
     input logic [Cfg.par-1:0][NRX_ADC_W-1:0] adc_sample_i,
     input logic run_i,
     input logic hold_i,
+    input logic data_mode_i,
     input nrx_agc_ctrl_t ctrl_i,
     output logic [NRX_VGA_W-1:0] vga_code_o,
     output logic [NRX_CTLE_W-1:0] ctle_code_o,
@@ -26,6 +27,7 @@ module nrx_syn_agc
   nrx_sample_word_t adc_q;
   logic run_q;
   logic hold_q;
+  logic data_mode_q;
   nrx_agc_ctrl_t ctrl_q;
 
   always_ff @(posedge clk_i) begin
@@ -34,6 +36,7 @@ module nrx_syn_agc
     adc_q.sample <= adc_sample_i;
     run_q <= run_i;
     hold_q <= hold_i;
+    data_mode_q <= data_mode_i;
     ctrl_q <= ctrl_i;
   end
 
@@ -52,6 +55,7 @@ module nrx_syn_agc
       .adc_i(adc_q),
       .run_i(run_q),
       .hold_i(hold_q),
+      .data_mode_i(data_mode_q),
       .ctrl_i(ctrl_q),
       .vga_code_o(unit_vga),
       .ctle_code_o(unit_ctle),

@@ -11,6 +11,7 @@ module nrx_syn_seq
     input nrx_cdr_ctrl_t cdr_ctrl_i,
     input logic manual_data_mode_i,
     input logic [NRX_GROUPS-1:0] adapt_freeze_i,
+    input logic [NRX_ADC_LOOPS-1:0] adc_freeze_i,
     input nrx_agc_stat_t agc_stat_i,
     input nrx_cdr_stat_t cdr_stat_i,
     input nrx_adapt_stat_t adapt_stat_i,
@@ -27,6 +28,7 @@ module nrx_syn_seq
   nrx_cdr_ctrl_t cdr_ctrl_q;
   logic manual_data_mode_q;
   logic [NRX_GROUPS-1:0] adapt_freeze_q;
+  logic [NRX_ADC_LOOPS-1:0] adc_freeze_q;
   nrx_agc_stat_t agc_stat_q;
   nrx_cdr_stat_t cdr_stat_q;
   nrx_adapt_stat_t adapt_stat_q;
@@ -39,6 +41,7 @@ module nrx_syn_seq
     cdr_ctrl_q <= cdr_ctrl_i;
     manual_data_mode_q <= manual_data_mode_i;
     adapt_freeze_q <= adapt_freeze_i;
+    adc_freeze_q <= adc_freeze_i;
     agc_stat_q <= agc_stat_i;
     cdr_stat_q <= cdr_stat_i;
     adapt_stat_q <= adapt_stat_i;
@@ -61,6 +64,7 @@ module nrx_syn_seq
       .cdr_ctrl_i(cdr_ctrl_q),
       .manual_data_mode_i(manual_data_mode_q),
       .adapt_freeze_i(adapt_freeze_q),
+      .adc_freeze_i(adc_freeze_q),
       .agc_stat_i(agc_stat_q),
       .cdr_stat_i(cdr_stat_q),
       .adapt_stat_i(adapt_stat_q),

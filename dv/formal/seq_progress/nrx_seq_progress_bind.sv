@@ -7,11 +7,14 @@ bind nrx_seq nrx_seq_progress_check u_progress_check (
     .restart_i      (ctrl_i.restart),
     .adapt_manual_i (ctrl_i.adapt_manual),
     .trim_manual_i  (ctrl_i.trim_manual),
+    .adc_manual_i   (ctrl_i.adc_manual),
     .acq_limit_i    (ctrl_i.acq_limit),
     .state_i        (state_q),
     .level_i        (table_i.level),
     .adapt_freeze_i (cmd_o.adapt_freeze),
     .agc_run_i      (cmd_o.agc_run),
+    .adc_software_i (adc_freeze_i),
+    .adc_freeze_i   (cmd_o.adc_freeze),
     .trim_software_i(cdr_ctrl_i.gain_trim),
     .trim_driven_i  (cdr_ctrl_o.gain_trim)
 );

@@ -1,4 +1,4 @@
-// Acquisition bound, holds while disabled and gain trim of a sequencer.
+// Acquisition bound, holds while disabled, sub-ADC freezes and gain trim of a sequencer.
 module nrx_seq_progress_check
   import nrx_pkg::*;
 (
@@ -9,11 +9,14 @@ module nrx_seq_progress_check
     input logic                                     restart_i,
     input logic                                     adapt_manual_i,
     input logic                                     trim_manual_i,
+    input logic                                     adc_manual_i,
     input logic           [                   31:0] acq_limit_i,
     input nrx_seq_state_e                           state_i,
     input logic           [NRX_LEVELS-1:0][NRX_LVL_W-1:0] level_i,
     input logic           [         NRX_GROUPS-1:0] adapt_freeze_i,   // the sequencer's freeze command
     input logic                                     agc_run_i,        // the sequencer's gain-loop run command
+    input logic           [      NRX_ADC_LOOPS-1:0] adc_software_i,   // sub-ADC freeze bits of the registers
+    input logic           [      NRX_ADC_LOOPS-1:0] adc_freeze_i,     // sub-ADC freezes in use
     input logic           [                    3:0] trim_software_i,
     input logic           [                    3:0] trim_driven_i
 );
@@ -116,6 +119,24 @@ module nrx_seq_progress_check
     end
   end
 
+  // SUB-ADC FREEZES
+  // Software's bits while disabled or in adc-manual. Otherwise every loop is
+  // frozen outside acquisition and data mode, the skew loop until phase lock,
+  // and none from FFE on.
+  logic [NRX_ADC_LOOPS-1:0] adc_expected;
+
+  always_comb begin
+    if (!enable_i || adc_manual_i) begin
+      adc_expected = adc_software_i;
+    end else if ((state_i >= NRX_SEQ_FFE) && (state_i <= NRX_SEQ_DATA)) begin
+      adc_expected = '0;
+    end else if ((state_i >= NRX_SEQ_AGC) && (state_i <= NRX_SEQ_PHASE)) begin
+      adc_expected = NRX_ADC_LOOPS'(1) << NRX_ADC_SKEW;
+    end else begin
+      adc_expected = '1;
+    end
+  end
+
   // PROPERTIES
   // After limit edges of acquisition the state must have left DETECT to TARGET,
   // so the lane is in data mode or failure by edge limit + 1. While disabled,
@@ -124,18 +145,21 @@ module nrx_seq_progress_check
   logic progress_ok;
   logic freeze_ok;
   logic trim_ok;
+  logic adc_ok;
 
   assign progress_ok = !rst_ni || !dp_rst_ni || !acquiring || (elapsed_q <= CountW'(limit_q));
   assign freeze_ok = enable_i ||
       ((adapt_freeze_i == (adapt_manual_i ? {NRX_GROUPS{1'b0}} : {NRX_GROUPS{1'b1}})) &&
        (agc_run_i == adapt_manual_i));
   assign trim_ok = !rst_ni || (trim_driven_i == trim_expected_q);
+  assign adc_ok = !rst_ni || (adc_freeze_i == adc_expected);
 
 `ifdef FORMAL
   always_comb begin
     assert (progress_ok);
     assert (freeze_ok);
     assert (trim_ok);
+    assert (adc_ok);
   end
 
   always_comb begin
@@ -147,6 +171,8 @@ module nrx_seq_progress_check
     cover (rst_ni && trim_derived_q && trim_driven_i == 4'd7);
     cover (rst_ni && trim_derived_q && trim_driven_i == TrimMax);
     cover (rst_ni && !trim_derived_q && trim_driven_i == 4'd0);
+    cover (rst_ni && enable_i && !adc_manual_i && state_i == NRX_SEQ_PHASE && adc_freeze_i == 3'b100);
+    cover (rst_ni && enable_i && adc_manual_i && state_i == NRX_SEQ_DATA && adc_freeze_i == 3'b111);
   end
 `else
   seq_progress_a :
@@ -166,6 +192,16 @@ module nrx_seq_progress_check
         $sampled(adapt_freeze_i),
         $sampled(agc_run_i),
         $sampled(adapt_manual_i)
+    );
+
+  seq_adc_freeze_a :
+  assert property (@(posedge clk_i) adc_ok)
+  else
+    $error(
+        "sequencer sub-ADC freezes %b in state %0d, expected %b",
+        $sampled(adc_freeze_i),
+        $sampled(state_i),
+        $sampled(adc_expected)
     );
 
   seq_gain_trim_a :
