@@ -589,12 +589,16 @@ endtask
 // With the front-end model and the gain loop running: in data mode the ADC
 // gain drops by 3 dB, which takes the amplitude out of the target band
 // without clipping, and the VGA code must not move. Then a burst of clipping
-// (ADC gain x 4) must step the code down and never up.
+// (ADC gain x 4) must step the code down and never up. Before that, a sub-ADC
+// write is refused while the sequencer runs the sub-ADC loops and accepted
+// once seq.CTRL.ADC_MANUAL hands them back to adc_if.CTRL, whose reset
+// freezes hold them.
 task automatic test_seq_agc_data_mode(longint seed);
   string       path;
   longint      enable_edge;
   longint      data_edge;
   logic [31:0] value;
+  bit          err;
   int          moves;
   int          ups;
   int          downs;
@@ -615,6 +619,15 @@ task automatic test_seq_agc_data_mode(longint seed);
     fail("no data mode before the amplitude change");
     return;
   end
+  expect_reg("seq.STATUS", 32'h0700_0000, 32'h0000_0000, "sub-ADC loops in data mode");
+  reg_read("adc_if.CORR[0]", value);
+  apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
+  if (!err) fail("a sub-ADC write was accepted while the sequencer runs the sub-ADC loops");
+  reg_write("seq.CTRL", 32'h9);
+  expect_reg("seq.STATUS", 32'h0700_000F, 32'h0700_0008, "adc_manual in data mode");
+  apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
+  if (err) fail("a sub-ADC write was refused with the loops handed back to adc_if.CTRL");
+  reg_write("seq.CTRL", 32'h1);
   wait_words(200);
 
   // 3 dB weaker, no clipping: 30 windows of 16 words
