@@ -31,8 +31,6 @@ module nrx_seq
   localparam logic [SpacingW-1:0] SpacingReset = SpacingW'(64);
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
   localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
-  localparam logic [NRX_ADC_LOOPS-1:0] AdcFreezeAll = '1;
-  localparam logic [NRX_ADC_LOOPS-1:0] AdcFreezeSkew = NRX_ADC_LOOPS'(1) << NRX_ADC_SKEW;
 
   if (!nrx_cfg_valid(CFG)) begin : g_cfg_check
     $error("nrx_seq: configuration fails nrx_cfg_valid");
@@ -68,15 +66,16 @@ module nrx_seq
   // The modes are registered from the next state and the next step timer, so
   // they reach the clock recovery's gain paths and the engine from flops.
   typedef struct packed {
-    logic                     data_mode;
-    logic                     agc_run;
-    logic [NRX_GROUPS-1:0]    adapt_freeze;
-    logic                     adapt_blind;
-    logic                     cdr_freeze;
-    logic                     cdr_fast;
-    logic                     cdr_integral;
-    logic                     cdr_search;
-    logic [NRX_ADC_LOOPS-1:0] adc_freeze;
+    logic                  data_mode;
+    logic                  agc_run;
+    logic [NRX_GROUPS-1:0] adapt_freeze;
+    logic                  adapt_blind;
+    logic                  cdr_freeze;
+    logic                  cdr_fast;
+    logic                  cdr_integral;
+    logic                  cdr_search;
+    logic                  adc_offset_freeze;
+    logic                  adc_skew_freeze;
   } modes_t;
 
   function automatic modes_t modes_of(nrx_seq_state_e state, logic aid);
@@ -90,24 +89,25 @@ module nrx_seq
         cdr_fast: 1'b0,
         cdr_integral: 1'b1,
         cdr_search: 1'b0,
-        adc_freeze: '0
+        adc_offset_freeze: 1'b0,
+        adc_skew_freeze: 1'b0
     };
     case (state)
       NRX_SEQ_AGC: begin
-        modes.cdr_freeze   = 1'b1;
-        modes.cdr_fast     = 1'b1;
-        modes.cdr_integral = 1'b0;
-        modes.adc_freeze   = AdcFreezeSkew;
+        modes.cdr_freeze      = 1'b1;
+        modes.cdr_fast        = 1'b1;
+        modes.cdr_integral    = 1'b0;
+        modes.adc_skew_freeze = 1'b1;
       end
       NRX_SEQ_FREQ: begin
-        modes.cdr_fast     = 1'b1;
-        modes.cdr_integral = 1'b0;
-        modes.cdr_search   = 1'b1;
-        modes.adc_freeze   = AdcFreezeSkew;
+        modes.cdr_fast        = 1'b1;
+        modes.cdr_integral    = 1'b0;
+        modes.cdr_search      = 1'b1;
+        modes.adc_skew_freeze = 1'b1;
       end
       NRX_SEQ_PHASE: begin
-        modes.cdr_fast   = 1'b1;
-        modes.adc_freeze = AdcFreezeSkew;
+        modes.cdr_fast        = 1'b1;
+        modes.adc_skew_freeze = 1'b1;
       end
       NRX_SEQ_FFE: begin
         modes.adapt_freeze = FreezeNone;
@@ -125,11 +125,12 @@ module nrx_seq
       end
       default: begin
         // IDLE, DETECT and FAIL hold the loops
-        modes.agc_run      = 1'b0;
-        modes.cdr_freeze   = 1'b1;
-        modes.cdr_fast     = 1'b1;
-        modes.cdr_integral = 1'b0;
-        modes.adc_freeze   = AdcFreezeAll;
+        modes.agc_run           = 1'b0;
+        modes.cdr_freeze        = 1'b1;
+        modes.cdr_fast          = 1'b1;
+        modes.cdr_integral      = 1'b0;
+        modes.adc_offset_freeze = 1'b1;
+        modes.adc_skew_freeze   = 1'b1;
       end
     endcase
     return modes;
@@ -525,8 +526,12 @@ module nrx_seq
       cmd_o.adapt_freeze = modes_q.adapt_freeze;
       cmd_o.adapt_blind  = modes_q.adapt_blind;
       cmd_o.update_hold  = modes_q.data_mode && low_density_i;
+      // The sub-ADC gain loop holds an absolute mean magnitude, which moves
+      // the lane's scale under the search and the adaptation while the lane
+      // acquires, so its freeze stays with software.
       if (!ctrl_i.adc_manual) begin
-        cmd_o.adc_freeze = modes_q.adc_freeze;
+        cmd_o.adc_freeze[NRX_ADC_OFFSET] = modes_q.adc_offset_freeze;
+        cmd_o.adc_freeze[NRX_ADC_SKEW]   = modes_q.adc_skew_freeze;
       end
     end
   end

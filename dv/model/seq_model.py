@@ -18,8 +18,7 @@ RESET_LOCK_ERROR = 24
 RESET_TRIM = 1
 RESET_SPACING = 64  # spacing of the reset levels -96, -32, 32 and 96
 ALL_FROZEN = 0b111
-ADC_ALL_FROZEN = 0b111  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
-ADC_SKEW_FROZEN = 0b100
+ADC_GAIN = 0b010  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
 TRIM_MAX = 15
 LOCK_LIMIT = 65535  # search lock limit when the aid will follow, so the survey goes on to its best point
 
@@ -34,16 +33,16 @@ class SeqCmd:
     cdr_fast: int
     cdr_integral: int
     cdr_search: int
-    adc_freeze: int     # bit 0 offset, 1 gain, 2 skew
+    adc_freeze: int     # bit 0 offset and 2 skew; the gain loop's bit stays with software
     adapt_blind: int = 0
 
 
 # data mode, agc run, freezes (bits FFE, TARGET, LEVELS), CDR freeze, fast, integral, search,
-# sub-ADC freezes (bits offset, gain, skew)
+# sub-ADC freezes (bits offset and skew)
 _DRIVE = {
-    IDLE: (0, 0, 0b111, 1, 1, 0, 0, 0b111),
-    DETECT: (0, 0, 0b111, 1, 1, 0, 0, 0b111),
-    FAIL: (0, 0, 0b111, 1, 1, 0, 0, 0b111),
+    IDLE: (0, 0, 0b111, 1, 1, 0, 0, 0b101),
+    DETECT: (0, 0, 0b111, 1, 1, 0, 0, 0b101),
+    FAIL: (0, 0, 0b111, 1, 1, 0, 0, 0b101),
     AGC: (0, 1, 0b111, 1, 1, 0, 0, 0b100),
     FREQ: (0, 1, 0b111, 0, 1, 0, 1, 0b100),
     PHASE: (0, 1, 0b111, 0, 1, 1, 0, 0b100),
@@ -159,10 +158,13 @@ class Seq:
         return cmd.agc_run if cmd else int(bool(adapt_manual))
 
     def adc_freeze(self, enable, adc_manual, software_freeze):
-        """The sub-ADC loop freezes in use: the sequencer's while it is enabled
-        and adc_manual is 0, else the software bits."""
+        """The sub-ADC loop freezes in use: the sequencer's offset and skew
+        freezes while it is enabled and adc_manual is 0, else the software
+        bits. The gain loop's freeze is always the software bit."""
         cmd = self.command(enable)
-        return software_freeze if cmd is None or adc_manual else cmd.adc_freeze
+        if cmd is None or adc_manual:
+            return software_freeze
+        return cmd.adc_freeze | software_freeze & ADC_GAIN
 
     def gain_trim(self, enable, trim_manual, register_trim):
         """Gain trim that goes to the clock recovery."""

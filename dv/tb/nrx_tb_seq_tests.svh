@@ -590,8 +590,8 @@ endtask
 // gain drops by 3 dB, which takes the amplitude out of the target band
 // without clipping, and the VGA code must not move. Then a burst of clipping
 // (ADC gain x 4) must step the code down and never up. Before that, a sub-ADC
-// write is refused while the sequencer runs the sub-ADC loops and accepted
-// once seq.CTRL.ADC_MANUAL hands them back to adc_if.CTRL, whose reset
+// write is refused while the sequencer runs the offset loop and accepted once
+// seq.CTRL.ADC_MANUAL hands the loops back to adc_if.CTRL, whose reset
 // freezes hold them.
 task automatic test_seq_agc_data_mode(longint seed);
   string       path;
@@ -619,7 +619,8 @@ task automatic test_seq_agc_data_mode(longint seed);
     fail("no data mode before the amplitude change");
     return;
   end
-  expect_reg("seq.STATUS", 32'h0700_0000, 32'h0000_0000, "sub-ADC loops in data mode");
+  // offset and skew loops running, the gain loop on its reset freeze
+  expect_reg("seq.STATUS", 32'h0700_0000, 32'h0200_0000, "sub-ADC loops in data mode");
   reg_read("adc_if.CORR[0]", value);
   apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
   if (!err) fail("a sub-ADC write was accepted while the sequencer runs the sub-ADC loops");

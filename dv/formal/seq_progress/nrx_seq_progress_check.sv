@@ -120,20 +120,24 @@ module nrx_seq_progress_check
   end
 
   // SUB-ADC FREEZES
-  // Software's bits while disabled or in adc-manual. Otherwise every loop is
-  // frozen outside acquisition and data mode, the skew loop until phase lock,
-  // and none from FFE on.
+  // Software's bits while disabled or in adc-manual, and always the gain
+  // loop's. Otherwise the offset and skew loops are frozen outside
+  // acquisition and data mode, the skew loop until phase lock.
   logic [NRX_ADC_LOOPS-1:0] adc_expected;
 
   always_comb begin
-    if (!enable_i || adc_manual_i) begin
-      adc_expected = adc_software_i;
-    end else if ((state_i >= NRX_SEQ_FFE) && (state_i <= NRX_SEQ_DATA)) begin
-      adc_expected = '0;
-    end else if ((state_i >= NRX_SEQ_AGC) && (state_i <= NRX_SEQ_PHASE)) begin
-      adc_expected = NRX_ADC_LOOPS'(1) << NRX_ADC_SKEW;
-    end else begin
-      adc_expected = '1;
+    adc_expected = adc_software_i;
+    if (enable_i && !adc_manual_i) begin
+      if ((state_i >= NRX_SEQ_FFE) && (state_i <= NRX_SEQ_DATA)) begin
+        adc_expected[NRX_ADC_OFFSET] = 1'b0;
+        adc_expected[NRX_ADC_SKEW]   = 1'b0;
+      end else if ((state_i >= NRX_SEQ_AGC) && (state_i <= NRX_SEQ_PHASE)) begin
+        adc_expected[NRX_ADC_OFFSET] = 1'b0;
+        adc_expected[NRX_ADC_SKEW]   = 1'b1;
+      end else begin
+        adc_expected[NRX_ADC_OFFSET] = 1'b1;
+        adc_expected[NRX_ADC_SKEW]   = 1'b1;
+      end
     end
   end
 
@@ -171,7 +175,7 @@ module nrx_seq_progress_check
     cover (rst_ni && trim_derived_q && trim_driven_i == 4'd7);
     cover (rst_ni && trim_derived_q && trim_driven_i == TrimMax);
     cover (rst_ni && !trim_derived_q && trim_driven_i == 4'd0);
-    cover (rst_ni && enable_i && !adc_manual_i && state_i == NRX_SEQ_PHASE && adc_freeze_i == 3'b100);
+    cover (rst_ni && enable_i && !adc_manual_i && state_i == NRX_SEQ_PHASE && adc_freeze_i == 3'b110);
     cover (rst_ni && enable_i && adc_manual_i && state_i == NRX_SEQ_DATA && adc_freeze_i == 3'b111);
   end
 `else

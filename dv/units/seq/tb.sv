@@ -272,12 +272,12 @@ module tb;
     c.lock_error = 8'(ref_lock_error);
     if (!ctrl.trim_manual) c.gain_trim = 4'(ref_trim);
     if (ctrl.blind_words != 0 && !adapt_freeze[NRX_GROUP_FFE]) c.lock_limit = 16'hffff;
-    // Sub-ADC loops: offset and gain from AGC on, skew from FFE on
+    // Sub-ADC loops: offset from AGC on, skew from FFE on, gain from software
     if (!ctrl.adc_manual) begin
       case (ref_state)
-        S_AGC, S_FREQ, S_PHASE: m.adc_freeze = 3'b100;
-        S_FFE, S_LEVELS, S_TARGET, S_DATA: m.adc_freeze = 3'b000;
-        default: m.adc_freeze = 3'b111;
+        S_AGC, S_FREQ, S_PHASE: {m.adc_freeze[2], m.adc_freeze[0]} = 2'b10;
+        S_FFE, S_LEVELS, S_TARGET, S_DATA: {m.adc_freeze[2], m.adc_freeze[0]} = 2'b00;
+        default: {m.adc_freeze[2], m.adc_freeze[0]} = 2'b11;
       endcase
     end
     case (ref_state)
@@ -507,7 +507,7 @@ module tb;
     fail_check(
         cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
         "startup: data mode drives the wrong modes");
-    fail_check(cmd.adc_freeze == 3'b000, "startup: sub-ADC loops frozen in data mode");
+    fail_check(cmd.adc_freeze == 3'b010, "startup: sub-ADC offset or skew loop frozen in data mode");
     ctrl.adc_manual = 1'b1;
     tick();
     fail_check(cmd.adc_freeze == 3'b111, "adc_manual: the software freezes must decide");
