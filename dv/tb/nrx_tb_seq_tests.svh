@@ -585,6 +585,89 @@ task automatic test_seq_agc_overshoot(longint seed);
   adc_mode = 0;
 endtask
 
+// GAIN LOOP IN DATA MODE
+// With the front-end model and the gain loop running: in data mode the ADC
+// gain drops by 3 dB, which takes the amplitude out of the target band
+// without clipping, and the VGA code must not move. Then a burst of clipping
+// (ADC gain x 4) must step the code down and never up. Before that, a sub-ADC
+// write is refused while the sequencer runs the offset loop and accepted once
+// seq.CTRL.ADC_MANUAL hands the loops back to adc_if.CTRL, whose reset
+// freezes hold them.
+task automatic test_seq_agc_data_mode(longint seed);
+  string       path;
+  longint      enable_edge;
+  longint      data_edge;
+  logic [31:0] value;
+  bit          err;
+  int          moves;
+  int          ups;
+  int          downs;
+  logic [ 5:0] last;
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  port_reset(4);
+  if ($value$plusargs("setup=%s", path)) run_setup_file(path);
+  seq_setup(100000, 64);
+  reg_write("agc.GAIN", 32'h0000_0440);  // target 64, clip limit 4 a window
+  clear_irq();
+  @(negedge clk);
+  next_stream_word = 0;
+  adc_mode = 2;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(8, 6000, data_edge);
+  if (data_edge < 0) begin
+    fail("no data mode before the amplitude change");
+    return;
+  end
+  // offset and skew loops running, the gain loop on its reset freeze
+  expect_reg("seq.STATUS", 32'h0700_0000, 32'h0200_0000, "sub-ADC loops in data mode");
+  reg_read("adc_if.CORR[0]", value);
+  apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
+  if (!err) fail("a sub-ADC write was accepted while the sequencer runs the sub-ADC loops");
+  reg_write("seq.CTRL", 32'h9);
+  expect_reg("seq.STATUS", 32'h0700_000F, 32'h0700_0008, "adc_manual in data mode");
+  apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
+  if (err) fail("a sub-ADC write was refused with the loops handed back to adc_if.CTRL");
+  reg_write("seq.CTRL", 32'h1);
+  wait_words(200);
+
+  // 3 dB weaker, no clipping: 30 windows of 16 words
+  for (int s = 0; s < S; s++) adc_gain[s] = 0.708;
+  moves = 0;
+  last = vga_code;
+  repeat (480) begin
+    @(posedge clk);
+    if (vga_code !== last) moves++;
+    last = vga_code;
+  end
+  reg_read("agc.STATUS", value);
+  $display("3 dB weaker in data mode: VGA code %0d, %0d moves, amplitude %0.2f, %0d clipped samples a window",
+           vga_code, moves, real'(value[15:0]) / 256.0, value[31:16]);
+  if (moves != 0) fail($sformatf("the VGA code moved %0d times without clipping in data mode", moves));
+  if (real'(value[15:0]) / 256.0 > 62.0) begin
+    fail("the weaker line left the amplitude within the target band, so the case tests nothing");
+  end
+
+  // clipping burst: 10 windows
+  for (int s = 0; s < S; s++) adc_gain[s] = 4.0;
+  ups = 0;
+  downs = 0;
+  last = vga_code;
+  repeat (160) begin
+    @(posedge clk);
+    if (vga_code > last) ups++;
+    if (vga_code < last) downs++;
+    last = vga_code;
+  end
+  $display("clipping burst in data mode: VGA code %0d, %0d steps down, %0d up", vga_code, downs, ups);
+  if (downs == 0) fail("the clipping burst did not step the VGA code down");
+  if (ups != 0) fail("the VGA code stepped up in data mode");
+  for (int s = 0; s < S; s++) adc_gain[s] = 1.0;
+  wait_words(64);
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the clipping burst");
+  adc_mode = 0;
+endtask
+
 // UNATTENDED ACQUISITION
 // The line model of the clock-recovery tests (waveform, ppm offset) with the
 // designed taps and levels of the set-up file; the code is first moved to a
@@ -925,6 +1008,8 @@ task automatic seq_wait_start_phase(int phase16);
   real    half = 0.5 * (drift < 0.0 ? -drift : drift);
   real    error;
   longint stop = edge_count + 400;
+  // a slow drift (small P) needs up to one UI of it
+  if (drift != 0.0 && 2.0 * half * 400.0 < 1.0) stop = edge_count + longint'(1.0 / (2.0 * half)) + 2;
   forever begin
     @(posedge clk);
     error = cdr_offset_now() + drift - target;
@@ -934,6 +1019,84 @@ task automatic seq_wait_start_phase(int phase16);
       fail($sformatf("the line never came within half a word's drift of %0d/16 UI", phase16));
       return;
     end
+  end
+endtask
+
+// Sub-ADC offset, gain and skew of the front end, drawn within the case's
+// spans, and the front end's response to the skew codes
+task automatic adc_mismatch_draw(longint seed);
+  nrx_draw draw = new(seed * 104729 + 17);
+  for (int s = 0; s < S; s++) begin
+    adc_offset_lsb[s] = draw.uniform(limit("adc_offset_lsb", 0.0));
+    adc_gain[s] = 1.0 + draw.uniform(limit("adc_gain_span", 0.0));
+    adc_skew_ui[s] = draw.uniform(limit("adc_skew_ui", 0.0));
+  end
+  skew_code_ui = limit("skew_code_ui", 0.0);
+endtask
+
+// The corrections against the drawn mismatch. The offset of sub-ADC j must be
+// 4 x its offset in quarter LSB and its gain times the front-end gain within
+// adc_gain_tol of the mean over the sub-ADCs. The spread of the sampling
+// instants after the skew codes must be below the drawn spread, and within
+// adc_skew_tol of sub-ADC 0's if the case gives it.
+task automatic adc_mismatch_check(string what);
+  logic [31:0] value;
+  int          offset;
+  int          code;
+  real         product[S];
+  real         instant[S];
+  real         mean;
+  real         worst_offset;
+  real         worst_gain;
+  real         worst_skew;
+  real         drawn_skew;
+  real         error;
+  logic [ 9:0] gain;
+  drawn_skew = 0.0;
+  worst_offset = 0.0;
+  worst_gain = 0.0;
+  worst_skew = 0.0;
+  mean = 0.0;
+  for (int j = 0; j < S; j++) begin
+    reg_read($sformatf("adc_if.CORR[%0d]", j), value);
+    offset = sext(value[7:0], 8);
+    gain = value[25:16];
+    product[j] = real'(gain) / 512.0 * adc_gain[j];
+    mean += product[j] / real'(S);
+    error = real'(offset) - 4.0 * adc_offset_lsb[j];
+    if (error < 0.0) error = -error;
+    if (error > worst_offset) worst_offset = error;
+    reg_read($sformatf("adc_if.SKEW[%0d]", j / 4), value);
+    code = sext(32'(value[8*(j%4)+:6]), 6);
+    instant[j] = adc_skew_ui[j] - real'(code) * skew_code_ui;
+    $display("%s: sub-ADC %0d offset %0d (front end %0.2f LSB), gain %0d (front end %0.4f), skew code %0d (front end %0.4f UI)",
+             what, j, offset, adc_offset_lsb[j], gain, adc_gain[j], code, adc_skew_ui[j]);
+  end
+  for (int j = 0; j < S; j++) begin
+    error = product[j] / mean - 1.0;
+    if (error < 0.0) error = -error;
+    if (error > worst_gain) worst_gain = error;
+    error = instant[j] - instant[0];
+    if (error < 0.0) error = -error;
+    if (error > worst_skew) worst_skew = error;
+    error = adc_skew_ui[j] - adc_skew_ui[0];
+    if (error < 0.0) error = -error;
+    if (error > drawn_skew) drawn_skew = error;
+  end
+  $display("%s: worst offset error %0.2f quarter LSB, gain error %0.4f, skew error %0.4f UI (drawn %0.4f UI)",
+           what, worst_offset, worst_gain, worst_skew, drawn_skew);
+  if (worst_offset > limit("adc_offset_tol", 4.0)) begin
+    fail($sformatf("%s: sub-ADC offset %0.2f quarter LSB from the front end's", what, worst_offset));
+  end
+  if (worst_gain > limit("adc_gain_tol", 0.01)) begin
+    fail($sformatf("%s: sub-ADC gain %0.4f from the mean", what, worst_gain));
+  end
+  if (skew_code_ui > 0.0 && worst_skew >= drawn_skew) begin
+    fail($sformatf("%s: the skew codes left a spread of %0.4f UI, drawn %0.4f UI", what, worst_skew,
+                   drawn_skew));
+  end
+  if (skew_code_ui > 0.0 && worst_skew > limit("adc_skew_tol", 1.0)) begin
+    fail($sformatf("%s: sub-ADC sampling instant %0.4f UI from sub-ADC 0's", what, worst_skew));
   end
 endtask
 
@@ -949,6 +1112,7 @@ task automatic test_seq_enable_only(longint seed);
 
   if (line) begin
     cdr_load(4000);
+    adc_mismatch_draw(seed);
     void'($value$plusargs("start_phase=%d", phase16));
     port_reset_assert();
     repeat (4) @(posedge clk);
@@ -1003,6 +1167,7 @@ task automatic test_seq_enable_only(longint seed);
     seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode", 1'b1);
     expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
     seq_report_lane("data mode");
+    if (limit_value.exists("adc_offset_lsb")) adc_mismatch_check("data mode");
     cdr_monitor_on = 1'b0;
     adc_mode = 0;
   end else begin
@@ -1027,6 +1192,7 @@ task automatic run_seq_test(string test, longint seed);
     "seq_swap_at_relock": test_seq_swap_at_relock(seed);
     "seq_one_level": test_seq_one_level(seed);
     "seq_agc_overshoot": test_seq_agc_overshoot(seed);
+    "seq_agc_data_mode": test_seq_agc_data_mode(seed);
     "seq_acquire": test_seq_acquire(seed);
     "seq_agc_settle": test_seq_agc_settle(seed);
     "seq_enable_only": test_seq_enable_only(seed);
