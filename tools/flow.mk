@@ -15,6 +15,13 @@ SIM             ?= poppy
 SIM_RUN         := $(TOOLS_DIR)/sim_run.sh
 VERILATOR_RUN   := $(TOOLS_DIR)/verilator_run.sh
 
+# COVERAGE
+# The simulation wrapper's --coverage builds and runs with coverage on, and the
+# merge script sums the runs' data into one database, an lcov file and an
+# annotated copy of the sources.
+COVERAGE_RUN_OPTION := --coverage
+COVERAGE_MERGE      := $(TOOLS_DIR)/coverage_merge.sh
+
 # SYNTHESIS LINT
 # The chip rules also imply --ignore-assertions, --confine-includes and
 # --no-data-files. --portable extends the checks to logic that no output reads.

@@ -6,7 +6,8 @@ usage() {
   cat >&2 <<'USAGE'
 usage: verilator_run.sh -f FILELIST [-f FILELIST ...] --top TOP --seed N --build-dir DIR
                         [--define NAME[=VALUE]] [--plusarg +ARG] [--random-init MODULE]
-                        [--threads N] [--build-only | --run-only] [-- EXTRA_BUILD_ARGS ...]
+                        [--threads N] [--coverage] [--build-only | --run-only]
+                        [-- EXTRA_BUILD_ARGS ...]
 exit: 0 pass, 1 test failed, 2 bad arguments or missing file, 3 build refused
 USAGE
   exit 2
@@ -23,6 +24,7 @@ random_module=""
 threads=1
 build_only=0
 run_only=0
+coverage=0
 
 while [[ $# -gt 0 ]]; do
   case "$1" in
@@ -36,6 +38,7 @@ while [[ $# -gt 0 ]]; do
     --threads) threads="$2"; shift 2 ;;
     --build-only) build_only=1; shift ;;
     --run-only) run_only=1; shift ;;
+    --coverage) coverage=1; shift ;;
     --) shift; extra=("$@"); break ;;
     *) echo "verilator_run.sh: unknown argument $1" >&2; usage ;;
   esac
@@ -59,6 +62,17 @@ for filelist in "${filelists[@]}"; do
   args+=(-F "$filelist")
 done
 
+# COVERAGE
+# Line coverage also gives the branch points of every if and case, and user
+# coverage the cover properties and covergroups. Each run writes coverage.dat
+# into its own folder.
+coverage_build=()
+coverage_run=()
+if [[ "$coverage" -eq 1 ]]; then
+  coverage_build=(--coverage-line --coverage-user)
+  coverage_run=("+verilator+coverage+file+$PWD/coverage.dat")
+fi
+
 # BUILD
 # Seeds of one test share the model. The lock makes later seeds wait for the
 # first build, after which Verilator finds its output up to date. A run-only
@@ -72,7 +86,7 @@ if [[ "$run_only" -eq 0 ]]; then
     verilator --binary --timing --assert --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style \
       -j "$threads" --top-module "$top" -Mdir "$obj_dir" -o sim \
-      "${args[@]}" "${defines[@]}" "${extra[@]}"
+      "${coverage_build[@]}" "${args[@]}" "${defines[@]}" "${extra[@]}"
   ) 9> "$build_dir/build.lock"
   rc=$?
   set -e
@@ -94,7 +108,8 @@ fi
 log="$(mktemp)"
 trap 'rm -f "$log"' EXIT
 set +e
-"$obj_dir/sim" "+verilator+seed+$seed" "+verilator+rand+reset+$reset_mode" "${plusargs[@]}" 2>&1 | tee "$log"
+"$obj_dir/sim" "+verilator+seed+$seed" "+verilator+rand+reset+$reset_mode" \
+  "${coverage_run[@]}" "${plusargs[@]}" 2>&1 | tee "$log"
 rc=${PIPESTATUS[0]}
 set -e
 
@@ -106,6 +121,10 @@ fi
 # A run that stops for lack of events never reached the end of its test.
 if ! grep -q '^- Verilator: \$finish at' "$log"; then
   echo "verilator_run.sh: simulation ended without \$finish" >&2
+  exit 1
+fi
+if [[ "$coverage" -eq 1 && ! -s coverage.dat ]]; then
+  echo "verilator_run.sh: no coverage data written" >&2
   exit 1
 fi
 exit 0
