@@ -304,7 +304,7 @@ def build_one(build, args, root, threads):
     for filelist in test.filelists:
         command += ["-f", str(root / filelist)]
     command += ["--top", test.top, "--build-dir", str(build.folder.resolve()),
-                "--threads", str(threads), "--build-only"]
+                "--threads", str(threads), "--build-only"] + getattr(args, "sim_option", [])
     for define in test.defines:
         command += ["--define", expand(define, {"root": root})]
     usage = {}
@@ -361,7 +361,7 @@ def run_one(test, seed, args, root, threads, build=None):
     for filelist in test.filelists:
         command += ["-f", str(root / filelist)]
     command += ["--top", test.top, "--seed", str(seed), "--build-dir", str(build_dir.resolve()),
-                "--threads", str(threads)]
+                "--threads", str(threads)] + getattr(args, "sim_option", [])
     for define in test.defines:
         command += ["--define", expand(define, values)]
     for plusarg in test.plusargs:
@@ -560,6 +560,8 @@ def main():
                         help="folder in which the wrapper keeps compiled models for later runs")
     parser.add_argument("--share-pre", action="store_true",
                         help="run a pre-command that names neither seed nor test once per call")
+    parser.add_argument("--sim-option", action="append", default=[], metavar="OPTION",
+                        help="pass this option to every build and run of the wrapper")
     parser.add_argument("--command", action="append", default=[], metavar="NAME=COMMAND",
                         help="also run this shell command from the root as a test of its own")
     args = parser.parse_args()
