@@ -66,10 +66,14 @@ done
 # Line coverage also gives the branch points of every if and case, and user
 # coverage the cover properties and covergroups. Each run writes coverage.dat
 # into its own folder.
+# The engine's unit testbench becomes one initial process of about half a
+# million lines of C++, which took over 12 minutes of processor time to
+# compile at -O1 and had not finished, against one minute at -O0. Coverage
+# models are therefore compiled with -O0, and run slower.
 coverage_build=()
 coverage_run=()
 if [[ "$coverage" -eq 1 ]]; then
-  coverage_build=(--coverage-line --coverage-user)
+  coverage_build=(--coverage-line --coverage-user -CFLAGS -O0 "$(dirname "$0")/coverage.vlt")
   coverage_run=("+verilator+coverage+file+$PWD/coverage.dat")
 fi
 
