@@ -26,7 +26,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
+.PHONY: all lint test test-model model-speed sim-speed test-verilator coverage elab synth synth-unit formal mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -120,6 +120,31 @@ test-verilator:
 	@$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
 	  --flavour verilator --shared-builds $(if $(VERILATOR_ALL),--no-skip) \
 	  --out $(BUILD)/tests-verilator --jobs $(JOBS) --filter "$(TESTS)"
+
+# COVERAGE
+# The list runs under Verilator with coverage on and the cover points of
+# dv/coverage bound into the units, so the P = 128 long-reach lines are left
+# to their P = 8 siblings as in test-verilator. The report merges the runs
+# into $(COVERAGE_DIR) and fails below the target, on an unparsed line or a
+# missing file, and on a cover point missed without a listed reason. It runs
+# even when a test has failed, and the target fails in either case.
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_TARGET ?= 90
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)/tests
+	@rm -f $(COVERAGE_DIR)/tests/times.csv $(COVERAGE_DIR)/tests/*/seed*/coverage.dat
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
+	  --flavour verilator --shared-builds --sim-option=$(COVERAGE_RUN_OPTION) \
+	  --sim-option=-f --sim-option=$(CURDIR)/dv/coverage/files.f \
+	  --out $(COVERAGE_DIR)/tests --jobs $(JOBS) --filter "$(TESTS)" \
+	  --times $(COVERAGE_DIR)/tests/times.csv || status=1; \
+	$(PYTHON) dv/coverage/report.py --times $(COVERAGE_DIR)/tests/times.csv \
+	  --tests $(COVERAGE_DIR)/tests --merge $(COVERAGE_MERGE) --out $(COVERAGE_DIR) \
+	  --exclusions dv/coverage/exclusions.txt --covers dv/coverage/nrx_cover.sv \
+	  --target $(COVERAGE_TARGET) || status=1; \
+	exit $$status
 
 # ELABORATION
 ELAB_TARGETS := $(addprefix elab-,$(BUILD_TOPS))

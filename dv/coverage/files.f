@@ -1,0 +1,1 @@
+nrx_cover.sv
