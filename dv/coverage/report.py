@@ -18,6 +18,7 @@ from pathlib import Path
 
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 MODULE_LINE = re.compile(r"^\s*module\s+\w+")
+STRUCTURAL = "structural"  # a file of instances and wiring alone, with no point
 LCOV_IGNORED = {"TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH", "BRF", "BRH"}
 
 
@@ -157,7 +158,15 @@ def match_exclusions(exclusions, root):
 
 
 def apply_exclusions(sources, exclusions):
+    """Remove the excluded points; return the files excluded as structural."""
+    structural = set()
     for exclusion in exclusions:
+        if exclusion.kind == STRUCTURAL:
+            if exclusion.source in sources:
+                raise ReportError(f"{exclusion.where}: {exclusion.source} is listed as "
+                                  "structural but has coverage points")
+            structural.add(exclusion.source)
+            continue
         unit = sources.get(exclusion.source)
         if unit is None:
             raise ReportError(f"{exclusion.where}: {exclusion.source} has no coverage data")
@@ -174,6 +183,7 @@ def apply_exclusions(sources, exclusions):
         if not found:
             raise ReportError(f"{exclusion.where}: '{exclusion.text}' in {exclusion.source} "
                               "excludes no coverage point")
+    return structural
 
 
 # REPORT
@@ -181,12 +191,14 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def rtl_table(sources, rtl_files, root):
+def rtl_table(sources, rtl_files, root, structural):
     rows, missing = [], []
     total = [0, 0, 0, 0, 0, 0]
     for path in rtl_files:
         name = str(path.relative_to(root))
         unit = sources.get(name)
+        if unit is None and name in structural:
+            continue
         if unit is None:
             if any(MODULE_LINE.match(text) for text in path.read_text().splitlines()):
                 missing.append(f"{name} holds a module but has no coverage data")
@@ -242,11 +254,11 @@ def main():
         sources = parse_info(info, root)
         exclusions, cover_misses = parse_exclusions(args.exclusions)
         match_exclusions(exclusions, root)
-        apply_exclusions(sources, exclusions)
+        structural = apply_exclusions(sources, exclusions)
         rtl_files = sorted((root / args.rtl).glob("*.sv"))
         if not rtl_files:
             raise ReportError(f"no source in {args.rtl}")
-        rows, total, failures = rtl_table(sources, rtl_files, root)
+        rows, total, failures = rtl_table(sources, rtl_files, root, structural)
         points = cover_points(args.covers.resolve(), sources, root)
     except ReportError as error:
         print(f"error: {error}")
