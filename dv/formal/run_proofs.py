@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every task of every SymbiYosys proof and report each one.
+"""Run the tasks of SymbiYosys proofs and report each one.
 
 A task passes only when the solver log ends in DONE (PASS). A failed
 assertion, an error, a tool that cannot start, or a task still running at
@@ -73,16 +73,37 @@ def run_task(sby, sby_file, task, out_dir, time_bound):
     return name, result, seconds, detail, log
 
 
+def read_list(path):
+    # One proof file a line, relative to the list, optionally with its task
+    # after a colon. A hash starts a comment.
+    entries = []
+    for line in path.read_text().splitlines():
+        text = line.split("#", 1)[0].strip()
+        if text:
+            entries.append(str(path.parent / text))
+    return entries
+
+
+def split_entry(entry):
+    file_name, _, task = str(entry).partition(":")
+    return pathlib.Path(file_name), task
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--out", type=pathlib.Path, required=True)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per task")
     parser.add_argument("--jobs", type=int, default=2, help="tasks run at once")
-    parser.add_argument("proofs", nargs="*", type=pathlib.Path)
+    parser.add_argument("--list", type=pathlib.Path, action="append", default=[],
+                        help="file of proofs, one FILE.sby or FILE.sby:TASK a line")
+    parser.add_argument("proofs", nargs="*", help="FILE.sby or FILE.sby:TASK")
     args = parser.parse_args()
 
-    if not args.proofs:
+    entries = list(args.proofs)
+    for list_file in args.list:
+        entries.extend(read_list(list_file))
+    if not entries:
         print("formal: no proof given")
         return 1
     args.out.mkdir(parents=True, exist_ok=True)
@@ -90,14 +111,22 @@ def main():
     # TASK LIST
     jobs = []
     failures = []
-    for sby_file in args.proofs:
-        tasks = list_tasks(args.sby, sby_file)
+    for entry in entries:
+        sby_file, task = split_entry(entry)
+        tasks = list_tasks(args.sby, sby_file) if sby_file.is_file() else None
         if tasks is None:
-            failures.append((sby_file.stem, "failed", 0.0, "cannot list the tasks", None))
+            failures.append((str(entry), "failed", 0.0, "cannot list the tasks", None))
             continue
-        jobs.extend((sby_file, task) for task in tasks)
+        if task and task not in tasks:
+            failures.append((str(entry), "failed", 0.0, "no such task", None))
+            continue
+        jobs.extend((sby_file, name) for name in ([task] if task else tasks))
+
+    for name, result, _, detail, _ in failures:
+        print(f"{result:9s} {name} ({detail})", flush=True)
 
     # RUNS
+    start = time.monotonic()
     results = list(failures)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [
@@ -114,7 +143,7 @@ def main():
     counts = {kind: sum(1 for entry in results if entry[1] == kind)
               for kind in ("passed", "failed", "undecided")}
     print(f"formal: {counts['passed']} passed, {counts['failed']} failed, "
-          f"{counts['undecided']} undecided")
+          f"{counts['undecided']} undecided, {time.monotonic() - start:.0f} s wall")
     return 0 if counts["passed"] == len(results) and results else 1
 
 
