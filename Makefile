@@ -12,6 +12,7 @@ TEST_LIST ?= dv/tests.list
 MUTANTS   ?= dv/mutants/mutants.csv
 FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS    ?= 2
+FORMAL_CI_TIMEOUT ?= 600
 PYTHON    ?= python3
 
 # BUILD TOPS AND PROOF CONFIGURATIONS
@@ -26,7 +27,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit formal mutants mutants-ci clean
+.PHONY: all lint test test-model model-speed sim-speed test-verilator elab synth synth-unit formal formal-ci mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -175,12 +176,17 @@ synth-unit:
 # Every task of every proof runs on its own under a time bound of
 # FORMAL_TIMEOUT seconds. A task passes only on PASS; a failure, an error or
 # a task without a result by its bound (undecided) fails the target.
-# formal-NAME runs the proofs of dv/formal/NAME alone.
+# formal-NAME runs the proofs of dv/formal/NAME alone, and formal-ci the
+# tasks of dv/formal/ci.list under FORMAL_CI_TIMEOUT.
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
 
 formal:
 	@$(PYTHON) dv/formal/run_proofs.py --sby $(SBY) --out $(BUILD)/formal \
 	  --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
+formal-ci:
+	@$(PYTHON) dv/formal/run_proofs.py --sby $(SBY) --out $(BUILD)/formal-ci \
+	  --timeout $(FORMAL_CI_TIMEOUT) --jobs $(FORMAL_JOBS) --list dv/formal/ci.list
 
 formal-%:
 	@$(PYTHON) dv/formal/run_proofs.py --sby $(SBY) --out $(BUILD)/formal \
