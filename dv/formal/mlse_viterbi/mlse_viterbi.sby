@@ -1,21 +1,23 @@
 # Every MLSE sub-block decision equals a serial Viterbi over the sub-block and
 # its two neighbours, for free samples, references, margin and valid bits.
-# Configuration: P = 4 and P = 8, sub-block 2, the full 8-bit branch metrics
-# and 14-bit window metrics. The lemmas are about one window and serve both
-# sizes. The proof has three layers.
+# Configuration: P = 4 and P = 8 with sub-block 2, and P = 8 with sub-block 4
+# (NRX_CFG_LR_P8), the full 8-bit branch metrics and 14-bit window metrics.
+# The lemmas are about one window of one sub-block and serve every P. The
+# s2_ and s4_ lemma tasks are the same lemmas at sub-block 2 and 4. The proof
+# has three layers.
 #
 # _branch: the branch metrics of the MLSE equal the check's (k-induction,
 # depth 1, smtbmc bitwuzla).
 #
 # Lemmas, on one window with free metrics and a free path (BMC at depth 1,
 # smtbmc yices). nrx_mlse_viterbi_tree computes the window as the RTL does.
-#   _serial_bound0 to 5: after slot t every path costs at least the survivor
-#     of its end state and, on a tie, has a key not below the survivor's.
-#     Each assumes the slot before.
-#   _serial_exact0 to 5: each survivor extends the survivor of its
+#   _serial_bound0 to 5 (to 11 at sub-block 4): after slot t every path
+#     costs at least the survivor of its end state and, on a tie, has a key
+#     not below the survivor's. Each assumes the slot before.
+#   _serial_exact0 to 5 (11): each survivor extends the survivor of its
 #     predecessor by one branch and adds that branch to its metric.
-#   _serial_cost0 to 5: a path that agrees with the survivor of its state
-#     costs the survivor's metric. Each assumes the slot before.
+#   _serial_cost0 to 5 (11): a path that agrees with the survivor of its
+#     state costs the survivor's metric. Each assumes the slot before.
 #   _serial_final, _serial_witness: the same for the chosen end state.
 #   _alpha, _own, _beta, _pair, _regroup, _part_bound, then _tree_bound:
 #     every path costs at least the tree's best pair and, on a tie, has a
@@ -27,6 +29,13 @@
 #   _warm_witness, _own_witness, _trace_witness, _pair_witness, then
 #     _tree_witness: a path through the tree's decisions reaches that cost.
 #   _decision: from these, the tree's decisions are the serial Viterbi's.
+#   At sub-block 4 _alpha, _own, _beta and the three part witnesses assume
+#   the lemmas of their segment's root node, each proved from its two
+#   children: _warm_node, _own_node and _trace_node L_N bound every path
+#   through node N of level L (with the tie key in the own segment), and the
+#   _node_witness tasks show that the descent through the node reaches it.
+#   The root lemmas hold for every state before slot 0, and _alpha and
+#   _warm_witness pick the one they need.
 # _pair, _pair_scan, _pair_case and _pair_witness cut the 16 pair sums
 # loose, because they are about the selection alone.
 #
@@ -44,8 +53,7 @@
 # with both lemmas assumed (depth 13), and _tie, under the assumptions of
 # _decision, a second best path whose key differs from the survivor's, so
 # the tie order is exercised. The unit's own range assertions are not part
-# of this proof. The tree lemmas are written for a sub-block of 2, so the
-# sub-block of 4 of NRX_CFG_LR_P8 is not proved.
+# of this proof.
 
 [tasks]
 p4_s2_branch branch
@@ -56,6 +64,10 @@ p8_s2_branch branch
 p8_s2_reach reach
 p8_s2_base base
 p8_s2_step step
+p8_s4_branch branch
+p8_s4_reach reach
+p8_s4_base base
+p8_s4_step step
 s2_serial_bound0 lemma
 s2_serial_bound1 lemma
 s2_serial_bound2 lemma
@@ -122,6 +134,112 @@ s2_pair_witness lemma select
 s2_tree_witness lemma
 s2_decision lemma
 s2_tie tie
+s4_serial_bound0 lemma
+s4_serial_bound1 lemma
+s4_serial_bound2 lemma
+s4_serial_bound3 lemma
+s4_serial_bound4 lemma
+s4_serial_bound5 lemma
+s4_serial_bound6 lemma
+s4_serial_bound7 lemma
+s4_serial_bound8 lemma
+s4_serial_bound9 lemma
+s4_serial_bound10 lemma
+s4_serial_bound11 lemma
+s4_serial_exact0 lemma
+s4_serial_exact1 lemma
+s4_serial_exact2 lemma
+s4_serial_exact3 lemma
+s4_serial_exact4 lemma
+s4_serial_exact5 lemma
+s4_serial_exact6 lemma
+s4_serial_exact7 lemma
+s4_serial_exact8 lemma
+s4_serial_exact9 lemma
+s4_serial_exact10 lemma
+s4_serial_exact11 lemma
+s4_serial_cost0 lemma
+s4_serial_cost1 lemma
+s4_serial_cost2 lemma
+s4_serial_cost3 lemma
+s4_serial_cost4 lemma
+s4_serial_cost5 lemma
+s4_serial_cost6 lemma
+s4_serial_cost7 lemma
+s4_serial_cost8 lemma
+s4_serial_cost9 lemma
+s4_serial_cost10 lemma
+s4_serial_cost11 lemma
+s4_serial_final lemma
+s4_serial_witness lemma
+s4_warm_node1_0 lemma
+s4_warm_node1_1 lemma
+s4_warm_node2_0 lemma roots
+s4_own_node1_0 lemma
+s4_own_node1_1 lemma
+s4_own_node2_0 lemma roots
+s4_trace_node1_0 lemma
+s4_trace_node1_1 lemma
+s4_trace_node2_0 lemma roots
+s4_warm_node_witness1_0 lemma
+s4_warm_node_witness1_1 lemma
+s4_warm_node_witness2_0 lemma upper
+s4_own_node_witness1_0 lemma
+s4_own_node_witness1_1 lemma
+s4_own_node_witness2_0 lemma upper
+s4_trace_node_witness1_0 lemma
+s4_trace_node_witness1_1 lemma
+s4_trace_node_witness2_0 lemma upper
+s4_warm_node_min2_0 lemma upper
+s4_own_node_min2_0 lemma upper
+s4_trace_node_min2_0 lemma upper
+s4_root_min lemma roots
+s4_alpha lemma roots
+s4_own lemma roots
+s4_beta lemma roots
+s4_pair lemma select
+s4_regroup lemma
+s4_part_bound lemma roots
+s4_tree_bound lemma roots
+s4_warm_witness lemma roots
+s4_own_witness lemma roots
+s4_trace_witness lemma roots
+s4_pair_scan0 lemma select
+s4_pair_scan1 lemma select
+s4_pair_scan2 lemma select
+s4_pair_scan3 lemma select
+s4_pair_scan4 lemma select
+s4_pair_scan5 lemma select
+s4_pair_scan6 lemma select
+s4_pair_scan7 lemma select
+s4_pair_scan8 lemma select
+s4_pair_scan9 lemma select
+s4_pair_scan10 lemma select
+s4_pair_scan11 lemma select
+s4_pair_scan12 lemma select
+s4_pair_scan13 lemma select
+s4_pair_scan14 lemma select
+s4_pair_scan15 lemma select
+s4_pair_case0 lemma select
+s4_pair_case1 lemma select
+s4_pair_case2 lemma select
+s4_pair_case3 lemma select
+s4_pair_case4 lemma select
+s4_pair_case5 lemma select
+s4_pair_case6 lemma select
+s4_pair_case7 lemma select
+s4_pair_case8 lemma select
+s4_pair_case9 lemma select
+s4_pair_case10 lemma select
+s4_pair_case11 lemma select
+s4_pair_case12 lemma select
+s4_pair_case13 lemma select
+s4_pair_case14 lemma select
+s4_pair_case15 lemma select
+s4_pair_witness lemma select
+s4_tree_witness lemma roots
+s4_decision lemma roots
+s4_tie tie roots
 
 [options]
 branch: mode prove
@@ -154,6 +272,10 @@ p8_s2_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA -G Par=8 --top nrx_mlse_viterb
 p8_s2_reach: read_slang -D NRX_MLSE_REACH -G Par=8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
 p8_s2_base: read_slang -G Par=8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
 p8_s2_step: read_slang -D NRX_MLSE_ANY_STATE -G Par=8 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p8_s4_branch: read_slang -D NRX_MLSE_BRANCH_LEMMA -G Par=8 -G SubBlock=4 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p8_s4_reach: read_slang -D NRX_MLSE_REACH -G Par=8 -G SubBlock=4 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p8_s4_base: read_slang -G Par=8 -G SubBlock=4 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
+p8_s4_step: read_slang -D NRX_MLSE_ANY_STATE -G Par=8 -G SubBlock=4 --top nrx_mlse_viterbi_top nrx_pkg.sv nrx_mlse_segment.sv nrx_mlse_window.sv nrx_mlse.sv nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_check.sv nrx_mlse_viterbi_top.sv
 s2_serial_bound0: read_slang -G Lemma=0 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_serial_bound1: read_slang -G Lemma=1 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_serial_bound2: read_slang -G Lemma=2 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
@@ -220,6 +342,112 @@ s2_pair_witness: read_slang -G Lemma=211 --top nrx_mlse_viterbi_lemma nrx_mlse_v
 s2_tree_witness: read_slang -G Lemma=206 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_decision: read_slang -G Lemma=207 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_tie: read_slang -G Lemma=300 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound0: read_slang -G Lemma=0 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound1: read_slang -G Lemma=1 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound2: read_slang -G Lemma=2 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound3: read_slang -G Lemma=3 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound4: read_slang -G Lemma=4 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound5: read_slang -G Lemma=5 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound6: read_slang -G Lemma=6 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound7: read_slang -G Lemma=7 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound8: read_slang -G Lemma=8 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound9: read_slang -G Lemma=9 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound10: read_slang -G Lemma=10 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_bound11: read_slang -G Lemma=11 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact0: read_slang -G Lemma=100 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact1: read_slang -G Lemma=101 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact2: read_slang -G Lemma=102 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact3: read_slang -G Lemma=103 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact4: read_slang -G Lemma=104 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact5: read_slang -G Lemma=105 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact6: read_slang -G Lemma=106 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact7: read_slang -G Lemma=107 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact8: read_slang -G Lemma=108 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact9: read_slang -G Lemma=109 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact10: read_slang -G Lemma=110 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_exact11: read_slang -G Lemma=111 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost0: read_slang -G Lemma=500 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost1: read_slang -G Lemma=501 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost2: read_slang -G Lemma=502 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost3: read_slang -G Lemma=503 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost4: read_slang -G Lemma=504 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost5: read_slang -G Lemma=505 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost6: read_slang -G Lemma=506 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost7: read_slang -G Lemma=507 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost8: read_slang -G Lemma=508 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost9: read_slang -G Lemma=509 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost10: read_slang -G Lemma=510 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_cost11: read_slang -G Lemma=511 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_final: read_slang -G Lemma=200 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_serial_witness: read_slang -G Lemma=212 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node1_0: read_slang -G Lemma=1016 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node1_1: read_slang -G Lemma=1017 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node2_0: read_slang -G Lemma=1032 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node1_0: read_slang -G Lemma=1116 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node1_1: read_slang -G Lemma=1117 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node2_0: read_slang -G Lemma=1132 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node1_0: read_slang -G Lemma=1216 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node1_1: read_slang -G Lemma=1217 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node2_0: read_slang -G Lemma=1232 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node_witness1_0: read_slang -G Lemma=2016 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node_witness1_1: read_slang -G Lemma=2017 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node_witness2_0: read_slang -G Lemma=2032 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node_witness1_0: read_slang -G Lemma=2116 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node_witness1_1: read_slang -G Lemma=2117 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node_witness2_0: read_slang -G Lemma=2132 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node_witness1_0: read_slang -G Lemma=2216 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node_witness1_1: read_slang -G Lemma=2217 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node_witness2_0: read_slang -G Lemma=2232 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_node_min2_0: read_slang -G Lemma=3032 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_node_min2_0: read_slang -G Lemma=3132 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_node_min2_0: read_slang -G Lemma=3232 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_root_min: read_slang -G Lemma=4000 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_alpha: read_slang -G Lemma=201 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own: read_slang -G Lemma=202 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_beta: read_slang -G Lemma=203 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair: read_slang -G Lemma=204 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_regroup: read_slang -G Lemma=600 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_part_bound: read_slang -G Lemma=601 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_tree_bound: read_slang -G Lemma=205 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_warm_witness: read_slang -G Lemma=208 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_own_witness: read_slang -G Lemma=209 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_trace_witness: read_slang -G Lemma=210 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan0: read_slang -G Lemma=400 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan1: read_slang -G Lemma=401 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan2: read_slang -G Lemma=402 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan3: read_slang -G Lemma=403 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan4: read_slang -G Lemma=404 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan5: read_slang -G Lemma=405 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan6: read_slang -G Lemma=406 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan7: read_slang -G Lemma=407 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan8: read_slang -G Lemma=408 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan9: read_slang -G Lemma=409 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan10: read_slang -G Lemma=410 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan11: read_slang -G Lemma=411 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan12: read_slang -G Lemma=412 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan13: read_slang -G Lemma=413 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan14: read_slang -G Lemma=414 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_scan15: read_slang -G Lemma=415 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case0: read_slang -G Lemma=700 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case1: read_slang -G Lemma=701 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case2: read_slang -G Lemma=702 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case3: read_slang -G Lemma=703 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case4: read_slang -G Lemma=704 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case5: read_slang -G Lemma=705 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case6: read_slang -G Lemma=706 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case7: read_slang -G Lemma=707 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case8: read_slang -G Lemma=708 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case9: read_slang -G Lemma=709 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case10: read_slang -G Lemma=710 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case11: read_slang -G Lemma=711 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case12: read_slang -G Lemma=712 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case13: read_slang -G Lemma=713 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case14: read_slang -G Lemma=714 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_case15: read_slang -G Lemma=715 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_pair_witness: read_slang -G Lemma=211 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_tree_witness: read_slang -G Lemma=206 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_decision: read_slang -G Lemma=207 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_tie: read_slang -G Lemma=300 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 branch: prep -top nrx_mlse_viterbi_top
 reach: prep -top nrx_mlse_viterbi_top
 base: prep -top nrx_mlse_viterbi_top
@@ -227,6 +455,10 @@ step: prep -top nrx_mlse_viterbi_top
 lemma: prep -top nrx_mlse_viterbi_lemma
 select: flatten
 select: cutpoint nrx_mlse_viterbi_lemma/w:pair
+upper: flatten
+upper: cutpoint nrx_mlse_viterbi_lemma/w:u_tree.g_level?1?.node*
+roots: flatten
+roots: cutpoint nrx_mlse_viterbi_lemma/w:u_tree.g_level?[1-9]?.node*
 tie: prep -top nrx_mlse_viterbi_lemma
 branch: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
 base: flatten

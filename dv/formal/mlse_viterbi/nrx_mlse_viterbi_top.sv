@@ -153,6 +153,7 @@ module nrx_mlse_viterbi_top
         .beta_o      (),
         .root_o      (),
         .arg_o       (),
+        .node_o      (),
         .pair_o      (),
         .pair_index_o(),
         .best_o      (),

@@ -11,8 +11,10 @@ module nrx_mlse_viterbi_tree #(
     output logic [SubBlock-2:0][3:0][3:0][1:0] arg_o,  // node of own slots u to v at u+(v-u)/2-1
     output logic [3:0][3:0][$clog2(((1 << BranchW) - 1) * SubBlock + 1)-1:0] warm_root_o,
     output logic [3:0][3:0][$clog2(((1 << BranchW) - 1) * SubBlock + 1)-1:0] trace_root_o,
-    output logic [3:0][3:0][1:0] warm_arg_o,  // root midpoints of the warm-up
-    output logic [3:0][3:0][1:0] trace_arg_o,  // and of the traceback
+    output logic [SubBlock-2:0][3:0][3:0][1:0] warm_arg_o,  // nodes of the warm-up
+    output logic [SubBlock-2:0][3:0][3:0][1:0] trace_arg_o,  // and of the traceback, as arg_o
+    // node_o[s][l][n] spans slots n*2^l to (n+1)*2^l-1 of segment s
+    output logic [2:0][$clog2(SubBlock):0][SubBlock-1:0][3:0][3:0][$clog2(((1 << BranchW) - 1) * SubBlock + 1)-1:0] node_o,
     output logic [15:0][WindowW-1:0] pair_o,
     output logic [3:0] pair_index_o,
     output logic [WindowW-1:0] best_o,
@@ -65,55 +67,62 @@ module nrx_mlse_viterbi_tree #(
   endfunction
 
   // SEGMENT TREES
-  // node[s][l][n] spans slots n*2^l to (n+1)*2^l-1 of segment s.
-  matrix_t node[3][Depth+1][SubBlock];
-  arg_t    node_arg[3][Depth+1][SubBlock];
+  // g_level[l].node[s][n] spans slots n*2^l to (n+1)*2^l-1 of segment s.
+  // Every level is a signal of its own, so that a proof can cut it loose.
+  for (genvar l = 0; l <= Depth; l++) begin : g_level
+    matrix_t [2:0][SubBlock-1:0] node;
+    arg_t    [2:0][SubBlock-1:0] node_arg;
 
-  always_comb begin
-    product_t product;
-    for (int s = 0; s < 3; s++) begin
-      for (int n = 0; n < SubBlock; n++) begin
-        for (int i = 0; i < 4; i++) begin
-          for (int j = 0; j < 4; j++) begin
-            node[s][0][n][i][j] = MetricW'(metric_i[s*SubBlock+n][i][j]);
+    if (l == 0) begin : g_leaf
+      always_comb begin
+        for (int s = 0; s < 3; s++) begin
+          for (int n = 0; n < SubBlock; n++) begin
+            for (int i = 0; i < 4; i++) begin
+              for (int j = 0; j < 4; j++) begin
+                node[s][n][i][j] = MetricW'(metric_i[s*SubBlock+n][i][j]);
+              end
+            end
           end
         end
-        node_arg[s][0][n] = '0;
+        node_arg = '0;
       end
-      for (int l = 1; l <= Depth; l++) begin
-        for (int n = 0; n < SubBlock; n++) begin
-          node[s][l][n]     = '0;
-          node_arg[s][l][n] = '0;
-          if (n < (SubBlock >> l)) begin
-            product           = min_plus(node[s][l-1][2*n], node[s][l-1][2*n+1]);
-            node[s][l][n]     = product.matrix;
-            node_arg[s][l][n] = product.arg;
+    end else begin : g_product
+      always_comb begin
+        product_t product;
+        node     = '0;
+        node_arg = '0;
+        for (int s = 0; s < 3; s++) begin
+          for (int n = 0; n < (SubBlock >> l); n++) begin
+            product        = min_plus(g_level[l-1].node[s][2*n], g_level[l-1].node[s][2*n+1]);
+            node[s][n]     = product.matrix;
+            node_arg[s][n] = product.arg;
           end
         end
       end
+
+      for (genvar n = 0; n < (SubBlock >> l); n++) begin : g_arg
+        assign arg_o[n*(1<<l)+(1<<(l-1))-1]       = node_arg[1][n];
+        assign warm_arg_o[n*(1<<l)+(1<<(l-1))-1]  = node_arg[0][n];
+        assign trace_arg_o[n*(1<<l)+(1<<(l-1))-1] = node_arg[2][n];
+      end
+    end
+
+    for (genvar s = 0; s < 3; s++) begin : g_segment
+      assign node_o[s][l] = node[s];
     end
   end
 
-  always_comb begin
-    for (int l = 1; l <= Depth; l++) begin
-      for (int n = 0; n < (SubBlock >> l); n++) begin
-        arg_o[n*(1<<l)+(1<<(l-1))-1] = node_arg[1][l][n];
-      end
-    end
-    root_o      = node[1][Depth][0];
-    warm_root_o  = node[0][Depth][0];
-    trace_root_o = node[2][Depth][0];
-    warm_arg_o  = node_arg[0][Depth][0];
-    trace_arg_o = node_arg[2][Depth][0];
-  end
+  assign root_o       = g_level[Depth].node[1][0];
+  assign warm_root_o  = g_level[Depth].node[0][0];
+  assign trace_root_o = g_level[Depth].node[2][0];
 
   // BOUNDARY VECTORS AND COMBINE
   always_comb begin
     for (int s = 0; s < 4; s++) begin
-      alpha_o[s] = min2(min2(node[0][Depth][0][0][s], node[0][Depth][0][1][s]),
-                        min2(node[0][Depth][0][2][s], node[0][Depth][0][3][s]));
-      beta_o[s] = min2(min2(node[2][Depth][0][s][0], node[2][Depth][0][s][1]),
-                       min2(node[2][Depth][0][s][2], node[2][Depth][0][s][3]));
+      alpha_o[s] = min2(min2(warm_root_o[0][s], warm_root_o[1][s]),
+                        min2(warm_root_o[2][s], warm_root_o[3][s]));
+      beta_o[s] = min2(min2(trace_root_o[s][0], trace_root_o[s][1]),
+                       min2(trace_root_o[s][2], trace_root_o[s][3]));
     end
     for (int p = 0; p < 4; p++) begin
       for (int q = 0; q < 4; q++) begin
