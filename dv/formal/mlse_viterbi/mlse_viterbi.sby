@@ -36,8 +36,15 @@
 #   _node_witness tasks show that the descent through the node reaches it.
 #   The root lemmas hold for every state before slot 0, and _alpha and
 #   _warm_witness pick the one they need.
+#   _node_min2_0 bounds a level-2 node by the sum of its children through
+#   the path's midpoint, with the level below cut loose, and the level-2
+#   node bounds assume it. _root_min ties alpha and beta to the root
+#   entries the witnesses start from.
 # _pair, _pair_scan, _pair_case and _pair_witness cut the 16 pair sums
-# loose, because they are about the selection alone.
+# loose, because they are about the selection alone. The part, tree and
+# decision lemmas, and every sub-block 4 task past the node lemmas, cut the
+# tree nodes and arg-mins loose, because they need only what the lemmas they
+# assume say about them. The covers cut nothing.
 #
 # Pipeline, with the branch lemma and _decision assumed (smtbmc bitwuzla).
 # The design's branch register input is cut loose and the branch lemma ties
@@ -93,8 +100,8 @@ s2_own lemma
 s2_beta lemma
 s2_pair lemma select
 s2_regroup lemma
-s2_part_bound lemma
-s2_tree_bound lemma
+s2_part_bound lemma roots
+s2_tree_bound lemma roots
 s2_warm_witness lemma
 s2_own_witness lemma
 s2_trace_witness lemma
@@ -131,8 +138,8 @@ s2_pair_case13 lemma select
 s2_pair_case14 lemma select
 s2_pair_case15 lemma select
 s2_pair_witness lemma select
-s2_tree_witness lemma
-s2_decision lemma
+s2_tree_witness lemma roots
+s2_decision lemma roots
 s2_tie tie
 s4_serial_bound0 lemma
 s4_serial_bound1 lemma
@@ -239,7 +246,7 @@ s4_pair_case15 lemma select
 s4_pair_witness lemma select
 s4_tree_witness lemma roots
 s4_decision lemma roots
-s4_tie tie roots
+s4_tie tie
 
 [options]
 branch: mode prove
@@ -458,7 +465,7 @@ select: cutpoint nrx_mlse_viterbi_lemma/w:pair
 upper: flatten
 upper: cutpoint nrx_mlse_viterbi_lemma/w:u_tree.g_level?1?.node*
 roots: flatten
-roots: cutpoint nrx_mlse_viterbi_lemma/w:u_tree.g_level?[1-9]?.node*
+roots: cutpoint nrx_mlse_viterbi_lemma/w:node nrx_mlse_viterbi_lemma/w:arg nrx_mlse_viterbi_lemma/w:warm_arg nrx_mlse_viterbi_lemma/w:trace_arg
 tie: prep -top nrx_mlse_viterbi_lemma
 branch: chformal -remove t:$check a:src=*nrx_mlse_viterbi_top.sv* %d
 base: flatten
