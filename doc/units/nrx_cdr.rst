@@ -117,17 +117,19 @@ frequency accumulator, h the direct term held in the code (0 after reset) and
 
 .. code-block:: text
 
-   manual:   step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
-             a = step * 2^16,  b = h,  h' = 0
-   kick:     a = 4 * 2^16,     b = h,  h' = 0
-   else:     a = prop,         b = f,  h' = direct
+   manual:          step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
+                    a = step * 2^16,  b = h,      h' = 0
+   search kick:     a = 4 * 2^16,     b = h,      h' = 0
+   tracking kick:   a = 2^16,         b = h + f,  h' = 0
+   else:            a = prop,         b = f,      h' = direct
    θ'    = (θ + a + b) mod 2^22
    code' = bits 21:16 of ((θ + a + b + h') mod 2^22)
    f'    = clamp(f + integ, -FREQ_MAX, +FREQ_MAX)
 
 Manual mode moves the held direct term into θ, so the code steps by exactly
 ``step`` and takes the shorter way round (a distance of 32 goes down). Manual
-mode wins over a kick. The code moves by at most
+mode wins over both kicks, and the search kick wins over the tracking kick. A
+tracking kick moves the code by 1 + f steps, which is under 4. The code moves by at most
 32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16 a word, so the step limit
 of 4 codes holds by construction.
 
@@ -146,7 +148,8 @@ The frequency accumulator at edge 10, highest priority first:
 #. datapath reset asserted: hold,
 #. ``freq_write``: load ``clamp(freq_value, -FREQ_MAX, +FREQ_MAX)``, the value
    taken as 24 bits signed,
-#. ``search``: the grid value on an edge that loads a grid point, else hold,
+#. ``search``: the value of a pending search load, else hold,
+#. a tracking kick: hold,
 #. otherwise f'.
 
 The θ add of a frequency-write edge uses the old f. f holds in manual mode.
@@ -199,7 +202,7 @@ rule that applies:
 
 A point that ends in a survey becomes the best point with b' = t when it is
 the first point (m = 0) or t < b, so a tie keeps the earlier point. Then the
-next point loads and f takes its value, or after the last point the present
+next point loads and f is to take its value, or after the last point the present
 point returns to +0, f loads 0, retry clears, and approach is set when
 b' <= ``lock_limit`` (otherwise a new survey starts).
 
@@ -217,6 +220,11 @@ retry set, not locked and i < 8 (state before the edge). It takes the first
 min(D, 8) edges of the retry dwell, so with D >= 8 it moves the code by
 exactly 32 steps. A grid load on a kick edge still takes place.
 
+The search registers each load of f and its value at edge 10, so f takes a
+grid point, or 0 at a restart and at the start of a search, on the edge after
+the one that ended the point. A datapath reset clears a pending load. The lock
+timing is the same as with a direct load.
+
 R is a 26-bit register loaded at every edge 10 from the b before that edge and
 the ``search_dwell`` of that edge. This matters only when D = 1.
 
@@ -226,7 +234,7 @@ m + s <= FREQ_MAX and -s otherwise, and after -m comes -(m + s). The tests use
 the ``search_step`` of the edge.
 
 f holds between the edges that load a point and after a lock, so a frequency
-write during a dwell stays until the next point. Clearing ``search`` or a
+write during a dwell stays until the next point loads. Clearing ``search`` or a
 datapath reset clears the search state and ``search_locked`` and leaves f, so
 the sequencer clears ``search`` and sets ``integral_en`` after a lock.
 ``search_best`` reads b. A search that locks at its first approach takes
@@ -239,26 +247,52 @@ Phase lock
 
 The indication is the net proportional movement over a window of
 W = 2^``phase_window`` words. A word is live when it was valid at edge 9 and
-its detector output was not gated. State: counter j (15 bits, modulo 2^15),
-sum A (31 bits signed), flag L that every word so far was live, registered
-total T, its flag LT and a test bit J. At edge 10:
+its detector output was not gated. Each window also sums F, the failure count
+that the search adds on the same edge. State: counter j (15 bits, modulo
+2^15), sums A (31 bits signed) and N of F, flag L that every word so far was
+live, registered totals T and NT, the flag LT, a test bit J and a kick
+counter K. At edge 10:
 
 .. code-block:: text
 
    datapath reset, search, manual or freeze:
-       j' = 0, A' = 0, L' = 1, J' = 0, phase_locked' = 0
+       j' = 0, A' = 0, N' = 0, L' = 1, J' = 0, K' = 0, phase_locked' = 0
+   K > 0 (tracking kick):
+       K' = K - 1, j' = 0, A' = 0, N' = 0, L' = 1, J' = 0, phase_locked' = 0
    otherwise, with p the proportional term and live the word's live bit:
-       if J = 1:      phase_locked' = LT and |T| < phase_threshold * W
-       A1 = A + p,  L1 = L and live
-       if j = W - 1:  T' = A1, LT' = L1, J' = 1, j' = 0, A' = 0, L' = 1
-       else:          j' = j + 1, A' = A1, L' = L1, J' = 0
+       if J = 1:      pass = LT and |T| < phase_threshold * W
+                      kick = pass and phase_locked and NT > (P * W) >> 4
+                      phase_locked' = pass and not kick,  K' = kick ? 32 : 0
+       A1 = A + p,  N1 = N + F,  L1 = L and live
+       if j = W - 1:  T' = A1, NT' = N1, LT' = L1, J' = 1, j' = 0, A' = 0, N' = 0, L' = 1
+       else:          j' = j + 1, A' = A1, N' = N1, L' = L1, J' = 0
 
 A window is tested on the edge after its last word with the fields of that
-edge, and ``phase_locked`` holds between tests. The comparison is exact. The
+edge, and ``phase_locked`` holds between tests. The comparisons are exact. The
 first window starts after the last clearing edge, so ``phase_locked`` rises
 W + 1 edges later at the earliest. The indication is meant for use with
-``integral_en`` set. It does not see a loop that rests at a false null or
-slips steadily.
+``integral_en`` set. ``PHASE_LOCKED`` therefore reads 1 when the last window
+passed and no tracking kick is running.
+
+The tracking kick is the way out of the detector's false null. A loop resting
+there passes the movement test while more than one slot in 16 fails the
+slicer-error test, and a window that passes in that state after a pass before
+it starts the kick. For 32 edges the code moves by one step plus the
+frequency (loop filter above), which is half a UI, and then the windows start
+again. From a false null 0.33 UI late the loop reaches the eye centre three
+windows after the kick. The kick counts slots whose error is above
+``lock_error``, so it relies on the sequencer's lock-error rule of 3/8 of the
+level spacing (sequencer notes, Lock error and gain trim). With the lock error
+near half the spacing a false null fails almost no slots and is not kicked.
+
+The bound of 1/16 was set with a word-rate model of the loop (model test
+``test_cdr_false_null.py`` in ``make test``), started from -0.5 to
++0.5 UI in steps of 0.1 UI on the flat, 12 dB and 22 dB lines at 0, +-200 and
++-300 ppm. Without the kick 15, 23 and 11 of 55 starts rest at a false null on
+the three lines. With it every start ends on the eye, on the 12 and 22 dB
+lines within 0.003 UI of the centre. No kick starts within 0.1 UI of the
+centre, under 0.5 UI pp jitter at 1 MHz or 0.1 UI pp at 20 MHz, or on a line
+at 20 dB SNR. The bound was not tuned with lane runs.
 
 Resets
 ------
@@ -328,14 +362,17 @@ unit testbench, P = 8, seeds 1 to 4 and a random start state   ``make test TESTS
 unit testbench, P = 128                                        ``make test TESTS=cdr_unit_full_width``          every edge equals the reference
 step limit, frequency range, wraps, reset hold (P = 4)         ``make formal-cdr_step``                         proved, k-induction depth 4, covers reached
 loop latency, both builds                                      ``make test TESTS='top_cdr_loop_latency_*'``     9 edges, 12 words with D = 3, against 12
-wraps at +-300 ppm, 2,000 one-level words, manual slews        ``make test TESTS='top_cdr_*'``                  19 of 21 pass, two late wrap runs fail (Known limits)
+wraps at +-300 ppm, 2,000 one-level words, manual slews        ``make test TESTS='top_cdr_*'``                  23 of 23 pass
+escape from a late start, 12 dB, +300 ppm                      ``make test TESTS='top_cdr_wrap_*_p300_late'``   first word 0.271 UI late, kick at word 843 (LL) and 867 (LR), end -0.015 UI, 25 and 26 errors, all within 4 slots of a slip
+escape from a late start, 12 dB, +200 ppm                      ``make test TESTS='top_cdr_wrap_*_late40'``      first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
 stay-put at a = 0.5, unclipped                                 ``top_cdr_target_*_unclipped`` (slow)            LL no error, no wrap; LR 318 wraps, all errors beside slips
-acquisition, 16 phases at +-200 ppm                            ``top_cdr_acquire_*`` (slow)                     every start locked, both builds, worst 8,576 words
+acquisition, 16 phases at +-200 ppm                            ``top_cdr_acquire_*`` (slow)                     every start locked, both builds, worst 8,576 words (``_p200_0`` of both builds 8,560 on the present RTL)
 search grid point, ideal flat, +-200 ppm                       ``top_cdr_search_grid_*`` (slow)                 line's point in both builds, 9,220 and 6,916 words
 jitter tracking                                                ``top_cdr_jitter_*`` (slow)                      table below
 =============================================================  ===============================================  ==============================================================
 
-The jitter runs track the 12 dB channel with trim 14, kp 2, ki 7 and lead 2
+The eye centre of the late-start runs comes from the channel model. The
+jitter runs track the 12 dB channel with trim 14, kp 2, ki 7 and lead 2
 and switch the jitter on at word 5,000. The tracking error is the component at
 the jitter frequency of each word's offset from its eye centre, divided by the
 jitter amplitude. The BER ratio compares the 8,860 jittered words with the
@@ -352,6 +389,10 @@ Jitter                 LL: error, BER ratio    LR: error, BER ratio
 0.1 UI pp at 20 MHz    1.005, 1.86             1.005, 1.51
 =====================  ======================  ======================
 
+The 1 MHz runs were repeated after the tracking kick was added and gave the
+same ratios. The 0.3, 4 and 20 MHz runs and the acquisition starts other than
+``top_cdr_acquire_*_p200_0`` were not rerun since.
+
 Synthesis figures are in the synthesis notes.
 
 Known limits
@@ -362,9 +403,10 @@ Known limits
 - The trim rule reaches only spacings of 47 to 64 at kp 2. On the lossy lines
   the learned spacing is 15 to 25, the trim clamps at 15 and the loop gain is
   about a tenth of the design's.
-- Tracking has no escape from a false null. A loop that starts more than about
-  0.25 UI from the eye centre on the 12 dB channel can rest 0.33 UI late for
-  good, which is why ``top_cdr_wrap_*_p300_late`` fail.
+- The integral path still runs on untrusted words after phase lock, because
+  the integral trust gate of the start-up scheme is not built.
+- The tracking kick sees a false null only with the lock error near 3/8 of
+  the level spacing, because it counts slots beyond ``lock_error``.
 - With ``lock_limit`` at 65535 a survey whose dwell on the line's point rests
   at the false null can lock a wrong point.
 - The search always surveys the whole grid, so acquisition takes at least
