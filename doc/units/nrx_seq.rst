@@ -5,7 +5,7 @@ The sequencer brings the lane from power-up or a loss of signal to data mode
 without software. It walks through signal detect, gain, frequency, phase, FFE
 adaptation, levels and target, and then holds data mode. In each state it
 drives the clock-recovery mode fields, the adaptation freezes and start-up aid,
-the gain loop's run bit and data mode. Each step ends on its own condition or
+the gain loop's run bit, the sub-ADC offset and skew freezes and data mode. Each step ends on its own condition or
 on its timeout, and an acquisition timer that a relock does not clear bounds
 the whole acquisition.
 
@@ -16,6 +16,8 @@ second pass, which suits a lane whose taps it programs. While ``enable`` is low
 the sequencer stays in ``IDLE`` and passes the clock-recovery fields and data
 mode through, and ``adapt_manual`` decides the freezes and the gain loop's run
 command (0 freezes and holds everything, 1 leaves them to their own fields).
+The sub-ADC freezes of the register block pass through while ``enable`` is low
+or ``adc_manual`` is set.
 
 Ports
 -----
@@ -30,13 +32,14 @@ Port                    Dir  Type                    Description
 ``cdr_ctrl_i``          in   ``nrx_cdr_ctrl_t``      clock-recovery register fields
 ``manual_data_mode_i``  in   logic                   data mode field, used while disabled
 ``adapt_freeze_i``      in   3 bits                  software freeze of each group
+``adc_freeze_i``        in   3 bits                  software freeze of each sub-ADC loop (offset, gain, skew)
 ``agc_stat_i``          in   ``nrx_agc_stat_t``      signal detect and the gain loop's settled flag
 ``cdr_stat_i``          in   ``nrx_cdr_stat_t``      ``search_locked``, ``search_best``, ``phase_locked``
 ``adapt_stat_i``        in   ``nrx_adapt_stat_t``    ``settled`` of each group
 ``table_i``             in   ``nrx_level_table_t``   learned levels
 ``low_density_i``       in   logic                   low-density flag at the clock recovery's edge 9
 ``cdr_ctrl_o``          out  ``nrx_cdr_ctrl_t``      clock-recovery control in use
-``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run, freezes, aid, update hold
+``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run, freezes, sub-ADC freezes, aid, update hold
 ``stat_o``              out  ``nrx_seq_stat_t``      state, timers, failure, registered
 ======================  ===  ======================  ===========================================================
 
@@ -171,7 +174,36 @@ its step is passed. The update hold
 
    update_hold = enable and state is DATA and low_density_i
 
-goes to the gain loop and the sub-ADC loops.
+goes to the gain loop and to all three sub-ADC loops.
+
+Sub-ADC loops
+-------------
+
+The modes register also holds the freezes of the sub-ADC offset and skew
+loops. The offset loop runs from the gain step on, and the skew loop from the
+edge that leaves ``PHASE`` on phase lock, when the clock has settled. Both
+keep running once their step is passed, and both are held in ``IDLE``,
+``DETECT`` and ``FAIL``.
+
+==============================  =============  ===========
+State                           Offset freeze  Skew freeze
+==============================  =============  ===========
+``IDLE``, ``DETECT``, ``FAIL``  1              1
+``AGC``, ``FREQ``, ``PHASE``    0              1
+``FFE`` to ``DATA``             0              0
+==============================  =============  ===========
+
+.. code-block:: text
+
+   offset, skew freeze = (enable and not adc_manual) ? modes : adc_freeze_i
+   gain freeze         = adc_freeze_i
+
+The sub-ADC gain loop stays with software. Its target is an absolute mean
+magnitude, which would move the lane's scale under the search and the
+adaptation while the lane acquires. Run from the gain step, the loop failed
+the enable-only start-ups at 12 dB, and this cause was reasoned, not measured.
+``seq.STATUS.ADC_FREEZE`` reads the three freezes in use, and the interface
+gives the rule for writes to them (Requests that meet).
 
 While ``enable`` is low, data mode is ``manual_data_mode_i``, the aid and
 ``update_hold`` are 0, and with ``adapt_manual`` 0 every freeze is set and
@@ -249,13 +281,21 @@ the clock recovery's reset values), and the ``FFE`` timeout must cover
 Results
 -------
 
-===========================================  ================================  =============================================
-Check                                        Make target                       Result
-===========================================  ================================  =============================================
-unit testbench, seeds 1 to 3, random start   ``make test TESTS='seq_unit*'``   every edge equals the reference
-progress bound, disabled commands, trim      ``make formal-seq_progress``      proved, k-induction depth 12, covers reached
-synthesis alone, slow corner                 ``make synth-unit UNIT=nrx_seq``  figures in the synthesis notes
-===========================================  ================================  =============================================
+============================================================  =================================================  =====================================================
+Check                                                         Make target                                        Result
+============================================================  =================================================  =====================================================
+unit testbench, seeds 1 to 3, random start                    ``make test TESTS='seq_unit*'``                    every edge equals the reference
+progress bound, disabled commands, trim, sub-ADC freeze rule  ``make formal-seq_progress``                       proved, k-induction depth 12, covers reached
+enable only with the sub-ADC loops, P = 8                     ``make test TESTS=top_seq_enable_only_ll_p8_adc``  known failure: fails in ``TARGET`` after 31,893 words
+enable only, 12 dB, LL +200 ppm                               ``top_seq_enable_only_ll_loss12_p200`` (slow)      data mode after 58,046 words, trace matches
+enable only, 12 dB, LR -200 ppm                               ``top_seq_enable_only_lr_loss12_m200`` (slow)      data mode after 51,902 words, trace matches
+synthesis alone, slow corner                                  ``make synth-unit UNIT=nrx_seq``                   figures in the synthesis notes
+============================================================  =================================================  =====================================================
+
+With the gain loop also run from the gain step, ``top_seq_enable_only_ll_p8_adc``
+reached data mode after 11,418 words with the offsets within 0.71 quarter LSB
+and the gains within 0.28% of the front end's. That change was not taken
+(Sub-ADC loops above), so the test is marked as a known failure.
 
 The testbench's directed sections cover an aid of 25 words with the FFE group
 already settled (aid on for exactly 25 cycles, first ``FFE`` visit 26 cycles,
@@ -269,3 +309,13 @@ cycles), every spacing from -3 to 85 against the trim rule in real arithmetic,
 and ``trim_manual`` and ``adapt_manual`` in both modes, followed by 60,000
 random edges that visit every state. A swap on a relock edge is left to the
 top-level tests, because the unit has no bank input.
+
+Known limits
+------------
+
+- The sub-ADC gain loop is left to software, because its absolute target
+  moves the lane's scale while the lane acquires.
+- The reset values of the search grid, the frequency clamp and the signal
+  detect level are sized for P = 128. At P = 8 the grid points are 800 ppm
+  apart, the clamp is 4,800 ppm and the detect level is compared with 8-sample
+  words, so the enable-only lossy lines at P = 8 fail.
