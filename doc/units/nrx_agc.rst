@@ -7,7 +7,8 @@ samples of every word over a window, and at the end of each window steps the
 VGA code by at most one toward the amplitude target. A window over the clip
 limit holds the code from stepping up, and clipping that persists steps it
 down, so a high-crest signal settles at the highest code whose clipping stays
-within the limit instead of hunting around it. The CTLE code follows the VGA
+within the limit instead of hunting around it. In data mode only clipping
+moves the code, and only down. The CTLE code follows the VGA
 code through a table. Signal detect is decided word by word with two levels
 and two run lengths.
 
@@ -23,6 +24,7 @@ Port               Dir  Type                 Description
 ``adc_i``          in   ``word_t``           raw ADC word and valid bit, as the lane registers it at edge 1
 ``run_i``          in   logic                the loop may step the VGA code (sequencer)
 ``hold_i``         in   logic                the word at edge 10 is left out of the window (sequencer)
+``data_mode_i``    in   logic                data mode, sampled at edge 12 (sequencer)
 ``ctrl_i``         in   ``nrx_agc_ctrl_t``   register fields
 ``vga_code_o``     out  6 bits               VGA code
 ``ctle_code_o``    out  4 bits               CTLE code
@@ -70,7 +72,8 @@ smaller ``window`` written mid-window ends it at once. At edge 11:
    amplitude = min(65535, floor(Asum_total * 2^8 / 2^(window + log2(P))))   8 fraction bits
    clips     = min(Csum_total, 65535)
 
-At edge 12, with ``target``, ``clip_limit`` and ``run_i`` sampled there:
+At edge 12, with ``target``, ``clip_limit``, ``run_i`` and ``data_mode_i``
+sampled there:
 
 .. code-block:: text
 
@@ -81,8 +84,9 @@ At edge 12, with ``target``, ``clip_limit`` and ``run_i`` sampled there:
    clear    = clips == 0
    sum      = max(0, excess + clips - clip_limit)
    persists = sum > 2 * clip_limit
-   down     = high or (over and persists)
-   up       = low and not over and not clip_hold
+   alarm    = over and persists
+   down     = alarm or (high and not data_mode)
+   up       = low and not over and not clip_hold and not data_mode
    settled' = not down and not up
 
 The loop runs when ``vga_manual_eff`` is low and ``run_i`` is high. At edge 12
@@ -110,6 +114,9 @@ excess, follow the first rule that applies at every edge:
 
 and otherwise hold. The eighth decided window in a row without a clipped
 sample releases the hold, and a step clears the excess even at code 0 or 63.
+In data mode the amplitude band is ignored, so a weaker or stronger line
+leaves the code alone and only the clip alarm steps it down. One window with
+more than three times ``clip_limit`` clipped samples raises the alarm at once.
 The band of target/32 is wider than one VGA step (0.25 dB), so a steady signal
 does not dither. The skipped window covers the loop delay only when ``window``
 is at least 4.
@@ -162,13 +169,14 @@ once. The fields and their reset values are in the register map (Block agc).
 Results
 -------
 
-=================================================  =======================================  ===============================
-Check                                              Make target                              Result
-=================================================  =======================================  ===============================
-unit testbench, P = 8, seeds 1 to 3, random start  ``make test TESTS='agc_unit*'``          every edge equals the reference
-unit testbench, P = 128                            ``make test TESTS=agc_unit_full_width``  every edge equals the reference
-synthesis alone, P = 128, slow corner              ``make synth-unit UNIT=nrx_agc``         figures in the synthesis notes
-=================================================  =======================================  ===============================
+=================================================  ===============================================  ===============================
+Check                                              Make target                                      Result
+=================================================  ===============================================  ===============================
+unit testbench, P = 8, seeds 1 to 3, random start  ``make test TESTS='agc_unit*'``                  every edge equals the reference
+unit testbench, P = 128                            ``make test TESTS=agc_unit_full_width``          every edge equals the reference
+data mode in the lane, LL, P = 8                   ``make test TESTS=top_seq_agc_data_mode_ll_p8``  passes
+synthesis alone, P = 128, slow corner              ``make synth-unit UNIT=nrx_agc``                 figures in the synthesis notes
+=================================================  ===============================================  ===============================
 
 After a random section the testbench runs directed cases through a front-end
 model that applies the code after three words at 0.25 dB a step:
@@ -185,7 +193,10 @@ model that applies the code after three words at 0.25 dB a step:
   one move and settled on 80% of the edges of the last 30 windows,
 - an overshoot on the same line (at least 10 steps down, within 2 codes of the
   settled code), and the line 6 dB weaker (hold released, at least 10 codes
-  up).
+  up),
+- data mode at code 40 on a line 3 dB weaker (no move in 1,000 edges), then a
+  clipping burst (at least one step down and none up), then out of data mode
+  (the code climbs).
 
 The run must also see a step down by the clip rule alone and at least 5 steps
 up blocked by the hold.
