@@ -63,8 +63,9 @@ Edge  Registered
 6     y(k)
 8     d(k), d(k-1), valid, seed
 9     signed step of every accumulator, written level index, start-up bit,
-      large-error flag
-10    accumulators, ``levels_o``, settle, large-error and gear counts
+      large-error, outer-decision and polarity-change flags
+10    accumulators, ``levels_o``, settle, large-error, outer, flip and gear
+      counts
 11    ``settled`` and the streak, when a window closed at 10
 ====  =========================================================================
 
@@ -213,10 +214,13 @@ Settle status
 ``settled[g]`` reports that group g has stopped moving and that its eye is
 open. A word's large-error flag is set when ``4·|e| > level[2] - level[1]``
 (the decision-directed e in both modes, spacings as in ``nrx_level_spacing``).
+An update is outer when its decision d1 is 0 or 3, and it flips when
+d1 >= 2 differs from d0 >= 2.
 The window is 2^``settle_window`` applied updates. An applied update at edge E
 closes it when the 16-bit count before E is 2^``settle_window`` - 1 or more,
-and the count restarts. The window's large-error count including E is kept as
-W_large. At E+1, with every field read before E+1:
+and the count restarts. The window's large-error, outer and flip counts
+including E are kept as W_large, W_outer and W_flip. At E+1, with
+W = 2^``settle_window`` and every field read before E+1:
 
 .. code-block:: text
 
@@ -224,17 +228,28 @@ W_large. At E+1, with every field read before E+1:
              by more than settle_limit
    even    = every spacing s(m) = level[m+1] - level[m] is above 0 and
              2·s(i) >= s(j) for all i, j
+   mixed   = W/4 <= W_outer <= W - W/4 and W/4 <= W_flip <= W - W/4
    good    = still and (settle_errors = 0 or
-                        (W_large <= (2^settle_window >> settle_errors) and even))
+                        (W_large <= (W >> settle_errors) and even and mixed))
    streak  = good ? min(streak + 1, 15) : 0
    settled = good and streak >= settle_count
 
 and the reference copy takes the integer parts. The shift is done in 16 bits.
-``settle_errors`` 0 turns the large-error and level tests off, and
+``settle_errors`` 0 turns the large-error, level and decision tests off, and
 ``settle_count`` 0 and 1 both need one good window. After a load the counts
 and the streak are 0, the reference copy holds the loaded values and
 ``settled`` is 0. Unloading clears them, and a window that closed at E is
 dropped when the group is unloaded at E+1.
+
+The decision test rejects a wrong eye that the large-error test passes. Near
+a = 1 the decisions can follow another sequence that fits the samples, such as
+d(k) = s(k) +- (-1)^k·delta, and a collapsed level set gives few outer
+decisions. Scrambled data gives about half of each. The rule was checked on
+the word-rate model (model test ``test_settle_rule.py`` in ``make test``),
+which rejects every window of the reproduced wrong eye, of the alternating
+sequence at a = 1 and of two collapsed level sets, and settles within
+8 windows, at least 95% of them good, on the designed flat, 12 and 22 dB
+eyes.
 
 Reset
 -----
@@ -280,6 +295,7 @@ Line                                       Start                                
 ``adapt_unit_converge_loss22_sequencer``   sequencer's order, gear 2 for 8,192       27,653, 30,729, 25,348                no error, 1.50 LSB rms
 ``adapt_unit_converge_loss30``             20,000 words start-up                     never                                 SER 0.37, known failure
 ``adapt_unit_converge_loss30_main128``     main cursor 128, pre-cursor -88           never                                 SER 0.47, known failure
+``adapt_unit_converge_loss30_target128``   target a = 128/128                        never                                 wrong eye, 480,606 errors in 640,000
 =========================================  ========================================  ====================================  ===============================
 
 ``adapt_unit_converge_loss22_plain_settle`` passes only if the plain movement
@@ -287,6 +303,8 @@ rule lets a group settle at a high error rate. The ``_aid_open`` lines put a
 converged lane into start-up mode for 10,000 words and lose 1 to 3 symbols in
 1,280,000. ``adapt_unit_converge_ll_loss22_first_pre0`` (first pre-cursor tap
 at 0) ends at SER 0.19 and is a known failure.
+``adapt_unit_converge_loss30_target128`` expects the wrong eye (levels -114,
+-37, 37 and 112) and passes when no group settles on it.
 
 Known limits
 ------------
@@ -294,9 +312,9 @@ Known limits
 - The 30 dB pulse does not converge from the reset coefficients, because the
   design needs the first post-cursor tap at the top of its range and neither
   error drives it there from zero.
-- The settle rule can be fooled near a = 1, where the decisions can follow
-  another sequence that fits the samples equally well (a 30 dB run from a
-  target of 128 settled with three decisions in four wrong).
+- The decision test assumes scrambled data. With ``settle_errors`` set, a
+  pattern with fewer than a quarter of its decisions outer, or fewer than a
+  quarter changing polarity, never settles.
 - At a fixed phase the engine cannot take the channel's first pre-cursor, so a
   cold start needs that tap programmed or a phase with a small pre-cursor.
 - The start-up mode needs a still sampling phase.
