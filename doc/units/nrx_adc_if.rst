@@ -99,6 +99,11 @@ loads at W+1, keeps the fraction, and is first used on the word registered at
 W+2. The register block refuses it while the loop runs, so a write and an
 update never meet. The skew codes have no write.
 
+The freeze bits in ``ctrl_i`` are the ones in use, not the register fields.
+While the sequencer is enabled with ``seq.CTRL.ADC_MANUAL`` at 0 it drives the
+offset and skew freezes by its state, and the gain freeze always comes from
+``adc_if.CTRL`` (sequencer notes, Sub-ADC loops).
+
 Reset and registers
 -------------------
 
@@ -120,4 +125,14 @@ datapath reset, and the hold. In its far-off case sub-ADC 1 has +40 LSB of
 offset and a gain of 0.45, beyond its range. It must reach offset +127 and
 gain 1023 within 1,400 words while every other sub-ADC keeps its offset within
 +-8 quarter LSB and its gain within 512 +-16 on every word. The refused writes
-are covered by the register block's testbench.
+are covered by the register block's testbench, and a ``CORR`` write while the
+sequencer runs the offset loop by the ``top_seq_*`` tests.
+
+Known limits
+------------
+
+- The skew loop converges slowly at its reset step. In the mismatch run of the
+  lane the spread of the sampling instants fell only from 0.069 to 0.061 UI.
+  That figure rests on the testbench front end, which moves a sub-ADC's
+  sampling instant by ``skew_code_ui`` (1/256 UI in that run) a code step.
+- The gain loop is left to software (sequencer notes, Known limits).
