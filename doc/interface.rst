@@ -127,7 +127,8 @@ APB can read it but not write it.
 ===========================  =====================  ===========================================================
 Fields                       Group                  Running while
 ===========================  =====================  ===========================================================
-``adc_if.CORR[i].OFFSET``    sub-ADC offset loop    ``adc_if.CTRL.OFFSET_FREEZE`` 0, datapath out of reset
+``adc_if.CORR[i].OFFSET``    sub-ADC offset loop    offset freeze in use 0 (``seq.STATUS.ADC_FREEZE[24]``),
+                                                    datapath out of reset
 ``adc_if.CORR[i].GAIN``      sub-ADC gain loop      ``adc_if.CTRL.GAIN_FREEZE`` 0, datapath out of reset
 ``ffe.SHADOW[t]``            FFE adaptation         ``adapt.STATUS.RUNNING[0]``
 ``levels.TARGET``            target adaptation      ``adapt.STATUS.RUNNING[1]``
@@ -192,6 +193,9 @@ While ``ENABLE`` is 1 the sequencer drives the clock recovery's ``MANUAL``
 ``LOCK_LIMIT`` and, unless ``seq.CTRL.TRIM_MANUAL`` is 1, ``GAIN_TRIM``, as
 well as data mode, the gain loop's run bit, the adaptation freezes, the
 start-up aid and the update hold (sequencer notes, What each state drives).
+Unless ``seq.CTRL.ADC_MANUAL`` is 1 it also drives the sub-ADC offset and skew
+freezes (sequencer notes, Sub-ADC loops). The gain freeze always comes from
+``adc_if.CTRL``.
 The register fields keep the software values. Its lock limit is 65535 while
 ``seq.BLIND_WORDS`` is not 0 and ``adapt.CTRL.FREEZE_FFE`` is 0, and
 ``cdr.LOCK.LIMIT`` otherwise. The gain shifts and leads, the density floor,
@@ -210,7 +214,7 @@ takes ``cdr.CTRL`` and ``cdr.DENSITY`` (the trim included), the demapper takes
   gain loop without the sequencer writes ``seq.CTRL`` = 0x2 first.
 
 Signal detect and loss of signal run whatever the run command is. The sub-ADC
-loops are not under the sequencer, and their freeze bits reset to 1. The
+loops take the freeze bits of ``adc_if.CTRL``, which reset to 1. The
 driven trim follows the sequencer notes (Lock error and gain trim), is reset to 1 by the port
 reset only and is kept through the datapath reset. The engine is in start-up
 mode while ``adapt.START.BLIND`` or the sequencer's aid is set, and the aid is
@@ -304,6 +308,11 @@ Sequencer and software on the CDR mode fields          While ``ENABLE`` is 1 the
                                                        effect unless the sequencer's limit of 65535 applies.
 Sequencer trim and ``cdr.DENSITY.GAIN_TRIM``           The sequencer's trim while ``ENABLE`` is 1 and
                                                        ``TRIM_MANUAL`` is 0, the field otherwise.
+Offset or skew freeze written to ``adc_if.CTRL``       Stored without effect while ``ENABLE`` is 1 and
+while the sequencer drives it                          ``ADC_MANUAL`` is 0. The stored bit takes effect when
+                                                       ``ENABLE`` falls or ``ADC_MANUAL`` rises.
+``adc_if.CORR`` offset write while the sequencer       PSLVERR, nothing changes (Owned values).
+runs the offset loop
 Sequencer freeze and software freeze of a group        The group runs only when both are clear. A step whose group
                                                        software froze ends one edge after it is entered.
 ``adapt.START.BLIND`` and the sequencer's aid          Start-up mode while either is set. Clearing the bit does not
