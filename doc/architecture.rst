@@ -167,4 +167,12 @@ recovery searches the frequency on a 50 ppm grid, because a proportional loop
 cannot pull in 200 ppm through its delay, then tracks and reports phase lock.
 The sequencer runs these in order under an acquisition timer that a relock
 does not clear, and relock never resets the datapath, so the latency does not
-move. Each is specified in its unit note.
+move. It also schedules the sub-ADC loops, the offset loop from the gain step
+on and the skew loop from phase lock on, while the sub-ADC gain loop stays
+with software. In data mode the gain loop steps the VGA code only down, on
+persistent clipping. Each is specified in its unit note.
+
+A revised start-up for the lossy lines, with presets for the frequency
+search, a phase reference and a trust gate on the integral path, is worked
+out in a floating-point model and described in the note Start-up scheme. It
+is not yet in the bit-accurate model or the RTL.
