@@ -29,84 +29,136 @@ Measurement
 -----------
 
 ``make synth`` synthesizes both build tops at full size, and
-``make synth-unit UNIT=<unit>`` one unit alone at P = 128 between port
-registers. The unit tops bind ``NRX_CFG_LR``, except the look-ahead DFE, which
-binds ``NRX_CFG_LL`` because it drives the PCS there. Each run gives two setup
-slacks, and fails if either is negative:
+``make synth-unit UNIT=<unit>`` one unit alone at P = 128. A unit top holds
+the unit between port registers and is judged on the paths that start or end
+inside the unit (``u_unit``). The paths of the harness alone are reported but
+not judged. The FFE top builds its sample word from registers shaped like the
+sub-ADC correction, as in the lane. The unit tops bind ``NRX_CFG_LR``, except
+the look-ahead DFE, which binds ``NRX_CFG_LL`` because it drives the PCS
+there. Each run gives two setup slacks, and fails if either is negative:
 
 - endpoint timing, with ideal clocks and wires by fan-out, including nets that
   still drive a hundred loads or more,
 - the layout estimate, which adds wires by area, the clock tree and port
   buffers, and takes wide nets as buffered.
 
-A stage is a register named without its indexes.
+The register-file macro of the monitor's histogram is taken from its Liberty
+(and its LEF in the layout) only. Elaboration reads it as a black box, and its
+simulation model is kept with the testbenches.
 
 Results
 -------
 
-Each figure comes from one run of the make target on a clean export of the
-commit given. ``make elab`` passes on both build tops at e19a11c.
+Slacks are in ps. ``make elab`` passes on both build tops.
 
-========================  ======================================  =======  =========  ==========  ========  ========  =======================================================
-Run                       Make target                             Commit   Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
-========================  ======================================  =======  =========  ==========  ========  ========  =======================================================
-Long-reach build          ``make synth-nrx_top_lr``               e19a11c  2,767,228  377,038     -20.5     +13.1     ``u_cdr.u_search.fail_q`` to ``u_cdr.freq_q``, fails
-Low-latency build         ``make synth-nrx_top_ll``               e19a11c  684,958    96,396      +19.5     +42.1     ``u_cdr.u_search.fail_q`` to ``u_cdr.freq_q``
-Sub-ADC correction        ``make synth-unit UNIT=nrx_adc_if``     8bb64b7  111,348    15,378      +240.5    +372.4    ``u_offset.value_q`` to ``copy_bias_q``
-Gain loop                 ``make synth-unit UNIT=nrx_agc``        e19a11c  8,556      1,494       +660.1    +739.5    ``ctrl_q`` to ``vga_q``
-FFE                       ``make synth-unit UNIT=nrx_ffe``        6ebddea  518,351    75,438      -424.4    +1.0      ``g_copy.sample_q`` to ``group_q``, fails
-Level tables              ``make synth-unit UNIT=nrx_levels``     8bb64b7  2,841      489         +501.1    +534.0    ``target_q`` to ``snap_scaled_q``
-Look-ahead DFE            ``make synth-unit UNIT=nrx_dfe_la``     8bb64b7  102,927    13,960      +311.4    +218.8    ``table_q`` to ``partial_q``
-MLSE                      ``make synth-unit UNIT=nrx_mlse``       5ab2c8f  1,891,689  252,318     +69.4     +4.9      ``u_window.alpha_q`` to ``u_window.forward_q``
-Clock recovery            ``make synth-unit UNIT=nrx_cdr``        e19a11c  107,469    14,863      +163.8    +56.1     ``u_detector.rows8_q`` to ``u_filter.integ_q``
-Adaptation                ``make synth-unit UNIT=nrx_adapt``      e19a11c  16,440     2,877       +54.3     +101.3    ``u_error.symbol_s8_q`` to ``u_error.tap_delta_q``
-Demap                     ``make synth-unit UNIT=nrx_demap``      8bb64b7  2,923      503         +1604.3   +1395.3   output register ``pcs_valid_o``
-Monitor                   ``make synth-unit UNIT=nrx_mon``        8bb64b7  113,193    16,468      +175.2    +263.3    ``dec_q`` to ``u_snr.error_q``
-Sequencer                 ``make synth-unit UNIT=nrx_seq``        e19a11c  1,820      305         +202.2    +228.8    ``acq_timer_q`` to ``acq_timer_q``
-Register block            ``make synth-unit UNIT=nrx_regs``       e19a11c  9,617      1,843       +867.1    +799.5    ``decode_q`` to ``u_store.cdr_ctrl_q``
-========================  ======================================  =======  =========  ==========  ========  ========  =======================================================
+===========  =========================  =========  ==========  ========  ========  =============================================
+Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
+===========  =========================  =========  ==========  ========  ========  =============================================
+Long-reach   ``make synth-nrx_top_lr``  2,766,256  377,086     +49.9     +15.4     ``u_seq.drive_q[28]`` to ``u_cdr.wrap_q[1]``
+Low-latency  ``make synth-nrx_top_ll``  685,119    96,391      +55.6     +36.8     ``u_cdr.u_search.fail_q`` to ``u_cdr.freq_q``
+===========  =========================  =========  ==========  ========  ========  =============================================
 
-Slacks are in ps. The monitor row was run with the register-file macro's
-Liberty added to ``SYNTH_LIBS``, without which the macro is built from
-flip-flops (138,869 cells, +320.5 ps). The stages of the two builds under 150 ps of endpoint slack
-(``make synth-nrx_top_lr`` and ``make synth-nrx_top_ll`` at e19a11c):
+The long-reach figures were taken on the tree with the present clock
+recovery, in which ``u_cdr.freq_q`` now has +508.0 ps. The worst path of the
+layout estimate runs from ``u_ffe.active_q`` to
+``u_ffe.g_slot[86].u_slot.group_q``.
 
-======================================================  ===============  ================
-Stage                                                   Long-reach (ps)  Low-latency (ps)
-======================================================  ===============  ================
-``u_cdr.freq_q``                                        -20.5            +19.5
-``u_cdr.u_search.best_q``                               +53.5            over 150
-``u_cdr.u_search.fail_q``                               +54.6            over 150
-``u_cdr.wrap_q``                                        +76.2            over 150
-``u_cdr.u_detector.rows8_q``                            +77.2            over 150
-``g_mlse.u_mlse.g_window.u_window.forward_q``           +85.7            -
-``u_cdr.u_lock.total_q``                                +103.9           +132.4
-``u_cdr.u_lock.sum_q``                                  +105.5           +133.7
-``g_mlse.u_mlse.g_window.u_window.backward_q``          +118.0           -
-``u_ffe.g_slot.u_slot.group_q``                         +135.2           +72.2
-``g_mlse.u_mlse.g_segment.u_segment.g_level.prefix_q``  +136.3           -
-``g_mlse.u_mlse.g_segment.u_segment.g_level.suffix_q``  +144.4           -
-``u_adapt.u_error.tap_delta_q``                         over 150         +144.9
-``u_adc_if.copy_bias_q``                                +145.5           over 150
-======================================================  ===============  ================
+==================  ===================================  =========  =========
+Unit                Make target                          Endpoint   Estimate
+==================  ===================================  =========  =========
+Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +240.5     +372.4
+Gain loop           ``make synth-unit UNIT=nrx_agc``     +660.1     +739.5
+FFE                 ``make synth-unit UNIT=nrx_ffe``     -425.1     +4.5
+Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
+Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
+MLSE                ``make synth-unit UNIT=nrx_mlse``    no result  no result
+Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +153.3     +110.2
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +54.3      +101.3
+Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
+Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +202.2     +228.8
+Register block      ``make synth-unit UNIT=nrx_regs``    +867.1     +799.5
+==================  ===================================  =========  =========
+
+The clock recovery's worst path runs from ``phase_q`` to ``wrap_q``, and
+``freq_q`` has +567.2 ps. The MLSE unit run gave no result, because the run
+was stopped three times by the machine running out of memory. The gain loop,
+sequencer, adaptation and register block rows were run before the data-mode
+rule, the sub-ADC freezes, the settle rule and the new register fields, and
+have not been run again.
+
+Gate level
+----------
+
+``make gate CFG=<configuration>`` synthesizes the lane at one proof
+configuration (``NRX_CFG_LL_P8`` by default) and simulates the netlist from an
+unknown start. Two tests run on it. The reset check requires every control
+output to be known after the port reset (PCS valid, the codes, PREADY,
+PSLVERR, the interrupt and the slip). The flat link test compares its trace
+with the bit-accurate model (400 PCS words). Both pass at ``NRX_CFG_LL_P8``.
+The table gives the netlist that ``make gate`` synthesizes at each
+configuration it takes. The gate-level runs are not part of CI.
+
+=================  =======  ========
+Configuration      Cells    Endpoint
+=================  =======  ========
+``NRX_CFG_LL_P8``  59,516   +49.0
+``NRX_CFG_LR_P8``  134,669  +90.7
+``NRX_CFG_LL_P4``  43,142   +151.7
+=================  =======  ========
+
+Two faults planted in copies of the netlist were both caught. The same reset
+check runs on the RTL in CI (``top_reset_known_*``).
+
+Layout
+------
+
+``make pnr`` lays out each build whole at its smallest proof configuration
+(``nrx_layout_lr`` at ``NRX_CFG_LR_P8``, 134,669 cells, and ``nrx_layout_ll``
+at ``NRX_CFG_LL_P4``, 43,142 cells) and runs to GDS. The shipped builds (2.77
+and 0.68 million cells) are far beyond what the router takes, and the
+pipeline depth is the same at every P. Both layouts share one configuration
+(``pnr/config.mk``) and one constraint file (``pnr/nrx.sdc``), which has
+separate minimum and maximum delays on every port and times the reset from
+the clock tree on. ``pnr/check_layout.py`` fails on an unrouted net, a routing
+violation or a negative slack at either corner.
+
+=================  ======  ==================  ===  ======  =====
+Layout             Corner  Nets routed         DRC  Setup   Hold
+=================  ======  ==================  ===  ======  =====
+``nrx_layout_lr``  slow    158,283 of 158,283  0    +104.4  +47.8
+``nrx_layout_lr``  fast                             +599.6  +16.1
+``nrx_layout_ll``  slow    50,298 of 50,298    0    +474.2  +54.9
+``nrx_layout_ll``  fast                             +723.6  +16.7
+=================  ======  ==================  ===  ======  =====
+
+Both reached GDS. ``make pnr-lr`` took 1,320 s and ``make pnr-ll`` 968 s on
+the loaded build machine, and neither is part of CI.
+
+Equivalence
+-----------
+
+``make pnr-equiv`` proves each routed netlist equivalent to its RTL, and both
+pass. The check of clock and reset nets for glitches is turned off, because
+the last stage of the reset synchronizer has no partner of its own with the
+registers free in the routed netlist.
 
 Known issues
 ------------
 
-- The long-reach build misses by 20.5 ps in the clock recovery's frequency
-  stage (six endpoints of ``freq_q``, layout estimate +13.1 ps). The path runs
-  through a carry ripple of about 24 full adders and a gate with 17 loads
-  before the frequency register. It is open.
-- The FFE alone misses by 424.4 ps by endpoint timing with a layout estimate
-  of +1.0 ps. It keeps one sample copy for each pair of slots, and synthesis
-  sizes the radix-4 recoding chain of each copy against the estimate, which
-  puts less load on those nets than endpoint timing. The same RTL meets in
-  both builds. It is open.
+- The FFE alone misses by 425.1 ps by endpoint timing, from
+  ``g_copy[9].sample_q`` to ``g_slot[18].u_slot.group_q``, with a layout
+  estimate of +4.5 ps. The same RTL meets in both builds (FFE notes, Known
+  limits).
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
   stage, the MLSE window) moves by 100 ps or more between runs after small
   changes elsewhere.
-- The MLSE figures come from a run of the working tree at 5ab2c8f, and the
-  MLSE files have not changed since. The sub-ADC correction, level tables,
-  look-ahead DFE, demap and monitor were not run again, and their files have
-  not changed since 8bb64b7.
+- Only the proof configurations are laid out. The P = 128 builds are not.
+- The macro has one typical Liberty view, read at both corners.
+- Metal 5 is blocked along the macro's edges, because the kit's abstract puts
+  its metal 4 pins 0.024 um from the ends of its supply rails.
+- No sign-off DRC or LVS was run on the GDS. The DRC counts above are the
+  router's own.
+- The equivalence proofs run with the clock and reset glitch check off (see
+  Equivalence).
