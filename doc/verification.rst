@@ -117,12 +117,20 @@ Channel (LL and LR)       Result
 ========================  ================================================================================
 ideal flat                data mode after 22,808 to 25,112 words with no aid, latency N, bit-exact, but
                           SER 3.8e-3 to 7.8e-3 away from slips (known failures)
-12 dB                     data mode after 54,206 to 59,966 words, no error away from slips, latency N,
+12 dB                     data mode after 51,902 to 59,966 words, no error away from slips, latency N,
                           bit-exact
 22 dB                     second FFE visit times out with the frequency at +300 ppm (known failures)
 30 dB                     the same (known failures)
 direct source, P = 8, LL  ``top_seq_enable_only_ll_p8``: data mode after 41,532 words, latency N, bit-exact
+line model, P = 8         ``top_seq_enable_only_ll_p8_loss12_p200``, ``_lr_p8_loss22_p200``: known
+                          failures, because the reset values are sized for P = 128
 ========================  ================================================================================
+
+Of the 12 dB lines only ``top_seq_enable_only_ll_loss12_p200`` (58,046 words)
+and ``top_seq_enable_only_lr_loss12_m200`` (51,902 words) were run on the
+present RTL. At P = 8 the reset search grid is 800 ppm apart, the frequency
+clamp is 4,800 ppm and the signal detect level is compared with 8-sample
+words.
 
 The ``top_seq_acquire_*`` runs (slow) start the lane the same way with the
 designed taps, levels and target programmed and the groups frozen by software.
@@ -145,6 +153,51 @@ On the 22 dB channel the gain loop settles without a limit cycle
 (``top_seq_agc_settle_*_loss22``, slow). The 30 dB lines of that test fail with
 the 30 dB start-up.
 
+Lane tests
+----------
+
+The ``top_lane_*`` tests run the whole lane on the line model and check what
+it does with its scale, its levels and a relock. The P = 8 lines are in CI
+and hold the search on one grid point (``cdr.SEARCH.STEP`` = 0), because the
+reset grid is 800 ppm apart at P = 8.
+
+=======================================================  =================================  =========================================================
+Test                                                     Line                               Result
+=======================================================  =================================  =========================================================
+``top_lane_vga_step_lr_p8_loss12``, ``_ll_``             12 dB, VGA code step 0 to 1        pass, no error away from slips in 16,016 symbols
+``top_lane_levels_offset_lr_p8_loss12``                  12 dB, front-end offset            pass
+``top_lane_levels_ll_p8_loss12``                         12 dB, offset and compression      pass
+``top_lane_levels_lr_p8_loss12``                         12 dB, offset and compression      known failure, SER 4.3e-3
+``top_lane_levels_compression_lr_p8_loss12``             12 dB, 10% compression, +100 ppm   known failure, SER 4.0e-3
+``top_lane_frozen_scale_lr_p8_loss12``, ``_ll_``         12 dB, scale frozen                pass, spacing 0.886 and 0.900 of the design (0.9 +- 0.03)
+``top_lane_relock_lr_p8_loss22``, ``_ll_``               22 dB, relock                      known failures
+``top_lane_relock_lr_loss22_p200``, ``_ll_loss22_m200``  22 dB, relock, P = 128 (slow)      known failures
+``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures, kept for diagnosis
+``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass, 50,196 words, mean 200.118 ppm, latency 7
+``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             pass, 50,184 words, mean 200.058 ppm, latency 15
+=======================================================  =================================  =========================================================
+
+Both long runs see 1,285 slips, each matched to a wrap, and 363 (LL) and 344
+(LR) errors, all beside slips.
+
+Two design faults show in these runs and are open:
+
+- On a silent line the decisions alternate between the inner levels, so every
+  word has P transitions and the density floor never holds the engine or the
+  clock recovery. Over 2,058 silent words in data mode the inner levels fall
+  from +-13 to +-1 and the target rises from between 64 and 70 to between 86
+  and 94. Over silence in the FFE step the frequency moves from 100.1 to
+  52.6 ppm (LR) and from -93.5 to 177.6 ppm (LL), and no run reaches data mode after a relock
+  from the FFE step. The bank swap on the relock edge is taken whole. Gating
+  the engine and the integral path on the gain loop's low words may fix it.
+- The long-reach build loses SER under 10% front-end compression and the
+  low-latency build does not. Every threshold, speculative threshold and
+  reference matches its formula, and the cause is not found.
+
+The gain loop's data-mode rule is checked in the lane by
+``top_seq_agc_data_mode_ll_p8``, and the false-null escape by the late-start
+wrap runs (clock-recovery notes, Results).
+
 Formal proofs
 -------------
 
@@ -165,7 +218,8 @@ Proof (tasks)                Property                                           
 ``cdr_step`` (2)             step of at most 4, frequency in range, wraps match steps,     k-induction,       4, 16  passed
                              through a datapath reset, with a cover                        cover
 ``seq_progress`` (2)         data mode or failure within the limit with every input        k-induction,       12,    passed
-                             free, the disabled commands, the driven trim, with a cover    cover              20
+                             free, the disabled commands, the driven trim, the sub-ADC     cover              20
+                             freezes, with a cover
 ``mlse_viterbi`` (74)        branch and window lemmas, then every decision equal to a      k-induction, BMC   1 to   passed
                              serial Viterbi at P = 4 and 8, sub-block 2                                       14
 ===========================  ============================================================  =================  =====  ======
@@ -187,21 +241,66 @@ row's analysis.
 Verilator
 ---------
 
-``make test-verilator`` runs the same lists under Verilator, which the line
-and branch coverage will need. The P = 128 long-reach lines are skipped there
-for their build time, and the engine's unit list does not build within the
-runner's limit of 3,600 seconds. The random-start list passes 120 of 120 seeds
+``make test-verilator`` runs the same lists under Verilator. The P = 128
+long-reach lines are skipped there for their build time, and the engine's
+unit list does not build within the runner's limit of 3,600 seconds. Two unit
+lines fail under Verilator alone and are marked so: seed 3 of ``agc_unit``,
+whose random stream gives a lossy line just over the testbench's clip limit,
+and ``cdr_unit_random_init``, whose random start state also sets the
+testbench. The random-start list passes 120 of 120 seeds
 under the simulator. Under Verilator its two P = 8 lines pass on the final RTL,
 and the link line passed on an earlier tree.
+
+Coverage
+--------
+
+``make coverage`` runs the CI list under Verilator with line, branch and user
+coverage, and with the test plan's cover points as 72 cover properties bound
+into the units. The P = 128 lines that are skipped under Verilator are left to
+their P = 8 siblings. The report fails below 90% of lines or branches and on
+a missed cover point without a listed reason.
+
+====================  ==================================
+Measure               Result
+====================  ==================================
+lines of ``rtl/``     99.9% (2,716 of 2,720)
+branches of ``rtl/``  99.5% (3,141 of 3,157)
+lowest unit           above 97% of lines and of branches
+cover points          71 of 72 hit
+====================  ==================================
+
+The missed cover point is ``mon_datapath_reset_under_traffic``, because the
+valid bit drops on the reset edge itself, and it is listed with that reason.
+The exclusion file has 18 rows: 15 functions evaluated only at elaboration,
+the saturation of the 32-bit acquisition timer and the two wiring-only build
+tops. These figures were measured before the last RTL changes of this
+release. The cold run takes 48 minutes at three jobs on the loaded machine
+(3,239 s of CPU in builds) and a warm run 9.1 minutes, so coverage is not part
+of CI.
+
+The following are counted as covered but no test checks them: the +-300 ppm
+frequency clamps, the sub-ADC loop clamps, the saturation of the search's
+failure sum and its restart arm, the SNR sum saturation, the saturation of
+the step timer and of the low run, the zero-direction step of the error stage
+and a write to ``MLSE_MARGIN``.
+
+Gate level and layout
+---------------------
+
+The gate-level runs, the layout and the equivalence of the routed netlists
+are described with their figures in the synthesis notes (Gate level, Layout,
+Equivalence). ``top_reset_known_ll_p8``, ``_lr_p8`` and ``_ll_p4`` run the
+gate level's reset check on the RTL in CI.
 
 Gaps
 ----
 
-- Line and branch coverage and the test plan's cover points have not been
-  measured.
 - Counter, bin and sum saturation are reached only by preloading in the unit
   testbench.
 - The latency of the waveform start-ups is taken from the line data, not from a
   marker word, because the marker needs the reset levels and target.
-- No start-up run has a sub-ADC mismatch, because the sub-ADC loops stay under
-  software control.
+- The only start-up run with a sub-ADC mismatch,
+  ``top_seq_enable_only_ll_p8_adc``, is a known failure (sequencer notes,
+  Results).
+- The 20 MHz jitter runs and most acquisition starts were not rerun after the
+  tracking kick (clock-recovery notes, Results).

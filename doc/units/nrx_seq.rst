@@ -287,8 +287,6 @@ Check                                                         Make target       
 unit testbench, seeds 1 to 3, random start                    ``make test TESTS='seq_unit*'``                    every edge equals the reference
 progress bound, disabled commands, trim, sub-ADC freeze rule  ``make formal-seq_progress``                       proved, k-induction depth 12, covers reached
 enable only with the sub-ADC loops, P = 8                     ``make test TESTS=top_seq_enable_only_ll_p8_adc``  known failure: fails in ``TARGET`` after 31,893 words
-enable only, 12 dB, LL +200 ppm                               ``top_seq_enable_only_ll_loss12_p200`` (slow)      data mode after 58,046 words, trace matches
-enable only, 12 dB, LR -200 ppm                               ``top_seq_enable_only_lr_loss12_m200`` (slow)      data mode after 51,902 words, trace matches
 synthesis alone, slow corner                                  ``make synth-unit UNIT=nrx_seq``                   figures in the synthesis notes
 ============================================================  =================================================  =====================================================
 
