@@ -10,9 +10,9 @@ long-run list.
 Sequencer
 ---------
 
-================================================  =========================================================================
+================================================  ==============================================================================================
 Case                                              Tests
-================================================  =========================================================================
+================================================  ==============================================================================================
 unattended start-up, enable only                  ``top_seq_enable_only_ll_p8``, ``top_seq_enable_only_*`` (slow)
 start-up with programmed coefficients             ``seq_unit``, ``top_seq_startup_*``, ``top_seq_acquire_*`` (slow)
 disabled sequencer holds groups and gain loop     ``seq_unit``, ``top_adapt_trace_*_p8_held``, ``make formal-seq_progress``
@@ -29,7 +29,10 @@ aid and second search, skipped on an open eye     ``seq_unit``, ``top_adapt_cold
 survey, lock on the line's point, kick            ``cdr_unit``, ``top_cdr_search_grid_*`` and ``top_seq_acquire_*`` (slow)
 bank swap and relock on one word, latency N       ``top_seq_swap_at_relock_*``
 every state visited, random start state           ``seq_unit``, ``seq_unit_random_init``
-================================================  =========================================================================
+unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``_lr_p8_loss22_p200`` (known failures)
+sub-ADC freezes by state, ``adc_manual``          ``make formal-seq_progress``, ``top_seq_enable_only_ll_p8_adc`` (known failure)
+CORR write refused while the sequencer runs it    ``top_seq_agc_data_mode_ll_p8``
+================================================  ==============================================================================================
 
 Gain loop and signal detect
 ---------------------------
@@ -44,6 +47,7 @@ clipping after overshoot, no relock              ``agc_unit``, ``top_seq_agc_ove
 step down by the clip excess alone               ``agc_unit``, ``top_adapt_converge_lr_loss12``
 clip hold on a lossy line, no limit cycle        ``agc_unit``, ``top_seq_agc_settle_*`` (slow)
 sub-ADC gain target follows the loop's target    model test ``test_adc_loops.py`` in ``make test``
+data mode: only the clip alarm steps, only down  ``agc_unit``, ``top_seq_agc_data_mode_ll_p8``
 ===============================================  ==================================================================================
 
 Adaptation
@@ -64,6 +68,7 @@ start-up mode, gear and settle rule at the top    ``adapt_unit_random*``, ``top_
 no settled flag while the error still falls       ``adapt_unit_converge_loss22*``, ``top_adapt_cold_*`` (slow)
 start-up mode on an open eye                      ``adapt_unit_converge_*_aid_open``
 tracking from the design at 22 and 30 dB          ``adapt_unit_track_loss22``, ``adapt_unit_track_loss30``
+settle rule rejects a wrong eye                   model test ``test_settle_rule.py``, ``adapt_unit_converge_loss30_target128``
 ================================================  ======================================================================================
 
 Monitor
@@ -83,6 +88,21 @@ each reset under traffic, access after it      ``mon_resets``
 counter, bin and sum saturation                ``mon_count``, ``mon_hist*``, ``mon_snr*``, preloaded
 =============================================  =================================================================
 
+Lane and clock recovery
+-----------------------
+
+================================================  ==============================================================================================
+Case                                              Tests
+================================================  ==============================================================================================
+tracking kick from a false null                   model test ``test_cdr_false_null.py``, ``top_cdr_wrap_*_p300_late``, ``top_cdr_wrap_*_late40``
+every control output known after reset            ``top_reset_known_*``, ``make gate``
+VGA step in data mode, no error                   ``top_lane_vga_step_*_p8_loss12``
+scale frozen, learned spacing                     ``top_lane_frozen_scale_*_p8_loss12``
+front-end offset and compression, level tables    ``top_lane_levels_*_p8_loss12`` (LR lines known failures)
+relock on a lossy line                            ``top_lane_relock_*`` (known failures)
+50,000 words at +200 ppm, slips matched to wraps  ``top_lane_long_run_*_loss12`` (slow)
+================================================  ==============================================================================================
+
 Not covered
 -----------
 
@@ -94,5 +114,7 @@ Not covered
   channel, so its later steps are reached on few channels.
 - The latency after a start-up is checked with a marker only on the direct
   word source, and the waveform runs take it from the line data.
-- Line and branch coverage and these cover points have not been measured by a
-  coverage run.
+- ``mon_datapath_reset_under_traffic`` is never hit, because the valid bit
+  drops on the reset edge itself (verification notes, Coverage).
+- A relock on a lossy line never reaches data mode (verification notes, Lane
+  tests).

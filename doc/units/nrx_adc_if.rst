@@ -126,7 +126,7 @@ offset and a gain of 0.45, beyond its range. It must reach offset +127 and
 gain 1023 within 1,400 words while every other sub-ADC keeps its offset within
 +-8 quarter LSB and its gain within 512 +-16 on every word. The refused writes
 are covered by the register block's testbench, and a ``CORR`` write while the
-sequencer runs the offset loop by the ``top_seq_*`` tests.
+sequencer runs the offset loop by ``top_seq_agc_data_mode_ll_p8``.
 
 Known limits
 ------------
