@@ -257,8 +257,10 @@ Unattended start-up
 Start-up revision
 -----------------
 
-The fixes below are being built. Where the covering test does not exist yet,
-the column gives its planned name.
+Part of the fixes below is in the RTL (the gain loop's data-mode rule and
+thresholds formed from the learned levels). The rest is worked out in the
+floating-point start-up model (Start-up scheme) and not yet built. The last column gives the tests and runs
+that cover each case, and a test that still fails is a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -276,15 +278,17 @@ the column gives its planned name.
        comes from a mechanism that the floating-point start-up model shows to
        work on the closed eye.
      - ``top_seq_enable_only_*_loss22_*`` and ``top_seq_enable_only_*_loss30_*``
-       (slow, known failures until the fix is in)
+       (slow), ``top_seq_enable_only_ll_p8_loss12_p200``,
+       ``top_seq_enable_only_lr_p8_loss22_p200`` and the re-acquisitions of
+       ``top_lane_relock_*``, all known failures
    * - A frequency criterion of 5 ppm still lets the clock recovery and the FFE
        walk together. After one UI the main cursor has moved by a tap while
        only a wrap was flagged.
      - high
      - The pinned quantity shows no mean drift, the main cursor stays on its
        tap, and the mean frequency stays within 1 ppm of the line.
-     - planned: ``top_seq_data_long_*``, a long data-mode run with every group
-       running, on each channel
+     - ``top_lane_long_run_ll_loss12`` and ``top_lane_long_run_lr_loss12``
+       (slow), and the long runs of ``make startup-model``
    * - The detector gain on the reset coefficients is about a quarter at 30 dB
        of that on the flat channel, while one gain setting keeps its phase
        margin over about 2:1 at 12.5 words of effective delay.
@@ -292,8 +296,9 @@ the column gives its planned name.
      - The acquisition gain comes from a measured detector gain, or from a
        start shown to keep the spread within the margin. The tracking gains
        are fixed.
-     - planned: ``top_cdr_loop_gain_*``, acquisition on the flat and 30 dB
-       channels with the same registers and the loop gain measured at each
+     - ``make startup-model`` measures the acquisition detector gain (3,081,
+       4,623 and 5,299 at 12, 22 and 30 dB, 2,881 on the flat line with a
+       45 GHz limit). No RTL test yet.
    * - With the FFE group frozen the main cursor no longer regulates the scale
        while the levels' common scale is pinned, so a lane 10% off nominal
        gain keeps its outer thresholds about 1.6 dB off. A VGA step in data
@@ -302,9 +307,10 @@ the column gives its planned name.
      - The main cursor joins a gain group with its own freeze, so the scale
        has one owner in every mode. In data mode the VGA steps only on a
        clip-rate alarm.
-     - planned: ``top_adapt_frozen_gain90_*`` (frozen software taps at 0.9 of
-       nominal gain reach the model's BER) and ``top_seq_vga_step_data_*`` (a
-       forced VGA step in data mode with no symbol error)
+     - ``top_lane_frozen_scale_lr_p8_loss12``,
+       ``top_lane_frozen_scale_ll_p8_loss12``,
+       ``top_lane_vga_step_lr_p8_loss12``, ``top_lane_vga_step_ll_p8_loss12``
+       and ``top_seq_agc_data_mode_ll_p8``
    * - Slicer thresholds fixed at design values contradict adaptive thresholds
        that track compression. A 5 LSB offset or 10% outer compression costs
        1.4 to 1.7 dB.
@@ -312,10 +318,7 @@ the column gives its planned name.
      - Decision thresholds, speculative thresholds and MLSE references are all
        formed from the learned levels and a. Only the lock bounds, failure
        margins, detector gain and step sizes are design constants.
-     - planned: ``top_levels_offset_*`` and ``top_levels_compression_*``,
-       the offset and compression cases at the top with the thresholds
-       following the levels
-
-Planned tests: ``top_seq_data_long_*``, ``top_cdr_loop_gain_*``,
-``top_adapt_frozen_gain90_*``, ``top_seq_vga_step_data_*``,
-``top_levels_offset_*`` and ``top_levels_compression_*``.
+     - ``top_lane_levels_offset_lr_p8_loss12``,
+       ``top_lane_levels_ll_p8_loss12``, ``top_lane_levels_lr_p8_loss12`` and
+       ``top_lane_levels_compression_lr_p8_loss12``, the last two known
+       failures
