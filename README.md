@@ -29,17 +29,18 @@ two builds from one top module, `nrx_top`, and one configuration struct.
 ## Features
 
 - Sub-ADC offset and gain correction by background sign LMS, and a skew code
-  per sub-ADC to the front end. The loops hold on low-transition words in data
-  mode.
+  per sub-ADC to the front end. The sequencer runs the offset loop from its
+  gain step and the skew loop from phase lock, and the gain loop is left to
+  software. The loops hold on low-transition words in data mode.
 - Gain loop with amplitude and clip-rate statistics, a VGA code stepped by one
-  toward the target, a clip hold, a CTLE code from a table, manual overrides,
+  toward the target (in data mode only down, on a clip alarm), a clip hold, a CTLE code from a table, manual overrides,
   signal detect, and loss of signal only after more than 2,048 low words.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
   boundary.
 - Adaptation engine: one sign-sign LMS shared in time by the FFE taps (all but
   the main cursor and the first pre-cursor), the target a (9 bits, -2 to
   255/128) and the four levels, with a step size, a freeze and a settle flag
-  per group, ownership of a running group's values (APB writes end with
+  per group that also rejects a wrong eye on scrambled data, ownership of a running group's values (APB writes end with
   PSLVERR), an unfreeze that loads the active values, bank writes with a swap
   at a programmed interval, a start-up mode for a closed eye and a step gear.
 - Level tables (thresholds, speculative DFE thresholds, MLSE references)
@@ -50,7 +51,8 @@ two builds from one top module, `nrx_top`, and one configuration struct.
 - Digital clock recovery: Mueller-Muller detector with its null at the 1+aD
   target, a gain trim, proportional, integral and direct terms, a saturating
   frequency accumulator (+-300 ppm), a frequency search over a 50 ppm grid, a
-  phase-lock indication, a step limit of 4 codes a word and density gating.
+  phase-lock indication with a kick out of the detector's false null, a step
+  limit of 4 codes a word and density gating.
 - Sequencer: signal detect, gain, frequency, phase, FFE with target and levels,
   levels, target and data mode, each step with its end condition and timeout,
   an acquisition limit that a relock does not clear, held failure, and relock
@@ -68,12 +70,17 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   `sw/gen_regs.py`.
 - Port reset and a software datapath reset that keeps the codes, banks, levels
   and target.
+- A floating-point model of a revised start-up for the lossy lines (presets,
+  phase reference, integral trust gate, false-null escape), described in the
+  note Start-up scheme and not yet in the RTL.
 
 ## Using it
 
 The tools, their versions and the step each one runs are given in
 `tools/README.rst`. Python 3 with NumPy, SciPy and PyYAML runs the models, and
-`.ci/run` installs the Python packages and runs the test command.
+`.ci/run` installs the system packages it needs without upgrading, and fails
+if that changes the open tools found on PATH, puts the Python packages into a
+virtual environment in the build folder and runs the test command.
 
 ```
 make -j3 --output-sync=target lint test elab   # the test command of CI
@@ -86,14 +93,21 @@ make mutants               # the mutant table in dv/mutants
 make synth                 # both builds at the ASAP7 slow corner
 make synth-unit UNIT=nrx_cdr
 make sim-speed model-speed # words per second at P = 128
+make coverage              # line, branch and cover-point coverage of the CI list
+make gate CFG=NRX_CFG_LL_P8   # gate-level runs of a proof configuration
+make pnr                   # both builds laid out at a proof configuration
+make pnr-equiv             # the routed netlists against the RTL
+make startup-model         # the floating-point start-up model, 80 runs
+make formal-ci             # the proofs that CI runs
 ```
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | design, file lists `nrx_lr.f`, `nrx_ll.f`, `nrx_common.f` |
-| `dv/` | testbenches, bit-accurate and floating-point models, channel model, test lists, proofs, mutants |
+| `dv/` | testbenches, bit-accurate and floating-point models, channel model, test lists, proofs, mutants, coverage, macro models |
 | `doc/` | architecture, interface and registers, unit notes, verification, synthesis, design review, test plan |
-| `syn/` | constraints and unit synthesis tops |
+| `syn/` | constraints, unit synthesis tops, gate-level and layout tops |
+| `pnr/` | layout configuration, constraints, scripts and the layout check |
 | `sw/` | register source, generator and C header |
 | `tools/` | tool settings and wrappers |
 
@@ -108,12 +122,12 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
 | Jitter, 0.5 UI pp at 1 MHz | BER at most twice jitter-free | ratio 1.33 (LL), 1.16 (LR) | `top_cdr_jitter_*_1mhz` (slow) |
-| Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR) | `top_cdr_jitter_*_20mhz` (slow) |
-| Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words | `top_cdr_acquire_*` (slow) |
+| Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR), not rerun since the tracking kick | `top_cdr_jitter_*_20mhz` (slow) |
+| Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words (the two starts rerun since the tracking kick, 8,560) | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.18 / 0.08 / 0.15 dB | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same, adapted from the reset coefficients | within 0.3 dB | missed: 12 dB 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB no convergence (not rerun on the final tree); after a cold start under the sequencer at 22 and 30 dB no data mode at the BER run's SNR | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 54,206 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 51,902 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
 | Engine cold start from the reset coefficients, unit testbench | none stated | 12 and 22 dB: no symbol error in the last 640,000 symbols (first pre-cursor tap programmed); 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
 | Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: flat (both builds) and 12 dB LR data mode after 8,016 to 36,916 words, no symbol error, bit-exact; 22 dB LR 2 errors in 256,256 symbols; 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
 | Start-up with designed coefficients, +-200 ppm, four phases | data mode | ideal flat, 12 and 22 dB, both builds: clock acquired after 7,196 to 14,492 words, data mode 4 words later, latency N, bit-exact, errors only beside slips; flat with a 45 GHz limit 7,584 to 12,576 words; 30 dB fails | `top_seq_acquire_*` (slow) |
@@ -122,7 +136,12 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
 | Proofs at P = 4 and 8 | proved | 90 tasks, all proved on the final RTL in two runs: latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress with its disabled commands and derived trim, and the MLSE decisions at sub-block 2 (74 tasks) | `make formal`, `make formal-mlse_viterbi` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LL +19.5 ps; LR -20.5 ps in the clock recovery's frequency stage, missed; every unit alone meets except the FFE (-424.4 ps, layout estimate +1.0 ps) | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
+| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LL +55.6 ps, LR +49.9 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), MLSE alone no result | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8`, 400 PCS words bit-exact | `make gate CFG=NRX_CFG_LL_P8` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | worst setup and hold: LR P = 8 +104.4 and +16.1 ps, LL P = 4 +474.2 and +16.7 ps, both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both proved, with the clock and reset glitch check off | `make pnr-equiv` |
+| Line and branch coverage of `rtl/`, cover points | measured, at least 90% | 99.9% of lines, 99.5% of branches, 71 of 72 cover points | `make coverage` |
+| Floating-point start-up model, 75 starts | data mode | missed: 23 of 75 (12 dB 12 of 12, flat 45 GHz 10 of 12, 22 dB 1 of 12, ideal flat, 22 dB with mismatch and 30 dB none) | `make startup-model` |
 | CI on a clean clone | aim of 10 minutes | 376 s on the 8-core build machine (224 passed, 5 known failures, 33 mutant rows: 29 killed, 3 equivalent, 1 waived; lint 11 runs, elab 2 tops) | `.ci/run` |
 
 ## Known issues
@@ -131,29 +150,45 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 
 - The unattended start-up misses on the flat, 22 dB and 30 dB lines, because
   the clock recovery's frequency leaves the line during the FFE step.
+- The enable-only lossy lines at P = 8 fail, because the reset values of the
+  search grid, the frequency clamp and the detect level are sized for P = 128.
 - Cold starts under the sequencer fail at 30 dB and in the low-latency 12 and
   22 dB lines, where the FFE step after the second search times out for a
   cause not yet bisected.
 - The long-reach 22 dB cold start ends with 2 symbol errors in 256,256
   symbols, for a cause not yet bisected.
+- On a silent line the engine and the clock recovery keep moving and a relock
+  from the FFE step never reaches data mode, because the alternating inner
+  decisions pass the density floor.
+- The long-reach build loses SER under 10% front-end compression (4.0e-3 at
+  12 dB), for a cause not found, while the low-latency build does not.
+- The integral path still runs on untrusted words after phase lock, because
+  the start-up scheme's integral trust gate is not built.
+- The sub-ADC gain loop is left to software, because its absolute target moves
+  the lane's scale while the lane acquires (reasoned, not measured), so
+  `top_seq_enable_only_ll_p8_adc` fails.
+- The skew loop converges slowly (sampling spread from 0.069 to 0.061 UI in
+  the mismatch run), because of its small reset step.
 - The trim rule covers level spacings of 47 to 64 only, so on lossy lines the
   loop gain is about a tenth of the design's.
 - Start-up with the designed coefficients fails at 30 dB, because the phase
   spreads over the narrow eye.
 - The long-reach BER adapted from the reset coefficients misses by 2.20 dB at
   12 dB, because the first pre-cursor tap stays at its reset value.
-- `top_cdr_wrap_*_p300_late` fail, because tracking has no escape from the
-  detector's false null 0.33 UI late.
-- The settle rule can be fooled near a = 1, because the decisions can follow
-  another sequence that fits the samples.
-- The long-reach build misses timing by 20.5 ps in the clock recovery's
-  frequency stage, because of the search's frequency load.
-- The FFE synthesized alone misses by endpoint timing (-424.4 ps), because it
-  keeps a sample copy for each pair of slots, though it meets in both builds.
+- With the settle rule's error test on, a pattern with fewer than a quarter of
+  its decisions outer or changing polarity never settles, because the decision
+  test assumes scrambled data.
+- The start-up model misses on the ideal flat line, because a rectangular
+  pulse gives no timing information, and at 22 and 30 dB for causes not yet
+  found (clipping suspected at 30 dB).
+- The FFE synthesized alone misses by 425.1 ps by endpoint timing, because
+  synthesis sizes its sample copies against the layout estimate (+4.5 ps). It
+  meets in both builds, and the two alternatives tried either broke the FFE
+  proof or missed by 164.8 ps.
 - The MLSE decision proof covers sub-block 2 only, because its window lemmas
   are written for that size.
-- The sub-ADC offset, gain and skew loops are left to software, because the
-  sequencer does not run them.
+- The routed-netlist equivalence runs with the clock and reset glitch check
+  off, because the reset synchronizer's last stage has no partner of its own.
 - Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 9.5 (LL) and 4.9 (LR),
   because the loop peaks near its crossover.
 - When the eye centre sits at code 0 every wrap is a slip, because the code
@@ -162,5 +197,16 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   events are out of reach in simulation.
 - The engine's unit testbench does not build under Verilator within the
   runner's limit, because of its build time on the loaded machine.
-- Not run: line and branch coverage, the layout, equivalence of a routed
-  netlist and a gate-level run, because the flow has not reached them.
+- `agc_unit` seed 3 and `cdr_unit_random_init` fail under Verilator alone,
+  because Verilator's random stream and random start also shape their
+  testbenches.
+- A cold coverage run takes 48 minutes, well over the aim of 10 minutes for
+  CI, because every testbench is built with coverage on.
+- Not run: the layout of the P = 128 builds, which are far past what the
+  router takes.
+- Not run: a sign-off DRC and LVS of the GDS, because the layout check reads
+  only the router's own reports.
+- Not run: the MLSE unit synthesis, because it ran out of memory three times
+  on the shared machine.
+- Not run: the 20 MHz jitter runs since the tracking kick, which the
+  word-rate model shows does not fire at that jitter.
