@@ -59,7 +59,7 @@ Low-latency  ``make synth-nrx_top_ll``  685,119    96,391      +55.6     +36.8  
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
 The long-reach figures were taken on the tree with the present clock
-recovery, in which ``u_cdr.freq_q`` now has +508.0 ps. The worst path of the
+recovery, in which ``u_cdr.freq_q`` has +508.0 ps. The worst path of the
 layout estimate runs from ``u_ffe.active_q`` to
 ``u_ffe.g_slot[86].u_slot.group_q``.
 
@@ -146,10 +146,9 @@ registers free in the routed netlist.
 Known issues
 ------------
 
-- The FFE alone misses by 425.1 ps by endpoint timing, from
-  ``g_copy[9].sample_q`` to ``g_slot[18].u_slot.group_q``, with a layout
-  estimate of +4.5 ps. The same RTL meets in both builds (FFE notes, Known
-  limits).
+- The FFE alone misses by endpoint timing, from ``g_copy[9].sample_q`` to
+  ``g_slot[18].u_slot.group_q``. The same RTL meets in both builds (FFE notes,
+  Known limits).
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
   stage, the MLSE window) moves by 100 ps or more between runs after small

@@ -186,10 +186,11 @@ Two design faults show in these runs and are open:
   word has P transitions and the density floor never holds the engine or the
   clock recovery. Over 2,058 silent words in data mode the inner levels fall
   from +-13 to +-1 and the target rises from between 64 and 70 to between 86
-  and 94. Over silence in the FFE step the frequency moves from 100.1 to
-  52.6 ppm (LR) and from -93.5 to 177.6 ppm (LL), and no run reaches data mode after a relock
-  from the FFE step. The bank swap on the relock edge is taken whole. Gating
-  the engine and the integral path on the gain loop's low words may fix it.
+  and 94. Over silence in the FFE step the frequency moves from 100.1 to 52.6
+  ppm (LR) and from -93.5 to 177.6 ppm (LL), and no run reaches data mode
+  after a relock from the FFE step. The bank swap on the relock edge is taken
+  whole. Gating the engine and the integral path on the gain loop's low words
+  may fix it.
 - The long-reach build loses SER under 10% front-end compression and the
   low-latency build does not. Every threshold, speculative threshold and
   reference matches its formula, and the cause is not found.

@@ -123,10 +123,9 @@ engine testbenches.
 Known limits
 ------------
 
-- The FFE synthesized alone misses by 425.1 ps by endpoint timing
-  (``make synth-unit UNIT=nrx_ffe``, from ``g_copy[9].sample_q`` to
-  ``g_slot[18].u_slot.group_q``), with a layout estimate of +4.5 ps, although
-  the same RTL meets inside both builds. Recoding the active bank as radix-4
+- The FFE synthesized alone misses by endpoint timing, although its layout
+  estimate meets and the same RTL meets inside both builds (synthesis notes,
+  Results). Recoding the active bank as radix-4
   Booth digits on the swap met alone (+85.6 ps, 17% more area) but left
   ``make formal-ffe_no_mix`` undecided at its limit, and one sample copy per
   slot gave -164.8 ps, so neither was taken.
