@@ -119,3 +119,13 @@ direct convolution with the rounding half last. A second harness,
 every engine write is owned on both edges and never names a held tap (BMC depth
 12, k-induction depth 6). The checker also runs as assertions in the unit and
 engine testbenches.
+
+Known limits
+------------
+
+- The FFE synthesized alone misses by endpoint timing, although its layout
+  estimate meets and the same RTL meets inside both builds (synthesis notes,
+  Results). Recoding the active bank as radix-4
+  Booth digits on the swap met alone (+85.6 ps, 17% more area) but left
+  ``make formal-ffe_no_mix`` undecided at its limit, and one sample copy per
+  slot gave -164.8 ps, so neither was taken.
