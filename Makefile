@@ -34,10 +34,17 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all lint test test-model model-speed startup-model sim-speed test-verilator coverage elab synth synth-unit pnr pnr-equiv formal formal-ci mutants mutants-ci clean
+.PHONY: all ci lint test test-model model-speed startup-model sim-speed test-verilator coverage elab synth synth-unit pnr pnr-equiv formal formal-ci mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
+
+# CI
+# The test list runs first with the machine to itself, because its wall-clock
+# limits assume that. The proofs and the coverage runs then share the machine.
+ci:
+	@$(MAKE) --no-print-directory -j3 --output-sync=target lint test elab
+	@$(MAKE) --no-print-directory -j2 --output-sync=target FORMAL_JOBS=3 formal-ci coverage
 
 # LINT
 LINT_TARGETS := $(addprefix lint-verilator-,$(BUILD_TOPS) $(PROOF_CFGS)) \

@@ -78,17 +78,19 @@ two builds from one top module, `nrx_top`, and one configuration struct.
 
 The tools, their versions and the step each one runs are given in
 `tools/README.rst`. Python 3 with NumPy, SciPy and PyYAML runs the models, and
-`.ci/run` installs the system packages it needs without upgrading, and fails
-if that changes the open tools found on PATH, puts the Python packages into a
-virtual environment in the build folder and runs the test command.
+`.ci/run` installs the system packages it needs without upgrading (and fails
+if that changes the open tools found on PATH), puts the Python packages into a
+virtual environment in the build folder and runs the test command, `make ci`.
 
 ```
-make -j3 --output-sync=target lint test elab   # the test command of CI
+make ci                    # the test command of CI: lint, test and elab, then formal-ci and coverage
+make -j3 --output-sync=target lint test elab   # the first half alone
 make test TESTS='top_*'    # a part of the list (dv/tests.list and the lists it includes)
 make test TEST_LIST=dv/tests_slow.list TESTS=<name>    # the long target runs
 make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'   # 40 random starts a line
 make test-verilator        # the same lists under Verilator
-make formal                # proofs at P = 4 and 8
+make formal-ci             # the proofs that CI runs, at their smallest configurations
+make formal                # every proof task at P = 4 and 8
 make mutants               # the mutant table in dv/mutants
 make synth                 # both builds at the ASAP7 slow corner
 make synth-unit UNIT=nrx_cdr
@@ -98,7 +100,6 @@ make gate CFG=NRX_CFG_LL_P8   # gate-level runs of a proof configuration
 make pnr                   # both builds laid out at a proof configuration
 make pnr-equiv             # the routed netlists against the RTL
 make startup-model         # the floating-point start-up model, 80 runs
-make formal-ci             # the proofs that CI runs
 ```
 
 | Folder | Contents |
@@ -150,8 +151,9 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 
 - The unattended start-up misses on the flat, 22 dB and 30 dB lines, because
   the clock recovery's frequency leaves the line during the FFE step.
-- The enable-only lossy lines at P = 8 fail, because the reset values of the
-  search grid, the frequency clamp and the detect level are sized for P = 128.
+- `top_seq_enable_only_lr_p8_loss22_p200` fails, because the reset detect
+  level is sized for words of 128 samples and the 8-sample words of P = 8 never
+  reach it.
 - Cold starts under the sequencer fail at 30 dB and in the low-latency 12 and
   22 dB lines, where the FFE step after the second search times out for a
   cause not yet bisected.
@@ -181,10 +183,12 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - The start-up model misses on the ideal flat line, because a rectangular
   pulse gives no timing information, and at 22 and 30 dB for causes not yet
   found (clipping suspected at 30 dB).
-- The FFE synthesized alone misses by 425.1 ps by endpoint timing, because
-  synthesis sizes its sample copies against the layout estimate (+4.5 ps). It
-  meets in both builds, and the two alternatives tried either broke the FFE
-  proof or missed by 164.8 ps.
+- The FFE synthesized alone misses by 425.1 ps by endpoint timing (layout
+  estimate +4.5 ps), because synthesis shares one carry chain of each sample
+  among every product that reads it. It meets in both builds. Of the two
+  alternatives tried, Booth digits held in the active bank met (+85.6 ps) but
+  left the FFE no-mix proof undecided, and one sample copy a slot missed by
+  164.8 ps.
 - The MLSE decision proof covers sub-block 2 only, because its window lemmas
   are written for that size.
 - The routed-netlist equivalence runs with the clock and reset glitch check
@@ -195,8 +199,6 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   dithers across the wrap.
 - Counter and sum saturation are tested only by preloading, because 2^32
   events are out of reach in simulation.
-- The engine's unit testbench does not build under Verilator within the
-  runner's limit, because of its build time on the loaded machine.
 - `agc_unit` seed 3 and `cdr_unit_random_init` fail under Verilator alone,
   because Verilator's random stream and random start also shape their
   testbenches.
