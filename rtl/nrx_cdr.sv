@@ -36,6 +36,7 @@ module nrx_cdr
   localparam int unsigned FreqSumW = IntegW + 1;
   localparam int unsigned FailW = 24;  // search failure counts
   localparam int unsigned KickStep = 4;  // code steps a word of a search kick
+  localparam int unsigned StepMax = 4;  // code steps a word at most
 
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
@@ -153,17 +154,20 @@ module nrx_cdr
     return FreqW'(value);
   endfunction
 
-  // The code moves by at most 4, so a crossing of 63 and 0 shows in the two
-  // codes alone.
+  // The code moves by at most 4, so a crossing of 63 and 0 shows in the ends
+  // of the range that the two codes sit in. The codes are compared with
+  // constants rather than subtracted, because the wrap closes the edge-10
+  // path behind the phase sum.
+  localparam logic [NRX_CODE_W-1:0] CodeLow = NRX_CODE_W'(StepMax - 1);
+  localparam logic [NRX_CODE_W-1:0] CodeHigh = NRX_CODE_W'((1 << NRX_CODE_W) - StepMax);
+
   function automatic nrx_wrap_t code_wrap(logic [NRX_CODE_W-1:0] code_new,
                                           logic [NRX_CODE_W-1:0] code_old);
-    nrx_wrap_t                  wrap;
-    logic      [NRX_CODE_W-1:0] step;
-    logic                       carry;
-    logic                       borrow;
-    step = code_new - code_old;
-    carry = (step >= 6'd1) && (step <= 6'd4) && (code_new < code_old);
-    borrow = (step >= 6'd60) && (code_new > code_old);
+    nrx_wrap_t wrap;
+    logic      carry;
+    logic      borrow;
+    carry = (code_old >= CodeHigh) && (code_new <= CodeLow);
+    borrow = (code_old <= CodeLow) && (code_new >= CodeHigh);
     wrap = '0;
     wrap.event_valid = carry || borrow;
     wrap.repeat_dir = !borrow;
