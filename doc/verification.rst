@@ -204,31 +204,51 @@ Formal proofs
 
 ``make formal`` runs every task of every proof under ``dv/formal`` on its own,
 ``FORMAL_JOBS`` at a time, each bounded by ``FORMAL_TIMEOUT`` seconds (1200 by
-default), and ``make formal-NAME`` runs one folder. The target fails unless
-every task passed. The proofs are not part of CI.
+default), and ``make formal-NAME`` runs one folder. ``make formal-ci`` runs the
+tasks listed in ``dv/formal/ci.list``, the smallest configuration of every
+proof that still decides its property, under ``FORMAL_CI_TIMEOUT`` (also 1200
+seconds). Either target fails unless every task passed, so an undecided task
+fails.
 
-===========================  ============================================================  =================  =====  ======
-Proof (tasks)                Property                                                      Method             Depth  Result
-===========================  ============================================================  =================  =====  ======
-``dfe_serial`` (4)           ``nrx_dfe_la`` equals a serial DFE at P = 8 and 4, with a     k-induction        2, 1   passed
+===========================  ============================================================  =================  =====  ======================
+Proof (tasks)                Property                                                      Method             Depth  In CI
+===========================  ============================================================  =================  =====  ======================
+``dfe_serial`` (4)           ``nrx_dfe_la`` equals a serial DFE at P = 8 and 4, with a     k-induction        2, 1   P = 4 tasks
                              slot lemma
-``latency`` (4)              a word leaves exactly N edges later and no other word         k-induction,       10,    passed
+``latency`` (4)              a word leaves exactly N edges later and no other word         k-induction,       10,    LL P = 4 and its cover
                              leaves (LL P = 4, LR P = 8), with covers                      cover              18
-``ffe_no_mix`` (4)           no word mixes two banks, with and without ``nrx_adapt`` as    k-induction, BMC   6, 12  passed
+``ffe_no_mix`` (4)           no word mixes two banks, with and without ``nrx_adapt`` as    k-induction, BMC   6, 12  k-induction tasks
                              the writer
-``cdr_step`` (2)             step of at most 4, frequency in range, wraps match steps,     k-induction,       4, 16  passed
+``cdr_step`` (2)             step of at most 4, frequency in range, wraps match steps,     k-induction,       4, 16  both
                              through a datapath reset, with a cover                        cover
-``seq_progress`` (2)         data mode or failure within the limit with every input        k-induction,       12,    passed
+``seq_progress`` (2)         data mode or failure within the limit with every input        k-induction,       12,    both
                              free, the disabled commands, the driven trim, the sub-ADC     cover              20
                              freezes, with a cover
-``mlse_viterbi`` (74)        branch and window lemmas, then every decision equal to a      k-induction, BMC   1 to   passed
-                             serial Viterbi at P = 4 and 8, sub-block 2                                       14
-===========================  ============================================================  =================  =====  ======
+``mlse_viterbi`` (184)       branch, window and tree lemmas, then every decision equal to  k-induction, BMC   1 to   the 70 tasks of P = 4,
+                             a serial Viterbi at P = 4 and 8, sub-block 2 and 4                               14     sub-block 2
+===========================  ============================================================  =================  =====  ======================
 
-All 90 tasks passed on the final RTL in two runs: ``make formal`` without the
-MLSE proof (16 tasks) and ``make formal-mlse_viterbi`` (74 tasks, about an hour
-at two jobs). The window lemmas are written for a sub-block of 2, so the
-sub-block of 4 of ``NRX_CFG_LR_P8`` is not proved.
+``make formal-ci`` (80 tasks) passed on the final RTL in 1,108 s wall at three
+jobs, beside the coverage runs. Its longest task is the sub-block 2 tree bound
+(670 s). The long-reach latency, the P = 8 look-ahead DFE, the bounded FFE
+checks from reset (which the k-induction tasks cover at every depth) and the
+P = 8 MLSE tasks are left to ``make formal``.
+
+At sub-block 4 (``NRX_CFG_LR_P8``) the segment trees are proved one min-plus
+product at a time. A node bound assumes its children's bounds with the level
+below cut loose, and the part, tree and decision lemmas see the tree nodes and
+arg-mins only through the lemmas they assume. The pipeline tasks passed
+(branch lemma in 848 s, base from reset at depth 14 in 609 s, step from any
+state at depth 13 in 976 s, on the tree as it stood before each level became a
+signal of its own), as did the 38 serial tasks and the node, root, alpha, own,
+beta, witness and part tasks that were run. The tree bound is undecided at
+1,200 s (smtbmc with yices, depth 1), and the tree witness, decision, regroup,
+tie and 34 pair tasks, the reach cover and ten node tasks were not run on the
+present lemmas. So the decisions at sub-block 4 are not proved, and
+``make formal`` fails on the sub-block 4 tasks. The next step is to split the
+tree bound into its cost part and its tie-key part. ``make formal`` was not run
+whole on the final RTL. The decision property also runs as concurrent SVA at
+sub-block 4 in ``mlse_unit_p8``.
 
 Mutants
 -------
@@ -264,8 +284,8 @@ a missed cover point without a listed reason.
 ====================  ==================================
 Measure               Result
 ====================  ==================================
-lines of ``rtl/``     99.9% (2,716 of 2,720)
-branches of ``rtl/``  99.5% (3,141 of 3,157)
+lines of ``rtl/``     99.9% (2,774 of 2,778)
+branches of ``rtl/``  99.5% (3,200 of 3,216)
 lowest unit           above 97% of lines and of branches
 cover points          71 of 72 hit
 ====================  ==================================
@@ -274,12 +294,12 @@ The missed cover point is ``mon_datapath_reset_under_traffic``, because the
 valid bit drops on the reset edge itself, and it is listed with that reason.
 The exclusion file has 18 rows: 15 functions evaluated only at elaboration,
 the saturation of the 32-bit acquisition timer and the two wiring-only build
-tops. These figures were measured before the last RTL changes of this
-release. The cold run takes 48 minutes at three jobs on the loaded machine
-(3,239 s of CPU in builds) and a warm run 9.1 minutes, so coverage is not part
-of CI.
+tops. A cold run took 880 s wall (2,996 s of CPU in builds) beside
+``make formal-ci``, with 191 lines passed, and CI runs it after the test list
+(``make ci``). The figures are those of the final RTL before the change of the
+clock recovery's wrap compare, which moved no branch.
 
-The following are counted as covered but no test checks them: the +-300 ppm
+The points that no CI test reaches and that are not excluded are these: the +-300 ppm
 frequency clamps, the sub-ADC loop clamps, the saturation of the search's
 failure sum and its restart arm, the SNR sum saturation, the saturation of
 the step timer and of the low run, the zero-direction step of the error stage

@@ -141,7 +141,10 @@ A wrap is flagged on the edge that loads code':
    carry  = 1 <= u <= 4 and code' < code       wrap, repeat_dir = 1
    borrow = 60 <= u <= 63 and code' > code     wrap, repeat_dir = 0
 
-``repeat_dir`` is 1 on every edge but a borrow.
+``repeat_dir`` is 1 on every edge but a borrow. Because the code moves by at
+most 4, the RTL forms the same two flags from the ends of the code range alone
+(carry when code >= 60 and code' <= 3, borrow when code <= 3 and code' >= 60),
+which keeps a subtract off the edge-10 path behind the phase sum.
 
 The frequency accumulator at edge 10, highest priority first:
 
