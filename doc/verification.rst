@@ -228,9 +228,9 @@ Proof (tasks)                Property                                           
                              a serial Viterbi at P = 4 and 8, sub-block 2 and 4                               14     sub-block 2
 ===========================  ============================================================  =================  =====  ======================
 
-``make formal-ci`` (80 tasks) passed on the final RTL in 1,108 s wall at three
-jobs, beside the coverage runs. Its longest task is the sub-block 2 tree bound
-(670 s). The long-reach latency, the P = 8 look-ahead DFE, the bounded FFE
+``make formal-ci`` (80 tasks) passed on the final RTL in 798 s wall at three
+jobs, beside the coverage runs, in the CI run on a clean clone. Its longest
+task is the sub-block 2 tree bound. The long-reach latency, the P = 8 look-ahead DFE, the bounded FFE
 checks from reset (which the k-induction tasks cover at every depth) and the
 P = 8 MLSE tasks are left to ``make formal``.
 
@@ -284,8 +284,8 @@ a missed cover point without a listed reason.
 ====================  ==================================
 Measure               Result
 ====================  ==================================
-lines of ``rtl/``     99.9% (2,774 of 2,778)
-branches of ``rtl/``  99.5% (3,200 of 3,216)
+lines of ``rtl/``     99.9% (2,772 of 2,776)
+branches of ``rtl/``  99.5% (3,198 of 3,214)
 lowest unit           above 97% of lines and of branches
 cover points          71 of 72 hit
 ====================  ==================================
@@ -294,10 +294,9 @@ The missed cover point is ``mon_datapath_reset_under_traffic``, because the
 valid bit drops on the reset edge itself, and it is listed with that reason.
 The exclusion file has 18 rows: 15 functions evaluated only at elaboration,
 the saturation of the 32-bit acquisition timer and the two wiring-only build
-tops. A cold run took 880 s wall (2,996 s of CPU in builds) beside
-``make formal-ci``, with 191 lines passed, and CI runs it after the test list
-(``make ci``). The figures are those of the final RTL before the change of the
-clock recovery's wrap compare, which moved no branch.
+tops. In the CI run on a clean clone a cold run took 812 s wall (2,914 s of
+CPU in builds) beside ``make formal-ci``, with 191 runs passed. CI runs it
+after the test list (``make ci``).
 
 The points that no CI test reaches and that are not excluded are these: the +-300 ppm
 frequency clamps, the sub-ADC loop clamps, the saturation of the search's
