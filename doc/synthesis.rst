@@ -54,38 +54,38 @@ Slacks are in ps. ``make elab`` passes on both build tops.
 ===========  =========================  =========  ==========  ========  ========  =============================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
 ===========  =========================  =========  ==========  ========  ========  =============================================
-Long-reach   ``make synth-nrx_top_lr``  2,766,256  377,086     +49.9     +15.4     ``u_seq.drive_q[28]`` to ``u_cdr.wrap_q[1]``
-Low-latency  ``make synth-nrx_top_ll``  685,119    96,391      +55.6     +36.8     ``u_cdr.u_search.fail_q`` to ``u_cdr.freq_q``
+Long-reach   ``make synth-nrx_top_lr``  2,771,537  377,296     +122.9    +0.7      ``u_mlse.g_window[3].u_window.alpha_q`` to ``forward_q``
+Low-latency  ``make synth-nrx_top_ll``  688,743    96,677      +81.0     +61.9     ``u_adapt.u_error.symbol_s8_q`` to ``tap_delta_q``
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
-The long-reach figures were taken on the tree with the present clock
-recovery, in which ``u_cdr.freq_q`` has +508.0 ps. The worst path of the
-layout estimate runs from ``u_ffe.active_q`` to
-``u_ffe.g_slot[86].u_slot.group_q``.
+Both builds were run on the final RTL. The worst path of the layout estimate
+runs from ``u_ffe.active_q`` to a slot's ``group_q`` in both. The clock
+recovery's wrap is taken from the ends of the code range, which moved the
+long-reach path from ``u_cdr.phase_q`` to ``u_cdr.wrap_q`` from -2.6 ps to
+well inside the clock.
 
 ==================  ===================================  =========  =========
 Unit                Make target                          Endpoint   Estimate
 ==================  ===================================  =========  =========
 Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +240.5     +372.4
-Gain loop           ``make synth-unit UNIT=nrx_agc``     +660.1     +739.5
+Gain loop           ``make synth-unit UNIT=nrx_agc``     +414.4     +486.2
 FFE                 ``make synth-unit UNIT=nrx_ffe``     -425.1     +4.5
 Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
-MLSE                ``make synth-unit UNIT=nrx_mlse``    no result  no result
-Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +153.3     +110.2
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +54.3      +101.3
+MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
+Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +17.0      +12.2
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +202.2     +228.8
-Register block      ``make synth-unit UNIT=nrx_regs``    +867.1     +799.5
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +272.0     +292.7
+Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 ==================  ===================================  =========  =========
 
-The clock recovery's worst path runs from ``phase_q`` to ``wrap_q``, and
-``freq_q`` has +567.2 ps. The MLSE unit run gave no result, because the run
-was stopped three times by the machine running out of memory. The gain loop,
-sequencer, adaptation and register block rows were run before the data-mode
-rule, the sub-ADC freezes, the settle rule and the new register fields, and
-have not been run again.
+The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
+rows were run on the final RTL, and the other units, whose own files did not change
+in the last round, on the tree before it. The adaptation's worst path runs
+from ``u_error.symbol_s8_q`` to ``u_error.tap_delta_q``, and the MLSE's from
+``alpha_q`` to ``forward_q`` of a window.
 
 Gate level
 ----------

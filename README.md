@@ -138,7 +138,7 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 80 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma), 798 s wall beside the coverage runs | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | not run whole on the final RTL; MLSE decisions at sub-block 4 (P = 8) not proved: the tree bound is undecided at 1,200 s | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LL +55.6 ps, LR +49.9 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), MLSE alone no result | `make synth-nrx_top_ll`, `make synth-nrx_top_lr`, `make synth-unit UNIT=...` |
+| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LR +122.9 ps, LL +81.0 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8`, 400 PCS words bit-exact | `make gate CFG=NRX_CFG_LL_P8` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | worst setup and hold: LR P = 8 +104.4 and +16.1 ps, LL P = 4 +474.2 and +16.7 ps, both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both proved, with the clock and reset glitch check off | `make pnr-equiv` |
@@ -208,7 +208,5 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   router takes.
 - Not run: a sign-off DRC and LVS of the GDS, because the layout check reads
   only the router's own reports.
-- Not run: the MLSE unit synthesis, because it ran out of memory three times
-  on the shared machine.
 - Not run: the 20 MHz jitter runs since the tracking kick, which the
   word-rate model shows does not fire at that jitter.
