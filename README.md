@@ -33,16 +33,18 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   gain step and the skew loop from phase lock, and the gain loop is left to
   software. The loops hold on low-transition words in data mode.
 - Gain loop with amplitude and clip-rate statistics, a VGA code stepped by one
-  toward the target (in data mode only down, on a clip alarm), a clip hold, a CTLE code from a table, manual overrides,
-  signal detect, and loss of signal only after more than 2,048 low words.
+  toward the target (in data mode only down, on a clip alarm), a clip hold, a
+  CTLE code from a table, manual overrides, signal detect, and loss of signal
+  only after more than 2,048 low words.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
   boundary.
 - Adaptation engine: one sign-sign LMS shared in time by the FFE taps (all but
   the main cursor and the first pre-cursor), the target a (9 bits, -2 to
   255/128) and the four levels, with a step size, a freeze and a settle flag
-  per group that also rejects a wrong eye on scrambled data, ownership of a running group's values (APB writes end with
-  PSLVERR), an unfreeze that loads the active values, bank writes with a swap
-  at a programmed interval, a start-up mode for a closed eye and a step gear.
+  per group that also rejects a wrong eye on scrambled data, ownership of a
+  running group's values (APB writes end with PSLVERR), an unfreeze that loads
+  the active values, bank writes with a swap at a programmed interval, a
+  start-up mode for a closed eye and a step gear.
 - Level tables (thresholds, speculative DFE thresholds, MLSE references)
   switched at one word boundary.
 - Look-ahead DFE resolved by a seven-level parallel-prefix tree.
