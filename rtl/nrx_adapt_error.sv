@@ -188,13 +188,24 @@ module nrx_adapt_error
   // DECISIONS (EDGE 8)
   // Slot 0 takes the last decision of the previous valid word, as the DFE does.
   logic [NRX_SYM_W-1:0] seed_q;
+  logic [NRX_SYM_W-1:0] symbol_s7;
+  logic [NRX_SYM_W-1:0] previous_s7;
   logic [NRX_SYM_W-1:0] symbol_s8_q;
   logic [NRX_SYM_W-1:0] previous_s8_q;
+  logic                 outer_s8_q;  // decision on an outer level
+  logic                 flip_s8_q;  // decision of the other polarity than the one before
   logic                 valid_s8_q;
 
+  assign symbol_s7   = dec_i.symbol[slot_s7_q];
+  assign previous_s7 = (slot_s7_q == '0) ? seed_q : dec_i.symbol[slot_s7_q-slot_t'(1)];
+
+  // The settle flags are formed here rather than from symbol_s8_q, which
+  // leads the edge-9 error path and must carry no more loads.
   always_ff @(posedge clk_i) begin
-    symbol_s8_q   <= dec_i.symbol[slot_s7_q];
-    previous_s8_q <= (slot_s7_q == '0) ? seed_q : dec_i.symbol[slot_s7_q-slot_t'(1)];
+    symbol_s8_q   <= symbol_s7;
+    previous_s8_q <= previous_s7;
+    outer_s8_q    <= (symbol_s7 == '0) || (symbol_s7 == '1);
+    flip_s8_q     <= symbol_s7[1] ^ previous_s7[1];
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -336,8 +347,8 @@ module nrx_adapt_error
     end
     blind_s9_q <= blind_i;
     large_s9_q <= error_scaled > LargeW'($signed(level_spacing.inner));
-    outer_s9_q <= (symbol_s8_q == '0) || (symbol_s8_q == '1);
-    flip_s9_q  <= symbol_s8_q[1] ^ previous_s8_q[1];
+    outer_s9_q <= outer_s8_q;
+    flip_s9_q  <= flip_s8_q;
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
