@@ -58,7 +58,10 @@ Long-reach   ``make synth-nrx_top_lr``  2,771,537  377,296     +122.9    +0.7   
 Low-latency  ``make synth-nrx_top_ll``  688,743    96,677      +81.0     +61.9     ``u_adapt.u_error.symbol_s8_q`` to ``tap_delta_q``
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
-Both builds were run on the final RTL. The worst path of the layout estimate
+Both builds were run on the final RTL except its last change, which forms
+the engine's two settle flags one edge earlier to take load off the decision
+register that leads the engine's edge-9 path (+17.0 to +31.7 ps in the
+engine alone). The worst path of the layout estimate
 runs from ``u_ffe.active_q`` to a slot's ``group_q`` in both. The clock
 recovery's wrap is taken from the ends of the code range, which moved the
 long-reach path from ``u_cdr.phase_q`` to ``u_cdr.wrap_q`` from -2.6 ps to
@@ -74,7 +77,7 @@ Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +17.0      +12.2
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +31.7      +8.8
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
 Sequencer           ``make synth-unit UNIT=nrx_seq``     +272.0     +292.7
@@ -95,7 +98,7 @@ configuration (``NRX_CFG_LL_P8`` by default) and simulates the netlist from an
 unknown start. Two tests run on it. The reset check requires every control
 output to be known after the port reset (PCS valid, the codes, PREADY,
 PSLVERR, the interrupt and the slip). The flat link test compares its trace
-with the bit-accurate model (400 PCS words). Both pass at ``NRX_CFG_LL_P8``.
+with the bit-accurate model (400 PCS words). Both pass at ``NRX_CFG_LL_P8`` on the final RTL.
 The table gives the netlist that ``make gate`` synthesizes at each
 configuration it takes. The gate-level runs are not part of CI.
 
@@ -114,8 +117,8 @@ Layout
 ------
 
 ``make pnr`` lays out each build whole at its smallest proof configuration
-(``nrx_layout_lr`` at ``NRX_CFG_LR_P8``, 134,669 cells, and ``nrx_layout_ll``
-at ``NRX_CFG_LL_P4``, 43,142 cells) and runs to GDS. The shipped builds (2.77
+(``nrx_layout_lr`` at ``NRX_CFG_LR_P8``, 136,054 cells, and ``nrx_layout_ll``
+at ``NRX_CFG_LL_P4``, 44,048 cells, on the final RTL) and runs to GDS. The shipped builds (2.77
 and 0.68 million cells) are far beyond what the router takes, and the
 pipeline depth is the same at every P. Both layouts share one configuration
 (``pnr/config.mk``) and one constraint file (``pnr/nrx.sdc``), which has
@@ -126,20 +129,19 @@ violation or a negative slack at either corner.
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold
 =================  ======  ==================  ===  ======  =====
-``nrx_layout_lr``  slow    158,283 of 158,283  0    +104.4  +47.8
-``nrx_layout_lr``  fast                             +599.6  +16.1
-``nrx_layout_ll``  slow    50,298 of 50,298    0    +474.2  +54.9
-``nrx_layout_ll``  fast                             +723.6  +16.7
+``nrx_layout_lr``  slow    160,102 of 160,102  0    +140.9  +45.4
+``nrx_layout_lr``  fast                             +593.7  +18.0
+``nrx_layout_ll``  slow    51,645 of 51,645    0    +362.8  +53.4
+``nrx_layout_ll``  fast                             +677.0  +16.4
 =================  ======  ==================  ===  ======  =====
 
-Both reached GDS. ``make pnr-lr`` took 1,320 s and ``make pnr-ll`` 968 s on
-the loaded build machine, and neither is part of CI.
+Both reached GDS from the final RTL. Neither run is part of CI.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL, and both
-pass. The check of clock and reset nets for glitches is turned off, because
+pass on the final RTL. The check of clock and reset nets for glitches is turned off, because
 the last stage of the reset synchronizer has no partner of its own with the
 registers free in the routed netlist.
 
