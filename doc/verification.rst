@@ -228,7 +228,7 @@ Proof (tasks)                Property                                           
                              a serial Viterbi at P = 4 and 8, sub-block 2 and 4                               14     sub-block 2
 ===========================  ============================================================  =================  =====  ======================
 
-``make formal-ci`` (80 tasks) passed on the final RTL in 798 s wall at three
+``make formal-ci`` (80 tasks) passed on the final RTL in 828 s wall at three
 jobs, beside the coverage runs, in the CI run on a clean clone. Its longest
 task is the sub-block 2 tree bound. The long-reach latency, the P = 8 look-ahead DFE, the bounded FFE
 checks from reset (which the k-induction tasks cover at every depth) and the
@@ -284,8 +284,8 @@ a missed cover point without a listed reason.
 ====================  ==================================
 Measure               Result
 ====================  ==================================
-lines of ``rtl/``     99.9% (2,772 of 2,776)
-branches of ``rtl/``  99.5% (3,198 of 3,214)
+lines of ``rtl/``     99.9% (2,775 of 2,779)
+branches of ``rtl/``  99.5% (3,200 of 3,216)
 lowest unit           above 97% of lines and of branches
 cover points          71 of 72 hit
 ====================  ==================================
@@ -294,7 +294,7 @@ The missed cover point is ``mon_datapath_reset_under_traffic``, because the
 valid bit drops on the reset edge itself, and it is listed with that reason.
 The exclusion file has 18 rows: 15 functions evaluated only at elaboration,
 the saturation of the 32-bit acquisition timer and the two wiring-only build
-tops. In the CI run on a clean clone a cold run took 812 s wall (2,914 s of
+tops. In the CI run on a clean clone a cold run took 733 s wall (2,486 s of
 CPU in builds) beside ``make formal-ci``, with 191 runs passed. CI runs it
 after the test list (``make ci``).
 

@@ -137,16 +137,16 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
 | Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 80 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma), each task and depth listed in the verification notes (Formal proofs), 798 s wall beside the coverage runs | `make formal-ci` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 80 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma), each task and depth listed in the verification notes (Formal proofs), 828 s wall beside the coverage runs | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | not run whole on the final RTL; MLSE decisions at sub-block 4 (P = 8) not proved: the tree bound is undecided at 1,200 s | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LR +122.9 ps, LL +81.0 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` on the final RTL, every control output known after reset from X, 400 PCS words bit-exact | `make gate CFG=NRX_CFG_LL_P8` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | final RTL: LR P = 8 160,102 nets routed, 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 51,645 nets routed, 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved on the final RTL, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.9% of lines (2,772 of 2,776), 99.5% of branches (3,198 of 3,214), 71 of 72 cover points (the miss listed with its reason); the P = 128 long-reach lines, too slow to build under Verilator, are measured through their P = 8 siblings | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.9% of lines (2,775 of 2,779), 99.5% of branches (3,200 of 3,216), 71 of 72 cover points (the miss listed with its reason); the P = 128 long-reach lines, too slow to build under Verilator, are measured through their P = 8 siblings | `make coverage` |
 | Floating-point start-up model, 75 starts | data mode | missed: 23 of 75 (12 dB 12 of 12, flat 45 GHz 10 of 12, 22 dB 1 of 12, ideal flat, 22 dB with mismatch and 30 dB none) | `make startup-model` |
-| CI on a clean clone with an empty HOME | aim of half an hour | 1,113 s on the 8-core build machine, apt and pip included: lint 11 runs, 244 tests passed with 8 known failures, 33 mutant rows (29 killed, 3 equivalent, 1 waived), elab 2 tops, 80 proof tasks passed, coverage of 191 Verilator runs | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME | aim of half an hour | 1,151 s on the 8-core build machine, apt and pip included: lint 11 runs, 244 tests passed with 8 known failures, 33 mutant rows (29 killed, 3 equivalent, 1 waived), elab 2 tops, 80 proof tasks passed, coverage of 191 Verilator runs | `.ci/run` (`make ci`) |
 
 ## Known issues
 
