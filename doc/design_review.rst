@@ -322,3 +322,174 @@ that cover each case, and a test that still fails is a known failure.
        ``top_lane_levels_ll_p8_loss12``, ``top_lane_levels_lr_p8_loss12`` and
        ``top_lane_levels_compression_lr_p8_loss12``, the last two known
        failures
+
+Before it is built, the start-up scheme was worked through with each line at
++200 ppm, loss of signal in the adaptation step, a swap on the relock word, a
+target near 1 and a run of one level in every step. The rows below are the
+cases that fail or are at risk on the scheme as the note states it. The start-up
+model was not rerun for them. Figures marked as estimates come from a Gaussian
+residual at the decision point (D = 32) or from a loss model of the lines
+(skin and dielectric loss fitted to the loss at Nyquist, whose MMSE taps at
+12, 22 and 30 dB come within a few LSB of presets 1 to 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The note does not say which levels the preset scan and the search use.
+       With the reset levels (-96, -32, 32 and 96) and samples at +-16 and
+       +-48, every slot fails the D/4 bound by 16 LSB, all four presets score
+       128 and preset 0 wins the tie, so a 22 or 30 dB line never locks.
+     - high
+     - Every preset load also loads the levels -48, -16, 16 and 48, which the
+       preset table then holds.
+     - ``seq_unit`` (preset load, to be written),
+       ``top_seq_enable_only_*_loss22_*`` and
+       ``top_seq_enable_only_*_loss30_*`` (slow)
+   * - The note fixes the loop gains and the failure bound, but the unit notes
+       still drive the trim from the spacing and the lock error at 3/8 of it,
+       and reset the shifts to kp 2 and ki 7. At a spacing of 32 that gives a
+       proportional gain of 7.4e-6 instead of 1.47e-5 (0.42 to 0.77 of the
+       design gain across the lines) and a lock error of 12 instead of 8.
+     - medium
+     - The scheme gives the trim, the lock error and the reset shifts it
+       needs (trim 15 with kp 1, ki 6 and lead 2, lock error 8), and the
+       sequencer notes drop the spacing rules.
+     - ``seq_unit``, ``cdr_unit``, ``top_cdr_jitter_*_1mhz`` (slow)
+   * - A preset scores from its fifth word, but a new bank reaches a word's
+       failure count 7 edges later (bank at edge 3, count at edge 10), plus the
+       sequencer's command. On a relock the first counts of preset 0 come from
+       the adapted data-mode bank, which fails almost no slot when the signal
+       returns near the old phase, and preset 0 then ties the right preset at
+       0 and wins. On a first start the last words of each preset count for
+       the next one.
+     - high
+     - Score a word only when the bank that equalized it holds the preset (a
+       tag carried from edge 3 to edge 10), or skip at least 8 words. At
+       +200 ppm the 56 words left still sweep 76 steps, more than a UI.
+     - ``seq_unit`` (preset boundary, to be written),
+       ``top_lane_relock_lr_loss22_p200`` (slow)
+   * - Loss of signal in the adaptation step or in data mode on a lossy line.
+       With a above 0 the silent input is decided 1, 2, 1, 2, so no word is
+       low-density, and at 22 dB its slicer error of 7 LSB even passes the
+       failure bound. For the 2,049 words that signal detect takes to fall the
+       target climbs toward 7/8 and the inner levels move in by 8 to 11 LSB.
+       The presets reload the taps and a but not the levels. Already with the
+       inner levels at +-10 the right preset fails 10 (12 dB) to 21 (30 dB)
+       slots a word (estimate), so the search never locks after the signal
+       returns.
+     - high
+     - Hold every adaptation group, the first pre-cursor tie, the sub-ADC
+       loops and the integral path on words whose magnitude sum is below the
+       loss level, in every state from the gain step on, and load the levels
+       with every preset.
+     - ``top_seq_loss_in_adapt_lr_loss22_p200`` (slow, to be written),
+       ``top_lane_relock_lr_loss22_p200`` (slow)
+   * - 2,000 words of one level over the 256-word preset scan. Every preset
+       then sees a constant sample and scores 0 or 128. On the loss model a run
+       of +3 clips the ADC and only preset 1 comes within the bound, and a run
+       of +1 fits presets 1 to 3 and the tie takes preset 1. The 22 and 30 dB
+       lines then search with preset 1, which fails 56 and 60 slots a word at
+       its best phase, and no step returns to the scan.
+     - high
+     - Score only words above the density floor and extend a preset's hold
+       until it has 56 scored words. A second survey over the lock limit
+       returns to the scan.
+     - ``top_seq_one_level_scan_lr_loss22_p200`` (slow, to be written)
+   * - During the gain step a run of the outer level on the flat line takes the
+       VGA code down 14 codes (3.5 dB), one code every two windows. The step
+       can then end on four unchanged windows about 2,000 words after the run
+       starts. The presets and the search see outer samples at 32 against
+       levels at 48, and after the gain step nothing raises the code.
+     - medium
+     - The gain step leaves low-density words out of its windows, as data mode
+       does.
+     - ``top_seq_one_level_gain_outer_ll_p8`` (to be written)
+   * - The false-null escape moves the code by +4 steps a word for 8 words.
+       At +200 ppm, with the frequency left out as in the search kick, that is
+       0.30 UI against the line instead of half a UI, and with the frequency
+       added the code steps 5.64 a word, over the limit of 4. The preset turn
+       of +3 a word meets the same limit on a relock, where f still holds up
+       to 2.46 steps a word.
+     - high
+     - Kick by 1 step plus f for 32 words, as the clock recovery's tracking
+       kick does (half a UI against the line at any frequency, at most 3.46
+       steps a word). The preset turn adds no frequency.
+     - ``make formal-cdr_step``, ``cdr_unit``,
+       ``top_cdr_false_null_lr_loss22_p200`` (slow, to be written)
+   * - At the SNR where the MLSE gives BER 1e-4 the residual is about 4.7, 5.1
+       and 5.4 LSB at 12, 22 and 30 dB (estimate), so 11, 15 and 18 slots a
+       word fail the D/4 bound without a decision error. The escape then kicks
+       a locked 30 dB lane every window, and the trust gate drops 80 to 99% of
+       the words, most of all those farthest off the centre, where the 1 MHz
+       jitter tracking needs the integral path. A noise burst of 65 words with
+       half the slots failing also kicks a locked lane.
+     - high
+     - The escape and the gate count slots beyond D/2 (0.4 a word at 5.4 LSB),
+       and the escape kicks only after two windows in a row over its bound
+       with the movement test passed.
+     - ``top_cdr_jitter_*_1mhz`` (slow) with the gate, ``top_lr_ber_loss30``
+       (slow), ``top_lane_noise_burst_lr_loss22`` (slow, to be written)
+   * - The settle rule's 2 failures a word needs a residual of at most 3.3 LSB,
+       3.0 dB (12 dB) to 4.3 dB (30 dB) above the SNR of BER 1e-4 (estimate). A
+       lane on a line with less margin than that never settles and fails after
+       24,576 words.
+     - medium
+     - The settle rule counts slots beyond D/2, with a bound set from the
+       target BER.
+     - ``top_seq_enable_only_lr_loss30_low_snr`` (slow, to be written)
+   * - The MLSE errors of the 22 and 30 dB lines (7e-5 and 5e-4 in the long
+       runs). The gain step allows 16 clipped samples in 8,192, and the note
+       reports about 1 in 1,000 on these lines. A main cursor of 1.15 (22 dB)
+       and 1.76 (30 dB) turns an overshoot of 14 or 9 LSB into an error beyond
+       D/2, and a Gaussian tail at that clip rate predicts about 3e-4 and 4e-4
+       errors.
+     - high
+     - Confirm with a long run with the ADC range widened. If clipping is the
+       cause, hold the clip rate near 1e-5 (2.6 dB less signal) and lower D
+       to 24, so that the 30 dB main cursor stays near 460, below 511.
+     - long runs of ``make startup-model`` with the ADC range widened (to be
+       written), ``top_lr_ber_loss22``, ``top_lr_ber_loss30`` (slow)
+   * - In data mode the VGA steps only down, on the clip alarm. Each step
+       raises the 30 dB main cursor by about 13 LSB, and its 54 LSB of room
+       below 511 holds four steps. A low-frequency pattern that raises the
+       alarm five times saturates the main cursor, and nothing raises the VGA
+       code afterwards.
+     - medium
+     - In data mode the VGA steps up one code while the main cursor is within
+       one VGA step of 511 and no window is over the clip limit.
+     - ``top_lane_clip_alarm_lr_loss30`` (slow, to be written)
+   * - The gain group and the tie adapt taps 3 and 2, but the FFE ignores
+       engine writes to taps pre and pre-1 and ``make formal-ffe_no_mix``
+       asserts the engine never names them. The note also gives no path for a
+       preset into the banks, the target and the levels, and the interface
+       still rests the outcome of a swap on the relock word on the sequencer
+       never touching the banks.
+     - medium
+     - The engine's burst writes all T taps. A preset load is a third bank
+       request that loads both banks, the target and the levels at one edge
+       with every group frozen, and the interface (Requests that meet) gives
+       its order against an APB or engine swap.
+     - ``ffe_unit``, ``make formal-ffe_no_mix``, ``top_seq_swap_at_relock_*``,
+       ``top_seq_swap_at_preset_lr_p8`` (to be written)
+   * - The 45 GHz flat line slips 913 times in 95,139 words of the long run.
+       Preset 0 ties the first pre-cursor to 0, which holds no phase on a
+       nearly flat line, and the phase and the target walk together.
+     - high
+     - On preset 0 the target is held at 0 (a two-pole 45 GHz model puts the
+       best a at 0.03) and the first post-cursor is tied to the first
+       pre-cursor, which leaves the detector its null at the symmetric phase.
+       Neither was run.
+     - long runs of ``make startup-model``, ``top_lane_long_run_lr_flat_bw45``
+       (slow, to be written)
+   * - The step bounds of the scheme add up to 23,168 words to phase lock (256
+       detect, 8,192 gain, 256 presets, 10,368 for a search at -300 ppm with a
+       retry, 4,096 phase), beyond the 20,000-word acquisition bound.
+     - medium
+     - Bound the gain step at 4,096 words, with the VGA reset code near its
+       settled range, which gives 19,072 words.
+     - ``make formal-seq_progress``, ``top_seq_acquire_*`` (slow)
