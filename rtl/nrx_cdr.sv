@@ -36,6 +36,7 @@ module nrx_cdr
   localparam int unsigned FreqSumW = IntegW + 1;
   localparam int unsigned FailW = 24;  // search failure counts
   localparam int unsigned KickStep = 4;  // code steps a word of a search kick
+  localparam int unsigned SweepStep = NRX_CDR_SWEEP_STEP;
   localparam int unsigned StepMax = 4;  // code steps a word at most
 
   typedef logic signed [TermMaxW-1:0] term_t;
@@ -104,6 +105,7 @@ module nrx_cdr
   logic signed [ FreqW-1:0] grid_next;
   logic                     search_locked_q;
   logic        [ FailW-1:0] search_best_q;
+  logic        [CountW-1:0] fail_count;
   logic        [CountW-1:0] fail_word_q;
 
   nrx_cdr_search #(
@@ -124,6 +126,7 @@ module nrx_cdr
       .load_value_o(grid_next),
       .locked_o    (search_locked_q),
       .best_o      (search_best_q),
+      .fail_count_o(fail_count),
       .fail_word_o (fail_word_q)
   );
 
@@ -193,6 +196,7 @@ module nrx_cdr
   term_t                        held_next;
   logic        [    PhaseW-1:0] phase_next;
   logic        [NRX_CODE_W-1:0] code_next;
+  logic                         untrusted;  // integral term of a word with too many failures
   logic signed [  FreqSumW-1:0] freq_sum;
   logic signed [     FreqW-1:0] freq_next;
   logic signed [     FreqW-1:0] freq_write_next;
@@ -219,18 +223,20 @@ module nrx_cdr
     phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
     code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
                             FracW);
-    // A kick of the search is a manual step of +4 outside manual mode, and a
-    // tracking kick a step of +1 with the frequency added, so that the code
-    // moves by less than 4 steps. Both share the manual sum, so that edge 10
-    // selects from two results.
+    // A sweep and a kick of the search are manual steps of +3 and +4 outside
+    // manual mode, and a tracking kick a step of +1 with the frequency added,
+    // so that the code moves by less than 4 steps. All share the manual sum,
+    // so that edge 10 selects from two results.
     if (ctrl_i.manual) begin
       slew_step = manual_step;
+    end else if (ctrl_i.sweep) begin
+      slew_step = 4'(SweepStep);
     end else if (search_kick) begin
       slew_step = 4'(KickStep);
     end else begin
       slew_step = 4'sd1;
     end
-    slew_freq = (!ctrl_i.manual && !search_kick) ? PhaseW'(freq_q) : '0;
+    slew_freq = (!ctrl_i.manual && !ctrl_i.sweep && !search_kick) ? PhaseW'(freq_q) : '0;
     phase_manual = phase_q + (PhaseW'(slew_step) << FracW) + PhaseW'(held_q) + slew_freq;
     code_manual = NRX_CODE_W'(phase_manual >> FracW);
     wrap_loop = code_wrap(code_loop, code_q);
@@ -246,7 +252,7 @@ module nrx_cdr
       code_next  = code_hold;
       held_next  = held_q;
       wrap_next  = '0;
-    end else if (ctrl_i.manual || search_kick || track_kick) begin
+    end else if (ctrl_i.manual || ctrl_i.sweep || search_kick || track_kick) begin
       phase_next = phase_manual;
       code_next  = code_manual;
       held_next  = '0;
@@ -262,8 +268,11 @@ module nrx_cdr
     // comes from a register, so the frequency only selects.
     freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
 
+    // The trust gate compares the word's failure count beside the frequency
+    // sum and only selects the held value.
+    untrusted = ctrl_i.trust && (9'(fail_count) > 9'(ctrl_i.trust_limit));
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
-    if (ctrl_i.search || track_kick) begin
+    if (ctrl_i.search || ctrl_i.sweep || track_kick || untrusted) begin
       freq_hold_next = freq_q;
     end else if (freq_sum > FreqSumW'(FreqMax)) begin
       freq_hold_next = FreqW'(FreqMax);
@@ -316,6 +325,7 @@ module nrx_cdr
     stat.search_locked = search_locked_q;
     stat.search_best   = search_best_q;
     stat.phase_locked  = phase_locked_q;
+    stat.word_failures = 8'(fail_word_q);
   end
 
   assign code_o = code_q;
@@ -379,9 +389,21 @@ module nrx_cdr
 
   kick_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dp_rst_ni && !ctrl_i.manual && search_kick |=> code_o == $past(
+      dp_rst_ni && !ctrl_i.manual && !ctrl_i.sweep && search_kick |=> code_o == $past(
       code_o
   ) + NRX_CODE_W'(KickStep));
+
+  sweep_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dp_rst_ni && !ctrl_i.manual && ctrl_i.sweep |=> code_o == $past(
+      code_o
+  ) + NRX_CODE_W'(SweepStep));
+
+  untrusted_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dp_rst_ni && untrusted && !ctrl_i.freq_write && !(ctrl_i.search && search_load) |=> $stable(
+      freq_q
+  ));
 `endif
 
 endmodule

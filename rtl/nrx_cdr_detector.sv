@@ -66,7 +66,8 @@ module nrx_cdr_detector
                            ctrl_i.lead_slow, ctrl_i.density_floor, ctrl_i.freq_write,
                            ctrl_i.freq_value, ctrl_i.search, ctrl_i.search_step,
                            ctrl_i.search_dwell, ctrl_i.lock_limit, ctrl_i.phase_window,
-                           ctrl_i.phase_threshold};
+                           ctrl_i.phase_threshold, ctrl_i.sweep, ctrl_i.trust,
+                           ctrl_i.trust_limit};
 
   // Y AND TABLE DELAY (EDGES 6, 7)
   logic          [     P-1:0][NRX_Y_W-1:0] y_d1_q;

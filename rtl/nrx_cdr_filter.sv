@@ -99,7 +99,7 @@ module nrx_cdr_filter
   assign unused_ctrl = ^{ctrl_i.manual_code, ctrl_i.gain_trim, ctrl_i.freq_write,
                          ctrl_i.freq_value, ctrl_i.search_step, ctrl_i.search_dwell,
                          ctrl_i.lock_error, ctrl_i.lock_limit, ctrl_i.phase_window,
-                         ctrl_i.phase_threshold};
+                         ctrl_i.phase_threshold, ctrl_i.trust, ctrl_i.trust_limit};
 
   // SUM, GATING AND GAINS (EDGE 9)
   logic signed [SumW-1:0] detector_sum;
@@ -144,7 +144,7 @@ module nrx_cdr_filter
     chosen = ctrl_i.fast ? fast_terms : slow_terms;
 
     low_density = valid_i && (9'(toggles_i) < 9'(ctrl_i.density_floor));
-    gate = !valid_i || low_density || ctrl_i.freeze || ctrl_i.manual;
+    gate = !valid_i || low_density || ctrl_i.freeze || ctrl_i.manual || ctrl_i.sweep;
     prop = gate ? '0 : chosen.prop;
     direct = gate ? '0 : chosen.direct;
     if (gate || !ctrl_i.integral_en || ctrl_i.search) begin

@@ -25,7 +25,7 @@ module nrx_cdr_lock
   localparam int unsigned FailSumW = FailCountW + CountW;
   localparam int unsigned KickEdges = 32;  // half a UI at one step a word
   localparam int unsigned KickW = $clog2(KickEdges + 1);
-  localparam int unsigned KickShift = 4;  // more than one slot in 16 failed
+  localparam int unsigned KickShift = 3;  // more than one slot in 8 failed
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic [FailSumW-1:0] fail_sum_t;
@@ -37,7 +37,8 @@ module nrx_cdr_lock
                          ctrl_i.ki_fast, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_fast,
                          ctrl_i.lead_slow, ctrl_i.gain_trim, ctrl_i.density_floor,
                          ctrl_i.freq_write, ctrl_i.freq_value, ctrl_i.search_step,
-                         ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit};
+                         ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit,
+                         ctrl_i.trust, ctrl_i.trust_limit};
 
   // WINDOW SUMS
   logic      [CountW-1:0] count_q;
@@ -53,7 +54,7 @@ module nrx_cdr_lock
   logic                   live_next;
 
   always_comb begin
-    clear = ctrl_i.search || ctrl_i.manual || ctrl_i.freeze;
+    clear = ctrl_i.search || ctrl_i.manual || ctrl_i.freeze || ctrl_i.sweep;
     kicking = (kick_q != '0);
     window_end = (count_q == CountW'((32'd1 << ctrl_i.phase_window) - 1));
     sum_next = sum_q + SumW'(prop_i);

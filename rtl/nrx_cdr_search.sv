@@ -19,6 +19,7 @@ module nrx_cdr_search
     output logic signed   [ FreqW-1:0] load_value_o,
     output logic                       locked_o,
     output logic          [ FailW-1:0] best_o,
+    output logic          [CountW-1:0] fail_count_o,  // failure count of the flags, edge 9
     output logic          [CountW-1:0] fail_word_o    // failure count of the word, added now
 );
 
@@ -36,7 +37,8 @@ module nrx_cdr_search
                          ctrl_i.integral_en, ctrl_i.kp_fast, ctrl_i.ki_fast, ctrl_i.kp_slow,
                          ctrl_i.ki_slow, ctrl_i.lead_fast, ctrl_i.lead_slow, ctrl_i.gain_trim,
                          ctrl_i.density_floor, ctrl_i.freq_write, ctrl_i.freq_value,
-                         ctrl_i.lock_error, ctrl_i.phase_window, ctrl_i.phase_threshold};
+                         ctrl_i.lock_error, ctrl_i.phase_window, ctrl_i.phase_threshold,
+                         ctrl_i.sweep, ctrl_i.trust, ctrl_i.trust_limit};
 
   // FAILURE COUNT OF A WORD (EDGE 10)
   // The count is registered once more before the search adds it, so the
@@ -325,6 +327,7 @@ module nrx_cdr_search
   assign load_value_o = load_value_q;
   assign locked_o     = locked_q;
   assign best_o       = best_q;
+  assign fail_count_o = fail_count;
   assign fail_word_o  = fail_word_q;
 
   // ASSERTIONS

@@ -268,6 +268,7 @@ package nrx_pkg;
   // NRX_CDR_FRAC_W fraction bits; the frequency is signed, in steps a word.
   localparam int unsigned NRX_CDR_FRAC_W = 16;
   localparam int unsigned NRX_CDR_REG_W = 24;  // phase, frequency and search step fields
+  localparam int unsigned NRX_CDR_SWEEP_STEP = 3;  // code steps a word in sweep mode
 
   typedef struct packed {
     logic                     manual;         // code slews toward manual_code, loop held
@@ -286,10 +287,13 @@ package nrx_pkg;
     logic                     freq_write;     // strobe: load freq_value into the frequency accumulator
     logic [NRX_CDR_REG_W-1:0] freq_value;
     logic                     search;         // frequency search mode
+    logic                     sweep;          // code turned by NRX_CDR_SWEEP_STEP a word, loop held
+    logic                     trust;          // integral path skips words over trust_limit
     logic [15:0]              search_step;    // grid spacing, frequency LSB
     logic [15:0]              search_dwell;   // words per grid point
     logic [7:0]               lock_error;     // slicer error counted as a lock failure, y LSB
     logic [15:0]              lock_limit;     // a survey goes on to its best point at or below this count
+    logic [7:0]               trust_limit;    // most slicer failures of a word the integral path takes
     logic [3:0]               phase_window;   // log2 of the words in a phase-lock window
     logic [15:0]              phase_threshold;  // mean proportional term a word below which the phase is locked
   } nrx_cdr_ctrl_t;
@@ -303,6 +307,7 @@ package nrx_pkg;
     logic                     search_locked;  // the search holds the best grid point of a sweep
     logic [23:0]              search_best;    // lowest failure count of the sweep
     logic                     phase_locked;   // the last phase-lock window passed
+    logic [7:0]               word_failures;  // slicer failures of the last word
   } nrx_cdr_stat_t;
 
   // Event strobes and counts of one edge, for the saturating counters

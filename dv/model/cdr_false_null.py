@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import channel  # noqa: E402
 import float_model  # noqa: E402
 from nrx_model import COMPOSE_FLAT, level_tables  # noqa: E402
-from seq_model import lock_error_of_spacing, trim_of_spacing  # noqa: E402
+from seq_model import trim_of_spacing  # noqa: E402
 
 PAR = 128
 LOOP_DELAY = 13  # words from a word to the first word sampled with its correction
@@ -46,7 +46,7 @@ class Loop:
     lead: int = 2
     trim: int | None = None  # the sequencer's rule when None
     density_floor: int = 16
-    lock_error: int | None = None  # the sequencer's rule when None
+    lock_error: int | None = None  # a quarter of the level spacing when None
     phase_window: int = 8
     phase_threshold: int = 1024
     integral: bool = True
@@ -58,7 +58,7 @@ class Rule:
     phase-lock test, after a window that passed as well, fails more than one
     slot in 2^bound_shift."""
     enabled: bool = True
-    bound_shift: int = 4
+    bound_shift: int = 3
     kick_edges: int = 32
 
 
@@ -108,7 +108,7 @@ def simulate(line, loop, rule, starts, ppms, words, seed=1, jitter=None, tail=25
     tables = level_tables(design.levels_q, design.target_q)
     spacing = int(tables.level[2] - tables.level[1])
     trim = loop.trim if loop.trim is not None else trim_of_spacing(spacing)
-    lock_error = loop.lock_error if loop.lock_error is not None else lock_error_of_spacing(spacing)
+    lock_error = loop.lock_error if loop.lock_error is not None else spacing // 4
 
     runs = len(starts)
     start = np.asarray(starts, dtype=float)

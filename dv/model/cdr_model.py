@@ -14,10 +14,11 @@ CDR_PROP_MAX = (1 << (CDR_TERM_W - 1)) - 1
 CDR_TRIM_BASE = 16
 CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
+CDR_SWEEP_STEP = 3
 CDR_FAIL_MAX = (1 << 24) - 1
 KICK_EDGES = 8  # edges of the +4 kick, half a UI in all
 TRACK_KICK_EDGES = 32  # edges of the tracking kick, one step and the frequency each
-TRACK_KICK_SHIFT = 4  # a window fails more than one slot in 16 to kick
+TRACK_KICK_SHIFT = 3  # a window fails more than one slot in 8 to kick
 PHASE_WINDOW_RESET = 8
 PHASE_THRESHOLD_RESET = 1024
 PHASE_COUNT_SPAN = 1 << 15
@@ -49,6 +50,9 @@ class CdrCtrl:
     lock_limit: int
     phase_window: int = PHASE_WINDOW_RESET
     phase_threshold: int = PHASE_THRESHOLD_RESET
+    sweep: int = 0
+    trust: int = 0
+    trust_limit: int = 0
 
     @classmethod
     def of(cls, fields):
@@ -60,11 +64,13 @@ class CdrCtrl:
         if phase_lock is None:
             phase_lock = PHASE_WINDOW_RESET | PHASE_THRESHOLD_RESET << 16
         return cls(manual=ctrl & 1, freeze=ctrl >> 1 & 1, integral_en=ctrl >> 3 & 1,
-                   search=ctrl >> 4 & 1, manual_code=ctrl >> 8 & 0x3F,
+                   search=ctrl >> 4 & 1, sweep=ctrl >> 5 & 1, trust=ctrl >> 6 & 1,
+                   manual_code=ctrl >> 8 & 0x3F,
                    kp=shifts & 0xF, ki=shifts >> 4 & 0xF,
                    lead=density >> 20 & 3 if fast else density >> 22 & 3,
                    gain_trim=density >> 16 & 0xF,
                    density_floor=density & 0xFF,
+                   trust_limit=density >> 24 & 0xFF,
                    lock_error=fields.cdr_density >> 8 & 0xFF,
                    search_step=fields.cdr_search & 0xFFFF,
                    search_dwell=fields.cdr_search >> 16 & 0xFFFF,
@@ -200,7 +206,7 @@ class PhaseLock:
     """Net proportional movement and slicer failures over windows of
     2^phase_window words, each window tested on the edge after its last word.
     A window that passes while the loop is phase-locked, but fails more than
-    one slot in 16, starts a tracking kick of half a UI."""
+    one slot in 8, starts a tracking kick of half a UI."""
     count: int = 0
     total: int = 0
     failures: int = 0
@@ -277,7 +283,7 @@ class Cdr:
     @property
     def status(self):
         return (self.code | self.low_density << 8 | int(self.search.locked) << 9
-                | int(self.phase_lock.locked) << 10)
+                | int(self.phase_lock.locked) << 10 | self.fail_count << 16)
 
     def hold(self, ctrl):
         """An edge with the datapath reset low before it."""
@@ -301,9 +307,11 @@ class Cdr:
                                                else (0, 0, 0, cfg.par, False))
         kick = ctrl.search and self.search.kick
         tracking_kick = self.phase_lock.kick > 0
-        if ctrl.manual or kick:
+        if ctrl.manual or ctrl.sweep or kick:
             if ctrl.manual:
                 step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
+            elif ctrl.sweep:
+                step = CDR_SWEEP_STEP
             else:
                 step = CDR_MAX_STEP
             total = self.theta + (step << CDR_FRAC) + self.direct
@@ -340,7 +348,7 @@ class Cdr:
         self.fail_count = failures
         self.search_bound = best + (best >> 1) + (ctrl.search_dwell >> 1)
 
-        if ctrl.search or ctrl.manual or ctrl.freeze:
+        if ctrl.search or ctrl.manual or ctrl.freeze or ctrl.sweep:
             self.phase_lock.clear()
         else:
             self.phase_lock.edge(prop, live, failures_before, ctrl, cfg.par)
@@ -353,7 +361,8 @@ class Cdr:
             self.freq = clamp(signed, CDR_FREQ_MAX)
         elif ctrl.search and self.grid_load is not None:
             self.freq = self.grid_load
-        elif not ctrl.search and not tracking_kick:
+        elif not (ctrl.search or ctrl.sweep or tracking_kick
+                  or ctrl.trust and failures > ctrl.trust_limit):
             self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
         self.grid_load = grid_value
 
@@ -361,7 +370,7 @@ class Cdr:
         valid = self.detect.valid
         total, moves, errors = self.detect.data if valid else (0, 0, 0)
         low = moves < ctrl.density_floor
-        gated = not valid or low or ctrl.freeze or ctrl.manual
+        gated = not valid or low or ctrl.freeze or ctrl.manual or ctrl.sweep
         terms = loop_terms(0 if gated else total, ctrl)
         self.terms = Word(valid, terms + (errors if valid else cfg.par, not gated))
         rule = self.timing.cdr_low_density

@@ -12,7 +12,7 @@ TAIL = 256
 STARTS = np.round(np.arange(-0.5, 0.51, 0.1), 2)
 PPMS = (0, 200, -200, 300, -300)
 GOOD_EYE = 1 / 64  # slicer failures a slot of a loop on the eye
-FALSE_NULL = 1 / 16  # the rule's bound
+FALSE_NULL = 1 / 8  # the rule's bound
 CENTRE_UI = 0.1
 JITTER = ((0.5, 1e6), (0.1, 20e6))  # UI pp, Hz
 

@@ -125,6 +125,10 @@ class SerialLoop:
         self.ended_fails = None
         self.track_kick = 0  # tracking-kick edges still to come
         self.kick_edges = 0
+        self.sweep_edges = 0
+        self.sweep_held = 0  # sweep edges that moved a held direct term into the phase
+        self.trust_skips = 0  # nonzero integral terms the trust gate dropped
+        self.trust_takes = 0  # nonzero integral terms taken with the gate on
 
     def clock(self, word, ctrl, load=None):
         """word: None or (S, T, errors) registered at edge 8 on this edge."""
@@ -134,7 +138,7 @@ class SerialLoop:
         live = False
         if oldest is not None:
             total, moves, errors, gate = oldest
-            live = not (moves < gate["floor"] or gate["freeze"] or gate["manual"])
+            live = not (moves < gate["floor"] or gate["freeze"] or gate["manual"] or gate["sweep"])
             signal = total if live else 0
             prop = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4)))
             if gate["direct"]:
@@ -142,7 +146,10 @@ class SerialLoop:
             if gate["integral"] and not gate["search"]:
                 integ = floor_div(2 * signal + 2 ** (gate["ki"] + 4), gate["ki"] + 5)
             fails = errors
-        self.pending = [self.pending[1], None if word is None else word + (dict(ctrl),)]
+        # the gains and the gating take the fields of the word's edge 9
+        entering = self.pending[1]
+        self.pending = [None if entering is None else entering[:3] + (dict(ctrl),),
+                        None if word is None else word + (dict(ctrl),)]
 
         # the repeated dwell on the best point starts with eight steps of +4
         kick = (ctrl["search"] and self.search_on and self.approach is not None and self.retry
@@ -153,6 +160,11 @@ class SerialLoop:
             move = max(-4, min(4, move))
             new = self.theta + move * 65536 + self.held
             direct = 0
+        elif ctrl["sweep"]:
+            new = self.theta + 3 * 65536 + self.held
+            direct = 0
+            self.sweep_edges += 1
+            self.sweep_held += self.held != 0
         elif kick:
             new = self.theta + 4 * 65536 + self.held
             direct = 0
@@ -174,6 +186,7 @@ class SerialLoop:
 
         new_freq = None
         grid = grid_points(ctrl["step"])
+        trusted = not ctrl["trust"] or fails <= ctrl["trust_limit"]
         fails, self.fail_reg = self.fail_reg, fails
         bound, self.bound = self.bound, self.best + self.best // 2 + ctrl["dwell"] // 2
         if ctrl["search"]:
@@ -219,19 +232,19 @@ class SerialLoop:
 
         # phase lock over windows of 2^phase_window words, each tested on the
         # edge after its last word; a window that passes while locked but
-        # fails more than one slot in 16 kicks for 32 edges, which clear it
+        # fails more than one slot in 8 kicks for 32 edges, which clear it
         kicking = self.track_kick > 0
-        if ctrl["search"] or ctrl["manual"] or ctrl["freeze"] or kicking:
+        held = ctrl["search"] or ctrl["manual"] or ctrl["freeze"] or ctrl["sweep"]
+        if held or kicking:
             self.window, self.ended, self.window_fails = [], None, []
             self.phase_locked = False
-            self.track_kick = 0 if not kicking or ctrl["search"] or ctrl["manual"] or ctrl["freeze"] \
-                else self.track_kick - 1
+            self.track_kick = 0 if not kicking or held else self.track_kick - 1
         else:
             if self.ended is not None:
                 passed = (None not in self.ended and abs(sum(term or 0 for term in self.ended))
                           < ctrl["phase_threshold"] * 2 ** ctrl["phase_window"])
                 start = (passed and self.phase_locked
-                         and sum(self.ended_fails) > self.par * 2 ** ctrl["phase_window"] / 16)
+                         and sum(self.ended_fails) > self.par * 2 ** ctrl["phase_window"] / 8)
                 self.phase_locked = passed and not start
                 if start:
                     self.track_kick = 32
@@ -249,28 +262,33 @@ class SerialLoop:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
         elif ctrl["search"] and grid_load is not None:
             self.freq = grid_load
-        elif not ctrl["search"] and not kicking:
+        elif not ctrl["search"] and not ctrl["sweep"] and not kicking and trusted:
             self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
+            self.trust_takes += bool(ctrl["trust"] and integ)
+        elif not ctrl["search"] and not ctrl["sweep"] and not kicking:
+            self.trust_skips += bool(integ)
         return wrap
 
 
 def default_ctrl(**changes):
     ctrl = dict(kp=2, ki=7, direct=2, trim=1, floor=16, freeze=0, manual=0, manual_code=0, integral=0,
                 search=0, step=26843, dwell=384, limit=1536, lock_error=24, phase_window=8,
-                phase_threshold=1024)
+                phase_threshold=1024, sweep=0, trust=0, trust_limit=8)
     ctrl.update(changes)
     return ctrl
 
 
 def ctrl_word(ctrl):
     value = (ctrl["manual"] | ctrl["freeze"] << 1 | 1 << 2 | ctrl["integral"] << 3
-             | ctrl["search"] << 4 | ctrl["manual_code"] << 8 | ctrl["kp"] << 16 | ctrl["ki"] << 20
+             | ctrl["search"] << 4 | ctrl["sweep"] << 5 | ctrl["trust"] << 6 | ctrl["manual_code"] << 8
+             | ctrl["kp"] << 16 | ctrl["ki"] << 20
              | 2 << 24 | 7 << 28)
     return value
 
 
 def density_word(ctrl):
-    return ctrl["floor"] | ctrl["lock_error"] << 8 | ctrl["trim"] << 16 | ctrl["direct"] << 20 | 2 << 22
+    return (ctrl["floor"] | ctrl["lock_error"] << 8 | ctrl["trim"] << 16 | ctrl["direct"] << 20 | 2 << 22
+            | ctrl["trust_limit"] << 24)
 
 
 def equalized_words(cfg, words, valid, target):
@@ -334,11 +352,11 @@ class CdrBench:
         self.loop = []
         self.status = []
 
-    def run(self, eq, reference, ctrl, load_at, load, extra):
+    def run(self, eq, reference, ctrl_at, load_at, load, extra):
         cdr = self.lane.cdr
-        unit_ctrl = ctrl_of(ctrl)
         first = 1
         for step in range(first + len(eq) + extra):
+            unit_ctrl = ctrl_of(ctrl_at(step))
             n_y, n_d = step - first - 5, step - first - 7
             y_word = m.Word(True, eq[n_y][0]) if 0 <= n_y < len(eq) and eq[n_y] else m.INVALID
             d_word = m.Word(True, (eq[n_d][1], None)) if 0 <= n_d < len(eq) and eq[n_d] else m.INVALID
@@ -350,18 +368,28 @@ class CdrBench:
         return first
 
 
-def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), target=40, lead=0.0, lane=False):
+def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), target=40, lead=0.0, lane=False,
+                  switches=()):
     """The loop of a run against the serial loop.
 
     With lane set the words run through a whole lane with its registers, which
-    hold every field only with the gain trim and the direct term at 0.
+    hold every field only with the gain trim and the direct term at 0. Each of
+    switches is (step, changes): the fields change from that edge of the unit
+    run on.
     """
+    def ctrl_at(step):
+        fields = dict(ctrl)
+        for at, changes in switches:
+            if step >= at:
+                fields.update(changes)
+        return fields
+
     cfg = m.CONFIGS[cfg_name]
     words = channel_words(cfg, count, target, seed, quiet, lead)
     valid = [n not in invalid for n in range(count)]
     eq, reference = equalized_words(cfg, words, valid, target)
     if lane:
-        assert ctrl["trim"] == 0 and ctrl["direct"] == 0
+        assert ctrl["trim"] == 0 and ctrl["direct"] == 0 and not switches
         bench = Bench(cfg_name)
         bench.write(0x510, target)
         bench.write(0x900, 2)
@@ -380,7 +408,7 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
     else:
         bench = CdrBench(cfg)
         start = load_at = 0
-        first = bench.run(eq, reference, ctrl, load_at, load & 0xFFFFFF, cfg.slip_delay + 12)
+        first = bench.run(eq, reference, ctrl_at, load_at, load & 0xFFFFFF, cfg.slip_delay + 12)
 
     # serial reference from the step where the loop settings took effect
     loop = SerialLoop(cfg.par)
@@ -401,12 +429,14 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
             before, carried = tail, tail[1]
         else:
             before = None
-        wrap = loop.clock(word, ctrl, load if step == load_at else None)
+        wrap = loop.clock(word, ctrl_at(step), load if step == load_at else None)
         if wrap is not None:
             wraps[step] = wrap
         assert bench.after[step].interp_code == loop.code, (cfg_name, step, step - first)
+        assert bench.loop[step][1] == loop.freq, (cfg_name, step, step - first)
         assert bench.status[step] >> 9 & 1 == loop.locked, (cfg_name, step, step - first)
         assert bench.status[step] >> 10 & 1 == loop.phase_locked, (cfg_name, step, step - first)
+        assert bench.status[step] >> 16 & 0xFF == loop.fail_reg, (cfg_name, step, step - first)
         assert bench.lane.cdr.theta == loop.theta or step != len(bench.after) - 1
     slips = {step for step in range(len(bench.after)) if bench.after[step].pcs_slip}
     assert slips == {step + cfg.slip_delay for step in wraps if step + cfg.slip_delay < len(bench.after)}
@@ -416,6 +446,7 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
     for step in range(len(bench.after)):
         if not bench.after[step].pcs_slip:
             assert bench.after[step].pcs_slip_repeat == 0
+    bench.serial = loop
     bench.kick_edges = loop.kick_edges
     return wraps, bench
 
@@ -462,6 +493,40 @@ def test_tracking_kick_against_serial_reference():
         assert (bench.kick_edges > 0) == kicks, (name, bench.kick_edges)
         if kicks:
             assert bench.kick_edges % 32 == 0 and bench.kick_edges >= 64, (name, bench.kick_edges)
+
+
+def test_sweep_turns_the_code():
+    # The sweep takes over from a loop that holds a direct term and a
+    # frequency, turns the code by exactly 3 a word and keeps the frequency.
+    start, end = 90, 150
+    ctrl = default_ctrl(integral=1, floor=1, kp=0, ki=3, direct=2, phase_window=2, phase_threshold=65535)
+    wraps, bench = run_loop_case("NRX_CFG_LL_P8", ctrl, 40000, 200, 21, invalid=(120,),
+                                 switches=((start, dict(sweep=1)), (end, dict(sweep=0))))
+    codes = [out.interp_code for out in bench.after]
+    assert all((codes[s] - codes[s - 1]) % 64 == 3 for s in range(start, end))
+    assert len({bench.loop[s][1] for s in range(start - 1, end)}) == 1
+    assert not any(bench.status[s] >> 10 & 1 for s in range(start, end))
+    assert bench.serial.sweep_edges == end - start
+    assert sum(1 for s in wraps if start <= s < end) >= 2
+    assert bench.serial.sweep_held == 1
+
+
+def test_trust_gate_skips_failed_words():
+    # A lock error of 12 against noise of 9 LSB fails about one slot in five,
+    # so a limit of 1 skips some words' integral terms and takes others.
+    ctrl = default_ctrl(integral=1, floor=1, kp=1, ki=2, lock_error=12, trust=1, trust_limit=1,
+                        phase_window=3, phase_threshold=65535)
+    _, bench = run_loop_case("NRX_CFG_LR_P8", ctrl, -30000, 240, 22, invalid=(50, 51))
+    assert bench.serial.trust_skips >= 20 and bench.serial.trust_takes >= 20, (
+        bench.serial.trust_skips, bench.serial.trust_takes)
+    failures = [status >> 16 & 0xFF for status in bench.status]
+    assert max(failures) == 8 and min(failures) == 0
+    _, plain = run_loop_case("NRX_CFG_LR_P8", dict(ctrl, trust=0), -30000, 240, 22, invalid=(50, 51))
+    assert plain.serial.trust_skips == 0 and plain.loop[-1][1] != bench.loop[-1][1]
+    # the gate is read on the edge that takes the term
+    _, late = run_loop_case("NRX_CFG_LR_P8", dict(ctrl, trust=0), -30000, 240, 22, invalid=(50, 51),
+                            switches=((120, dict(trust=1)),))
+    assert 0 < late.serial.trust_skips < bench.serial.trust_skips
 
 
 def test_detector_terms_against_slot_loop():
@@ -818,7 +883,7 @@ def test_cdr_status_reads():
     for _ in range(5):
         bench.edge()
     # a read returns the state after the edge before the access edge
-    for addr, state in ((0x818, lambda cdr: cdr.theta), (0x814, lambda cdr: cdr.code),
+    for addr, state in ((0x818, lambda cdr: cdr.theta), (0x814, lambda cdr: cdr.status),
                         (0x81C, lambda cdr: cdr.freq)):
         bench.edge(m.Inputs(1, 0, bench.idle_word, m.Apb(1, 0, 0, addr, 0, 0)))
         expected = state(bench.lane.cdr)

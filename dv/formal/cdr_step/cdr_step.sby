@@ -1,6 +1,7 @@
 # Code step limit, frequency range and wrap events of nrx_cdr at
 # NRX_CFG_LL_P4, k-induction at depth 4 with smtbmc bitwuzla. The cover task
-# reaches both wrap directions and a step of 4 each way within 16 steps.
+# reaches both wrap directions, a step of 4 each way and a wrap in sweep
+# mode within 16 steps.
 [tasks]
 prove
 cover

@@ -71,11 +71,13 @@ module nrx_cdr_step_harness
   logic                  checking_q = 1'b0;
   logic [NRX_CODE_W-1:0] code_previous_q;
   logic                  dp_rst_previous_q;
+  logic                  sweep_previous_q;
 
   always_ff @(posedge clk_i) begin
     checking_q        <= rst_ni;
     code_previous_q   <= code;
     dp_rst_previous_q <= dp_rst_ni;
+    sweep_previous_q  <= dp_rst_ni && ctrl_i.sweep && !ctrl_i.manual;
   end
 
   logic        [   NRX_CODE_W-1:0] code_step;
@@ -109,6 +111,7 @@ module nrx_cdr_step_harness
     cover (checking_q && wrap.event_valid && !wrap.repeat_dir);
     cover (checking_q && code_step == 6'd4);
     cover (checking_q && code_step == 6'd60);
+    cover (checking_q && sweep_previous_q && wrap.event_valid);
   end
 
 endmodule

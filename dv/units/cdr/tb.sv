@@ -248,6 +248,9 @@ module tb;
           c.lock_error = 8'($urandom_range(60));
           c.phase_window = 4'($urandom_range(6));
           c.phase_threshold = 16'($urandom_range(20000));
+          c.sweep = ($urandom_range(7) == 0);
+          c.trust = 1'($urandom_range(1));
+          c.trust_limit = 8'($urandom_range(Par));
         end
         if ($urandom_range(199) == 0) begin
           c.freq_write = 1'b1;
@@ -258,6 +261,7 @@ module tb;
         // kick has cleared the held term.
         if (g >= RandomEnd - 300) begin
           c.manual = (g >= RandomEnd - 150);
+          c.sweep = 1'b0;
           c.freeze = 1'b0;
           c.lead_fast = 2'd2;
           c.lead_slow = 2'd2;
@@ -274,6 +278,8 @@ module tb;
       // Low density: one level under a frequency offset
       if (g == RandomEnd) begin
         c.manual = 1'b0;
+        c.sweep = 1'b0;
+        c.trust = 1'b0;
         c.freeze = 1'b0;
         c.integral_en = 1'b1;
         c.fast = 1'b1;
@@ -431,6 +437,11 @@ module tb;
   int     lock_misses;  // live windows over the bound
   int     lock_gated;  // windows failed by a word that was not live
   int     manual_held;  // manual edges that moved a held direct term into the phase
+  int     word_failures;  // failure count of the word registered at edge 10
+  int     sweep_edges;  // edges stepped by sweep mode
+  int     sweep_held;  // sweep edges that moved a held direct term into the phase
+  int     trust_skips;  // nonzero integral terms skipped by the trust gate
+  int     trust_takes;  // nonzero integral terms taken with the trust gate on
 
   function automatic int saturate(longint value);
     if (value > TermMax) return TermMax;
@@ -484,6 +495,7 @@ module tb;
     lock_fails = 0;
     track_kick_left = 0;
     phase_locked = 0;
+    word_failures = Par;
   endfunction
 
   // Phase-lock window and tracking kick at an edge 10, from the notes. fails
@@ -493,14 +505,14 @@ module tb;
     longint sum;
     longint fail_sum;
     bit all_live;
-    if (!dp_run || c.search || c.manual || c.freeze || track_kick_left > 0) begin
+    if (!dp_run || c.search || c.manual || c.freeze || c.sweep || track_kick_left > 0) begin
       lock_count = 0;
       lock_sum = 0;
       lock_fails = 0;
       lock_live = 1;
       lock_judge = 0;
       phase_locked = 0;
-      if (!dp_run || c.search || c.manual || c.freeze) track_kick_left = 0;
+      if (!dp_run || c.search || c.manual || c.freeze || c.sweep) track_kick_left = 0;
       else track_kick_left--;
       return;
     end
@@ -510,7 +522,7 @@ module tb;
       bit kick;
       magnitude = (lock_total < 0) ? -lock_total : lock_total;
       passed = lock_total_live && (magnitude < (longint'(c.phase_threshold) << c.phase_window));
-      kick = passed && phase_locked && (lock_fail_total > ((longint'(Par) << c.phase_window) >> 4));
+      kick = passed && phase_locked && (lock_fail_total > ((longint'(Par) << c.phase_window) >> 3));
       phase_locked = passed && !kick;
       if (kick) begin
         track_kick_left = 32;
@@ -567,6 +579,7 @@ module tb;
       search_approach = 0;
       search_retry = 0;
       grid_load = 0;
+      word_failures = Par;
       phase_lock_edge(c, 0, 0, 0, 0);
     end else begin
       longint add_a;
@@ -582,6 +595,7 @@ module tb;
       bit load;
       int load_value;
       bit tracking;
+      bit untrusted;
       prop = (w10 >= 0) ? ref_prop[w10] : 0;
       direct = (w10 >= 0) ? ref_direct[w10] : 0;
       integ = (w10 >= 0) ? ref_integ[w10] : 0;
@@ -597,6 +611,12 @@ module tb;
         add_b     = held;
         held_next = 0;
         if (held != 0) manual_held++;
+      end else if (c.sweep) begin
+        add_a     = longint'(NRX_CDR_SWEEP_STEP) << Frac;
+        add_b     = held;
+        held_next = 0;
+        sweep_edges++;
+        if (held != 0) sweep_held++;
       end else if (c.search && search_active && search_approach && search_retry &&
                    !search_locked && dwell < 8) begin
         add_a     = longint'(4) << Frac;
@@ -728,14 +748,20 @@ module tb;
 
       repeat_bound = longint'(best_before) + (best_before >> 1) + (c.search_dwell >> 1);
 
-      // The search's frequency loads on the edge after its decision
+      // The search's frequency loads on the edge after its decision. The
+      // trust gate reads the failures of the word whose integral term arrives.
+      untrusted = c.trust && (w10 >= 0) && (ref_fail_count[w10] > int'(c.trust_limit));
       if (c.freq_write) begin
         freq = clamp(longint'($signed(c.freq_value)), FreqMax);
       end else if (c.search) begin
         if (grid_load) freq = grid_value;
-      end else if (!tracking) begin
+      end else if (!tracking && !c.sweep && !untrusted) begin
         freq = clamp(longint'(freq) + integ, FreqMax);
+        if (c.trust && integ != 0) trust_takes++;
+      end else if (!tracking && !c.sweep && integ != 0) begin
+        trust_skips++;
       end
+      word_failures = (w10 >= 0 && ref_valid9[w10]) ? ref_fail_count[w10] : Par;
       grid_load  = load;
       grid_value = clamp(load_value, FreqMax);
     end
@@ -748,6 +774,7 @@ module tb;
         ref_integ[w9] = 0;
         ref_valid9[w9] = 0;
         ref_live9[w9] = 0;
+        ref_fail_count[w9] = ref_fails[w9];
         low_density_flag = 0;
       end else begin
         bit low;
@@ -757,7 +784,7 @@ module tb;
         int ki;
         int lead;
         low = ref_valid8[w9] && (ref_toggles[w9] < int'(c.density_floor));
-        gate = !ref_valid8[w9] || low || c.freeze || c.manual;
+        gate = !ref_valid8[w9] || low || c.freeze || c.manual || c.sweep;
         gated = gate ? 0 : ref_sum[w9];
         kp = c.fast ? int'(c.kp_fast) : int'(c.kp_slow);
         ki = c.fast ? int'(c.ki_fast) : int'(c.ki_slow);
@@ -883,15 +910,16 @@ module tb;
         ) != freq || wrap.event_valid !== wrap_valid ||
             (wrap_valid && wrap.repeat_dir !== wrap_repeat) ||
             stat.search_locked !== search_locked || stat.low_density !== low_density_flag ||
-            stat.search_best !== 24'(best_count) || stat.phase_locked !== phase_locked) begin
+            stat.search_best !== 24'(best_count) || stat.phase_locked !== phase_locked ||
+            stat.word_failures !== 8'(word_failures)) begin
       errors++;
       if (errors <= 10) begin
         $error(
-            "edge %0d: code %0d phase %0d freq %0d wrap %b/%b locked %b low %b best %0d phase lock %b, expected %0d %0d %0d %b/%b %b %b %0d %b",
+            "edge %0d: code %0d phase %0d freq %0d wrap %b/%b locked %b low %b best %0d phase lock %b failures %0d, expected %0d %0d %0d %b/%b %b %b %0d %b %0d",
             g, code, stat.phase, $signed(stat.freq), wrap.event_valid, wrap.repeat_dir,
             stat.search_locked, stat.low_density, stat.search_best, stat.phase_locked,
-            expected_code, theta, freq, wrap_valid, wrap_repeat, search_locked, low_density_flag,
-            best_count, phase_locked);
+            stat.word_failures, expected_code, theta, freq, wrap_valid, wrap_repeat, search_locked,
+            low_density_flag, best_count, phase_locked, word_failures);
       end
     end
 
@@ -916,7 +944,8 @@ module tb;
             stat.freq
         ) !== freq || wrap.event_valid !== wrap_valid || stat.search_locked !== search_locked ||
             stat.search_best !== 24'(best_count) || stat.phase_locked !== phase_locked ||
-            (!edge_dp_rst[g] && stat.low_density !== low_density_flag)) begin
+            (!edge_dp_rst[g] && stat.low_density !== low_density_flag) ||
+            (!edge_dp_rst[g] && stat.word_failures !== 8'(word_failures))) begin
       errors++;
       if (errors <= 10) begin
         $error("edge %0d in port reset: code %0d phase %0d freq %0d wrap %b locked %b low %b", g,
@@ -1052,6 +1081,16 @@ module tb;
       $error("%0d tracking kicks stepped %0d edges; at least one kick of at most 32 edges each must occur",
              track_kicks, track_kick_edges);
     end
+    if (sweep_edges == 0 || sweep_held == 0) begin
+      errors++;
+      $error("%0d sweep edges, %0d of them from a held direct term; both must occur", sweep_edges,
+             sweep_held);
+    end
+    if (trust_skips == 0 || trust_takes == 0) begin
+      errors++;
+      $error("the trust gate skipped %0d and took %0d integral terms; both must occur", trust_skips,
+             trust_takes);
+    end
     if (kick_edges != 2 * KickEdges) begin
       errors++;
       $error("%0d edges stepped by search kicks, expected %0d", kick_edges, 2 * KickEdges);
@@ -1080,6 +1119,8 @@ module tb;
              track_kicks, track_kick_edges, errors);
     $display("  wraps %0d repeat %0d drop, %0d in the one-level section, steps of 4: %0d",
              wraps_repeat, wraps_drop, low_density_wraps, step_four);
+    $display("  sweep edges %0d (%0d from a held direct term); trust gate skipped %0d and took %0d integral terms",
+             sweep_edges, sweep_held, trust_skips, trust_takes);
     $display(
         "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d, %0d from a held direct term; search locked %0d edges",
         saturated_high, saturated_low, manual_steps, manual_held, search_locks);
