@@ -233,6 +233,8 @@ module nrx_regs_read
         loop_value[2]             = cdr_ctrl_i.fast;
         loop_value[3]             = cdr_ctrl_i.integral_en;
         loop_value[4]             = cdr_ctrl_i.search;
+        loop_value[5]             = cdr_ctrl_i.sweep;
+        loop_value[6]             = cdr_ctrl_i.trust;
         loop_value[8+:NRX_CODE_W] = cdr_ctrl_i.manual_code;
         loop_value[19:16]         = cdr_ctrl_i.kp_fast;
         loop_value[23:20]         = cdr_ctrl_i.ki_fast;
@@ -245,6 +247,7 @@ module nrx_regs_read
         loop_value[19:16] = cdr_ctrl_i.gain_trim;
         loop_value[21:20] = cdr_ctrl_i.lead_fast;
         loop_value[23:22] = cdr_ctrl_i.lead_slow;
+        loop_value[31:24] = cdr_ctrl_i.trust_limit;
       end
       RegCdrSearch: begin
         loop_value[15:0]  = cdr_ctrl_i.search_step;
@@ -257,6 +260,7 @@ module nrx_regs_read
         loop_value[8]              = cdr_stat_i.low_density;
         loop_value[9]              = cdr_stat_i.search_locked;
         loop_value[10]             = cdr_stat_i.phase_locked;
+        loop_value[23:16]          = cdr_stat_i.word_failures;
       end
       RegCdrPhaseLock: begin
         loop_value[3:0]   = cdr_ctrl_i.phase_window;
@@ -272,6 +276,8 @@ module nrx_regs_read
         loop_value[2]    = cdr_effective_i.fast;
         loop_value[3]    = cdr_effective_i.integral_en;
         loop_value[4]    = cdr_effective_i.search;
+        loop_value[5]    = cdr_effective_i.sweep;
+        loop_value[6]    = cdr_effective_i.trust;
         loop_value[15:8] = cdr_effective_i.lock_error;
         loop_value[31:16] = cdr_effective_i.lock_limit;
       end

@@ -249,6 +249,7 @@ module nrx_regs_store
   // The reset density floor is one eighth of the slots, so that a word of a
   // small configuration can still pass it.
   localparam logic [7:0] DensityFloorReset = 8'(CFG.par / 8);
+  localparam logic [7:0] TrustLimitReset = 8'(CFG.par / 16);
 
   nrx_cdr_ctrl_t cdr_ctrl_q;
 
@@ -256,15 +257,15 @@ module nrx_regs_store
     if (!rst_ni) begin
       cdr_ctrl_q               <= '0;
       cdr_ctrl_q.fast          <= 1'b1;
-      cdr_ctrl_q.kp_fast       <= 4'd2;
-      cdr_ctrl_q.ki_fast       <= 4'd7;
-      cdr_ctrl_q.kp_slow       <= 4'd2;
-      cdr_ctrl_q.ki_slow       <= 4'd7;
-      cdr_ctrl_q.gain_trim     <= 4'd1;
+      cdr_ctrl_q.kp_fast       <= 4'd0;
+      cdr_ctrl_q.ki_fast       <= 4'd5;
+      cdr_ctrl_q.kp_slow       <= 4'd0;
+      cdr_ctrl_q.ki_slow       <= 4'd5;
       cdr_ctrl_q.lead_fast     <= 2'd2;
       cdr_ctrl_q.lead_slow     <= 2'd2;
       cdr_ctrl_q.density_floor <= DensityFloorReset;
-      cdr_ctrl_q.lock_error    <= 8'd24;
+      cdr_ctrl_q.lock_error    <= 8'd8;
+      cdr_ctrl_q.trust_limit   <= TrustLimitReset;
       cdr_ctrl_q.search_step   <= 16'd26843;
       cdr_ctrl_q.search_dwell  <= 16'd384;
       cdr_ctrl_q.lock_limit    <= 16'd1536;
@@ -282,6 +283,8 @@ module nrx_regs_store
         cdr_ctrl_q.fast        <= value[2];
         cdr_ctrl_q.integral_en <= value[3];
         cdr_ctrl_q.search      <= value[4];
+        cdr_ctrl_q.sweep       <= value[5];
+        cdr_ctrl_q.trust       <= value[6];
         cdr_ctrl_q.manual_code <= value[8+:NRX_CODE_W];
         cdr_ctrl_q.kp_fast     <= value[19:16];
         cdr_ctrl_q.ki_fast     <= value[23:20];
@@ -294,6 +297,7 @@ module nrx_regs_store
         cdr_ctrl_q.gain_trim     <= value[19:16];
         cdr_ctrl_q.lead_fast     <= value[21:20];
         cdr_ctrl_q.lead_slow     <= value[23:22];
+        cdr_ctrl_q.trust_limit   <= value[31:24];
       end
       if (written(write_en_i, kind, RegCdrSearch)) begin
         cdr_ctrl_q.search_step  <= value[15:0];

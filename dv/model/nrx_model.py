@@ -713,7 +713,7 @@ READERS = {
     "cdr.PHASE": lambda lane, i: lane.cdr.theta,
     "cdr.FREQ": lambda lane, i: lane.cdr.freq,
     "cdr.SEARCH_BEST": lambda lane, i: lane.cdr.search.best,
-    "cdr.EFFECTIVE": lambda lane, i: lane.cdr_fields().cdr_ctrl & 0x1F
+    "cdr.EFFECTIVE": lambda lane, i: lane.cdr_fields().cdr_ctrl & 0x7F
     | (lane.cdr_fields().cdr_density & 0xFF00) | (lane.cdr_fields().cdr_lock & 0xFFFF) << 16,
     "mon.STATUS": lambda lane, i: lane.mon.status,
     "mon.SATURATED": lambda lane, i: lane.mon.counters.saturated,

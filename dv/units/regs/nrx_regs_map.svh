@@ -934,13 +934,13 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.CTRL", addr: 12'h800, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF3F1F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3F) << 8) | ((32'(2) & 32'hF) << 16) | ((32'(7) & 32'hF) << 20) | ((32'(2) & 32'hF) << 24) | ((32'(7) & 32'hF) << 28),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFF3F7F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h1) << 5) | ((32'(0) & 32'h1) << 6) | ((32'(0) & 32'h3F) << 8) | ((32'(0) & 32'hF) << 16) | ((32'(5) & 32'hF) << 20) | ((32'(0) & 32'hF) << 24) | ((32'(5) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.DENSITY", addr: 12'h804, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFFF,
-           reset: ((32'(cfg.par / 8) & 32'hFF) << 0) | ((32'(24) & 32'hFF) << 8) | ((32'(1) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
+           reset: ((32'(cfg.par / 8) & 32'hFF) << 0) | ((32'(8) & 32'hFF) << 8) | ((32'(0) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22) | ((32'(cfg.par / 16) & 32'hFF) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.SEARCH", addr: 12'h808, access: NRX_ACC_RW,
@@ -959,8 +959,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.STATUS", addr: 12'h814, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000073F,
-           reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9) | ((32'(0) & 32'h1) << 10),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FF073F,
+           reset: ((32'(0) & 32'h3F) << 0) | ((32'(0) & 32'h1) << 8) | ((32'(0) & 32'h1) << 9) | ((32'(0) & 32'h1) << 10) | ((32'(cfg.par) & 32'hFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.PHASE", addr: 12'h818, access: NRX_ACC_RO,
@@ -974,8 +974,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.EFFECTIVE", addr: 12'h820, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFF1F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(24) & 32'hFF) << 8) | ((32'(1536) & 32'hFFFF) << 16),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFF7F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h1) << 5) | ((32'(0) & 32'h1) << 6) | ((32'(8) & 32'hFF) << 8) | ((32'(1536) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.PHASE_LOCK", addr: 12'h824, access: NRX_ACC_RW,
@@ -990,7 +990,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.EFFECTIVE_TRIM", addr: 12'h82C, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000000F,
-           reset: ((32'(1) & 32'hF) << 0),
+           reset: ((32'(0) & 32'hF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "demap.CTRL", addr: 12'h900, access: NRX_ACC_RW,

@@ -404,14 +404,15 @@ module tb;
           value[8]   = cdr_stat.low_density;
           value[9]   = cdr_stat.search_locked;
           value[10]  = cdr_stat.phase_locked;
+          value[23:16] = cdr_stat.word_failures;
         end
         "cdr.SEARCH_BEST": value[23:0] = cdr_stat.search_best;
         "cdr.PHASE": value[23:0] = cdr_stat.phase;
         "cdr.FREQ": value[23:0] = cdr_stat.freq;
         "cdr.EFFECTIVE": begin
-          value = {cdr_effective.lock_limit, cdr_effective.lock_error, 3'd0, cdr_effective.search,
-                   cdr_effective.integral_en, cdr_effective.fast, cdr_effective.freeze,
-                   cdr_effective.manual};
+          value = {cdr_effective.lock_limit, cdr_effective.lock_error, 1'b0, cdr_effective.trust,
+                   cdr_effective.sweep, cdr_effective.search, cdr_effective.integral_en,
+                   cdr_effective.fast, cdr_effective.freeze, cdr_effective.manual};
         end
         "cdr.EFFECTIVE_TRIM": value[3:0] = cdr_effective.gain_trim;
         "mon.STATUS": begin
@@ -810,6 +811,7 @@ module tb;
       cdr_stat.search_locked <= 1'($urandom());
       cdr_stat.search_best   <= 24'($urandom());
       cdr_stat.phase_locked  <= 1'($urandom());
+      cdr_stat.word_failures <= 8'($urandom());
       cdr_effective          <= $bits(nrx_cdr_ctrl_t)'({$urandom(), $urandom(), $urandom(), $urandom(),
                                                        $urandom()});
       agc_stat               <= $bits(nrx_agc_stat_t)'({$urandom(), $urandom()});
