@@ -25,8 +25,8 @@ module nrx_seq
   localparam int unsigned StepW = 16;
   localparam int unsigned AcqW = 32;
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
-  localparam logic [7:0] LockErrorReset = 8'd24;
-  localparam logic [3:0] TrimReset = 4'd1;
+  localparam logic [7:0] LockErrorReset = 8'd8;
+  localparam logic [3:0] TrimReset = 4'd0;
   localparam logic [15:0] LockLimitReset = 16'd1536;
   localparam logic [SpacingW-1:0] SpacingReset = SpacingW'(64);
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;

@@ -875,8 +875,8 @@ class Registers:
 
 
 # INTERRUPTS
-# manual 0, freeze 0, fast 1, integral 0, search 0; lock error 24, lock limit 1536, trim 1
-CDR_DRIVE_RESET = (0b00100, 24, 1536, 1)
+# manual 0, freeze 0, fast 1, integral 0, search 0; lock error 8, lock limit 1536, trim 0
+CDR_DRIVE_RESET = (0b00100, 8, 1536, 0)
 
 IRQ_BITS = ("clip", "swap", "wrap", "slip", "saturated", "seq_fail", "seq_data", "relock",
             "prbs_lost", "prbs_lock", "snr_done", "signal_detect", "signal_lost")

@@ -24,7 +24,7 @@ module nrx_seq_progress_check
   localparam int unsigned CountW = 33;
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
   localparam int unsigned SquareW = 2 * SpacingW + 6;
-  localparam logic [3:0] TrimReset = 4'd1;
+  localparam logic [3:0] TrimReset = 4'd0;
   localparam logic [SpacingW-2:0] SpacingReset = (SpacingW - 1)'(64);
   localparam logic [3:0] TrimMax = 4'd15;
 
