@@ -446,9 +446,9 @@ task automatic cdr_start(longint extra_cycles);
   void'($value$plusargs("cdr_lead=%d", cdr_lead));
   $display("loop gains for a level spacing of %0d: trim %0d, kp %0d, ki %0d, lead %0d",
            int'(limit("level_spacing", 64.0)), cdr_trim, cdr_kp, cdr_kp + 5, cdr_lead);
-  // the lock error the sequencer derives from the level spacing, which the
-  // tracking kick counts failures against
-  reg_write("cdr.DENSITY", cdr_density(8'((3 * int'(limit("level_spacing", 64.0))) >> 3)));
+  // the lock error of a quarter of the level spacing, which the tracking kick
+  // counts failures against
+  reg_write("cdr.DENSITY", cdr_density(8'(int'(limit("level_spacing", 64.0)) / 4)));
   reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b0, 6'd0));
   repeat (16) @(posedge clk);
   cdr_rewind();
@@ -676,9 +676,8 @@ endtask
 
 // BEST GRID POINT
 // Software runs the frequency search alone on the line, with the code held at
-// its start until the search sets the frequency, the lock error that the
-// sequencer derives from the programmed levels and the reset grid, dwell and
-// limit. When the search holds a grid point, the frequency must be exactly
+// its start until the search sets the frequency, a lock error of a quarter of
+// the programmed level spacing and the reset grid, dwell and limit. When the search holds a grid point, the frequency must be exactly
 // that grid value, and the point must be the one nearest the line's offset.
 task automatic test_cdr_search_grid(longint seed);
   logic [31:0] status;
@@ -694,7 +693,7 @@ task automatic test_cdr_search_grid(longint seed);
   cdr_start(longint'(limit("cycle_budget", 30000.0)));
   budget = longint'(limit("search_budget", 12000.0));
   spacing = int'(limit("level_spacing", 64.0));
-  reg_write("cdr.DENSITY", cdr_density(8'((3 * spacing) >> 3)));
+  reg_write("cdr.DENSITY", cdr_density(8'(spacing / 4)));
   reg_read("cdr.SEARCH", value);
   step = int'(value[15:0]);
   line = real'($signed(cdr_freq_value(cdr_ppm)[23:0]));
@@ -1081,4 +1080,74 @@ task automatic test_cdr_slew_wraps(longint seed);
   if (cdr_wrap_symbol_mismatches != 0) begin
     fail($sformatf("%0d wraps without their repeat or drop", cdr_wrap_symbol_mismatches));
   end
+endtask
+
+// SWEEP AND TRUST GATE
+// From a loop that tracks the line, a lock error of 0 fails almost every slot,
+// so with the trust gate on and a limit of 0 the integral path must skip every
+// word and the frequency hold, while a limit above P takes every word again.
+// The phase-lock window is stretched first so that no tracking kick starts.
+// The sweep then turns the code by exactly +3 a word with the frequency held.
+// The status reads carry the word's failure count, which the trace compares
+// with the model.
+task automatic test_cdr_sweep_trust(longint seed);
+  logic [31:0] value;
+  logic [31:0] ctrl;
+  logic [31:0] density;
+  logic [31:0] freq_before;
+  logic [ 5:0] code_before;
+  int          words;
+  int          fewest;
+  int          steps_wrong;
+
+  cdr_start(longint'(limit("cycle_budget", 20000.0)));
+  cdr_track_from_frequency(cdr_ppm, longint'(limit("settle_words", 400.0)));
+  words = int'(limit("phase_words", 200.0));
+  reg_write("cdr.PHASE_LOCK", 32'h0400_000F);
+  ctrl = cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0);
+  density = cdr_density(8'(int'(limit("level_spacing", 64.0)) / 4));
+
+  // every word over the limit
+  reg_write("cdr.DENSITY", {8'd0, density[23:16], 8'd0, density[7:0]});
+  reg_write("cdr.CTRL", ctrl | 32'h40);
+  repeat (16) @(posedge clk);
+  reg_read("cdr.FREQ", freq_before);
+  fewest = P;
+  for (int i = 0; i < words / 8; i++) begin
+    reg_read("cdr.STATUS", value);
+    if (int'(value[23:16]) < fewest) fewest = int'(value[23:16]);
+    repeat (4) @(posedge clk);
+  end
+  reg_read("cdr.FREQ", value);
+  $display("trust, limit 0: frequency %0d before and %0d after %0d words, fewest failures read %0d",
+           $signed(freq_before[23:0]), $signed(value[23:0]), words, fewest);
+  if (value != freq_before) fail("the trust gate took an integral term over its limit");
+  if (fewest == 0) fail("a word read no slicer failure with a lock error of 0");
+
+  // every word within the limit
+  reg_write("cdr.DENSITY", {8'd255, density[23:16], 8'd0, density[7:0]});
+  repeat (words) @(posedge clk);
+  reg_read("cdr.FREQ", value);
+  $display("trust, limit 255: frequency %0d after %0d words", $signed(value[23:0]), words);
+  if (value == freq_before) fail("the integral path held the frequency with every word trusted");
+
+  // sweep
+  reg_write("cdr.DENSITY", density);
+  reg_write("cdr.CTRL", ctrl | 32'h60);
+  reg_read("cdr.FREQ", freq_before);
+  @(negedge clk);
+  steps_wrong = 0;
+  code_before = interp_code;
+  for (int i = 0; i < words; i++) begin
+    @(negedge clk);
+    if (6'(interp_code - code_before) != 6'(NRX_CDR_SWEEP_STEP)) steps_wrong++;
+    code_before = interp_code;
+  end
+  reg_read("cdr.FREQ", value);
+  reg_write("cdr.CTRL", ctrl);
+  $display("sweep: %0d of %0d words did not step the code by %0d, frequency %0d before and %0d after",
+           steps_wrong, words, NRX_CDR_SWEEP_STEP, $signed(freq_before[23:0]), $signed(value[23:0]));
+  if (steps_wrong != 0) fail($sformatf("%0d sweep words off the step", steps_wrong));
+  if (value != freq_before) fail("the frequency moved in sweep mode");
+  repeat (64) @(posedge clk);
 endtask

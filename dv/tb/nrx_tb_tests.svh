@@ -443,6 +443,7 @@ task automatic run_cdr_test(string test, longint seed);
     "cdr_loop_latency": test_cdr_loop_latency(seed);
     "cdr_jitter": test_cdr_jitter(seed);
     "cdr_slew_wraps": test_cdr_slew_wraps(seed);
+    "cdr_sweep_trust": test_cdr_sweep_trust(seed);
     default: run_seq_test(test, seed);
   endcase
 endtask
