@@ -316,16 +316,16 @@ module nrx_cdr
   nrx_cdr_stat_t stat;
 
   always_comb begin
-    stat               = '0;
-    stat.code          = code_q;
-    stat.phase         = NRX_CDR_REG_W'(phase_q);
-    stat.freq          = NRX_CDR_REG_W'(freq_q);
-    stat.wrap          = wrap_q.event_valid;
-    stat.low_density   = low_density_q;
-    stat.search_locked = search_locked_q;
-    stat.search_best   = search_best_q;
-    stat.phase_locked  = phase_locked_q;
-    stat.word_failures = 8'(fail_word_q);
+    stat                           = '0;
+    stat.code                      = code_q;
+    stat.phase                     = NRX_CDR_REG_W'(phase_q);
+    stat.freq                      = NRX_CDR_REG_W'(freq_q);
+    stat.wrap                      = wrap_q.event_valid;
+    stat.low_density               = low_density_q;
+    stat.search_locked             = search_locked_q;
+    stat.search_best               = search_best_q;
+    stat.phase_locked              = phase_locked_q;
+    stat.word_failures[CountW-1:0] = fail_word_q;
   end
 
   assign code_o = code_q;
