@@ -541,7 +541,7 @@ module nrx_seq
 
   assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
                            agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code, cdr_stat_i.phase, cdr_stat_i.freq,
-                           cdr_stat_i.wrap, cdr_stat_i.low_density, adapt_stat_i.running,
+                           cdr_stat_i.wrap, cdr_stat_i.low_density, cdr_stat_i.word_failures, adapt_stat_i.running,
                            adapt_stat_i.tap, adapt_stat_i.level, adapt_stat_i.target,
                            table_i.target, table_i.threshold, table_i.spec_threshold,
                            table_i.reference};
