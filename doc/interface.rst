@@ -300,6 +300,13 @@ Bin read during a histogram clear                      Returns 0. Samples whose 
                                                        edges, then seeds and locks again.
 ``cdr.FREQ_LOAD``, the search and the integral path    The load (at W+1) wins. The datapath reset wins over the
                                                        load, which is refused anyway.
+``cdr.CTRL.SWEEP`` with ``MANUAL`` or a kick           ``MANUAL`` wins over ``SWEEP``, and ``SWEEP`` over the search
+                                                       kick and the tracking kick. The frequency holds from the
+                                                       first sweep edge unless a load or a search point loads it.
+``cdr.CTRL.TRUST`` and ``cdr.FREQ_LOAD``               The load wins. Otherwise a word with more than
+                                                       ``DENSITY.TRUST_LIMIT`` failures leaves the frequency as it
+                                                       was, and its proportional and direct terms still move the
+                                                       code.
 ``cdr.PHASE_LOCK`` written during a window             The window is tested with the fields of its testing edge. A
                                                        ``WINDOW`` below the words already counted ends that window
                                                        only after its 15-bit count wraps.

@@ -8,9 +8,11 @@ slots of a word. A proportional path and an integral path feed a phase
 accumulator and a saturating frequency accumulator, and a direct term, which
 is not accumulated, is added on the way to the code. A frequency search finds
 the line's frequency before tracking starts, and a phase-lock indication tells
-the sequencer when tracking has settled. The code conventions, the slip rule
-and the loop bound are those of the architecture notes (Clock recovery and
-slips).
+the sequencer when tracking has settled. Two modes serve the start-up: the
+sweep turns the code at a fixed rate while the sequencer compares the presets,
+and the integral trust gate keeps words with many slicer failures out of the
+frequency. The code conventions, the slip rule and the loop bound are those of
+the architecture notes (Clock recovery and slips).
 
 Ports
 -----
@@ -50,7 +52,8 @@ Edge  Registered
       error flags
 10    phase accumulator, code, held direct term, wrap event, frequency
       accumulator, search state, phase-lock window and ``phase_locked``,
-      failure count of the word (used by the search on the next edge)
+      failure count of the word (used by the search on the next edge and
+      read as ``word_failures``)
 ====  ========================================================================
 
 The loop takes 9 edges from the ADC input register to the code register. With
@@ -77,8 +80,8 @@ and a positive S raises the code, which samples later.
 
 The transition count T is the number of slots with d(k) different from
 d(k-1), slot 0 counted only after a valid word. The detector output is
-Sg = 0 when the word is not valid, T < ``density_floor``, ``freeze`` or
-``manual``, and Sg = S otherwise.
+Sg = 0 when the word is not valid, T < ``density_floor``, ``freeze``,
+``manual`` or ``sweep``, and Sg = S otherwise.
 
 For timing, the sum is regrouped so that the decisions, which arrive two edges
 after y, select a single product per slot:
@@ -119,6 +122,7 @@ frequency accumulator, h the direct term held in the code (0 after reset) and
 
    manual:          step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
                     a = step * 2^16,  b = h,      h' = 0
+   sweep:           a = 3 * 2^16,     b = h,      h' = 0
    search kick:     a = 4 * 2^16,     b = h,      h' = 0
    tracking kick:   a = 2^16,         b = h + f,  h' = 0
    else:            a = prop,         b = f,      h' = direct
@@ -127,9 +131,12 @@ frequency accumulator, h the direct term held in the code (0 after reset) and
    f'    = clamp(f + integ, -FREQ_MAX, +FREQ_MAX)
 
 Manual mode moves the held direct term into θ, so the code steps by exactly
-``step`` and takes the shorter way round (a distance of 32 goes down). Manual
-mode wins over both kicks, and the search kick wins over the tracking kick. A
-tracking kick moves the code by 1 + f steps, which is under 4. The code moves by at most
+``step`` and takes the shorter way round (a distance of 32 goes down). The
+sweep does the same with a step of exactly +3 (``NRX_CDR_SWEEP_STEP``), which
+crosses a UI in 22 words and, against a line of up to 200 ppm (1.64 steps a
+word), in at most 47. Manual mode wins over the sweep, the sweep over both
+kicks, and the search kick over the tracking kick. A tracking kick moves the
+code by 1 + f steps, which is under 4. The code moves by at most
 32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16 a word, so the step limit
 of 4 codes holds by construction.
 
@@ -152,10 +159,15 @@ The frequency accumulator at edge 10, highest priority first:
 #. ``freq_write``: load ``clamp(freq_value, -FREQ_MAX, +FREQ_MAX)``, the value
    taken as 24 bits signed,
 #. ``search``: the value of a pending search load, else hold,
-#. a tracking kick: hold,
+#. ``sweep``, a tracking kick, or ``trust`` with F > ``trust_limit``: hold,
 #. otherwise f'.
 
-The θ add of a frequency-write edge uses the old f. f holds in manual mode.
+F is the failure count of the word whose integral term arrives at this edge
+(the slicer-error test of the search below). With ``trust`` set the integral
+path therefore skips every word with more than ``trust_limit`` failures,
+while the proportional and direct terms of that word still move the code. The
+θ add of a frequency-write edge uses the old f. f holds in manual mode,
+because the detector is gated, and in sweep mode from its first edge.
 
 Frequency search
 ----------------
@@ -258,13 +270,13 @@ counter K. At edge 10:
 
 .. code-block:: text
 
-   datapath reset, search, manual or freeze:
+   datapath reset, search, manual, sweep or freeze:
        j' = 0, A' = 0, N' = 0, L' = 1, J' = 0, K' = 0, phase_locked' = 0
    K > 0 (tracking kick):
        K' = K - 1, j' = 0, A' = 0, N' = 0, L' = 1, J' = 0, phase_locked' = 0
    otherwise, with p the proportional term and live the word's live bit:
        if J = 1:      pass = LT and |T| < phase_threshold * W
-                      kick = pass and phase_locked and NT > (P * W) >> 4
+                      kick = pass and phase_locked and NT > (P * W) >> 3
                       phase_locked' = pass and not kick,  K' = kick ? 32 : 0
        A1 = A + p,  N1 = N + F,  L1 = L and live
        if j = W - 1:  T' = A1, NT' = N1, LT' = L1, J' = 1, j' = 0, A' = 0, N' = 0, L' = 1
@@ -278,24 +290,27 @@ W + 1 edges later at the earliest. The indication is meant for use with
 passed and no tracking kick is running.
 
 The tracking kick is the way out of the detector's false null. A loop resting
-there passes the movement test while more than one slot in 16 fails the
+there passes the movement test while more than one slot in 8 fails the
 slicer-error test, and a window that passes in that state after a pass before
 it starts the kick. For 32 edges the code moves by one step plus the
-frequency (loop filter above), which is half a UI, and then the windows start
-again. From a false null 0.33 UI late the loop reaches the eye centre three
-windows after the kick. The kick counts slots whose error is above
-``lock_error``, so it relies on the sequencer's lock-error rule of 3/8 of the
-level spacing (sequencer notes, Lock error and gain trim). With the lock error
-near half the spacing a false null fails almost no slots and is not kicked.
+frequency (loop filter above), which is half a UI against the line, and then
+the windows start again. The kick counts slots whose error is above
+``lock_error``, so its bound goes with the lock error of a quarter of the
+level spacing (8 at the design spacing of 32). The start-up scheme's model
+kicks by +4 steps a word for 8 words without the frequency. The unit keeps its
+kick of 32 edges, which moves the code half a UI against the line at any
+frequency, and takes the scheme's bound.
 
-The bound of 1/16 was set with a word-rate model of the loop (model test
-``test_cdr_false_null.py`` in ``make test``), started from -0.5 to
-+0.5 UI in steps of 0.1 UI on the flat, 12 dB and 22 dB lines at 0, +-200 and
-+-300 ppm. Without the kick 15, 23 and 11 of 55 starts rest at a false null on
-the three lines. With it every start ends on the eye, on the 12 and 22 dB
-lines within 0.003 UI of the centre. No kick starts within 0.1 UI of the
-centre, under 0.5 UI pp jitter at 1 MHz or 0.1 UI pp at 20 MHz, or on a line
-at 20 dB SNR. The bound was not tuned with lane runs.
+The bound of 1/8 was checked with a word-rate model of the loop (model test
+``test_cdr_false_null.py`` in ``make test``), with the lock error at a quarter
+of the spacing of each line's designed levels, started from -0.5 to +0.5 UI in
+steps of 0.1 UI on the flat, 12 dB and 22 dB lines at 0, +-200 and +-300 ppm.
+Without the kick 15, 23 and 11 of 55 starts rest at a false null on the three
+lines. With it every start ends on the eye, on the 12 and 22 dB lines within
+0.003 UI of the centre. No kick starts within 0.1 UI of the centre, under
+0.5 UI pp jitter at 1 MHz or 0.1 UI pp at 20 MHz, or on a 12 dB line at
+20 dB SNR, where 2.5% of the slots fail on the centre. The bound was not tuned
+with lane runs.
 
 Resets
 ------
@@ -324,55 +339,96 @@ Edge   Fields sampled
 =====  ==========================================================================
 7      ``gain_trim``
 8      ``lock_error``
-9      ``freeze`` and ``manual`` (gating), ``fast``, shifts, leads,
+9      ``freeze``, ``manual`` and ``sweep`` (gating), ``fast``, shifts, leads,
        ``integral_en``, ``density_floor``, ``search`` (integral gating)
-10     ``manual``, ``manual_code``, ``freq_write``, ``freq_value``, ``search``,
-       ``search_step``, ``search_dwell``, ``lock_limit``, ``freeze``
-       (phase-lock clear), ``phase_window``, ``phase_threshold``
+10     ``manual``, ``manual_code``, ``sweep``, ``trust``, ``trust_limit``,
+       ``freq_write``, ``freq_value``, ``search``, ``search_step``,
+       ``search_dwell``, ``lock_limit``, ``freeze`` (phase-lock clear),
+       ``phase_window``, ``phase_threshold``
 =====  ==========================================================================
 
-While the sequencer is enabled, eight of these fields come from its drive
-register (sequencer notes, Clock-recovery drive).
+While the sequencer is enabled, the mode fields and the lock fields come from
+its drive register (sequencer notes, Clock-recovery drive).
 
 Loop gains
 ----------
 
-The detector gain grows with the square of the level spacing s and with the
+The detector gain grows with the square of the level spacing and with the
 slope of the equalized pulse, and the loop delay of 13 words (9 edges, D and
-the word itself) limits the bandwidth. The gains follow the spacing by
+the word itself) limits the bandwidth. The gain group holds the spacing at
+NRX_SPACING = 32 on every channel, so the gains are fixed design values and
+the register resets carry them. The design is that of the start-up scheme
+(Start-up scheme, Clock recovery): per-word gains of 0.051 (proportional),
+0.20 (direct) and 0.0016 (integral) per code step of phase error at a detector
+slope of 3,470 a word per code step. With the trim at 0 the proportional gain
+is 2^-(kp + 16) code steps a word per unit of the untrimmed sum S/16, and kp
+= 0 gives 1.53e-5 against the design's 1.47e-5, the nearest a shift reaches
+(3.8% high).
 
-.. code-block:: text
+=====================  ======================  ===========================================
+Quantity               Reset                   Per-word gain at 3,470 (design)
+=====================  ======================  ===========================================
+detector               ``gain_trim`` 0         factor 16 / 16
+proportional           ``kp`` 0, both          0.053 (0.051)
+direct                 ``lead`` 2, both        4 times the proportional, 0.212 (0.20)
+integral               ``ki`` 5, both          the proportional / 32, 0.00166 (0.0016)
+term limits            fixed                   +-0.5 code steps a word (16 bits)
+=====================  ======================  ===========================================
 
-   (16 + gain_trim) x 2^-kp = 7.5 x (48 / s)^2
-
-which gives trim 14 with kp 2 at s = 48 and trim 1 with kp 2 at s = 64 (the
-reset levels). The sequencer drives the trim by this rule (sequencer notes,
-Lock error and gain trim). The fast and slow settings both reset to kp 2, ki 7 and lead 2.
+The model of the start-up measures slopes of 2,881 to 5,299 a word per code
+step on the flat (45 GHz) to 30 dB lines with the chosen preset, so the loop
+runs at 0.86 to 1.59 times the design gain, within its margin of about 2 to 1.
 The integral zero near 2.4 MHz (ki = kp + 5) gives the gain at 1 MHz, and the
-direct term (four times the proportional gain) restores the phase lead that
-the integral path takes near the crossover. With ki = kp + 4 the loop is close
-to unstable, so no faster integral setting is offered. Acquisition runs the
-search with the fast setting and the integral path off, and tracking the slow
-setting with the integral path on.
+direct term restores the phase lead that the integral path takes near the
+crossover. With ki = kp + 4 the loop is close to unstable.
+
+The lock-test and lock bounds go with the spacing as well:
+
+=====================  ======================  ===========================================
+Field                  Reset                   Meaning at P = 128
+=====================  ======================  ===========================================
+``lock_error``         8                       a slot fails above a quarter of the spacing
+``lock_limit``         1,536                   8 failures a word over the 192 counted words
+``trust_limit``        P / 16                  8 failures in a word
+``phase_window``       8                       256 words
+``phase_threshold``    1,024                   net proportional movement below 4 code steps
+tracking kick bound    fixed                   more than P / 8 failures a word on average
+=====================  ======================  ===========================================
+
+The start-up model runs its search with the same lock error, dwell and limit,
+and 74 of its 75 starts reach the phase lock (Start-up scheme, Results). We did
+not rerun that model for this change.
+
+``gain_trim`` stays as a software override. The sequencer does not drive it,
+and with the gain group frozen and the levels carrying a different spacing s
+the loop gain scales by (s / 32)^2, which software can correct with the trim
+and the shifts.
 
 Results
 -------
 
-=============================================================  ===============================================  ==============================================================
-Check                                                          Make target                                      Result
-=============================================================  ===============================================  ==============================================================
-unit testbench, P = 8, seeds 1 to 4 and a random start state   ``make test TESTS='cdr_unit*'``                  every edge equals the reference
-unit testbench, P = 128                                        ``make test TESTS=cdr_unit_full_width``          every edge equals the reference
-step limit, frequency range, wraps, reset hold (P = 4)         ``make formal-cdr_step``                         proved, k-induction depth 4, covers reached
-loop latency, both builds                                      ``make test TESTS='top_cdr_loop_latency_*'``     9 edges, 12 words with D = 3, against 12
-wraps at +-300 ppm, 2,000 one-level words, manual slews        ``make test TESTS='top_cdr_*'``                  23 of 23 pass
-escape from a late start, 12 dB, +300 ppm                      ``make test TESTS='top_cdr_wrap_*_p300_late'``   first word 0.271 UI late, kick at word 843 (LL) and 867 (LR), end -0.015 UI, 25 and 26 errors, all within 4 slots of a slip
-escape from a late start, 12 dB, +200 ppm                      ``make test TESTS='top_cdr_wrap_*_late40'``      first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
-stay-put at a = 0.5, unclipped                                 ``top_cdr_target_*_unclipped`` (slow)            LL no error, no wrap; LR 318 wraps, all errors beside slips
-acquisition, 16 phases at +-200 ppm                            ``top_cdr_acquire_*`` (slow)                     every start locked, both builds, worst 8,576 words (``_p200_0`` of both builds 8,560 on the present RTL)
-search grid point, ideal flat, +-200 ppm                       ``top_cdr_search_grid_*`` (slow)                 line's point in both builds, 9,220 and 6,916 words
-jitter tracking                                                ``top_cdr_jitter_*`` (slow)                      table below
-=============================================================  ===============================================  ==============================================================
+============================================================  ==============================================  =======================================================================================================================================================================================
+Check                                                         Make target                                     Result
+============================================================  ==============================================  =======================================================================================================================================================================================
+unit testbench, P = 8, seeds 1 to 4 and a random start state  ``make test TESTS='cdr_unit*'``                 every edge equals the reference, sweep and trust gate included
+unit testbench, P = 128                                       ``make test TESTS=cdr_unit_full_width``         every edge equals the reference
+step limit, frequency range, wraps, reset hold (P = 4)        ``make formal-cdr_step``                        proved, k-induction depth 4, covers reached (a wrap in sweep mode among them)
+loop latency, both builds                                     ``make test TESTS='top_cdr_loop_latency_*'``    9 edges, 12 words with D = 3, against 12
+wraps, one-level words, slews, sweep and trust gate           ``make test TESTS='top_cdr_*'``                 25 of 25 pass
+escape from a late start, 12 dB, +300 ppm                     ``make test TESTS='top_cdr_wrap_*_p300_late'``  first word 0.271 UI late, kick at cycle 843 (LL) and 867 (LR), end -0.018 UI, 25 and 26 errors, all within 4 slots of a slip
+escape from a late start, 12 dB, +200 ppm                     ``make test TESTS='top_cdr_wrap_*_late40'``     first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
+sweep and trust gate, 12 dB, +200 and -200 ppm                ``make test TESTS='top_cdr_sweep_trust_*'``     limit 0: frequency held over 200 words, at least 59 (P = 128) and 5 (P = 8) failures in every word read; limit 255: frequency moves; sweep: 200 of 200 words step by +3, frequency held
+stay-put at a = 0.5, unclipped                                ``top_cdr_target_*_unclipped`` (slow)           LL no error, no wrap; LR 318 wraps, all errors beside slips
+acquisition, 16 phases at +-200 ppm                           ``top_cdr_acquire_*`` (slow)                    every start locked, both builds, worst 8,576 words (``_p200_0`` of both builds 8,560 on the present RTL)
+search grid point, ideal flat, +-200 ppm                      ``top_cdr_search_grid_*`` (slow)                line's point in both builds, 9,220 and 6,916 words
+jitter tracking                                               ``top_cdr_jitter_*`` (slow)                     table below
+============================================================  ==============================================  =======================================================================================================================================================================================
+
+The top-level runs set their own gains from the spacing of the levels they
+write, with a lock error of a quarter of that spacing, and compare every
+output with the model. The slow rows (``make test
+TEST_LIST=dv/tests_slow.list``) were run before the sweep, the trust gate and
+the kick bound of 1/8 were added, and were not rerun.
 
 The eye centre of the late-start runs comes from the channel model. The
 jitter runs track the 12 dB channel with trim 14, kp 2, ki 7 and lead 2
@@ -403,13 +459,14 @@ Known limits
 
 - Jitter near the crossover is amplified, about 2.4 times at 4 MHz, which is
   the price of the gain at 1 MHz with 13 words of delay.
-- The trim rule reaches only spacings of 47 to 64 at kp 2. On the lossy lines
-  the learned spacing is 15 to 25, the trim clamps at 15 and the loop gain is
-  about a tenth of the design's.
-- The integral path still runs on untrusted words after phase lock, because
-  the integral trust gate of the start-up scheme is not built.
-- The tracking kick sees a false null only with the lock error near 3/8 of
-  the level spacing, because it counts slots beyond ``lock_error``.
+- The reset gains are right only at the design spacing of 32. While the gain
+  group is frozen and the levels hold another spacing, the loop gain is off by
+  the square of the ratio until software sets the trim and the shifts.
+- The tracking kick sees a false null only with the lock error near a quarter
+  of the level spacing, because it counts slots beyond ``lock_error``.
+- The tracking kick differs from the start-up model's (32 edges of one step
+  and the frequency against 8 edges of 4 steps), so the model's start-up
+  figures do not cover the unit's kick.
 - With ``lock_limit`` at 65535 a survey whose dwell on the line's point rests
   at the false null can lock a wrong point.
 - The search always surveys the whole grid, so acquisition takes at least
