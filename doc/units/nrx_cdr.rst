@@ -426,9 +426,11 @@ jitter tracking                                               ``top_cdr_jitter_*
 
 The top-level runs set their own gains from the spacing of the levels they
 write, with a lock error of a quarter of that spacing, and compare every
-output with the model. The slow rows (``make test
-TEST_LIST=dv/tests_slow.list``) were run before the sweep, the trust gate and
-the kick bound of 1/8 were added, and were not rerun.
+output with the model. Of the slow rows (``make test
+TEST_LIST=dv/tests_slow.list``), ``top_cdr_acquire_ll_p200_0`` and
+``top_cdr_jitter_ll_1mhz`` were rerun after the sweep, the trust gate and the
+kick bound of 1/8 were added and gave the figures below again. The others were
+run before that change.
 
 The eye centre of the late-start runs comes from the channel model. The
 jitter runs track the 12 dB channel with trim 14, kp 2, ki 7 and lead 2
