@@ -99,9 +99,9 @@ module tb;
       ref_spacing = 64;
       ref_drive = '0;
       ref_drive.fast = 1;
-      ref_drive.lock_error = 24;
+      ref_drive.lock_error = 8;
       ref_drive.lock_limit = 1536;
-      ref_drive.gain_trim = 1;
+      ref_drive.gain_trim = 0;
     end
   endfunction
 
