@@ -25,8 +25,8 @@ module nrx_seq
   localparam int unsigned StepW = 16;
   localparam int unsigned AcqW = 32;
   localparam int unsigned SpacingW = NRX_LVL_W + 1;
-  localparam logic [7:0] LockErrorReset = 8'd24;
-  localparam logic [3:0] TrimReset = 4'd1;
+  localparam logic [7:0] LockErrorReset = 8'd8;
+  localparam logic [3:0] TrimReset = 4'd0;
   localparam logic [15:0] LockLimitReset = 16'd1536;
   localparam logic [SpacingW-1:0] SpacingReset = SpacingW'(64);
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
@@ -541,7 +541,7 @@ module nrx_seq
 
   assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
                            agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code, cdr_stat_i.phase, cdr_stat_i.freq,
-                           cdr_stat_i.wrap, cdr_stat_i.low_density, adapt_stat_i.running,
+                           cdr_stat_i.wrap, cdr_stat_i.low_density, cdr_stat_i.word_failures, adapt_stat_i.running,
                            adapt_stat_i.tap, adapt_stat_i.level, adapt_stat_i.target,
                            table_i.target, table_i.threshold, table_i.spec_threshold,
                            table_i.reference};
