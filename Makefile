@@ -49,7 +49,7 @@ ci:
 # LINT
 LINT_TARGETS := $(addprefix lint-verilator-,$(BUILD_TOPS) $(PROOF_CFGS)) \
                 $(addprefix lint-slang-,$(BUILD_TOPS) $(PROOF_CFGS)) \
-                lint-regs
+                lint-regs lint-presets
 
 .PHONY: $(LINT_TARGETS) lint-all
 
@@ -64,6 +64,11 @@ lint-all: $(LINT_TARGETS)
 lint-regs:
 	@echo "lint register map"
 	@$(PYTHON) sw/gen_regs.py --check
+
+# The preset package must match the start-up model's preset design
+lint-presets:
+	@echo "lint preset package"
+	@$(PYTHON) dv/model/gen_presets.py --check
 
 $(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint

@@ -202,7 +202,7 @@ class Sampler:
 
 
 # PRESETS
-def preset_design(line, sigma_share=None):
+def preset_design(line, sigma_share=None, taps=TAPS, pre_taps=PRE_TAPS):
     """Free MMSE taps to the 1+aD target at the best whole-point phase, main cursor 1.0."""
     pulse, cursor = line_pulse(line)
     amplitude = line_amplitude(line, pulse, cursor) * vga_gain(line.vga_code)
@@ -213,7 +213,7 @@ def preset_design(line, sigma_share=None):
         if not 0 <= peak < response.size:
             continue
         with np.errstate(divide="ignore", invalid="ignore"):
-            design = float_model.design_taps(response, peak, TAPS, PRE_TAPS, amplitude, sigma)
+            design = float_model.design_taps(response, peak, taps, pre_taps, amplitude, sigma)
             spacing = design.levels[2] - design.levels[1]
             snr = spacing ** 2 / design.mse
         if not snr > 0:
@@ -224,14 +224,14 @@ def preset_design(line, sigma_share=None):
 
 
 @lru_cache(maxsize=None)
-def build_presets(names=("flat", "loss12", "loss22", "loss30")):
+def build_presets(names=("flat", "loss12", "loss22", "loss30"), taps=TAPS, pre_taps=PRE_TAPS):
     """Register taps of each preset: unity main scaled so its own line gives the design spacing."""
     rows, targets = [], []
     for name in names:
-        _, _, design, spacing = preset_design(LINES[name])
+        _, _, design, spacing = preset_design(LINES[name], taps=taps, pre_taps=pre_taps)
         main = COEF_UNIT * SPACING / spacing
-        taps = np.clip(np.floor(design.taps * main + 0.5), TAP_MIN, TAP_MAX).astype(int)
-        rows.append(taps)
+        row = np.clip(np.floor(design.taps * main + 0.5), TAP_MIN, TAP_MAX).astype(int)
+        rows.append(row)
         targets.append(float(np.floor(design.a * 128 + 0.5)) / 128)
     return np.array(rows), np.array(targets)
 
