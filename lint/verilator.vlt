@@ -7,6 +7,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/nrx_pkg.sv"
 // Each configuration function reads only the fields of the struct it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_pkg.sv" -match "*function variable*cfg*"
 
+// Each preset lookup reads only the tap counts of the configuration struct.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_preset_pkg.sv" -match "*function variable*cfg*"
+
 // The register decode reads only the build, tap and sub-ADC fields of the
 // configuration struct.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_regs_pkg.sv" -match "*function variable*cfg*"

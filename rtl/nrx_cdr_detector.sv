@@ -60,7 +60,7 @@ module nrx_cdr_detector
   logic unused_inputs;
 
   assign unused_inputs = ^{dec_i.flag, table_i.level, table_i.target, table_i.threshold,
-                           table_i.spec_threshold, ctrl_i.manual, ctrl_i.manual_code,
+                           table_i.spec_threshold, ctrl_i.manual, ctrl_i.manual_code, ctrl_i.sweep, ctrl_i.trust,
                            ctrl_i.freeze, ctrl_i.fast, ctrl_i.integral_en, ctrl_i.kp_fast,
                            ctrl_i.ki_fast, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_fast,
                            ctrl_i.lead_slow, ctrl_i.density_floor, ctrl_i.freq_write,

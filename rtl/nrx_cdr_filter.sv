@@ -99,7 +99,7 @@ module nrx_cdr_filter
   assign unused_ctrl = ^{ctrl_i.manual_code, ctrl_i.gain_trim, ctrl_i.freq_write,
                          ctrl_i.freq_value, ctrl_i.search_step, ctrl_i.search_dwell,
                          ctrl_i.lock_error, ctrl_i.lock_limit, ctrl_i.phase_window,
-                         ctrl_i.phase_threshold};
+                         ctrl_i.phase_threshold, ctrl_i.sweep, ctrl_i.trust};
 
   // SUM, GATING AND GAINS (EDGE 9)
   logic signed [SumW-1:0] detector_sum;

@@ -37,7 +37,8 @@ module nrx_cdr_lock
                          ctrl_i.ki_fast, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_fast,
                          ctrl_i.lead_slow, ctrl_i.gain_trim, ctrl_i.density_floor,
                          ctrl_i.freq_write, ctrl_i.freq_value, ctrl_i.search_step,
-                         ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit};
+                         ctrl_i.search_dwell, ctrl_i.lock_error, ctrl_i.lock_limit, ctrl_i.sweep,
+                         ctrl_i.trust};
 
   // WINDOW SUMS
   logic      [CountW-1:0] count_q;

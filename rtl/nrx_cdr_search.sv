@@ -36,7 +36,8 @@ module nrx_cdr_search
                          ctrl_i.integral_en, ctrl_i.kp_fast, ctrl_i.ki_fast, ctrl_i.kp_slow,
                          ctrl_i.ki_slow, ctrl_i.lead_fast, ctrl_i.lead_slow, ctrl_i.gain_trim,
                          ctrl_i.density_floor, ctrl_i.freq_write, ctrl_i.freq_value,
-                         ctrl_i.lock_error, ctrl_i.phase_window, ctrl_i.phase_threshold};
+                         ctrl_i.lock_error, ctrl_i.phase_window, ctrl_i.phase_threshold,
+                         ctrl_i.sweep, ctrl_i.trust};
 
   // FAILURE COUNT OF A WORD (EDGE 10)
   // The count is registered once more before the search adds it, so the

@@ -1,5 +1,6 @@
 +incdir+.
 nrx_pkg.sv
+nrx_preset_pkg.sv
 nrx_regs_pkg.sv
 nrx_rst_sync.sv
 nrx_regs_store.sv

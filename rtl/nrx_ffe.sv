@@ -1,6 +1,7 @@
 // Parallel feed-forward equalizer with an active and a shadow coefficient bank.
 module nrx_ffe
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 #(
     parameter nrx_cfg_t CFG      = NRX_CFG_LR,
     parameter type      x_word_t = logic,
@@ -13,8 +14,9 @@ module nrx_ffe
     output y_word_t       y_o,
     input  nrx_bank_req_t bank_apb_i,
     input  nrx_bank_req_t bank_adapt_i,
-    input  logic          adapt_owns_i,
-    output nrx_ffe_stat_t stat_o
+    input  logic            adapt_owns_i,
+    input  nrx_preset_cmd_t preset_i,
+    output nrx_ffe_stat_t   stat_o
 );
 
   localparam int unsigned Par = CFG.par;
@@ -27,12 +29,15 @@ module nrx_ffe
 
   typedef logic [Taps-1:0][NRX_COEF_W-1:0] bank_t;
 
-  function automatic bank_t reset_bank();
+  function automatic bank_t preset_bank(int unsigned preset);
     bank_t bank;
-    bank = '0;
-    bank[Pre] = NRX_COEF_W'(1 << NRX_COEF_FRAC);
+    for (int unsigned t = 0; t < Taps; t++) begin
+      bank[t] = nrx_preset_tap(CFG, preset, t);
+    end
     return bank;
   endfunction
+
+  localparam bank_t ResetBank = preset_bank(0);
 
   // WRITE SELECTION
   // The owner alone writes the shadow bank. Swaps are not owned and merge.
@@ -66,27 +71,41 @@ module nrx_ffe
   assign swap = bank_apb_i.swap || bank_adapt_i.swap;
 
   // BANKS
+  // A preset load sets both banks at one edge and overrides a write or a swap
+  // of the same edge.
   bank_t shadow_d;
   bank_t shadow_q;
   bank_t active_q;
+  bank_t preset_taps;
   logic  swapped_q;
 
   always_comb begin
+    preset_taps = '0;
+    for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
+      if (preset_i.index == NRX_PRESET_W'(p)) begin
+        preset_taps = preset_bank(p);
+      end
+    end
+  end
+
+  always_comb begin
     shadow_d = shadow_q;
-    if (write_en) begin
+    if (preset_i.load) begin
+      shadow_d = preset_taps;
+    end else if (write_en) begin
       shadow_d[write_tap] = write_value;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q  <= reset_bank();
-      active_q  <= reset_bank();
+      shadow_q  <= ResetBank;
+      active_q  <= ResetBank;
       swapped_q <= 1'b0;
     end else begin
       shadow_q  <= shadow_d;
-      swapped_q <= swap;
-      if (swap) begin
+      swapped_q <= swap || preset_i.load;
+      if (swap || preset_i.load) begin
         active_q <= shadow_d;
       end
     end
@@ -203,16 +222,26 @@ module nrx_ffe
   // ASSERTIONS
 `ifndef SYNTHESIS
   active_only_on_swap_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !swap |=> $stable(active_q))
-  else $error("nrx_ffe: active bank changed without a swap");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !swap && !preset_i.load |=> $stable(
+      active_q
+  ))
+  else $error("nrx_ffe: active bank changed without a swap or a preset load");
 
   swap_loads_shadow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap |=> active_q == shadow_q)
   else $error("nrx_ffe: swap did not load the shadow bank");
 
   shadow_only_on_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_en |=> $stable(shadow_q))
-  else $error("nrx_ffe: shadow bank changed without an accepted write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_en && !preset_i.load |=> $stable(
+      shadow_q
+  ))
+  else $error("nrx_ffe: shadow bank changed without an accepted write or a preset load");
+
+  preset_loads_both_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_i.load |=>
+                   active_q == preset_bank(int'($past(preset_i.index))) &&
+                   shadow_q == preset_bank(int'($past(preset_i.index))))
+  else $error("nrx_ffe: preset load did not set both banks to the preset");
 
   held_taps_not_adapted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

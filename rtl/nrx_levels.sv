@@ -1,11 +1,15 @@
 // Level and target registers with the slicer and reference tables built from them.
 module nrx_levels
   import nrx_pkg::*;
-(
+  import nrx_preset_pkg::*;
+#(
+    parameter nrx_cfg_t CFG = NRX_CFG_LR
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  nrx_levels_ctrl_t apb_i,
     input  nrx_levels_ctrl_t adapt_i,
+    input  nrx_preset_cmd_t  preset_i,
     output nrx_level_table_t table_o,
     output nrx_levels_stat_t stat_o
 );
@@ -62,18 +66,33 @@ module nrx_levels
   endfunction
 
   localparam threshold_set_t ResetThresholds = thresholds_of(ResetLevels);
-  localparam scaled_set_t ResetScaled = scaled_of(ResetLevels, '0);
-  localparam nrx_level_table_t ResetTable = table_of(ResetLevels, '0, ResetThresholds, ResetScaled);
+  localparam nrx_target_t ResetTarget = nrx_preset_target(CFG, 0);
+  localparam scaled_set_t ResetScaled = scaled_of(ResetLevels, ResetTarget);
+  localparam nrx_level_table_t ResetTable =
+      table_of(ResetLevels, ResetTarget, ResetThresholds, ResetScaled);
+
+  // PRESET TARGET
+  nrx_target_t preset_target;
+
+  always_comb begin
+    preset_target = '0;
+    for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
+      if (preset_i.index == NRX_PRESET_W'(p)) begin
+        preset_target = nrx_preset_target(CFG, p);
+      end
+    end
+  end
 
   // REGISTERS (EDGE S)
-  // A field written by both sources on one edge takes the adaptation value.
+  // A field written by both sources on one edge takes the adaptation value,
+  // and a preset load takes the target over both.
   level_set_t  level_q;
   nrx_target_t target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q  <= ResetLevels;
-      target_q <= '0;
+      target_q <= ResetTarget;
     end else begin
       for (int i = 0; i < Levels; i++) begin
         if (adapt_i.level_write[i]) begin
@@ -82,7 +101,9 @@ module nrx_levels
           level_q[i] <= apb_i.level_value;
         end
       end
-      if (adapt_i.target_write) begin
+      if (preset_i.load) begin
+        target_q <= preset_target;
+      end else if (adapt_i.target_write) begin
         target_q <= adapt_i.target_value;
       end else if (apb_i.target_write) begin
         target_q <= apb_i.target_value;
@@ -99,7 +120,7 @@ module nrx_levels
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_level_q     <= ResetLevels;
-      snap_target_q    <= '0;
+      snap_target_q    <= ResetTarget;
       snap_threshold_q <= ResetThresholds;
       snap_scaled_q    <= ResetScaled;
     end else begin
@@ -151,6 +172,12 @@ module nrx_levels
       target_q, 2
   ))
   else $error("nrx_levels: table is not built from the registers of two edges before");
+
+  preset_loads_target_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_i.load |=> target_q == $past(
+      preset_target
+  ))
+  else $error("nrx_levels: preset load did not set the target");
 
   table_consistent_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_q == table_of(

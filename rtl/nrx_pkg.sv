@@ -292,6 +292,8 @@ package nrx_pkg;
     logic [15:0]              lock_limit;     // a survey goes on to its best point at or below this count
     logic [3:0]               phase_window;   // log2 of the words in a phase-lock window
     logic [15:0]              phase_threshold;  // mean proportional term a word below which the phase is locked
+    logic                     sweep;          // loop held, the code turned a fixed step each word
+    logic                     trust;          // integral path skips words with many slicer failures
   } nrx_cdr_ctrl_t;
 
   typedef struct packed {
@@ -303,6 +305,7 @@ package nrx_pkg;
     logic                     search_locked;  // the search holds the best grid point of a sweep
     logic [23:0]              search_best;    // lowest failure count of the sweep
     logic                     phase_locked;   // the last phase-lock window passed
+    logic [7:0]               word_failures;  // slots of the last word that failed the lock test
   } nrx_cdr_stat_t;
 
   // Event strobes and counts of one edge, for the saturating counters
@@ -398,16 +401,15 @@ package nrx_pkg;
     NRX_SEQ_IDLE   = 4'd0,
     NRX_SEQ_DETECT = 4'd1,
     NRX_SEQ_AGC    = 4'd2,
-    NRX_SEQ_FREQ   = 4'd3,
-    NRX_SEQ_PHASE  = 4'd4,
-    NRX_SEQ_FFE    = 4'd5,
-    NRX_SEQ_LEVELS = 4'd6,
-    NRX_SEQ_TARGET = 4'd7,
-    NRX_SEQ_DATA   = 4'd8,
-    NRX_SEQ_FAIL   = 4'd9
+    NRX_SEQ_PRESET = 4'd3,
+    NRX_SEQ_FREQ   = 4'd4,
+    NRX_SEQ_PHASE  = 4'd5,
+    NRX_SEQ_ADAPT  = 4'd6,
+    NRX_SEQ_DATA   = 4'd7,
+    NRX_SEQ_FAIL   = 4'd8
   } nrx_seq_state_e;
 
-  localparam int unsigned NRX_SEQ_STEPS = 7;  // DETECT to TARGET, each with its own timeout
+  localparam int unsigned NRX_SEQ_STEPS = 6;  // DETECT to ADAPT, each with its own timeout
 
   typedef enum logic [1:0] {
     NRX_FAIL_NONE  = 2'd0,
@@ -415,15 +417,24 @@ package nrx_pkg;
     NRX_FAIL_LIMIT = 2'd2   // the acquisition limit
   } nrx_seq_fail_e;
 
+  // FFE and target presets, tried in turn while the lane starts up
+  localparam int unsigned NRX_PRESETS = 4;
+  localparam int unsigned NRX_PRESET_W = 2;
+
   typedef struct packed {
-    logic                                enable;     // the sequencer drives modes, freezes and data mode
-    logic                                restart;    // strobe: leave any state for DETECT, timer cleared
-    logic [NRX_SEQ_STEPS-1:0][15:0]      timeout;    // words allowed in each step
-    logic [31:0]                         acq_limit;  // words from the start of acquisition to failure
-    logic [15:0]                         blind_words;  // words at the start of FFE with the start-up aid
-    logic                                adapt_manual; // disabled sequencer leaves the freezes to software
-    logic                                trim_manual;  // clock-recovery gain trim from the register
-    logic                                adc_manual;   // enabled sequencer leaves the sub-ADC freezes to software
+    logic                    load;   // strobe: both banks and the target take preset index
+    logic [NRX_PRESET_W-1:0] index;
+  } nrx_preset_cmd_t;
+
+  typedef struct packed {
+    logic                           enable;        // the sequencer drives modes, freezes and data mode
+    logic                           restart;       // strobe: leave any state for DETECT, timer cleared
+    logic [NRX_SEQ_STEPS-1:0][15:0] timeout;       // words allowed in each step
+    logic [31:0]                    acq_limit;     // words from the start of acquisition to failure
+    logic                           adapt_manual;  // disabled sequencer leaves the freezes to software
+    logic                           adc_manual;    // enabled sequencer leaves the sub-ADC freezes to software
+    logic                           preset_force;  // the preset step loads preset and skips the scan
+    logic [NRX_PRESET_W-1:0]        preset;
   } nrx_seq_ctrl_t;
 
   // What the sequencer drives while it is enabled
@@ -431,21 +442,22 @@ package nrx_pkg;
     logic                     data_mode;
     logic                     agc_run;
     logic [NRX_GROUPS-1:0]    adapt_freeze;
-    logic                     adapt_blind;  // start-up error rules of the adaptation engine
     logic                     update_hold;  // gain and sub-ADC updates held on this word
     logic [NRX_ADC_LOOPS-1:0] adc_freeze;   // sub-ADC loop freezes in use, by nrx_adc_loop_e
+    nrx_preset_cmd_t          preset;
   } nrx_seq_cmd_t;
 
   typedef struct packed {
-    nrx_seq_state_e state;
-    logic [15:0]    step_timer;
-    logic [31:0]    acq_timer;
-    nrx_seq_state_e fail_state;  // state of the last failure
-    nrx_seq_fail_e  fail_cause;
-    logic           failed;
-    logic           fail_event;  // strobe, to the interrupt
-    logic           relock;      // strobe: loss of signal started a relock
-    logic           data_event;  // strobe: data mode entered
+    nrx_seq_state_e          state;
+    logic [15:0]             step_timer;
+    logic [31:0]             acq_timer;
+    nrx_seq_state_e          fail_state;  // state of the last failure
+    nrx_seq_fail_e           fail_cause;
+    logic                    failed;
+    logic                    fail_event;  // strobe, to the interrupt
+    logic                    relock;      // strobe: loss of signal started a relock
+    logic                    data_event;  // strobe: data mode entered
+    logic [NRX_PRESET_W-1:0] preset;      // preset of the last load
   } nrx_seq_stat_t;
 
   // MONITOR

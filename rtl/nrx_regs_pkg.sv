@@ -102,7 +102,6 @@ package nrx_regs_pkg;
     RegSeqRestart,
     RegSeqTimeout,
     RegSeqAcqLimit,
-    RegSeqBlindWords,
     RegSeqStatus,
     RegSeqStepTimer,
     RegSeqAcqTimer,
@@ -275,7 +274,6 @@ package nrx_regs_pkg;
     else if (offset >= 8'h10 && offset < 8'h30) begin
       result = array_entry(RegSeqTimeout, offset, 8'h10, NRX_SEQ_STEPS);
     end else if (offset == 8'h30) result.kind = RegSeqAcqLimit;
-    else if (offset == 8'h34) result.kind = RegSeqBlindWords;
     else if (offset == 8'h40) result.kind = RegSeqStatus;
     else if (offset == 8'h44) result.kind = RegSeqStepTimer;
     else if (offset == 8'h48) result.kind = RegSeqAcqTimer;

@@ -313,14 +313,14 @@ module nrx_regs_read
       RegMonWindow:     back_value[1:0] = hist_level_i;
       RegMonPower:      back_value = index[0] ? DataW'(power[47:32]) : power[31:0];
       RegSeqCtrl: begin
-        back_value[0] = seq_ctrl_i.enable;
-        back_value[1] = seq_ctrl_i.adapt_manual;
-        back_value[2] = seq_ctrl_i.trim_manual;
-        back_value[3] = seq_ctrl_i.adc_manual;
+        back_value[0]               = seq_ctrl_i.enable;
+        back_value[1]               = seq_ctrl_i.adapt_manual;
+        back_value[3]               = seq_ctrl_i.adc_manual;
+        back_value[4]               = seq_ctrl_i.preset_force;
+        back_value[8+:NRX_PRESET_W] = seq_ctrl_i.preset;
       end
       RegSeqTimeout:    back_value[15:0] = timeout_entry;
       RegSeqAcqLimit:   back_value = seq_ctrl_i.acq_limit;
-      RegSeqBlindWords: back_value[15:0] = seq_ctrl_i.blind_words;
       RegSeqStatus: begin
         back_value[3:0]               = seq_stat_i.state;
         back_value[4]                 = seq_stat_i.failed;
@@ -330,8 +330,8 @@ module nrx_regs_read
         back_value[17]                = seq_cmd_i.agc_run;
         back_value[18]                = seq_cmd_i.update_hold;
         back_value[20+:NRX_GROUPS]    = seq_cmd_i.adapt_freeze;
-        back_value[23]                = seq_cmd_i.adapt_blind;
         back_value[24+:NRX_ADC_LOOPS] = seq_cmd_i.adc_freeze;
+        back_value[28+:NRX_PRESET_W]  = seq_stat_i.preset;
       end
       RegSeqStepTimer:  back_value[15:0] = seq_stat_i.step_timer;
       RegSeqAcqTimer:   back_value = seq_stat_i.acq_timer;
@@ -351,7 +351,8 @@ module nrx_regs_read
                            cdr_stat_i.wrap, ffe_stat_i.swapped, adcif_ctrl_i.offset,
                            adcif_ctrl_i.gain, adcif_ctrl_i.offset_write, adcif_ctrl_i.gain_write,
                            adcif_ctrl_i.gain_target,
-                           cdr_ctrl_i.freq_write, cdr_effective_i, table_i.level, table_i.target,
-                           table_i.threshold};
+                           cdr_ctrl_i.freq_write, cdr_ctrl_i.sweep, cdr_ctrl_i.trust,
+                           cdr_stat_i.word_failures, cdr_effective_i, seq_cmd_i.preset,
+                           table_i.level, table_i.target, table_i.threshold};
 
 endmodule

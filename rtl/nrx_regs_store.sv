@@ -368,7 +368,7 @@ module nrx_regs_store
 
   // SEQUENCER
   localparam logic [NRX_SEQ_STEPS-1:0][15:0] TimeoutReset = {
-    16'd8192, 16'd8192, 16'd32768, 16'd8192, 16'd32768, 16'd4096, 16'd16384
+    16'd24576, 16'd4096, 16'd19968, 16'd1024, 16'd8192, 16'd16384
   };
 
   nrx_seq_ctrl_t seq_ctrl_q;
@@ -378,25 +378,25 @@ module nrx_regs_store
       seq_ctrl_q.enable       <= 1'b0;
       seq_ctrl_q.restart      <= 1'b0;
       seq_ctrl_q.timeout      <= TimeoutReset;
-      seq_ctrl_q.acq_limit    <= 32'd200000;
-      seq_ctrl_q.blind_words  <= 16'd20000;
+      seq_ctrl_q.acq_limit    <= 32'd40000;
       seq_ctrl_q.adapt_manual <= 1'b0;
-      seq_ctrl_q.trim_manual  <= 1'b0;
       seq_ctrl_q.adc_manual   <= 1'b0;
+      seq_ctrl_q.preset_force <= 1'b0;
+      seq_ctrl_q.preset       <= '0;
     end else begin
       seq_ctrl_q.restart <= 1'b0;
       if (written(write_en_i, kind, RegSeqCtrl)) begin
         seq_ctrl_q.enable       <= value[0];
         seq_ctrl_q.adapt_manual <= value[1];
-        seq_ctrl_q.trim_manual  <= value[2];
         seq_ctrl_q.adc_manual   <= value[3];
+        seq_ctrl_q.preset_force <= value[4];
+        seq_ctrl_q.preset       <= value[8+:NRX_PRESET_W];
       end
       if (written(write_en_i, kind, RegSeqRestart)) seq_ctrl_q.restart <= pulse_i[0];
       if (written(write_en_i, kind, RegSeqTimeout)) begin
         seq_ctrl_q.timeout[index[2:0]] <= value[15:0];
       end
       if (written(write_en_i, kind, RegSeqAcqLimit)) seq_ctrl_q.acq_limit <= value;
-      if (written(write_en_i, kind, RegSeqBlindWords)) seq_ctrl_q.blind_words <= value[15:0];
     end
   end
 

@@ -1,4 +1,4 @@
-// Startup and relock sequencer with a bounded acquisition.
+// Start-up and relock sequencer with a preset scan and a bounded acquisition.
 module nrx_seq
   import nrx_pkg::*;
 #(
@@ -15,7 +15,6 @@ module nrx_seq
     input  nrx_agc_stat_t                        agc_stat_i,
     input  nrx_cdr_stat_t                        cdr_stat_i,
     input  nrx_adapt_stat_t                      adapt_stat_i,
-    input  nrx_level_table_t                     table_i,
     input  logic                                 low_density_i,
     output nrx_cdr_ctrl_t                        cdr_ctrl_o,
     output nrx_seq_cmd_t                         cmd_o,
@@ -24,16 +23,30 @@ module nrx_seq
 
   localparam int unsigned StepW = 16;
   localparam int unsigned AcqW = 32;
-  localparam int unsigned SpacingW = NRX_LVL_W + 1;
-  localparam logic [7:0] LockErrorReset = 8'd24;
-  localparam logic [3:0] TrimReset = 4'd1;
-  localparam logic [15:0] LockLimitReset = 16'd1536;
-  localparam logic [SpacingW-1:0] SpacingReset = SpacingW'(64);
+  localparam int unsigned FailW = 8;
   localparam logic [NRX_GROUPS-1:0] FreezeAll = '1;
   localparam logic [NRX_GROUPS-1:0] FreezeNone = '0;
 
+  // PRESET SCAN
+  // Preset p is loaded in the PRESET cycle with step timer 64p. The failure
+  // count of the first word on its taps and target is seen LoadDelay cycles
+  // later: the FFE and the target take the load at the end of that cycle, the
+  // word's edge 3 is that edge, and its count leaves the clock recovery at its
+  // edge 10. The first PresetSkip words of a preset are not scored.
+  localparam int unsigned PresetWords = 64;
+  localparam int unsigned PresetSkip = 4;
+  localparam int unsigned LoadDelay = 8;
+  localparam int unsigned WordW = $clog2(PresetWords);
+  localparam int unsigned ScanW = WordW + NRX_PRESET_W;
+  localparam int unsigned ScanWords = NRX_PRESETS * PresetWords;
+  localparam int unsigned ScanLast = ScanWords + LoadDelay - 1;  // cycle of the last scored word
+
   if (!nrx_cfg_valid(CFG)) begin : g_cfg_check
     $error("nrx_seq: configuration fails nrx_cfg_valid");
+  end
+
+  if (NRX_PRESETS != (1 << NRX_PRESET_W)) begin : g_preset_check
+    $error("nrx_seq: the preset index must count every preset");
   end
 
   // STATE
@@ -53,9 +66,10 @@ module nrx_seq
   logic                       step_done;
   nrx_seq_state_e             step_next;
   logic                       acq_expired;
+  logic                       scan_done;
 
   function automatic logic is_acquiring(nrx_seq_state_e state);
-    return (state >= NRX_SEQ_DETECT) && (state <= NRX_SEQ_TARGET);
+    return (state >= NRX_SEQ_DETECT) && (state <= NRX_SEQ_ADAPT);
   endfunction
 
   assign signal = agc_stat_i.signal_detect;
@@ -63,74 +77,67 @@ module nrx_seq
   assign acq_expired = acq_timer_q >= ctrl_i.acq_limit;
 
   // MODES OF EACH STATE
-  // The modes are registered from the next state and the next step timer, so
-  // they reach the clock recovery's gain paths and the engine from flops.
+  // The modes are registered from the next state, so they reach the clock
+  // recovery's gain paths, the engine and the sub-ADC loops from flops.
   typedef struct packed {
     logic                  data_mode;
     logic                  agc_run;
     logic [NRX_GROUPS-1:0] adapt_freeze;
-    logic                  adapt_blind;
     logic                  cdr_freeze;
     logic                  cdr_fast;
     logic                  cdr_integral;
     logic                  cdr_search;
+    logic                  cdr_sweep;
+    logic                  cdr_trust;
     logic                  adc_offset_freeze;
+    logic                  adc_gain_freeze;
     logic                  adc_skew_freeze;
   } modes_t;
 
-  function automatic modes_t modes_of(nrx_seq_state_e state, logic aid);
+  function automatic modes_t modes_of(nrx_seq_state_e state);
     modes_t modes;
     modes = '{
         data_mode: 1'b0,
         agc_run: 1'b1,
         adapt_freeze: FreezeAll,
-        adapt_blind: 1'b0,
         cdr_freeze: 1'b0,
-        cdr_fast: 1'b0,
-        cdr_integral: 1'b1,
+        cdr_fast: 1'b1,
+        cdr_integral: 1'b0,
         cdr_search: 1'b0,
+        cdr_sweep: 1'b0,
+        cdr_trust: 1'b0,
         adc_offset_freeze: 1'b0,
-        adc_skew_freeze: 1'b0
+        adc_gain_freeze: 1'b0,
+        adc_skew_freeze: 1'b1
     };
     case (state)
       NRX_SEQ_AGC: begin
-        modes.cdr_freeze      = 1'b1;
-        modes.cdr_fast        = 1'b1;
-        modes.cdr_integral    = 1'b0;
-        modes.adc_skew_freeze = 1'b1;
+        modes.cdr_freeze = 1'b1;
+      end
+      NRX_SEQ_PRESET: begin
+        modes.cdr_freeze = 1'b1;
+        modes.cdr_sweep  = 1'b1;
       end
       NRX_SEQ_FREQ: begin
-        modes.cdr_fast        = 1'b1;
-        modes.cdr_integral    = 1'b0;
-        modes.cdr_search      = 1'b1;
-        modes.adc_skew_freeze = 1'b1;
+        modes.cdr_search = 1'b1;
       end
       NRX_SEQ_PHASE: begin
-        modes.cdr_fast        = 1'b1;
-        modes.adc_skew_freeze = 1'b1;
+        modes.cdr_integral = 1'b1;
       end
-      NRX_SEQ_FFE: begin
-        modes.adapt_freeze = FreezeNone;
-        modes.adapt_blind  = aid;
-      end
-      NRX_SEQ_LEVELS: begin
-        modes.adapt_freeze = FreezeNone;
-      end
-      NRX_SEQ_TARGET: begin
-        modes.adapt_freeze = FreezeNone;
-      end
-      NRX_SEQ_DATA: begin
-        modes.adapt_freeze = FreezeNone;
-        modes.data_mode    = 1'b1;
+      NRX_SEQ_ADAPT, NRX_SEQ_DATA: begin
+        modes.data_mode       = (state == NRX_SEQ_DATA);
+        modes.adapt_freeze    = FreezeNone;
+        modes.cdr_fast        = 1'b0;
+        modes.cdr_integral    = 1'b1;
+        modes.cdr_trust       = 1'b1;
+        modes.adc_skew_freeze = 1'b0;
       end
       default: begin
         // IDLE, DETECT and FAIL hold the loops
         modes.agc_run           = 1'b0;
         modes.cdr_freeze        = 1'b1;
-        modes.cdr_fast          = 1'b1;
-        modes.cdr_integral      = 1'b0;
         modes.adc_offset_freeze = 1'b1;
-        modes.adc_skew_freeze   = 1'b1;
+        modes.adc_gain_freeze   = 1'b1;
       end
     endcase
     return modes;
@@ -138,8 +145,6 @@ module nrx_seq
 
   modes_t modes_d;
   modes_t modes_q;
-  logic second_pass_q;  // the aid has run, and the search runs again
-  logic research;
 
   // STEP TIMEOUT
   // Every step's timeout is compared with the timer in parallel, and the state
@@ -160,6 +165,12 @@ module nrx_seq
   end
 
   // STEP END CONDITIONS
+  // Adaptation ends when every group has settled or is frozen by software.
+  logic [NRX_GROUPS-1:0] group_done;
+
+  assign group_done = adapt_stat_i.settled | adapt_freeze_i;
+  assign scan_done  = ctrl_i.preset_force || (step_timer_q == StepW'(ScanLast));
+
   always_comb begin
     step_done = 1'b0;
     step_next = state_q;
@@ -170,6 +181,10 @@ module nrx_seq
       end
       NRX_SEQ_AGC: begin
         step_done = agc_stat_i.settled;
+        step_next = NRX_SEQ_PRESET;
+      end
+      NRX_SEQ_PRESET: begin
+        step_done = scan_done;
         step_next = NRX_SEQ_FREQ;
       end
       NRX_SEQ_FREQ: begin
@@ -178,19 +193,10 @@ module nrx_seq
       end
       NRX_SEQ_PHASE: begin
         step_done = cdr_stat_i.phase_locked;
-        step_next = NRX_SEQ_FFE;
+        step_next = NRX_SEQ_ADAPT;
       end
-      NRX_SEQ_FFE: begin
-        step_done = (adapt_stat_i.settled[NRX_GROUP_FFE] && !modes_q.adapt_blind) ||
-            adapt_freeze_i[NRX_GROUP_FFE];
-        step_next = NRX_SEQ_LEVELS;
-      end
-      NRX_SEQ_LEVELS: begin
-        step_done = adapt_stat_i.settled[NRX_GROUP_LEVELS] || adapt_freeze_i[NRX_GROUP_LEVELS];
-        step_next = NRX_SEQ_TARGET;
-      end
-      NRX_SEQ_TARGET: begin
-        step_done = adapt_stat_i.settled[NRX_GROUP_TARGET] || adapt_freeze_i[NRX_GROUP_TARGET];
+      NRX_SEQ_ADAPT: begin
+        step_done = &group_done;
         step_next = NRX_SEQ_DATA;
       end
       default: ;
@@ -210,8 +216,6 @@ module nrx_seq
   logic           [ AcqW-1:0] acq_timer_next;
 
   assign restart = ctrl_i.enable && ctrl_i.restart;
-  assign research = (state_q == NRX_SEQ_FFE) && !modes_q.adapt_blind && !second_pass_q &&
-      (ctrl_i.blind_words != '0) && !adapt_freeze_i[NRX_GROUP_FFE];
 
   always_comb begin
     state_d   = state_q;
@@ -250,11 +254,11 @@ module nrx_seq
           end else if ((state_q != NRX_SEQ_DETECT) && !signal) begin
             state_d = NRX_SEQ_DETECT;
             relock  = 1'b1;
-          end else if (research) begin
-            // The aid has opened the eye, so the search runs again.
-            state_d = NRX_SEQ_FREQ;
           end else if (step_done) begin
             state_d = step_next;
+          end else if (timeout_on && (state_q == NRX_SEQ_AGC)) begin
+            // A gain loop that still steps at its timeout is left running.
+            state_d = NRX_SEQ_PRESET;
           end else if (timeout_on && (state_q == NRX_SEQ_PHASE)) begin
             // A phase timeout searches again rather than failing.
             state_d = NRX_SEQ_FREQ;
@@ -324,126 +328,119 @@ module nrx_seq
     end
   end
 
-  // SECOND PASS
-  logic eye_open;
+  // PRESET SCORES
+  // A preset scores the fewest failures of any one of its scored words, and
+  // the best score so far is replaced only by a lower one, so the earlier
+  // preset wins a tie.
+  logic [       ScanW-1:0] score_time;
+  logic [       WordW-1:0] score_word;
+  logic [NRX_PRESET_W-1:0] score_preset;
+  logic                    score_on;
+  logic                    score_last;
+  logic [       FailW-1:0] failures;
+  logic [       FailW-1:0] low_d;
+  logic [       FailW-1:0] low_q;
+  logic [       FailW-1:0] best_score_d;
+  logic [       FailW-1:0] best_score_q;
+  logic [NRX_PRESET_W-1:0] best_d;
+  logic [NRX_PRESET_W-1:0] best_q;
 
-  assign eye_open = cdr_stat_i.search_best <= 24'(cdr_ctrl_i.lock_limit);
+  assign failures = cdr_stat_i.word_failures;
+  assign score_time = step_timer_q[ScanW-1:0] - ScanW'(LoadDelay);
+  assign score_word = score_time[WordW-1:0];
+  assign score_preset = score_time[WordW+:NRX_PRESET_W];
+  assign score_on = (state_q == NRX_SEQ_PRESET) && (step_timer_q >= StepW'(LoadDelay)) &&
+      (step_timer_q <= StepW'(ScanLast)) && (score_word >= WordW'(PresetSkip));
+  assign score_last = score_on && (score_word == WordW'(PresetWords - 1));
+
+  always_comb begin
+    low_d = low_q;
+    if (score_on) begin
+      if ((score_word == WordW'(PresetSkip)) || (failures < low_q)) begin
+        low_d = failures;
+      end
+    end
+    best_score_d = best_score_q;
+    best_d = best_q;
+    if (score_last && ((score_preset == '0) || (low_d < best_score_q))) begin
+      best_score_d = low_d;
+      best_d = score_preset;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      second_pass_q <= 1'b0;
+      low_q        <= '0;
+      best_score_q <= '0;
+      best_q       <= '0;
     end else if (!dp_rst_ni) begin
-      second_pass_q <= 1'b0;
-    end else if ((state_d == NRX_SEQ_IDLE) || (state_d == NRX_SEQ_DETECT) ||
-                 (state_d == NRX_SEQ_FAIL)) begin
-      second_pass_q <= 1'b0;
-    end else if ((state_q == NRX_SEQ_FFE) && (state_d == NRX_SEQ_FREQ)) begin
-      second_pass_q <= 1'b1;
-    end else if ((state_q == NRX_SEQ_FREQ) && (state_d == NRX_SEQ_PHASE) && eye_open) begin
-      // An open eye at the first search needs no aid, and the aid would only
-      // spread taps that already fit.
-      second_pass_q <= 1'b1;
+      low_q        <= '0;
+      best_score_q <= '0;
+      best_q       <= '0;
+    end else begin
+      low_q        <= low_d;
+      best_score_q <= best_score_d;
+      best_q       <= best_d;
     end
   end
 
-  // LEVEL SPACING
-  // The spacing is registered, so its subtracts and minimum stay out of the
-  // edge of the trim bounds.
-  nrx_level_spacing_t                spacing;
-  logic signed        [SpacingW-1:0] spacing_min;
-  logic               [SpacingW-1:0] spacing_q;
-  logic               [         7:0] lock_error;
-
-  assign spacing = nrx_level_spacing(table_i.level);
+  // PRESET LOADS
+  // Presets 0 to 3 are loaded at the start of each 64-cycle slice of the scan,
+  // and the best or the forced preset on the edge that leaves for FREQ. Every
+  // group is frozen from DETECT to FREQ, so no load meets a running engine.
+  nrx_preset_cmd_t preset_d;
+  nrx_preset_cmd_t preset_q;
+  logic [NRX_PRESET_W-1:0] preset_stat_q;
 
   always_comb begin
-    spacing_min = $signed(spacing.lower);
-    if ($signed(spacing.inner) < spacing_min) begin
-      spacing_min = $signed(spacing.inner);
-    end
-    if ($signed(spacing.upper) < spacing_min) begin
-      spacing_min = $signed(spacing.upper);
-    end
-    if (spacing_min < 0) begin
-      spacing_min = '0;
+    preset_d = '0;
+    if (dp_rst_ni && ctrl_i.enable) begin
+      if ((state_q == NRX_SEQ_PRESET) && (state_d == NRX_SEQ_FREQ)) begin
+        preset_d.load  = 1'b1;
+        preset_d.index = ctrl_i.preset_force ? ctrl_i.preset : best_d;
+      end else if ((state_d == NRX_SEQ_PRESET) && !ctrl_i.preset_force &&
+                   (step_timer_d < StepW'(ScanWords)) && (step_timer_d[WordW-1:0] == '0)) begin
+        preset_d.load  = 1'b1;
+        preset_d.index = step_timer_d[WordW+:NRX_PRESET_W];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spacing_q <= SpacingReset;
+      preset_q      <= '0;
+      preset_stat_q <= '0;
     end else begin
-      spacing_q <= unsigned'(spacing_min);
-    end
-  end
-
-  // LOCK ERROR
-  assign lock_error = 8'((10'(spacing_q) * 10'd3) >> 3);
-
-  // GAIN TRIM FROM THE LEVEL SPACING
-  // The trim rounds 69120 / s^2 - 16 into 0..15. Each bound is the largest
-  // spacing that still earns the next trim value, so the trim is a count of
-  // constant compares.
-  localparam int unsigned TrimSteps = 15;
-  localparam logic [SpacingW-1:0] TrimBound[TrimSteps] = '{
-      SpacingW'(64),
-      SpacingW'(62),
-      SpacingW'(61),
-      SpacingW'(59),
-      SpacingW'(58),
-      SpacingW'(56),
-      SpacingW'(55),
-      SpacingW'(54),
-      SpacingW'(53),
-      SpacingW'(52),
-      SpacingW'(51),
-      SpacingW'(50),
-      SpacingW'(49),
-      SpacingW'(48),
-      SpacingW'(47)
-  };
-
-  logic [3:0] trim;
-
-  always_comb begin
-    trim = '0;
-    for (int t = 0; t < TrimSteps; t++) begin
-      if (spacing_q <= TrimBound[t]) begin
-        trim = trim + 4'd1;
+      preset_q <= preset_d;
+      if (preset_d.load) begin
+        preset_stat_q <= preset_d.index;
       end
     end
   end
 
   // MODES REGISTER
-  logic aid_d;
-
-  // Both compares start from registers, and the state decision selects one.
-  assign aid_d = !second_pass_q &&
-      (enter ? (ctrl_i.blind_words != '0) : (step_timer_next < ctrl_i.blind_words));
-
-  assign modes_d = dp_rst_ni ? modes_of(state_d, aid_d) : modes_of(NRX_SEQ_IDLE, 1'b0);
+  assign modes_d = dp_rst_ni ? modes_of(state_d) : modes_of(NRX_SEQ_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      modes_q <= modes_of(NRX_SEQ_IDLE, 1'b0);
+      modes_q <= modes_of(NRX_SEQ_IDLE);
     end else begin
       modes_q <= modes_d;
     end
   end
 
   // CLOCK-RECOVERY DRIVE
-  // The enable and trim selects are taken before the register, so the clock
-  // recovery's gain paths start at a flop. A register field therefore reaches
-  // the clock recovery one edge after it is written.
+  // The enable select is taken before the register, so the clock recovery's
+  // gain paths start at a flop. A register field therefore reaches the clock
+  // recovery one edge after it is written.
   typedef struct packed {
-    logic        manual;
-    logic        freeze;
-    logic        fast;
-    logic        integral_en;
-    logic        search;
-    logic [7:0]  lock_error;
-    logic [15:0] lock_limit;
-    logic [3:0]  gain_trim;
+    logic manual;
+    logic freeze;
+    logic fast;
+    logic integral_en;
+    logic search;
+    logic sweep;
+    logic trust;
   } drive_t;
 
   localparam drive_t DriveReset = '{
@@ -452,19 +449,13 @@ module nrx_seq
       fast: 1'b1,
       integral_en: 1'b0,
       search: 1'b0,
-      lock_error: LockErrorReset,
-      lock_limit: LockLimitReset,
-      gain_trim: TrimReset
+      sweep: 1'b0,
+      trust: 1'b0
   };
 
-  // A search that the aid will follow runs on the closed eye of the reset
-  // taps, so it locks on the best point of its survey whatever its count.
-  logic   aid_planned;
   drive_t field_drive;  // what a disabled sequencer passes
   drive_t drive_d;
   drive_t drive_q;
-
-  assign aid_planned = (ctrl_i.blind_words != '0) && !adapt_freeze_i[NRX_GROUP_FFE];
 
   assign field_drive = '{
           manual: cdr_ctrl_i.manual,
@@ -472,26 +463,22 @@ module nrx_seq
           fast: cdr_ctrl_i.fast,
           integral_en: cdr_ctrl_i.integral_en,
           search: cdr_ctrl_i.search,
-          lock_error: cdr_ctrl_i.lock_error,
-          lock_limit: cdr_ctrl_i.lock_limit,
-          gain_trim: cdr_ctrl_i.gain_trim
+          sweep: cdr_ctrl_i.sweep,
+          trust: cdr_ctrl_i.trust
       };
 
   always_comb begin
     drive_d = field_drive;
     if (ctrl_i.enable) begin
-      drive_d.manual      = 1'b0;
-      drive_d.freeze      = modes_d.cdr_freeze;
-      drive_d.fast        = modes_d.cdr_fast;
-      drive_d.integral_en = modes_d.cdr_integral;
-      drive_d.search      = modes_d.cdr_search;
-      drive_d.lock_error  = lock_error;
-      if (aid_planned) begin
-        drive_d.lock_limit = '1;
-      end
-      if (!ctrl_i.trim_manual) begin
-        drive_d.gain_trim = trim;
-      end
+      drive_d = '{
+          manual: 1'b0,
+          freeze: modes_d.cdr_freeze,
+          fast: modes_d.cdr_fast,
+          integral_en: modes_d.cdr_integral,
+          search: modes_d.cdr_search,
+          sweep: modes_d.cdr_sweep,
+          trust: modes_d.cdr_trust
+      };
     end
   end
 
@@ -511,9 +498,8 @@ module nrx_seq
     cdr_ctrl_o.fast        = drive_q.fast;
     cdr_ctrl_o.integral_en = drive_q.integral_en;
     cdr_ctrl_o.search      = drive_q.search;
-    cdr_ctrl_o.lock_error  = drive_q.lock_error;
-    cdr_ctrl_o.lock_limit  = drive_q.lock_limit;
-    cdr_ctrl_o.gain_trim   = drive_q.gain_trim;
+    cdr_ctrl_o.sweep       = drive_q.sweep;
+    cdr_ctrl_o.trust       = drive_q.trust;
     cmd_o                  = '0;
     cmd_o.adc_freeze       = adc_freeze_i;
     if (!ctrl_i.enable) begin
@@ -524,27 +510,25 @@ module nrx_seq
       cmd_o.data_mode    = modes_q.data_mode;
       cmd_o.agc_run      = modes_q.agc_run;
       cmd_o.adapt_freeze = modes_q.adapt_freeze;
-      cmd_o.adapt_blind  = modes_q.adapt_blind;
       cmd_o.update_hold  = modes_q.data_mode && low_density_i;
-      // The sub-ADC gain loop holds an absolute mean magnitude, which moves
-      // the lane's scale under the search and the adaptation while the lane
-      // acquires, so its freeze stays with software.
+      cmd_o.preset       = preset_q;
       if (!ctrl_i.adc_manual) begin
         cmd_o.adc_freeze[NRX_ADC_OFFSET] = modes_q.adc_offset_freeze;
+        cmd_o.adc_freeze[NRX_ADC_GAIN]   = modes_q.adc_gain_freeze;
         cmd_o.adc_freeze[NRX_ADC_SKEW]   = modes_q.adc_skew_freeze;
       end
     end
   end
 
-  // Only the flags, the lock and the levels are read from the status bundles.
+  // Only the flags, the locks and the failure count are read from the status bundles.
   logic unused_inputs;
 
   assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
-                           agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code, cdr_stat_i.phase, cdr_stat_i.freq,
-                           cdr_stat_i.wrap, cdr_stat_i.low_density, adapt_stat_i.running,
-                           adapt_stat_i.tap, adapt_stat_i.level, adapt_stat_i.target,
-                           table_i.target, table_i.threshold, table_i.spec_threshold,
-                           table_i.reference};
+                           agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code,
+                           cdr_stat_i.phase, cdr_stat_i.freq, cdr_stat_i.wrap,
+                           cdr_stat_i.low_density, cdr_stat_i.search_best,
+                           adapt_stat_i.running, adapt_stat_i.tap, adapt_stat_i.level,
+                           adapt_stat_i.target};
 
   // STATUS
   always_comb begin
@@ -558,6 +542,7 @@ module nrx_seq
     stat_o.fail_event = fail_event_q;
     stat_o.relock     = relock_q;
     stat_o.data_event = data_event_q;
+    stat_o.preset     = preset_stat_q;
   end
 
   // ASSERTIONS
@@ -580,22 +565,23 @@ module nrx_seq
                    ctrl_i.enable && !ctrl_i.restart && !(signal && rearm_q) |=> state_q == NRX_SEQ_FAIL);
 
   modes_follow_state_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(
-      state_q, modes_q.adapt_blind
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(state_q));
 
-  no_aid_in_second_pass_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) second_pass_q |-> !modes_q.adapt_blind);
+  load_only_frozen_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_o.preset.load |->
+                   cmd_o.adapt_freeze == FreezeAll &&
+                   (state_q == NRX_SEQ_PRESET || state_q == NRX_SEQ_FREQ))
+  else $error("nrx_seq: a preset load while an adaptation group may run");
 
-  aid_only_in_ffe_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q.adapt_blind |->
-                   state_q == NRX_SEQ_FFE);
+  scan_ends_on_time_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) state_q == NRX_SEQ_PRESET |->
+                   step_timer_q <= StepW'(ScanLast));
 
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
                    cmd_o.data_mode == manual_data_mode_i && cmd_o.agc_run == ctrl_i.adapt_manual &&
                    cmd_o.adapt_freeze == (ctrl_i.adapt_manual ? FreezeNone : FreezeAll) &&
-                   !cmd_o.adapt_blind && !cmd_o.update_hold && cmd_o.adc_freeze == adc_freeze_i);
+                   !cmd_o.update_hold && !cmd_o.preset.load && cmd_o.adc_freeze == adc_freeze_i);
 
   adc_manual_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.adc_manual |->

@@ -156,7 +156,6 @@ module nrx_top
       .agc_stat_i        (agc_stat),
       .cdr_stat_i        (cdr_stat),
       .adapt_stat_i      (adapt_stat),
-      .table_i           (level_table),
       .low_density_i     (cdr_stat.low_density),
       .cdr_ctrl_o        (cdr_ctrl),
       .cmd_o             (seq_cmd),
@@ -232,19 +231,23 @@ module nrx_top
       .bank_apb_i  (ffe_ctrl.bank),
       .bank_adapt_i(adapt_bank),
       .adapt_owns_i(adapt_owns[NRX_GROUP_FFE]),
+      .preset_i    (seq_cmd.preset),
       .stat_o      (ffe_stat)
   );
 
   // LEVELS AND TABLES
   nrx_levels_ctrl_t adapt_levels;
 
-  nrx_levels u_levels (
-      .clk_i  (clk_i),
-      .rst_ni (rst_sync_n),
-      .apb_i  (levels_ctrl),
-      .adapt_i(adapt_levels),
-      .table_o(level_table),
-      .stat_o (levels_stat)
+  nrx_levels #(
+      .CFG(CFG)
+  ) u_levels (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_sync_n),
+      .apb_i   (levels_ctrl),
+      .adapt_i (adapt_levels),
+      .preset_i(seq_cmd.preset),
+      .table_o (level_table),
+      .stat_o  (levels_stat)
   );
 
   // LOOK-AHEAD DFE
@@ -264,14 +267,6 @@ module nrx_top
   );
 
   // ADAPTATION
-  // The engine's start-up mode is the software bit or the sequencer's aid
-  nrx_adapt_ctrl_t adapt_engine_ctrl;
-
-  always_comb begin
-    adapt_engine_ctrl       = adapt_ctrl;
-    adapt_engine_ctrl.blind = adapt_ctrl.blind || seq_cmd.adapt_blind;
-  end
-
   nrx_adapt #(
       .CFG       (CFG),
       .x_word_t  (nrx_sample_word_t),
@@ -287,7 +282,7 @@ module nrx_top
       .table_i      (level_table),
       .low_density_i(cdr_stat.low_density),
       .active_i     (ffe_stat.active),
-      .ctrl_i       (adapt_engine_ctrl),
+      .ctrl_i       (adapt_ctrl),
       .seq_freeze_i (seq_cmd.adapt_freeze),
       .bank_o       (adapt_bank),
       .levels_o     (adapt_levels),

@@ -13,6 +13,7 @@ module nrx_syn_ffe
     input nrx_bank_req_t bank_apb_i,
     input nrx_bank_req_t bank_adapt_i,
     input logic adapt_owns_i,
+    input nrx_preset_cmd_t preset_i,
     output logic y_valid_o,
     output logic [Cfg.par-1:0][NRX_Y_W-1:0] y_sample_o,
     output nrx_ffe_stat_t stat_o
@@ -30,6 +31,7 @@ module nrx_syn_ffe
   nrx_bank_req_t                               bank_apb_q;
   nrx_bank_req_t                               bank_adapt_q;
   logic                                        adapt_owns_q;
+  nrx_preset_cmd_t                             preset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,6 +46,7 @@ module nrx_syn_ffe
     bank_apb_q   <= bank_apb_i;
     bank_adapt_q <= bank_adapt_i;
     adapt_owns_q <= adapt_owns_i;
+    preset_q     <= preset_i;
   end
 
   always_comb begin
@@ -68,6 +71,7 @@ module nrx_syn_ffe
       .bank_apb_i(bank_apb_q),
       .bank_adapt_i(bank_adapt_q),
       .adapt_owns_i(adapt_owns_q),
+      .preset_i(preset_q),
       .y_o(unit_y),
       .stat_o(unit_stat)
   );

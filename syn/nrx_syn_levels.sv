@@ -6,6 +6,7 @@ module nrx_syn_levels
     input logic rst_ni,
     input nrx_levels_ctrl_t apb_i,
     input nrx_levels_ctrl_t adapt_i,
+    input nrx_preset_cmd_t preset_i,
     output nrx_level_table_t table_o,
     output nrx_levels_stat_t stat_o
 );
@@ -13,23 +14,28 @@ module nrx_syn_levels
   // INPUT REGISTERS
   nrx_levels_ctrl_t apb_q;
   nrx_levels_ctrl_t adapt_q;
+  nrx_preset_cmd_t  preset_q;
 
   always_ff @(posedge clk_i) begin
-    apb_q   <= apb_i;
-    adapt_q <= adapt_i;
+    apb_q    <= apb_i;
+    adapt_q  <= adapt_i;
+    preset_q <= preset_i;
   end
 
   // UNIT
   nrx_level_table_t unit_table;
   nrx_levels_stat_t unit_stat;
 
-  nrx_levels u_unit (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .apb_i  (apb_q),
-      .adapt_i(adapt_q),
-      .table_o(unit_table),
-      .stat_o (unit_stat)
+  nrx_levels #(
+      .CFG(NRX_CFG_LR)
+  ) u_unit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .apb_i   (apb_q),
+      .adapt_i (adapt_q),
+      .preset_i(preset_q),
+      .table_o (unit_table),
+      .stat_o  (unit_stat)
   );
 
   // OUTPUT REGISTERS

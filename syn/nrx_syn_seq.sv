@@ -15,7 +15,6 @@ module nrx_syn_seq
     input nrx_agc_stat_t agc_stat_i,
     input nrx_cdr_stat_t cdr_stat_i,
     input nrx_adapt_stat_t adapt_stat_i,
-    input nrx_level_table_t table_i,
     input logic low_density_i,
     output nrx_cdr_ctrl_t cdr_ctrl_o,
     output nrx_seq_cmd_t cmd_o,
@@ -32,7 +31,6 @@ module nrx_syn_seq
   nrx_agc_stat_t agc_stat_q;
   nrx_cdr_stat_t cdr_stat_q;
   nrx_adapt_stat_t adapt_stat_q;
-  nrx_level_table_t table_q;
   logic low_density_q;
 
   always_ff @(posedge clk_i) begin
@@ -45,7 +43,6 @@ module nrx_syn_seq
     agc_stat_q <= agc_stat_i;
     cdr_stat_q <= cdr_stat_i;
     adapt_stat_q <= adapt_stat_i;
-    table_q <= table_i;
     low_density_q <= low_density_i;
   end
 
@@ -68,7 +65,6 @@ module nrx_syn_seq
       .agc_stat_i(agc_stat_q),
       .cdr_stat_i(cdr_stat_q),
       .adapt_stat_i(adapt_stat_q),
-      .table_i(table_q),
       .low_density_i(low_density_q),
       .cdr_ctrl_o(unit_cdr_ctrl),
       .cmd_o(unit_cmd),

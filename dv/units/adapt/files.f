@@ -1,5 +1,6 @@
 +incdir+${NRX_ROOT}/rtl
 ${NRX_ROOT}/rtl/nrx_pkg.sv
+${NRX_ROOT}/rtl/nrx_preset_pkg.sv
 ${NRX_ROOT}/rtl/nrx_ffe_slot.sv
 ${NRX_ROOT}/rtl/nrx_ffe.sv
 ${NRX_ROOT}/rtl/nrx_levels.sv

@@ -340,242 +340,242 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[0]", addr: 12'h320, access: NRX_ACC_RW,
            mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[1]", addr: 12'h324, access: NRX_ACC_RW,
            mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[2]", addr: 12'h328, access: NRX_ACC_RW,
            mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[3]", addr: 12'h32C, access: NRX_ACC_RW,
            mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[4]", addr: 12'h330, access: NRX_ACC_RW,
            mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[5]", addr: 12'h334, access: NRX_ACC_RW,
            mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[6]", addr: 12'h338, access: NRX_ACC_RW,
            mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[7]", addr: 12'h33C, access: NRX_ACC_RW,
            mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[8]", addr: 12'h340, access: NRX_ACC_RW,
            mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[9]", addr: 12'h344, access: NRX_ACC_RW,
            mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[10]", addr: 12'h348, access: NRX_ACC_RW,
            mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[11]", addr: 12'h34C, access: NRX_ACC_RW,
            mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[12]", addr: 12'h350, access: NRX_ACC_RW,
            mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[13]", addr: 12'h354, access: NRX_ACC_RW,
            mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[14]", addr: 12'h358, access: NRX_ACC_RW,
            mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[15]", addr: 12'h35C, access: NRX_ACC_RW,
            mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[16]", addr: 12'h360, access: NRX_ACC_RW,
            mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[17]", addr: 12'h364, access: NRX_ACC_RW,
            mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[18]", addr: 12'h368, access: NRX_ACC_RW,
            mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[19]", addr: 12'h36C, access: NRX_ACC_RW,
            mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[20]", addr: 12'h370, access: NRX_ACC_RW,
            mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[21]", addr: 12'h374, access: NRX_ACC_RW,
            mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[22]", addr: 12'h378, access: NRX_ACC_RW,
            mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[23]", addr: 12'h37C, access: NRX_ACC_RW,
            mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(256 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[0]", addr: 12'h380, access: NRX_ACC_RO,
            mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[1]", addr: 12'h384, access: NRX_ACC_RO,
            mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[2]", addr: 12'h388, access: NRX_ACC_RO,
            mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[3]", addr: 12'h38C, access: NRX_ACC_RO,
            mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[4]", addr: 12'h390, access: NRX_ACC_RO,
            mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[5]", addr: 12'h394, access: NRX_ACC_RO,
            mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[6]", addr: 12'h398, access: NRX_ACC_RO,
            mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[7]", addr: 12'h39C, access: NRX_ACC_RO,
            mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[8]", addr: 12'h3A0, access: NRX_ACC_RO,
            mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[9]", addr: 12'h3A4, access: NRX_ACC_RO,
            mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[10]", addr: 12'h3A8, access: NRX_ACC_RO,
            mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[11]", addr: 12'h3AC, access: NRX_ACC_RO,
            mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[12]", addr: 12'h3B0, access: NRX_ACC_RO,
            mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[13]", addr: 12'h3B4, access: NRX_ACC_RO,
            mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[14]", addr: 12'h3B8, access: NRX_ACC_RO,
            mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[15]", addr: 12'h3BC, access: NRX_ACC_RO,
            mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[16]", addr: 12'h3C0, access: NRX_ACC_RO,
            mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[17]", addr: 12'h3C4, access: NRX_ACC_RO,
            mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[18]", addr: 12'h3C8, access: NRX_ACC_RO,
            mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[19]", addr: 12'h3CC, access: NRX_ACC_RO,
            mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[20]", addr: 12'h3D0, access: NRX_ACC_RO,
            mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[21]", addr: 12'h3D4, access: NRX_ACC_RO,
            mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[22]", addr: 12'h3D8, access: NRX_ACC_RO,
            mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[23]", addr: 12'h3DC, access: NRX_ACC_RO,
            mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(256 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(128 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.CTRL", addr: 12'h400, access: NRX_ACC_RW,
@@ -1094,8 +1094,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.CTRL", addr: 12'hB00, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000000F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000031B,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.RESTART", addr: 12'hB04, access: NRX_ACC_W1P,
@@ -1104,53 +1104,43 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[0]", addr: 12'hB10, access: NRX_ACC_RW,
-           mapped: 1 && (0 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           mapped: 1 && (0 < (6)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
            reset: ((32'(16384) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[1]", addr: 12'hB14, access: NRX_ACC_RW,
-           mapped: 1 && (1 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(4096) & 32'hFFFF) << 0),
+           mapped: 1 && (1 < (6)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(8192) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[2]", addr: 12'hB18, access: NRX_ACC_RW,
-           mapped: 1 && (2 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(32768) & 32'hFFFF) << 0),
+           mapped: 1 && (2 < (6)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(1024) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[3]", addr: 12'hB1C, access: NRX_ACC_RW,
-           mapped: 1 && (3 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(8192) & 32'hFFFF) << 0),
+           mapped: 1 && (3 < (6)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(19968) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[4]", addr: 12'hB20, access: NRX_ACC_RW,
-           mapped: 1 && (4 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(32768) & 32'hFFFF) << 0),
+           mapped: 1 && (4 < (6)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(4096) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.TIMEOUT[5]", addr: 12'hB24, access: NRX_ACC_RW,
-           mapped: 1 && (5 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(8192) & 32'hFFFF) << 0),
-           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
-  map.push_back(entry);
-  entry = '{name: "seq.TIMEOUT[6]", addr: 12'hB28, access: NRX_ACC_RW,
-           mapped: 1 && (6 < (7)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(8192) & 32'hFFFF) << 0),
+           mapped: 1 && (5 < (6)), dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
+           reset: ((32'(24576) & 32'hFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.ACQ_LIMIT", addr: 12'hB30, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
-           reset: ((32'(200000) & 32'hFFFFFFFF) << 0),
-           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
-  map.push_back(entry);
-  entry = '{name: "seq.BLIND_WORDS", addr: 12'hB34, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(20000) & 32'hFFFF) << 0),
+           reset: ((32'(40000) & 32'hFFFFFFFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h07F7F31F,
-           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(7) & 32'h7) << 20) | ((32'(0) & 32'h1) << 23) | ((32'(7) & 32'h7) << 24),
+           mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h37F7F31F,
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(15) & 32'hF) << 20) | ((32'(7) & 32'h7) << 24) | ((32'(0) & 32'h3) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STEP_TIMER", addr: 12'hB44, access: NRX_ACC_RO,
