@@ -14,9 +14,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import channel  # noqa: E402
 import float_model  # noqa: E402
 from nrx_model import COMPOSE_FLAT, level_tables  # noqa: E402
-from seq_model import lock_error_of_spacing, trim_of_spacing  # noqa: E402
 
 PAR = 128
+TRIM_MAX = 15
 LOOP_DELAY = 13  # words from a word to the first word sampled with its correction
 STEPS_PER_UI = 64
 FRAC = 16
@@ -27,6 +27,20 @@ KICK_STEP = 1  # a kick edge adds this and the frequency, within the step limit
 SPAN = 24  # symbols of the equalized pulse either side of the cursor
 PHASES = 256  # phase table points per UI
 
+
+
+def lock_error_of_spacing(spacing):
+    """Lock error that the earlier sequencer derived from the level spacing."""
+    return (3 * spacing) >> 3 & 0xFF
+
+
+def trim_of_spacing(spacing):
+    """Gain trim for a proportional shift of 2: (16 + trim) / 4 = 7.5 (48 / s)^2,
+    rounded half up and clamped to 0..15. Exact in integers: 4 x 7.5 x 48^2 = 69120."""
+    if spacing == 0:
+        return TRIM_MAX
+    value = (2 * 69120 + spacing * spacing) // (2 * spacing * spacing) - 16
+    return min(max(value, 0), TRIM_MAX)
 
 @dataclass
 class Line:

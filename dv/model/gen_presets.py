@@ -6,8 +6,6 @@ import re
 import sys
 from pathlib import Path
 
-import startup_model
-
 ROOT = Path(__file__).resolve().parents[2]
 PKG = ROOT / "rtl" / "nrx_pkg.sv"
 OUTPUT = ROOT / "rtl" / "nrx_preset_pkg.sv"
@@ -38,7 +36,21 @@ def table_name(kind, taps, pre_taps):
     return f"NRX_PRESET_{kind}_{taps}_{pre_taps}"
 
 
+def read_package(path=OUTPUT):
+    """Tap rows and targets (x128) of each (taps, pre_taps) in the generated package."""
+    text = Path(path).read_text()
+    tables = {}
+    for kind, taps, pre_taps, body in re.findall(
+            r"localparam\s+nrx_\w+_t\s+NRX_PRESET_(TAPS|TARGETS)_(\d+)_(\d+)\[.*?=\s*'\{(.*?)\};", text, re.S):
+        values = [[int(v) for v in re.findall(r"-?\d+", row)] for row in re.findall(r"'\{([^{}]*)\}", body)]
+        entry = tables.setdefault((int(taps), int(pre_taps)), {})
+        entry[kind] = values if kind == "TAPS" else [int(v) for v in re.findall(r"-?\d+", body)]
+    return {shape: (entry["TAPS"], entry["TARGETS"]) for shape, entry in tables.items()}
+
+
 def render(shapes, presets):
+    import startup_model
+
     out = [f"// {STAMP}", "package nrx_preset_pkg;", "", "  import nrx_pkg::*;", ""]
     out.append("  // TABLES")
     for taps, pre_taps in shapes:

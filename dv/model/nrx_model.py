@@ -9,12 +9,11 @@ from cdr_model import (CDR_FAIL_MAX, CDR_FRAC, CDR_FREQ_MAX, CDR_MAX_STEP,  # no
                        CDR_PHASE_W, CDR_PROP_MAX, CDR_REG_W, Cdr, CdrCtrl, Search, cdr_detector,
                        clamp)
 from pipeline import INVALID, Word  # noqa: F401
-from adapt_model import IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
+from adapt_model import GROUPS, IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
 from agc_model import Agc, AgcCtrl
 from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
                        WORD_ERR, WRAP, Access, Mon, MonCtrl)
-from seq_model import GROUP_FFE
-from seq_model import LOCK_LIMIT as SEQ_LOCK_LIMIT
+from gen_presets import read_package
 from seq_model import STEPS as SEQ_STEPS
 from seq_model import Seq, SeqInputs
 
@@ -45,7 +44,7 @@ BUILD_LR = 0
 BUILD_LL = 1
 
 RESET_LEVELS = (-96, -32, 32, 96)
-RESET_TARGET = 0
+PRESETS = read_package()  # (taps, pre_taps): (tap rows, targets x128) of every preset
 GRAY_BITS = np.array([0b00, 0b01, 0b11, 0b10], dtype=np.int64)
 
 
@@ -116,6 +115,14 @@ class Timing:
 
 
 # FIXED-POINT HELPERS
+def preset_bank(cfg, preset):
+    return np.array(PRESETS[(cfg.taps, cfg.pre_taps)][0][preset], dtype=np.int64)
+
+
+def preset_target(cfg, preset):
+    return PRESETS[(cfg.taps, cfg.pre_taps)][1][preset]
+
+
 def sat(value, width):
     low = -(1 << (width - 1))
     return np.minimum(np.maximum(value, low), -low - 1)
@@ -475,14 +482,12 @@ class Fields:
 
     def __init__(self, cfg, words):
         self.words = words
-        bank = np.zeros(cfg.taps, dtype=np.int64)
-        bank[cfg.pre_taps] = 1 << COEF_FRAC
         self.offset = np.zeros(cfg.sub_adcs, dtype=np.int64)
         self.gain = np.full(cfg.sub_adcs, 512, dtype=np.int64)
-        self.shadow = bank.copy()
-        self.active = bank.copy()
+        self.shadow = preset_bank(cfg, 0)
+        self.active = preset_bank(cfg, 0)
         self.level = np.array(RESET_LEVELS, dtype=np.int64)
-        self.target = RESET_TARGET
+        self.target = preset_target(cfg, 0)
 
     @classmethod
     def reset(cls, cfg):
@@ -510,8 +515,9 @@ class Fields:
     cdr_phase_lock = property(lambda self: self.words[("cdr.PHASE_LOCK", 0)])
     seq_enable = property(lambda self: self.words[("seq.CTRL", 0)] & 1)
     seq_adapt_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 1 & 1)
-    seq_trim_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 2 & 1)
     seq_adc_manual = property(lambda self: self.words[("seq.CTRL", 0)] >> 3 & 1)
+    seq_preset_force = property(lambda self: self.words[("seq.CTRL", 0)] >> 4 & 1)
+    seq_preset = property(lambda self: self.words[("seq.CTRL", 0)] >> 8 & 3)
     adapt_ctrl = property(lambda self: self.words[("adapt.CTRL", 0)])
     adapt_interval = property(lambda self: self.words[("adapt.INTERVAL", 0)])
 
@@ -527,10 +533,6 @@ class Fields:
         words = self.words
         return MonCtrl.of_words(words[("mon.CTRL", 0)], words[("mon.PRBS_POLY", 0)],
                                 words[("mon.PRBS_LOCK", 0)])
-
-    @property
-    def seq_blind_words(self):
-        return self.words.get(("seq.BLIND_WORDS", 0), 0) & 0xFFFF
 
     @property
     def seq_timeouts(self):
@@ -682,10 +684,9 @@ def _seq_status(lane, index):
     agc_run = seq.agc_run(enable, lane.fields.seq_adapt_manual)
     freeze = seq.adapt_freeze(enable, lane.fields.seq_adapt_manual)
     hold = seq.update_hold(enable, lane.cdr.low_density)
-    blind = cmd.adapt_blind if cmd else 0
     return (seq.state | seq.failed << 4 | seq.fail_cause << 8 | seq.fail_state << 12
-            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20 | blind << 23
-            | lane.adc_freeze() << 24)
+            | data_mode << 16 | agc_run << 17 | hold << 18 | freeze << 20
+            | lane.adc_freeze() << 24 | seq.preset_stat << 28)
 
 
 READERS = {
@@ -875,8 +876,8 @@ class Registers:
 
 
 # INTERRUPTS
-# manual 0, freeze 0, fast 1, integral 0, search 0; lock error 24, lock limit 1536, trim 1
-CDR_DRIVE_RESET = (0b00100, 24, 1536, 1)
+# manual 0, freeze 0, fast 1, integral 0, search 0; sweep 0, trust 0
+CDR_DRIVE_RESET = (0b00100, 0, 0)
 
 IRQ_BITS = ("clip", "swap", "wrap", "slip", "saturated", "seq_fail", "seq_data", "relock",
             "prbs_lost", "prbs_lock", "snr_done", "signal_detect", "signal_lost")
@@ -930,7 +931,7 @@ class Lane:
         self.registers = Registers(self)
         self.cycle = 0
         self.agc = Agc(cfg)
-        self.seq = Seq()
+        self.seq = Seq(GROUPS)
         self.mon = Mon(cfg)
         self.irq = Irq()
         self.adapt = Adapt(cfg)
@@ -988,8 +989,9 @@ class Lane:
         for name, value in kwargs.items():
             setattr(self.access, name, value)
 
-    def bank_edge(self, due, bank, owns, owns_before):
-        """Shadow-bank writes and the swap at this edge, from APB and the engine."""
+    def bank_edge(self, due, bank, owns, owns_before, preset):
+        """Shadow-bank writes and the swap at this edge, from APB and the engine,
+        and the sequencer's preset load, which sets both banks over them."""
         f = self.fields
         cfg = self.cfg
         if not owns_before[0]:
@@ -999,17 +1001,24 @@ class Lane:
         held = (cfg.pre_taps, cfg.pre_taps - 1)
         if bank.write and owns[0] and owns_before[0] and bank.tap < cfg.taps and bank.tap not in held:
             f.shadow[bank.tap] = bank.value
-        if bank.swap or any(kind == "swap" for kind, _ in due):
+        if preset is not None:
+            f.shadow = preset_bank(cfg, preset)
+            f.active = f.shadow.copy()
+            self.mon.present("swap", 1)
+        elif bank.swap or any(kind == "swap" for kind, _ in due):
             f.active = f.shadow.copy()
             self.mon.present("swap", 1)
 
-    def levels_edge(self, levels):
-        """Level and target writes of the engine, after those of APB on the same edge."""
+    def levels_edge(self, levels, preset):
+        """Level and target writes of the engine, after those of APB on the same
+        edge, and the preset's target over both."""
         f = self.fields
         for m_ in range(LEVELS):
             if levels.level_write >> m_ & 1:
                 f.level[m_] = levels.level_value
-        if levels.target_write:
+        if preset is not None:
+            f.target = preset_target(self.cfg, preset)
+        elif levels.target_write:
             f.target = levels.target_value
 
     @property
@@ -1034,32 +1043,23 @@ class Lane:
     # SEQUENCER COMMANDS
     def cdr_drive_next(self, f):
         """The sequencer's drive register as it loads at an edge, from the fields
-        sampled there and the sequencer's modes and derived values loaded there."""
-        enable = f.seq_enable
-        if enable:
+        sampled there and the sequencer's modes loaded there. The sweep and
+        trust fields have no register field in this model yet, so a disabled
+        sequencer passes 0."""
+        if f.seq_enable:
             cmd = self.seq.command(1)
             modes = (cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3
                      | cmd.cdr_search << 4)
-            lock_error = self.seq.lock_error
-        else:
-            modes = f.cdr_ctrl & 0x1F
-            lock_error = f.cdr_density >> 8 & 0xFF
-        # the survey goes on to its best point when the aid will follow
-        if enable and f.seq_blind_words and not f.adapt_ctrl & 1 << GROUP_FFE:
-            lock_limit = SEQ_LOCK_LIMIT
-        else:
-            lock_limit = f.cdr_lock & 0xFFFF
-        trim = self.seq.gain_trim(enable, f.seq_trim_manual, f.cdr_density >> 16 & 0xF)
-        return modes, lock_error, lock_limit, trim
+            return modes, cmd.cdr_sweep, cmd.cdr_trust
+        return f.cdr_ctrl & 0x1F, 0, 0
 
     def cdr_fields(self):
-        """The clock-recovery words in use: the drive register's eight fields
+        """The clock-recovery words in use: the drive register's mode fields
         and the register fields of the current cycle."""
         f = self.fields
-        modes, lock_error, lock_limit, trim = self.cdr_drive
-        return CdrFields((f.cdr_ctrl & ~0x1F) | modes,
-                         (f.cdr_density & ~0xFFF00) | lock_error << 8 | trim << 16,
-                         f.cdr_search, (f.cdr_lock & ~0xFFFF) | lock_limit, f.cdr_phase_lock)
+        modes = self.cdr_drive[0]
+        return CdrFields((f.cdr_ctrl & ~0x1F) | modes, f.cdr_density, f.cdr_search, f.cdr_lock,
+                         f.cdr_phase_lock)
 
     # OUTPUTS
     def outputs(self, apb=None):
@@ -1122,6 +1122,7 @@ class Lane:
         cmd = self.seq.command(enable)
         self.data_mode = cmd.data_mode if cmd else f.data_mode
         hold = self.seq.update_hold(enable, self.cdr.low_density)
+        preset = self.seq.preset_load(enable)
         agc_ctrl = f.agc
         mon_ctrl = f.mon
         if enable or self.seq.state:
@@ -1129,14 +1130,14 @@ class Lane:
                 enable=enable, restart=int(restart), signal_detect=self.agc.signal_detect,
                 agc_settled=self.agc.settled(agc_ctrl), search_locked=int(self.cdr.search.locked),
                 phase_locked=int(self.cdr.phase_lock.locked),
-                adapt_settled=_bits(self.adapt.settled), software_freeze=f.adapt_ctrl & 7,
+                adapt_settled=_bits(self.adapt.settled),
+                software_freeze=f.adapt_ctrl & (1 << GROUPS) - 1,
                 timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"),
-                blind_words=f.seq_blind_words, search_best=self.cdr.search.best,
-                lock_limit=f.cdr_lock & 0xFFFF)
+                preset_force=f.seq_preset_force, preset=f.seq_preset,
+                word_failures=self.cdr.word_failures)
         else:
             seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect)
         mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])
-        levels = self.table.key[0]
         self.irq_sources = (
             tuple(self.mon.presented[c] for c in (CLIP, SWAP, WRAP, SLIP)),
             self.mon.counters.saturate_event,
@@ -1148,8 +1149,7 @@ class Lane:
         owns, owns_before = list(self.adapt.owns), self.owns_before
         self.owns_before = owns
         if port_active:
-            adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"),
-                                      cmd.adapt_blind if cmd else 0)
+            adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"))
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
                             self.cdr.low_density, f.active, adapt_ctrl,
                             self.seq.adapt_freeze(enable, f.seq_adapt_manual), self.dp_rst_n)
@@ -1172,7 +1172,7 @@ class Lane:
             word = inputs.adc_data if inputs.adc_valid else None
             self.agc.edge(dp_active, word, agc_ctrl, self.seq.agc_run(enable, f.seq_adapt_manual), hold,
                           self.data_mode)
-            self.seq.edge(dp_active, seq_inputs, levels)
+            self.seq.edge(dp_active, seq_inputs)
             self.cdr_drive = self.cdr_drive_next(f)
         else:
             self.agc.port_reset()
@@ -1186,8 +1186,8 @@ class Lane:
         for kind, action in due:
             if kind == "field":
                 action(f)
-        self.bank_edge(due, bank, owns, owns_before)
-        self.levels_edge(adapt_levels)
+        self.bank_edge(due, bank, owns, owns_before, preset)
+        self.levels_edge(adapt_levels, preset)
 
         # register write of this edge, after the datapath reset register has
         # sampled the field (the reset is registered once more)

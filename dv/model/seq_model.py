@@ -1,92 +1,54 @@
 from dataclasses import dataclass
-from functools import lru_cache
 
 # STATES
-IDLE, DETECT, AGC, FREQ, PHASE, FFE, LEVELS, TARGET, DATA, FAIL = range(10)
-STATE_NAMES = ("IDLE", "DETECT", "AGC", "FREQ", "PHASE", "FFE", "LEVELS", "TARGET", "DATA", "FAIL")
-ACQUIRING = range(DETECT, TARGET + 1)
-STEPS = 7
+IDLE, DETECT, AGC, PRESET, FREQ, PHASE, ADAPT, DATA, FAIL = range(9)
+STATE_NAMES = ("IDLE", "DETECT", "AGC", "PRESET", "FREQ", "PHASE", "ADAPT", "DATA", "FAIL")
+ACQUIRING = range(DETECT, ADAPT + 1)
+STEPS = 6
 
 FAIL_NONE, FAIL_STEP, FAIL_LIMIT = 0, 1, 2
 
-GROUP_FFE, GROUP_TARGET, GROUP_LEVELS = 0, 1, 2
-GROUP_OF_STEP = {FFE: GROUP_FFE, LEVELS: GROUP_LEVELS, TARGET: GROUP_TARGET}
-
 STEP_TIMER_MAX = (1 << 16) - 1
 ACQ_TIMER_MAX = (1 << 32) - 1
-RESET_LOCK_ERROR = 24
-RESET_TRIM = 1
-RESET_SPACING = 64  # spacing of the reset levels -96, -32, 32 and 96
-ALL_FROZEN = 0b111
-ADC_GAIN = 0b010  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
-TRIM_MAX = 15
-LOCK_LIMIT = 65535  # search lock limit when the aid will follow, so the survey goes on to its best point
+ADC_ALL = 0b111  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
+
+# PRESET SCAN
+PRESETS = 4
+PRESET_WORDS = 64
+PRESET_SKIP = 4
+LOAD_DELAY = 8  # cycles from a load command to the failure count of the first word it shapes
+SCAN_WORDS = PRESETS * PRESET_WORDS
+SCAN_LAST = SCAN_WORDS + LOAD_DELAY - 1
 
 
 @dataclass(frozen=True)
 class SeqCmd:
-    """What the sequencer drives, from its state register and the enable field."""
+    """What the sequencer drives from its modes register while it is enabled."""
     data_mode: int
     agc_run: int
-    adapt_freeze: int   # bit g for group g (FFE 0, target 1, levels 2)
+    frozen: int        # every adaptation group frozen (1) or every group running (0)
     cdr_freeze: int
     cdr_fast: int
     cdr_integral: int
     cdr_search: int
-    adc_freeze: int     # bit 0 offset and 2 skew; the gain loop's bit stays with software
-    adapt_blind: int = 0
+    cdr_sweep: int
+    cdr_trust: int
+    adc_freeze: int    # bit 0 offset, 1 gain, 2 skew
 
 
-# data mode, agc run, freezes (bits FFE, TARGET, LEVELS), CDR freeze, fast, integral, search,
-# sub-ADC freezes (bits offset and skew)
+# data mode, agc run, frozen, CDR freeze, fast, integral, search, sweep, trust, sub-ADC freezes
 _DRIVE = {
-    IDLE: (0, 0, 0b111, 1, 1, 0, 0, 0b101),
-    DETECT: (0, 0, 0b111, 1, 1, 0, 0, 0b101),
-    FAIL: (0, 0, 0b111, 1, 1, 0, 0, 0b101),
-    AGC: (0, 1, 0b111, 1, 1, 0, 0, 0b100),
-    FREQ: (0, 1, 0b111, 0, 1, 0, 1, 0b100),
-    PHASE: (0, 1, 0b111, 0, 1, 1, 0, 0b100),
-    FFE: (0, 1, 0b000, 0, 0, 1, 0, 0b000),
-    LEVELS: (0, 1, 0b000, 0, 0, 1, 0, 0b000),
-    TARGET: (0, 1, 0b000, 0, 0, 1, 0, 0b000),
-    DATA: (1, 1, 0b000, 0, 0, 1, 0, 0b000),
+    IDLE: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    DETECT: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    FAIL: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    AGC: (0, 1, 1, 1, 1, 0, 0, 0, 0, 0b100),
+    PRESET: (0, 1, 1, 1, 1, 0, 0, 1, 0, 0b100),
+    FREQ: (0, 1, 1, 0, 1, 0, 1, 0, 0, 0b100),
+    PHASE: (0, 1, 1, 0, 1, 1, 0, 0, 0, 0b100),
+    ADAPT: (0, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+    DATA: (1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
 }
 DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
-# FFE while the start-up aid runs, every group released; the engine's start-up
-# rules move the levels as one scale and hold the target
-DRIVE_AID = SeqCmd(0, 1, 0b000, 0, 0, 1, 0, 0b000, 1)
-
-
-def spacing_of(levels):
-    """Smallest neighbour spacing of the learned levels, 0 when they cross."""
-    return max(0, min(int(levels[1]) - int(levels[0]), int(levels[2]) - int(levels[1]),
-                      int(levels[3]) - int(levels[2]))) & 0x1FF
-
-
-def lock_error_of_spacing(spacing):
-    return (3 * spacing) >> 3 & 0xFF
-
-
-@lru_cache(maxsize=256)
-def lock_error_of(levels):
-    """Lock error of the frequency search from the learned levels."""
-    return lock_error_of_spacing(spacing_of(levels))
-
-
-def trim_of_spacing(spacing):
-    """Gain trim for a proportional shift of 2: (16 + trim) / 4 = 7.5 (48 / s)^2,
-    rounded half up and clamped to 0..15. Exact in integers: 4 x 7.5 x 48^2 = 69120."""
-    if spacing == 0:
-        return TRIM_MAX
-    # round(69120 / s^2 - 16) = floor((2 x 69120 + s^2) / (2 s^2)) - 16
-    value = (2 * 69120 + spacing * spacing) // (2 * spacing * spacing) - 16
-    return min(max(value, 0), TRIM_MAX)
-
-
-@lru_cache(maxsize=256)
-def trim_of(levels):
-    """Gain trim that the sequencer derives from the learned levels."""
-    return trim_of_spacing(spacing_of(levels))
 
 
 @dataclass
@@ -100,23 +62,23 @@ class SeqInputs:
     phase_locked: int = 0
     adapt_settled: int = 0    # bit g for group g
     software_freeze: int = 0  # bit g for group g
-    timeout: tuple = (16384, 4096, 32768, 8192, 32768, 8192, 8192)
-    acq_limit: int = 200000
-    blind_words: int = 8192
-    search_best: int = (1 << 24) - 1  # failure count of the clock recovery's best grid point
-    lock_limit: int = 1536    # the register's lock limit, not the driven one
+    timeout: tuple = (16384, 8192, 1024, 19968, 4096, 24576)
+    acq_limit: int = 40000
+    preset_force: int = 0
+    preset: int = 0
+    word_failures: int = 0    # slots of the clock recovery's last word that failed the lock test
 
 
 class Seq:
-    """nrx_seq: startup, relock and failure."""
+    """nrx_seq: start-up, preset scan, relock and failure."""
 
-    def __init__(self):
+    def __init__(self, groups=3):
+        self.groups = groups
+        self.all_frozen = (1 << groups) - 1
         self.port_reset()
 
     def port_reset(self):
-        self.spacing = RESET_SPACING
-        self.lock_error = RESET_LOCK_ERROR
-        self.trim = RESET_TRIM
+        self.preset_stat = 0
         self.datapath_reset()
 
     def datapath_reset(self):
@@ -129,27 +91,32 @@ class Seq:
         self.fail_event = 0
         self.relock = 0
         self.data_event = 0
-        self.aid = 0
-        self.second_pass = 0
+        self.low = 0
+        self.best_score = 0
+        self.best = 0
+        self.load = None  # preset index of the load command, None for none
 
     @property
     def failed(self):
         return int(self.state == FAIL)
 
     def command(self, enable):
-        if enable:
-            return DRIVE_AID if self.aid else DRIVE[self.state]
-        return None  # the register fields drive the lane
+        return DRIVE[self.state] if enable else None  # the register fields drive the lane
 
-    @staticmethod
-    def disabled_freeze(adapt_manual):
+    def preset_load(self, enable):
+        """Preset index loaded at the next edge, or None."""
+        return self.load if enable else None
+
+    def disabled_freeze(self, adapt_manual):
         """The adaptation freezes of a disabled sequencer: all set unless
         adapt_manual leaves them to the software bits."""
-        return 0 if adapt_manual else ALL_FROZEN
+        return 0 if adapt_manual else self.all_frozen
 
     def adapt_freeze(self, enable, adapt_manual):
         cmd = self.command(enable)
-        return cmd.adapt_freeze if cmd else self.disabled_freeze(adapt_manual)
+        if cmd is None:
+            return self.disabled_freeze(adapt_manual)
+        return self.all_frozen if cmd.frozen else 0
 
     def agc_run(self, enable, adapt_manual):
         """The gain loop's run command: held by a disabled sequencer unless
@@ -158,17 +125,12 @@ class Seq:
         return cmd.agc_run if cmd else int(bool(adapt_manual))
 
     def adc_freeze(self, enable, adc_manual, software_freeze):
-        """The sub-ADC loop freezes in use: the sequencer's offset and skew
-        freezes while it is enabled and adc_manual is 0, else the software
-        bits. The gain loop's freeze is always the software bit."""
+        """The sub-ADC loop freezes in use: the sequencer's while it is
+        enabled and adc_manual is 0, else the software bits."""
         cmd = self.command(enable)
         if cmd is None or adc_manual:
             return software_freeze
-        return cmd.adc_freeze | software_freeze & ADC_GAIN
-
-    def gain_trim(self, enable, trim_manual, register_trim):
-        """Gain trim that goes to the clock recovery."""
-        return self.trim if enable and not trim_manual else register_trim
+        return cmd.adc_freeze
 
     def update_hold(self, enable, low_density):
         return int(bool(enable) and self.state == DATA and bool(low_density))
@@ -178,15 +140,14 @@ class Seq:
             return inputs.signal_detect
         if state == AGC:
             return inputs.agc_settled
+        if state == PRESET:
+            return inputs.preset_force or self.step_timer == SCAN_LAST
         if state == FREQ:
             return inputs.search_locked
         if state == PHASE:
             return inputs.phase_locked
-        group = GROUP_OF_STEP[state]
-        settled = inputs.adapt_settled >> group & 1
-        if state == FFE and self.aid:
-            settled = 0
-        return settled or (inputs.software_freeze >> group & 1)
+        done = (inputs.adapt_settled | inputs.software_freeze) & self.all_frozen
+        return done == self.all_frozen
 
     def next_state(self, inputs):
         """(next state, clear both timers, relock, failure cause)."""
@@ -208,25 +169,32 @@ class Seq:
             return FAIL, False, False, FAIL_LIMIT
         if state != DETECT and not sd:
             return DETECT, False, True, FAIL_NONE
-        if (state == FFE and not self.aid and not self.second_pass and inputs.blind_words
-                and not inputs.software_freeze >> GROUP_FFE & 1):
-            return FREQ, False, False, FAIL_NONE
         if self.step_condition(state, inputs):
             return state + 1, False, False, FAIL_NONE
-        timeout = inputs.timeout[state - 1]
+        timeout = inputs.timeout[state - DETECT]
         if timeout and self.step_timer >= timeout:
+            if state == AGC:
+                return PRESET, False, False, FAIL_NONE
             if state == PHASE:
                 return FREQ, False, False, FAIL_NONE
             return FAIL, False, False, FAIL_STEP
         return state, False, False, FAIL_NONE
 
-    def edge(self, dp_active, inputs, levels):
-        """One edge. levels are the learned levels (a tuple) of the table held before it."""
-        # the lock error and the trim follow the spacing register, which
-        # loads from the table before this edge
-        self.lock_error = lock_error_of_spacing(self.spacing)
-        self.trim = trim_of_spacing(self.spacing)
-        self.spacing = spacing_of(levels)
+    def score(self, failures):
+        """The scan's low and best registers at an edge, from the state before it."""
+        if self.state != PRESET or not LOAD_DELAY <= self.step_timer <= SCAN_LAST:
+            return
+        time = self.step_timer - LOAD_DELAY
+        word, preset = time % PRESET_WORDS, time // PRESET_WORDS
+        if word < PRESET_SKIP:
+            return
+        if word == PRESET_SKIP or failures < self.low:
+            self.low = failures
+        if word == PRESET_WORDS - 1 and (preset == 0 or self.low < self.best_score):
+            self.best_score, self.best = self.low, preset
+
+    def edge(self, dp_active, inputs):
+        """One edge."""
         if not dp_active:
             self.datapath_reset()
             return
@@ -236,11 +204,12 @@ class Seq:
             self.acq_timer = 0
             self.rearm = int(not inputs.signal_detect)
             self.fail_event = self.relock = self.data_event = 0
-            self.aid = self.second_pass = 0
+            self.load = None
             return
         state = self.state
         nxt, clear, relock, cause = self.next_state(inputs)
         entered = nxt != state or relock or clear
+        self.score(inputs.word_failures)
 
         if clear or nxt in (IDLE, DATA) or (state == FAIL and nxt != FAIL):
             self.acq_timer = 0
@@ -255,12 +224,14 @@ class Seq:
             self.fail_cause = cause
         self.relock = int(relock)
         self.data_event = int(nxt == DATA and state != DATA)
-        self.aid = int(nxt == FFE and not self.second_pass and self.step_timer < inputs.blind_words)
-        if nxt in (IDLE, DETECT, FAIL):
-            self.second_pass = 0
-        elif state == FFE and nxt == FREQ:
-            self.second_pass = 1
-        elif state == FREQ and nxt == PHASE and inputs.search_best <= inputs.lock_limit:
-            # the first search found an open eye: no aid and no second search
-            self.second_pass = 1
+
+        self.load = None
+        if inputs.enable:
+            if state == PRESET and nxt == FREQ:
+                self.load = inputs.preset if inputs.preset_force else self.best
+            elif (nxt == PRESET and not inputs.preset_force and self.step_timer < SCAN_WORDS
+                  and self.step_timer % PRESET_WORDS == 0):
+                self.load = self.step_timer // PRESET_WORDS
+        if self.load is not None:
+            self.preset_stat = self.load
         self.state = nxt

@@ -502,10 +502,12 @@ class LaneRun:
             self.lane.step(m.Inputs(1, 0, zeros))
         # Software runs the groups with the sequencer disabled, so it freezes
         # them and sets ADAPT_MANUAL. The closed loops were designed without the
-        # gear and with the one-window settle rule. The writes take the last six
+        # gear and with the one-window settle rule, and on a unity main cursor
+        # where the reset bank of preset 0 has 128. The writes take the last ten
         # edges before the first word.
         writes = ((CTRL_ADDRESS, self.lane.fields.word("adapt.CTRL") | FREEZE_ALL),
-                  (SEQ_CTRL_ADDRESS, ADAPT_MANUAL), (START_ADDRESS, START_PLAIN))
+                  (SEQ_CTRL_ADDRESS, ADAPT_MANUAL), (START_ADDRESS, START_PLAIN),
+                  (0x320 + 4 * self.cfg.pre_taps, 256), (0x300, 1))
         for address, value in writes:
             for enable in (0, 1):
                 self.lane.step(m.Inputs(1, 0, zeros, m.Apb(1, enable, 1, address, value, 0xF)))

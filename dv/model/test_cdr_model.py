@@ -363,6 +363,10 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
     if lane:
         assert ctrl["trim"] == 0 and ctrl["direct"] == 0
         bench = Bench(cfg_name)
+        # the serial reference equalizes with unity gain, and the reset bank
+        # is preset 0 with a main cursor of 128
+        bench.write(0x320 + 4 * m.CONFIGS[cfg_name].pre_taps, 256)
+        bench.write(0x300, 1)
         bench.write(0x510, target)
         bench.write(0x900, 2)
         bench.write(0x804, density_word(ctrl))

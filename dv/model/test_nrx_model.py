@@ -174,8 +174,10 @@ def test_latency_marker():
         words = LEVELS[symbols]
         valid = np.zeros(40, bool)
         valid[10:30] = True
+        # unity main cursor over the reset bank of preset 0, so y equals the levels
+        setup = [(0x320 + 4 * cfg.pre_taps, 256), (0x300, 1), (0x904, 0), (0x900, 2)]
         outs, start = run_lane(cfg, list(words) + [np.zeros(cfg.par)] * 20, list(valid) + [0] * 20,
-                               setup=[(0x904, 0), (0x900, 2)])
+                               setup=setup)
         for index in range(60):
             out = outs[start + index + cfg.latency] if start + index + cfg.latency < len(outs) else None
             if out is None:
@@ -243,7 +245,7 @@ def test_lane_mlse_against_word_windows():
     trees = []
     for n in range(count + 1):
         y = m.ffe(x[n - 1] if n else zeros, x[n], x[n + 1] if n + 1 < len(x) else zeros,
-                  [0, 256, 0, 0, 0, 0], cfg.pre_taps) if n < count and valid[n] else zeros
+                  m.preset_bank(cfg, 0), cfg.pre_taps) if n < count and valid[n] else zeros
         reference = m.level_tables(m.RESET_LEVELS, targets[n]).reference
         trees.append(m.segment_trees(m.branch_metrics(y, reference), cfg.sub_block))
     flagged = 0
@@ -351,7 +353,7 @@ def test_byte_strobes_merge_with_the_current_value():
     bench.write(0x208, 0x1234, strb=0x2)  # agc.DETECT: only byte 1
     assert bench.read(0x208) == (0x1210, 0)
     assert bench.write(0xB30, 0xAABBCCDD, strb=0) == 0  # no lane strobed: no change
-    assert bench.read(0xB30) == (200000, 0)
+    assert bench.read(0xB30) == (40000, 0)
 
 
 def test_counter_read_to_clear_on_an_increment_edge():
@@ -513,12 +515,13 @@ def test_target_is_nine_bits():
 
 
 def test_histogram_read_skips_the_sample_of_its_edge():
-    # Six level words with the histogram on slot 1, where y = 32 decides level 2
-    # and falls in bin 64 * 2 + (160 >> 2) = 168, bin 40 of the level-2 window.
+    # Six level words with the histogram on slot 1, where the reset main cursor
+    # of 128 gives y = 32, which decides level 2 and falls in bin
+    # 64 * 2 + (160 >> 2) = 168, bin 40 of the level-2 window.
     # The words reach edge 9 at edges first+8 to first+13. A bin read whose setup
     # edge S is one of them skips that word's sample and no other; a read with S
     # outside them skips none.
-    word = np.array([96, 32, -32, -96])
+    word = np.array([96, 64, -64, -96])
     for offset, expected in ((0, 5), (-2, 5), (3, 5), (-3, 6), (4, 6)):
         bench = Bench("NRX_CFG_LL_P4")
         for _ in range(260):

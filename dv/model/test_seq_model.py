@@ -6,18 +6,18 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import seq_model as s  # noqa: E402
 
-RESET_LEVELS = (-96, -32, 32, 96)
+T = (9, 9, 300, 9, 9, 9)  # step timeouts that none of the walks below reach
 
 
 class Bench:
-    def __init__(self, **fields):
-        self.seq = s.Seq()
+    def __init__(self, groups=3, **fields):
+        self.seq = s.Seq(groups)
         self.inputs = s.SeqInputs(enable=1, **fields)
         self.states = []
 
     def edge(self, dp_active=True, **changes):
         inputs = replace(self.inputs, **changes)
-        self.seq.edge(dp_active, inputs, RESET_LEVELS)
+        self.seq.edge(dp_active, inputs)
         self.states.append(self.seq.state)
         return self.seq
 
@@ -28,37 +28,125 @@ def test_disabled_stays_idle_and_drives_nothing():
     for _ in range(5):
         bench.edge(signal_detect=1)
     assert bench.states == [s.IDLE] * 5 and bench.seq.step_timer == 0
-    assert bench.seq.command(0) is None
+    assert bench.seq.command(0) is None and bench.seq.preset_load(0) is None
     assert bench.seq.update_hold(0, 1) == 0
 
 
-def test_walk_to_data_mode():
-    # every condition holds from the start, so each step lasts one edge,
-    # except the first FFE visit, which runs the aid for blind_words = 3 words
-    # and returns to FREQ once for the second pass
+def test_walk_to_data_mode_with_a_forced_preset():
+    # every condition holds from the start, so each step lasts one edge, and a
+    # forced preset ends PRESET at once with a load of that preset
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                  adapt_settled=0b111, timeout=(5, 5, 5, 3, 5, 5, 5), blind_words=3)
-    aids = []
-    passes = []
-    for _ in range(15):
+                  adapt_settled=0b111, timeout=T, preset_force=1, preset=2)
+    loads = []
+    for _ in range(8):
         bench.edge()
-        aids.append(bench.seq.aid)
-        passes.append(bench.seq.second_pass)
-    assert bench.states == [s.DETECT, s.AGC, s.FREQ, s.PHASE, s.FFE, s.FFE, s.FFE, s.FFE,
-                            s.FREQ, s.PHASE, s.FFE, s.LEVELS, s.TARGET, s.DATA, s.DATA]
-    assert aids == [0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0]
-    assert passes == [0] * 8 + [1] * 7
+        loads.append(bench.seq.preset_load(1))
+    assert bench.states == [s.DETECT, s.AGC, s.PRESET, s.FREQ, s.PHASE, s.ADAPT, s.DATA, s.DATA]
+    assert loads == [None, None, None, 2, None, None, None, None]
+    assert bench.seq.preset_stat == 2
     assert bench.seq.acq_timer == 0 and bench.seq.data_event == 0
     assert bench.seq.command(1).data_mode == 1
+
+
+def scan_bench(failures_of, groups=3):
+    """A bench walked into PRESET, and the failure count fed in each PRESET cycle.
+
+    failures_of(p, k) is the count of the k-th word shaped by preset p. A load
+    command seen in the cycle with step timer c reaches the FFE at the end of
+    that cycle, that edge is the word's edge 3, and the count leaves the clock
+    recovery at its edge 10, so word k of preset p is seen in the cycle with
+    step timer 64p + 8 + k. Other cycles see 0, which would win if scored.
+    """
+    bench = Bench(groups=groups, signal_detect=1, agc_settled=1, timeout=T)
+    bench.edge()
+    bench.edge()
+    bench.edge()
+    assert bench.seq.state == s.PRESET and bench.seq.step_timer == 0
+    seen = {}
+    for p in range(4):
+        for k in range(64):
+            seen[64 * p + 8 + k] = failures_of(p, k)
+    loads = []
+    while bench.seq.state == s.PRESET:
+        loads.append((bench.seq.step_timer, bench.seq.preset_load(1)))
+        bench.edge(word_failures=seen.get(bench.seq.step_timer, 0))
+    return bench, loads
+
+
+def reference_choice(failures_of):
+    """The note's rule: fewest failures of one word after the first 4, lowest wins, earlier on a tie."""
+    scores = [min(failures_of(p, k) for k in range(4, 64)) for p in range(4)]
+    return scores.index(min(scores))
+
+
+def test_scan_loads_every_preset_and_then_the_best():
+    bench, loads = scan_bench(lambda p, k: 50)
+    issued = [(timer, index) for timer, index in loads if index is not None]
+    assert issued == [(0, 0), (64, 1), (128, 2), (192, 3)]
+    assert len(loads) == 4 * 64 + 8  # the last word of preset 3 is seen at step timer 263
+    assert bench.seq.state == s.FREQ and bench.seq.preset_load(1) == 0  # all tie, so preset 0
+
+
+def test_scan_chooses_by_the_note_rule():
+    rng = random.Random(3)
+    cases = [
+        lambda p, k: 40 - 10 * p,                                   # 3 clearly best
+        lambda p, k: 0 if k < 4 else 30 + (p == 2) * -25,           # low counts in the skipped words
+        lambda p, k: 20 if (p, k) != (1, 63) else 2,                # the last word of a preset counts
+        lambda p, k: 20 if (p, k) != (2, 4) else 3,                 # the first scored word counts
+        lambda p, k: 12 if p in (1, 3) else 13,                     # a tie goes to the earlier
+    ]
+    for _ in range(20):
+        table = [[rng.randint(0, 128) for _ in range(64)] for _ in range(4)]
+        cases.append(lambda p, k, table=table: table[p][k])
+    for index, failures_of in enumerate(cases):
+        bench, _ = scan_bench(failures_of)
+        expected = reference_choice(failures_of)
+        assert bench.seq.preset_load(1) == expected, (index, expected)
+        assert bench.seq.preset_stat == expected
+        assert bench.seq.command(1).frozen == 1
+
+
+def test_scan_is_left_on_relock_and_restarted_from_preset_0():
+    bench = Bench(signal_detect=1, agc_settled=1, timeout=T)
+    for _ in range(3 + 100):
+        bench.edge(word_failures=7)
+    assert bench.seq.state == s.PRESET and bench.seq.preset_stat == 1
+    bench.edge(signal_detect=0)
+    assert bench.seq.state == s.DETECT and bench.seq.preset_load(1) is None
+    bench.edge()
+    bench.edge()
+    assert bench.seq.state == s.PRESET and bench.seq.preset_load(1) == 0
+
+
+def test_agc_timeout_goes_on_to_the_presets():
+    # AGC entered at E with timeout 4 and never settled goes to PRESET at E+5
+    bench = Bench(signal_detect=1, timeout=(9, 4, 300, 9, 9, 9))
+    bench.edge()
+    bench.edge()  # E: AGC entered
+    for _ in range(4):
+        bench.edge()
+        assert bench.seq.state == s.AGC
+    bench.edge()
+    assert bench.seq.state == s.PRESET and bench.seq.fail_event == 0
+    assert bench.seq.preset_load(1) == 0
+
+
+def test_preset_timeout_fails_the_scan():
+    bench = Bench(signal_detect=1, agc_settled=1, timeout=(9, 9, 100, 9, 9, 9))
+    for _ in range(3 + 101):
+        bench.edge()
+    assert bench.seq.state == s.FAIL and bench.seq.fail_state == s.PRESET
+    assert bench.seq.fail_cause == s.FAIL_STEP
 
 
 def test_phase_ends_on_the_lock_and_its_timeout_returns_to_freq():
     # PHASE entered at E with timeout 4 returns to FREQ at E+5, no failure, and
     # the acquisition timer keeps counting; the lock on the same edge as the
     # timeout wins
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, timeout=(9, 9, 9, 4, 9, 9, 9),
-                  blind_words=0, software_freeze=0b111)
-    for _ in range(4):
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, timeout=(9, 9, 9, 9, 4, 9),
+                  preset_force=1)
+    for _ in range(5):
         bench.edge()
     assert bench.states[-1] == s.PHASE
     timer = bench.seq.acq_timer
@@ -71,139 +159,120 @@ def test_phase_ends_on_the_lock_and_its_timeout_returns_to_freq():
     assert bench.seq.command(1).cdr_search == 1
     bench.edge()
     assert bench.seq.state == s.PHASE
-    for _ in range(4):
+    for _ in range(3):
         bench.edge()
     bench.edge(phase_locked=1)
-    assert bench.seq.state == s.FFE
-    # with timeout 0 PHASE waits for the lock
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, timeout=(9, 9, 9, 0, 9, 9, 9))
-    for _ in range(200):
-        bench.edge()
-    assert bench.seq.state == s.PHASE
+    assert bench.seq.state == s.ADAPT
 
 
-def test_aid_holds_off_the_ffe_settle():
-    # the aid is on in the cycles in which the state is FFE and the step timer
-    # is below blind_words; a settled flag during it does not end the step
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                  adapt_settled=0b001, timeout=(9, 9, 9, 9, 0, 9, 9), blind_words=25)
-    for _ in range(5):
+def test_adapt_ends_when_every_group_settled_or_frozen():
+    for groups in (3, 4):
+        every = (1 << groups) - 1
+        bench = Bench(groups=groups, signal_detect=1, agc_settled=1, search_locked=1,
+                      phase_locked=1, timeout=(9, 9, 300, 9, 9, 0), preset_force=1)
+        for _ in range(6):
+            bench.edge()
+        assert bench.seq.state == s.ADAPT
+        for settled in range(every):
+            bench.edge(adapt_settled=settled)
+            assert bench.seq.state == s.ADAPT, (groups, settled)
+        bench.edge(adapt_settled=0b0101, software_freeze=every & 0b1010)
+        assert bench.seq.state == s.DATA
+    # with every group frozen by software the step takes one edge
+    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1, timeout=T,
+                  preset_force=1, software_freeze=0b111)
+    for _ in range(7):
         bench.edge()
-    assert bench.seq.state == s.FFE and bench.seq.aid == 1
-    cmd = bench.seq.command(1)
-    assert cmd.adapt_blind == 1 and cmd.adapt_freeze == 0b000
-    cycles = aid_cycles = 0
-    while bench.seq.state == s.FFE:
-        cycles += 1
-        aid_cycles += bench.seq.aid
-        bench.edge()
-    assert (cycles, aid_cycles) == (26, 25) and bench.seq.state == s.FREQ
-    # the second visit has no aid and ends on the settled flag
-    bench.edge()
-    bench.edge()
-    assert bench.seq.state == s.FFE and bench.seq.aid == 0 and bench.seq.second_pass == 1
-    bench.edge()
-    assert bench.seq.state == s.LEVELS
-    # a relock clears the second pass
-    bench.edge(signal_detect=0)
-    assert bench.seq.state == s.DETECT and bench.seq.second_pass == 0
-    # a software-frozen FFE group skips the aid
+    assert bench.states[-2:] == [s.ADAPT, s.DATA]
+
+
+def test_adapt_timeout_fails():
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                  software_freeze=0b001, blind_words=25)
+                  timeout=(9, 9, 9, 9, 9, 6), preset_force=1)
     for _ in range(6):
         bench.edge()
-    assert bench.states[-2:] == [s.FFE, s.LEVELS]
-    # disabled, the command is that of software
-    assert bench.seq.command(0) is None
-
-
-def test_open_eye_skips_the_aid_and_the_second_search():
-    # a best count within the register's lock limit on the edge from FREQ to
-    # PHASE sets second_pass, so FFE runs decision-directed once
-    for best, limit, aid in ((1536, 1536, 0), (1537, 1536, 1), (0, 0, 0)):
-        bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                      adapt_settled=0b111, blind_words=25, search_best=best, lock_limit=limit)
-        for _ in range(4):
-            bench.edge()
-        assert bench.seq.state == s.PHASE and bench.seq.second_pass == 1 - aid
+    assert bench.seq.state == s.ADAPT
+    for _ in range(6):
         bench.edge()
-        assert bench.seq.state == s.FFE and bench.seq.aid == aid
-        while bench.seq.state == s.FFE:
-            bench.edge()
-        assert bench.seq.state == (s.FREQ if aid else s.LEVELS)
+    bench.edge()
+    assert bench.seq.state == s.FAIL and bench.seq.fail_state == s.ADAPT
 
 
 def test_drive_table():
-    rows = {(s.AGC, 0): (0, 1, 0b111, 1, 1, 0, 0, 0), (s.FREQ, 0): (0, 1, 0b111, 0, 1, 0, 1, 0),
-            (s.FFE, 1): (0, 1, 0b000, 0, 0, 1, 0, 1), (s.FFE, 0): (0, 1, 0b000, 0, 0, 1, 0, 0),
-            (s.LEVELS, 0): (0, 1, 0b000, 0, 0, 1, 0, 0)}
+    # data mode, gain loop, every group frozen, clock-recovery freeze, fast,
+    # integral, search, sweep, trust, and sub-ADC freezes (offset, gain, skew)
+    rows = {
+        s.DETECT: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+        s.AGC: (0, 1, 1, 1, 1, 0, 0, 0, 0, 0b100),
+        s.PRESET: (0, 1, 1, 1, 1, 0, 0, 1, 0, 0b100),
+        s.FREQ: (0, 1, 1, 0, 1, 0, 1, 0, 0, 0b100),
+        s.PHASE: (0, 1, 1, 0, 1, 1, 0, 0, 0, 0b100),
+        s.ADAPT: (0, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+        s.DATA: (1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+        s.FAIL: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    }
     seq = s.Seq()
-    for (state, aid), row in rows.items():
-        seq.state, seq.aid = state, aid
+    for state, row in rows.items():
+        seq.state = state
         cmd = seq.command(1)
-        assert (cmd.data_mode, cmd.agc_run, cmd.adapt_freeze, cmd.cdr_freeze, cmd.cdr_fast,
-                cmd.cdr_integral, cmd.cdr_search, cmd.adapt_blind) == row
+        assert (cmd.data_mode, cmd.agc_run, cmd.frozen, cmd.cdr_freeze, cmd.cdr_fast,
+                cmd.cdr_integral, cmd.cdr_search, cmd.cdr_sweep, cmd.cdr_trust,
+                seq.adc_freeze(1, 0, 0b010)) == row, state
+        assert seq.adapt_freeze(1, 0) == (0b111 if row[2] else 0)
+        assert seq.adc_freeze(1, 1, 0b010) == 0b010
     seq.state = s.DATA
     assert seq.update_hold(1, 1) == 1 and seq.update_hold(1, 0) == 0
-    seq.state = s.TARGET
+    seq.state = s.ADAPT
     assert seq.update_hold(1, 1) == 0
 
 
-def test_step_timeout_edge():
-    # AGC entered at edge E with timeout 4 and never settled fails at E+5
-    bench = Bench(signal_detect=1, timeout=(9, 4, 9, 9, 9, 9, 9))
-    bench.edge()
-    bench.edge()  # E: AGC entered
+def walk_to_freq(**fields):
+    """A bench whose FREQ step is entered at its fourth edge, with the search never locked."""
+    bench = Bench(signal_detect=1, agc_settled=1, preset_force=1, **fields)
     for _ in range(4):
         bench.edge()
-        assert bench.seq.state == s.AGC
+    assert bench.seq.state == s.FREQ and bench.seq.step_timer == 0
+    return bench
+
+
+def test_step_timeout_edge():
+    # FREQ entered at edge E with timeout 4 and never locked fails at E+5
+    bench = walk_to_freq(timeout=(9, 9, 9, 4, 9, 9))
+    for _ in range(4):
+        bench.edge()
+        assert bench.seq.state == s.FREQ
     bench.edge()
     assert bench.seq.state == s.FAIL and bench.seq.fail_cause == s.FAIL_STEP
-    assert bench.seq.fail_state == s.AGC and bench.seq.fail_event == 1
+    assert bench.seq.fail_state == s.FREQ and bench.seq.fail_event == 1
     bench.edge()
     assert bench.seq.fail_event == 0 and bench.seq.state == s.FAIL
 
 
 def test_step_end_beats_its_timeout():
-    bench = Bench(signal_detect=1, timeout=(9, 2, 9, 9, 9, 9, 9))
-    bench.edge()
-    bench.edge()  # AGC entered
+    bench = walk_to_freq(timeout=(9, 9, 9, 2, 9, 9))
     bench.edge()
     bench.edge()
     assert bench.seq.step_timer == 2
-    bench.edge(agc_settled=1)
-    assert bench.seq.state == s.FREQ
+    bench.edge(search_locked=1)
+    assert bench.seq.state == s.PHASE
 
 
 def test_timeout_zero_turns_the_step_timeout_off():
-    bench = Bench(signal_detect=1, timeout=(9, 0, 9, 0, 9, 9, 9), acq_limit=500)
+    bench = Bench(signal_detect=1, timeout=(9, 0, 300, 0, 0, 9), acq_limit=800)
     bench.edge()
     bench.edge()
     for _ in range(300):
         bench.edge()
     assert bench.seq.state == s.AGC
     bench.edge(agc_settled=1)
+    bench.edge(preset_force=1)
+    for _ in range(300):
+        bench.edge()
+    assert bench.seq.state == s.FREQ
     bench.edge(search_locked=1)
-    assert bench.seq.state == s.PHASE
     for _ in range(100):
         bench.edge()
     assert bench.seq.state == s.PHASE  # PHASE with timeout 0 waits for the lock
-
-
-def test_software_frozen_step_ends_at_once():
-    bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                  software_freeze=0b101, timeout=(9, 9, 9, 0, 9, 9, 9))
-    for _ in range(5):
-        bench.edge()
-    assert bench.states[-1] == s.FFE
-    bench.edge()
-    assert bench.seq.state == s.LEVELS  # FFE frozen by software
-    bench.edge()
-    assert bench.seq.state == s.TARGET  # levels frozen by software
-    bench.edge(adapt_settled=0b001)
-    assert bench.seq.state == s.TARGET  # the target group runs and has not settled
-    bench.edge(adapt_settled=0b010)
-    assert bench.seq.state == s.DATA
 
 
 def test_loss_of_signal_relocks_and_keeps_the_acquisition_timer():
@@ -223,9 +292,7 @@ def test_loss_of_signal_relocks_and_keeps_the_acquisition_timer():
 
 
 def test_loss_of_signal_beats_a_step_timeout():
-    bench = Bench(signal_detect=1, timeout=(9, 2, 9, 9, 9, 9, 9))
-    bench.edge()
-    bench.edge()
+    bench = walk_to_freq(timeout=(9, 9, 9, 2, 9, 9))
     bench.edge()
     bench.edge()
     bench.edge(signal_detect=0)
@@ -257,13 +324,13 @@ def test_restart_beats_expiry():
 
 def test_failure_is_held_and_left_by_a_new_signal_detect():
     # the signal is present through the failure, so it must drop and return
-    bench = Bench(signal_detect=1, timeout=(9, 2, 9, 9, 9, 9, 9))
-    for _ in range(5):
-        bench.edge()
+    bench = walk_to_freq(timeout=(9, 9, 9, 1, 9, 9))
+    bench.edge()
+    bench.edge()
     assert bench.seq.state == s.FAIL
     for _ in range(3):
         bench.edge()
-    assert bench.seq.state == s.FAIL and bench.seq.acq_timer == 4
+    assert bench.seq.state == s.FAIL and bench.seq.acq_timer == 5
     bench.edge(signal_detect=0)
     bench.edge(signal_detect=0)
     assert bench.seq.state == s.FAIL
@@ -297,7 +364,7 @@ def test_loss_of_signal_alone_never_leaves_fail():
 
 def test_data_mode_relock_gets_the_whole_limit():
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                  adapt_settled=0b111, timeout=(5, 5, 5, 0, 5, 5, 5), acq_limit=9, blind_words=0)
+                  adapt_settled=0b111, timeout=T, acq_limit=9, preset_force=1)
     for _ in range(9):
         bench.edge()
     assert bench.seq.state == s.DATA and bench.seq.acq_timer == 0
@@ -306,79 +373,27 @@ def test_data_mode_relock_gets_the_whole_limit():
 
 
 def test_datapath_reset_returns_to_idle():
-    bench = Bench(signal_detect=1, timeout=(9, 2, 9, 9, 9, 9, 9))
-    for _ in range(5):
-        bench.edge()
-    assert bench.seq.state == s.FAIL
+    bench = walk_to_freq(timeout=(9, 9, 9, 1, 9, 9))
+    bench.edge()
+    bench.edge()
+    assert bench.seq.state == s.FAIL and bench.seq.preset_stat == 0
     bench.edge(dp_active=False)
     assert (bench.seq.state, bench.seq.fail_cause, bench.seq.acq_timer, bench.seq.rearm) == (
         s.IDLE, s.FAIL_NONE, 0, 0)
 
 
-def test_lock_error_from_levels():
-    assert s.lock_error_of(RESET_LEVELS) == 24
-    assert s.lock_error_of((-60, -20, 20, 60)) == 15        # spacing 40
-    assert s.lock_error_of((-90, -20, 25, 100)) == 16       # spacing 45
-    assert s.lock_error_of((10, -20, 20, 60)) == 0          # crossed levels
-    assert s.lock_error_of((-128, 127, 127, 127)) == 0
-    # the spacing register loads from the table, and the lock error follows
-    # it, two edges after the table
-    seq = s.Seq()
-    seq.edge(False, s.SeqInputs(), (-60, -20, 20, 60))
-    assert seq.spacing == 40 and seq.lock_error == 24
-    seq.edge(False, s.SeqInputs(), (-60, -20, 20, 60))
-    assert seq.lock_error == 15  # registered in the datapath reset too
-    seq.port_reset()
-    assert seq.lock_error == 24 and seq.spacing == 64
-
-
 def test_disabled_freezes_every_group_unless_adapt_manual():
-    seq = s.Seq()
-    assert seq.adapt_freeze(0, 0) == 0b111 and seq.agc_run(0, 0) == 0
-    assert seq.adapt_freeze(0, 1) == 0 and seq.agc_run(0, 1) == 1
-    assert seq.agc_run(1, 0) == 0  # IDLE holds the gain loop
-    # while enabled the field has no effect
-    seq.state = s.TARGET
-    assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == 0
-    seq.state = s.FREQ
-    assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == 0b111
-
-
-# Trim for each spacing, from the table of the sequencer notes (Gain trim)
-TRIM_TABLE = [((0, 47), 15), ((48, 48), 14), ((49, 49), 13), ((50, 50), 12), ((51, 51), 11),
-              ((52, 52), 10), ((53, 53), 9), ((54, 54), 8), ((55, 55), 7), ((56, 56), 6),
-              ((57, 58), 5), ((59, 59), 4), ((60, 61), 3), ((62, 62), 2), ((63, 64), 1),
-              ((65, 255), 0)]
-
-
-def test_gain_trim_table():
-    for (low, high), trim in TRIM_TABLE:
-        for spacing in range(low, high + 1):
-            assert s.trim_of_spacing(spacing) == trim, (spacing, trim)
-    # worked by hand: 69120 / 64^2 - 16 = 0.875, 69120 / 48^2 - 16 = 14,
-    # 69120 / 58^2 - 16 = 4.547
-    assert s.trim_of_spacing(64) == 1 and s.trim_of_spacing(48) == 14
-    assert s.trim_of_spacing(58) == 5
-    assert s.trim_of(RESET_LEVELS) == 1
-    assert s.trim_of((-90, -20, 25, 100)) == 15             # spacing 45
-    assert s.trim_of((10, -20, 20, 60)) == 15               # crossed levels, spacing 0
-    assert s.trim_of((-120, -40, 40, 120)) == 0             # spacing 80
-
-
-def test_gain_trim_register_and_source():
-    seq = s.Seq()
-    assert seq.trim == 1
-    seq.edge(False, s.SeqInputs(), (-75, -25, 25, 75))      # spacing 50
-    assert seq.trim == 1
-    seq.edge(False, s.SeqInputs(), (-66, -22, 22, 66))      # spacing 44
-    assert seq.trim == 12  # two edges after its table, in the datapath reset too
-    assert seq.gain_trim(1, 0, 7) == 12
-    assert seq.gain_trim(1, 1, 7) == 7
-    assert seq.gain_trim(0, 0, 7) == 7
-    seq.edge(True, s.SeqInputs(), (-66, -22, 22, 66))
-    assert seq.trim == 15
-    seq.port_reset()
-    assert seq.trim == 1
+    for groups in (3, 4):
+        seq = s.Seq(groups)
+        every = (1 << groups) - 1
+        assert seq.adapt_freeze(0, 0) == every and seq.agc_run(0, 0) == 0
+        assert seq.adapt_freeze(0, 1) == 0 and seq.agc_run(0, 1) == 1
+        assert seq.agc_run(1, 0) == 0  # IDLE holds the gain loop
+        # while enabled the field has no effect
+        seq.state = s.ADAPT
+        assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == 0
+        seq.state = s.FREQ
+        assert seq.adapt_freeze(1, 0) == seq.adapt_freeze(1, 1) == every
 
 
 def test_bounded_progress_under_random_inputs():
@@ -388,7 +403,7 @@ def test_bounded_progress_under_random_inputs():
     rng = random.Random(5)
     for trial in range(300):
         limit = rng.randint(1, 40)
-        timeout = tuple(rng.randint(0, 12) for _ in range(7))
+        timeout = tuple(rng.randint(0, 12) for _ in range(6))
         seq = s.Seq()
         start = None
         bias = rng.random()
@@ -397,9 +412,11 @@ def test_bounded_progress_under_random_inputs():
                                  agc_settled=rng.getrandbits(1), search_locked=rng.getrandbits(1),
                                  phase_locked=rng.getrandbits(1),
                                  adapt_settled=rng.getrandbits(3), software_freeze=rng.getrandbits(3),
-                                 timeout=timeout, acq_limit=limit, blind_words=rng.randint(0, 6))
+                                 timeout=timeout, acq_limit=limit,
+                                 preset_force=rng.getrandbits(1), preset=rng.getrandbits(2),
+                                 word_failures=rng.randint(0, 128))
             before = seq.state
-            seq.edge(True, inputs, RESET_LEVELS)
+            seq.edge(True, inputs)
             if seq.state in s.ACQUIRING and before not in s.ACQUIRING:
                 start = edge
             if seq.state in (s.DATA, s.FAIL):

@@ -14,7 +14,7 @@ prove: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I rtl rtl/nrx_pkg.sv rtl/nrx_ffe_slot.sv rtl/nrx_ffe.sv nrx_ffe_no_mix_check.sv nrx_ffe_no_mix_fv.sv --top nrx_ffe_no_mix_fv
+read_slang -DFORMAL -DSYNTHESIS -I rtl rtl/nrx_pkg.sv rtl/nrx_preset_pkg.sv rtl/nrx_ffe_slot.sv rtl/nrx_ffe.sv nrx_ffe_no_mix_check.sv nrx_ffe_no_mix_fv.sv --top nrx_ffe_no_mix_fv
 prep -top nrx_ffe_no_mix_fv
 # The harness copies of the sample registers load the same inputs as every
 # copy the design keeps of them. Merging them all lets the solver see the
@@ -26,6 +26,7 @@ opt_clean
 [files]
 rtl/nrx_typedef.svh ../../../rtl/nrx_typedef.svh
 rtl/nrx_pkg.sv ../../../rtl/nrx_pkg.sv
+rtl/nrx_preset_pkg.sv ../../../rtl/nrx_preset_pkg.sv
 rtl/nrx_ffe_slot.sv ../../../rtl/nrx_ffe_slot.sv
 rtl/nrx_ffe.sv ../../../rtl/nrx_ffe.sv
 nrx_ffe_no_mix_check.sv

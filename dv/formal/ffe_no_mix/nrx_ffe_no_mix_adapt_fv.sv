@@ -17,7 +17,8 @@ module nrx_ffe_no_mix_adapt_fv
     input logic                                                    low_density_i,
     input nrx_adapt_ctrl_t                                         ctrl_i,
     input logic             [       NRX_GROUPS-1:0]                seq_freeze_i,
-    input nrx_bank_req_t                                           bank_apb_i
+    input nrx_bank_req_t                                           bank_apb_i,
+    input nrx_preset_cmd_t                                         preset_i
 );
 
   localparam nrx_cfg_t CFG = NRX_CFG_LL_P8;
@@ -99,6 +100,7 @@ module nrx_ffe_no_mix_adapt_fv
       .bank_apb_i  (bank_apb_i),
       .bank_adapt_i(bank_adapt),
       .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .preset_i    (preset_i),
       .stat_o      (stat)
   );
 
@@ -113,6 +115,7 @@ module nrx_ffe_no_mix_adapt_fv
       .bank_apb_i  (bank_apb_i),
       .bank_adapt_i(bank_adapt),
       .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .preset_i    (preset_i),
       .y_valid_i   (ffe_y.valid),
       .y_sample_i  (ffe_y.sample),
       .stat_i      (stat)

@@ -1,6 +1,7 @@
 // Checks that every FFE word equals a direct convolution with one bank.
 module nrx_ffe_no_mix_check
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 #(
     parameter nrx_cfg_t CFG = NRX_CFG_LL_P8
 ) (
@@ -12,6 +13,7 @@ module nrx_ffe_no_mix_check
     input nrx_bank_req_t                            bank_apb_i,
     input nrx_bank_req_t                            bank_adapt_i,
     input logic                                     adapt_owns_i,
+    input nrx_preset_cmd_t                          preset_i,
     input logic                                     y_valid_i,
     input logic          [CFG.par-1:0][NRX_Y_W-1:0] y_sample_i,
     input nrx_ffe_stat_t                            stat_i
@@ -32,7 +34,15 @@ module nrx_ffe_no_mix_check
   // REFERENCE BANKS
   // Kept from the requests alone, by the rules of the unit notes.
   // APB writes go by the ownership one edge old, adaptation writes need it
-  // before both edges.
+  // before both edges, and a preset load sets both banks over them.
+  function automatic bank_t preset_of(int unsigned preset);
+    bank_t bank;
+    for (int unsigned t = 0; t < Taps; t++) begin
+      bank[t] = nrx_preset_tap(CFG, preset, t);
+    end
+    return bank;
+  endfunction
+
   bank_t ref_shadow_q;
   bank_t ref_active_q;
   bank_t ref_shadow_d;
@@ -54,15 +64,17 @@ module nrx_ffe_no_mix_check
     if (bank_apb_i.swap || bank_adapt_i.swap) begin
       ref_active_d = ref_shadow_d;
     end
+    if (preset_i.load) begin
+      ref_shadow_d = preset_of(int'(preset_i.index));
+      ref_active_d = ref_shadow_d;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_shadow_q <= '0;
-      ref_active_q <= '0;
-      ref_shadow_q[Pre] <= NRX_COEF_W'(256);
-      ref_active_q[Pre] <= NRX_COEF_W'(256);
-      ref_owned_q <= 1'b0;
+      ref_shadow_q <= preset_of(0);
+      ref_active_q <= preset_of(0);
+      ref_owned_q  <= 1'b0;
     end else begin
       ref_shadow_q <= ref_shadow_d;
       ref_active_q <= ref_active_d;

@@ -1,4 +1,4 @@
-// Formal harness: the FFE at P=8 with free words, bank requests and resets.
+// Formal harness: the FFE at P=8 with free words, bank requests, preset loads and resets.
 `include "nrx_typedef.svh"
 
 module nrx_ffe_no_mix_fv
@@ -11,7 +11,8 @@ module nrx_ffe_no_mix_fv
     input logic          [NRX_CFG_LL_P8.par-1:0][NRX_X_W-1:0] x_sample_i,
     input nrx_bank_req_t                                      bank_apb_i,
     input nrx_bank_req_t                                      bank_adapt_i,
-    input logic                                               adapt_owns_i
+    input logic                                               adapt_owns_i,
+    input nrx_preset_cmd_t                                    preset_i
 );
 
   localparam nrx_cfg_t CFG = NRX_CFG_LL_P8;
@@ -56,6 +57,7 @@ module nrx_ffe_no_mix_fv
       .bank_apb_i  (bank_apb_i),
       .bank_adapt_i(bank_adapt_i),
       .adapt_owns_i(adapt_owns_i),
+      .preset_i    (preset_i),
       .stat_o      (stat)
   );
 
@@ -70,6 +72,7 @@ module nrx_ffe_no_mix_fv
       .bank_apb_i  (bank_apb_i),
       .bank_adapt_i(bank_adapt_i),
       .adapt_owns_i(adapt_owns_i),
+      .preset_i    (preset_i),
       .y_valid_i   (y_word.valid),
       .y_sample_i  (y_word.sample),
       .stat_i      (stat)

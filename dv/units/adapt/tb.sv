@@ -106,6 +106,7 @@ module tb;
       .bank_apb_i  (bank_apb),
       .bank_adapt_i(bank_adapt),
       .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .preset_i    ('0),
       .stat_o      (ffe_stat)
   );
 
@@ -121,18 +122,22 @@ module tb;
       .bank_apb_i  (bank_apb),
       .bank_adapt_i(bank_adapt),
       .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .preset_i    ('0),
       .y_valid_i   (ffe_y.valid),
       .y_sample_i  (ffe_y.sample),
       .stat_i      (ffe_stat)
   );
 
-  nrx_levels u_levels (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .apb_i  (levels_apb),
-      .adapt_i(levels_adapt),
-      .table_o(level_table),
-      .stat_o (levels_stat)
+  nrx_levels #(
+      .CFG(CFG)
+  ) u_levels (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .apb_i   (levels_apb),
+      .adapt_i (levels_adapt),
+      .preset_i('0),
+      .table_o (level_table),
+      .stat_o  (levels_stat)
   );
 
   nrx_dfe_la #(

@@ -3,6 +3,7 @@
 
 module tb_ffe_env
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 #(
     parameter nrx_cfg_t    CFG   = NRX_CFG_LR,
     parameter int unsigned Words = 1000
@@ -34,6 +35,7 @@ module tb_ffe_env
   nrx_bank_req_t    bank_apb;
   nrx_bank_req_t    bank_adapt;
   logic             adapt_owns;
+  nrx_preset_cmd_t  preset;
   nrx_ffe_stat_t    stat;
 
   nrx_ffe #(
@@ -49,6 +51,7 @@ module tb_ffe_env
       .bank_apb_i  (bank_apb),
       .bank_adapt_i(bank_adapt),
       .adapt_owns_i(adapt_owns),
+      .preset_i    (preset),
       .stat_o      (stat)
   );
 
@@ -63,6 +66,7 @@ module tb_ffe_env
       .bank_apb_i  (bank_apb),
       .bank_adapt_i(bank_adapt),
       .adapt_owns_i(adapt_owns),
+      .preset_i    (preset),
       .y_valid_i   (y_word.valid),
       .y_sample_i  (y_word.sample),
       .stat_i      (stat)
@@ -135,6 +139,8 @@ module tb_ffe_env
   int    saturated_high;
   int    saturated_low;
   int    words_near_swap;
+  int    preset_loads[NRX_PRESETS];
+  int    preset_over_requests;  // a load on the edge of a write or a swap
   int    last_swap_cycle;
 
   int    cycle;
@@ -209,6 +215,16 @@ module tb_ffe_env
       if (x_word.valid) swaps_in_traffic++;
     end
     swapped_m = swap;
+    // A preset load sets both banks over the writes and the swap of its edge.
+    if (preset.load) begin
+      for (int t = 0; t < Taps; t++) begin
+        shadow_m[t] = nrx_preset_tap(CFG, int'(preset.index), t);
+      end
+      active_m = shadow_m;
+      swapped_m = 1'b1;
+      preset_loads[preset.index]++;
+      if (swap || bank_apb.write || bank_adapt.write) preset_over_requests++;
+    end
   endtask
 
   task automatic fail(string what);
@@ -222,8 +238,9 @@ module tb_ffe_env
     bit dp_reset_now;
     bit port_reset_now;
 
-    reset_bank = '0;
-    reset_bank[Pre] = NRX_COEF_W'(256);
+    for (int t = 0; t < Taps; t++) begin
+      reset_bank[t] = nrx_preset_tap(CFG, 0, t);
+    end
     done_o = 1'b0;
     errors = 0;
     cycle = 0;
@@ -234,6 +251,7 @@ module tb_ffe_env
     bank_apb = '0;
     bank_adapt = '0;
     adapt_owns = 1'b0;
+    preset = '0;
     for (int a = 0; a < 3; a++) begin
       word_m[a] = '0;
       word_valid_m[a] = 1'b0;
@@ -315,6 +333,9 @@ module tb_ffe_env
         default: ;
       endcase
 
+      preset.load  = ($urandom_range(29) == 0);
+      preset.index = NRX_PRESET_W'($urandom_range(NRX_PRESETS - 1));
+
       model_edge(port_reset_now);
 
       // WORD BOOKKEEPING
@@ -356,6 +377,10 @@ module tb_ffe_env
     if (adapt_refused_on_rise == 0) fail("no adaptation write refused on the edge ownership rose");
     if (saturated_high == 0 || saturated_low == 0) fail("saturation not reached");
     if (words_near_swap == 0) fail("no word next to a swap");
+    for (int p = 0; p < NRX_PRESETS; p++) begin
+      if (preset_loads[p] == 0) fail($sformatf("preset %0d never loaded", p));
+    end
+    if (preset_over_requests == 0) fail("no preset load on the edge of a write or a swap");
     $display(
         "tb_ffe_env P=%0d taps=%0d: %0d words, %0d swaps in traffic, %0d same-edge, %0d near a swap, %0d/%0d/%0d refused, sat %0d/%0d, %0d errors",
         Par, Taps, words_checked, swaps_in_traffic, same_edge_swaps, words_near_swap, apb_refused,
