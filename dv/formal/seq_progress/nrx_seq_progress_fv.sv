@@ -1,4 +1,4 @@
-// Proof harness of the sequencer: acquisition bound, freezes while disabled and gain trim.
+// Proof harness of the sequencer: acquisition bound, freezes while disabled and preset loads.
 module nrx_seq_progress_fv
   import nrx_pkg::*;
 #(
@@ -15,15 +15,14 @@ module nrx_seq_progress_fv
     input nrx_agc_stat_t                     agc_stat_i,
     input nrx_cdr_stat_t                     cdr_stat_i,
     input nrx_adapt_stat_t                   adapt_stat_i,
-    input nrx_level_table_t                  table_i,
     input logic                              low_density_i
 );
 
   // RESET SEQUENCE AND TIMER VALUES
   // The port reset is asserted in the first cycle only. Every other input is
-  // free on every edge, signal detect, every lock indication, the levels and
-  // the manual fields included, and the acquisition limit may change on any
-  // edge within 0 to LIMIT_MAX.
+  // free on every edge, signal detect, every lock indication, the failure
+  // count and the manual fields included, and the acquisition limit may
+  // change on any edge within 0 to LIMIT_MAX.
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -56,7 +55,6 @@ module nrx_seq_progress_fv
       .agc_stat_i        (agc_stat_i),
       .cdr_stat_i        (cdr_stat_i),
       .adapt_stat_i      (adapt_stat_i),
-      .table_i           (table_i),
       .low_density_i     (low_density_i),
       .cdr_ctrl_o        (cdr_ctrl),
       .cmd_o             (cmd),
@@ -64,32 +62,32 @@ module nrx_seq_progress_fv
   );
 
   nrx_seq_progress_check u_check (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .dp_rst_ni      (dp_rst_ni),
-      .enable_i       (ctrl_i.enable),
-      .restart_i      (ctrl_i.restart),
-      .adapt_manual_i (ctrl_i.adapt_manual),
-      .trim_manual_i  (ctrl_i.trim_manual),
-      .adc_manual_i   (ctrl_i.adc_manual),
-      .acq_limit_i    (ctrl_i.acq_limit),
-      .state_i        (stat.state),
-      .level_i        (table_i.level),
-      .adapt_freeze_i (cmd.adapt_freeze),
-      .agc_run_i      (cmd.agc_run),
-      .adc_software_i (adc_freeze_i),
-      .adc_freeze_i   (cmd.adc_freeze),
-      .trim_software_i(cdr_ctrl_i.gain_trim),
-      .trim_driven_i  (cdr_ctrl.gain_trim)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dp_rst_ni     (dp_rst_ni),
+      .enable_i      (ctrl_i.enable),
+      .restart_i     (ctrl_i.restart),
+      .adapt_manual_i(ctrl_i.adapt_manual),
+      .adc_manual_i  (ctrl_i.adc_manual),
+      .acq_limit_i   (ctrl_i.acq_limit),
+      .state_i       (stat.state),
+      .adapt_freeze_i(cmd.adapt_freeze),
+      .agc_run_i     (cmd.agc_run),
+      .adc_software_i(adc_freeze_i),
+      .adc_freeze_i  (cmd.adc_freeze),
+      .preset_load_i (cmd.preset.load)
   );
 
   // REACHABILITY
   // A failure at the full limit, a relock, a return from failure, a phase
-  // timeout that searches again, and the search again at the end of the aid.
+  // timeout that searches again, an AGC timeout that goes on to the presets,
+  // and a forced preset that ends the scan at once.
   nrx_seq_state_e previous_q;
+  logic           settled_q;
 
   always_ff @(posedge clk_i) begin
     previous_q <= stat.state;
+    settled_q  <= agc_stat_i.settled;
   end
 
   always_comb begin
@@ -98,7 +96,10 @@ module nrx_seq_progress_fv
     cover (rst_ni && stat.relock && stat.acq_timer != '0);
     cover (rst_ni && stat.state == NRX_SEQ_AGC && stat.fail_cause == NRX_FAIL_LIMIT);
     cover (rst_ni && !first_q && previous_q == NRX_SEQ_PHASE && stat.state == NRX_SEQ_FREQ);
-    cover (rst_ni && !first_q && previous_q == NRX_SEQ_FFE && stat.state == NRX_SEQ_FREQ);
+    cover (rst_ni && !first_q && previous_q == NRX_SEQ_AGC && stat.state == NRX_SEQ_PRESET &&
+           !settled_q);
+    cover (rst_ni && !first_q && previous_q == NRX_SEQ_PRESET && stat.state == NRX_SEQ_FREQ &&
+           cmd.preset.load && cmd.preset.index == 2'd3);
   end
 
 endmodule

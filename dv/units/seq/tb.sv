@@ -6,7 +6,12 @@ module tb;
 
   localparam nrx_cfg_t CFG = NRX_CFG_LR_P8;
   localparam int RandomCycles = 60000;
-  localparam int WatchdogCycles = 200000;
+  localparam int WatchdogCycles = 300000;
+  localparam int PresetWords = 64;
+  localparam int PresetSkip = 4;
+  localparam int LoadDelay = 8;  // a load seen at step timer c shapes the count seen at c + 8
+  localparam int ScanLast = NRX_PRESETS * PresetWords + LoadDelay - 1;
+  localparam logic [NRX_GROUPS-1:0] AllGroups = '1;
 
   // DESIGN
   logic                              clk = 1'b0;
@@ -20,7 +25,6 @@ module tb;
   nrx_agc_stat_t                     agc_stat;
   nrx_cdr_stat_t                     cdr_stat;
   nrx_adapt_stat_t                   adapt_stat;
-  nrx_level_table_t                  level_table;
   logic                              low_density;
   nrx_cdr_ctrl_t                     cdr_ctrl_out;
   nrx_seq_cmd_t                      cmd;
@@ -40,7 +44,6 @@ module tb;
       .agc_stat_i        (agc_stat),
       .cdr_stat_i        (cdr_stat),
       .adapt_stat_i      (adapt_stat),
-      .table_i           (level_table),
       .low_density_i     (low_density),
       .cdr_ctrl_o        (cdr_ctrl_out),
       .cmd_o             (cmd),
@@ -51,35 +54,35 @@ module tb;
 
   // REFERENCE
   // Written from the unit notes: the transition list in its order, the timer
-  // rules, the table of what each state drives and the lock-error formula.
+  // rules, the preset scan and the table of what each state drives.
   typedef enum int {
     S_IDLE   = 0,
     S_DETECT = 1,
     S_AGC    = 2,
-    S_FREQ   = 3,
-    S_PHASE  = 4,
-    S_FFE    = 5,
-    S_LEVELS = 6,
-    S_TARGET = 7,
-    S_DATA   = 8,
-    S_FAIL   = 9
+    S_PRESET = 3,
+    S_FREQ   = 4,
+    S_PHASE  = 5,
+    S_ADAPT  = 6,
+    S_DATA   = 7,
+    S_FAIL   = 8
   } ref_state_e;
 
-  int     ref_state;
-  longint ref_step_timer;
-  longint ref_acq_timer;
-  bit     ref_rearm;
-  int     ref_fail_state;
-  int     ref_fail_cause;  // 0 none, 1 step, 2 limit
-  bit     ref_fail_event;
-  bit     ref_relock;
-  bit     ref_data_event;
-  int     ref_lock_error;  // derived from the table before the edge
-  int     ref_trim;
-  int     ref_spacing;  // the spacing register
+  int            ref_state;
+  longint        ref_step_timer;
+  longint        ref_acq_timer;
+  bit            ref_rearm;
+  int            ref_fail_state;
+  int            ref_fail_cause;  // 0 none, 1 step, 2 limit
+  bit            ref_fail_event;
+  bit            ref_relock;
+  bit            ref_data_event;
+  int            ref_low;  // fewest failures of the preset being scored
+  int            ref_best_score;
+  int            ref_best;
+  bit            ref_load;  // preset load command of the current cycle
+  int            ref_load_index;
+  int            ref_preset;  // index of the last load
   nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
-  bit     ref_aid;  // start-up aid of the current cycle
-  bit     ref_second;  // second pass after the aid
 
   function automatic void ref_reset(bit port);
     ref_state = S_IDLE;
@@ -91,49 +94,35 @@ module tb;
     ref_fail_event = 0;
     ref_relock = 0;
     ref_data_event = 0;
-    ref_aid = 0;
-    ref_second = 0;
+    ref_low = 0;
+    ref_best_score = 0;
+    ref_best = 0;
+    ref_load = 0;
+    ref_load_index = 0;
     if (port) begin
-      ref_lock_error = 24;
-      ref_trim = 1;
-      ref_spacing = 64;
+      ref_preset = 0;
       ref_drive = '0;
       ref_drive.fast = 1;
-      ref_drive.lock_error = 24;
-      ref_drive.lock_limit = 1536;
-      ref_drive.gain_trim = 1;
     end
   endfunction
 
   function automatic bit acquiring(int state);
-    return state >= S_DETECT && state <= S_TARGET;
+    return state >= S_DETECT && state <= S_ADAPT;
   endfunction
 
-  function automatic int spacing_of(nrx_level_table_t t);
-    int spacing;
-    spacing = 1000;
-    for (int m = 0; m < 3; m++) begin
-      int d;
-      d = int'($signed(t.level[m+1])) - int'($signed(t.level[m]));
-      if (d < spacing) spacing = d;
+  // Scored word k of preset p is seen at step timer 64p + 8 + k, k from 4 to 63
+  function automatic void ref_score(int failures);
+    int time_in, word, preset;
+    if (ref_state != S_PRESET || ref_step_timer < LoadDelay || ref_step_timer > ScanLast) return;
+    time_in = int'(ref_step_timer) - LoadDelay;
+    word = time_in % PresetWords;
+    preset = time_in / PresetWords;
+    if (word < PresetSkip) return;
+    if (word == PresetSkip || failures < ref_low) ref_low = failures;
+    if (word == PresetWords - 1 && (preset == 0 || ref_low < ref_best_score)) begin
+      ref_best_score = ref_low;
+      ref_best = preset;
     end
-    return (spacing < 0) ? 0 : spacing;
-  endfunction
-
-  function automatic int lock_error_of(int spacing);
-    return (3 * spacing) / 8;
-  endfunction
-
-  // The trim rule in real arithmetic, rounded half up and clamped
-  function automatic int trim_of(int spacing);
-    real exact;
-    int  rounded;
-    if (spacing <= 0) return 15;
-    exact   = 69120.0 / (real'(spacing) * real'(spacing)) - 16.0;
-    rounded = int'($floor(exact + 0.5));
-    if (rounded < 0) rounded = 0;
-    if (rounded > 15) rounded = 15;
-    return rounded;
   endfunction
 
   function automatic void ref_edge(bit rst, bit dp);
@@ -145,10 +134,6 @@ module tb;
       ref_reset(1);
       return;
     end
-    // The derived values come from the spacing register before it loads
-    ref_lock_error = lock_error_of(ref_spacing);
-    ref_trim = trim_of(ref_spacing);
-    ref_spacing = spacing_of(level_table);
     if (!dp) begin
       ref_reset(0);
       load_drive();
@@ -164,14 +149,13 @@ module tb;
     case (ref_state)
       S_DETECT: done = sd;
       S_AGC: done = agc_stat.settled;
+      S_PRESET: done = ctrl.preset_force || ref_step_timer == ScanLast;
       S_FREQ: done = cdr_stat.search_locked;
       S_PHASE: done = cdr_stat.phase_locked;
-      S_FFE: done = (adapt_stat.settled[NRX_GROUP_FFE] && !ref_aid) || adapt_freeze[NRX_GROUP_FFE];
-      S_LEVELS: done = adapt_stat.settled[NRX_GROUP_LEVELS] || adapt_freeze[NRX_GROUP_LEVELS];
-      S_TARGET: done = adapt_stat.settled[NRX_GROUP_TARGET] || adapt_freeze[NRX_GROUP_TARGET];
+      S_ADAPT: done = (adapt_stat.settled | adapt_freeze) == AllGroups;
       default: done = 0;
     endcase
-    // Rules 1 to 12 of the notes, first match
+    // The rules of the notes, first match
     if (!ctrl.enable) begin
       next = S_IDLE;
     end else if (ctrl.restart) begin
@@ -197,11 +181,10 @@ module tb;
     end else if (ref_state != S_DETECT && !sd) begin
       next   = S_DETECT;
       relock = 1;
-    end else if (ref_state == S_FFE && !ref_aid && !ref_second && ctrl.blind_words != 0 &&
-                 !adapt_freeze[NRX_GROUP_FFE]) begin
-      next = S_FREQ;
     end else if (done) begin
       next = ref_state + 1;
+    end else if (ref_state == S_AGC && timeout != 0 && ref_step_timer >= timeout) begin
+      next = S_PRESET;
     end else if (ref_state == S_PHASE && timeout != 0 && ref_step_timer >= timeout) begin
       next = S_FREQ;
     end else if (timeout != 0 && ref_step_timer >= timeout) begin
@@ -209,6 +192,7 @@ module tb;
       fail  = 1;
       cause = 1;
     end
+    ref_score(int'(cdr_stat.word_failures));
     enter = (next != ref_state) || (ctrl.enable && ctrl.restart);
     if (next == S_IDLE || next == S_DATA) clear_acq = 1;
     // Timers
@@ -224,12 +208,18 @@ module tb;
     ref_fail_event = fail;
     ref_relock = relock;
     ref_data_event = (next == S_DATA) && (ref_state != S_DATA);
-    ref_aid = (next == S_FFE) && !ref_second && (ref_step_timer < longint'(ctrl.blind_words));
-    if (next == S_IDLE || next == S_DETECT || next == S_FAIL) ref_second = 0;
-    else if (ref_state == S_FFE && next == S_FREQ) ref_second = 1;
-    else if (ref_state == S_FREQ && next == S_PHASE &&
-             longint'(cdr_stat.search_best) <= longint'(cdr_ctrl_in.lock_limit))
-      ref_second = 1;
+    // Preset loads: one at the start of each slice of the scan, and the best
+    // or forced one on the edge that leaves for FREQ
+    ref_load = 0;
+    if (ctrl.enable && ref_state == S_PRESET && next == S_FREQ) begin
+      ref_load = 1;
+      ref_load_index = ctrl.preset_force ? int'(ctrl.preset) : ref_best;
+    end else if (ctrl.enable && next == S_PRESET && !ctrl.preset_force &&
+                 ref_step_timer < NRX_PRESETS * PresetWords && ref_step_timer % PresetWords == 0) begin
+      ref_load = 1;
+      ref_load_index = int'(ref_step_timer) / PresetWords;
+    end
+    if (ref_load) ref_preset = ref_load_index;
     ref_state = next;
     load_drive();
   endfunction
@@ -242,7 +232,7 @@ module tb;
     ref_drive = c;
   endfunction
 
-  // The eight registered fields from the drive, the rest from the register fields of now
+  // The seven registered fields from the drive, the rest from the register fields of now
   function automatic nrx_cdr_ctrl_t expected_cdr_of();
     nrx_cdr_ctrl_t c;
     c = cdr_ctrl_in;
@@ -251,9 +241,8 @@ module tb;
     c.fast = ref_drive.fast;
     c.integral_en = ref_drive.integral_en;
     c.search = ref_drive.search;
-    c.lock_error = ref_drive.lock_error;
-    c.lock_limit = ref_drive.lock_limit;
-    c.gain_trim = ref_drive.gain_trim;
+    c.sweep = ref_drive.sweep;
+    c.trust = ref_drive.trust;
     return c;
   endfunction
 
@@ -265,48 +254,49 @@ module tb;
     if (!ctrl.enable) begin
       m.data_mode = manual_data_mode;
       m.agc_run = ctrl.adapt_manual;
-      m.adapt_freeze = ctrl.adapt_manual ? 3'b000 : 3'b111;
+      m.adapt_freeze = ctrl.adapt_manual ? '0 : AllGroups;
       return;
     end
     c.manual = 0;
-    c.lock_error = 8'(ref_lock_error);
-    if (!ctrl.trim_manual) c.gain_trim = 4'(ref_trim);
-    if (ctrl.blind_words != 0 && !adapt_freeze[NRX_GROUP_FFE]) c.lock_limit = 16'hffff;
-    // Sub-ADC loops: offset from AGC on, skew from FFE on, gain from software
+    m.preset.load = ref_load;
+    m.preset.index = ref_load ? NRX_PRESET_W'(ref_load_index) : '0;
+    // Sub-ADC loops: offset and gain from AGC on, skew from ADAPT on
     if (!ctrl.adc_manual) begin
       case (ref_state)
-        S_AGC, S_FREQ, S_PHASE: {m.adc_freeze[2], m.adc_freeze[0]} = 2'b10;
-        S_FFE, S_LEVELS, S_TARGET, S_DATA: {m.adc_freeze[2], m.adc_freeze[0]} = 2'b00;
-        default: {m.adc_freeze[2], m.adc_freeze[0]} = 2'b11;
+        S_AGC, S_PRESET, S_FREQ, S_PHASE: m.adc_freeze = 3'b100;
+        S_ADAPT, S_DATA: m.adc_freeze = 3'b000;
+        default: m.adc_freeze = 3'b111;
       endcase
     end
+    // data mode, gain loop, freezes; clock-recovery freeze, fast, integral,
+    // search, sweep, trust
     case (ref_state)
       S_AGC: begin
-        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, 3'b111};
-        {c.freeze, c.fast, c.integral_en, c.search} = 4'b1100;
+        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, AllGroups};
+        {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b110000;
+      end
+      S_PRESET: begin
+        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, AllGroups};
+        {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b110010;
       end
       S_FREQ: begin
-        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, 3'b111};
-        {c.freeze, c.fast, c.integral_en, c.search} = 4'b0101;
+        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, AllGroups};
+        {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b010100;
       end
       S_PHASE: begin
-        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, 3'b111};
-        {c.freeze, c.fast, c.integral_en, c.search} = 4'b0110;
+        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b1, AllGroups};
+        {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b011000;
       end
-      S_FFE, S_LEVELS, S_TARGET, S_DATA: begin
+      S_ADAPT, S_DATA: begin
         m.data_mode = (ref_state == S_DATA);
         m.agc_run = 1;
-        // Freeze bits by group index: FFE 0, TARGET 1, LEVELS 2
-        m.adapt_freeze[NRX_GROUP_FFE] = 0;
-        m.adapt_freeze[NRX_GROUP_TARGET] = 0;
-        m.adapt_freeze[NRX_GROUP_LEVELS] = 0;
-        m.adapt_blind = ref_aid;
-        {c.freeze, c.fast, c.integral_en, c.search} = 4'b0010;
+        m.adapt_freeze = '0;
+        {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b001001;
         m.update_hold = (ref_state == S_DATA) && low_density;
       end
       default: begin
-        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b0, 3'b111};
-        {c.freeze, c.fast, c.integral_en, c.search} = 4'b1100;
+        {m.data_mode, m.agc_run, m.adapt_freeze} = {1'b0, 1'b0, AllGroups};
+        {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b110000;
       end
     endcase
   endfunction
@@ -319,7 +309,8 @@ module tb;
   int relocks = 0;
   int errors = 0;
   int checks = 0;
-  int visits[10];
+  int loads = 0;
+  int visits[9];
 
   task automatic compare();
     nrx_cdr_ctrl_t expected_cdr;
@@ -344,11 +335,11 @@ module tb;
         longint'(stat.acq_timer) !== ref_acq_timer || int'(stat.fail_state) !== ref_fail_state ||
         int'(stat.fail_cause) !== ref_fail_cause || stat.failed !== (ref_state == S_FAIL) ||
         stat.fail_event !== ref_fail_event || stat.relock !== ref_relock ||
-        stat.data_event !== ref_data_event) begin
+        stat.data_event !== ref_data_event || int'(stat.preset) !== ref_preset) begin
       errors++;
       if (errors < 20)
         $error(
-            "cycle %0d: state %0d step %0d acq %0d fail %0d/%0d/%0d event %0d relock %0d, expected %0d %0d %0d %0d/%0d/%0d %0d %0d",
+            "cycle %0d: state %0d step %0d acq %0d fail %0d/%0d/%0d event %0d relock %0d preset %0d, expected %0d %0d %0d %0d/%0d/%0d %0d %0d %0d",
             cycle,
             stat.state,
             stat.step_timer,
@@ -358,6 +349,7 @@ module tb;
             stat.fail_cause,
             stat.fail_event,
             stat.relock,
+            stat.preset,
             ref_state,
             ref_step_timer,
             ref_acq_timer,
@@ -365,10 +357,12 @@ module tb;
             ref_fail_state,
             ref_fail_cause,
             ref_fail_event,
-            ref_relock
+            ref_relock,
+            ref_preset
         );
     end
     visits[ref_state]++;
+    if (cmd.preset.load) loads++;
   endtask
 
   // One edge: inputs set before the call are taken at the edge, and the state
@@ -398,52 +392,95 @@ module tb;
     low_density = 1'b0;
   endfunction
 
-  function automatic void random_table();
-    int level[4];
-    level[0] = -int'($urandom_range(128, 40));
-    level[1] = -int'($urandom_range(40, 0));
-    level[2] = int'($urandom_range(40, 0));
-    level[3] = int'($urandom_range(127, 40));
-    if ($urandom_range(9) == 0) level[2] = level[1] - int'($urandom_range(5));
-    for (int m = 0; m < 4; m++) level_table.level[m] = NRX_LVL_W'(level[m]);
-  endfunction
-
   function automatic void setup_timers(int unsigned limit, int unsigned step_timeout,
-                                       int unsigned phase_timeout, int unsigned blind = 0);
+                                       int unsigned phase_timeout);
     ctrl.enable = 1'b1;
     ctrl.acq_limit = limit;
     for (int i = 0; i < NRX_SEQ_STEPS; i++) ctrl.timeout[i] = 16'(step_timeout);
-    ctrl.timeout[3]  = 16'(phase_timeout);
-    ctrl.blind_words = 16'(blind);
+    ctrl.timeout[4] = 16'(phase_timeout);
+  endfunction
+
+  // Failure count of word k shaped by preset p, for the scan sections
+  int failure_table[NRX_PRESETS][PresetWords];
+
+  function automatic void random_failures(int low, int high);
+    for (int p = 0; p < NRX_PRESETS; p++) begin
+      for (int k = 0; k < PresetWords; k++) failure_table[p][k] = $urandom_range(high, low);
+    end
+  endfunction
+
+  // The note's rule, applied to the whole table: fewest failures of one word
+  // after the first four, the lowest score wins, the earlier on a tie.
+  function automatic int chosen_preset();
+    int best;
+    int best_score;
+    best = 0;
+    best_score = 1 << 30;
+    for (int p = 0; p < NRX_PRESETS; p++) begin
+      int score;
+      score = 1 << 30;
+      for (int k = PresetSkip; k < PresetWords; k++) begin
+        if (failure_table[p][k] < score) score = failure_table[p][k];
+      end
+      if (score < best_score) begin
+        best_score = score;
+        best = p;
+      end
+    end
+    return best;
   endfunction
 
   // Drives the indications of a lane that acquires: each step's condition
-  // comes a few words after it was entered. The first search sees a closed
-  // eye unless closed_eye is cleared.
-  bit closed_eye = 1'b1;
-
+  // comes a few words after it was entered. In PRESET the failure count of
+  // the word shaped by each loaded preset arrives LoadDelay cycles after the
+  // load, and every other cycle sees 0, which would win if it were scored.
   task automatic healthy_inputs(int delay);
+    int since;
     agc_stat.signal_detect = 1'b1;
-    cdr_stat.search_best = closed_eye ? 24'hFFFFFF : 24'd0;
     agc_stat.settled = (stat.state == NRX_SEQ_AGC) && (stat.step_timer >= 16'(delay));
     cdr_stat.search_locked = (stat.state == NRX_SEQ_FREQ) && (stat.step_timer >= 16'(delay));
     cdr_stat.phase_locked = (stat.state == NRX_SEQ_PHASE) && (stat.step_timer >= 16'(delay));
-    adapt_stat.settled = '0;
-    if (stat.step_timer >= 16'(delay)) begin
-      if (stat.state == NRX_SEQ_FFE) adapt_stat.settled[NRX_GROUP_FFE] = 1'b1;
-      if (stat.state == NRX_SEQ_LEVELS) adapt_stat.settled[NRX_GROUP_LEVELS] = 1'b1;
-      if (stat.state == NRX_SEQ_TARGET) adapt_stat.settled[NRX_GROUP_TARGET] = 1'b1;
+    adapt_stat.settled = (stat.state == NRX_SEQ_ADAPT) && (stat.step_timer >= 16'(delay)) ?
+        AllGroups : '0;
+    cdr_stat.word_failures = '0;
+    since = int'(stat.step_timer) - LoadDelay;
+    if (stat.state == NRX_SEQ_PRESET && since >= 0 && since < NRX_PRESETS * PresetWords) begin
+      cdr_stat.word_failures = 8'(failure_table[since/PresetWords][since%PresetWords]);
     end
   endtask
 
+  // Runs a start-up from a restart to data mode and returns the preset loads seen
+  task automatic start_up(output int load_count, output int last_load, output int preset_cycles);
+    int start;
+    ctrl.restart = 1'b1;
+    tick();
+    start = cycle;
+    load_count = 0;
+    last_load = -1;
+    preset_cycles = 0;
+    while (stat.state != NRX_SEQ_DATA && cycle < start + 3000) begin
+      healthy_inputs(7);
+      low_density = 1'($urandom_range(1));
+      tick();
+      if (stat.state == NRX_SEQ_PRESET) preset_cycles++;
+      if (cmd.preset.load) begin
+        load_count++;
+        last_load = int'(cmd.preset.index);
+        fail_check(cmd.adapt_freeze == AllGroups, "start-up: preset load while a group runs");
+      end
+    end
+    fail_check(stat.state == NRX_SEQ_DATA, "start-up: data mode not reached");
+  endtask
 
   initial begin
     int start;
     int entered;
     int events_before;
-    int aid_cycles;
-    int ffe_cycles;
     int retries;
+    int load_count;
+    int last_load;
+    int preset_cycles;
+    int scans;
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     ctrl = '0;
@@ -451,8 +488,6 @@ module tb;
     cdr_ctrl_in = '0;
     manual_data_mode = 1'b0;
     quiet_inputs();
-    level_table = '0;
-    random_table();
     ref_reset(1);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -466,75 +501,55 @@ module tb;
       manual_data_mode = 1'($urandom_range(1));
       agc_stat.signal_detect = 1'($urandom_range(1));
       ctrl.adapt_manual = 1'($urandom_range(1));
-      ctrl.trim_manual = 1'($urandom_range(1));
-      random_table();
+      ctrl.preset_force = 1'($urandom_range(1));
       tick();
+      fail_check(!cmd.preset.load, "disabled: preset load");
     end
     ctrl.adapt_manual = 1'b0;
-    ctrl.trim_manual  = 1'b0;
+    ctrl.preset_force = 1'b0;
 
-    // UNATTENDED STARTUP
-    // The FFE group reports settled during the aid, which must not end the
-    // step. The end of the aid returns to FREQ once, and the second FFE visit
-    // has no aid.
-    setup_timers(5000, 400, 30, 25);
+    // UNATTENDED START-UP WITH THE PRESET SCAN
+    // The scan takes 264 cycles, loads presets 0 to 3 and then the one the
+    // note's rule picks from the failure table. Random tables, a tie, and a
+    // low count in the skipped words and at both ends of the scored words.
+    setup_timers(5000, 400, 30);
     quiet_inputs();
     for (int i = 0; i < 50; i++) tick();
-    fail_check(stat.state == NRX_SEQ_DETECT, "startup: waits in DETECT without a signal");
-    start = cycle;
-    aid_cycles = 0;
-    ffe_cycles = 0;
-    retries = 0;
-    while (stat.state != NRX_SEQ_DATA && cycle < start + 2000) begin
-      nrx_seq_state_e previous;
-      healthy_inputs(7);
-      low_density = 1'($urandom_range(1));
-      previous = stat.state;
-      tick();
-      if (cmd.adapt_blind) aid_cycles++;
-      if (stat.state == NRX_SEQ_FFE) ffe_cycles++;
-      if (previous == NRX_SEQ_FFE && stat.state == NRX_SEQ_FREQ) retries++;
+    fail_check(stat.state == NRX_SEQ_DETECT, "start-up: waits in DETECT without a signal");
+    scans = 0;
+    for (int trial = 0; trial < 12; trial++) begin
+      case (trial)
+        0: random_failures(30, 30);  // every preset ties, so preset 0
+        1: begin
+          random_failures(20, 40);
+          failure_table[2][3] = 0;  // skipped word
+          failure_table[3][PresetWords-1] = 1;  // last scored word
+        end
+        2: begin
+          random_failures(20, 40);
+          failure_table[1][PresetSkip] = 2;  // first scored word
+          failure_table[2][PresetSkip] = 2;  // a tie with a later preset
+        end
+        default: random_failures(0, 128);
+      endcase
+      start_up(load_count, last_load, preset_cycles);
+      scans++;
+      fail_check(preset_cycles == ScanLast + 1, $sformatf(
+                 "scan: PRESET lasted %0d cycles, expected %0d", preset_cycles, ScanLast + 1));
+      fail_check(load_count == NRX_PRESETS + 1 && last_load == chosen_preset(), $sformatf(
+                 "scan %0d: %0d loads, last %0d, expected %0d and preset %0d", trial, load_count,
+                 last_load, NRX_PRESETS + 1, chosen_preset()));
+      fail_check(int'(stat.preset) == chosen_preset(), "scan: status shows another preset");
     end
-    fail_check(stat.state == NRX_SEQ_DATA, "startup: data mode not reached");
-    // 26 cycles of the first visit (the aid and the edge that leaves) and 8 of
-    // the second (settled from a step timer of 7)
-    fail_check(aid_cycles == 25 && ffe_cycles == 34 && retries == 1, $sformatf(
-               "startup: aid on for %0d cycles, FFE for %0d, %0d returns to FREQ, expected 25, 34 and 1",
-               aid_cycles,
-               ffe_cycles,
-               retries
-               ));
     fail_check(
-        cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast && cdr_ctrl_out.integral_en,
-        "startup: data mode drives the wrong modes");
-    fail_check(cmd.adc_freeze == 3'b010, "startup: sub-ADC offset or skew loop frozen in data mode");
+        cmd.data_mode && cmd.adapt_freeze == '0 && !cdr_ctrl_out.fast &&
+            cdr_ctrl_out.integral_en && cdr_ctrl_out.trust && !cdr_ctrl_out.sweep,
+        "start-up: data mode drives the wrong modes");
+    fail_check(cmd.adc_freeze == 3'b000, "start-up: a sub-ADC loop frozen in data mode");
     ctrl.adc_manual = 1'b1;
     tick();
     fail_check(cmd.adc_freeze == 3'b111, "adc_manual: the software freezes must decide");
     ctrl.adc_manual = 1'b0;
-
-    // OPEN EYE AT THE FIRST SEARCH
-    // A best count within the lock limit skips the aid and the second search.
-    closed_eye = 1'b0;
-    ctrl.restart = 1'b1;
-    tick();
-    start = cycle;
-    aid_cycles = 0;
-    ffe_cycles = 0;
-    retries = 0;
-    while (stat.state != NRX_SEQ_DATA && cycle < start + 2000) begin
-      nrx_seq_state_e previous;
-      healthy_inputs(7);
-      previous = stat.state;
-      tick();
-      if (cmd.adapt_blind) aid_cycles++;
-      if (stat.state == NRX_SEQ_FFE) ffe_cycles++;
-      if (previous == NRX_SEQ_FFE && stat.state == NRX_SEQ_FREQ) retries++;
-    end
-    fail_check(stat.state == NRX_SEQ_DATA && aid_cycles == 0 && ffe_cycles == 8 && retries == 0,
-               $sformatf("open eye: aid %0d cycles, FFE %0d, %0d returns, expected 0, 8 and 0",
-                         aid_cycles, ffe_cycles, retries));
-    closed_eye = 1'b1;
     for (int i = 0; i < 100; i++) begin
       healthy_inputs(7);
       low_density = 1'($urandom_range(1));
@@ -542,33 +557,77 @@ module tb;
       fail_check(cmd.update_hold == low_density, "data mode: update hold differs from the flag");
     end
 
-    // A FROZEN GROUP'S STEP ENDS AT ONCE
-    // Each group in turn is frozen by software and never settles, while the
-    // other groups settle as usual.
-    for (int g = 0; g < NRX_GROUPS; g++) begin
-      nrx_seq_state_e frozen_state;
-      frozen_state = (g == NRX_GROUP_FFE) ? NRX_SEQ_FFE :
-          (g == NRX_GROUP_LEVELS) ? NRX_SEQ_LEVELS : NRX_SEQ_TARGET;
-      ctrl.restart = 1'b1;
+    // FORCED PRESET
+    // PRESET lasts one edge and the edge into FREQ loads the forced preset.
+    for (int p = 0; p < NRX_PRESETS; p++) begin
+      ctrl.preset_force = 1'b1;
+      ctrl.preset = NRX_PRESET_W'(p);
+      start_up(load_count, last_load, preset_cycles);
+      fail_check(preset_cycles == 1 && load_count == 1 && last_load == p, $sformatf(
+                 "forced preset %0d: PRESET %0d cycles, %0d loads, last %0d", p, preset_cycles,
+                 load_count, last_load));
+    end
+    ctrl.preset_force = 1'b0;
+
+    // A FROZEN GROUP'S SHARE OF ADAPT ENDS AT ONCE
+    // With every group frozen by software ADAPT lasts one edge, and with one
+    // group frozen the others must still settle.
+    adapt_freeze = AllGroups;
+    ctrl.preset_force = 1'b1;
+    start = cycle;
+    ctrl.restart = 1'b1;
+    tick();
+    entered = -1;
+    while (stat.state != NRX_SEQ_DATA && cycle < start + 500) begin
+      healthy_inputs(5);
+      adapt_stat.settled = '0;
       tick();
+      if (stat.state == NRX_SEQ_ADAPT && entered < 0) entered = cycle;
+    end
+    fail_check(entered >= 0 && stat.state == NRX_SEQ_DATA && cycle == entered + 1,
+               "frozen groups: ADAPT must last one edge");
+    for (int g = 0; g < NRX_GROUPS; g++) begin
       adapt_freeze = '0;
       adapt_freeze[g] = 1'b1;
-      entered = -1;
+      ctrl.restart = 1'b1;
+      tick();
       start = cycle;
-      while (stat.state != NRX_SEQ_FAIL && stat.state != NRX_SEQ_DATA && cycle < start + 5000) begin
+      while (stat.state != NRX_SEQ_ADAPT && cycle < start + 500) begin
         healthy_inputs(5);
+        tick();
+      end
+      for (int i = 0; i < 20; i++) begin
+        healthy_inputs(5);
+        adapt_stat.settled = AllGroups;
+        adapt_stat.settled[(g+1)%NRX_GROUPS] = 1'b0;
         adapt_stat.settled[g] = 1'b0;
         tick();
-        if (stat.state == frozen_state && entered < 0) entered = cycle;
-        if (entered >= 0 && cycle == entered + 1)
-          fail_check(stat.state != frozen_state, $sformatf(
-                     "frozen group %0d: its step lasted more than one edge", g));
       end
-      fail_check(entered >= 0, $sformatf("frozen group %0d: its step was never entered", g));
+      fail_check(stat.state == NRX_SEQ_ADAPT, $sformatf(
+                 "frozen group %0d: ADAPT ended while another group had not settled", g));
+      healthy_inputs(5);
+      tick();
+      tick();
       fail_check(stat.state == NRX_SEQ_DATA, $sformatf("frozen group %0d: data mode not reached", g
                  ));
     end
     adapt_freeze = '0;
+    ctrl.preset_force = 1'b0;
+
+    // AGC TIMEOUT GOES ON TO THE PRESETS
+    setup_timers(5000, 40, 30);
+    ctrl.restart = 1'b1;
+    tick();
+    start = cycle;
+    entered = -1;
+    while (stat.state != NRX_SEQ_PRESET && cycle < start + 500) begin
+      healthy_inputs(5);
+      agc_stat.settled = 1'b0;
+      tick();
+      if (stat.state == NRX_SEQ_AGC && entered < 0) entered = cycle;
+    end
+    fail_check(stat.state == NRX_SEQ_PRESET && cycle == entered + 41 && !stat.fail_event,
+               $sformatf("AGC timeout: PRESET after %0d edges, expected 41", cycle - entered));
 
     // LATE TRANSMITTER
     // The signal stays off past the limit, then comes on, and the lane reaches
@@ -614,13 +673,13 @@ module tb;
                "intermittent: failure %0d edges after the restart, expected 2001", cycle - start));
     fail_check(stat.fail_cause == NRX_FAIL_LIMIT, "intermittent: cause is not the limit");
     fail_check(fail_events == events_before + 1, "intermittent: no failure event");
-    // Loss of signal does not leave the failure while the signal stays low
     agc_stat.signal_detect = 1'b0;
     repeat (300) tick();
     fail_check(stat.state == NRX_SEQ_FAIL, "intermittent: failure left without a new signal");
 
     // EXPIRY ON THE SAME EDGE AS LOSS OF SIGNAL
     setup_timers(400, 0, 1000);
+    ctrl.preset_force = 1'b1;
     ctrl.restart = 1'b1;
     tick();
     start = cycle;
@@ -638,6 +697,7 @@ module tb;
         stat.state == NRX_SEQ_FAIL && stat.fail_cause == NRX_FAIL_LIMIT &&
                    stat.fail_event && !stat.relock,
         "same edge: expiry must win over the loss");
+    ctrl.preset_force = 1'b0;
 
     // A signal that returns on the failing edge leaves the failure at the next edge
     setup_timers(100, 0, 1000);
@@ -658,6 +718,7 @@ module tb;
     // the acquisition timer still counting. The third visit locks.
     setup_timers(100000, 0, 40);
     quiet_inputs();
+    random_failures(0, 128);
     ctrl.restart = 1'b1;
     tick();
     start = cycle;
@@ -677,6 +738,7 @@ module tb;
                    "phase timeout: PHASE left after %0d edges, expected 41", cycle - entered));
         fail_check(stat.acq_timer == 32'(cycle - start),
                    "phase timeout: acquisition timer cleared");
+        fail_check(!cmd.preset.load, "phase timeout: a preset load on the return to FREQ");
       end
     end
     fail_check(
@@ -701,80 +763,80 @@ module tb;
     agc_stat.signal_detect = 1'b1;
     tick();
     fail_check(stat.state == NRX_SEQ_AGC, "loss and timeout: AGC expected");
+    agc_stat.settled = 1'b1;
+    ctrl.preset_force = 1'b1;
+    tick();
+    tick();
+    agc_stat.settled = 1'b0;
+    fail_check(stat.state == NRX_SEQ_FREQ, "loss and timeout: FREQ expected");
     repeat (50) tick();
     agc_stat.signal_detect = 1'b0;
     tick();
-    fail_check(stat.state == NRX_SEQ_DETECT && stat.relock, "loss and timeout: relock expected");
+    fail_check(stat.state == NRX_SEQ_DETECT && stat.relock && !stat.fail_event,
+               "loss and timeout: relock expected");
+    ctrl.preset_force = 1'b0;
 
-    // GAIN TRIM OF EVERY SPACING
-    // Evenly spaced levels from -128 give every spacing from 0 to 85, and a
-    // crossed pair gives a negative one. The trim of the clock-recovery notes
-    // is 14 at a spacing of 48 and 1 at 64.
+    // LOSS OF SIGNAL IN THE SCAN
+    // The scan is left on a relock, and the next one starts again from preset 0.
     setup_timers(100000, 0, 1000);
-    quiet_inputs();
-    for (int spacing = -3; spacing <= 85; spacing++) begin
-      for (int m = 0; m < 4; m++) level_table.level[m] = NRX_LVL_W'(-128 + m * spacing + ((spacing < 0) ? 40 : 0));
-      tick();
-      tick();
-      fail_check(cdr_ctrl_out.gain_trim == 4'(trim_of(spacing_of(level_table))), $sformatf(
-                 "trim: %0d at spacing %0d, expected %0d", cdr_ctrl_out.gain_trim, spacing,
-                 trim_of(spacing_of(level_table))));
-      if (spacing == 48 || spacing == 64) begin
-        fail_check(cdr_ctrl_out.gain_trim == ((spacing == 48) ? 4'd14 : 4'd1), $sformatf(
-                   "trim: %0d at spacing %0d differs from the clock-recovery notes",
-                   cdr_ctrl_out.gain_trim, spacing));
-      end
-    end
-    // Software trim while enabled, and the adapt-manual field without effect
-    ctrl.trim_manual  = 1'b1;
-    ctrl.adapt_manual = 1'b1;
-    cdr_ctrl_in.gain_trim = 4'd9;
+    random_failures(0, 128);
+    ctrl.restart = 1'b1;
     tick();
-    fail_check(cdr_ctrl_out.gain_trim == 4'd9, "trim: register trim not used while trim_manual is set");
-    fail_check(cmd.adapt_freeze == 3'b111, "adapt_manual: must not act while the sequencer is enabled");
-    ctrl.trim_manual  = 1'b0;
-    ctrl.adapt_manual = 1'b0;
-    // A disabled sequencer holds every group unless adapt_manual is set
+    start = cycle;
+    while (!(stat.state == NRX_SEQ_PRESET && stat.step_timer == 16'd100) && cycle < start + 500) begin
+      healthy_inputs(3);
+      tick();
+    end
+    agc_stat.signal_detect = 1'b0;
+    tick();
+    fail_check(stat.state == NRX_SEQ_DETECT && stat.relock && !cmd.preset.load,
+               "scan relock: DETECT without a load expected");
+    while (stat.state != NRX_SEQ_PRESET && cycle < start + 1000) begin
+      healthy_inputs(3);
+      tick();
+    end
+    fail_check(cmd.preset.load && cmd.preset.index == '0, "scan relock: preset 0 not loaded first");
+
+    // Disabled sequencer holds every group unless adapt_manual is set
+    ctrl.adapt_manual = 1'b1;
+    tick();
+    fail_check(cmd.adapt_freeze == AllGroups, "adapt_manual: must not act while enabled");
     ctrl.enable = 1'b0;
     tick();
-    fail_check(cmd.adapt_freeze == 3'b111 && cdr_ctrl_out.gain_trim == 4'd9,
-               "disabled: every group frozen and the register trim expected");
-    ctrl.adapt_manual = 1'b1;
-    tick();
-    fail_check(cmd.adapt_freeze == 3'b000, "disabled with adapt_manual: no freeze expected");
+    fail_check(cmd.adapt_freeze == '0, "disabled with adapt_manual: no freeze expected");
     ctrl.adapt_manual = 1'b0;
-    // Sub-ADC freezes: the software bits while disabled or with adc_manual
+    tick();
+    fail_check(cmd.adapt_freeze == AllGroups, "disabled: every group frozen expected");
     adc_freeze = 3'b010;
     tick();
     fail_check(cmd.adc_freeze == 3'b010, "disabled: sub-ADC freezes differ from the software bits");
-    random_table();
 
     // RANDOM TRAFFIC
-    // Indications, freezes, restarts, enables, resets, tables and timer values
-    // change at random, biased so that every state is visited.
+    // Indications, freezes, restarts, enables, resets, failure counts and
+    // timer values change at random, biased so that every state is visited.
     quiet_inputs();
     for (int i = 0; i < RandomCycles; i++) begin
       if (i % 2000 == 0) begin
-        setup_timers($urandom_range(400, 0), $urandom_range(60, 0), $urandom_range(40, 0),
-                     $urandom_range(30, 0));
+        setup_timers($urandom_range(600, 0), $urandom_range(60, 0), $urandom_range(40, 0));
+        ctrl.timeout[2] = ($urandom_range(3) == 0) ? 16'($urandom_range(300)) : '0;
         ctrl.enable = ($urandom_range(7) != 0);
       end
-      if ($urandom_range(30) == 0) agc_stat.signal_detect = !agc_stat.signal_detect;
+      if ($urandom_range(40) == 0) agc_stat.signal_detect = !agc_stat.signal_detect;
       if ($urandom_range(6) == 0) agc_stat.settled = 1'($urandom_range(1));
       if ($urandom_range(6) == 0) cdr_stat.search_locked = 1'($urandom_range(1));
-      if ($urandom_range(6) == 0) cdr_stat.search_best = 24'($urandom_range(3000));
       if ($urandom_range(6) == 0) cdr_stat.phase_locked = 1'($urandom_range(1));
-      if ($urandom_range(6) == 0) adapt_stat.settled = 3'($urandom_range(7));
-      if ($urandom_range(40) == 0) adapt_freeze = 3'($urandom_range(7));
+      if ($urandom_range(6) == 0) adapt_stat.settled = NRX_GROUPS'($urandom);
+      if ($urandom_range(40) == 0) adapt_freeze = NRX_GROUPS'($urandom);
+      cdr_stat.word_failures = 8'($urandom_range(128));
       if ($urandom_range(700) == 0) ctrl.restart = 1'b1;
       if ($urandom_range(3000) == 0) ctrl.enable = !ctrl.enable;
       if ($urandom_range(500) == 0) ctrl.adapt_manual = !ctrl.adapt_manual;
-      if ($urandom_range(500) == 0) ctrl.trim_manual = !ctrl.trim_manual;
       if ($urandom_range(500) == 0) ctrl.adc_manual = !ctrl.adc_manual;
+      if ($urandom_range(300) == 0) ctrl.preset_force = !ctrl.preset_force;
+      if ($urandom_range(100) == 0) ctrl.preset = NRX_PRESET_W'($urandom);
       if ($urandom_range(60) == 0) adc_freeze = 3'($urandom_range(7));
       if ($urandom_range(20) == 0)
         cdr_ctrl_in = nrx_cdr_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
-      if ($urandom_range(50) == 0) random_table();
       manual_data_mode = 1'($urandom_range(1));
       low_density = 1'($urandom_range(1));
       dp_rst_n = ($urandom_range(2500) != 0);
@@ -786,11 +848,12 @@ module tb;
       tick();
     end
 
-    for (int s = 0; s < 10; s++) begin
+    for (int s = 0; s < 9; s++) begin
       fail_check(visits[s] > 0, $sformatf("state %0d never visited", s));
     end
-    $display("seq tb: %0d edges checked, %0d errors, %0d failures, %0d relocks", checks, errors,
-             fail_events, relocks);
+    fail_check(scans == 12, "not every scan ran");
+    $display("seq tb: %0d edges checked, %0d errors, %0d failures, %0d relocks, %0d preset loads",
+             checks, errors, fail_events, relocks, loads);
     $display("  visits by state: %p", visits);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
