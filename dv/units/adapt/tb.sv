@@ -1230,6 +1230,12 @@ module tb;
     int  aid_open_words;
     real rms;
 
+    // The reset bank is preset 0 with a main cursor of 128, and these runs
+    // were designed from a unity main cursor, so it is written first.
+    void'(apb_write_tap(Pre, 256));
+    wait_cycles(1, 1'b0);
+    apb_swap();
+    wait_cycles(4, 1'b0);
     count_errors = 1'b1;
     wait_cycles(settle_words, 1'b0);
     count_errors  = 1'b0;

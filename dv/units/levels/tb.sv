@@ -2,7 +2,9 @@
 module tb;
 
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 
+  localparam nrx_cfg_t CFG = NRX_CFG_LR;
   localparam int Cycles = 20000;
   localparam int PortResetAt = Cycles / 2;
 
@@ -10,18 +12,22 @@ module tb;
   logic             rst_n;
   nrx_levels_ctrl_t apb;
   nrx_levels_ctrl_t adapt;
+  nrx_preset_cmd_t  preset;
   nrx_level_table_t table_out;
   nrx_levels_stat_t stat;
 
   always #1 clk = !clk;
 
-  nrx_levels u_dut (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .apb_i  (apb),
-      .adapt_i(adapt),
-      .table_o(table_out),
-      .stat_o (stat)
+  nrx_levels #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .apb_i   (apb),
+      .adapt_i (adapt),
+      .preset_i(preset),
+      .table_o (table_out),
+      .stat_o  (stat)
   );
 
   // REFERENCE
@@ -43,7 +49,7 @@ module tb;
     regs.level[1] = -32;
     regs.level[2] = 32;
     regs.level[3] = 96;
-    regs.target   = 0;
+    regs.target   = int'(nrx_preset_target(CFG, 0));
     return regs;
   endfunction
 
@@ -119,6 +125,8 @@ module tb;
 
   int writes;
   int conflicts;
+  int preset_loads[NRX_PRESETS];
+  int preset_over_writes;
   int back_to_back;
   int extreme_products;
   int extreme_negative;
@@ -132,6 +140,7 @@ module tb;
     rst_n = 1'b0;
     apb = '0;
     adapt = '0;
+    preset = '0;
     for (int a = 0; a < 3; a++) history[a] = reset_regs();
 
     while (cycle < Cycles) begin
@@ -162,6 +171,8 @@ module tb;
       apb.target_value = random_target();
       adapt.level_value = random_value();
       adapt.target_value = random_target();
+      preset.load = ($urandom_range(19) == 0);
+      preset.index = NRX_PRESET_W'($urandom);
 
       // MODEL EDGE
       next = history[0];
@@ -182,6 +193,12 @@ module tb;
           if (apb.target_write) conflicts++;
         end else if (apb.target_write) begin
           next.target = int'($signed(apb.target_value));
+        end
+        // a preset load takes the target over both sources
+        if (preset.load) begin
+          next.target = int'($signed(nrx_preset_target(CFG, int'(preset.index))));
+          preset_loads[preset.index]++;
+          if (apb.target_write || adapt.target_write) preset_over_writes++;
         end
         wrote = (apb.level_write != 0) || apb.target_write || (adapt.level_write != 0) ||
             adapt.target_write;
@@ -207,6 +224,10 @@ module tb;
     if (writes < Cycles / 4) fail("too few writes");
     if (conflicts == 0) fail("no same-edge write from both sources");
     if (back_to_back == 0) fail("no writes on consecutive edges");
+    for (int p = 0; p < NRX_PRESETS; p++) begin
+      if (preset_loads[p] == 0) fail($sformatf("preset %0d never loaded", p));
+    end
+    if (preset_over_writes == 0) fail("no preset load on the edge of a target write");
     if (extreme_products == 0) fail("a.L(h) never reached +256");
     if (extreme_negative == 0) fail("a.L(h) never reached -255");
     $display(
