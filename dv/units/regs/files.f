@@ -1,6 +1,7 @@
 +incdir+../../../rtl
 +incdir+.
 ../../../rtl/nrx_pkg.sv
+../../../rtl/nrx_preset_pkg.sv
 ../../../rtl/nrx_regs_pkg.sv
 ../../../rtl/nrx_rst_sync.sv
 ../../../rtl/nrx_regs_store.sv

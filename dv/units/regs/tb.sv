@@ -3,6 +3,7 @@
 
 module tb;
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
   import nrx_regs_tb_pkg::*;
 
 `ifdef NRX_REGS_TB_LL
@@ -140,8 +141,10 @@ module tb;
     if (!rst_sync_n) begin
       model_shadow <= '0;
       model_active <= '0;
-      model_shadow[CFG.pre_taps] <= NRX_COEF_W'(256);
-      model_active[CFG.pre_taps] <= NRX_COEF_W'(256);
+      for (int t = 0; t < CFG.taps; t++) begin
+        model_shadow[t] <= nrx_preset_tap(CFG, 0, t);
+        model_active[t] <= nrx_preset_tap(CFG, 0, t);
+      end
       model_level <= {8'sd96, 8'sd32, -8'sd32, -8'sd96};
       model_target <= '0;
       for (int j = 0; j < NRX_MAX_SUB_ADCS; j++) begin
@@ -342,7 +345,7 @@ module tb;
     end
     ref_irq_status = '0;
     for (int t = 0; t < NRX_MAX_TAPS; t++) begin
-      ref_active[t] = (t == int'(CFG.pre_taps)) ? 32'd256 : 32'd0;
+      ref_active[t] = (t < int'(CFG.taps)) ? 32'(nrx_preset_tap(CFG, 0, t)) : 32'd0;
     end
     {prev_locked, prev_done, prev_signal} = '0;
   endfunction
@@ -431,9 +434,9 @@ module tb;
           value[16]    = seq_cmd.data_mode;
           value[17]    = seq_cmd.agc_run;
           value[18]    = seq_cmd.update_hold;
-          value[22:20] = seq_cmd.adapt_freeze;
-          value[23]    = seq_cmd.adapt_blind;
+          value[20+:NRX_GROUPS] = seq_cmd.adapt_freeze;
           value[26:24] = seq_cmd_in.adc_freeze;
+          value[29:28] = seq_stat.preset;
         end
         "seq.STEP_TIMER": value = 32'(seq_stat.step_timer);
         "seq.ACQ_TIMER": value = seq_stat.acq_timer;
@@ -526,10 +529,10 @@ module tb;
     end
     if (seq_ctrl.enable !== stored("seq.CTRL")[0] ||
         seq_ctrl.adapt_manual !== stored("seq.CTRL")[1] ||
-        seq_ctrl.trim_manual !== stored("seq.CTRL")[2] ||
         seq_ctrl.adc_manual !== stored("seq.CTRL")[3] ||
-        seq_ctrl.acq_limit !== stored("seq.ACQ_LIMIT") ||
-        seq_ctrl.blind_words !== stored("seq.BLIND_WORDS")[15:0]) begin
+        seq_ctrl.preset_force !== stored("seq.CTRL")[4] ||
+        seq_ctrl.preset !== stored("seq.CTRL")[9:8] ||
+        seq_ctrl.acq_limit !== stored("seq.ACQ_LIMIT")) begin
       fail("sequencer control differs from the seq registers");
     end
     for (int i = 0; i < NRX_SEQ_STEPS; i++) begin
@@ -817,10 +820,11 @@ module tb;
                                                          $urandom(), $urandom(), $urandom(),
                                                          $urandom(), $urandom(), $urandom()});
       seq_cmd                <= $bits(nrx_seq_cmd_t)'($urandom());
-      seq_stat.state         <= nrx_seq_state_e'($urandom_range(9));
+      seq_stat.state         <= nrx_seq_state_e'($urandom_range(8));
+      seq_stat.preset        <= NRX_PRESET_W'($urandom());
       seq_stat.step_timer    <= 16'($urandom());
       seq_stat.acq_timer     <= $urandom();
-      seq_stat.fail_state    <= nrx_seq_state_e'($urandom_range(9));
+      seq_stat.fail_state    <= nrx_seq_state_e'($urandom_range(8));
       seq_stat.fail_cause    <= nrx_seq_fail_e'($urandom_range(2));
       seq_stat.failed        <= 1'($urandom());
       drive_mon.saturated    <= Counters'($urandom());
