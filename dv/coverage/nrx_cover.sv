@@ -23,44 +23,36 @@ module nrx_seq_cover
     input logic                             relock,
     input logic                             step_done,
     input logic            [          15:0] step_timer_q,
-    input logic                             eye_open,
-    input logic                             second_pass_q,
-    input logic            [           3:0] trim
+    input logic                             score_last,
+    input logic                             score_on,
+    input logic            [           7:0] low_d,
+    input logic            [           7:0] best_score_q,
+    input logic            [           1:0] score_preset
 );
-
-  // AID SEEN SINCE THE LAST DETECT
-  logic aid_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aid_seen_q <= 1'b0;
-    end else if ((state_q == NRX_SEQ_IDLE) || (state_q == NRX_SEQ_DETECT)) begin
-      aid_seen_q <= 1'b0;
-    end else if (cmd_o.adapt_blind) begin
-      aid_seen_q <= 1'b1;
-    end
-  end
 
   // STATES
   seq_state_idle: cover property (@(posedge clk_i) rst_ni && dp_rst_ni && state_q == NRX_SEQ_IDLE);
   seq_state_detect: cover property (@(posedge clk_i) state_q == NRX_SEQ_DETECT);
   seq_state_agc: cover property (@(posedge clk_i) state_q == NRX_SEQ_AGC);
+  seq_state_preset: cover property (@(posedge clk_i) state_q == NRX_SEQ_PRESET);
   seq_state_freq: cover property (@(posedge clk_i) state_q == NRX_SEQ_FREQ);
   seq_state_phase: cover property (@(posedge clk_i) state_q == NRX_SEQ_PHASE);
-  seq_state_ffe: cover property (@(posedge clk_i) state_q == NRX_SEQ_FFE);
-  seq_state_levels: cover property (@(posedge clk_i) state_q == NRX_SEQ_LEVELS);
-  seq_state_target: cover property (@(posedge clk_i) state_q == NRX_SEQ_TARGET);
+  seq_state_adapt: cover property (@(posedge clk_i) state_q == NRX_SEQ_ADAPT);
   seq_state_data: cover property (@(posedge clk_i) state_q == NRX_SEQ_DATA);
   seq_state_fail: cover property (@(posedge clk_i) state_q == NRX_SEQ_FAIL);
 
   // START-UP
-  seq_data_entry: cover property (@(posedge clk_i) state_q == NRX_SEQ_TARGET && state_d == NRX_SEQ_DATA);
-  seq_data_entry_after_aid: cover property (@(posedge clk_i) state_q == NRX_SEQ_TARGET && state_d == NRX_SEQ_DATA && aid_seen_q);
+  seq_data_entry: cover property (@(posedge clk_i) state_q == NRX_SEQ_ADAPT && state_d == NRX_SEQ_DATA);
   seq_disabled_hold: cover property (@(posedge clk_i) rst_ni && !ctrl_i.enable && !ctrl_i.adapt_manual && cmd_o.adapt_freeze == '1 && !cmd_o.agc_run);
   seq_disabled_manual: cover property (@(posedge clk_i) rst_ni && !ctrl_i.enable && ctrl_i.adapt_manual && cmd_o.adapt_freeze == '0 && cmd_o.agc_run);
-  seq_trim_manual: cover property (@(posedge clk_i) ctrl_i.enable && ctrl_i.trim_manual);
-  seq_trim_derived_low: cover property (@(posedge clk_i) ctrl_i.enable && !ctrl_i.trim_manual && trim == 4'd0);
-  seq_trim_derived_high: cover property (@(posedge clk_i) ctrl_i.enable && !ctrl_i.trim_manual && trim == 4'd15);
+
+  // PRESET SCAN
+  seq_scan_ends: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_PRESET && state_d == NRX_SEQ_FREQ && !ctrl_i.preset_force);
+  seq_scan_forced: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_PRESET && state_d == NRX_SEQ_FREQ && ctrl_i.preset_force);
+  seq_scan_later_wins: cover property (@(posedge clk_i) score_last && score_preset != '0 && low_d < best_score_q);
+  seq_scan_tie_keeps: cover property (@(posedge clk_i) score_last && score_preset != '0 && low_d == best_score_q);
+  seq_scan_loads_best_3: cover property (@(posedge clk_i) cmd_o.preset.load && cmd_o.preset.index == 2'd3 && state_q == NRX_SEQ_FREQ);
+  seq_scan_left_on_loss: cover property (@(posedge clk_i) relock && state_q == NRX_SEQ_PRESET && score_on);
 
   // FAILURE AND RELOCK
   seq_fail_at_limit: cover property (@(posedge clk_i) fail && cause == NRX_FAIL_LIMIT);
@@ -73,14 +65,10 @@ module nrx_seq_cover
   seq_relock_from_data: cover property (@(posedge clk_i) relock && state_q == NRX_SEQ_DATA);
 
   // STEPS
-  seq_frozen_ffe_ends: cover property (@(posedge clk_i) state_q == NRX_SEQ_FFE && adapt_freeze_i[NRX_GROUP_FFE] && step_done && step_timer_q == '0);
-  seq_frozen_levels_ends: cover property (@(posedge clk_i) state_q == NRX_SEQ_LEVELS && adapt_freeze_i[NRX_GROUP_LEVELS] && step_done && step_timer_q == '0);
-  seq_frozen_target_ends: cover property (@(posedge clk_i) state_q == NRX_SEQ_TARGET && adapt_freeze_i[NRX_GROUP_TARGET] && step_done && step_timer_q == '0);
-  seq_phase_lock_ends_step: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_PHASE && state_d == NRX_SEQ_FFE);
+  seq_frozen_groups_end_adapt: cover property (@(posedge clk_i) state_q == NRX_SEQ_ADAPT && adapt_freeze_i == '1 && step_done && step_timer_q == '0);
+  seq_agc_timeout_to_presets: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_AGC && state_d == NRX_SEQ_PRESET && !step_done);
+  seq_phase_lock_ends_step: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_PHASE && state_d == NRX_SEQ_ADAPT);
   seq_phase_timeout_searches: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_PHASE && state_d == NRX_SEQ_FREQ);
-  seq_aid_starts: cover property (@(posedge clk_i) cmd_o.adapt_blind && !$past(cmd_o.adapt_blind));
-  seq_search_after_aid: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_FFE && state_d == NRX_SEQ_FREQ);
-  seq_open_eye_no_aid: cover property (@(posedge clk_i) ctrl_i.enable && !restart && state_q == NRX_SEQ_FREQ && state_d == NRX_SEQ_PHASE && eye_open && !second_pass_q);
 
 endmodule
 
