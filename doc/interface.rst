@@ -129,7 +129,8 @@ Fields                       Group                  Running while
 ===========================  =====================  ===========================================================
 ``adc_if.CORR[i].OFFSET``    sub-ADC offset loop    offset freeze in use 0 (``seq.STATUS.ADC_FREEZE[24]``),
                                                     datapath out of reset
-``adc_if.CORR[i].GAIN``      sub-ADC gain loop      ``adc_if.CTRL.GAIN_FREEZE`` 0, datapath out of reset
+``adc_if.CORR[i].GAIN``      sub-ADC gain loop      gain freeze in use 0 (``seq.STATUS.ADC_FREEZE[25]``),
+                                                    datapath out of reset
 ``ffe.SHADOW[t]``            FFE adaptation         ``adapt.STATUS.RUNNING[0]``
 ``levels.TARGET``            target adaptation      ``adapt.STATUS.RUNNING[1]``
 ``levels.LEVEL[m]``          level adaptation       ``adapt.STATUS.RUNNING[2]``
@@ -165,12 +166,10 @@ value. The unit notes give the word that first uses a field.
      - at the unit's input after W, mostly sampled at W+1 (the engine's step
        is decoded one edge ahead and first used at W+2)
    * - ``cdr.CTRL`` ``MANUAL``, ``FREEZE``, ``FAST``, ``INTEGRAL_EN`` and
-       ``SEARCH``, ``cdr.DENSITY`` ``LOCK_ERROR`` and ``GAIN_TRIM``,
-       ``cdr.LOCK.LIMIT``, and ``seq.CTRL.ENABLE``, ``TRIM_MANUAL``,
-       ``seq.BLIND_WORDS`` and ``adapt.CTRL.FREEZE_FFE`` as they select them
+       ``SEARCH``, the clock recovery's sweep and trust fields, and
+       ``seq.CTRL.ENABLE`` as it selects them
      - at the clock recovery's input after W+1, through the sequencer's drive
-       register. ``cdr.EFFECTIVE`` and ``cdr.EFFECTIVE_TRIM`` show them from
-       W+1
+       register. ``cdr.EFFECTIVE`` shows them from W+1
    * - ``vga_code_o``, ``ctle_code_o`` from a manual code or the table
      - change at W
    * - ``adc_if.CORR[i]``, ``ffe.SHADOW[t]``, ``ffe.SWAP``,
@@ -189,36 +188,36 @@ bits reset to 0 and the gain loop resets enabled on its own code
 (``agc.CTRL.ENABLE`` 1, ``VGA_MANUAL`` 0).
 
 While ``ENABLE`` is 1 the sequencer drives the clock recovery's ``MANUAL``
-(0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``, ``LOCK_ERROR``,
-``LOCK_LIMIT`` and, unless ``seq.CTRL.TRIM_MANUAL`` is 1, ``GAIN_TRIM``, as
-well as data mode, the gain loop's run bit, the adaptation freezes, the
-start-up aid and the update hold (sequencer notes, What each state drives).
-Unless ``seq.CTRL.ADC_MANUAL`` is 1 it also drives the sub-ADC offset and skew
-freezes (sequencer notes, Sub-ADC loops). The gain freeze always comes from
-``adc_if.CTRL``.
-The register fields keep the software values. Its lock limit is 65535 while
-``seq.BLIND_WORDS`` is not 0 and ``adapt.CTRL.FREEZE_FFE`` is 0, and
-``cdr.LOCK.LIMIT`` otherwise. The gain shifts and leads, the density floor,
-the frequency load, the search grid and dwell, ``cdr.PHASE_LOCK`` and
-``seq.BLIND_WORDS`` always come from the registers.
+(0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``, sweep and trust
+fields, as well as data mode, the gain loop's run bit, the adaptation freezes,
+the preset loads and the update hold (sequencer notes, What each state
+drives). Unless ``seq.CTRL.ADC_MANUAL`` is 1 it also drives the sub-ADC
+offset, gain and skew freezes (sequencer notes, Sub-ADC loops). The register
+fields keep the software values. The lock error, the lock limit, the gain
+trim, the gain shifts and leads, the density floor, the frequency load, the
+search grid and dwell and ``cdr.PHASE_LOCK`` always come from the registers.
 
-While ``ENABLE`` is 0 the sequencer stays in ``IDLE``. The clock recovery
-takes ``cdr.CTRL`` and ``cdr.DENSITY`` (the trim included), the demapper takes
+The sequencer's preset step loads presets into both FFE banks and the target
+(sequencer notes, Preset scan), so an unattended start-up, and every relock
+from data mode, replaces the taps and the target that software or the engine
+left. ``seq.CTRL.PRESET_FORCE`` with ``PRESET`` loads one preset without the
+scan. Software that programs its own taps does so after data mode, or runs the
+lane with ``ENABLE`` at 0.
+
+While ``ENABLE`` is 0 the sequencer stays in ``IDLE`` and loads no preset. The
+clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``, the demapper takes
 ``demap.CTRL.DATA_MODE``, and ``ADAPT_MANUAL`` decides the rest:
 
 - 0 (reset): the sequencer freezes every group and holds the gain loop
-  (``seq.STATUS.ADAPT_FREEZE`` 7, ``AGC_RUN`` 0). The VGA code stays at the
-  loop's own value, and a manual code still drives the port.
+  (every bit of ``seq.STATUS.ADAPT_FREEZE`` set, ``AGC_RUN`` 0). The VGA code
+  stays at the loop's own value, and a manual code still drives the port.
 - 1: no sequencer freeze and the run command is 1, so the software freeze
   bits and ``agc.CTRL`` decide alone. Software that runs the engine or the
   gain loop without the sequencer writes ``seq.CTRL`` = 0x2 first.
 
 Signal detect and loss of signal run whatever the run command is. The sub-ADC
-loops take the freeze bits of ``adc_if.CTRL``, which reset to 1. The
-driven trim follows the sequencer notes (Lock error and gain trim), is reset to 1 by the port
-reset only and is kept through the datapath reset. The engine is in start-up
-mode while ``adapt.START.BLIND`` or the sequencer's aid is set, and the aid is
-0 while ``ENABLE`` is 0.
+loops take the freeze bits of ``adc_if.CTRL``, which reset to 1. The engine is
+in start-up mode while ``adapt.START.BLIND`` is set.
 
 Event counters and interrupts
 -----------------------------
@@ -271,8 +270,11 @@ APB swap while the FFE group runs                      Taken, copying the shadow
 APB shadow write and an engine swap at W+1             The write is in the copy.
 Freeze during an engine bank burst                     The burst ends, the written taps stay in the shadow bank, no
                                                        swap.
-A swap and a relock                                    Both take effect, because the sequencer never touches the
-                                                       banks or the datapath reset.
+A swap and a relock                                    Both take effect, because a relock edge loads no preset and
+                                                       the sequencer never touches the datapath reset.
+A preset load and a tap write or a swap on one edge    The preset is taken in both banks, the write and the swap
+                                                       are lost.
+A preset load and a target write on one edge           The preset's target is taken.
 APB and engine write of one field of the levels        Cannot happen (a write is refused while owned and the engine
                                                        loads four edges after taking ownership). Should both
                                                        arrive, the engine's value is taken.
@@ -304,19 +306,16 @@ Bin read during a histogram clear                      Returns 0. Samples whose 
                                                        ``WINDOW`` below the words already counted ends that window
                                                        only after its 15-bit count wraps.
 Sequencer and software on the CDR mode fields          While ``ENABLE`` is 1 the sequencer drives them and a write
-                                                       only changes the stored value. A write to ``cdr.LOCK`` takes
-                                                       effect unless the sequencer's limit of 65535 applies.
-Sequencer trim and ``cdr.DENSITY.GAIN_TRIM``           The sequencer's trim while ``ENABLE`` is 1 and
-                                                       ``TRIM_MANUAL`` is 0, the field otherwise.
-Offset or skew freeze written to ``adc_if.CTRL``       Stored without effect while ``ENABLE`` is 1 and
+                                                       only changes the stored value. A write to ``cdr.LOCK`` or
+                                                       ``cdr.DENSITY`` always takes effect.
+Sub-ADC freeze written to ``adc_if.CTRL``              Stored without effect while ``ENABLE`` is 1 and
 while the sequencer drives it                          ``ADC_MANUAL`` is 0. The stored bit takes effect when
                                                        ``ENABLE`` falls or ``ADC_MANUAL`` rises.
-``adc_if.CORR`` offset write while the sequencer       PSLVERR, nothing changes (Owned values).
-runs the offset loop
-Sequencer freeze and software freeze of a group        The group runs only when both are clear. A step whose group
-                                                       software froze ends one edge after it is entered.
-``adapt.START.BLIND`` and the sequencer's aid          Start-up mode while either is set. Clearing the bit does not
-                                                       end the aid.
+``adc_if.CORR`` write while the sequencer runs the     PSLVERR, nothing changes (Owned values).
+offset or gain loop
+Sequencer freeze and software freeze of a group        The group runs only when both are clear. A group that
+                                                       software froze counts as settled for the end of ``ADAPT``.
+``seq.CTRL.PRESET_FORCE`` written during the scan      ``PRESET`` ends at the next edge with a load of ``PRESET``.
 ``seq.CTRL.ENABLE`` cleared with any request           ``IDLE``. The freezes and run command follow the
                                                        ``ADAPT_MANUAL`` of the same transfer after W, so the groups
                                                        and the gain loop stop or may start after W+1.

@@ -7,7 +7,8 @@ coefficient, rounded and saturated to 8 bits. T and the pre-cursor count come
 from the configuration (24 and 3 in LR, 12 and 3 in LL). The active bank feeds
 every multiplier, the shadow bank takes writes from the registers or the
 adaptation engine, and a swap copies the shadow bank into the active bank in
-one edge.
+one edge. A preset load of the sequencer sets both banks to one preset of the
+preset package at one edge.
 
 Ports
 -----
@@ -23,6 +24,7 @@ Port                Dir  Description
 ``bank_apb_i``      in   register writes and swap (``nrx_bank_req_t``)
 ``bank_adapt_i``    in   engine writes and swap (``nrx_bank_req_t``)
 ``adapt_owns_i``    in   the engine owns the shadow bank
+``preset_i``        in   the sequencer's preset load (``nrx_preset_cmd_t``)
 ``stat_o``          out  both banks and the swap strobe (``nrx_ffe_stat_t``)
 ==================  ===  =========================================================
 
@@ -75,6 +77,11 @@ An APB write completing at W is acted on at E = W+1.
 - An APB swap and an engine swap on one edge make one swap, and
   ``stat_o.swapped`` pulses once, in the cycle after every edge that loaded
   the active bank.
+- A preset load (``preset_i.load``) sets both banks to preset ``index`` at E,
+  tap t taking ``nrx_preset_tap(CFG, index, t)``. It overrides a write and a
+  swap of the same edge, which are lost, and counts as a swap for
+  ``stat_o.swapped``. The sequencer loads only while every adaptation group is
+  frozen.
 
 The FFE keeps a copy of ``adapt_owns_i`` one edge old to judge APB writes by
 the ownership the register block saw.
@@ -91,8 +98,9 @@ high                           high                       ignored (refused at W)
 At most one source writes the shadow bank at an edge, and an accepted APB write
 is never lost when ownership rises behind it. Swaps are not owned.
 
-``rst_ni`` loads both banks with the main cursor at 256 and every other tap at
-0 and clears ``swapped`` and the ownership copy. The datapath reset clears the
+``rst_ni`` loads both banks with preset 0 (the main cursor at 128 and every
+other tap at 0 in every configuration) and clears ``swapped`` and the
+ownership copy. The datapath reset clears the
 valid pipeline and keeps both banks, and writes and swaps are taken during it.
 The registers are in the register map (Block ffe). Status entries at T and
 above read 0.
@@ -104,11 +112,12 @@ Results
 ``NRX_CFG_LR_P8`` against a direct convolution with its own bank model, on
 every output word and both banks every cycle, under invalid gaps, writes from
 both sources with ownership changes, swaps from either and both sources on one
-edge, saturation and both resets. It fails if a counted case was never
-reached.
+edge, preset loads of every preset (some on the edge of a write or a swap),
+saturation and both resets. It fails if a counted case was never reached.
 
 ``make formal-ffe_no_mix`` proves at ``NRX_CFG_LL_P8``, with free words,
-requests, ownership and datapath reset, that both banks follow the requests
+requests, preset loads, ownership and datapath reset, that both banks follow
+the requests
 and that every valid word equals the direct convolution with the one bank
 active between its edges 3 and 4 (BMC depth 10, k-induction depth 6). The
 harness merges its sample copies with the design's, which loses no reachable

@@ -2,96 +2,79 @@ nrx_seq
 =======
 
 The sequencer brings the lane from power-up or a loss of signal to data mode
-without software. It walks through signal detect, gain, frequency, phase, FFE
-adaptation, levels and target, and then holds data mode. In each state it
-drives the clock-recovery mode fields, the adaptation freezes and start-up aid,
-the gain loop's run bit, the sub-ADC offset and skew freezes and data mode. Each step ends on its own condition or
-on its timeout, and an acquisition timer that a relock does not clear bounds
-the whole acquisition.
+without software. It walks through signal detect, gain, a scan of the FFE
+presets, frequency, phase and adaptation, and then holds data mode. In each
+state it drives the clock-recovery mode fields, the adaptation freezes, the
+preset loads, the gain loop's run bit, the sub-ADC loop freezes and data mode.
+Each step ends on its own condition or on its timeout, and an acquisition
+timer that a relock does not clear bounds the whole acquisition. The scheme
+and its numbers come from the start-up note (Start-up scheme).
 
-For an unattended start-up software sets ``enable`` and nothing else. A step
-whose group is frozen by software ends at once, so software that sets the
-three freeze bits before ``enable`` skips the adaptation, the aid and the
-second pass, which suits a lane whose taps it programs. While ``enable`` is low
-the sequencer stays in ``IDLE`` and passes the clock-recovery fields and data
-mode through, and ``adapt_manual`` decides the freezes and the gain loop's run
-command (0 freezes and holds everything, 1 leaves them to their own fields).
-The sub-ADC freezes of the register block pass through while ``enable`` is low
-or ``adc_manual`` is set.
+For an unattended start-up software sets ``enable`` and nothing else. While
+``enable`` is low the sequencer stays in ``IDLE``, loads no preset, passes the
+clock-recovery fields and data mode through, and ``adapt_manual`` decides the
+freezes and the gain loop's run command (0 freezes and holds everything, 1
+leaves them to their own fields). The sub-ADC freezes of the register block
+pass through while ``enable`` is low or ``adc_manual`` is set.
 
 Ports
 -----
 
-======================  ===  ======================  ===========================================================
+======================  ===  ======================  ==============================================================
 Port                    Dir  Type                    Description
-======================  ===  ======================  ===========================================================
+======================  ===  ======================  ==============================================================
 ``clk_i``               in   logic                   word clock
 ``rst_ni``              in   logic                   synchronized port reset, active low
 ``dp_rst_ni``           in   logic                   datapath reset, active low, synchronous
 ``ctrl_i``              in   ``nrx_seq_ctrl_t``      register fields
 ``cdr_ctrl_i``          in   ``nrx_cdr_ctrl_t``      clock-recovery register fields
 ``manual_data_mode_i``  in   logic                   data mode field, used while disabled
-``adapt_freeze_i``      in   3 bits                  software freeze of each group
+``adapt_freeze_i``      in   ``NRX_GROUPS`` bits     software freeze of each group
 ``adc_freeze_i``        in   3 bits                  software freeze of each sub-ADC loop (offset, gain, skew)
 ``agc_stat_i``          in   ``nrx_agc_stat_t``      signal detect and the gain loop's settled flag
-``cdr_stat_i``          in   ``nrx_cdr_stat_t``      ``search_locked``, ``search_best``, ``phase_locked``
+``cdr_stat_i``          in   ``nrx_cdr_stat_t``      ``search_locked``, ``phase_locked``, ``word_failures``
 ``adapt_stat_i``        in   ``nrx_adapt_stat_t``    ``settled`` of each group
-``table_i``             in   ``nrx_level_table_t``   learned levels
 ``low_density_i``       in   logic                   low-density flag at the clock recovery's edge 9
 ``cdr_ctrl_o``          out  ``nrx_cdr_ctrl_t``      clock-recovery control in use
-``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run, freezes, sub-ADC freezes, aid, update hold
-``stat_o``              out  ``nrx_seq_stat_t``      state, timers, failure, registered
-======================  ===  ======================  ===========================================================
+``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run, freezes, sub-ADC freezes, preset load,
+                                                     update hold
+``stat_o``              out  ``nrx_seq_stat_t``      state, timers, failure, preset of the last load, registered
+======================  ===  ======================  ==============================================================
 
 States
 ------
 
-Acquisition is the seven steps ``DETECT`` to ``TARGET``, and step i (0 to 6)
+Acquisition is the six steps ``DETECT`` to ``ADAPT``, and step i (0 to 5)
 has the timeout ``timeout[i]``.
 
-==========  ====  =============================================================  ==============================
-State       Code  Ends when                                                      Next
-==========  ====  =============================================================  ==============================
-``IDLE``    0     first edge with ``enable`` high                                ``DETECT``
-``DETECT``  1     ``signal_detect``                                              ``AGC``
-``AGC``     2     ``agc_stat_i.settled``, high at once with a manual VGA code    ``FREQ``
-``FREQ``    3     ``search_locked``                                              ``PHASE``
-``PHASE``   4     ``phase_locked``                                               ``FFE``
-``FFE``     5     ``settled[FFE]`` and not ``aid``, or ``adapt_freeze_i[FFE]``,  ``LEVELS``, or ``FREQ`` at the
-                  or the end of the aid in the first pass                        end of the aid
-``LEVELS``  6     ``settled[LEVELS]`` or ``adapt_freeze_i[LEVELS]``              ``TARGET``
-``TARGET``  7     ``settled[TARGET]`` or ``adapt_freeze_i[TARGET]``              ``DATA``
-``DATA``    8     loss of signal                                                 ``DETECT``
-``FAIL``    9     a new assertion of signal detect                               ``DETECT``
-==========  ====  =============================================================  ==============================
+==========  ====  ================================================================  ==========
+State       Code  Ends when                                                         Next
+==========  ====  ================================================================  ==========
+``IDLE``    0     first edge with ``enable`` high                                   ``DETECT``
+``DETECT``  1     ``signal_detect``                                                 ``AGC``
+``AGC``     2     ``agc_stat_i.settled``, or the step's timeout                     ``PRESET``
+``PRESET``  3     the last scored word of preset 3, or at once with
+                  ``preset_force``                                                  ``FREQ``
+``FREQ``    4     ``search_locked``                                                 ``PHASE``
+``PHASE``   5     ``phase_locked``, or the step's timeout (back to ``FREQ``)        ``ADAPT``
+``ADAPT``   6     every group settled or frozen by software                         ``DATA``
+``DATA``    7     loss of signal                                                    ``DETECT``
+``FAIL``    8     a new assertion of signal detect                                  ``DETECT``
+==========  ====  ================================================================  ==========
 
-``PHASE`` ends on the phase-lock indication, which is 0 on entry because the
-search clears it. A ``PHASE`` timeout is not a failure and returns to
-``FREQ`` for a new survey. ``FFE`` starts with the engine's start-up aid for
-``blind_words`` words, and a settled flag seen during the aid does not end the
-step. The end of the aid sends the sequencer back to ``FREQ`` once (the second
-pass), because the first search ran on the closed eye of the reset
-coefficients, and the second visit of ``FFE`` has no aid:
-
-.. code-block:: text
-
-   second_pass' = 0     next state IDLE, DETECT or FAIL
-                = 1     an edge from FFE to FREQ (rule 8)
-                = 1     an edge from FREQ to PHASE with
-                        cdr_stat_i.search_best <= cdr_ctrl_i.lock_limit
-                = second_pass otherwise
-
-The third line skips the aid and the second search when the first search
-found an open eye. ``lock_limit`` there is the register field, not the 65535
-that the sequencer drives. ``second_pass`` is reset by ``rst_ni`` and the
-datapath reset. The engine clears a group's settled flag while it is frozen,
-so a flag from an earlier visit cannot end a step.
+An ``AGC`` timeout is not a failure. The gain loop is left running and the
+scan starts, as in the start-up note. A ``PHASE`` timeout is not a failure
+either and returns to ``FREQ`` for a new survey. ``PHASE`` ends on the
+phase-lock indication, which is 0 on entry because the search clears it.
+``ADAPT`` ends when ``settled | adapt_freeze_i`` has every bit set. The engine
+clears a group's settled flag while it is frozen, so a flag from an earlier
+visit cannot end the step.
 
 Transitions
 -----------
 
 The first rule that applies decides the next state. "Acquiring" means
-``DETECT`` to ``TARGET`` and ``sd`` is signal detect.
+``DETECT`` to ``ADAPT`` and ``sd`` is signal detect.
 
 #. ``enable`` low: ``IDLE``.
 #. ``restart``: ``DETECT``, both timers cleared.
@@ -101,31 +84,27 @@ The first rule that applies decides the next state. "Acquiring" means
 #. ``DATA``: ``DETECT`` (relock) if ``sd`` is low, else stay.
 #. Acquiring and ``acq_timer >= acq_limit``: ``FAIL``, cause ``LIMIT``.
 #. Acquiring other than ``DETECT`` with ``sd`` low: ``DETECT`` (relock).
-#. ``FFE``, ``aid`` low, ``second_pass`` low, ``blind_words`` not 0 and
-   ``adapt_freeze_i[FFE]`` low: ``FREQ``.
 #. Acquiring and the step's condition holds: the next state of the table.
-#. ``PHASE``, ``timeout[3]`` not 0 and ``step_timer >= timeout[3]``: ``FREQ``.
+#. ``AGC``, ``timeout[1]`` not 0 and ``step_timer >= timeout[1]``: ``PRESET``.
+#. ``PHASE``, ``timeout[4]`` not 0 and ``step_timer >= timeout[4]``: ``FREQ``.
 #. Acquiring, the step's timeout not 0 and ``step_timer >= timeout[i]``:
    ``FAIL``, cause ``STEP``.
 #. Otherwise stay.
 
-A step entered at edge E with a timeout T other than 0 fails, or for ``PHASE``
-returns to ``FREQ``, at edge E+T+1 at the latest. A timeout of 0 turns the
-step's timeout off. ``rearm`` makes a failure wait for signal detect to be
-low at some sample from the one before the failing edge on:
+A step entered at edge E with a timeout T other than 0 ends by edge E+T+1 at
+the latest. A timeout of 0 turns the step's timeout off. The ``PRESET``
+timeout must be at least 264 (the scan) or the scan fails. ``rearm`` makes a
+failure wait for signal detect to be low at some sample from the one before
+the failing edge on:
 
 .. code-block:: text
 
    rearm' = not sd or (rearm and next state is FAIL)
 
-Loss of signal alone never leaves ``FAIL``.
-
-The outcomes where requests meet on one edge follow from this order. They are
-listed in the interface (Requests that meet). In addition, phase lock wins over
-the ``PHASE`` timeout, the end of the aid wins over the FFE group's settled
-flag (the second pass), loss of signal wins over the end of the aid
-(``second_pass`` stays 0) and over the ``PHASE`` timeout, and expiry wins over
-the ``PHASE`` timeout.
+Loss of signal alone never leaves ``FAIL``. The outcomes where requests meet
+on one edge follow from the order above and are listed in the interface
+(Requests that meet). Phase lock wins over the ``PHASE`` timeout, loss of
+signal wins over every timeout, and expiry wins over both.
 
 Timers
 ------
@@ -142,33 +121,70 @@ Acquisition entered at E0 with the timer cleared reaches ``DATA`` or ``FAIL``
 by E0 + ``acq_limit`` + 1, whatever the inputs do, unless software restarts or
 disables the sequencer or a reset intervenes.
 
+Preset scan
+-----------
+
+``PRESET`` compares the ``NRX_PRESETS`` presets of the preset package while
+the clock recovery sweeps the sampling phase (``sweep``). Preset p is loaded
+in the cycle whose step timer is 64p, so each preset is in the FFE for 64
+words. The failure count of a word leaves the clock recovery eight cycles
+after the load that shaped it:
+
+=====  ==========================================================================
+Edge   Event
+=====  ==========================================================================
+L      ``cmd_o.preset`` registered (step timer 64p after L)
+L+1    both FFE banks and the target take preset p, edge 3 of the first word on
+       them
+L+3    the level tables hold the new target
+L+8    edge 10 of that word, ``word_failures`` registered
+=====  ==========================================================================
+
+Word k of preset p (k from 0) is therefore seen in the cycle with step timer
+64p + 8 + k. Words 4 to 63 of each preset are scored, so the first four words
+after a load are left out, as in the start-up model. The score of a preset is
+the fewest failures of any one of its scored words, and the best preset is
+the one with the lowest score, the earlier one on a tie:
+
+.. code-block:: text
+
+   low'  = word_failures             first scored word of a preset
+         = min(low, word_failures)   later scored words
+   best' = p, best_score' = low'     last scored word, if p is 0 or low' < best_score
+
+The last scored word is seen at step timer 263, and that edge leaves for
+``FREQ`` with a load of ``best'``. With ``preset_force`` the scan loads
+nothing, ``PRESET`` ends at its first edge and the edge into ``FREQ`` loads
+``ctrl_i.preset``. ``stat_o.preset`` is the index of the last load, so it
+shows the chosen preset from ``FREQ`` on. It is reset by ``rst_ni`` only, and
+the scan registers by both resets. A relock in the scan loads nothing, and
+the next visit of ``PRESET`` starts again from preset 0.
+
+Every adaptation group is frozen by the sequencer from ``DETECT`` to
+``PHASE``, so a load never meets a running engine, and the engine loads its
+accumulators from the preset when ``ADAPT`` releases it.
+
 What each state drives
 ----------------------
 
 While ``enable`` is high the commands come from a modes register loaded at
-every edge from the next state and, in ``FFE``, the next step timer:
+every edge from the next state.
 
-.. code-block:: text
+==============================  ====  ===  ======  ======  ====  ========  ======  =====  =====
+State                           Data  AGC  Groups  Freeze  Fast  Integral  Search  Sweep  Trust
+==============================  ====  ===  ======  ======  ====  ========  ======  =====  =====
+``IDLE``, ``DETECT``, ``FAIL``  0     0    frozen  1       1     0         0       0      0
+``AGC``                         0     1    frozen  1       1     0         0       0      0
+``PRESET``                      0     1    frozen  1       1     0         0       1      0
+``FREQ``                        0     1    frozen  0       1     0         1       0      0
+``PHASE``                       0     1    frozen  0       1     1         0       0      0
+``ADAPT``                       0     1    run     0       0     1         0       0      1
+``DATA``                        1     1    run     0       0     1         0       0      1
+==============================  ====  ===  ======  ======  ====  ========  ======  =====  =====
 
-   aid' = (next state is FFE) and not second_pass and (next step_timer < blind_words)
-
-==============================  =========  =======  ============  ===  ==========  ========  ============  ==========
-State                           Data mode  AGC run  Freeze F,T,L  Aid  CDR freeze  CDR fast  CDR integral  CDR search
-==============================  =========  =======  ============  ===  ==========  ========  ============  ==========
-``IDLE``, ``DETECT``, ``FAIL``  0          0        1, 1, 1       0    1           1         0             0
-``AGC``                         0          1        1, 1, 1       0    1           1         0             0
-``FREQ``                        0          1        1, 1, 1       0    0           1         0             1
-``PHASE``                       0          1        1, 1, 1       0    0           1         1             0
-``FFE``, aid on                 0          1        0, 0, 0       1    0           0         1             0
-``FFE``, aid off                0          1        0, 0, 0       0    0           0         1             0
-``LEVELS``                      0          1        0, 0, 0       0    0           0         1             0
-``TARGET``, ``DATA``            in DATA    1        0, 0, 0       0    0           0         1             0
-==============================  =========  =======  ============  ===  ==========  ========  ============  ==========
-
-All three groups are released together at the start of ``FFE``, so the target
-adapts with the taps and levels once the aid ends, and ``LEVELS`` and
-``TARGET`` only wait for their settled flags. Every group keeps running once
-its step is passed. The update hold
+"Frozen" sets every bit of ``adapt_freeze``, ``NRX_GROUPS`` of them. Every
+group is released together at the start of ``ADAPT`` and keeps running in
+data mode. The update hold
 
 .. code-block:: text
 
@@ -179,42 +195,35 @@ goes to the gain loop and to all three sub-ADC loops.
 Sub-ADC loops
 -------------
 
-The modes register also holds the freezes of the sub-ADC offset and skew
-loops. The offset loop runs from the gain step on, and the skew loop from the
-edge that leaves ``PHASE`` on phase lock, when the clock has settled. Both
-keep running once their step is passed, and both are held in ``IDLE``,
+The modes register also holds the freezes of the three sub-ADC loops. The
+offset and gain loops run from the gain step on, and the skew loop from
+``ADAPT`` on, when the clock has settled. All three are held in ``IDLE``,
 ``DETECT`` and ``FAIL``.
 
-==============================  =============  ===========
-State                           Offset freeze  Skew freeze
-==============================  =============  ===========
-``IDLE``, ``DETECT``, ``FAIL``  1              1
-``AGC``, ``FREQ``, ``PHASE``    0              1
-``FFE`` to ``DATA``             0              0
-==============================  =============  ===========
+==============================  =============  ===========  ===========
+State                           Offset freeze  Gain freeze  Skew freeze
+==============================  =============  ===========  ===========
+``IDLE``, ``DETECT``, ``FAIL``  1              1            1
+``AGC`` to ``PHASE``            0              0            1
+``ADAPT``, ``DATA``             0              0            0
+==============================  =============  ===========  ===========
 
 .. code-block:: text
 
-   offset, skew freeze = (enable and not adc_manual) ? modes : adc_freeze_i
-   gain freeze         = adc_freeze_i
+   sub-ADC freezes = (enable and not adc_manual) ? modes : adc_freeze_i
 
-The sub-ADC gain loop stays with software. Its target is an absolute mean
-magnitude, which would move the lane's scale under the search and the
-adaptation while the lane acquires. Run from the gain step, the loop failed
-the enable-only start-ups at 12 dB, and this cause was reasoned, not measured.
-``seq.STATUS.ADC_FREEZE`` reads the three freezes in use, and the interface
-gives the rule for writes to them (Requests that meet).
+``seq.STATUS.ADC_FREEZE`` reads the three freezes in use.
 
-While ``enable`` is low, data mode is ``manual_data_mode_i``, the aid and
-``update_hold`` are 0, and with ``adapt_manual`` 0 every freeze is set and
-``agc_run`` is 0, with ``adapt_manual`` 1 no freeze is set and ``agc_run`` is
-1, ``adapt_manual`` taken in the present cycle. ``cmd_o`` is a multiplexer on
-``enable`` between these and the modes register.
+While ``enable`` is low, data mode is ``manual_data_mode_i``, no preset is
+loaded, ``update_hold`` is 0, and with ``adapt_manual`` 0 every freeze is set
+and ``agc_run`` is 0, with ``adapt_manual`` 1 no freeze is set and ``agc_run``
+is 1, ``adapt_manual`` taken in the present cycle. ``cmd_o`` is a multiplexer
+on ``enable`` between these and the modes and preset registers.
 
 Clock-recovery drive
 --------------------
 
-Eight fields of ``cdr_ctrl_o`` come from a drive register, loaded at every
+Seven fields of ``cdr_ctrl_o`` come from a drive register, loaded at every
 edge (also in the datapath reset) from the inputs sampled at that edge:
 
 .. code-block:: text
@@ -224,39 +233,16 @@ edge (also in the datapath reset) from the inputs sampled at that edge:
    fast'        = enable ? CDR fast of modes'     : cdr_ctrl_i.fast
    integral_en' = enable ? CDR integral of modes' : cdr_ctrl_i.integral_en
    search'      = enable ? CDR search of modes'   : cdr_ctrl_i.search
-   lock_error'  = enable ? derived lock error     : cdr_ctrl_i.lock_error
-   lock_limit'  = enable and blind_words != 0 and not adapt_freeze_i[FFE]
-                  ? 65535 : cdr_ctrl_i.lock_limit
-   gain_trim'   = enable and not trim_manual ? derived trim : cdr_ctrl_i.gain_trim
+   sweep'       = enable ? CDR sweep of modes'    : cdr_ctrl_i.sweep
+   trust'       = enable ? CDR trust of modes'    : cdr_ctrl_i.trust
 
 ``modes'`` is what the modes register loads at the same edge. A field, or a
-change of ``enable`` or ``trim_manual``, that takes effect at W reaches the
-clock recovery at W+1. The other fields of ``cdr_ctrl_o`` are ``cdr_ctrl_i``
-of the present cycle. ``rst_ni`` resets the drive register to the register
-reset values (``manual`` 0, ``freeze`` 0, ``fast`` 1, ``integral_en`` 0,
-``search`` 0, ``lock_error`` 24, ``lock_limit`` 1536, ``gain_trim`` 1).
-``cdr.EFFECTIVE`` and ``cdr.EFFECTIVE_TRIM`` read it.
-
-Lock error and gain trim
-------------------------
-
-Both follow a spacing register, loaded at every edge from the table before the
-edge (also in the datapath reset) and reset to 64 by ``rst_ni`` only:
-
-.. code-block:: text
-
-   spacing'   = max(0, min(L(1) - L(0), L(2) - L(1), L(3) - L(2)))    9 bits
-   lock_error = (3 * spacing) >> 3                                    8 bits
-   trim       = round(69120 / s^2 - 16), halves up, clamped to 0..15
-
-A change of the table reaches ``cdr_ctrl_o`` two edges later. The trim is the
-rule of the clock-recovery notes (Loop gains) for kp 2. The RTL has no divider:
-the trim is the number of the bounds 64, 62, 61, 59, 58, 56, 55, 54, 53, 52,
-51, 50, 49, 48 and 47 that s does not exceed (s^2 x (31 + 2t) <= 138240), so
-s = 0 to 47 gives 15, 48 gives 14, 64 gives 1 and 65 or more gives 0. At the
-reset spacing the lock error is 24 and the trim 1, the reset values of the
-fields. Software that programs other shifts sets ``trim_manual`` and its own
-trim.
+change of ``enable``, that takes effect at W reaches the clock recovery at
+W+1. The other fields of ``cdr_ctrl_o``, the lock error, the lock limit and
+the gain trim among them, are ``cdr_ctrl_i`` of the present cycle. ``rst_ni``
+resets the drive register to the register reset values (``manual`` 0,
+``freeze`` 0, ``fast`` 1, ``integral_en`` 0, ``search`` 0, ``sweep`` 0,
+``trust`` 0). ``cdr.EFFECTIVE`` reads it.
 
 Status and reset
 ----------------
@@ -268,51 +254,57 @@ relocks on loss of signal, or enters ``DATA``. The fields are in the register
 map (Block seq).
 
 ``rst_ni``, or ``dp_rst_ni`` low at an edge, puts the sequencer in ``IDLE``
-with the timers, ``rearm``, ``second_pass``, the failure fields and the strobes
-at 0 and the modes of ``IDLE``. The first edge that samples ``dp_rst_ni`` high
-runs the rules from ``IDLE``. The drive and spacing registers are reset by
-``rst_ni`` only. Nothing in the sequencer resets the datapath, the banks, the
-levels or the codes, so a relock never moves the latency or loses a swap.
+with the timers, ``rearm``, the scan registers, the failure fields and the
+strobes at 0 and the modes of ``IDLE``, and no preset load follows. The first
+edge that samples ``dp_rst_ni`` high runs the rules from ``IDLE``. The drive
+register and ``stat_o.preset`` are reset by ``rst_ni`` only. Nothing in the
+sequencer resets the datapath or the codes, so a relock never moves the
+latency.
 
-The ``FREQ`` timeout must cover the survey and approach (at most 9,984 words at
-the clock recovery's reset values), and the ``FFE`` timeout must cover
-``blind_words`` and the decision-directed settling.
+The ``FREQ`` timeout must cover the survey and approach (52 dwells, 19,968
+words, at the register reset values), and the ``ADAPT`` timeout the settle
+rule.
 
 Results
 -------
 
-============================================================  =================================================  =====================================================
-Check                                                         Make target                                        Result
-============================================================  =================================================  =====================================================
-unit testbench, seeds 1 to 3, random start                    ``make test TESTS='seq_unit*'``                    every edge equals the reference
-progress bound, disabled commands, trim, sub-ADC freeze rule  ``make formal-seq_progress``                       proved, k-induction depth 12, covers reached
-enable only with the sub-ADC loops, P = 8                     ``make test TESTS=top_seq_enable_only_ll_p8_adc``  known failure: fails in ``TARGET`` after 31,893 words
-synthesis alone, slow corner                                  ``make synth-unit UNIT=nrx_seq``                   figures in the synthesis notes
-============================================================  =================================================  =====================================================
+===========================================================  ====================================  ==========================================
+Check                                                        Make target                           Result
+===========================================================  ====================================  ==========================================
+unit testbench, seeds 1 to 3 and a random start              ``make test TESTS='seq_unit*'``       every edge equals the reference
+progress bound, disabled commands, loads while frozen,       ``make formal-seq_progress``          proved, k-induction depth 12, covers
+sub-ADC freeze rule                                                                                reached
+===========================================================  ====================================  ==========================================
 
-With the gain loop also run from the gain step, ``top_seq_enable_only_ll_p8_adc``
-reached data mode after 11,418 words with the offsets within 0.71 quarter LSB
-and the gains within 0.28% of the front end's. That change was not taken
-(Sub-ADC loops above), so the test is marked as a known failure.
-
-The testbench's directed sections cover an aid of 25 words with the FFE group
-already settled (aid on for exactly 25 cycles, first ``FFE`` visit 26 cycles,
-second 8), each group frozen by software (step of one edge), a phase lock that
-fails twice at a timeout of 40 (41 edges a visit, no failure), a late
-transmitter (failure at ``acq_limit`` + 1, data mode after the signal returns),
-a signal relocking every 37 words (failure exactly at the limit), expiry with
-loss of signal, a signal rising on the failing edge, restart with expiry, loss
-of signal with a timeout, an open-eye start (no aid, one ``FFE`` visit of 8
-cycles), every spacing from -3 to 85 against the trim rule in real arithmetic,
-and ``trim_manual`` and ``adapt_manual`` in both modes, followed by 60,000
-random edges that visit every state. A swap on a relock edge is left to the
-top-level tests, because the unit has no bank input.
+The testbench's reference follows these notes edge by edge, the scan included.
+Its directed sections run twelve unattended start-ups whose failure counts
+come from a table through the timing above, and check that ``PRESET`` lasts
+264 cycles, that presets 0 to 3 and then the preset the start-up note's rule
+picks from the whole table are loaded, and that the status shows it. The
+tables are random, a tie of every preset, a low count in a skipped word, and
+low counts in the first and last scored words. Further sections cover each
+forced preset (``PRESET`` of one edge, one load), every group and each single
+group frozen by software, an ``AGC`` timeout (``PRESET`` 41 edges after
+``AGC`` at a timeout of 40), a late transmitter (failure at ``acq_limit`` + 1,
+data mode after the signal returns), a signal relocking every 37 words
+(failure exactly at the limit), expiry with loss of signal, a signal rising on
+the failing edge, restart with expiry, loss of signal with a timeout, a phase
+lock that fails twice at a timeout of 40 (41 edges a visit, no failure, no
+load), loss of signal in the scan, and ``adapt_manual`` and ``adc_manual`` in
+both modes, followed by 60,000 random edges with random failure counts that
+visit every state. The proof takes the progress bound for the new steps with
+every input free, the failure count included.
 
 Known limits
 ------------
 
-- The sub-ADC gain loop is left to software, because its absolute target
-  moves the lane's scale while the lane acquires.
+- The scan's scores are real only with the clock recovery's sweep and its
+  ``word_failures``. The delay of eight cycles from a load to the first count
+  assumes the count is registered at the clock recovery's edge 10, with the
+  search's failure count.
+- The gain loop runs from ``AGC`` on, while the start-up note holds the VGA
+  after the gain step unless a window clips more than four times the clip
+  limit. The loop's own run rule decides this in data mode only.
 - The reset values of the search grid, the frequency clamp and the signal
   detect level are sized for P = 128. At P = 8 the grid points are 800 ppm
   apart, the clamp is 4,800 ppm and the detect level is compared with 8-sample

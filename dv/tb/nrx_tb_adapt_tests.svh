@@ -498,7 +498,7 @@ task automatic test_adapt_cold(longint seed);
   reg_read("adapt.CTRL", value);
   value[2:0] = 3'b000;
   reg_write("adapt.CTRL", value);
-  wait_state(8, budget + 2000, data_edge);
+  wait_state(NRX_SEQ_DATA, budget + 2000, data_edge);
   seq_log = 1'b0;
   if (data_edge < 0) begin
     reg_read("seq.STATUS", value);

@@ -66,17 +66,16 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
     reg_write("cdr.SEARCH", value);
   end
   reg_write("seq.TIMEOUT[0]", 32'h0);
-  reg_write("seq.TIMEOUT[2]", 32'h0);
+  reg_write("seq.TIMEOUT[3]", 32'h0);
   reg_write("seq.ACQ_LIMIT", 32'(acq_limit));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
   reg_read("adapt.CTRL", value);
-  value[2:0] = 3'(int'(limit("freeze", 0.0)));
+  value[NRX_GROUPS-1:0] = NRX_GROUPS'(int'(limit("freeze", 0.0)));
   reg_write("adapt.CTRL", value);
   clear_irq();
   seq_seen_clear();
 
-  // the sequencer's trim rule holds for a proportional shift of 2 only
-  timed_write("seq.CTRL", cdr_kp == 2 ? 32'h1 : 32'h5, enable_edge);
+  timed_write("seq.CTRL", 32'h1, enable_edge);
   seq_wait_outcome(edge_count + acq_limit + 200, data_edge, fail_edge);
   seq_check_grid_point();
   if (data_edge < 0) begin
@@ -130,7 +129,7 @@ endtask
 // to the shadow bank and the line goes silent. The swap is timed to act on the
 // edge at which loss of signal relocks the lane, and the whole bank must be
 // active after it. The FFE group is released and the signal returns; once the
-// lane is in the FFE step the line goes silent again, which must relock it
+// lane is in the adaptation step the line goes silent again, which must relock it
 // from there. A case can freeze more groups over the first silence with
 // silence_freeze. With the signal back the lane must reach data mode with the
 // latency N from the line and no symbol error away from slips. The trace
@@ -190,31 +189,33 @@ task automatic test_lane_relock(longint seed);
   end
   seq_report_lane("relock from data mode");
 
-  // signal back, then loss of signal in the FFE step
+  // signal back, then loss of signal in the adaptation step
   lane_freeze(3'b000);
   clear_irq();
   seq_seen_clear();
   lane_signal_back();
   seq_log = 1'b1;
-  wait_state(5, longint'(limit("acq_limit", 20000.0)), done);
+  wait_state(NRX_SEQ_ADAPT, longint'(limit("acq_limit", 20000.0)), done);
   seq_log = 1'b0;
   if (done < 0) begin
-    seq_report_lane("no FFE step after the first relock");
-    fail("the lane did not reach the FFE step after the first relock");
+    seq_report_lane("no adaptation step after the first relock");
+    fail("the lane did not reach the adaptation step after the first relock");
     lane_stop();
     return;
   end
   lane_silence(silent_edge);
-  state = 5;
-  while (state == 5 && edge_count < silent_edge + 2048 + 400) begin
+  state = int'(NRX_SEQ_ADAPT);
+  while (state == int'(NRX_SEQ_ADAPT) && edge_count < silent_edge + 2048 + 400) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
     state = int'(value[3:0]);
   end
-  $display("edge %0d: left the FFE step for state %0d, %0d edges after the first silent word", done,
+  $display("edge %0d: left the adaptation step for state %0d, %0d edges after the first silent word", done,
            state, done - silent_edge);
-  if (state != 1) fail($sformatf("the silent line in the FFE step led to state %0d, not a relock", state));
-  expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_0080, "relock from the FFE step");
-  seq_report_lane("relock from the FFE step");
+  if (state != int'(NRX_SEQ_DETECT)) begin
+    fail($sformatf("the silent line in the adaptation step led to state %0d, not a relock", state));
+  end
+  expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_0080, "relock from the adaptation step");
+  seq_report_lane("relock from the adaptation step");
 
   // signal back, data mode again
   clear_irq();
@@ -223,13 +224,13 @@ task automatic test_lane_relock(longint seed);
   seq_wait_outcome(edge_count + longint'(limit("acq_limit", 20000.0)) + 200, data_edge, fail_edge);
   if (data_edge < 0) begin
     seq_report_lane("no data mode after the relocks");
-    fail("no data mode after the relock from the FFE step");
+    fail("no data mode after the relock from the adaptation step");
     lane_stop();
     return;
   end
   $display("data mode again after %0d words", data_edge - silent_edge);
   seq_line_check(hold, "data mode after the relocks", 1'b1);
-  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0008, "data mode after the relocks");
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0007, "data mode after the relocks");
   seq_report_lane("data mode after the relocks");
   lane_stop();
 endtask
@@ -258,7 +259,7 @@ task automatic test_lane_vga_step(longint seed);
   $display("VGA code %0d stepped to %0d by software", code, vga_code);
   if (int'(vga_code) != int'(ctrl[13:8])) fail($sformatf("VGA code %0d after the manual write of %0d", vga_code, ctrl[13:8]));
   seq_line_check(longint'(limit("hold_words", 2000.0)), "after the VGA step", 1'b1);
-  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0008, "after the VGA step");
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0007, "after the VGA step");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the VGA step");
   seq_report_lane("after the VGA step");
   lane_stop();
@@ -436,7 +437,7 @@ task automatic test_lane_long_run(longint seed);
     fail($sformatf("mean frequency %0.3f ppm, line %0.1f ppm", mean, cdr_ppm));
   end
   cdr_check_tracking();
-  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0008, "after the long run");
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0007, "after the long run");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the long run");
   seq_report_lane("after the long run");
   lane_stop();

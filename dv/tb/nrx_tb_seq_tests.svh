@@ -147,11 +147,11 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
   seen_edge = -1;
   while (edge_count < stop) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
-    if (!err && value[3:0] < 4'd10) begin
+    if (!err && value[3:0] <= NRX_SEQ_FAIL) begin
       entered = int'(value[3:0]) != seq_prev_state;
       seq_prev_state = int'(value[3:0]);
       if (seq_log && entered) $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
-      if (seq_log && entered && value[3:0] == 4'd4) reg_read("cdr.FREQ", seq_freq_at_phase);
+      if (seq_log && entered && value[3:0] == NRX_SEQ_PHASE) reg_read("cdr.FREQ", seq_freq_at_phase);
       if (seq_first_seen[value[3:0]] < 0) seq_first_seen[value[3:0]] = done;
       seq_last_seen[value[3:0]] = done;
     end
@@ -162,13 +162,12 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
   end
 endtask
 
-// Sets the three software freeze bits, so that the sequencer skips the
-// adaptation steps and the start-up aid, as for a lane whose taps software
-// programs
+// Sets every software freeze bit, so that the sequencer's adaptation step
+// ends at once, as for a lane whose taps software programs
 task automatic freeze_by_software();
   logic [31:0] value;
   reg_read("adapt.CTRL", value);
-  value[2:0] = 3'b111;
+  value[NRX_GROUPS-1:0] = '1;
   reg_write("adapt.CTRL", value);
 endtask
 
@@ -188,8 +187,8 @@ task automatic seq_setup(int acq_limit, int phase_timeout, int phase_threshold =
   reg_write("cdr.LOCK", 32'd8);
   reg_write("cdr.PHASE_LOCK", {16'(phase_threshold), 16'd4});
   // DETECT has no step timeout, so only the acquisition limit fails a silent lane
-  for (int i = 0; i < 7; i++) begin
-    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 3 ? phase_timeout : 1000);
+  for (int i = 0; i < NRX_SEQ_STEPS; i++) begin
+    reg_write($sformatf("seq.TIMEOUT[%0d]", i), i == 0 ? 0 : i == 4 ? phase_timeout : 1000);
   end
   reg_write("seq.ACQ_LIMIT", acq_limit);
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
@@ -227,13 +226,13 @@ task automatic test_seq_startup(longint seed);
   data_edge = -1;
   while (data_edge < 0 && edge_count < enable_edge + 4000) begin
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
-    if (value[3:0] == 4'd4) begin
+    if (value[3:0] == NRX_SEQ_PHASE) begin
       if (phase_first < 0) phase_first = done;
       phase_last = done;
     end else if (phase_last >= 0 && after_phase < 0) begin
       after_phase = int'(value[3:0]);
     end
-    if (value[3:0] == 4'd8) data_edge = done;
+    if (value[3:0] == NRX_SEQ_DATA) data_edge = done;
   end
   if (data_edge < 0) begin
     fail("the sequencer did not reach data mode within 4,000 words");
@@ -249,7 +248,7 @@ task automatic test_seq_startup(longint seed);
   // reads every second edge see as W - 2 to W + 1 edges apart.
   $display("PHASE read from edge %0d to %0d, then state %0d; data mode read at edge %0d, %0d edges after the enable",
            phase_first, phase_last, after_phase, data_edge, data_edge - enable_edge);
-  if (after_phase != 5 && after_phase != 6 && after_phase != 7 && after_phase != 8) begin
+  if (after_phase != int'(NRX_SEQ_ADAPT) && after_phase != int'(NRX_SEQ_DATA)) begin
     fail($sformatf("PHASE was followed by state %0d, not by the adaptation steps", after_phase));
   end
   if (phase_last - phase_first > window + 1 || phase_last - phase_first < window - 2) begin
@@ -259,8 +258,8 @@ task automatic test_seq_startup(longint seed);
   expect_reg("cdr.STATUS", 32'h0000_0400, 32'h0000_0400, "phase lock in data mode");
   expect_reg("lane.IRQ_STATUS", 32'h0000_0860, 32'h0000_0840, "start-up");
   // data mode: clock recovery integral only, groups running, lock error of the reset levels
-  expect_reg("cdr.EFFECTIVE", 32'h0000_FF1F, 32'h0000_1808, "data mode");
-  expect_reg("seq.STATUS", 32'h0073_0010, 32'h0003_0000, "data mode");
+  expect_reg("cdr.EFFECTIVE", 32'h0000_001F, 32'h0000_0008, "data mode");
+  expect_reg("seq.STATUS", 32'h00F3_0010, 32'h0003_0000, "data mode");
   wait_words(2 * N);
   if (pcs_valid !== 1'b1) fail("PCS valid is low in data mode");
   src_mode = SRC_OFF;
@@ -300,11 +299,11 @@ task automatic test_seq_phase_retry(longint seed);
     apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
     state = int'(value[3:0]);
     if (value[4]) fail($sformatf("the lane failed in state %0d", value[15:12]));
-    if (state == 4 && previous != 4) entered = done;
-    if (previous == 4 && state != 4) begin
+    if (state == int'(NRX_SEQ_PHASE) && previous != int'(NRX_SEQ_PHASE)) entered = done;
+    if (previous == int'(NRX_SEQ_PHASE) && state != int'(NRX_SEQ_PHASE)) begin
       $display("PHASE read from edge %0d, left for state %0d read at edge %0d", entered, state, done);
-      if (visits.size() < 2 && state != 3) fail($sformatf("PHASE without a lock left for state %0d", state));
-      if (visits.size() == 2 && state < 5) fail($sformatf("PHASE with the lock left for state %0d", state));
+      if (visits.size() < 2 && state != int'(NRX_SEQ_FREQ)) fail($sformatf("PHASE without a lock left for state %0d", state));
+      if (visits.size() == 2 && state < int'(NRX_SEQ_ADAPT)) fail($sformatf("PHASE with the lock left for state %0d", state));
       visits.push_back(done - entered);
       if (visits.size() == 2) begin
         reg_read("seq.ACQ_TIMER", timer_before);
@@ -313,7 +312,7 @@ task automatic test_seq_phase_retry(longint seed);
         if (timer_after <= timer_before) fail("the acquisition timer stopped after a PHASE timeout");
       end
     end
-    if (state == 8) data_edge = done;
+    if (state == int'(NRX_SEQ_DATA)) data_edge = done;
     previous = state;
   end
   if (data_edge < 0 || visits.size() < 3) begin
@@ -351,23 +350,23 @@ task automatic test_seq_late_transmitter(longint seed);
   seq_setup(limit, 64);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(9, limit + 200, fail_edge);
+  wait_state(NRX_SEQ_FAIL, limit + 200, fail_edge);
   if (fail_edge < 0) begin
     fail("the lane did not fail at the acquisition limit");
     return;
   end
   // entered at enable_edge + 1 + limit + 1 at the latest
   if (fail_edge > enable_edge + limit + 2 + 2) fail($sformatf("failure read at %0d, too late", fail_edge));
-  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_1219, "late transmitter failure");
+  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_1218, "late transmitter failure");
   // the timer counts the edge that enters FAIL and then holds
   expect_reg("seq.ACQ_TIMER", 32'hFFFF_FFFF, limit + 1, "late transmitter failure");
   expect_reg("lane.IRQ_STATUS", 32'h0000_00E0, 32'h0000_0020, "late transmitter failure");
   if (irq !== 1'b1) fail("irq_o is low after the failure");
   wait_words(300);
-  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0009, "failure held");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "failure held");
   src_noise = 0;
   src_start(SRC_PRBS);
-  wait_state(8, 3000, data_edge);
+  wait_state(NRX_SEQ_DATA, 3000, data_edge);
   if (data_edge < 0) fail("the lane did not reach data mode after the transmitter started");
   expect_reg("seq.ACQ_TIMER", 32'hFFFF_FFFF, 0, "data mode after the late start");
   expect_reg("lane.IRQ_STATUS", 32'h0000_0840, 32'h0000_0840, "data mode after the late start");
@@ -392,14 +391,14 @@ task automatic test_seq_intermittent(longint seed);
     wait_words(600);
     src_start(SRC_SILENT);
     wait_words(2200);
-    wait_state(9, 1, fail_edge);
+    wait_state(NRX_SEQ_FAIL, 1, fail_edge);
   end
-  if (fail_edge < 0) wait_state(9, 2000, fail_edge);
+  if (fail_edge < 0) wait_state(NRX_SEQ_FAIL, 2000, fail_edge);
   if (fail_edge < 0) begin
     fail("the intermittent signal kept the lane out of failure");
     return;
   end
-  expect_reg("seq.STATUS", 32'h0000_031F, 32'h0000_0219, "intermittent signal");
+  expect_reg("seq.STATUS", 32'h0000_031F, 32'h0000_0218, "intermittent signal");
   expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_00A0, "intermittent signal");
   manual_data_tail();
 endtask
@@ -420,7 +419,7 @@ task automatic test_seq_expiry_at_loss(longint seed);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
   // the phase never locks, so the lane stays in PHASE with no timeout of its own
-  wait_state(4, 2000, fail_edge);
+  wait_state(NRX_SEQ_PHASE, 2000, fail_edge);
   if (fail_edge < 0) begin
     fail("the lane did not reach PHASE");
     return;
@@ -432,12 +431,12 @@ task automatic test_seq_expiry_at_loss(longint seed);
   // acquisition entered at enable_edge + 1, expiry at entry + limit + 1
   limit = loss_edge - (enable_edge + 1) - 1;
   reg_write("seq.ACQ_LIMIT", 32'(limit));
-  wait_state(9, 2400, fail_edge);
+  wait_state(NRX_SEQ_FAIL, 2400, fail_edge);
   if (fail_edge < 0) begin
     fail("the lane did not fail");
     return;
   end
-  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_4219, "expiry at loss of signal");
+  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_5218, "expiry at loss of signal");
   expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_0020, "expiry at loss of signal");
   manual_data_tail();
 endtask
@@ -458,7 +457,7 @@ task automatic test_seq_swap_at_relock(longint seed);
   seq_setup(100000, 64);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, 4000, data_edge);
+  wait_state(NRX_SEQ_DATA, 4000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode before the relock");
     return;
@@ -483,7 +482,7 @@ task automatic test_seq_swap_at_relock(longint seed);
   reg_write($sformatf("ffe.SHADOW[%0d]", CFG.pre_taps + 1), 32'h0);
   reg_write("ffe.SWAP", 32'h1);
   src_start(SRC_PRBS);
-  wait_state(8, 4000, data_edge);
+  wait_state(NRX_SEQ_DATA, 4000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode after the relock");
     return;
@@ -512,7 +511,7 @@ task automatic test_seq_one_level(longint seed);
   seq_setup(100000, 64);
   clear_irq();
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, 4000, data_edge);
+  wait_state(NRX_SEQ_DATA, 4000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode before the run of one level");
     return;
@@ -539,7 +538,7 @@ task automatic test_seq_one_level(longint seed);
     reg_read($sformatf("adc_if.CORR[%0d]", j), value);
     if (value !== corr_before[j]) fail($sformatf("CORR[%0d] moved from %h to %h", j, corr_before[j], value));
   end
-  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the run of one level");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the run of one level");
   expect_reg("lane.IRQ_STATUS", 32'h0000_1080, 32'h0000_0000, "after the run of one level");
   src_mode = SRC_OFF;
   adc_mode = 0;
@@ -565,7 +564,7 @@ task automatic test_seq_agc_overshoot(longint seed);
   next_stream_word = 0;
   adc_mode = 2;
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, 6000, data_edge);
+  wait_state(NRX_SEQ_DATA, 6000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode before the overshoot");
     return;
@@ -580,7 +579,7 @@ task automatic test_seq_agc_overshoot(longint seed);
   reg_read("agc.STATUS", value);
   if (value[31:16] > 4) fail($sformatf("still %0d clipped samples a window", value[31:16]));
   if (vga_code >= 6'd63) fail("the loop did not step the code down");
-  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the overshoot");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the overshoot");
   expect_reg("lane.IRQ_STATUS", 32'h0000_1080, 32'h0000_0000, "after the overshoot");
   adc_mode = 0;
 endtask
@@ -614,18 +613,18 @@ task automatic test_seq_agc_data_mode(longint seed);
   next_stream_word = 0;
   adc_mode = 2;
   timed_write("seq.CTRL", 32'h1, enable_edge);
-  wait_state(8, 6000, data_edge);
+  wait_state(NRX_SEQ_DATA, 6000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode before the amplitude change");
     return;
   end
-  // offset and skew loops running, the gain loop on its reset freeze
-  expect_reg("seq.STATUS", 32'h0700_0000, 32'h0200_0000, "sub-ADC loops in data mode");
+  // every sub-ADC loop running
+  expect_reg("seq.STATUS", 32'h0700_0000, 32'h0000_0000, "sub-ADC loops in data mode");
   reg_read("adc_if.CORR[0]", value);
   apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
   if (!err) fail("a sub-ADC write was accepted while the sequencer runs the sub-ADC loops");
   reg_write("seq.CTRL", 32'h9);
-  expect_reg("seq.STATUS", 32'h0700_000F, 32'h0700_0008, "adc_manual in data mode");
+  expect_reg("seq.STATUS", 32'h0700_000F, 32'h0700_0007, "adc_manual in data mode");
   apb_write(reg_addr("adc_if.CORR[0]")[11:0], value, err);
   if (err) fail("a sub-ADC write was refused with the loops handed back to adc_if.CTRL");
   reg_write("seq.CTRL", 32'h1);
@@ -664,7 +663,7 @@ task automatic test_seq_agc_data_mode(longint seed);
   if (ups != 0) fail("the VGA code stepped up in data mode");
   for (int s = 0; s < S; s++) adc_gain[s] = 1.0;
   wait_words(64);
-  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the clipping burst");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the clipping burst");
   adc_mode = 0;
 endtask
 
@@ -705,22 +704,20 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
   // signal detect and the search wait as long as the acquisition limit allows;
   // the other steps keep their reset timeouts
   reg_write("seq.TIMEOUT[0]", 32'h0);
-  reg_write("seq.TIMEOUT[2]", 32'h0);
+  reg_write("seq.TIMEOUT[3]", 32'h0);
   reg_write("seq.ACQ_LIMIT", 32'(acq_limit));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
   freeze_by_software();
   clear_irq();
   seq_seen_clear();
   seq_log = 1'b1;
-  // The sequencer's own trim follows the rule for a proportional shift of 2
-  // only; the case's gains take the register's trim otherwise
-  timed_write("seq.CTRL", cdr_kp == 2 ? 32'h1 : 32'h5, enable_edge);
-  wait_state(8, acq_limit + 200, data_edge);
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  wait_state(NRX_SEQ_DATA, acq_limit + 200, data_edge);
   seq_log = 1'b0;
   // the first read of a state after PHASE (a step of one edge can fall
   // between two reads)
   acquired = -1;
-  for (int state = 8; state >= 5; state--) begin
+  for (int state = NRX_SEQ_DATA; state >= NRX_SEQ_ADAPT; state--) begin
     if (seq_first_seen[state] >= 0) acquired = seq_first_seen[state] - enable_edge;
   end
   if (acquired < 0) begin
@@ -733,9 +730,10 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
       fail($sformatf("clock recovery acquired after %0d words, above %0d", acquired, budget));
     end
   end
-  $display("PHASE read from edge %0d to %0d (%0d words), FFE first read at edge %0d",
-           seq_first_seen[4], seq_last_seen[4], seq_last_seen[4] - seq_first_seen[4],
-           seq_first_seen[5]);
+  $display("PHASE read from edge %0d to %0d (%0d words), ADAPT first read at edge %0d",
+           seq_first_seen[NRX_SEQ_PHASE], seq_last_seen[NRX_SEQ_PHASE],
+           seq_last_seen[NRX_SEQ_PHASE] - seq_first_seen[NRX_SEQ_PHASE],
+           seq_first_seen[NRX_SEQ_ADAPT]);
   seq_check_grid_point();
   if (data_edge < 0) begin
     reg_read("seq.STATUS", value);
@@ -759,7 +757,7 @@ task automatic seq_check_grid_point();
   int          chosen;
   reg_read("cdr.SEARCH", value);
   step = int'(value[15:0]);
-  if (seq_first_seen[4] < 0 || step == 0) return;
+  if (seq_first_seen[NRX_SEQ_PHASE] < 0 || step == 0) return;
   line = real'($signed(cdr_freq_value(cdr_ppm)[23:0]));
   nearest = int'($floor(line / real'(step) + 0.5));
   chosen = int'($floor(real'($signed(seq_freq_at_phase[23:0])) / real'(step) + 0.5));
@@ -809,7 +807,7 @@ task automatic test_seq_acquire(longint seed);
   seq_acquire_start(enable_edge, data_edge);
   if (data_edge < 0) return;
   seq_line_check(longint'(limit("hold_words", 1000.0)), "after data mode");
-  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "held data mode");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "held data mode");
   cdr_monitor_on = 1'b0;
   adc_mode = 0;
@@ -910,7 +908,7 @@ task automatic test_seq_agc_settle(longint seed);
     fail($sformatf("VGA code %0d to %0d after the overshoot, settled code %0d", low_code, high_code,
                    settled_code));
   end
-  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the overshoot");
+  expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the overshoot");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the overshoot");
   seq_line_check(1000, "after the overshoot");
   cdr_monitor_on = 1'b0;
@@ -978,22 +976,22 @@ task automatic seq_wait_outcome(longint stop, output longint data_edge, output l
     if (err) continue;
     if (int'(value[3:0]) != seq_prev_state) begin
       $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
-      if (value[3:0] == 4'd4) begin
+      if (value[3:0] == NRX_SEQ_PHASE) begin
         reg_read("cdr.FREQ", seq_freq_at_phase);
         $display("edge %0d: PHASE entered at %0.1f ppm (line %0.1f ppm)", edge_count,
                  cdr_freq_ppm(seq_freq_at_phase), cdr_ppm);
       end
     end
     seq_prev_state = int'(value[3:0]);
-    if (value[3:0] < 4'd10) begin
+    if (value[3:0] <= NRX_SEQ_FAIL) begin
       if (seq_first_seen[value[3:0]] < 0) seq_first_seen[value[3:0]] = done;
       seq_last_seen[value[3:0]] = done;
     end
-    if (value[3:0] == 4'd8) begin
+    if (value[3:0] == NRX_SEQ_DATA) begin
       data_edge = done;
       return;
     end
-    if (value[3:0] == 4'd9) begin
+    if (value[3:0] == NRX_SEQ_FAIL) begin
       fail_edge = done;
       return;
     end
@@ -1165,7 +1163,7 @@ task automatic test_seq_enable_only(longint seed);
   if (line) begin
     seq_check_grid_point();
     seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode", 1'b1);
-    expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
+    expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "held data mode");
     seq_report_lane("data mode");
     if (limit_value.exists("adc_offset_lsb")) adc_mismatch_check("data mode");
     cdr_monitor_on = 1'b0;
@@ -1173,7 +1171,7 @@ task automatic test_seq_enable_only(longint seed);
   end else begin
     wait_words(2 * N);
     if (pcs_valid !== 1'b1) fail("PCS valid is low in data mode");
-    expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "held data mode");
+    expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "held data mode");
     seq_report_lane("data mode");
     src_mode = SRC_OFF;
     adc_mode = 0;
