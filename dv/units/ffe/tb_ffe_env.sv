@@ -382,9 +382,10 @@ module tb_ffe_env
     end
     if (preset_over_requests == 0) fail("no preset load on the edge of a write or a swap");
     $display(
-        "tb_ffe_env P=%0d taps=%0d: %0d words, %0d swaps in traffic, %0d same-edge, %0d near a swap, %0d/%0d/%0d refused, sat %0d/%0d, %0d errors",
+        "tb_ffe_env P=%0d taps=%0d: %0d words, %0d swaps in traffic, %0d same-edge, %0d near a swap, %0d/%0d/%0d refused, sat %0d/%0d, preset loads %p (%0d over a request), %0d errors",
         Par, Taps, words_checked, swaps_in_traffic, same_edge_swaps, words_near_swap, apb_refused,
-        adapt_held_refused, adapt_unowned_refused, saturated_high, saturated_low, errors);
+        adapt_held_refused, adapt_unowned_refused, saturated_high, saturated_low, preset_loads,
+        preset_over_requests, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end
