@@ -44,6 +44,7 @@ def read_configs(pkg_path):
             else:
                 cfg[key] = int(value)
         cfg["latency"] = consts["NRX_LATENCY_LR"] if cfg["build"] == 0 else consts["NRX_LATENCY_LL"]
+        cfg["groups"] = consts["NRX_GROUPS"]
         configs["lr" if name.endswith("LR") else "ll"] = cfg
     return configs
 
@@ -70,6 +71,7 @@ def sv_expr(expr, index=0):
     if text.startswith("["):
         return str(eval(text, {"__builtins__": {}})[index])
     text = text.replace("cfg.latency", "int'(nrx_pkg::nrx_latency(cfg))")
+    text = text.replace("cfg.groups", "int'(nrx_pkg::NRX_GROUPS)")
     text = re.sub(r"\bi\b", str(index), text)
     text = text.replace("//", "/")
     return text

@@ -68,6 +68,10 @@ class Cfg:
         return LATENCY_LR if self.build == BUILD_LR else LATENCY_LL
 
     @property
+    def groups(self):
+        return GROUPS
+
+    @property
     def post_taps(self):
         return self.taps - self.pre_taps - 1
 

@@ -1140,7 +1140,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "seq.STATUS", addr: 12'hB40, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b1, strobe: 1'b0, mask: 32'h37F7F31F,
-           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'(15) & 32'hF) << 20) | ((32'(7) & 32'h7) << 24) | ((32'(0) & 32'h3) << 28),
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h3) << 8) | ((32'(0) & 32'hF) << 12) | ((32'(0) & 32'h1) << 16) | ((32'(0) & 32'h1) << 17) | ((32'(0) & 32'h1) << 18) | ((32'((1 << int'(nrx_pkg::NRX_GROUPS)) - 1) & 32'hF) << 20) | ((32'(7) & 32'h7) << 24) | ((32'(0) & 32'h3) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "seq.STEP_TIMER", addr: 12'hB44, access: NRX_ACC_RO,
