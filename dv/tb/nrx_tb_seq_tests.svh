@@ -463,6 +463,7 @@ task automatic test_seq_swap_at_relock(longint seed);
     return;
   end
   reg_read("lane.SWAP_COUNT", swaps_before);
+  $display("%0d swaps before the relock, from the preset loads of the start-up", swaps_before);
   reg_write($sformatf("ffe.SHADOW[%0d]", CFG.pre_taps + 1), 32'h3F0);  // -16 on the first post tap
   src_start(SRC_SILENT);
   relock_edge = src_first_edge + 2048 + 10;
@@ -475,8 +476,10 @@ task automatic test_seq_swap_at_relock(longint seed);
   wait_words(4);
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0001, "relock");
   expect_reg("lane.IRQ_STATUS", 32'h0000_0080, 32'h0000_0080, "relock");
+  // The count is read to clear, so the read before the relock leaves it at 0
+  // and the swap at the relock is the only one since.
   reg_read("lane.SWAP_COUNT", swaps_after);
-  if (swaps_after != swaps_before + 1) fail($sformatf("swap count %0d, expected %0d", swaps_after, swaps_before + 1));
+  if (swaps_after != 1) fail($sformatf("swap count %0d after the relock, expected 1", swaps_after));
   expect_reg($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps + 1), 32'h3FF, 32'h3F0, "swap at relock");
   // back to the identity bank, and data mode again
   reg_write($sformatf("ffe.SHADOW[%0d]", CFG.pre_taps + 1), 32'h0);
@@ -1180,6 +1183,55 @@ task automatic test_seq_enable_only(longint seed);
   end
 endtask
 
+// FORCED PRESET
+// With PRESET_FORCE set the preset step loads the chosen preset at the edge
+// into FREQ and scans nothing. Each preset in turn: both banks must then hold
+// its taps and the target its value, from the preset package, and the status
+// must show it. Every group is frozen by software, so nothing moves the taps
+// after the load, and a restart starts the next preset.
+task automatic test_seq_preset_force(longint seed);
+  longint      enable_edge;
+  longint      freq_edge;
+  logic [31:0] value;
+  int          field;
+  src_state = 31'(seed * 7919 + 1);
+  port_reset(4);
+  src_start(SRC_PRBS);
+  seq_setup(100000, 64);
+  for (int p = NRX_PRESETS - 1; p >= 0; p--) begin
+    if (p == NRX_PRESETS - 1) begin
+      timed_write("seq.CTRL", 32'h11 | 32'(p) << 8, enable_edge);
+    end else begin
+      reg_write("seq.CTRL", 32'h11 | 32'(p) << 8);
+      reg_write("seq.RESTART", 32'h1);
+    end
+    wait_state(NRX_SEQ_FREQ, 2000, freq_edge);
+    if (freq_edge < 0) begin
+      fail($sformatf("preset %0d: FREQ never reached", p));
+      return;
+    end
+    for (int unsigned t = 0; t < CFG.taps; t++) begin
+      read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, field);
+      if (field != int'(nrx_preset_pkg::nrx_preset_tap(CFG, p, t))) begin
+        fail($sformatf("preset %0d: active tap %0d is %0d, the preset's %0d", p, t, field,
+                       nrx_preset_pkg::nrx_preset_tap(CFG, p, t)));
+      end
+      read_signed($sformatf("ffe.SHADOW[%0d]", t), 10, field);
+      if (field != int'(nrx_preset_pkg::nrx_preset_tap(CFG, p, t))) begin
+        fail($sformatf("preset %0d: shadow tap %0d is %0d", p, t, field));
+      end
+    end
+    read_signed("levels.TARGET", 9, field);
+    if (field != int'(nrx_preset_pkg::nrx_preset_target(CFG, p))) begin
+      fail($sformatf("preset %0d: target %0d, the preset's %0d", p, field,
+                     nrx_preset_pkg::nrx_preset_target(CFG, p)));
+    end
+    expect_reg("seq.STATUS", 32'h3000_0000, 32'(p) << 28, $sformatf("preset %0d forced", p));
+    $display("preset %0d loaded, FREQ read at edge %0d", p, freq_edge);
+  end
+  manual_data_tail();
+endtask
+
 task automatic run_seq_test(string test, longint seed);
   case (test)
     "seq_startup": test_seq_startup(seed);
@@ -1194,6 +1246,7 @@ task automatic run_seq_test(string test, longint seed);
     "seq_acquire": test_seq_acquire(seed);
     "seq_agc_settle": test_seq_agc_settle(seed);
     "seq_enable_only": test_seq_enable_only(seed);
+    "seq_preset_force": test_seq_preset_force(seed);
     default: run_mon_test(test, seed);
   endcase
 endtask
