@@ -268,13 +268,17 @@ rule.
 Results
 -------
 
-===========================================================  ====================================  ==========================================
-Check                                                        Make target                           Result
-===========================================================  ====================================  ==========================================
-unit testbench, seeds 1 to 3 and a random start              ``make test TESTS='seq_unit*'``       every edge equals the reference
-progress bound, disabled commands, loads while frozen,       ``make formal-seq_progress``          proved, k-induction depth 12, covers
-sub-ADC freeze rule                                                                                reached
-===========================================================  ====================================  ==========================================
+===========================================================  ==============================================  ==========================================
+Check                                                        Make target                                     Result
+===========================================================  ==============================================  ==========================================
+unit testbench, seeds 1 to 3 and a random start              ``make test TESTS='seq_unit*'``                 every edge equals the reference
+progress bound, disabled commands, loads while frozen,       ``make formal-seq_progress``                    proved, k-induction depth 12, covers
+sub-ADC freeze rule                                                                                          reached
+each forced preset at the top, P = 8, both builds            ``make test TESTS='top_seq_preset_force*'``     both banks and the target equal the
+                                                                                                             package, trace equals the model
+synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 274.8 ps
+                                                                                                             (``acq_timer_q``)
+===========================================================  ==============================================  ==========================================
 
 The testbench's reference follows these notes edge by edge, the scan included.
 Its directed sections run twelve unattended start-ups whose failure counts
