@@ -75,7 +75,9 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
   clear_irq();
   seq_seen_clear();
 
+  software_taps_keep();
   timed_write("seq.CTRL", 32'h1, enable_edge);
+  software_taps_restore(acq_limit);
   seq_wait_outcome(edge_count + acq_limit + 200, data_edge, fail_edge);
   seq_check_grid_point();
   if (data_edge < 0) begin
@@ -194,6 +196,7 @@ task automatic test_lane_relock(longint seed);
   clear_irq();
   seq_seen_clear();
   lane_signal_back();
+  software_taps_restore(longint'(limit("acq_limit", 20000.0)));
   seq_log = 1'b1;
   wait_state(NRX_SEQ_ADAPT, longint'(limit("acq_limit", 20000.0)), done);
   seq_log = 1'b0;
@@ -221,6 +224,7 @@ task automatic test_lane_relock(longint seed);
   clear_irq();
   seq_seen_clear();
   lane_signal_back();
+  software_taps_restore(longint'(limit("acq_limit", 20000.0)));
   seq_wait_outcome(edge_count + longint'(limit("acq_limit", 20000.0)) + 200, data_edge, fail_edge);
   if (data_edge < 0) begin
     seq_report_lane("no data mode after the relocks");

@@ -195,6 +195,32 @@ task automatic seq_setup(int acq_limit, int phase_timeout, int phase_threshold =
   freeze_by_software();
 endtask
 
+// SOFTWARE TAPS OVER THE PRESET STEP
+// The preset step loads both banks and the target, so a test that programs
+// its own taps and target keeps them before the enable and writes them again
+// once the lane is in FREQ, where every group is still frozen.
+int software_tap[NRX_MAX_TAPS];
+int software_target;
+
+task automatic software_taps_keep();
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, software_tap[t]);
+  end
+  read_signed("levels.TARGET", 9, software_target);
+endtask
+
+task automatic software_taps_restore(longint max_words);
+  longint seen;
+  wait_state(NRX_SEQ_FREQ, max_words, seen);
+  if (seen < 0) return;
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    reg_write($sformatf("ffe.SHADOW[%0d]", t), 32'(software_tap[t]) & 32'h3FF);
+  end
+  reg_write("ffe.SWAP", 32'h1);
+  reg_write("levels.TARGET", 32'(software_target) & 32'h1FF);
+  $display("edge %0d: software taps and target written again after the preset step", edge_count);
+endtask
+
 task automatic clear_irq();
   reg_write("lane.IRQ_STATUS", 32'h1FFF);
 endtask
@@ -714,7 +740,9 @@ task automatic seq_acquire_start(output longint enable_edge, output longint data
   clear_irq();
   seq_seen_clear();
   seq_log = 1'b1;
+  software_taps_keep();
   timed_write("seq.CTRL", 32'h1, enable_edge);
+  software_taps_restore(acq_limit);
   wait_state(NRX_SEQ_DATA, acq_limit + 200, data_edge);
   seq_log = 1'b0;
   // the first read of a state after PHASE (a step of one edge can fall
