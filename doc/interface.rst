@@ -201,8 +201,9 @@ The sequencer's preset step loads presets into both FFE banks and the target
 (sequencer notes, Preset scan), so an unattended start-up, and every relock
 from data mode, replaces the taps and the target that software or the engine
 left. ``seq.CTRL.PRESET_FORCE`` with ``PRESET`` loads one preset without the
-scan. Software that programs its own taps does so after data mode, or runs the
-lane with ``ENABLE`` at 0.
+scan. Software that programs its own taps and target writes them once
+``seq.STATUS.STATE`` reads ``FREQ``, while every group is still frozen, or
+runs the lane with ``ENABLE`` at 0.
 
 While ``ENABLE`` is 0 the sequencer stays in ``IDLE`` and loads no preset. The
 clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``, the demapper takes
