@@ -7,13 +7,13 @@ module nrx_ffe
     parameter type      x_word_t = logic,
     parameter type      y_word_t = logic
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          dp_rst_ni,
-    input  x_word_t       x_i,
-    output y_word_t       y_o,
-    input  nrx_bank_req_t bank_apb_i,
-    input  nrx_bank_req_t bank_adapt_i,
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            dp_rst_ni,
+    input  x_word_t         x_i,
+    output y_word_t         y_o,
+    input  nrx_bank_req_t   bank_apb_i,
+    input  nrx_bank_req_t   bank_adapt_i,
     input  logic            adapt_owns_i,
     input  nrx_preset_cmd_t preset_i,
     output nrx_ffe_stat_t   stat_o
@@ -238,9 +238,11 @@ module nrx_ffe
   else $error("nrx_ffe: shadow bank changed without an accepted write or a preset load");
 
   preset_loads_both_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_i.load |=>
-                   active_q == preset_bank(int'($past(preset_i.index))) &&
-                   shadow_q == preset_bank(int'($past(preset_i.index))))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_i.load |=> active_q == preset_bank(
+      int'($past(preset_i.index))
+  ) && shadow_q == preset_bank(
+      int'($past(preset_i.index))
+  ))
   else $error("nrx_ffe: preset load did not set both banks to the preset");
 
   held_taps_not_adapted_a :

@@ -68,8 +68,9 @@ module nrx_levels
   localparam threshold_set_t ResetThresholds = thresholds_of(ResetLevels);
   localparam nrx_target_t ResetTarget = nrx_preset_target(CFG, 0);
   localparam scaled_set_t ResetScaled = scaled_of(ResetLevels, ResetTarget);
-  localparam nrx_level_table_t ResetTable =
-      table_of(ResetLevels, ResetTarget, ResetThresholds, ResetScaled);
+  localparam nrx_level_table_t ResetTable = table_of(
+      ResetLevels, ResetTarget, ResetThresholds, ResetScaled
+  );
 
   // PRESET TARGET
   nrx_target_t preset_target;

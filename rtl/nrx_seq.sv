@@ -4,21 +4,21 @@ module nrx_seq
 #(
     parameter nrx_cfg_t CFG = NRX_CFG_LR
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 dp_rst_ni,
-    input  nrx_seq_ctrl_t                        ctrl_i,
-    input  nrx_cdr_ctrl_t                        cdr_ctrl_i,
-    input  logic                                 manual_data_mode_i,
-    input  logic             [   NRX_GROUPS-1:0] adapt_freeze_i,
-    input  logic             [NRX_ADC_LOOPS-1:0] adc_freeze_i,
-    input  nrx_agc_stat_t                        agc_stat_i,
-    input  nrx_cdr_stat_t                        cdr_stat_i,
-    input  nrx_adapt_stat_t                      adapt_stat_i,
-    input  logic                                 low_density_i,
-    output nrx_cdr_ctrl_t                        cdr_ctrl_o,
-    output nrx_seq_cmd_t                         cmd_o,
-    output nrx_seq_stat_t                        stat_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                dp_rst_ni,
+    input  nrx_seq_ctrl_t                       ctrl_i,
+    input  nrx_cdr_ctrl_t                       cdr_ctrl_i,
+    input  logic                                manual_data_mode_i,
+    input  logic            [   NRX_GROUPS-1:0] adapt_freeze_i,
+    input  logic            [NRX_ADC_LOOPS-1:0] adc_freeze_i,
+    input  nrx_agc_stat_t                       agc_stat_i,
+    input  nrx_cdr_stat_t                       cdr_stat_i,
+    input  nrx_adapt_stat_t                     adapt_stat_i,
+    input  logic                                low_density_i,
+    output nrx_cdr_ctrl_t                       cdr_ctrl_o,
+    output nrx_seq_cmd_t                        cmd_o,
+    output nrx_seq_stat_t                       stat_o
 );
 
   localparam int unsigned StepW = 16;
