@@ -296,8 +296,6 @@ package nrx_pkg;
     logic [7:0]               trust_limit;    // most slicer failures of a word the integral path takes
     logic [3:0]               phase_window;   // log2 of the words in a phase-lock window
     logic [15:0]              phase_threshold;  // mean proportional term a word below which the phase is locked
-    logic                     sweep;          // loop held, the code turned a fixed step each word
-    logic                     trust;          // integral path skips words with many slicer failures
   } nrx_cdr_ctrl_t;
 
   typedef struct packed {

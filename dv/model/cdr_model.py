@@ -252,8 +252,6 @@ class PhaseLock:
 class Cdr:
     """nrx_cdr with the slip delay line of nrx_demap."""
 
-    word_failures = 0  # failure count of the last word, not yet modelled
-
     def __init__(self, cfg, timing):
         self.cfg = cfg
         self.timing = timing

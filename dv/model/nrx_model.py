@@ -1047,22 +1047,21 @@ class Lane:
     # SEQUENCER COMMANDS
     def cdr_drive_next(self, f):
         """The sequencer's drive register as it loads at an edge, from the fields
-        sampled there and the sequencer's modes loaded there. The sweep and
-        trust fields have no register field in this model yet, so a disabled
-        sequencer passes 0."""
+        sampled there and the sequencer's modes loaded there."""
         if f.seq_enable:
             cmd = self.seq.command(1)
             modes = (cmd.cdr_freeze << 1 | cmd.cdr_fast << 2 | cmd.cdr_integral << 3
                      | cmd.cdr_search << 4)
             return modes, cmd.cdr_sweep, cmd.cdr_trust
-        return f.cdr_ctrl & 0x1F, 0, 0
+        return f.cdr_ctrl & 0x1F, f.cdr_ctrl >> 5 & 1, f.cdr_ctrl >> 6 & 1
 
     def cdr_fields(self):
         """The clock-recovery words in use: the drive register's mode fields
         and the register fields of the current cycle."""
         f = self.fields
-        modes = self.cdr_drive[0]
-        return CdrFields((f.cdr_ctrl & ~0x1F) | modes, f.cdr_density, f.cdr_search, f.cdr_lock,
+        modes, sweep, trust = self.cdr_drive
+        return CdrFields((f.cdr_ctrl & ~0x7F) | modes | sweep << 5 | trust << 6, f.cdr_density,
+                         f.cdr_search, f.cdr_lock,
                          f.cdr_phase_lock)
 
     # OUTPUTS
@@ -1138,7 +1137,7 @@ class Lane:
                 software_freeze=f.adapt_ctrl & (1 << GROUPS) - 1,
                 timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"),
                 preset_force=f.seq_preset_force, preset=f.seq_preset,
-                word_failures=self.cdr.word_failures)
+                word_failures=self.cdr.fail_count)
         else:
             seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect)
         mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])
