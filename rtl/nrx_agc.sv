@@ -299,8 +299,9 @@ module nrx_agc
   assign excess_raw = SumW'(excess_q) + SumW'(clips_q);
   assign excess_sum = (excess_raw > SumW'(ctrl_i.clip_limit)) ? excess_raw - SumW'(ctrl_i.clip_limit) : '0;
   assign persists = excess_sum > (SumW'(ctrl_i.clip_limit) << 1);
-  assign clip_alarm = over && persists;
-  assign step_down = clip_alarm || (!data_mode_i && (BandW'(amplitude_q) > target_high));
+  assign clip_alarm = clips_q > (StatW'(ctrl_i.clip_limit) << 2);
+  assign step_down = data_mode_i ? clip_alarm :
+      ((over && persists) || (BandW'(amplitude_q) > target_high));
   assign clear = clips_q == '0;
   assign step_up = !data_mode_i && !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
@@ -367,7 +368,7 @@ module nrx_agc
   // in a row, so a high-crest signal cannot pull the code back into clipping
   // every second window. The step down waits for the excess over the limit to
   // build up, so a chance window near the clipping level does not walk the
-  // code down.
+  // code down. Data mode steps on the clip alarm alone and keeps no excess.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clip_hold_q <= 1'b0;
@@ -393,7 +394,7 @@ module nrx_agc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       excess_q <= '0;
-    end else if (!dp_rst_ni || !loop_runs) begin
+    end else if (!dp_rst_ni || !loop_runs || data_mode_i) begin
       excess_q <= '0;
     end else if (decide) begin
       if (step_down || step_up) begin

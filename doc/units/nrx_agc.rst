@@ -7,10 +7,12 @@ samples of every word over a window, and at the end of each window steps the
 VGA code by at most one toward the amplitude target. A window over the clip
 limit holds the code from stepping up, and clipping that persists steps it
 down, so a high-crest signal settles at the highest code whose clipping stays
-within the limit instead of hunting around it. In data mode only clipping
-moves the code, and only down. The CTLE code follows the VGA
-code through a table. Signal detect is decided word by word with two levels
-and two run lengths.
+within the limit instead of hunting around it. In data mode the code steps
+only on the clip alarm, a window with more than four times the clip limit of
+clipped samples, and only down, because every VGA step is a scale step that
+the adaptation must follow. The CTLE code follows the VGA code through a
+table. Signal detect is decided word by word with two levels and two run
+lengths.
 
 Ports
 -----
@@ -84,8 +86,8 @@ sampled there:
    clear    = clips == 0
    sum      = max(0, excess + clips - clip_limit)
    persists = sum > 2 * clip_limit
-   alarm    = over and persists
-   down     = alarm or (high and not data_mode)
+   alarm    = clips > 4 * clip_limit
+   down     = data_mode ? alarm : high or (over and persists)
    up       = low and not over and not clip_hold and not data_mode
    settled' = not down and not up
 
@@ -104,6 +106,7 @@ excess, follow the first rule that applies at every edge:
 .. code-block:: text
 
    datapath reset, or loop not running      clip_hold' = 0, clean' = 0, excess' = 0
+   data mode                                excess' = 0
    decided window with over                 clip_hold' = 1, clean' = 0
    decided window with clips > 0            clean' = 0
    decided window with clear, clean == 7    clip_hold' = 0, clean' = 0
@@ -114,12 +117,14 @@ excess, follow the first rule that applies at every edge:
 
 and otherwise hold. The eighth decided window in a row without a clipped
 sample releases the hold, and a step clears the excess even at code 0 or 63.
-In data mode the amplitude band is ignored, so a weaker or stronger line
-leaves the code alone and only the clip alarm steps it down. One window with
-more than three times ``clip_limit`` clipped samples raises the alarm at once.
-The band of target/32 is wider than one VGA step (0.25 dB), so a steady signal
-does not dither. The skipped window covers the loop delay only when ``window``
-is at least 4.
+Outside data mode one window with more than three times ``clip_limit``
+clipped samples steps the code down at once, and windows closer to the limit
+step it once their excess sums past twice the limit. In data mode the
+amplitude band and the excess are ignored, so a weaker or stronger line
+leaves the code alone and a window that clips up to four times the limit
+does not move it. The band of target/32 is wider than one VGA step (0.25 dB),
+so a steady signal does not dither. The skipped window covers the loop delay
+only when ``window`` is at least 4.
 
 Codes
 -----
@@ -194,9 +199,11 @@ model that applies the code after three words at 0.25 dB a step:
 - an overshoot on the same line (at least 10 steps down, within 2 codes of the
   settled code), and the line 6 dB weaker (hold released, at least 10 codes
   up),
-- data mode at code 40 on a line 3 dB weaker (no move in 1,000 edges), then a
-  clipping burst (at least one step down and none up), then out of data mode
-  (the code climbs).
+- data mode at code 40 on a line 3 dB weaker (no move in 1,000 edges, the
+  last 500 of them with 32 clipped samples a window against a clip limit of
+  16), then a clipping burst (at least one step down and none up), then out
+  of data mode (the code climbs).
 
-The run must also see a step down by the clip rule alone and at least 5 steps
-up blocked by the hold.
+The run must also see a step down by the clip rule alone, at least 5 steps
+up blocked by the hold, and in data mode with the loop running both a decided
+window over the clip alarm and one over the limit but not the alarm.

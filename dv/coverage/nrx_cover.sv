@@ -101,15 +101,19 @@ module nrx_agc_cover (
     input logic       clip_hold_q,
     input logic [2:0] clean_q,
     input logic       signal_detect_q,
-    input logic       amplitude_high
+    input logic       amplitude_high,
+    input logic       data_mode_i,
+    input logic       clip_alarm
 );
 
   agc_settled_in_loop: cover property (@(posedge clk_i) loop_runs && decide && !step_up && !step_down && !settled_q);
   agc_signal_detect: cover property (@(posedge clk_i) dp_rst_ni && signal_detect_q && !$past(signal_detect_q));
   agc_signal_lost: cover property (@(posedge clk_i) dp_rst_ni && $past(dp_rst_ni) && !signal_detect_q && $past(signal_detect_q));
-  agc_step_down_clip: cover property (@(posedge clk_i) loop_runs && decide && over && persists);
-  agc_step_down_clip_alone: cover property (@(posedge clk_i) loop_runs && decide && over && persists && !amplitude_high);
-  agc_clip_excess_building: cover property (@(posedge clk_i) loop_runs && decide && over && !persists);
+  agc_step_down_clip: cover property (@(posedge clk_i) loop_runs && decide && !data_mode_i && over && persists);
+  agc_step_down_clip_alone: cover property (@(posedge clk_i) loop_runs && decide && !data_mode_i && over && persists && !amplitude_high);
+  agc_clip_excess_building: cover property (@(posedge clk_i) loop_runs && decide && !data_mode_i && over && !persists);
+  agc_data_mode_clip_alarm: cover property (@(posedge clk_i) loop_runs && decide && data_mode_i && clip_alarm);
+  agc_data_mode_clips_below_alarm: cover property (@(posedge clk_i) loop_runs && decide && data_mode_i && over && !clip_alarm);
   agc_clip_hold_blocks_step_up: cover property (@(posedge clk_i) loop_runs && decide && clip_hold_q && !over && !step_down && !step_up && !amplitude_high);
   agc_clip_hold_release: cover property (@(posedge clk_i) loop_runs && decide && clip_hold_q && !over && clear && clean_q == '1);
 

@@ -16,6 +16,7 @@ LOW_RUN_MAX = (1 << 17) - 1
 LOSS_FLOOR = 2048      # loss of signal needs a low run longer than this
 STAT_W = 16
 CLEAN_RELEASE = 8      # clean decided windows in a row that release the clip hold
+ALARM_LIMITS = 4       # clip limits in one window that raise the data-mode clip alarm
 
 
 @dataclass(frozen=True)
@@ -78,15 +79,19 @@ def clip_sum(excess, clips, clip_limit):
 
 
 def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0, data_mode=0):
-    """Down and up requests of the registered window status. Clipping steps
-    down only once the excess summed over the windows passes twice the limit
-    (the clip alarm). In data mode only the alarm steps, and only down."""
+    """Down and up requests of the registered window status.
+
+    Outside data mode clipping steps down only once the excess summed over the
+    windows passes twice the limit. In data mode only the clip alarm, a window
+    with more than four times the limit, steps, and only down.
+    """
+    if data_mode:
+        return clips > ALARM_LIMITS * clip_limit, False
     band = target * 8
-    high = amplitude > target * 256 + band and not data_mode
-    low = amplitude < target * 256 - band and not data_mode
+    high = amplitude > target * 256 + band
+    low = amplitude < target * 256 - band
     over = clips > clip_limit
-    alarm = over and clip_sum(excess, clips, clip_limit) > 2 * clip_limit
-    down = high or alarm
+    down = high or (over and clip_sum(excess, clips, clip_limit) > 2 * clip_limit)
     up = low and not over and not clip_hold
     return down, up
 
@@ -169,6 +174,8 @@ class Agc:
                     if vga_next != self.vga_q:
                         self.skip = 1
         self.clip_hold, self.clean, self.excess = (clip_hold, clean, excess) if runs else (0, 0, 0)
+        if data_mode:
+            self.excess = 0
         self.vga_q = ctrl.vga_code if ctrl.vga_manual_eff else vga_next
 
         # edge 11: window status

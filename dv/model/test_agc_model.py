@@ -22,10 +22,11 @@ class Bench:
         self.ctrl = a.AgcCtrl(**fields)
         self.run = 1
         self.hold = 0
+        self.data_mode = 0
         self.trace = []
 
     def edge(self, samples=None, dp_active=True):
-        self.agc.edge(dp_active, samples, self.ctrl, self.run, self.hold)
+        self.agc.edge(dp_active, samples, self.ctrl, self.run, self.hold, self.data_mode)
         self.trace.append((self.agc.vga_q, self.agc.amplitude, self.agc.settled_q,
                            self.agc.signal_detect))
 
@@ -88,12 +89,17 @@ def test_band_edges():
     assert a.window_status(1 << 20, 0, 0, 8) == (65535, 0)
     assert a.window_step(65535, 0, 200, 16) == (True, False)
     assert a.window_step(65535, 0, 255, 16) == (False, False)
-    # data mode: no band step either way, the clip alarm alone steps down
+    # data mode: no band step either way, and only a window with more than
+    # four times the limit steps down, whatever the excess
     assert a.window_step(5000, 0, 16, 16, data_mode=1) == (False, False)
     assert a.window_step(3000, 0, 16, 16, data_mode=1) == (False, False)
-    assert a.window_step(5000, 48, 16, 16, data_mode=1) == (False, False)
-    assert a.window_step(3000, 49, 16, 16, data_mode=1) == (True, False)
-    assert a.window_step(3000, 17, 16, 16, 0, 32, data_mode=1) == (True, False)
+    assert a.window_step(5000, 49, 16, 16, data_mode=1) == (False, False)
+    assert a.window_step(3000, 64, 16, 16, 0, 500, data_mode=1) == (False, False)
+    assert a.window_step(3000, 65, 16, 16, data_mode=1) == (True, False)
+    assert a.window_step(5000, 65, 16, 16, 1, data_mode=1) == (True, False)
+    assert a.window_step(3000, 1, 16, 0, data_mode=1) == (True, False)
+    assert a.window_step(3000, 1020, 16, 255, data_mode=1) == (False, False)
+    assert a.window_step(3000, 1021, 16, 255, data_mode=1) == (True, False)
 
 
 def test_loop_steps_every_second_window():
@@ -153,6 +159,44 @@ def test_clip_excess_builds_up_to_a_step():
     bench.run = 0
     bench.edge()
     assert bench.agc.excess == 0
+
+
+def test_data_mode_steps_on_the_clip_alarm_alone():
+    # Clip limit 3 and two-word windows: 12 clipped samples a window are four
+    # times the limit and never step, however many windows in a row, and keep
+    # no excess. 13 raise the alarm and step down at once.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=100, clip_limit=3)
+    bench.agc.vga_q = 10
+    bench.data_mode = 1
+    for _ in range(6):
+        for _ in range(2):
+            bench.edge(word(20, clipped=6))
+        bench.idle(11)
+        assert bench.agc.vga_q == 10 and bench.agc.clips == 12 and bench.agc.excess == 0
+        assert bench.agc.clip_hold == 1 and bench.agc.settled_q == 1
+    bench.edge(word(20, clipped=6))
+    bench.edge(word(20, clipped=7))
+    bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.clips == 13 and bench.agc.settled_q == 0
+    # a weak line below the band moves nothing in data mode
+    for _ in range(3):
+        for _ in range(2):
+            bench.edge(word(5))
+        bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.settled_q == 1
+    # windows of 6 clipped samples, which data mode ignores, build the excess
+    # out of it and step down on the third
+    for _ in range(2):
+        bench.edge(word(20, clipped=3))
+    bench.idle(11)
+    assert bench.agc.vga_q == 9 and bench.agc.excess == 0
+    bench.data_mode = 0
+    for excess in (3, 6, 0):
+        for _ in range(2):
+            bench.edge(word(20, clipped=3))
+        bench.idle(11)
+        assert bench.agc.excess == excess
+    assert bench.agc.vga_q == 8
 
 
 def test_clip_hold_stops_the_limit_cycle():

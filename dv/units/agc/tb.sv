@@ -117,6 +117,8 @@ module tb;
   int        ref_excess;
   int        ref_vga;
   int        hold_blocks = 0;  // decided windows whose step up the clip hold blocked
+  int        data_alarms = 0;  // decided data-mode windows over four times the clip limit
+  int        data_clips_kept = 0;  // decided data-mode windows over the limit, not the alarm
 
   function automatic void ref_reset();
     for (int s = 1; s <= 9; s++) ref_stage[s] = '{valid: 0, amp: 0, clip: 0};
@@ -183,19 +185,26 @@ module tb;
     return (sum < 0) ? 0 : sum;
   endfunction
 
-  // Decision of edge 12 from the window result held before the edge
-  // In data mode only the clip alarm steps, and only down.
+  // Decision of edge 12 from the window result held before the edge. In data
+  // mode only the clip alarm, more than four times the limit, steps, and only down.
   function automatic void ref_decision(nrx_agc_ctrl_t c, bit data, output bit down, output bit up);
     longint high;
     longint low;
     bit over;
+    bit persists;
     bit alarm;
-    high  = longint'(c.target) * 256 + longint'(c.target) * 8;
-    low   = longint'(c.target) * 256 - longint'(c.target) * 8;
-    over  = ref_clips > int'(c.clip_limit);
-    alarm = over && excess_sum(c) > 2 * int'(c.clip_limit);
-    down  = alarm || (!data && ref_amplitude > high);
-    up    = !data && !over && !ref_clip_hold && (ref_amplitude < low);
+    high     = longint'(c.target) * 256 + longint'(c.target) * 8;
+    low      = longint'(c.target) * 256 - longint'(c.target) * 8;
+    over     = ref_clips > int'(c.clip_limit);
+    persists = excess_sum(c) > 2 * int'(c.clip_limit);
+    alarm    = ref_clips > 4 * int'(c.clip_limit);
+    if (data) begin
+      down = alarm;
+      up   = 0;
+    end else begin
+      down = (over && persists) || ref_amplitude > high;
+      up   = !over && !ref_clip_hold && (ref_amplitude < low);
+    end
   endfunction
 
 
@@ -231,6 +240,10 @@ module tb;
       stepped = (next_vga != ref_vga);
     end
     if (stepped && down && (ref_amplitude <= int'(c.target) * 264)) clip_only_downs++;
+    if (decided && runs && data && ref_clips > int'(c.clip_limit)) begin
+      if (ref_clips > 4 * int'(c.clip_limit)) data_alarms++;
+      else data_clips_kept++;
+    end
     if (!dp) begin
       ref_settled = 0;
       ref_skip = 0;
@@ -239,7 +252,7 @@ module tb;
       else ref_settled = !down && !up;
       if (stepped) ref_skip = 1;
     end
-    if (!dp || !runs) ref_excess = 0;
+    if (!dp || !runs || data) ref_excess = 0;
     else if (decided) ref_excess = (down || up) ? 0 : excess_sum(c);
     if (!dp || !runs) begin
       ref_clip_hold = 0;
@@ -330,6 +343,7 @@ module tb;
   real base_level = 10.0;
   real noise = 1.0;
   int symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent, 3 PAM4 through the pulse
+  int forced_clips = 0;  // samples of every word driven to +127
   int line_history[PulseTaps];  // newest symbol first
   bit word_hold[$];  // hold wanted for the word registered at each edge
 
@@ -374,6 +388,7 @@ module tb;
       level = level * base_level * gain;
       if (symbol_mode != 2) level += noise * (real'($urandom_range(200)) / 100.0 - 1.0);
       word.sample[k] = 8'(clamp_sample(level));
+      if (k < forced_clips) word.sample[k] = 8'sd127;
     end
     return word;
   endfunction
@@ -684,9 +699,10 @@ module tb;
         adc = front_end_word();
       end else begin
         // Data mode from code 40 on the clean line: the amplitude drops by
-        // 3 dB without clipping and no code may move, then a clipping burst
-        // must step the code down and never up. Out of data mode the loop
-        // climbs again.
+        // 3 dB without clipping and no code may move, nor with 32 clipped
+        // samples a window against a limit of 16, then a clipping burst must
+        // step the code down and never up. Out of data mode the loop climbs
+        // again.
         if (cycle == LossyEnd) begin
           ctrl = loop_ctrl();
           ctrl.vga_manual = 1'b1;
@@ -698,6 +714,14 @@ module tb;
         end
         if (cycle == LossyEnd + 40) ctrl.vga_manual = 1'b0;
         if (cycle == LossyEnd + 100) base_level = 7.0;
+        if (cycle == LossyEnd + 600) begin
+          ctrl.clip_limit = 8'd16;
+          forced_clips = 2;
+        end
+        if (cycle == LossyEnd + 1100) begin
+          ctrl.clip_limit = 8'd2;
+          forced_clips = 0;
+        end
         if (cycle == LossyEnd + 1100) base_level = 60.0;
         if (cycle == LossyEnd + 1400) begin
           base_level = 7.0;
@@ -794,6 +818,11 @@ module tb;
              weak_code, lossy_code);
     end
 
+    if (data_alarms == 0 || data_clips_kept == 0) begin
+      errors++;
+      $error("data mode: %0d windows over the clip alarm and %0d over the limit alone",
+             data_alarms, data_clips_kept);
+    end
     if (data_quiet_moves != 0 || data_burst_downs < 1 || data_ups != 0 || free_ups < 3) begin
       errors++;
       $error("data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
@@ -811,6 +840,8 @@ module tb;
         overshoot_code, weak_code);
     $display("  data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
              data_quiet_moves, data_burst_downs, data_ups, free_ups);
+    $display("  data mode: %0d windows over the clip alarm, %0d over the limit alone",
+             data_alarms, data_clips_kept);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
     $finish;
