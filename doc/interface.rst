@@ -141,6 +141,10 @@ the datapath was out of reset and both its software freeze
 a freeze bit at W therefore lets the group own its values after W+1, and the
 next transfer (W+2 at the earliest) is refused.
 
+The sub-ADC gain loop never steps the gain of sub-ADC 0, which the others
+follow. Software sets that common gain with a write of ``adc_if.CORR[0]``
+while the loop is frozen.
+
 Field timing
 ------------
 

@@ -46,8 +46,8 @@ loss on the 2,049th low word, exact detect time  ``agc_unit``
 clipping after overshoot, no relock              ``agc_unit``, ``top_seq_agc_overshoot_ll_p8``
 step down by the clip excess alone               ``agc_unit``, ``top_adapt_converge_lr_loss12``
 clip hold on a lossy line, no limit cycle        ``agc_unit``, ``top_seq_agc_settle_*`` (slow)
-sub-ADC gain target follows the loop's target    model test ``test_adc_loops.py`` in ``make test``
-data mode: only the clip alarm steps, only down  ``agc_unit``, ``top_seq_agc_data_mode_ll_p8``
+sub-ADC gains follow sub-ADC 0, which holds      ``adc_if_unit``, ``top_adc_gain_equalize_ll_p8``, model test ``test_adc_loops.py``
+data mode: only the clip alarm steps, only down  ``agc_unit``, ``top_seq_agc_data_mode_ll_p8``, ``top_adc_gain_equalize_ll_p8``
 ===============================================  ==================================================================================
 
 Adaptation

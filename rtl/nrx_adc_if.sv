@@ -27,8 +27,6 @@ module nrx_adc_if
   localparam int unsigned MagnitudeW = NRX_X_W + $clog2(Per + 1);
   localparam int unsigned PairW = 2 * NRX_X_W;  // one neighbour product
   localparam int unsigned SkewW = PairW + $clog2(Per) + 2;  // 2 * Per products
-  localparam int unsigned TargetW = 8;
-  localparam int unsigned ScaledW = TargetW + $clog2(Per + 1);
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [LevelW-1:0] level_t;
@@ -266,19 +264,17 @@ module nrx_adc_if
   end
 
   // EDGE 4: REQUESTS
-  // Offsets are driven to a zero mean and gains to the target magnitude, so
-  // one sub-ADC stuck at a limit does not pull the others. The skew loop
-  // compares neighbours, and sub-ADC 0 is its reference.
-  logic               request_valid_q;
-  logic [   Subs-1:0] offset_up_q;
-  logic [   Subs-1:0] offset_down_q;
-  logic [   Subs-1:0] gain_up_q;
-  logic [   Subs-1:0] gain_down_q;
-  logic [   Subs-1:0] skew_up_q;
-  logic [   Subs-1:0] skew_down_q;
-  logic [ScaledW-1:0] scaled_target;
-
-  assign scaled_target = ScaledW'(ctrl_i.gain_target) * ScaledW'(Per);
+  // Sub-ADC 0 is the reference of the gain and skew loops and is never
+  // stepped by them. The gains follow its magnitude in the same word, so the
+  // loop equalizes the sub-ADCs and leaves the common scale to the VGA and the
+  // adaptation.
+  logic            request_valid_q;
+  logic [Subs-1:0] offset_up_q;
+  logic [Subs-1:0] offset_down_q;
+  logic [Subs-1:0] gain_up_q;
+  logic [Subs-1:0] gain_down_q;
+  logic [Subs-1:0] skew_up_q;
+  logic [Subs-1:0] skew_down_q;
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
@@ -300,8 +296,8 @@ module nrx_adc_if
     for (int j = 0; j < Subs; j++) begin
       offset_up_q[j]   <= level_sum_q[j] > 0;
       offset_down_q[j] <= level_sum_q[j] < 0;
-      gain_up_q[j]     <= magnitude_sum_q[j] < scaled_target;
-      gain_down_q[j]   <= magnitude_sum_q[j] > scaled_target;
+      gain_up_q[j]     <= (j != 0) && (magnitude_sum_q[j] < magnitude_sum_q[0]);
+      gain_down_q[j]   <= (j != 0) && (magnitude_sum_q[j] > magnitude_sum_q[0]);
       skew_up_q[j]     <= (j != 0) && (skew_total[j] > 0);
       skew_down_q[j]   <= (j != 0) && (skew_total[j] < 0);
     end
@@ -411,6 +407,10 @@ module nrx_adc_if
   a_skew_reference :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) !skew_up_q[0] && !skew_down_q[0])
   else $error("nrx_adc_if: the skew reference sub-ADC was stepped");
+
+  a_gain_reference :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) !gain_up_q[0] && !gain_down_q[0])
+  else $error("nrx_adc_if: the gain reference sub-ADC was stepped");
 
   a_frozen_offset_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !alive_q) ctrl_i.offset_freeze && $past(

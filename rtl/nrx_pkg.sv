@@ -226,7 +226,6 @@ package nrx_pkg;
     logic [3:0]                                  offset_step;
     logic [3:0]                                  gain_step;
     logic [3:0]                                  skew_step;
-    logic [7:0]                                  gain_target;    // mean absolute corrected sample, x LSB
   } nrx_adcif_ctrl_t;
 
   typedef struct packed {

@@ -350,7 +350,6 @@ module nrx_regs_read
                            seq_stat_i.data_event,
                            cdr_stat_i.wrap, ffe_stat_i.swapped, adcif_ctrl_i.offset,
                            adcif_ctrl_i.gain, adcif_ctrl_i.offset_write, adcif_ctrl_i.gain_write,
-                           adcif_ctrl_i.gain_target,
                            cdr_ctrl_i.freq_write, cdr_effective_i, table_i.level, table_i.target,
                            table_i.threshold};
 

@@ -103,7 +103,6 @@ module nrx_regs_store
     adcif_ctrl_o.offset_step   = offset_step_q;
     adcif_ctrl_o.gain_step     = gain_step_q;
     adcif_ctrl_o.skew_step     = skew_step_q;
-    adcif_ctrl_o.gain_target   = agc_ctrl_q.target;
   end
 
   // GAIN LOOP

@@ -4,13 +4,15 @@ nrx_adc_if
 The ADC interface registers the raw ADC word, removes the offset and gain
 error of each sub-ADC and hands the corrected word x to the FFE. Three
 background loops run beside the datapath. The offset loop drives the mean of
-each sub-ADC's corrected samples to zero and the gain loop their mean
-magnitude to a target, both by sign LMS. The skew loop estimates each
-sub-ADC's timing skew from the correlation with its neighbours and drives a
-signed code to the front end. Each sub-ADC is regulated against a fixed
-reference of its own, so one that is far off and stopped at a limit does not
-move the others. The loops change only the values later words are corrected
-with, never the latency.
+each sub-ADC's corrected samples to zero, and the gain loop drives each
+sub-ADC's magnitude to that of sub-ADC 0 in the same word, both by sign LMS.
+The skew loop estimates each sub-ADC's timing skew from the correlation with
+its neighbours and drives a signed code to the front end. Sub-ADC 0 is the
+reference of the gain and skew loops and is never stepped by them, so these
+loops equalize the sub-ADCs and leave the common scale to the VGA and the
+adaptation. A sub-ADC that is far off and stopped at a limit does not move the
+others. The loops change only the values later words are corrected with,
+never the latency.
 
 S is the sub-ADC count, P the symbols per word and Q = P / S. Slot k comes
 from sub-ADC j = k mod S.
@@ -28,7 +30,7 @@ Port             Dir  Type                    Description
 ``x_o``          out  ``word_t``              corrected word, registered at edge 2
 ``skew_code_o``  out  S x 6 bits              signed skew code of each sub-ADC
 ``clip_o``       out  8 bits                  clipped samples of the word in ``x_o``, 0 when invalid
-``ctrl_i``       in   ``nrx_adcif_ctrl_t``    freezes, steps, gain target, written values and strobes
+``ctrl_i``       in   ``nrx_adcif_ctrl_t``    freezes, steps, written values and strobes
 ``hold_i``       in   logic                   the loop updates of this edge are skipped
 ``stat_o``       out  ``nrx_adcif_stat_t``    values in use, entries S and above 0
 ===============  ===  ======================  ============================================================
@@ -63,18 +65,19 @@ sub-ADC j and exactly:
   j. x(-1) is the last sample of the previous word, and c(0) is 0 when that
   word was not valid.
 
-Edge 4 forms the requests, with T the gain target held before edge 4:
+Edge 4 forms the requests:
 
-======  ====================================  =========================================
+======  ====================================  ===============================================
 Loop    Request                               +1 means
-======  ====================================  =========================================
+======  ====================================  ===============================================
 offset  ``sign(V(j))``                        reads above zero, offset rises
-gain    ``sign(Q*T - M(j))``                  less magnitude than T, gain rises
+gain    ``sign(M(0) - M(j))``, 0 for j = 0    less magnitude than sub-ADC 0, gain rises
 skew    ``sign(E(j))``, 0 for j = 0           closer to its later neighbour, samples late
-======  ====================================  =========================================
+======  ====================================  ===============================================
 
-Sub-ADC 0 is the skew reference and is never stepped. A positive skew code
-asks the front end to sample that sub-ADC earlier.
+A positive skew code asks the front end to sample that sub-ADC earlier. The
+gain of sub-ADC 0 changes only by a write, which sets the common gain of the
+sub-ADCs.
 
 ======  =====================  ================  ===============================
 Loop    Accumulator            Range             Value
@@ -111,22 +114,33 @@ Reset and registers
 The datapath reset clears the valid pipeline and the run flags and keeps the
 values and codes. The fractions and the sum registers are not reset. The fields
 are in the register map (Block adc_if). The freeze bits reset to 1 and the
-steps to 10. The gain target T is ``agc.GAIN.TARGET`` (64, the mean magnitude
-of PAM4 at the reset levels), sampled at edge 4. ``CORR`` reads return
-``stat_o``.
+steps to 10. ``CORR`` reads return ``stat_o``.
 
 Results
 -------
 
 ``make test TESTS='adc_if_unit*'`` compares every corrected word, clip count
 and value with a reference written from this note, on every edge, and checks
-each loop's direction on a known error, the load rule on unfreeze and
-datapath reset, and the hold. In its far-off case sub-ADC 1 has +40 LSB of
-offset and a gain of 0.45, beyond its range. It must reach offset +127 and
-gain 1023 within 1,400 words while every other sub-ADC keeps its offset within
-+-8 quarter LSB and its gain within 512 +-16 on every word. The refused writes
-are covered by the register block's testbench, and a ``CORR`` write while the
-sequencer runs the offset loop by ``top_seq_agc_data_mode_ll_p8``.
+each loop's direction on a known error, that the gain of sub-ADC 0 stays at
+its written 512, the load rule on unfreeze and datapath reset, and the hold.
+In its far-off case sub-ADC 1 has +40 LSB of offset and a gain of 0.45, beyond
+its range. It must reach offset +127 and gain 1023 within 1,400 words while
+every other sub-ADC keeps its offset within +-8 quarter LSB and its gain
+within 512 +-16 on every word. The refused writes are covered by the register
+block's testbench, and a ``CORR`` write while the sequencer runs the offset
+loop by ``top_seq_agc_data_mode_ll_p8``.
+
+``make test TESTS=top_adc_gain_equalize_ll_p8`` draws a gain mismatch within
++-2% and an offset within +-2 LSB for every sub-ADC on a flat line that needs
+the VGA to climb, runs the offset and gain loops beside the VGA loop for
+16,384 words, the last 4,096 in data mode, and checks the trace against the
+model on every edge. The VGA code must not move over the 4,096 words before
+data mode, after which the gain loop must read settled, nor in data mode. At
+the end the product of each sub-ADC's gain and its front-end gain must be
+within 1% of sub-ADC 0's, the gain of sub-ADC 0 must read 512 and each offset
+must be within 4 quarter LSB of four times the front end's. Each seed draws
+its own mismatch. Seeds 1 and 2 end within 0.27% and 0.52% of sub-ADC 0's
+gain, from drawn spreads of 1.34% and 2.32% against it.
 
 Known limits
 ------------
@@ -135,4 +149,5 @@ Known limits
   lane the spread of the sampling instants fell only from 0.069 to 0.061 UI.
   That figure rests on the testbench front end, which moves a sub-ADC's
   sampling instant by ``skew_code_ui`` (1/256 UI in that run) a code step.
-- The gain loop is left to software (sequencer notes, Known limits).
+- A sub-ADC 0 that is far off in gain takes the common gain of every sub-ADC
+  with it, and the VGA and the adaptation then make up the scale.

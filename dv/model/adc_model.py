@@ -8,7 +8,6 @@ OFF_W = 8
 GAIN_W = 10
 FRACTION_W = 16
 RESET_GAIN = 512
-RESET_GAIN_TARGET = 64
 
 # name, freeze bit, step field shift, accumulator low and high end
 ADC_LOOPS = (
@@ -34,18 +33,20 @@ def adc_sums(x, before, sub_adcs):
     return level, magnitude, skew
 
 
-def adc_requests(sums, gain_target, samples_per_adc):
-    """Offset, gain and skew requests of every sub-ADC, each -1, 0 or +1."""
+def adc_requests(sums):
+    """Offset, gain and skew requests of every sub-ADC, each -1, 0 or +1.
+
+    Sub-ADC 0 is the reference of the gain and skew loops, so its requests are 0.
+    """
     level, magnitude, skew = sums
-    requests = np.stack([np.sign(level), np.sign(samples_per_adc * gain_target - magnitude),
-                         np.sign(skew)])
-    requests[2, 0] = 0  # sub-ADC 0 is the skew reference
+    requests = np.stack([np.sign(level), np.sign(magnitude[0] - magnitude), np.sign(skew)])
+    requests[2, 0] = 0
     return requests
 
 
-def adc_directions(x, before, sub_adcs, gain_target=RESET_GAIN_TARGET):
+def adc_directions(x, before, sub_adcs):
     """Requests of one corrected word, as the loops apply them two edges later."""
-    return adc_requests(adc_sums(x, before, sub_adcs), gain_target, len(x) // sub_adcs)
+    return adc_requests(adc_sums(x, before, sub_adcs))
 
 
 class AdcLoops:
@@ -69,7 +70,7 @@ class AdcLoops:
         """Offsets and gains that the correction of this edge uses."""
         return self.copy_offset, self.copy_gain
 
-    def edge(self, x_word, x_before, fields, freeze=None, gain_target=RESET_GAIN_TARGET, hold=0):
+    def edge(self, x_word, x_before, fields, freeze=None, hold=0):
         """One edge with the datapath out of reset.
 
         x_word is the word on x (registered at edge 2), x_before the word x held
@@ -93,9 +94,8 @@ class AdcLoops:
                 self.fraction[name][:] = 0
             elif not frozen and word.valid and not hold:
                 if requests is None:
-                    (x, before), target = word.data
-                    requests = adc_requests(adc_sums(x, before, cfg.sub_adcs), target,
-                                            cfg.par // cfg.sub_adcs)
+                    x, before = word.data
+                    requests = adc_requests(adc_sums(x, before, cfg.sub_adcs))
                 step = 1 << (fields.adc_ctrl >> step_shift & 0xF)
                 total = (values[name] << FRACTION_W) + self.fraction[name] + requests[index] * step
                 total = np.clip(total, low, high)
@@ -103,9 +103,8 @@ class AdcLoops:
                 self.fraction[name] = total & ((1 << FRACTION_W) - 1)
             self.run[name] = not frozen
 
-        # edge 4: requests, with the gain target of this edge
-        sums = self.sums
-        self.requests = Word(True, (sums.data, gain_target)) if sums.valid else INVALID
+        # edge 4: requests
+        self.requests = self.sums
 
         # edge 3: sums
         self.sums = Word(True, (x_word.data, x_before)) if x_word.valid else INVALID

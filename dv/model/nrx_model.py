@@ -1234,8 +1234,7 @@ class Lane:
             x_new = INVALID
 
         # edges 3 to 5: calibration loops, after the correction of this edge
-        self.adc.edge(self.x_line[0], self.x_line[1], f, self.adc_freeze(),
-                      gain_target=f.word("agc.GAIN") & 0xFF, hold=hold)
+        self.adc.edge(self.x_line[0], self.x_line[1], f, self.adc_freeze(), hold=hold)
 
         # edge 4: FFE products and sums with the active bank
         hist, look, nxt = self.x_line[2], self.x_line[1], self.x_line[0]

@@ -26,7 +26,7 @@ def corrected(raw, offsets, gains, sub_adcs):
     return out
 
 
-def word_requests(x, last, sub_adcs, target):
+def word_requests(x, last, sub_adcs):
     level = [0] * sub_adcs
     size = [0] * sub_adcs
     skew = [0] * sub_adcs
@@ -42,14 +42,13 @@ def word_requests(x, last, sub_adcs, target):
     def sign(value):
         return (value > 0) - (value < 0)
 
-    share = len(x) // sub_adcs
-    # sub-ADC 0 is the reference of the skew loop only
+    # sub-ADC 0 is the reference of the gain and skew loops
     return {"offset": [sign(v) for v in level],
-            "gain": [sign(share * target - v) for v in size],
+            "gain": [0] + [sign(size[0] - v) for v in size[1:]],
             "skew": [0] + [sign(v) for v in skew[1:]]}
 
 
-def reference_run(cfg, raws, valids, ctrl_before, target_before, hold_before):
+def reference_run(cfg, raws, valids, ctrl_before, hold_before):
     """Values after every edge t. Each *_before[t] is the field as held before edge t.
 
     The ADC word of edge t is corrected at t+1 with the values held before t,
@@ -72,7 +71,7 @@ def reference_run(cfg, raws, valids, ctrl_before, target_before, hold_before):
             if source >= 1 and valids[source - 1]:
                 earlier = after[source - 2] if source >= 2 else after[-1]
                 last = corrected(raws[source - 1], earlier["offset"], earlier["gain"], sub)[-1]
-            requests = word_requests(x, last, sub, target_before[t - 1])
+            requests = word_requests(x, last, sub)
 
         ctrl = ctrl_before[t]
         for name in values:
@@ -110,12 +109,12 @@ class LoopBench:
         self.adc_word = m.INVALID
         self.x_line = [m.INVALID, m.INVALID]
 
-    def edge(self, raw, valid, ctrl_after, target=64, hold=0):
+    def edge(self, raw, valid, ctrl_after, hold=0):
         source = self.adc_word
         x_new = m.INVALID
         if source.valid:
             x_new = m.Word(True, m.correct(source.data, *self.loops.corrections, self.cfg.sub_adcs))
-        self.loops.edge(self.x_line[0], self.x_line[1], self.fields, gain_target=target, hold=hold)
+        self.loops.edge(self.x_line[0], self.x_line[1], self.fields, hold=hold)
         self.adc_word = m.Word(bool(valid), np.asarray(raw, np.int64))
         self.x_line = [x_new, self.x_line[0]]
         self.fields.adc_ctrl = ctrl_after
@@ -137,25 +136,21 @@ def raw_words(cfg, count, seed, scale=0.9):
     return words
 
 
-def run_case(name, writes, count, seed, invalid=(), targets=None, holds=()):
+def run_case(name, writes, count, seed, invalid=(), holds=()):
     """writes: {edge: CTRL value}, the value held after that edge."""
     cfg = m.CONFIGS[name]
     bench = LoopBench(cfg)
     raws = raw_words(cfg, count, seed)
     valids = [int(t not in invalid) for t in range(count)]
-    targets = targets or {}
     ctrl = 0x000AAA07
-    target = 64
-    ctrl_before, target_before, hold_before = [], [], []
+    ctrl_before, hold_before = [], []
     seen = []
     for t in range(count):
         ctrl_before.append(ctrl)
-        target_before.append(target)
         hold_before.append(int(t in holds))
         ctrl = writes.get(t, ctrl)
-        seen.append(bench.edge(raws[t], valids[t], ctrl, target_before[t], hold_before[t]))
-        target = targets.get(t, target)
-    want = reference_run(cfg, raws, valids, ctrl_before, target_before, hold_before)
+        seen.append(bench.edge(raws[t], valids[t], ctrl, hold_before[t]))
+    want = reference_run(cfg, raws, valids, ctrl_before, hold_before)
     for t in range(count):
         assert seen[t] == want[t], (name, t, seen[t], want[t])
     return seen, bench
@@ -174,13 +169,13 @@ def lane_after_reset(name):
 def test_loops_against_serial_reference():
     moves = 0
     cases = [
-        ("NRX_CFG_LL_P8", {3: ALL_RUNNING, 40: ALL_RUNNING | 2, 52: ALL_RUNNING, 70: 0x000FEF05}, 90, 1, {}, ()),
-        ("NRX_CFG_LR_P8", {2: 0x000CDE00}, 60, 2, {20: 40, 21: 90, 40: 0}, (30, 31, 45)),
-        ("NRX_CFG_LL_P4", {6: 0x000FFF00, 30: 0x000FFF07, 31: 0x000FFF00}, 60, 3, {10: 255}, (7, 8, 9)),
-        ("NRX_CFG_LR", {2: ALL_RUNNING, 30: ALL_RUNNING | 4}, 45, 4, {25: 50}, (12,)),
+        ("NRX_CFG_LL_P8", {3: ALL_RUNNING, 40: ALL_RUNNING | 2, 52: ALL_RUNNING, 70: 0x000FEF05}, 90, 1, ()),
+        ("NRX_CFG_LR_P8", {2: 0x000CDE00}, 60, 2, (30, 31, 45)),
+        ("NRX_CFG_LL_P4", {6: 0x000FFF00, 30: 0x000FFF07, 31: 0x000FFF00}, 60, 3, (7, 8, 9)),
+        ("NRX_CFG_LR", {2: ALL_RUNNING, 30: ALL_RUNNING | 4}, 45, 4, (12,)),
     ]
-    for name, writes, count, seed, targets, holds in cases:
-        seen, _ = run_case(name, writes, count, seed, invalid=(10, 11, 25), targets=targets, holds=holds)
+    for name, writes, count, seed, holds in cases:
+        seen, _ = run_case(name, writes, count, seed, invalid=(10, 11, 25), holds=holds)
         for loop in ("offset", "gain", "skew"):
             moves += sum(a[loop] != b[loop] for a, b in zip(seen, seen[1:]))
     assert moves > 100
@@ -190,10 +185,10 @@ def test_requests_of_a_hand_word():
     # P = 8, S = 4, Q = 2: sub-ADC j holds slots j and j+4
     x = np.array([10, -3, 0, 70, -10, -5, 2, 60])
     before = m.Word(True, np.array([0, 0, 0, 4]))
-    requests = adc.adc_directions(x, before, 4, gain_target=33)
-    # V = 0, -8, 2, 130; M = 20, 8, 2, 130 against Q*T = 66
+    requests = adc.adc_directions(x, before, 4)
+    # V = 0, -8, 2, 130; M = 20, 8, 2, 130 against M(0) = 20
     assert requests[0].tolist() == [0, -1, 1, 1]
-    assert requests[1].tolist() == [1, 1, 1, -1]
+    assert requests[1].tolist() == [0, 1, 1, -1]
     # pairs (k-1, k): c = 40, -30, 0, 0, -700, 50, -10, 120 for k = 0..7
     # E(j) = pairs starting at j minus pairs ending at j:
     # E(0) = -30 - 0 (reference, 0); E(1) = 0 - (-30 + 50) ... computed below
@@ -203,7 +198,7 @@ def test_requests_of_a_hand_word():
     assert requests[2].tolist() == [0] + [int(np.sign(first[j] - second[j])) for j in (1, 2, 3)]
     assert requests[2].tolist() == [0, -1, 1, -1]
     # with the earlier word invalid, c(0) is 0 and sub-ADC 3 loses its term
-    invalid = adc.adc_directions(x, m.INVALID, 4, gain_target=33)
+    invalid = adc.adc_directions(x, m.INVALID, 4)
     assert invalid[2][3] == np.sign(first[3] - 40 - second[3])
 
 
@@ -218,15 +213,16 @@ def test_saturation_leaves_the_fraction_at_the_end():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     bench = LoopBench(cfg, ctrl=0x000FFF00)
     bench.fields.offset[:] = [127, -128, 0, 0]
-    bench.fields.gain[:] = [1023, 0, 512, 512]
-    # sub-ADC 0 reads above zero and below the target, sub-ADC 1 below zero and above it
-    word = np.array([120, -120, 0, 0] * 2)
+    bench.fields.gain[:] = [512, 1023, 512, 512]
+    # sub-ADC 0 reads above zero, sub-ADC 1 below zero and below sub-ADC 0's magnitude
+    word = np.array([120, -40, 0, 0] * 2)
     for _ in range(12):
-        bench.edge(word, 1, 0x000FFF00, target=255)
+        bench.edge(word, 1, 0x000FFF00)
     loops = bench.loops
     assert bench.fields.offset[0] == 127 and loops.fraction["offset"][0] == 0xFFFF
-    assert bench.fields.gain[0] == 1023 and loops.fraction["gain"][0] == 0xFFFF
+    assert bench.fields.gain[1] == 1023 and loops.fraction["gain"][1] == 0xFFFF
     assert bench.fields.offset[1] == -128 and loops.fraction["offset"][1] == 0
+    assert bench.fields.gain[0] == 512 and loops.fraction["gain"][0] == 0
 
 
 def test_offset_and_gain_reach_their_references():
@@ -238,11 +234,12 @@ def test_offset_and_gain_reach_their_references():
     for t in range(3000):
         symbols = rng.choice([-64, 64], cfg.par)
         raw = np.round(symbols * gain_error + offset_error + rng.uniform(-1, 1, cfg.par))
-        bench.edge(raw.astype(np.int64), 1, 0x000DDD04 if t >= 2 else 0x000AAA07, target=64)
+        bench.edge(raw.astype(np.int64), 1, 0x000DDD04 if t >= 2 else 0x000AAA07)
     offset, gain = bench.fields.offset, bench.fields.gain
-    # offsets in quarter LSB remove the error of each sub-ADC, gains bring the magnitude to 64
+    # offsets in quarter LSB remove the error of each sub-ADC, gains bring the
+    # magnitude to that of sub-ADC 0, whose gain stays at 512
     assert np.all(np.abs(offset - 4 * offset_error[:4] * 512 / gain) <= 8), offset
-    assert np.all(np.abs(gain * gain_error[:4] - 512) <= 16), gain
+    assert gain[0] == 512 and np.all(np.abs(gain * gain_error[:4] - 512) <= 16), gain
 
 
 def test_one_sub_adc_far_off_moves_no_other():
@@ -255,7 +252,7 @@ def test_one_sub_adc_far_off_moves_no_other():
         signs = np.concatenate([rng.permutation([1, -1]) for _ in range(cfg.sub_adcs)])
         symbols = 64 * signs.reshape(cfg.sub_adcs, 2).T.reshape(-1)
         raw = np.round(symbols * gain_error + offset_error + rng.uniform(-1, 1, cfg.par))
-        after = bench.edge(raw.astype(np.int64), 1, 0x0000FF04, target=64)
+        after = bench.edge(raw.astype(np.int64), 1, 0x0000FF04)
         others = [0, 2, 3]
         assert all(abs(after["offset"][j]) <= 8 for j in others), (t, after)
         assert all(abs(after["gain"][j] - 512) <= 16 for j in others), (t, after)
@@ -320,20 +317,33 @@ def test_skew_and_corr_reads():
     assert list(out.skew_code) == codes
 
 
-def test_lane_gain_target_follows_the_gain_loop_target():
-    # The lane drives the loops' target from agc.GAIN.TARGET, which a write changes
-    # from W+1 on. The serial reference runs with the same target sequence.
+def test_reference_sub_adc_sets_the_common_gain():
+    # Sub-ADC 0 reads 10% low: the others follow it down and its own gain never moves
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    bench = LoopBench(cfg)
+    rng = np.random.default_rng(11)
+    gain_error = np.array([0.9, 1.0, 1.0, 1.0] * 2)
+    for t in range(3000):
+        symbols = rng.choice([-64, -32, 32, 64], cfg.par)
+        raw = np.round(symbols * gain_error + rng.uniform(-1, 1, cfg.par))
+        after = bench.edge(raw.astype(np.int64), 1, 0x0000DD05 if t >= 2 else 0x000AAA07)
+        assert after["gain"][0] == 512, (t, after)
+    assert np.all(np.abs(bench.fields.gain[1:] - 0.9 * 512) <= 8), bench.fields.gain
+
+
+def test_lane_gain_loop_ignores_the_gain_loop_target():
+    # A write of agc.GAIN.TARGET leaves the sub-ADC gain loop alone, which the
+    # serial reference, having no target, checks edge by edge.
     cfg, lane = lane_after_reset("NRX_CFG_LL_P8")
     raws = raw_words(cfg, 120, 15)
     ctrl = 0x000FFF04  # offset and gain loops run with steps of 15, skew frozen
-    ctrl_before, target_before, hold_before = [], [], []
-    state = {"ctrl": 0x000AAA07, "target": 64}
+    ctrl_before, hold_before = [], []
+    state = {"ctrl": 0x000AAA07}
     changes = {0: ("ctrl", 0x100, ctrl), 30: ("target", 0x204, 0x00001040 | 40),
                70: ("target", 0x204, 0x00001040 | 100)}
     bench_values = []
     for t_, raw in enumerate(raws):
         ctrl_before.append(state["ctrl"])
-        target_before.append(state["target"])
         hold_before.append(0)
         apb = m.Apb()
         if t_ in changes:
@@ -343,15 +353,16 @@ def test_lane_gain_target_follows_the_gain_loop_target():
             name, addr, data = changes[t_ + 1]
             apb = m.Apb(1, 0, 1, addr, data, 0xF)
         lane.step(m.Inputs(1, 1, raw, apb))
-        if t_ in changes:
-            name, _, data = changes[t_]
-            state[name] = data if name == "ctrl" else data & 0xFF
+        if t_ in changes and changes[t_][0] == "ctrl":
+            state["ctrl"] = changes[t_][2]
         bench_values.append({"offset": list(lane.fields.offset), "gain": list(lane.fields.gain),
                              "skew": list(lane.adc.skew)})
-    want = reference_run(cfg, raws, [1] * len(raws), ctrl_before, target_before, hold_before)
+    want = reference_run(cfg, raws, [1] * len(raws), ctrl_before, hold_before)
     for t_ in range(len(raws)):
         assert bench_values[t_] == want[t_], (t_, bench_values[t_], want[t_])
+    assert lane.registers.read(0x204)[0] & 0xFF == 100
     assert bench_values[-1]["gain"] != bench_values[60]["gain"]
+    assert all(values["gain"][0] == 512 for values in bench_values)
 
 
 if __name__ == "__main__":

@@ -431,6 +431,116 @@ task automatic test_link(longint seed);
   end
 endtask
 
+// SUB-ADC GAIN LOOP BESIDE THE VGA LOOP
+// The sequencer is off with ADAPT_MANUAL set, so the gain loop runs on
+// agc.CTRL, and every adaptation group is frozen. The offset and gain loops
+// run from the first word on a line that needs the VGA to climb. The VGA code
+// must not move over the last settled_words words before data mode, after
+// which the gain loop must read settled, nor over the settled_words words of
+// data mode. At the end every sub-ADC's gain times its front-end gain must be
+// within adc_gain_tol of sub-ADC 0's, whose gain must still read 512, and its
+// offset must cancel the front end's.
+task automatic test_adc_gain_equalize(longint seed);
+  nrx_draw       draw = new(seed);
+  string         path;
+  longint        words;
+  longint        settled_words;
+  logic   [31:0] value;
+  logic   [31:0] demap;
+  logic   [ 5:0] code_before;
+  int            moves;
+  int            offset;
+  logic   [ 9:0] gain;
+  real           product[S];
+  real           worst_gain;
+  real           worst_offset;
+  real           drawn_gain;
+  real           error;
+
+  if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
+  wave = new(path, counts_per_lsb);
+  if ($value$plusargs("limits=%s", path)) read_limits(path);
+  words = longint'(limit("words", 0.0));
+  settled_words = longint'(limit("settled_words", 2048.0));
+  if (words <= 3 * settled_words) $fatal(1, "the case gives %0d words, too few", words);
+  for (int s = 0; s < S; s++) begin
+    adc_offset_lsb[s] = draw.uniform(limit("adc_offset_lsb", 0.0));
+    adc_gain[s] = 1.0 + draw.uniform(limit("adc_gain_span", 0.0));
+  end
+  max_cycles = words + 4000;
+
+  port_reset(4);
+  if ($value$plusargs("setup=%s", path)) run_setup_file(path);
+  reg_write("seq.CTRL", 32'h2);
+  reg_read("adapt.CTRL", value);
+  reg_write("adapt.CTRL", value | 32'((1 << NRX_GROUPS) - 1));
+  reg_write("agc.CTRL", 32'h0900_0005);  // loop on its own VGA code, window of 512 words
+  reg_write("adc_if.CTRL", 32'h000A_AA04);  // offset and gain loops run, skew frozen
+  reg_read("demap.CTRL", demap);
+  reg_write("demap.CTRL", demap & ~32'h2);
+  repeat (16) @(posedge clk);
+  resync_code();
+
+  @(negedge clk);
+  next_stream_word = 0;
+  adc_mode = 2;
+  for (int part = 0; part < 2; part++) begin
+    longint stop = words - longint'(1 - part) * settled_words;
+    wait (next_stream_word >= stop - settled_words);
+    @(posedge clk);
+    code_before = vga_code;
+    moves = 0;
+    while (next_stream_word < stop) begin
+      @(posedge clk);
+      if (vga_code !== code_before) moves++;
+      code_before = vga_code;
+    end
+    if (part == 1) adc_mode = 0;
+    reg_read("agc.AMPLITUDE", value);
+    $display("%s: VGA code %0d, %0d moves over %0d words, amplitude %0.2f, %0d samples clipped",
+             part ? "data mode" : "before data mode", vga_code, moves, settled_words,
+             real'(value[15:0]) / 256.0, clip_count);
+    if (moves != 0) fail($sformatf("the VGA code moved %0d times", moves));
+    if (part == 0) begin
+      reg_read("agc.STATUS", value);
+      if (!value[1]) fail("the gain loop did not read settled before data mode");
+      reg_write("demap.CTRL", demap);
+    end
+  end
+
+  worst_gain = 0.0;
+  worst_offset = 0.0;
+  drawn_gain = 0.0;
+  for (int j = 0; j < S; j++) begin
+    reg_read($sformatf("adc_if.CORR[%0d]", j), value);
+    offset = sext(value, 8);
+    gain = value[25:16];
+    product[j] = real'(gain) / 512.0 * adc_gain[j];
+    $display("sub-ADC %0d: offset %0d (front end %0.2f LSB), gain %0d (front end %0.4f)", j, offset,
+             adc_offset_lsb[j], gain, adc_gain[j]);
+    error = real'(offset) - 4.0 * adc_offset_lsb[j];
+    if (error < 0.0) error = -error;
+    if (error > worst_offset) worst_offset = error;
+    if (j == 0 && gain != 10'd512) fail($sformatf("the gain of sub-ADC 0 moved to %0d", gain));
+  end
+  for (int j = 1; j < S; j++) begin
+    error = product[j] / product[0] - 1.0;
+    if (error < 0.0) error = -error;
+    if (error > worst_gain) worst_gain = error;
+    error = adc_gain[j] / adc_gain[0] - 1.0;
+    if (error < 0.0) error = -error;
+    if (error > drawn_gain) drawn_gain = error;
+  end
+  $display("gain against sub-ADC 0: worst %0.4f after the loop, %0.4f drawn; worst offset error %0.2f quarter LSB",
+           worst_gain, drawn_gain, worst_offset);
+  if (worst_gain > limit("adc_gain_tol", 0.01)) begin
+    fail($sformatf("a sub-ADC gain is %0.4f from sub-ADC 0's", worst_gain));
+  end
+  if (worst_offset > limit("adc_offset_tol", 4.0)) begin
+    fail($sformatf("a sub-ADC offset is %0.2f quarter LSB from the front end's", worst_offset));
+  end
+endtask
+
 `include "nrx_tb_cdr_tests.svh"
 
 task automatic run_cdr_test(string test, longint seed);
@@ -455,6 +565,7 @@ task automatic run_test(string test, longint seed);
     "resets": test_resets(seed);
     "latency": test_latency(seed);
     "link": test_link(seed);
+    "adc_gain_equalize": test_adc_gain_equalize(seed);
     "bank_swap": test_bank_swap(seed);
     "bank_burst": test_bank_burst(seed);
     "levels_traffic": test_levels_traffic(seed);

@@ -15,6 +15,7 @@ module tb;
   localparam int RandomWords = 400;
   localparam int LoopWords = 3000;
   localparam int HoldWords = 100;
+  localparam int GainWords = 600;
   localparam int OutlierWords = 1400;  // the far-off gain needs 1,022 updates at step 15
   localparam int Outlier = 1;
   // An offset below one LSB of x barely changes x, so a sub-ADC without error
@@ -134,12 +135,13 @@ module tb;
     return sums;
   endfunction
 
-  function automatic requests_t requests_of(sums_t sums, int target);
+  // Sub-ADC 0 is the reference of the gain and skew loops
+  function automatic requests_t requests_of(sums_t sums);
     requests_t requests;
     requests.valid = sums.valid;
     for (int j = 0; j < Subs; j++) begin
       requests.request[j][0] = sign_of(sums.level[j]);
-      requests.request[j][1] = sign_of(longint'(Par / Subs) * target - sums.magnitude[j]);
+      requests.request[j][1] = sign_of(sums.magnitude[0] - sums.magnitude[j]);
       requests.request[j][2] = (j == 0) ? 0 : sign_of(sums.skew[j]);
     end
     return requests;
@@ -244,7 +246,7 @@ module tb;
       end
 
       // Requests, sums and the corrected word move down the pipeline
-      ref_requests = requests_of(ref_sums, int'(ctrl.gain_target));
+      ref_requests = requests_of(ref_sums);
       ref_sums = sums_of(ref_x, ref_x_before);
       x_next.valid = ref_adc.valid;
       ref_clip = 0;
@@ -442,17 +444,17 @@ module tb;
     ctrl.offset_step = 4'd15;
     ctrl.gain_step = 4'd15;
     ctrl.skew_step = 4'd14;
-    ctrl.gain_target = 8'd30;  // about the mean magnitude of the three tones
     ctrl.offset_freeze = 1'b0;
-    ctrl.gain_freeze = 1'b0;
     ctrl.skew_freeze = 1'b0;
 
-    // Loop directions against known sub-ADC errors
+    // Offset and skew directions against known sub-ADC errors. The gain loop
+    // waits for the balanced words, because the magnitude sums of two sub-ADCs
+    // in one word of these tones differ by a few percent on average, and that
+    // gain error would pull the skew codes.
     stimulus = ToneWords_e;
     close_skew = 1;
     adc_offset[Subs-1] = 3.0;  // reads high: its offset must rise
-    adc_gain[Subs-1] = 1.25;  // too much gain: its gain must fall
-    adc_late[Subs/2] = 0.05;  // samples late: its code must rise
+    adc_late[Subs/2] = 0.1;  // samples late: its code must rise
     run_words(LoopWords / 2, 100);
 
     // Datapath reset in the middle of the loops: values hold, loops reload
@@ -473,14 +475,6 @@ module tb;
     if (relative < 6) fail("offset loop did not move toward the sub-ADC error");
 
     others = 0.0;
-    for (int j = 0; j < Subs - 1; j++) others += real'(stat.gain[j]);
-    others /= real'(Subs - 1);
-    $display("tb: gain of sub-ADC %0d is %0d against %0.1f for the others (ratio expected 0.80)",
-             Subs - 1, stat.gain[Subs-1], others);
-    if (real'(stat.gain[Subs-1]) > 0.9 * others)
-      fail("gain loop did not move toward the sub-ADC error");
-
-    others = 0.0;
     for (int j = 0; j < Subs; j++) begin
       if (j != Subs / 2) others += real'(signed_field(32'(skew_code[j]), 6));
     end
@@ -492,6 +486,7 @@ module tb;
     if (skew_code[0] != 0) fail("the skew reference sub-ADC moved");
 
     // Hold on every word: nothing moves while the loops run
+    ctrl.gain_freeze = 1'b0;
     hold_percent = 100;
     run_words(2, 100);
     for (int j = 0; j < Subs; j++) begin
@@ -511,6 +506,27 @@ module tb;
     freeze_loops();
     run_words(50, 100);
 
+    // Gain direction on words of equal magnitude
+    write_neutral();
+    stimulus = BalancedWords_e;
+    for (int j = 0; j < Subs; j++) begin
+      adc_offset[j] = 0.0;
+      adc_late[j]   = 0.0;
+    end
+    adc_gain[Subs-1] = 1.25;  // too much gain: its gain must fall
+    ctrl.offset_freeze = 1'b0;
+    ctrl.gain_freeze = 1'b0;
+    run_words(GainWords, 100);
+    others = 0.0;
+    for (int j = 0; j < Subs - 1; j++) others += real'(stat.gain[j]);
+    others /= real'(Subs - 1);
+    $display("tb: gain of sub-ADC %0d is %0d against %0.1f for the others (ratio expected 0.80)",
+             Subs - 1, stat.gain[Subs-1], others);
+    if (real'(stat.gain[Subs-1]) > 0.9 * others)
+      fail("gain loop did not move toward the sub-ADC error");
+    if (stat.gain[0] != NRX_GAIN_W'(512)) fail("the gain reference sub-ADC moved");
+    freeze_loops();
+
     // One sub-ADC beyond the reach of its offset and gain
     write_neutral();
     stimulus = BalancedWords_e;
@@ -521,7 +537,6 @@ module tb;
     end
     adc_offset[Outlier] = 40.0;
     adc_gain[Outlier] = 0.45;
-    ctrl.gain_target = 8'd64;
     ctrl.offset_freeze = 1'b0;
     ctrl.gain_freeze = 1'b0;
     worst_offset = 0;

@@ -479,9 +479,8 @@ module tb;
     if (dp_reset !== stored("lane.CTRL")[0]) fail("dp_reset_o differs from lane.CTRL");
     if ({adcif_ctrl.offset_freeze, adcif_ctrl.gain_freeze, adcif_ctrl.skew_freeze} !==
         {adc[0], adc[1], adc[2]} || adcif_ctrl.offset_step !== adc[11:8] ||
-        adcif_ctrl.gain_step !== adc[15:12] || adcif_ctrl.skew_step !== adc[19:16] ||
-        adcif_ctrl.gain_target !== gain[7:0]) begin
-      fail("adc_if control differs from adc_if.CTRL and agc.GAIN");
+        adcif_ctrl.gain_step !== adc[15:12] || adcif_ctrl.skew_step !== adc[19:16]) begin
+      fail("adc_if control differs from adc_if.CTRL");
     end
     if ({agc_ctrl.enable, agc_ctrl.vga_manual, agc_ctrl.ctle_manual} !== {agc[0], agc[1], agc[2]} ||
         agc_ctrl.vga_code !== agc[13:8] || agc_ctrl.ctle_code !== agc[19:16] ||
