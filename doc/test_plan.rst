@@ -44,7 +44,7 @@ closed loop from code 0 to the target            ``agc_unit``, ``agc_unit_full_w
 2,000 one-level words in data mode, no move      ``agc_unit``, ``top_seq_one_level_inner_ll_p8``, ``top_seq_one_level_outer_ll_p8``
 loss on the 2,049th low word, exact detect time  ``agc_unit``
 clipping after overshoot, no relock              ``agc_unit``, ``top_seq_agc_overshoot_ll_p8``
-step down by the clip excess alone               ``agc_unit``, ``top_adapt_converge_lr_loss12``
+step down by the clip excess alone               ``agc_unit``
 clip hold on a lossy line, no limit cycle        ``agc_unit``, ``top_seq_agc_settle_*`` (slow)
 sub-ADC gains follow sub-ADC 0, which holds      ``adc_if_unit``, ``top_adc_gain_equalize_ll_p8``, model test ``test_adc_loops.py``
 data mode: only the clip alarm steps, only down  ``agc_unit``, ``top_seq_agc_data_mode_ll_p8``, ``top_adc_gain_equalize_ll_p8``

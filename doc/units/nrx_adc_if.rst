@@ -123,6 +123,8 @@ Results
 and value with a reference written from this note, on every edge, and checks
 each loop's direction on a known error, that the gain of sub-ADC 0 stays at
 its written 512, the load rule on unfreeze and datapath reset, and the hold.
+The offset and skew directions are checked on three tones with the gain loop
+frozen, and the gain direction on words of equal magnitude (Known limits).
 In its far-off case sub-ADC 1 has +40 LSB of offset and a gain of 0.45, beyond
 its range. It must reach offset +127 and gain 1023 within 1,400 words while
 every other sub-ADC keeps its offset within +-8 quarter LSB and its gain
@@ -151,3 +153,8 @@ Known limits
   sampling instant by ``skew_code_ui`` (1/256 UI in that run) a code step.
 - A sub-ADC 0 that is far off in gain takes the common gain of every sub-ADC
   with it, and the VGA and the adaptation then make up the scale.
+- On a signal of a few fixed tones the magnitude sums of two sub-ADCs in one
+  word differ on average, because the tone phases at the word starts follow a
+  few paths. In the model the gain loop then settled up to 2% off sub-ADC 0
+  on the unit testbench's tones, and the skew codes followed the gain errors.
+  Random data has no such bias.
