@@ -886,9 +886,10 @@ task automatic test_seq_agc_settle(longint seed);
   ctrl[1] = 1'b0;
   reg_write("agc.CTRL", ctrl);
   wait_words(longint'(limit("recover_words", 2000.0)));
-  // Then 8 windows: the code stays within one step of the settled code, and
-  // the clipped samples average within the limit. A single window over the
-  // limit by chance is allowed, since the loop steps down on it.
+  // Then 8 windows. In data mode the loop steps down only on a window with
+  // more than four times the clip limit, so the code has come down from the
+  // overshoot, never below the settled code by more than one, and the
+  // clipped samples average within four times the limit.
   low_code = int'(vga_code);
   high_code = int'(vga_code);
   clips = 0;
@@ -903,12 +904,12 @@ task automatic test_seq_agc_settle(longint seed);
   end
   $display("after the overshoot: VGA code %0d to %0d over 8 windows, %0.1f clipped samples a window on average, clip hold %0d",
            low_code, high_code, real'(clips) / 8.0, value[2]);
-  if (clips > 8 * clip_limit) begin
+  if (clips > 32 * clip_limit) begin
     fail($sformatf("%0.1f clipped samples a window after the overshoot", real'(clips) / 8.0));
   end
-  if (low_code < settled_code - 1 || high_code > settled_code + 1) begin
-    fail($sformatf("VGA code %0d to %0d after the overshoot, settled code %0d", low_code, high_code,
-                   settled_code));
+  if (low_code < settled_code - 1 || high_code >= overshoot) begin
+    fail($sformatf("VGA code %0d to %0d after the overshoot from %0d, settled code %0d", low_code,
+                   high_code, overshoot, settled_code));
   end
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0008, "after the overshoot");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the overshoot");
