@@ -26,3 +26,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/nrx_top.sv" -match "*dp_rst_n*"
 
 // The low-latency build has no MLSE, so its register bundle has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_top.sv" -match "*'mlse_ctrl'*"
+
+// The sequencer releases the gain group together with the others and does
+// not read its software freeze bit.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrx_seq.sv" -match "*adapt_freeze_i*"

@@ -1,4 +1,4 @@
-// Time-shared sign-sign LMS engine for the FFE taps, the target and the levels.
+// Time-shared sign-sign LMS engine for the FFE taps, the gain, the target and the levels.
 module nrx_adapt
   import nrx_pkg::*;
 #(
@@ -18,6 +18,7 @@ module nrx_adapt
     input  logic             [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_i,
     input  nrx_adapt_ctrl_t                                     ctrl_i,
     input  logic             [  NRX_GROUPS-1:0]                 seq_freeze_i,
+    input  logic             [NRX_PRESET_W-1:0]                 preset_i,
     output nrx_bank_req_t                                       bank_o,
     output nrx_levels_ctrl_t                                    levels_o,
     output logic             [  NRX_GROUPS-1:0]                 owns_o,
@@ -26,19 +27,22 @@ module nrx_adapt
 
   localparam int unsigned Taps = CFG.taps;
   localparam int unsigned Pre = CFG.pre_taps;
-  localparam int unsigned Adapted = Taps - 2;  // all but the main cursor and the first pre-cursor
   localparam int unsigned Frac = NRX_ADAPT_FRAC;
   localparam int unsigned TapAccW = NRX_COEF_W + Frac;
   localparam int unsigned TargetAccW = NRX_A_W + Frac;
   localparam int unsigned LevelAccW = NRX_LVL_W + Frac;
   localparam int unsigned TapW = $clog2(NRX_MAX_TAPS);
-  localparam int unsigned IndexW = (Adapted > 1) ? $clog2(Adapted) : 1;
+  localparam int unsigned IndexW = $clog2(Taps);
   localparam int unsigned LoadDelay = 4;  // edges from ownership to the accumulator load
   localparam int unsigned AgeW = $clog2(LoadDelay + 1);
   localparam int unsigned CountW = 16;
   localparam int unsigned GroupFfe = NRX_GROUP_FFE;
   localparam int unsigned GroupTarget = NRX_GROUP_TARGET;
   localparam int unsigned GroupLevels = NRX_GROUP_LEVELS;
+  localparam int unsigned GroupGain = NRX_GROUP_GAIN;
+  localparam int unsigned TieShift = 3;  // the first pre-cursor steps 1/8 LSB an update
+  localparam int unsigned TieW = 2 * NRX_COEF_W + 1;
+  localparam int unsigned ShareW = CountW + 5;
 
   typedef logic signed [TapAccW-1:0] tap_acc_t;
   typedef logic signed [TargetAccW-1:0] target_acc_t;
@@ -46,15 +50,29 @@ module nrx_adapt
   typedef logic [IndexW-1:0] index_t;
 
   localparam logic signed [NRX_LVL_W-1:0] ResetLevel[NRX_LEVELS] = '{
-      -8'sd96,
-      -8'sd32,
-      8'sd32,
-      8'sd96
+      -NRX_LVL_W'(3 * NRX_SPACING / 2),
+      -NRX_LVL_W'(NRX_SPACING / 2),
+      NRX_LVL_W'(NRX_SPACING / 2),
+      NRX_LVL_W'(3 * NRX_SPACING / 2)
   };
 
-  // Adapted tap i in increasing tap order, skipping the two held taps.
-  function automatic logic [TapW-1:0] adapted_tap(int unsigned i);
-    return (i + 1 < Pre) ? TapW'(i) : TapW'(i + 2);
+  // The main cursor and the first pre-cursor belong to the gain group.
+  function automatic int unsigned tap_group(int unsigned t);
+    return (t == Pre || t == Pre - 1) ? GroupGain : GroupFfe;
+  endfunction
+
+  // Main cursor and first pre-cursor of the presets, for the phase tie. These
+  // are the taps of the long-reach preset table, and they stand in for the
+  // generated preset package until it is part of the build.
+  function automatic nrx_coef_t preset_tap(int unsigned preset, int unsigned tap);
+    logic first;
+    first = (tap + 1 == Pre);
+    case (preset)
+      1: return first ? -NRX_COEF_W'(11) : NRX_COEF_W'(173);
+      2: return first ? -NRX_COEF_W'(48) : NRX_COEF_W'(294);
+      3: return first ? -NRX_COEF_W'(100) : NRX_COEF_W'(450);
+      default: return first ? '0 : NRX_COEF_W'(128);
+    endcase
   endfunction
 
   // An integer part still counts as settled when it moved by limit or less.
@@ -68,13 +86,15 @@ module nrx_adapt
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)
+  logic                            run_gain;
   logic                            word_valid;
   logic                            word_blind;
+  logic                            word_couple;
   logic                            word_large;
-  logic                            word_outer;
+  logic [NRX_LEVELS-1:0]           word_decided;
   logic                            word_flip;
   logic [           1:0]           word_group;
-  logic [ NRX_SYM_W-1:0]           word_symbol;
+  logic [NRX_LEVELS-1:0]           word_write;
   logic [NRX_GROUPS-1:0][     3:0] step;
   logic [      Taps-1:0][Frac+1:0] tap_delta;
   logic [      Frac+1:0]           target_delta;
@@ -94,14 +114,16 @@ module nrx_adapt
       .dec_i         (dec_i),
       .table_i       (table_i),
       .blind_i       (ctrl_i.blind),
+      .couple_i      (run_gain),
       .step_i        (step),
       .valid_o       (word_valid),
       .blind_o       (word_blind),
+      .couple_o      (word_couple),
       .large_o       (word_large),
-      .outer_o       (word_outer),
+      .decided_o     (word_decided),
       .flip_o        (word_flip),
       .group_o       (word_group),
-      .symbol_o      (word_symbol),
+      .level_write_o (word_write),
       .tap_delta_o   (tap_delta),
       .target_delta_o(target_delta),
       .level_delta_o (level_delta)
@@ -122,6 +144,7 @@ module nrx_adapt
       run[g]  = dp_rst_ni && !ctrl_i.freeze[g] && !seq_freeze_i[g];
       load[g] = run[g] && !loaded_q[g] && (age_q[g] == AgeW'(LoadDelay));
     end
+    run_gain = run[GroupGain];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,56 +170,92 @@ module nrx_adapt
   assign owns_o = owns_q;
 
   // UPDATE SELECTION (EDGE 10)
-  // The target holds in start-up mode, so its turns are lost there.
+  // The gain group takes the turns of the FFE group. The target holds in
+  // start-up mode, and so do the levels while the gain group owns the scale,
+  // so their turns are lost there.
   logic [NRX_GROUPS-1:0] apply;
 
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
-      apply[g] = word_valid && !low_density_i && (32'(word_group) == g) && loaded_q[g] && run[g];
+      apply[g] = word_valid && !low_density_i && loaded_q[g] && run[g] &&
+          (32'(word_group) == ((g == GroupGain) ? GroupFfe : g));
     end
     apply[GroupTarget] = apply[GroupTarget] && !word_blind;
+    apply[GroupLevels] = apply[GroupLevels] && !(word_blind && word_couple);
   end
 
   // GEAR
-  // A group counts its applied updates from its load. While the count is
-  // below 2^gear_length the error stage takes gear_step instead of the
-  // group's step. A group updates at most every third edge, so the count read
-  // before edge 9 is still the count before the update at edge 10.
-  logic [NRX_GROUPS-1:0][CountW-1:0] gear_count_q;
-  logic [    CountW-1:0]             gear_last;
-  logic [NRX_GROUPS-1:0]             gear;
+  // The FFE group counts its applied updates from its load. While the count
+  // is below 2^gear_length the error stage takes gear_step instead of the
+  // group's step. The group updates at most every third edge, so the count
+  // read before edge 9 is still the count before the update at edge 10.
+  logic [CountW-1:0] gear_count_q;
+  logic [CountW-1:0] gear_last;
+  logic              gear;
 
   always_comb begin
     gear_last = (CountW'(1) << ctrl_i.gear_length);
-    for (int g = 0; g < NRX_GROUPS; g++) begin
-      gear[g] = (ctrl_i.gear_length != '0) && (gear_count_q[g] < gear_last);
-      step[g] = gear[g] ? ctrl_i.gear_step : ctrl_i.step[g];
+    gear = (ctrl_i.gear_length != '0) && (gear_count_q < gear_last);
+    step = ctrl_i.step;
+    if (gear) begin
+      step[GroupFfe] = ctrl_i.gear_step;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gear_count_q <= '0;
+    end else if (!run[GroupFfe] || load[GroupFfe]) begin
+      gear_count_q <= '0;
+    end else if (apply[GroupFfe] && !gear_count_q[CountW-1]) begin
+      gear_count_q <= gear_count_q + CountW'(1);
+    end
+  end
+
+  // PHASE TIE
+  // The first pre-cursor steps towards the preset's ratio to the main cursor,
+  // in the direction of p(-1).c(0) - p(0).c(-1). The sign is registered from
+  // the integer parts one edge ahead, which still holds at the update edge
+  // because the gain group updates at most every third edge.
+  tap_acc_t    [Taps-1:0] tap_acc_q;
+  tap_acc_t    [Taps-1:0] tap_acc_d;
+  logic signed [TieW-1:0] tie_goal;
+  logic        [     1:0] tie_q;  // {nonzero, negative}
+  logic        [Frac+1:0] tie_delta;
+  nrx_coef_t              tie_first;
+  nrx_coef_t              tie_main;
+
+  always_comb begin
+    tie_first = preset_tap(32'(preset_i), Pre - 1);
+    tie_main = preset_tap(32'(preset_i), Pre);
+    tie_goal = TieW'(tie_first) * TieW'($signed(tap_acc_q[Pre][TapAccW-1-:NRX_COEF_W])) -
+        TieW'(tie_main) * TieW'($signed(tap_acc_q[Pre-1][TapAccW-1-:NRX_COEF_W]));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_q <= '0;
     end else begin
-      for (int g = 0; g < NRX_GROUPS; g++) begin
-        if (!run[g] || load[g]) begin
-          gear_count_q[g] <= '0;
-        end else if (apply[g] && !gear_count_q[g][CountW-1]) begin
-          gear_count_q[g] <= gear_count_q[g] + CountW'(1);
-        end
-      end
+      tie_q <= {|tie_goal, tie_goal[TieW-1]};
+    end
+  end
+
+  always_comb begin
+    tie_delta = '0;
+    if (tie_q[1]) begin
+      tie_delta = tie_q[0] ? -((Frac + 2)'(1) << (Frac - TieShift)) :
+          ((Frac + 2)'(1) << (Frac - TieShift));
     end
   end
 
   // TAP ACCUMULATORS
   // A step is at most 2^Frac, so a sum leaves the range by one bit at most.
-  tap_acc_t [Taps-1:0] tap_acc_q;
-  tap_acc_t [Taps-1:0] tap_acc_d;
-
   always_comb begin
     for (int t = 0; t < Taps; t++) begin
       logic signed [TapAccW:0] sum;
-      sum = (TapAccW + 1)'(tap_acc_q[t]) + (TapAccW + 1)'($signed(tap_delta[t]));
+      logic        [ Frac+1:0] delta;
+      delta = (t == Pre - 1) ? tie_delta : tap_delta[t];
+      sum   = (TapAccW + 1)'(tap_acc_q[t]) + (TapAccW + 1)'($signed(delta));
       if (sum[TapAccW] != sum[TapAccW-1]) begin
         tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
       end else begin
@@ -210,26 +269,32 @@ module nrx_adapt
       tap_acc_q <= '0;
     end else begin
       for (int t = 0; t < Taps; t++) begin
-        if (t != Pre && t != Pre - 1) begin
-          if (load[GroupFfe]) begin
-            tap_acc_q[t] <= {active_i[t], Frac'(0)};
-          end else if (apply[GroupFfe]) begin
-            tap_acc_q[t] <= tap_acc_d[t];
-          end
+        if (load[tap_group(t)]) begin
+          tap_acc_q[t] <= {active_i[t], Frac'(0)};
+        end else if (apply[tap_group(t)]) begin
+          tap_acc_q[t] <= tap_acc_d[t];
         end
       end
     end
   end
 
   // TARGET ACCUMULATOR
-  target_acc_t target_acc_q;
-  target_acc_t target_acc_d;
+  // An update is held within target_min and target_max, which lie inside the
+  // accumulator's range, so the clamp also saturates.
+  target_acc_t                target_acc_q;
+  target_acc_t                target_acc_d;
+  logic signed [TargetAccW:0] target_low;
+  logic signed [TargetAccW:0] target_high;
 
   always_comb begin
     logic signed [TargetAccW:0] sum;
     sum = (TargetAccW + 1)'(target_acc_q) + (TargetAccW + 1)'($signed(target_delta));
-    if (sum[TargetAccW] != sum[TargetAccW-1]) begin
-      target_acc_d = {sum[TargetAccW], {(TargetAccW - 1) {!sum[TargetAccW]}}};
+    target_low = (TargetAccW + 1)'($signed({ctrl_i.target_min, Frac'(0)}));
+    target_high = (TargetAccW + 1)'($signed({ctrl_i.target_max, Frac'(0)}));
+    if (sum < target_low) begin
+      target_acc_d = TargetAccW'(target_low);
+    end else if (sum > target_high) begin
+      target_acc_d = TargetAccW'(target_high);
     end else begin
       target_acc_d = sum[TargetAccW-1:0];
     end
@@ -246,20 +311,28 @@ module nrx_adapt
   end
 
   // LEVEL ACCUMULATORS
-  // A decision-directed update moves the level of the decision only, and a
-  // start-up update moves all four.
+  // A coupled outer update moves both outer levels or neither, so that their
+  // span stays exact when one of them would saturate.
   level_acc_t [NRX_LEVELS-1:0] level_acc_q;
   level_acc_t [NRX_LEVELS-1:0] level_acc_d;
+  logic       [NRX_LEVELS-1:0] level_over;
+  logic                        pair_held;
 
   always_comb begin
     for (int m = 0; m < NRX_LEVELS; m++) begin
       logic signed [LevelAccW:0] sum;
       sum = (LevelAccW + 1)'(level_acc_q[m]) + (LevelAccW + 1)'($signed(level_delta[m]));
-      if (sum[LevelAccW] != sum[LevelAccW-1]) begin
+      level_over[m] = (sum[LevelAccW] != sum[LevelAccW-1]);
+      if (level_over[m]) begin
         level_acc_d[m] = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
       end else begin
         level_acc_d[m] = sum[LevelAccW-1:0];
       end
+    end
+    pair_held = word_couple && !word_blind && (level_over[0] || level_over[NRX_LEVELS-1]);
+    if (pair_held) begin
+      level_acc_d[0] = level_acc_q[0];
+      level_acc_d[NRX_LEVELS-1] = level_acc_q[NRX_LEVELS-1];
     end
   end
 
@@ -288,8 +361,12 @@ module nrx_adapt
     end else begin
       levels_q <= '0;
       if (apply[GroupLevels]) begin
-        levels_q.level_write[word_symbol] <= 1'b1;
-        levels_q.level_value <= level_acc_d[word_symbol][LevelAccW-1-:NRX_LVL_W];
+        levels_q.level_write <= word_write;
+        for (int m = 0; m < NRX_LEVELS; m++) begin
+          if (word_write[m]) begin
+            levels_q.level_value[m] <= level_acc_d[m][LevelAccW-1-:NRX_LVL_W];
+          end
+        end
       end
       if (apply[GroupTarget]) begin
         levels_q.target_write <= 1'b1;
@@ -301,18 +378,26 @@ module nrx_adapt
   assign levels_o = levels_q;
 
   // BANK BURSTS
-  // The integer taps are copied at the burst start and written one a cycle,
-  // the swap riding on the last write.
-  logic   [ CountW-1:0]                 interval;
-  logic   [ CountW-1:0]                 timer_q;
-  logic                                 start;
-  logic                                 burst_q;
-  index_t                               index_q;
-  logic   [Adapted-1:0][NRX_COEF_W-1:0] copy_q;
+  // The FFE and gain groups share the bursts. A burst copies the integer part
+  // of every tap at its start and presents one a cycle, the swap riding on
+  // the last. A tap is written only while its group is loaded, and a load of
+  // either group ends a burst in progress, whose copy predates the load.
+  logic   [CountW-1:0]                 interval;
+  logic   [CountW-1:0]                 timer_q;
+  logic                                bank_run;
+  logic                                bank_live;
+  logic                                bank_load;
+  logic                                start;
+  logic                                burst_q;
+  index_t                              index_q;
+  logic   [  Taps-1:0][NRX_COEF_W-1:0] copy_q;
 
   always_comb begin
-    interval = (ctrl_i.bank_interval > CountW'(Adapted)) ? ctrl_i.bank_interval : CountW'(Adapted);
-    start = loaded_q[GroupFfe] && run[GroupFfe] && (timer_q >= interval - CountW'(1));
+    bank_run = run[GroupFfe] || run[GroupGain];
+    bank_live = (loaded_q[GroupFfe] && run[GroupFfe]) || (loaded_q[GroupGain] && run[GroupGain]);
+    bank_load = load[GroupFfe] || load[GroupGain];
+    interval = (ctrl_i.bank_interval > CountW'(Taps)) ? ctrl_i.bank_interval : CountW'(Taps);
+    start = bank_live && (timer_q >= interval - CountW'(1));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,20 +406,20 @@ module nrx_adapt
       burst_q <= 1'b0;
       index_q <= '0;
     end else begin
-      if (!run[GroupFfe] || load[GroupFfe] || start) begin
+      if (!bank_run || bank_load || start) begin
         timer_q <= '0;
-      end else if (loaded_q[GroupFfe] && (timer_q != '1)) begin
+      end else if (bank_live && (timer_q != '1)) begin
         timer_q <= timer_q + CountW'(1);
       end
 
-      if (!run[GroupFfe]) begin
+      if (!bank_run || bank_load) begin
         burst_q <= 1'b0;
         index_q <= '0;
       end else if (start) begin
         burst_q <= 1'b1;
         index_q <= '0;
       end else if (burst_q) begin
-        if (index_q == index_t'(Adapted - 1)) begin
+        if (index_q == index_t'(Taps - 1)) begin
           burst_q <= 1'b0;
           index_q <= '0;
         end else begin
@@ -346,20 +431,20 @@ module nrx_adapt
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      for (int i = 0; i < Adapted; i++) begin
-        copy_q[i] <= tap_acc_q[adapted_tap(i)][TapAccW-1-:NRX_COEF_W];
+      for (int t = 0; t < Taps; t++) begin
+        copy_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
       end
     end
   end
 
   always_comb begin
     bank_o = '0;
-    for (int i = 0; i < Adapted; i++) begin
-      if (burst_q && (index_q == index_t'(i))) begin
-        bank_o.write = 1'b1;
-        bank_o.tap   = adapted_tap(i);
-        bank_o.value = copy_q[i];
-        bank_o.swap  = (i == Adapted - 1);
+    for (int t = 0; t < Taps; t++) begin
+      if (burst_q && (index_q == index_t'(t))) begin
+        bank_o.write = loaded_q[tap_group(t)];
+        bank_o.tap   = TapW'(t);
+        bank_o.value = copy_q[t];
+        bank_o.swap  = (t == Taps - 1);
       end
     end
   end
@@ -367,51 +452,81 @@ module nrx_adapt
   // SETTLE WINDOWS
   // Updates of one group are at least three edges apart, so the window is
   // closed on the edge after its last update from the registered values.
+  // Every group counts its large errors, polarity changes and the decisions
+  // on each level, one counter of each a flag.
   localparam int unsigned StreakW = 4;
+  localparam int unsigned FlagLarge = 0;
+  localparam int unsigned FlagFlip = 1;
+  localparam int unsigned FlagLevel = 2;  // flags FlagLevel to FlagLevel + 3, one a level
+  localparam int unsigned Flags = FlagLevel + NRX_LEVELS;
+  localparam logic signed [NRX_LVL_W+1:0] OuterSpan = (NRX_LVL_W + 2)'(3 * NRX_SPACING);
+  localparam logic signed [NRX_LVL_W+1:0] SpanMargin = (NRX_LVL_W + 2)'(NRX_SPACING / 8);
 
-  logic [NRX_GROUPS-1:0]                 close_q;
-  logic [NRX_GROUPS-1:0]                 settled_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] count_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] large_count_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] large_window_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] outer_count_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] outer_window_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] flip_count_q;
-  logic [NRX_GROUPS-1:0][    CountW-1:0] flip_window_q;
-  logic [NRX_GROUPS-1:0]                 decisions_mixed;
-  logic [    CountW-1:0]                 window_size;
-  logic [    CountW-1:0]                 quarter_low;
-  logic [    CountW-1:0]                 quarter_high;
-  logic [NRX_GROUPS-1:0][   StreakW-1:0] streak_q;
-  logic [NRX_GROUPS-1:0][   StreakW-1:0] streak_next;
-  logic [NRX_GROUPS-1:0]                 window_good;
-  logic [    CountW-1:0]                 large_limit;
-  logic [NRX_GROUPS-1:0]                 window_end;
-  logic [NRX_GROUPS-1:0]                 still;
-  logic [      Taps-1:0][NRX_COEF_W-1:0] tap_ref_q;
-  logic [NRX_LEVELS-1:0][ NRX_LVL_W-1:0] level_ref_q;
-  logic [   NRX_A_W-1:0]                 target_ref_q;
-  logic [    CountW-1:0]                 window_last;
+  typedef logic [Flags-1:0][CountW-1:0] flag_counts_t;
 
+  logic         [     Flags-1:0]                 word_flags;
+  logic         [NRX_GROUPS-1:0]                 close_q;
+  logic         [NRX_GROUPS-1:0]                 settled_q;
+  logic         [NRX_GROUPS-1:0][    CountW-1:0] count_q;
+  flag_counts_t [NRX_GROUPS-1:0]                 flag_count_q;
+  flag_counts_t [NRX_GROUPS-1:0]                 flag_window_q;
+  logic         [NRX_GROUPS-1:0]                 decisions_mixed;
+  logic         [NRX_GROUPS-1:0]                 shares_even;
+  logic         [    CountW-1:0]                 window_size;
+  logic         [    CountW-1:0]                 quarter_low;
+  logic         [    CountW-1:0]                 quarter_high;
+  logic         [    ShareW-1:0]                 share_low;
+  logic         [    ShareW-1:0]                 share_high;
+  logic         [NRX_GROUPS-1:0][   StreakW-1:0] streak_q;
+  logic         [NRX_GROUPS-1:0][   StreakW-1:0] streak_next;
+  logic         [NRX_GROUPS-1:0]                 window_good;
+  logic         [    CountW-1:0]                 large_limit;
+  logic         [NRX_GROUPS-1:0]                 window_end;
+  logic         [NRX_GROUPS-1:0]                 still;
+  logic         [      Taps-1:0][NRX_COEF_W-1:0] tap_ref_q;
+  logic         [NRX_LEVELS-1:0][ NRX_LVL_W-1:0] level_ref_q;
+  logic         [   NRX_A_W-1:0]                 target_ref_q;
+  logic         [    CountW-1:0]                 window_last;
+
+  always_comb begin
+    word_flags = '0;
+    word_flags[FlagLarge] = word_large;
+    word_flags[FlagFlip] = word_flip;
+    word_flags[FlagLevel+:NRX_LEVELS] = word_decided;
+  end
+
+  // A level's share of the decisions lies within 15% and 35% of the window
+  // when 20 n is within 3 W and 7 W, which needs no divide.
   always_comb begin
     window_size  = CountW'(1) << ctrl_i.settle_window;
     window_last  = window_size - CountW'(1);
     large_limit  = window_size >> ctrl_i.settle_errors;
     quarter_low  = window_size >> 2;
     quarter_high = window_size - quarter_low;
+    share_low    = (ShareW'(window_size) << 1) + ShareW'(window_size);
+    share_high   = (ShareW'(window_size) << 3) - ShareW'(window_size);
     for (int g = 0; g < NRX_GROUPS; g++) begin
+      logic [CountW-1:0] outer;
       window_end[g] = apply[g] && (count_q[g] >= window_last);
-      decisions_mixed[g] = (outer_window_q[g] >= quarter_low) &&
-          (outer_window_q[g] <= quarter_high) && (flip_window_q[g] >= quarter_low) &&
-          (flip_window_q[g] <= quarter_high);
+      outer = flag_window_q[g][FlagLevel] + flag_window_q[g][FlagLevel+NRX_LEVELS-1];
+      decisions_mixed[g] = (outer >= quarter_low) && (outer <= quarter_high) &&
+          (flag_window_q[g][FlagFlip] >= quarter_low) &&
+          (flag_window_q[g][FlagFlip] <= quarter_high);
+      shares_even[g] = 1'b1;
+      for (int m = 0; m < NRX_LEVELS; m++) begin
+        logic [ShareW-1:0] share;
+        share = (ShareW'(flag_window_q[g][FlagLevel+m]) << 4) +
+            (ShareW'(flag_window_q[g][FlagLevel+m]) << 2);
+        if (share < share_low || share > share_high) begin
+          shares_even[g] = 1'b0;
+        end
+      end
     end
 
     still = '1;
     for (int t = 0; t < Taps; t++) begin
-      if (t != Pre && t != Pre - 1) begin
-        still[GroupFfe] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
-                                        $signed(tap_ref_q[t]), ctrl_i.settle_limit);
-      end
+      still[tap_group(t)] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
+                                          $signed(tap_ref_q[t]), ctrl_i.settle_limit);
     end
     still[GroupTarget] = close_enough(
       NRX_COEF_W'($signed(
@@ -436,10 +551,15 @@ module nrx_adapt
   end
 
   // The levels in use must rise and be spread evenly, each spacing at least
-  // half of every other one. A lane stuck on a degenerate constellation has small
-  // slicer errors and still coefficients, so only this test rejects it.
+  // half of every other one, and while the gain group owns the scale the
+  // outer span must lie within D/8 of 3D. A lane stuck on a degenerate
+  // constellation has small slicer errors and still coefficients, so only
+  // these tests reject it.
   logic signed        [NRX_LVL_W+1:0] spacing       [NRX_LEVELS-1];
+  logic signed        [NRX_LVL_W+1:0] span;
   logic                               levels_even;
+  logic                               span_right;
+  logic                               target_inside;
   nrx_level_spacing_t                 level_spacing;
 
   always_comb begin
@@ -458,19 +578,26 @@ module nrx_adapt
         end
       end
     end
+    span = spacing[0] + spacing[1] + spacing[2];
+    span_right = !run[GroupGain] ||
+        ((span >= OuterSpan - SpanMargin) && (span <= OuterSpan + SpanMargin));
+    target_inside = $signed(table_i.target) < $signed(ctrl_i.target_max);
   end
 
   // A good window moved no integer part by more than settle_limit, had no
-  // more large errors than its limit, ended on evenly spread levels, and had
-  // a quarter to three quarters of its decisions outer and of a new polarity,
-  // where random data gives half. Decisions alternating on one pair of levels
-  // fit samples near 0 at a near 1 with small errors, and only the decision
-  // test rejects them. settled needs settle_count good windows in a row.
+  // more large errors than its limit, ended on evenly spread levels of the
+  // design span and a target below its upper limit, and had a quarter to
+  // three quarters of its decisions outer and of a new polarity, where random
+  // data gives half, with 15% to 35% on every level. Decisions alternating on
+  // one pair of levels fit samples near 0 at a near 1 with small errors, and
+  // only the decision tests reject them. settled needs settle_count good
+  // windows in a row.
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
       window_good[g] = still[g] && ((ctrl_i.settle_errors == '0) ||
-                                    ((large_window_q[g] <= large_limit) && levels_even &&
-                                     decisions_mixed[g]));
+                                    ((flag_window_q[g][FlagLarge] <= large_limit) &&
+                                     levels_even && span_right && target_inside &&
+                                     decisions_mixed[g] && shares_even[g]));
       if (!window_good[g]) begin
         streak_next[g] = '0;
       end else if (streak_q[g] == '1) begin
@@ -483,48 +610,39 @@ module nrx_adapt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_q        <= '0;
-      settled_q      <= '0;
-      count_q        <= '0;
-      large_count_q  <= '0;
-      large_window_q <= '0;
-      outer_count_q  <= '0;
-      outer_window_q <= '0;
-      flip_count_q   <= '0;
-      flip_window_q  <= '0;
-      streak_q       <= '0;
+      close_q       <= '0;
+      settled_q     <= '0;
+      count_q       <= '0;
+      flag_count_q  <= '0;
+      flag_window_q <= '0;
+      streak_q      <= '0;
     end else begin
       for (int g = 0; g < NRX_GROUPS; g++) begin
         if (!run[g] || load[g]) begin
-          close_q[g]        <= 1'b0;
-          settled_q[g]      <= 1'b0;
-          count_q[g]        <= '0;
-          large_count_q[g]  <= '0;
-          large_window_q[g] <= '0;
-          outer_count_q[g]  <= '0;
-          outer_window_q[g] <= '0;
-          flip_count_q[g]   <= '0;
-          flip_window_q[g]  <= '0;
-          streak_q[g]       <= '0;
+          close_q[g]       <= 1'b0;
+          settled_q[g]     <= 1'b0;
+          count_q[g]       <= '0;
+          flag_count_q[g]  <= '0;
+          flag_window_q[g] <= '0;
+          streak_q[g]      <= '0;
         end else begin
           close_q[g] <= window_end[g];
           if (close_q[g]) begin
             streak_q[g]  <= streak_next[g];
             settled_q[g] <= window_good[g] && (streak_next[g] >= ctrl_i.settle_count);
           end
+          for (int f = 0; f < Flags; f++) begin
+            if (window_end[g]) begin
+              flag_count_q[g][f]  <= '0;
+              flag_window_q[g][f] <= flag_count_q[g][f] + CountW'(word_flags[f]);
+            end else if (apply[g]) begin
+              flag_count_q[g][f] <= flag_count_q[g][f] + CountW'(word_flags[f]);
+            end
+          end
           if (window_end[g]) begin
-            count_q[g]        <= '0;
-            large_count_q[g]  <= '0;
-            large_window_q[g] <= large_count_q[g] + CountW'(word_large);
-            outer_count_q[g]  <= '0;
-            outer_window_q[g] <= outer_count_q[g] + CountW'(word_outer);
-            flip_count_q[g]   <= '0;
-            flip_window_q[g]  <= flip_count_q[g] + CountW'(word_flip);
+            count_q[g] <= '0;
           end else if (apply[g]) begin
-            count_q[g]       <= count_q[g] + CountW'(1);
-            large_count_q[g] <= large_count_q[g] + CountW'(word_large);
-            outer_count_q[g] <= outer_count_q[g] + CountW'(word_outer);
-            flip_count_q[g]  <= flip_count_q[g] + CountW'(word_flip);
+            count_q[g] <= count_q[g] + CountW'(1);
           end
         end
       end
@@ -538,9 +656,9 @@ module nrx_adapt
       target_ref_q <= '0;
     end else begin
       for (int t = 0; t < Taps; t++) begin
-        if (load[GroupFfe]) begin
+        if (load[tap_group(t)]) begin
           tap_ref_q[t] <= active_i[t];
-        end else if (close_q[GroupFfe]) begin
+        end else if (close_q[tap_group(t)]) begin
           tap_ref_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
         end
       end
@@ -567,9 +685,7 @@ module nrx_adapt
     stat.running = owns_q;
     stat.settled = settled_q;
     for (int t = 0; t < Taps; t++) begin
-      if (t != Pre && t != Pre - 1) begin
-        stat.tap[t] = tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
-      end
+      stat.tap[t] = tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
     end
     for (int m = 0; m < NRX_LEVELS; m++) begin
       stat.level[m] = level_acc_q[m][LevelAccW-1-:NRX_LVL_W];
@@ -582,18 +698,19 @@ module nrx_adapt
   // ASSERTIONS
 `ifndef SYNTHESIS
   bank_write_owned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> owns_q[GroupFfe])
-  else $error("nrx_adapt: bank write presented without ownership");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> owns_q[tap_group(
+      32'(bank_o.tap)
+  )])
+  else $error("nrx_adapt: bank write presented without ownership of the tap");
 
-  bank_swap_with_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.swap |-> bank_o.write)
-  else $error("nrx_adapt: swap presented without the last tap write");
-
-  held_taps_never_written_a :
+  bank_swap_ends_burst_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank_o.write |-> (32'(bank_o.tap) != Pre) && (32'(bank_o.tap) != Pre - 1) &&
-      (32'(bank_o.tap) < Taps))
-  else $error("nrx_adapt: write to a held tap or beyond the last tap");
+      bank_o.swap |-> burst_q && (32'(index_q) == Taps - 1))
+  else $error("nrx_adapt: swap presented outside the last slot of a burst");
+
+  bank_tap_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> 32'(bank_o.tap) < Taps)
+  else $error("nrx_adapt: write beyond the last tap");
 
   level_write_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -604,27 +721,58 @@ module nrx_adapt
   assert property (@(posedge clk_i) disable iff (!rst_ni) levels_q.target_write |-> owns_q[GroupTarget])
   else $error("nrx_adapt: target write presented without ownership");
 
-  one_level_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {levels_q.level_write, levels_q.target_write}
-  ))
-  else $error("nrx_adapt: more than one level or target write on one edge");
+  level_or_target_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !((levels_q.level_write != '0) && levels_q.target_write))
+  else $error("nrx_adapt: a level and the target written on one edge");
 
-  no_write_before_load_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      owns_q[GroupFfe]
-  ) |-> !bank_o.write [* LoadDelay])
-  else $error("nrx_adapt: bank write within the load delay");
+  outer_span_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply[GroupLevels] && word_couple |=>
+      $signed(
+      level_acc_q[NRX_LEVELS-1]
+  ) - $signed(
+      level_acc_q[0]
+  ) == $past(
+      $signed(level_acc_q[NRX_LEVELS-1]) - $signed(level_acc_q[0])
+  ))
+  else $error("nrx_adapt: a coupled level update changed the outer span");
+
+  for (genvar g = 0; g < NRX_GROUPS; g++) begin : gen_load_check
+    if (g == GroupFfe || g == GroupGain) begin : gen_tap_group
+      no_write_before_load_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+          owns_q[g]
+      ) |-> !(bank_o.write && (tap_group(
+          32'(bank_o.tap)
+      ) == g)) [* LoadDelay])
+      else $error("nrx_adapt: bank write of group %0d within its load delay", g);
+    end
+  end
 
   target_held_in_startup_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_blind |=> !levels_q.target_write)
   else $error("nrx_adapt: target written by a start-up word");
 
-  for (genvar g = 0; g < NRX_GROUPS; g++) begin : gen_gear_check
-    gear_count_bounded_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) gear_count_q[g] <= (CountW'(1) << 15))
-    else $error("nrx_adapt: gear count of group %0d past 2^15", g);
-  end
+  target_within_limits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply[GroupTarget] |=> ($signed(
+      target_acc_q[TargetAccW-1-:NRX_A_W]
+  ) >= $signed(
+      $past(ctrl_i.target_min)
+  )) && ($signed(
+      target_acc_q[TargetAccW-1-:NRX_A_W]
+  ) <= $signed(
+      $past(ctrl_i.target_max)
+  )) || ($past(
+      ctrl_i.target_min
+  ) > $past(
+      ctrl_i.target_max
+  )))
+  else $error("nrx_adapt: target update left its limits");
+
+  gear_count_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gear_count_q <= (CountW'(1) << 15))
+  else $error("nrx_adapt: gear count past 2^15");
 
   settled_only_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q & ~owns_q) == '0)

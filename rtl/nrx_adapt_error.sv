@@ -25,14 +25,16 @@ module nrx_adapt_error
     input nrx_level_table_t table_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic blind_i,  // start-up mode, read before edge 9
+    input logic couple_i,  // gain group runs, read before edge 9
     input logic [NRX_GROUPS-1:0][3:0] step_i,  // step shift of each group, gear applied
     output logic valid_o,  // word at edge 9 was valid
     output logic blind_o,  // word takes the start-up rules
+    output logic couple_o,  // word takes the coupled level rules
     output logic large_o,  // slicer error above a quarter of the inner spacing
-    output logic outer_o,  // decision on an outer level
+    output logic [NRX_LEVELS-1:0] decided_o,  // decision d(k), one-hot
     output logic flip_o,  // decision of the other polarity than the one before
-    output logic [1:0] group_o,  // nrx_group_e of the word
-    output logic [NRX_SYM_W-1:0] symbol_o,  // level to update
+    output logic [1:0] group_o,  // turn of the word
+    output logic [NRX_LEVELS-1:0] level_write_o,  // levels to write
     output logic [CFG.taps-1:0][NRX_ADAPT_FRAC+1:0] tap_delta_o,  // signed step of tap t
     output logic [NRX_ADAPT_FRAC+1:0] target_delta_o,
     output logic [NRX_LEVELS-1:0][NRX_ADAPT_FRAC+2:0] level_delta_o  // signed step of level m
@@ -187,14 +189,14 @@ module nrx_adapt_error
 
   // DECISIONS (EDGE 8)
   // Slot 0 takes the last decision of the previous valid word, as the DFE does.
-  logic [NRX_SYM_W-1:0] seed_q;
-  logic [NRX_SYM_W-1:0] symbol_s7;
-  logic [NRX_SYM_W-1:0] previous_s7;
-  logic [NRX_SYM_W-1:0] symbol_s8_q;
-  logic [NRX_SYM_W-1:0] previous_s8_q;
-  logic                 outer_s8_q;  // decision on an outer level
-  logic                 flip_s8_q;  // decision of the other polarity than the one before
-  logic                 valid_s8_q;
+  logic [ NRX_SYM_W-1:0] seed_q;
+  logic [ NRX_SYM_W-1:0] symbol_s7;
+  logic [ NRX_SYM_W-1:0] previous_s7;
+  logic [ NRX_SYM_W-1:0] symbol_s8_q;
+  logic [ NRX_SYM_W-1:0] previous_s8_q;
+  logic [NRX_LEVELS-1:0] decided_s8_q;
+  logic                  flip_s8_q;  // decision of the other polarity than the one before
+  logic                  valid_s8_q;
 
   assign symbol_s7   = dec_i.symbol[slot_s7_q];
   assign previous_s7 = (slot_s7_q == '0) ? seed_q : dec_i.symbol[slot_s7_q-slot_t'(1)];
@@ -204,7 +206,7 @@ module nrx_adapt_error
   always_ff @(posedge clk_i) begin
     symbol_s8_q   <= symbol_s7;
     previous_s8_q <= previous_s7;
-    outer_s8_q    <= (symbol_s7 == '0) || (symbol_s7 == '1);
+    decided_s8_q  <= NRX_LEVELS'(1) << symbol_s7;
     flip_s8_q     <= symbol_s7[1] ^ previous_s7[1];
   end
 
@@ -252,14 +254,16 @@ module nrx_adapt_error
   logic               [      Frac+2:0]           outer_up;
   logic               [      Frac+2:0]           outer_down;
   logic               [ NRX_SYM_W-1:0]           blind_level;
+  logic                                          outer_pair;
   logic               [      Taps-1:0][Frac+1:0] tap_delta_q;
   logic               [      Frac+1:0]           target_delta_q;
   logic               [NRX_LEVELS-1:0][Frac+2:0] level_delta_q;
-  logic               [ NRX_SYM_W-1:0]           symbol_s9_q;
+  logic               [NRX_LEVELS-1:0]           write_s9_q;
   logic                                          valid_s9_q;
   logic                                          blind_s9_q;
+  logic                                          couple_s9_q;
   logic                                          large_s9_q;
-  logic                                          outer_s9_q;
+  logic               [NRX_LEVELS-1:0]           decided_s9_q;
   logic                                          flip_s9_q;
   logic               [ NRX_SYM_W-1:0]           slot_low_s8_q;  // s mod 4
 
@@ -300,6 +304,10 @@ module nrx_adapt_error
     // two by three steps, and writes level s mod 4 of the slot.
     blind_level = slot_low_s8_q;
 
+    // While the gain group owns the scale an outer decision moves both outer
+    // levels by one step, so their span never changes.
+    outer_pair = couple_i && (decided_s8_q[0] || decided_s8_q[NRX_LEVELS-1]);
+
     for (int g = 0; g < NRX_GROUPS; g++) begin
       step_up[g]   = StepTop >> step_i[g];
       step_down[g] = ~(StepBelow >> step_i[g]);
@@ -312,17 +320,19 @@ module nrx_adapt_error
   end
 
   // A tap moves against sgn(e).sgn(x), the target with sgn(e).sgn(L(d(k-1)))
-  // and the level of d(k) with sgn(e).
+  // and the level of d(k) with sgn(e). The first pre-cursor follows the phase
+  // tie in nrx_adapt and takes no step here.
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Taps; t++) begin
       tap_delta_q[t] <= signed_step(
           {
             tap_sign[1] & window_s8_q[t][1], !(tap_sign[0] ^ window_s8_q[t][0])
           },
-          step_up[NRX_GROUP_FFE],
-          step_down[NRX_GROUP_FFE]
+          (t == Pre) ? step_up[NRX_GROUP_GAIN] : step_up[NRX_GROUP_FFE],
+          (t == Pre) ? step_down[NRX_GROUP_GAIN] : step_down[NRX_GROUP_FFE]
       );
     end
+    tap_delta_q[Pre-1] <= '0;
     target_delta_q <= signed_step(
         {
           error_sign[1] & level_sign[1], error_sign[0] ^ level_sign[0]
@@ -331,6 +341,7 @@ module nrx_adapt_error
         step_down[NRX_GROUP_TARGET]
     );
     level_delta_q <= '0;
+    write_s9_q <= '0;
     if (blind_i) begin
       if (gain_sign[1]) begin
         level_delta_q[0] <= gain_sign[0] ? outer_up : outer_down;
@@ -338,17 +349,25 @@ module nrx_adapt_error
         level_delta_q[2] <= gain_sign[0] ? level_down : level_up;
         level_delta_q[3] <= gain_sign[0] ? outer_down : outer_up;
       end
-      symbol_s9_q <= blind_level;
+      write_s9_q[blind_level] <= 1'b1;
+    end else if (outer_pair) begin
+      if (error_sign[1]) begin
+        level_delta_q[0] <= error_sign[0] ? level_down : level_up;
+        level_delta_q[NRX_LEVELS-1] <= error_sign[0] ? level_down : level_up;
+      end
+      write_s9_q[0] <= 1'b1;
+      write_s9_q[NRX_LEVELS-1] <= 1'b1;
     end else begin
       if (error_sign[1]) begin
         level_delta_q[symbol_s8_q] <= error_sign[0] ? level_down : level_up;
       end
-      symbol_s9_q <= symbol_s8_q;
+      write_s9_q[symbol_s8_q] <= 1'b1;
     end
-    blind_s9_q <= blind_i;
-    large_s9_q <= error_scaled > LargeW'($signed(level_spacing.inner));
-    outer_s9_q <= outer_s8_q;
-    flip_s9_q  <= flip_s8_q;
+    blind_s9_q   <= blind_i;
+    couple_s9_q  <= couple_i;
+    large_s9_q   <= error_scaled > LargeW'($signed(level_spacing.inner));
+    decided_s9_q <= decided_s8_q;
+    flip_s9_q    <= flip_s8_q;
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
@@ -361,11 +380,12 @@ module nrx_adapt_error
 
   assign valid_o        = valid_s9_q;
   assign blind_o        = blind_s9_q;
+  assign couple_o       = couple_s9_q;
   assign large_o        = large_s9_q;
-  assign outer_o        = outer_s9_q;
+  assign decided_o      = decided_s9_q;
   assign flip_o         = flip_s9_q;
   assign group_o        = turn_s9_q;
-  assign symbol_o       = symbol_s9_q;
+  assign level_write_o  = write_s9_q;
   assign tap_delta_o    = tap_delta_q;
   assign target_delta_o = target_delta_q;
   assign level_delta_o  = level_delta_q;
@@ -385,6 +405,12 @@ module nrx_adapt_error
       dec_i.valid, 2
   ))
   else $error("nrx_adapt_error: valid does not follow the decisions by two edges");
+
+  level_write_pair_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) $onehot(
+      write_s9_q
+  ) || (write_s9_q == {1'b1, {(NRX_LEVELS - 2) {1'b0}}, 1'b1}))
+  else $error("nrx_adapt_error: level write mask neither one level nor the outer pair");
 `endif
 
 endmodule

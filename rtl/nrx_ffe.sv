@@ -22,8 +22,6 @@ module nrx_ffe
   localparam int unsigned Pre = CFG.pre_taps;
   localparam int unsigned Post = nrx_post_taps(CFG);
   localparam int unsigned TapW = $clog2(NRX_MAX_TAPS);
-  localparam logic [TapW-1:0] MainTap = TapW'(Pre);
-  localparam logic [TapW-1:0] FirstPreTap = TapW'(Pre - 1);
 
   typedef logic [Taps-1:0][NRX_COEF_W-1:0] bank_t;
 
@@ -57,8 +55,7 @@ module nrx_ffe
 
   assign apb_write_ok = bank_apb_i.write && !owned_q && (bank_apb_i.tap < TapW'(Taps));
   assign adapt_write_ok = bank_adapt_i.write && adapt_owns_i && owned_q &&
-      (bank_adapt_i.tap < TapW'(Taps)) && (bank_adapt_i.tap != MainTap) &&
-      (bank_adapt_i.tap != FirstPreTap);
+      (bank_adapt_i.tap < TapW'(Taps));
 
   assign write_en = apb_write_ok || adapt_write_ok;
   assign write_tap = owned_q ? bank_adapt_i.tap : bank_apb_i.tap;
@@ -213,11 +210,6 @@ module nrx_ffe
   shadow_only_on_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_en |=> $stable(shadow_q))
   else $error("nrx_ffe: shadow bank changed without an accepted write");
-
-  held_taps_not_adapted_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_en && owned_q |-> write_tap != MainTap && write_tap != FirstPreTap)
-  else $error("nrx_ffe: adaptation wrote the main cursor or the first pre-cursor tap");
 
   one_writer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(apb_write_ok && adapt_write_ok))

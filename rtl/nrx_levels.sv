@@ -20,7 +20,12 @@ module nrx_levels
   typedef logic [Thresholds-1:0][NRX_LVL_W-1:0] threshold_set_t;
   typedef logic [Levels-1:0][ScaledW-1:0] scaled_set_t;
 
-  localparam level_set_t ResetLevels = {8'sd96, 8'sd32, -8'sd32, -8'sd96};
+  localparam level_set_t ResetLevels = {
+    NRX_LVL_W'(3 * NRX_SPACING / 2),
+    NRX_LVL_W'(NRX_SPACING / 2),
+    -NRX_LVL_W'(NRX_SPACING / 2),
+    -NRX_LVL_W'(3 * NRX_SPACING / 2)
+  };
 
   // TABLE ARITHMETIC
   function automatic threshold_set_t thresholds_of(level_set_t level);
@@ -77,9 +82,9 @@ module nrx_levels
     end else begin
       for (int i = 0; i < Levels; i++) begin
         if (adapt_i.level_write[i]) begin
-          level_q[i] <= adapt_i.level_value;
+          level_q[i] <= adapt_i.level_value[i];
         end else if (apb_i.level_write[i]) begin
-          level_q[i] <= apb_i.level_value;
+          level_q[i] <= apb_i.level_value[i];
         end
       end
       if (adapt_i.target_write) begin

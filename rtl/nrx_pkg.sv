@@ -244,10 +244,10 @@ package nrx_pkg;
   } nrx_ffe_stat_t;
 
   typedef struct packed {
-    logic [NRX_LEVELS-1:0] level_write;   // strobes
-    logic                  target_write;
-    nrx_level_t            level_value;
-    nrx_target_t           target_value;
+    logic [NRX_LEVELS-1:0]                level_write;   // strobes
+    logic                                 target_write;
+    logic [NRX_LEVELS-1:0][NRX_LVL_W-1:0] level_value;   // value of each written level
+    nrx_target_t                          target_value;
   } nrx_levels_ctrl_t;
 
   typedef struct packed {
@@ -315,12 +315,16 @@ package nrx_pkg;
   } nrx_event_t;
 
   // ADAPTATION
-  localparam int unsigned NRX_GROUPS = 3;
+  localparam int unsigned NRX_GROUPS = 4;
+  localparam int unsigned NRX_SPACING = 32;  // design level spacing, y LSB
+  localparam int unsigned NRX_PRESETS = 4;
+  localparam int unsigned NRX_PRESET_W = 2;
 
   typedef enum int unsigned {
     NRX_GROUP_FFE    = 0,  // FFE taps but the main cursor and the first pre-cursor
     NRX_GROUP_TARGET = 1,  // MLSE target (LR) or DFE tap (LL)
-    NRX_GROUP_LEVELS = 2   // the four level estimates
+    NRX_GROUP_LEVELS = 2,  // the four level estimates
+    NRX_GROUP_GAIN   = 3   // the main cursor and the tied first pre-cursor
   } nrx_group_e;
 
   localparam int unsigned NRX_ADAPT_FRAC = 15;  // accumulator fraction bits of every group
@@ -334,8 +338,10 @@ package nrx_pkg;
     logic [3:0]                 settle_count;   // consecutive good windows for settled
     logic [3:0]                 settle_errors;  // large errors allowed in a window, a right shift of its length
     logic                       blind;          // start-up error rules
-    logic [3:0]                 gear_step;      // step shift of the first updates after a load
+    logic [3:0]                 gear_step;      // step shift of the first FFE updates after a load
     logic [3:0]                 gear_length;    // log2 of the updates taken with gear_step, 0 off
+    nrx_target_t                target_min;     // the target accumulator is held within these
+    nrx_target_t                target_max;
   } nrx_adapt_ctrl_t;
 
   typedef struct packed {

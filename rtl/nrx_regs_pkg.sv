@@ -61,6 +61,7 @@ package nrx_regs_pkg;
     RegAdaptInterval,
     RegAdaptStatus,
     RegAdaptStart,
+    RegAdaptLimits,
     RegAdaptTap,
     RegAdaptLevel,
     RegAdaptTarget,
@@ -204,6 +205,7 @@ package nrx_regs_pkg;
     else if (offset == 8'h04) result.kind = RegAdaptInterval;
     else if (offset == 8'h08) result.kind = RegAdaptStatus;
     else if (offset == 8'h0C) result.kind = RegAdaptStart;
+    else if (offset == 8'h10) result.kind = RegAdaptLimits;
     else if (offset >= 8'h40 && offset < 8'hA0)
       result = array_entry(RegAdaptTap, offset, 8'h40, taps);
     else if (offset >= 8'hC0 && offset < 8'hD0) begin

@@ -215,6 +215,10 @@ module nrx_regs_read
         loop_value[19:16] = adapt_ctrl_i.settle_count;
         loop_value[23:20] = adapt_ctrl_i.settle_errors;
       end
+      RegAdaptLimits: begin
+        loop_value[NRX_A_W-1:0]  = adapt_ctrl_i.target_min;
+        loop_value[16+:NRX_A_W]  = adapt_ctrl_i.target_max;
+      end
       RegAdaptTap:      loop_value[NRX_COEF_W-1:0] = tap_entry;
       RegAdaptLevel:    loop_value[NRX_LVL_W-1:0] = adapt_stat_i.level[level_index];
       RegAdaptTarget:   loop_value[NRX_A_W-1:0] = adapt_stat_i.target;

@@ -176,16 +176,22 @@ module nrx_regs_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adapt_ctrl_q.freeze        <= '0;
-      adapt_ctrl_q.step          <= {NRX_GROUPS{4'd4}};
-      adapt_ctrl_q.bank_interval <= 16'd256;
-      adapt_ctrl_q.settle_window <= 4'd8;
-      adapt_ctrl_q.settle_limit  <= 4'd2;
-      adapt_ctrl_q.settle_count  <= 4'd4;
-      adapt_ctrl_q.settle_errors <= 4'd4;
-      adapt_ctrl_q.blind         <= 1'b0;
-      adapt_ctrl_q.gear_step     <= 4'd3;
-      adapt_ctrl_q.gear_length   <= 4'd12;
+      adapt_ctrl_q.freeze                 <= '0;
+      adapt_ctrl_q.step                   <= '0;
+      adapt_ctrl_q.step[NRX_GROUP_FFE]    <= 4'd4;
+      adapt_ctrl_q.step[NRX_GROUP_TARGET] <= 4'd11;
+      adapt_ctrl_q.step[NRX_GROUP_LEVELS] <= 4'd5;
+      adapt_ctrl_q.step[NRX_GROUP_GAIN]   <= 4'd5;
+      adapt_ctrl_q.bank_interval          <= 16'd256;
+      adapt_ctrl_q.settle_window          <= 4'd8;
+      adapt_ctrl_q.settle_limit           <= 4'd2;
+      adapt_ctrl_q.settle_count           <= 4'd4;
+      adapt_ctrl_q.settle_errors          <= 4'd6;
+      adapt_ctrl_q.blind                  <= 1'b0;
+      adapt_ctrl_q.gear_step              <= 4'd2;
+      adapt_ctrl_q.gear_length            <= 4'd11;
+      adapt_ctrl_q.target_min             <= -NRX_A_W'(32);
+      adapt_ctrl_q.target_max             <= NRX_A_W'(112);
     end else begin
       if (written(write_en_i, kind, RegAdaptCtrl)) begin
         adapt_ctrl_q.freeze <= value[NRX_GROUPS-1:0];
@@ -200,6 +206,10 @@ module nrx_regs_store
         adapt_ctrl_q.gear_length   <= value[11:8];
         adapt_ctrl_q.settle_count  <= value[19:16];
         adapt_ctrl_q.settle_errors <= value[23:20];
+      end
+      if (written(write_en_i, kind, RegAdaptLimits)) begin
+        adapt_ctrl_q.target_min <= value[NRX_A_W-1:0];
+        adapt_ctrl_q.target_max <= value[16+:NRX_A_W];
       end
     end
   end
@@ -217,7 +227,7 @@ module nrx_regs_store
       levels_ctrl_q.target_write <= 1'b0;
       if (written(write_en_i, kind, RegLevel) && strobe_i[0]) begin
         levels_ctrl_q.level_write[index[1:0]] <= 1'b1;
-        levels_ctrl_q.level_value             <= value[NRX_LVL_W-1:0];
+        levels_ctrl_q.level_value             <= {NRX_LEVELS{value[NRX_LVL_W-1:0]}};
       end
       if (written(write_en_i, kind, RegTarget) && |strobe_i[1:0]) begin
         levels_ctrl_q.target_write <= 1'b1;

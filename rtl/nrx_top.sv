@@ -75,6 +75,7 @@ module nrx_top
   nrx_adapt_ctrl_t                   adapt_ctrl;
   nrx_adapt_stat_t                   adapt_stat;
   logic             [NRX_GROUPS-1:0] adapt_owns;
+  logic                              bank_owned;  // the FFE or the gain group owns the shadow bank
   nrx_levels_ctrl_t                  levels_ctrl;
   nrx_levels_stat_t                  levels_stat;
   nrx_level_table_t                  level_table;
@@ -110,7 +111,7 @@ module nrx_top
       .agc_stat_i     (agc_stat),
       .ffe_ctrl_o     (ffe_ctrl),
       .ffe_stat_i     (ffe_stat),
-      .ffe_owned_i    (adapt_owns[NRX_GROUP_FFE]),
+      .ffe_owned_i    (bank_owned),
       .adapt_ctrl_o   (adapt_ctrl),
       .adapt_stat_i   (adapt_stat),
       .levels_ctrl_o  (levels_ctrl),
@@ -231,7 +232,7 @@ module nrx_top
       .y_o         (y_word),
       .bank_apb_i  (ffe_ctrl.bank),
       .bank_adapt_i(adapt_bank),
-      .adapt_owns_i(adapt_owns[NRX_GROUP_FFE]),
+      .adapt_owns_i(bank_owned),
       .stat_o      (ffe_stat)
   );
 
@@ -264,13 +265,18 @@ module nrx_top
   );
 
   // ADAPTATION
-  // The engine's start-up mode is the software bit or the sequencer's aid
-  nrx_adapt_ctrl_t adapt_engine_ctrl;
+  // The engine's start-up mode is the software bit or the sequencer's aid.
+  // The phase tie takes preset 0 until the sequencer reports its choice.
+  nrx_adapt_ctrl_t                    adapt_engine_ctrl;
+  logic            [NRX_PRESET_W-1:0] adapt_preset;
 
   always_comb begin
     adapt_engine_ctrl       = adapt_ctrl;
     adapt_engine_ctrl.blind = adapt_ctrl.blind || seq_cmd.adapt_blind;
   end
+
+  assign adapt_preset = '0;
+  assign bank_owned   = adapt_owns[NRX_GROUP_FFE] || adapt_owns[NRX_GROUP_GAIN];
 
   nrx_adapt #(
       .CFG       (CFG),
@@ -289,6 +295,7 @@ module nrx_top
       .active_i     (ffe_stat.active),
       .ctrl_i       (adapt_engine_ctrl),
       .seq_freeze_i (seq_cmd.adapt_freeze),
+      .preset_i     (adapt_preset),
       .bank_o       (adapt_bank),
       .levels_o     (adapt_levels),
       .owns_o       (adapt_owns),

@@ -4,10 +4,12 @@ import numpy as np
 
 # FIXED WIDTHS
 ADAPT_FRAC = 15
-GROUPS = 3
+GROUPS = 4
+TURNS = 3  # the gain group takes the FFE group's turns
 GROUP_FFE = 0
 GROUP_TARGET = 1
 GROUP_LEVELS = 2
+GROUP_GAIN = 3
 TAP_ACC_W = 25
 TARGET_ACC_W = 24
 LEVEL_ACC_W = 23
@@ -16,8 +18,21 @@ COUNT_MAX = (1 << 16) - 1
 GEAR_MAX = 1 << 15
 STREAK_MAX = 15
 LOAD_WAIT = 4
-RESET_ACC_LEVELS = (-96, -32, 32, 96)
+SPACING = 32  # design level spacing, y LSB
+RESET_ACC_LEVELS = (-48, -16, 16, 48)
 BLIND_LEVEL_WEIGHTS = (-3, -1, 1, 3)  # start-up moves of the four levels, in steps
+TIE_SHIFT = 3  # the first pre-cursor steps 1/8 LSB an update
+RESET_LIMITS = (-32 & 0x1FF) | 112 << 16  # adapt.TARGET_LIMITS: a held within -0.25 and 7/8
+
+# First pre-cursor and main cursor of each preset, the phase tie's ratio. The
+# long-reach table stands in for the generated preset package in every
+# configuration.
+PRESET_TIE = ((0, 128), (-11, 173), (-48, 294), (-100, 450))
+
+
+def preset_tap(cfg, preset, tap):
+    first, main = PRESET_TIE[preset]
+    return first if tap == cfg.pre_taps - 1 else main
 
 
 def saturate(value, width):
@@ -46,29 +61,61 @@ def within_quarters(count, window):
     return quarter <= count <= size - quarter
 
 
-def window_good(still, ctrl, window_large, window_outer, window_flips, levels):
+def shares_even(decisions, window):
+    """Every level takes 15% to 35% of the decisions of a window of 2^window
+    updates: 20 n within 3 W and 7 W."""
+    size = 1 << window
+    return all(3 * size <= 20 * n <= 7 * size for n in decisions)
+
+
+def span_right(levels):
+    """The outer span of the levels within D/8 of 3D."""
+    return abs(int(levels[3]) - int(levels[0]) - 3 * SPACING) <= SPACING // 8
+
+
+def window_good(still, ctrl, window_large, window_decisions, window_flips, levels, target, scaled):
     """Settle test of one closed window. With settle_errors 0 only the movement
-    counts; otherwise the large errors, the level spread and the decisions must
-    pass too. Decisions of random data are outer and change polarity on half of
-    the updates, and a wrong eye that the slicer error cannot show (decisions
-    alternating on the inner levels at a near 1, or levels collapsed) misses one
-    of the two by far."""
+    counts; otherwise the large errors, the level spread, the span while the
+    gain group runs (scaled), the target's
+    distance from its upper limit and the decisions must pass too. Decisions of
+    random data are outer and change polarity on half of the updates and fall
+    on every level a quarter of the time, and a wrong eye that the slicer error
+    cannot show (decisions alternating on the inner levels at a near 1, or
+    levels collapsed) misses these by far."""
     if ctrl.settle_errors == 0:
         return still
     allowed = ((1 << ctrl.settle_window) & COUNT_MAX) >> ctrl.settle_errors
-    decisions = (within_quarters(window_outer, ctrl.settle_window)
-                 and within_quarters(window_flips, ctrl.settle_window))
-    return still and window_large <= allowed and even(levels) and decisions
+    outer = window_decisions[0] + window_decisions[3]
+    decisions = (within_quarters(outer, ctrl.settle_window)
+                 and within_quarters(window_flips, ctrl.settle_window)
+                 and shares_even(window_decisions, ctrl.settle_window))
+    return (still and window_large <= allowed and even(levels) and (span_right(levels) or not scaled)
+            and int(target) < ctrl.target_max and decisions)
 
 
 def adapted_taps(cfg):
+    """Taps of the FFE group, all but the main cursor and the first pre-cursor."""
     return [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
+
+
+def gain_taps(cfg):
+    """Taps of the gain group: the first pre-cursor and the main cursor."""
+    return [cfg.pre_taps - 1, cfg.pre_taps]
+
+
+def tap_group(cfg, t):
+    return GROUP_GAIN if t in (cfg.pre_taps, cfg.pre_taps - 1) else GROUP_FFE
+
+
+def signed9(value):
+    value &= 0x1FF
+    return value - 0x200 if value & 0x100 else value
 
 
 @dataclass(frozen=True)
 class AdaptCtrl:
-    freeze: int = 0b111
-    step: tuple = (8, 8, 8)
+    freeze: int = 0b1111
+    step: tuple = (8, 8, 8, 8)
     bank_interval: int = 256
     settle_window: int = 10
     settle_limit: int = 1
@@ -77,19 +124,23 @@ class AdaptCtrl:
     blind: int = 0
     gear_step: int = 4
     gear_length: int = 0
+    target_min: int = -32
+    target_max: int = 112
 
     @classmethod
-    def of(cls, ctrl, interval, start=0x10040, seq_blind=0):
-        """From the CTRL, INTERVAL and START registers of the adapt block and the sequencer's start-up bit.
+    def of(cls, ctrl, interval, start=0x10040, seq_blind=0, limits=RESET_LIMITS):
+        """From the CTRL, INTERVAL, START and TARGET_LIMITS registers of the adapt block and the sequencer's start-up bit.
 
         The default start word turns the gear off and takes one good window
         with no large-error test, the rule of the engine before START existed.
         """
-        return cls(freeze=ctrl & 7, step=(ctrl >> 8 & 0xF, ctrl >> 12 & 0xF, ctrl >> 16 & 0xF),
+        return cls(freeze=ctrl & 0xF,
+                   step=(ctrl >> 8 & 0xF, ctrl >> 12 & 0xF, ctrl >> 16 & 0xF, ctrl >> 20 & 0xF),
                    bank_interval=interval & 0xFFFF, settle_window=ctrl >> 24 & 0xF,
                    settle_limit=ctrl >> 28 & 0xF, settle_count=start >> 16 & 0xF,
                    settle_errors=start >> 20 & 0xF, blind=int(bool(start & 1 or seq_blind)),
-                   gear_step=start >> 4 & 0xF, gear_length=start >> 8 & 0xF)
+                   gear_step=start >> 4 & 0xF, gear_length=start >> 8 & 0xF,
+                   target_min=signed9(limits), target_max=signed9(limits >> 16))
 
 
 @dataclass(frozen=True)
@@ -103,7 +154,7 @@ class BankRequest:
 @dataclass(frozen=True)
 class LevelsRequest:
     level_write: int = 0  # one bit a level
-    level_value: int = 0
+    level_value: tuple = (0, 0, 0, 0)  # value of each written level
     target_write: int = 0
     target_value: int = 0
 
@@ -124,12 +175,12 @@ class Slot:
     d0: int = 0
     error_sign: int = 0
     level_sign: int = 0
-    step: int = 0  # the step shift of the group, from the gear, read before edge 9
+    steps: tuple = ()  # the step shift of every group, the gear applied, read before edge 9
     blind: int = 0
+    couple: int = 0  # the gain group ran before edge 9
     sato: int = 0
     gain: int = 0
     large: int = 0
-    outer: int = 0
     flip: int = 0
 
 
@@ -143,8 +194,8 @@ class Group:
     reference: list = field(default_factory=list)
     large: int = 0            # large errors in the open window
     window_large: int = 0     # large errors of the window that closed
-    outer: int = 0            # outer decisions in the open window
-    window_outer: int = 0
+    decisions: list = field(default_factory=lambda: [0] * 4)  # decisions on each level, open window
+    window_decisions: list = field(default_factory=lambda: [0] * 4)
     flips: int = 0            # polarity changes from the decision before, in the open window
     window_flips: int = 0
     streak: int = 0           # good windows in a row
@@ -152,22 +203,24 @@ class Group:
 
 
 class Adapt:
-    """nrx_adapt: the sign-sign LMS engine for the FFE taps, the target and the levels."""
+    """nrx_adapt: the sign-sign LMS engine for the FFE taps, the gain, the target and the levels."""
 
     def __init__(self, cfg):
         self.cfg = cfg
         self.adapted = adapted_taps(cfg)
+        self.gain = gain_taps(cfg)
         self.port_reset()
 
     def port_reset(self):
         cfg = self.cfg
-        self.tap_acc = {t: 0 for t in self.adapted}
+        self.tap_acc = [0] * cfg.taps
         self.target_acc = 0
         self.level_acc = [v << ADAPT_FRAC for v in RESET_ACC_LEVELS]
         self.owns = [0] * GROUPS
         self.groups = [Group() for _ in range(GROUPS)]
+        self.tie = 0  # sign of the phase tie, registered from the taps one edge ahead
         self.bank_timer = 0
-        self.burst = None  # (copied integer parts, index of the next write)
+        self.burst = None  # (copied integer parts, index of the next slot)
         self.bank = IDLE_BANK
         self.levels = IDLE_LEVELS
         self.slot = 0
@@ -180,14 +233,16 @@ class Adapt:
     def integers(self, group):
         if group == GROUP_FFE:
             return [self.tap_acc[t] >> ADAPT_FRAC for t in self.adapted]
+        if group == GROUP_GAIN:
+            return [self.tap_acc[t] >> ADAPT_FRAC for t in self.gain]
         if group == GROUP_TARGET:
             return [self.target_acc >> ADAPT_FRAC]
         return [acc >> ADAPT_FRAC for acc in self.level_acc]
 
     @property
     def tap(self):
-        """Integer part of every tap accumulator, 0 for the held taps."""
-        return [self.tap_acc[t] >> ADAPT_FRAC if t in self.tap_acc else 0 for t in range(self.cfg.taps)]
+        """Integer part of every tap accumulator."""
+        return [acc >> ADAPT_FRAC for acc in self.tap_acc]
 
     @property
     def target(self):
@@ -205,128 +260,171 @@ class Adapt:
     def settled(self):
         return [group.settled for group in self.groups]
 
+    def tie_sign(self, preset):
+        """Direction of the first pre-cursor's step, p(-1).c(0) - p(0).c(-1)."""
+        cfg = self.cfg
+        first, main = cfg.pre_taps - 1, cfg.pre_taps
+        goal = (preset_tap(cfg, preset, first) * (self.tap_acc[main] >> ADAPT_FRAC)
+                - preset_tap(cfg, preset, main) * (self.tap_acc[first] >> ADAPT_FRAC))
+        return sign(goal)
+
     # CLOCK EDGE
-    def edge(self, x_word, y_word, dec_word, table, low_density, active, ctrl, seq_freeze, dp_rst_n):
+    def edge(self, x_word, y_word, dec_word, table, low_density, active, ctrl, seq_freeze, dp_rst_n,
+             preset=0):
         """One rising edge. Every argument is the value held before the edge.
 
         x_word, y_word and dec_word are the words on x_i, y_i and dec_i (Word,
         dec_word.data[0] the decisions), table the LevelTable on table_i,
-        active the active bank, ctrl an AdaptCtrl and seq_freeze the
-        sequencer's freeze bits.
+        active the active bank, ctrl an AdaptCtrl, seq_freeze the sequencer's
+        freeze bits and preset the chosen preset of the phase tie.
         """
         cfg = self.cfg
         run = [int(dp_rst_n and not ctrl.freeze >> g & 1 and not seq_freeze >> g & 1)
                for g in range(GROUPS)]
-        bank = IDLE_BANK
         levels = IDLE_LEVELS
-        gears = [group.gear for group in self.groups]
+        gear = self.groups[GROUP_FFE].gear
+        tie = self.tie
+        self.tie = self.tie_sign(preset)
+        taps_before = self.tap
+        live = [run[g] and self.groups[g].loaded for g in range(GROUPS)]
+        load = [0] * GROUPS
 
-        # edge 10: update of the word's group; a target turn in start-up mode is lost
+        # edge 10: the word's turn updates its groups; a target turn in
+        # start-up mode is lost, and so is a level turn while the gain group
+        # owns the scale
         word = self.stages[9]
-        update = None
+        updating = [False] * GROUPS
         if word is not None and word.valid and not low_density:
-            g = word.group
-            if run[g] and self.groups[g].loaded and not (word.blind and g == GROUP_TARGET):
-                update = word
+            for g in range(GROUPS):
+                turn = GROUP_FFE if g == GROUP_GAIN else g
+                if word.group == turn and run[g] and self.groups[g].loaded:
+                    updating[g] = True
+            updating[GROUP_TARGET] &= not word.blind
+            updating[GROUP_LEVELS] &= not (word.blind and word.couple)
 
         for g in range(GROUPS):
             group = self.groups[g]
             if not run[g]:
                 self.groups[g] = Group()
-                if g == GROUP_FFE:
-                    self.bank_timer = 0
-                    self.burst = None
                 continue
             if not group.loaded:
                 if self.owns[g]:
                     group.wait += 1
                     if group.wait == LOAD_WAIT:
                         self._load(g, table, active)
+                        load[g] = 1
                 continue
 
             # settle test of a window closed at the last edge
             if group.closing:
                 present = self.integers(g)
                 still = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, group.reference))
-                good = window_good(still, ctrl, group.window_large, group.window_outer,
-                                   group.window_flips, table.level)
+                good = window_good(still, ctrl, group.window_large, group.window_decisions,
+                                   group.window_flips, table.level, table.target, run[GROUP_GAIN])
                 group.streak = min(group.streak + 1, STREAK_MAX) if good else 0
                 group.settled = int(good and group.streak >= ctrl.settle_count)
                 group.reference = present
                 group.closing = False
 
-            if g == GROUP_FFE:
-                bank = self._bank_edge(ctrl)
-
-            if update is not None and update.group == g:
-                levels = self._apply(update)
-                group.gear = min(group.gear + 1, GEAR_MAX)
-                group.large = min(group.large + update.large, COUNT_MAX)
-                group.outer = min(group.outer + update.outer, COUNT_MAX)
-                group.flips = min(group.flips + update.flip, COUNT_MAX)
+            if updating[g]:
+                written = self._apply(word, g, ctrl, tie)
+                if g == GROUP_LEVELS or g == GROUP_TARGET:
+                    levels = written
+                if g == GROUP_FFE:
+                    group.gear = min(group.gear + 1, GEAR_MAX)
+                group.large += word.large
+                group.flips += word.flip
+                group.decisions[word.d1] += 1
                 if group.count >= (1 << ctrl.settle_window) - 1:
                     group.closing = True
                     group.count = 0
-                    group.window_large, group.window_outer = group.large, group.outer
-                    group.window_flips = group.flips
-                    group.large = group.outer = group.flips = 0
+                    group.window_large, group.window_flips = group.large, group.flips
+                    group.window_decisions = group.decisions
+                    group.large = group.flips = 0
+                    group.decisions = [0] * 4
                 else:
                     group.count += 1
 
+        self.bank = self._bank_edge(ctrl, run, live, load, taps_before)
         self.owns = run
-        self.bank = bank
         self.levels = levels
-        self._pipeline_edge(x_word, y_word, dec_word, table, ctrl, dp_rst_n, gears)
+        self._pipeline_edge(x_word, y_word, dec_word, table, ctrl, dp_rst_n, gear, run)
 
     def _load(self, g, table, active):
         group = self.groups[g]
         group.loaded = True
-        if g == GROUP_FFE:
-            for t in self.adapted:
+        if g == GROUP_FFE or g == GROUP_GAIN:
+            for t in (self.adapted if g == GROUP_FFE else self.gain):
                 self.tap_acc[t] = int(active[t]) << ADAPT_FRAC
-            self.bank_timer = 0
-            self.burst = None
         elif g == GROUP_TARGET:
             self.target_acc = int(table.target) << ADAPT_FRAC
         else:
             self.level_acc = [int(v) << ADAPT_FRAC for v in table.level]
         group.reference = self.integers(g)
 
-    def _bank_edge(self, ctrl):
-        adapted = self.adapted
-        interval = max(ctrl.bank_interval, len(adapted))
-        if self.bank_timer >= interval - 1:
-            self.burst = ([self.tap_acc[t] >> ADAPT_FRAC for t in adapted], 0)
+    def _bank_edge(self, ctrl, run, live, load, taps_before):
+        """Bursts of the FFE and gain groups: every tap a slot, written while its group is loaded."""
+        cfg = self.cfg
+        bank_run = run[GROUP_FFE] or run[GROUP_GAIN]
+        bank_live = live[GROUP_FFE] or live[GROUP_GAIN]
+        bank_load = load[GROUP_FFE] or load[GROUP_GAIN]
+        interval = max(ctrl.bank_interval, cfg.taps)
+        start = bank_live and self.bank_timer >= interval - 1
+        if not bank_run or bank_load or start:
             self.bank_timer = 0
-        else:
+        elif bank_live:
             self.bank_timer = min(self.bank_timer + 1, BANK_TIMER_MAX)
+        if not bank_run or bank_load:
+            self.burst = None
+        elif start:
+            self.burst = (taps_before, 0)
+        elif self.burst is not None:
+            copy, index = self.burst
+            self.burst = None if index == cfg.taps - 1 else (copy, index + 1)
         if self.burst is None:
             return IDLE_BANK
         copy, index = self.burst
-        last = index == len(adapted) - 1
-        self.burst = None if last else (copy, index + 1)
-        return BankRequest(write=1, tap=adapted[index], value=copy[index], swap=int(last))
+        loaded = self.groups[tap_group(cfg, index)].loaded
+        return BankRequest(write=int(loaded), tap=index, value=copy[index],
+                           swap=int(index == cfg.taps - 1))
 
-    def _apply(self, word):
-        step = 1 << (ADAPT_FRAC - word.step)
+    def _apply(self, word, g, ctrl, tie):
+        step = 1 << (ADAPT_FRAC - word.steps[g])
         error = word.sato if word.blind else word.error_sign
-        if word.group == GROUP_FFE:
+        cfg = self.cfg
+        if g == GROUP_FFE:
             for t in self.adapted:
                 self.tap_acc[t] = saturate(self.tap_acc[t] - error * int(word.x_signs[t]) * step, TAP_ACC_W)
             return IDLE_LEVELS
-        if word.group == GROUP_TARGET:
-            self.target_acc = saturate(self.target_acc + error * word.level_sign * step, TARGET_ACC_W)
+        if g == GROUP_GAIN:
+            main, first = cfg.pre_taps, cfg.pre_taps - 1
+            self.tap_acc[main] = saturate(self.tap_acc[main] - error * int(word.x_signs[main]) * step,
+                                          TAP_ACC_W)
+            self.tap_acc[first] = saturate(self.tap_acc[first] + tie * (1 << (ADAPT_FRAC - TIE_SHIFT)),
+                                           TAP_ACC_W)
+            return IDLE_LEVELS
+        if g == GROUP_TARGET:
+            value = self.target_acc + error * word.level_sign * step
+            low, high = ctrl.target_min << ADAPT_FRAC, ctrl.target_max << ADAPT_FRAC
+            self.target_acc = low if value < low else high if value > high else value
             return LevelsRequest(target_write=1, target_value=self.target_acc >> ADAPT_FRAC)
         if word.blind:
             for m, weight in enumerate(BLIND_LEVEL_WEIGHTS):
                 self.level_acc[m] = saturate(self.level_acc[m] + weight * word.gain * step, LEVEL_ACC_W)
-            m = word.slot % 4
-            return LevelsRequest(level_write=1 << m, level_value=self.level_acc[m] >> ADAPT_FRAC)
-        acc = saturate(self.level_acc[word.d1] + error * step, LEVEL_ACC_W)
-        self.level_acc[word.d1] = acc
-        return LevelsRequest(level_write=1 << word.d1, level_value=acc >> ADAPT_FRAC)
+            written = [word.slot % 4]
+        elif word.couple and word.d1 in (0, 3):
+            # both outer levels move, or neither when one would saturate
+            moved = [self.level_acc[m] + error * step for m in (0, 3)]
+            if all(saturate(v, LEVEL_ACC_W) == v for v in moved):
+                self.level_acc[0], self.level_acc[3] = moved
+            written = [0, 3]
+        else:
+            self.level_acc[word.d1] = saturate(self.level_acc[word.d1] + error * step, LEVEL_ACC_W)
+            written = [word.d1]
+        value = [self.level_acc[m] >> ADAPT_FRAC if m in written else 0 for m in range(4)]
+        return LevelsRequest(level_write=sum(1 << m for m in written), level_value=tuple(value))
 
-    def _pipeline_edge(self, x_word, y_word, dec_word, table, ctrl, dp_rst_n, gears):
+    def _pipeline_edge(self, x_word, y_word, dec_word, table, ctrl, dp_rst_n, gear, run):
         cfg = self.cfg
         par = cfg.par
         if not dp_rst_n:
@@ -340,7 +438,8 @@ class Adapt:
         new = {}
 
         # edge 9: error and level signs from the table of this cycle, the
-        # start-up signs, the large-error flag and the step shift of the gear
+        # start-up signs, the large-error flag, the coupling and the step
+        # shifts with the gear
         word = stages[8]
         if word is not None:
             error = word.y - int(table.reference[word.d0][word.d1])
@@ -348,14 +447,18 @@ class Adapt:
             word.level_sign = sign(int(table.level[word.d0]))
             level = [int(v) for v in table.level]
             word.large = int(4 * abs(error) > level[2] - level[1])
-            word.outer, word.flip = decision_marks(word.d1, word.d0)
+            _, word.flip = decision_marks(word.d1, word.d0)
             word.blind = ctrl.blind
+            word.couple = run[GROUP_GAIN]
             z = error + level[word.d1]
             outer = int(table.threshold[0] if z < 0 else table.threshold[2])
             word.sato = sign(z - outer)
             word.gain = word.error_sign if word.d1 >= 2 else -word.error_sign
-            geared = ctrl.gear_length != 0 and gears[word.group] < 1 << ctrl.gear_length
-            word.step = ctrl.gear_step if geared else ctrl.step[word.group]
+            geared = ctrl.gear_length != 0 and gear < 1 << ctrl.gear_length
+            steps = list(ctrl.step)
+            if geared:
+                steps[GROUP_FFE] = ctrl.gear_step
+            word.steps = tuple(steps)
         new[9] = word
 
         # edge 8: decisions, valid and seed
@@ -388,7 +491,7 @@ class Adapt:
         index = par + k + cfg.pre_taps - np.arange(cfg.taps)
         new[4] = Slot(slot=k, group=self.turn, x_signs=stream[index])
         self.slot = (self.slot + 1) % par
-        self.turn = (self.turn + 1) % GROUPS
+        self.turn = (self.turn + 1) % TURNS
 
         # edge 3: signs of x
         self.signs = [ahead, self.signs[0]]

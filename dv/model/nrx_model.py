@@ -9,7 +9,7 @@ from cdr_model import (CDR_FAIL_MAX, CDR_FRAC, CDR_FREQ_MAX, CDR_MAX_STEP,  # no
                        CDR_PHASE_W, CDR_PROP_MAX, CDR_REG_W, Cdr, CdrCtrl, Search, cdr_detector,
                        clamp)
 from pipeline import INVALID, Word  # noqa: F401
-from adapt_model import IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
+from adapt_model import GROUP_GAIN, IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
 from agc_model import Agc, AgcCtrl
 from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
                        WORD_ERR, WRAP, Access, Mon, MonCtrl)
@@ -44,7 +44,7 @@ LATENCY_LL = 7
 BUILD_LR = 0
 BUILD_LL = 1
 
-RESET_LEVELS = (-96, -32, 32, 96)
+RESET_LEVELS = (-48, -16, 16, 48)
 RESET_TARGET = 0
 GRAY_BITS = np.array([0b00, 0b01, 0b11, 0b10], dtype=np.int64)
 
@@ -955,7 +955,7 @@ class Lane:
         self.mon.port_reset()
         self.irq.__init__()
         self.adapt.port_reset()
-        self.owns_before = [0, 0, 0]  # adaptation ownership one edge older than adapt.owns
+        self.owns_before = [0, 0, 0, 0]  # adaptation ownership one edge older than adapt.owns
         if cfg.has_mlse:
             self.mlse = MlseBatch(cfg, self.timing.mlse_pair_order, self.table.reference)
             self.bm_valid = [False] * 3
@@ -992,12 +992,13 @@ class Lane:
         """Shadow-bank writes and the swap at this edge, from APB and the engine."""
         f = self.fields
         cfg = self.cfg
-        if not owns_before[0]:
+        owned = owns[0] or owns[GROUP_GAIN]
+        owned_before = owns_before[0] or owns_before[GROUP_GAIN]
+        if not owned_before:
             for kind, action in due:
                 if kind == "shadow":
                     f.shadow[action[0]] = action[1]
-        held = (cfg.pre_taps, cfg.pre_taps - 1)
-        if bank.write and owns[0] and owns_before[0] and bank.tap < cfg.taps and bank.tap not in held:
+        if bank.write and owned and owned_before and bank.tap < cfg.taps:
             f.shadow[bank.tap] = bank.value
         if bank.swap or any(kind == "swap" for kind, _ in due):
             f.active = f.shadow.copy()
@@ -1008,7 +1009,7 @@ class Lane:
         f = self.fields
         for m_ in range(LEVELS):
             if levels.level_write >> m_ & 1:
-                f.level[m_] = levels.level_value
+                f.level[m_] = levels.level_value[m_]
         if levels.target_write:
             f.target = levels.target_value
 
@@ -1028,7 +1029,9 @@ class Lane:
             return bool(self.dp_rst_n and not freeze & 1)
         if owner == "gain":
             return bool(self.dp_rst_n and not freeze & 2)
-        group = {"ffe": 0, "target": 1, "levels": 2}[owner]
+        if owner == "ffe":
+            return bool(self.adapt.owns[0] or self.adapt.owns[GROUP_GAIN])
+        group = {"target": 1, "levels": 2}[owner]
         return bool(self.adapt.owns[group])
 
     # SEQUENCER COMMANDS
@@ -1149,10 +1152,12 @@ class Lane:
         self.owns_before = owns
         if port_active:
             adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"),
-                                      cmd.adapt_blind if cmd else 0)
+                                      cmd.adapt_blind if cmd else 0, f.word("adapt.TARGET_LIMITS"))
+            # the sequencer drives every group alike, the gain group with the FFE
+            freeze = self.seq.adapt_freeze(enable, f.seq_adapt_manual)
+            freeze |= (freeze & 1) << GROUP_GAIN
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
-                            self.cdr.low_density, f.active, adapt_ctrl,
-                            self.seq.adapt_freeze(enable, f.seq_adapt_manual), self.dp_rst_n)
+                            self.cdr.low_density, f.active, adapt_ctrl, freeze, self.dp_rst_n)
         else:
             self.adapt.port_reset()
 

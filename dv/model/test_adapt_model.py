@@ -10,13 +10,13 @@ import float_model  # noqa: E402
 import mlse_serial  # noqa: E402
 import nrx_model as m  # noqa: E402
 
-RESET_LEVELS = [-96, -32, 32, 96]
+RESET_LEVELS = [-48, -16, 16, 48]
 RUN_ALL = ad.AdaptCtrl(freeze=0)
 START_ADDRESS = 0x40C
 CTRL_ADDRESS = 0x400
 SEQ_CTRL_ADDRESS = 0xB00
 ADAPT_MANUAL = 0x2
-FREEZE_ALL = 0x7
+FREEZE_ALL = 0xF
 START_PLAIN = 0x00010040  # gear off, one good window, no large-error test
 
 
@@ -49,6 +49,7 @@ class Stimulus:
         self.ctrl = [ad.AdaptCtrl()] * (edges + 1)
         self.seq = [0] * (edges + 1)
         self.dp = [1] * (edges + 1)
+        self.preset = [0] * (edges + 1)
 
     def word(self, n, kind):
         if n < 0 or n > self.edges:
@@ -63,7 +64,7 @@ class Stimulus:
                     dec_word=self.word(edge - 8, "d"), table=self.tables[edge],
                     low_density=int(self.low[edge - 10]) if edge >= 10 else 0,
                     active=self.active[edge], ctrl=self.ctrl[edge], seq_freeze=self.seq[edge],
-                    dp_rst_n=self.dp[edge])
+                    dp_rst_n=self.dp[edge], preset=self.preset[edge])
 
 
 def run_engine(stim):
@@ -86,16 +87,18 @@ def reference_engine(stim):
     """The engine written word by word from the unit note.
 
     Each group's ownership comes from its run segments, each word's slot and
-    group from the counters, and each word's update from its own inputs.
+    turn from the counters, and each word's update from its own inputs.
     """
     cfg = stim.cfg
     par = cfg.par
+    taps = cfg.taps
     edges = stim.edges
-    adapted = [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
-    count = len(adapted)
+    main, first = cfg.pre_taps, cfg.pre_taps - 1
+    members = {0: [t for t in range(taps) if t not in (main, first)], 3: [first, main]}
+    owner = {t: g for g, group in members.items() for t in group}
     dp = stim.dp
     run = {g: [0] + [int(dp[e] and not stim.ctrl[e].freeze >> g & 1 and not stim.seq[e] >> g & 1)
-                     for e in range(1, edges + 1)] for g in range(3)}
+                     for e in range(1, edges + 1)] for g in range(4)}
 
     # counters as held before each edge
     slot, turn = [0] * (edges + 2), [0] * (edges + 2)
@@ -103,8 +106,8 @@ def reference_engine(stim):
         slot[e + 1] = (slot[e] + 1) % par if dp[e] else 0
         turn[e + 1] = (turn[e] + 1) % 3 if dp[e] else 0
 
-    def high(first, last):
-        return all(dp[e] for e in range(max(first, 1), last + 1))
+    def high(first_edge, last):
+        return all(dp[e] for e in range(max(first_edge, 1), last + 1))
 
     def signs(n, k):
         def samples(w, kept_from):
@@ -112,7 +115,7 @@ def reference_engine(stim):
                 return np.zeros(par, np.int64)
             return np.sign(stim.x[w])
         stream = np.concatenate([samples(n - 1, n + 2), samples(n, n + 3), samples(n + 1, n + 4)])
-        return [int(stream[par + k + cfg.pre_taps - t]) for t in range(cfg.taps)]
+        return [int(stream[par + k + cfg.pre_taps - t]) for t in range(taps)]
 
     def seed(n):
         value = 0
@@ -125,11 +128,10 @@ def reference_engine(stim):
         return value
 
     def word_update(n):
-        """(group, update closure) of word n at edge n+10, or None."""
+        """(turn, fields) of word n at edge n+10, or None."""
         if n < 0 or not stim.valid[n] or stim.low[n] or not high(n + 4, n + 9):
             return None
         k = slot[n + 4]
-        g = turn[n + 4]
         d1 = int(stim.d[n][k])
         d0 = int(stim.d[n][k - 1]) if k else seed(n)
         table = stim.tables[n + 9]
@@ -138,113 +140,172 @@ def reference_engine(stim):
         level = [int(v) for v in table.level]
         z = full + level[d1]
         sato = sign(z - int(table.threshold[0] if z < 0 else table.threshold[2]))
-        return g, dict(error=sign(full), d1=d1, lsign=sign(level[d0]), xs=signs(n, k), slot=k,
-                       blind=ctrl.blind, sato=sato, gain=sign(full) if d1 >= 2 else -sign(full),
-                       large=int(4 * abs(full) > level[2] - level[1]))
+        return turn[n + 4], dict(error=sign(full), d1=d1, d0=d0, lsign=sign(level[d0]), xs=signs(n, k),
+                                 slot=k, blind=ctrl.blind, couple=run[3][n + 9], sato=sato,
+                                 gain=sign(full) if d1 >= 2 else -sign(full),
+                                 large=int(4 * abs(full) > level[2] - level[1]),
+                                 flip=int((d1 >= 2) != (d0 >= 2)))
 
-    acc = {"tap": {t: 0 for t in adapted}, "target": 0, "level": [v << 15 for v in RESET_LEVELS]}
-    limits = {"tap": 1 << 24, "target": 1 << 23, "level": 1 << 22}
+    acc = {"tap": [0] * taps, "target": 0, "level": [v << 15 for v in ad.RESET_ACC_LEVELS]}
+    limits = {"tap": 1 << 24, "level": 1 << 22}
 
     def clamp(value, kind):
         return max(-limits[kind], min(limits[kind] - 1, value))
 
     def ints(g):
-        if g == 0:
-            return [acc["tap"][t] >> 15 for t in adapted]
+        if g in members:
+            return [acc["tap"][t] >> 15 for t in members[g]]
         if g == 1:
             return [acc["target"] >> 15]
         return [v >> 15 for v in acc["level"]]
 
-    start = {g: None for g in range(3)}  # first edge of the present run segment
-    load = {g: None for g in range(3)}
-    window = {g: (0, [], False) for g in range(3)}  # count, reference, closing
-    settled = {g: 0 for g in range(3)}
-    large = {g: [0, 0] for g in range(3)}  # open window, closed window
-    streak = {g: 0 for g in range(3)}
-    gear = {g: 0 for g in range(3)}
-    burst_at = None
-    copy = None
+    def good_window(g, e, still, counts):
+        ctrl = stim.ctrl[e]
+        if ctrl.settle_errors == 0:
+            return still
+        size = 1 << ctrl.settle_window
+        quarter = size >> 2
+        levels = [int(v) for v in stim.tables[e].level]
+        spacing = np.diff(levels)
+        even = spacing.min() > 0 and 2 * spacing.min() >= spacing.max()
+        outer = counts["d"][0] + counts["d"][3]
+        mixed = all(quarter <= c <= size - quarter for c in (outer, counts["flip"]))
+        shares = all(0.15 * size <= c <= 0.35 * size for c in counts["d"])
+        span = abs(levels[3] - levels[0] - 96) <= 4 or not run[3][e]
+        below = int(stim.tables[e].target) < ctrl.target_max
+        return (still and counts["large"] <= (size & 0xFFFF) >> ctrl.settle_errors and even and mixed
+                and shares and span and below)
+
+    def empty():
+        return {"large": 0, "flip": 0, "d": [0] * 4}
+
+    start = {g: None for g in range(4)}  # first edge of the present run segment
+    load = {g: None for g in range(4)}
+    window = {g: (0, [], False) for g in range(4)}  # count, reference, closing
+    counts = {g: [empty(), empty()] for g in range(4)}  # open window, closed window
+    settled = {g: 0 for g in range(4)}
+    streak = {g: 0 for g in range(4)}
+    gear = 0
+    tie = 0
+    timer, burst = 0, None  # burst: (copy, slot of the last edge)
     expected = {}
     for e in range(1, edges + 1):
-        bank = ad.IDLE_BANK
         levels = ad.IDLE_LEVELS
         update = word_update(e - 10)
-        if update is not None and update[0] == 1 and update[1]["blind"]:
-            update = None  # a target turn in start-up mode is lost
-        for g in range(3):
+        tie_used, tie = tie, sign(ad.preset_tap(cfg, stim.preset[e], first) * (acc["tap"][main] >> 15)
+                                  - ad.preset_tap(cfg, stim.preset[e], main) * (acc["tap"][first] >> 15))
+        before = [v >> 15 for v in acc["tap"]]
+        live = {g: run[g][e] and load[g] is not None for g in range(4)}
+        loads = set()
+        for g in range(4):
             if not run[g][e]:
                 start[g], load[g] = None, None
                 window[g] = (0, [], False)
-                settled[g] = 0
-                large[g], streak[g], gear[g] = [0, 0], 0, 0
+                counts[g], settled[g], streak[g] = [empty(), empty()], 0, 0
                 if g == 0:
-                    burst_at, copy = None, None
+                    gear = 0
                 continue
             if start[g] is None:
                 start[g] = e
             if load[g] is None:
                 if e == start[g] + 4:
                     load[g] = e
-                    if g == 0:
-                        acc["tap"] = {t: int(stim.active[e][t]) << 15 for t in adapted}
-                        burst_at = e + max(stim.ctrl[e].bank_interval, count)
+                    loads.add(g)
+                    if g in members:
+                        for t in members[g]:
+                            acc["tap"][t] = int(stim.active[e][t]) << 15
                     elif g == 1:
                         acc["target"] = int(stim.tables[e].target) << 15
                     else:
                         acc["level"] = [int(v) << 15 for v in stim.tables[e].level]
+                    if g == 0:
+                        gear = 0
                     window[g] = (0, ints(g), False)
                 continue
             number, reference, closing = window[g]
             if closing:
                 present = ints(g)
-                ctrl = stim.ctrl[e]
-                spacing = np.diff(np.asarray(stim.tables[e].level, dtype=np.int64))
-                even = spacing.min() > 0 and 2 * spacing.min() >= spacing.max()
-                good = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, reference)) and \
-                    (ctrl.settle_errors == 0 or
-                     (large[g][1] <= ((1 << ctrl.settle_window) & 0xFFFF) >> ctrl.settle_errors and even))
+                still = all(abs(a - b) <= stim.ctrl[e].settle_limit for a, b in zip(present, reference))
+                good = good_window(g, e, still, counts[g][1])
                 streak[g] = min(streak[g] + 1, 15) if good else 0
-                settled[g] = int(good and streak[g] >= ctrl.settle_count)
+                settled[g] = int(good and streak[g] >= stim.ctrl[e].settle_count)
                 reference, closing = present, False
-            if g == 0:
-                if e == burst_at:
-                    copy = (e, [acc["tap"][t] >> 15 for t in adapted])
-                    burst_at = e + max(stim.ctrl[e].bank_interval, count)
-                if copy is not None and 0 <= e - copy[0] < count:
-                    i = e - copy[0]
-                    bank = ad.BankRequest(1, adapted[i], copy[1][i], int(i == count - 1))
-            if update is not None and update[0] == g:
+            applies = update is not None and update[0] == (0 if g == 3 else g)
+            if applies and g == 1 and update[1]["blind"]:
+                applies = False  # a target turn in start-up mode is lost
+            if applies and g == 2 and update[1]["blind"] and update[1]["couple"]:
+                applies = False  # and a level turn while the gain group owns the scale
+            if applies:
                 u = update[1]
                 ctrl = stim.ctrl[e - 1]  # read before edge 9 of the word
-                geared = ctrl.gear_length and gear[g] < 1 << ctrl.gear_length
-                step = 1 << (15 - (ctrl.gear_step if geared else ctrl.step[g]))
+                shift = ctrl.step[g]
+                if g == 0 and ctrl.gear_length and gear < 1 << ctrl.gear_length:
+                    shift = ctrl.gear_step
+                step = 1 << (15 - shift)
                 error = u["sato"] if u["blind"] else u["error"]
                 if g == 0:
-                    for t in adapted:
+                    for t in members[0]:
                         acc["tap"][t] = clamp(acc["tap"][t] - error * u["xs"][t] * step, "tap")
-                elif g == 2 and u["blind"]:
-                    for m_, weight in enumerate((-3, -1, 1, 3)):
-                        acc["level"][m_] = clamp(acc["level"][m_] + weight * u["gain"] * step, "level")
-                    written = u["slot"] % 4
-                    levels = ad.LevelsRequest(level_write=1 << written, level_value=acc["level"][written] >> 15)
+                    gear = min(gear + 1, 1 << 15)
+                elif g == 3:
+                    acc["tap"][main] = clamp(acc["tap"][main] - error * u["xs"][main] * step, "tap")
+                    acc["tap"][first] = clamp(acc["tap"][first] + tie_used * (1 << 12), "tap")
                 elif g == 1:
-                    acc["target"] = clamp(acc["target"] + u["error"] * u["lsign"] * step, "target")
+                    value = acc["target"] + u["error"] * u["lsign"] * step
+                    limits_now = stim.ctrl[e]  # the limits are read at the update edge
+                    acc["target"] = min(max(value, limits_now.target_min << 15), limits_now.target_max << 15)
                     levels = ad.LevelsRequest(target_write=1, target_value=acc["target"] >> 15)
                 else:
-                    acc["level"][u["d1"]] = clamp(acc["level"][u["d1"]] + u["error"] * step, "level")
-                    levels = ad.LevelsRequest(level_write=1 << u["d1"],
-                                              level_value=acc["level"][u["d1"]] >> 15)
-                gear[g] = min(gear[g] + 1, 1 << 15)
-                large[g][0] += u["large"]
+                    if u["blind"]:
+                        for m_, weight in enumerate((-3, -1, 1, 3)):
+                            acc["level"][m_] = clamp(acc["level"][m_] + weight * u["gain"] * step, "level")
+                        written = [u["slot"] % 4]
+                    elif u["couple"] and u["d1"] in (0, 3):
+                        moved = [acc["level"][m_] + u["error"] * step for m_ in (0, 3)]
+                        if all(clamp(v, "level") == v for v in moved):
+                            acc["level"][0], acc["level"][3] = moved
+                        written = [0, 3]
+                    else:
+                        acc["level"][u["d1"]] = clamp(acc["level"][u["d1"]] + u["error"] * step, "level")
+                        written = [u["d1"]]
+                    levels = ad.LevelsRequest(
+                        level_write=sum(1 << m_ for m_ in written),
+                        level_value=tuple(acc["level"][m_] >> 15 if m_ in written else 0 for m_ in range(4)))
+                opened = counts[g][0]
+                opened["large"] += u["large"]
+                opened["flip"] += u["flip"]
+                opened["d"][u["d1"]] += 1
                 closing = number + 1 >= 1 << stim.ctrl[e].settle_window
                 number = 0 if closing else number + 1
                 if closing:
-                    large[g] = [0, large[g][0]]
+                    counts[g] = [empty(), opened]
             window[g] = (number, reference, closing)
-        expected[e] = dict(owns=[run[g][e] for g in range(3)], bank=bank, levels=levels,
-                           tap=[acc["tap"][t] >> 15 if t in acc["tap"] else 0 for t in range(cfg.taps)],
+
+        # bank bursts of the FFE and gain groups
+        interval = max(stim.ctrl[e].bank_interval, taps)
+        bank_run = run[0][e] or run[3][e]
+        bank_live = live[0] or live[3]
+        began = bank_live and timer >= interval - 1
+        if not bank_run or loads & {0, 3}:
+            timer, burst = 0, None
+        else:
+            if began:
+                timer, burst = 0, (before, 0)
+            else:
+                if bank_live:
+                    timer = min(timer + 1, 65535)
+                if burst is not None:
+                    burst = None if burst[1] == taps - 1 else (burst[0], burst[1] + 1)
+        bank = ad.IDLE_BANK
+        if burst is not None:
+            t = burst[1]
+            bank = ad.BankRequest(int(run[owner[t]][e] and (load[owner[t]] is not None)), t, burst[0][t],
+                                  int(t == taps - 1))
+
+        expected[e] = dict(owns=[run[g][e] for g in range(4)], bank=bank, levels=levels,
+                           tap=[v >> 15 for v in acc["tap"]],
                            target=acc["target"] >> 15, level=[v >> 15 for v in acc["level"]],
-                           settled=[settled[g] for g in range(3)])
+                           settled=[settled[g] for g in range(4)])
     return expected
 
 
@@ -281,7 +342,7 @@ def test_hand_updates_of_each_group():
     # LR_P8: 6 taps, 1 pre-cursor, adapted taps 2 to 5
     cfg = m.CONFIGS["NRX_CFG_LR_P8"]
     stim = Stimulus(cfg, 60, seed=2)
-    stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0))] * (stim.edges + 1)
+    stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0, 0))] * (stim.edges + 1)
     # every slot on its reference (A = 0), and no x, so only the words below move anything
     for n in range(len(stim.y)):
         stim.y[n] = np.array(RESET_LEVELS)[stim.d[n]]
@@ -290,25 +351,61 @@ def test_hand_updates_of_each_group():
     # n+10 with slot (n+3) mod 8 and group (n+3) mod 3
     n_level = 20  # slot 7, levels
     stim.d[20][6], stim.d[20][7] = 3, 2
-    stim.y[20][7] = 40  # reference L(2) = 32, e = +8
+    stim.y[20][7] = 40  # reference L(2) = 16, e = +24
     n_target = 13  # slot 0, target, d0 is the seed d(P-1) of word 12
     stim.d[12][-1] = 0
     stim.d[13][0] = 1
-    stim.y[13][0] = -40  # reference L(1) = -32, e = -8, lsign = sgn(L(0)) = -1, so A rises
-    n_ffe = 24  # slot 3, FFE
+    stim.y[13][0] = -40  # reference L(1) = -16, e = -24, lsign = sgn(L(0)) = -1, so A rises
+    n_ffe = 24  # slot 3, FFE and gain
     stim.y[24][3] = 127  # e > 0 whatever the decisions
     for n in (23, 24, 25):
         stim.x[n] = np.array([5, -7, 0, 3, -1, 2, 9, -4])
     stream = np.concatenate([stim.x[23], stim.x[24], stim.x[25]])
-    x_signs = {t: int(np.sign(stream[8 + 3 + 1 - t])) for t in (2, 3, 4, 5)}
-    assert [x_signs[t] for t in (2, 3, 4, 5)] == [0, -1, 1, -1]
+    x_signs = {t: int(np.sign(stream[8 + 3 + 1 - t])) for t in range(6)}
+    assert [x_signs[t] for t in range(6)] == [-1, 1, 0, -1, 1, -1]
     seen, engine = compare(stim)
-    assert seen[n_level + 10]["levels"] == ad.LevelsRequest(level_write=0b0100, level_value=33)
+    assert seen[n_level + 10]["levels"] == ad.LevelsRequest(level_write=0b0100, level_value=(0, 0, 17, 0))
     assert seen[n_target + 10]["levels"] == ad.LevelsRequest(target_write=1, target_value=1)
     assert seen[n_target + 10]["target"] == 1
-    assert seen[n_ffe + 9]["tap"] == [0] * 6
-    assert seen[n_ffe + 10]["tap"] == [0, 0, 0, 1, -1, 1]  # held taps report 0
-    assert seen[stim.edges]["level"] == [-96, -32, 33, 96]
+    assert seen[n_ffe + 9]["tap"] == [0, 256, 0, 0, 0, 0]
+    # the main cursor steps with the FFE taps, and the first pre-cursor holds at
+    # the ratio 0 of preset 0
+    assert seen[n_ffe + 10]["tap"] == [0, 255, 0, 1, -1, 1]
+    assert seen[stim.edges]["level"] == [-48, -16, 17, 48]
+
+
+def test_outer_levels_move_together_while_the_gain_group_runs():
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    for gain_frozen in (0, 1):
+        stim = Stimulus(cfg, 60, seed=2)
+        stim.ctrl = [replace(RUN_ALL, freeze=gain_frozen << ad.GROUP_GAIN, step=(0, 0, 0, 0))] * 61
+        for n in range(len(stim.y)):
+            stim.y[n] = np.array(RESET_LEVELS)[stim.d[n]]
+            stim.x[n] = np.zeros(cfg.par, np.int64)
+        stim.d[20][6], stim.d[20][7] = 3, 0
+        stim.y[20][7] = -40  # slot 7, levels: reference L(0) = -48, e = +8
+        seen, _ = compare(stim)
+        if gain_frozen:
+            assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b0001, level_value=(-47, 0, 0, 0))
+            assert seen[60]["level"] == [-47, -16, 16, 48]
+        else:
+            assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b1001, level_value=(-47, 0, 0, 49))
+            assert seen[60]["level"] == [-47, -16, 16, 49]
+
+
+def test_first_pre_cursor_follows_the_preset_ratio():
+    # The gain group alone, with a main-cursor step too small to matter: the
+    # first pre-cursor walks 1/8 LSB an update to p(-1)/p(0) of the preset
+    # times the main cursor, and then hunts around it.
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    for preset in range(4):
+        stim = Stimulus(cfg, 1500, seed=40 + preset)
+        stim.ctrl = [ad.AdaptCtrl(freeze=0b0111, step=(8, 8, 8, 15))] * 1501
+        stim.preset = [preset] * 1501
+        seen, _ = compare(stim)
+        first, main = ad.PRESET_TIE[preset]
+        tap = seen[1500]["tap"]
+        assert tap[1] in (255, 256) and abs(tap[0] - first * tap[1] / main) <= 1, (preset, tap)
 
 
 def test_random_streams_against_serial_reference():
@@ -331,17 +428,23 @@ def random_streams(start_fields):
         stim.low = [bool(rng.random() < 0.1) for _ in stim.low]
         freeze = 0
         seq = 0
-        ctrl = ad.AdaptCtrl(freeze=0, step=(2, 1, 0), bank_interval=int(rng.integers(0, 20)),
+        preset = 0
+        ctrl = ad.AdaptCtrl(freeze=0, step=(2, 1, 0, 3), bank_interval=int(rng.integers(0, 20)),
                             settle_window=2, settle_limit=1)
         table = stim.tables[0]
         for e in range(1, edges + 1):
             if rng.random() < 0.02:
-                freeze = int(rng.integers(0, 8))
+                freeze = int(rng.integers(0, 16))
             if rng.random() < 0.02:
-                seq = int(rng.integers(0, 8))
+                seq = int(rng.integers(0, 16))
+            if rng.random() < 0.02:
+                preset = int(rng.integers(0, 4))
             if rng.random() < 0.05:
-                ctrl = replace(ctrl, step=tuple(int(v) for v in rng.integers(0, 16, 3)),
+                ctrl = replace(ctrl, step=tuple(int(v) for v in rng.integers(0, 16, 4)),
                                settle_window=int(rng.integers(0, 4)), settle_limit=int(rng.integers(0, 3)))
+            if rng.random() < 0.02:
+                low = int(rng.integers(-256, 64))
+                ctrl = replace(ctrl, target_min=low, target_max=int(rng.integers(low, 256)))
             if start_fields and rng.random() < 0.02:
                 ctrl = replace(ctrl, settle_count=int(rng.integers(0, 4)), settle_errors=int(rng.choice([0, 0, 1, 3])),
                                blind=int(rng.random() < 0.4), gear_step=int(rng.integers(0, 16)),
@@ -351,6 +454,7 @@ def random_streams(start_fields):
                 table = m.level_tables(levels, int(rng.integers(-256, 256)))
             stim.ctrl[e] = replace(ctrl, freeze=freeze)
             stim.seq[e] = seq
+            stim.preset[e] = preset
             stim.tables[e] = table
             stim.active[e] = rng.integers(-512, 512, cfg.taps)
             stim.dp[e] = int(not (150 <= e < 154))
@@ -373,10 +477,10 @@ def test_load_and_first_update_edges():
     stim = Stimulus(cfg, 50, seed=7)
     release = 20  # freeze bits read 0 from edge 21 on
     for e in range(release + 1, stim.edges + 1):
-        stim.ctrl[e] = replace(RUN_ALL, step=(0, 0, 0))
+        stim.ctrl[e] = replace(RUN_ALL, step=(0, 0, 0, 0))
     stim.tables = [m.level_tables([-90, -30, 30, 90], 17)] * (stim.edges + 1)
     seen, engine = compare(stim)
-    assert seen[release]["owns"] == [0, 0, 0] and seen[release + 1]["owns"] == [1, 1, 1]
+    assert seen[release]["owns"] == [0, 0, 0, 0] and seen[release + 1]["owns"] == [1, 1, 1, 1]
     # loaded at U+4 = 25 from the table, so the status shows the table values
     assert seen[release + 4]["level"] == RESET_LEVELS
     assert seen[release + 5]["level"] == [-90, -30, 30, 90] and seen[release + 5]["target"] == 17
@@ -385,39 +489,53 @@ def test_load_and_first_update_edges():
 
 
 def test_bank_bursts_and_cut():
-    cfg = m.CONFIGS["NRX_CFG_LR_P8"]  # M = 4, adapted taps 2 to 5
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]  # 6 taps, the gain group's are 0 and 1
     stim = Stimulus(cfg, 80, seed=8)
     for e in range(1, stim.edges + 1):
-        stim.ctrl[e] = ad.AdaptCtrl(freeze=0 if e <= 60 else 1, step=(0, 8, 8), bank_interval=6)
+        stim.ctrl[e] = ad.AdaptCtrl(freeze=0b0110 if e <= 60 else 0b1111, step=(0, 8, 8, 0),
+                                    bank_interval=6)
     seen, _ = compare(stim)
     load = 5  # owns after 1, load at 5
     writes = {e: seen[e]["bank"] for e in seen if seen[e]["bank"].write}
     starts = [load + 6 * j for j in range(1, 10) if load + 6 * j <= 60]
-    assert sorted(writes) == [b + i for b in starts for i in range(4) if b + i <= 60]
+    assert sorted(writes) == [b + i for b in starts for i in range(6) if b + i <= 60]
     for b in starts:
-        if b + 3 <= 60:
-            assert [writes[b + i].tap for i in range(4)] == [2, 3, 4, 5]
-            assert [writes[b + i].swap for i in range(4)] == [0, 0, 0, 1]
+        if b + 5 <= 60:
+            assert [writes[b + i].tap for i in range(6)] == list(range(6))
+            assert [writes[b + i].swap for i in range(6)] == [0, 0, 0, 0, 0, 1]
             # the copy is the taps held before the start edge
-            assert [writes[b + i].value for i in range(4)] == seen[b - 1]["tap"][2:6]
+            assert [writes[b + i].value for i in range(6)] == seen[b - 1]["tap"]
     # the burst started at 59 is cut by the freeze read at 61
     assert 59 in starts and 61 not in writes and not any(w.swap for e, w in writes.items() if e > 58)
+
+
+def test_bank_bursts_of_one_tap_group():
+    # With the FFE group frozen the gain group's bursts write its own two taps
+    # and swap on the last slot without a write.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    stim = Stimulus(cfg, 40, seed=8)
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b0111, step=(0, 8, 8, 0), bank_interval=8)] * 41
+    seen, _ = compare(stim)
+    slots = [(e, seen[e]["bank"]) for e in seen if seen[e]["bank"] != ad.IDLE_BANK]
+    assert [e for e, _ in slots[:6]] == list(range(13, 19))
+    assert [(b.write, b.tap, b.swap) for _, b in slots[:6]] == [
+        (1, 0, 0), (1, 1, 0), (0, 2, 0), (0, 3, 0), (0, 4, 0), (0, 5, 1)]
 
 
 def test_interval_below_the_tap_count_is_the_tap_count():
     cfg = m.CONFIGS["NRX_CFG_LR_P8"]
     stim = Stimulus(cfg, 40, seed=9)
-    stim.ctrl = [ad.AdaptCtrl(freeze=0b110, bank_interval=1)] * (stim.edges + 1)
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b0110, bank_interval=1)] * (stim.edges + 1)
     seen, _ = compare(stim)
     writes = sorted(e for e in seen if seen[e]["bank"].write)
-    assert writes[:8] == [9, 10, 11, 12, 13, 14, 15, 16]
-    assert [seen[e]["bank"].swap for e in writes[:8]] == [0, 0, 0, 1, 0, 0, 0, 1]
+    assert writes[:12] == list(range(11, 23))
+    assert [seen[e]["bank"].swap for e in writes[:12]] == [0, 0, 0, 0, 0, 1] * 2
 
 
 def test_low_density_and_invalid_words_hold():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     stim = Stimulus(cfg, 80, seed=10)
-    stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0))] * (stim.edges + 1)
+    stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0, 0))] * (stim.edges + 1)
     stim.low = [n % 2 == 0 for n in range(len(stim.low))]
     stim.valid = [n % 4 != 1 for n in range(len(stim.valid))]
     seen, _ = compare(stim)
@@ -428,11 +546,13 @@ def test_low_density_and_invalid_words_hold():
 def test_saturation_of_each_accumulator():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]  # adapted taps 2 and 3
 
-    def run(levels, target, decision):
+    def run(levels, target, decision, freeze=0, target_min=-256, target_max=255):
         stim = Stimulus(cfg, 60, seed=11)
-        stim.ctrl = [replace(RUN_ALL, step=(0, 0, 0))] * (stim.edges + 1)
+        ctrl = replace(RUN_ALL, freeze=freeze, step=(0, 0, 0, 0), target_min=target_min,
+                       target_max=target_max)
+        stim.ctrl = [ctrl] * (stim.edges + 1)
         stim.tables = [m.level_tables(levels, target)] * (stim.edges + 1)
-        stim.active = [np.array([500, 256, 505, 510])] * (stim.edges + 1)
+        stim.active = [np.array([500, 500, 505, 510])] * (stim.edges + 1)
         for n in range(len(stim.y)):
             stim.y[n][:] = 127
             stim.d[n][:] = decision
@@ -440,28 +560,38 @@ def test_saturation_of_each_accumulator():
         return compare(stim)
 
     # reference L(3) + aL(3) = 127 - 10 below y: L(3) rises past 127, and e > 0 with x < 0
-    # raises the taps past 511
+    # raises the taps past 511. With the gain group frozen L(3) saturates alone.
+    seen, engine = run([120, 124, 125, 127], -10, 3, freeze=1 << ad.GROUP_GAIN)
+    assert seen[60]["level"] == [120, 124, 125, 127] and engine.level_acc[3] == (1 << 22) - 1
+    assert seen[60]["tap"] == [0, 0, 511, 511] and engine.tap_acc[3] == (1 << 24) - 1  # gain group never loaded
+    # with it running the outer pair would lose its span, so neither moves, and
+    # the main cursor saturates too
     seen, engine = run([120, 124, 125, 127], -10, 3)
-    assert seen[60]["level"][3] == 127 and engine.level_acc[3] == (1 << 22) - 1
-    assert seen[60]["tap"] == [0, 0, 511, 511] and engine.tap_acc[3] == (1 << 24) - 1
+    assert engine.level_acc[3] == 127 << 15 and engine.level_acc[0] == 120 << 15
+    assert seen[60]["tap"][1:] == [511, 511, 511] and engine.tap_acc[1] == (1 << 24) - 1
     # reference L(0) + aL(0) = -128 + 250 below y with L(0) < 0: A falls past -256
     seen, engine = run([-128, -127, -126, -125], -250, 0)
     assert seen[60]["target"] == -256 and engine.target_acc == -(1 << 23)
+    # and is held at its limits
+    seen, engine = run([-128, -127, -126, -125], -250, 0, target_min=-32)
+    assert seen[60]["target"] == -32 and engine.target_acc == -32 << 15
+    seen, engine = run([1, 2, 3, 4], 105, 3, target_max=112)
+    assert seen[60]["target"] == 112 and engine.target_acc == 112 << 15
 
 
 def test_settle_window():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     stim = Stimulus(cfg, 120, seed=12)
-    stim.ctrl = [ad.AdaptCtrl(freeze=0b011, step=(8, 8, 15), settle_window=2, settle_limit=1)] * 121
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b1011, step=(8, 8, 15, 8), settle_window=2, settle_limit=1)] * 121
     seen, _ = compare(stim)
     updates = [e for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS]
     # the fourth update closes the first window, settled shows it one edge later
     close = updates[3]
-    assert seen[close]["settled"] == [0, 0, 0]
+    assert seen[close]["settled"] == [0, 0, 0, 0]
     # steps of 2^-15 move an integer part by at most one within a window
-    assert all(seen[e]["settled"] == [0, 0, 1] for e in range(close + 1, 121))
+    assert all(seen[e]["settled"] == [0, 0, 1, 0] for e in range(close + 1, 121))
     # whole-LSB steps with a limit of 0 leave some windows unsettled
-    stim.ctrl = [ad.AdaptCtrl(freeze=0b011, step=(8, 8, 0), settle_window=2, settle_limit=0)] * 121
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b1011, step=(8, 8, 0, 8), settle_window=2, settle_limit=0)] * 121
     seen, _ = compare(stim)
     states = {seen[e]["settled"][2] for e in range(close + 1, 121)}
     assert states == {0, 1} or states == {0}
@@ -474,8 +604,8 @@ def test_datapath_reset_drops_ownership_one_edge_later():
     for e in range(31, 36):
         stim.dp[e] = 0  # the reset register falls after edge 30
     seen, engine = compare(stim)
-    assert seen[30]["owns"] == [1, 1, 1] and seen[31]["owns"] == [0, 0, 0]
-    assert seen[36]["owns"] == [1, 1, 1]
+    assert seen[30]["owns"] == [1, 1, 1, 1] and seen[31]["owns"] == [0, 0, 0, 0]
+    assert seen[36]["owns"] == [1, 1, 1, 1]
     writes = [e for e in seen if seen[e]["levels"] != ad.IDLE_LEVELS or seen[e]["bank"].write]
     assert not [e for e in writes if 31 <= e <= 40]
 
@@ -555,12 +685,16 @@ class LaneRun:
         return best
 
 
-def closed_loop(name, pulse, levels, target, freeze, phases, seed=21):
+def closed_loop(name, pulse, levels, target, freeze, phases, seed=21, gain_step=None):
     """Frozen for 200 words from the given values, then the groups not in freeze adapt.
 
-    phases: (words, step field) in turn. Returns the run and the symbol errors
-    of the last 150 frozen words.
+    freeze holds the FFE, target and level bits, and the gain group runs only
+    with a gain_step. phases: (words, step field) in turn. Returns the run and
+    the symbol errors of the last 150 frozen words.
     """
+    if gain_step is None:
+        freeze |= 1 << ad.GROUP_GAIN
+        gain_step = 0
     run = LaneRun(name, pulse, 20.0, seed)
     run.access(0x804, 0x1801)  # density floor 1, so words of a small P are never low density
     run.access(0x404, 8)       # bank bursts every 8 edges
@@ -570,12 +704,13 @@ def closed_loop(name, pulse, levels, target, freeze, phases, seed=21):
     run.run(200)
     frozen = run.symbol_errors(150)
     for words, step in phases:
-        run.access(0x400, step << 8 | step << 12 | step << 16 | freeze)
+        run.access(0x400, step << 8 | step << 12 | step << 16 | gain_step << 20 | freeze)
         run.run(words)
     return run, frozen
 
 
 CHANNEL_LEVELS = [-60, -20, 20, 60]  # 20 LSB a unit symbol
+MISREAD_LEVELS = [-96, -32, 32, 96]
 RESET_BANK = {"NRX_CFG_LL_P8": [0, 256, 0, 0], "NRX_CFG_LR_P8": [0, 256, 0, 0, 0, 0]}
 
 
@@ -601,7 +736,7 @@ def test_closed_loop_each_group_alone():
         assert abs(lane.fields.target - 58) <= 4, lane.fields.target  # 0.45 x 128
         assert list(lane.fields.level) == CHANNEL_LEVELS and list(lane.fields.active) == RESET_BANK[name]
 
-        run, frozen = closed_loop(name, [1.0, 0.45], RESET_LEVELS, 58, 0b011, [(1500, 0), (500, 4)])
+        run, frozen = closed_loop(name, [1.0, 0.45], MISREAD_LEVELS, 58, 0b011, [(1500, 0), (500, 4)])
         lane = run.lane
         assert frozen > 0 and run.symbol_errors(300) == 0, (name, frozen)
         assert np.abs(np.array(lane.fields.level) - CHANNEL_LEVELS).max() <= 2, lane.fields.level
@@ -628,6 +763,24 @@ def test_closed_loop_all_groups():
         assert abs(levels[3] + levels[0]) <= 4 and abs(levels[2] + levels[1]) <= 4, levels
 
 
+def test_closed_loop_gain_group():
+    # The channel's unit symbol is 20 LSB at a main cursor of 256, so the
+    # design spacing of 32 needs about 205. With the FFE and the target frozen
+    # the gain group must scale the main cursor there while the outer levels
+    # keep their span, and the lane must decide every symbol.
+    for name in ("NRX_CFG_LL_P8", "NRX_CFG_LR_P8"):
+        pre = m.CONFIGS[name].pre_taps
+        run, _ = closed_loop(name, [1.0, 0.45], RESET_LEVELS, 58, 0b011, [(2000, 2), (1000, 4)],
+                             gain_step=2)
+        lane = run.lane
+        levels = [int(v) for v in lane.fields.level]
+        assert run.symbol_errors(300) == 0, name
+        assert levels[3] - levels[0] == 96, levels
+        assert abs(int(lane.fields.active[pre]) - 205) <= 8, lane.fields.active
+        assert lane.fields.active[pre - 1] == 0  # preset 0 ties the first pre-cursor to 0
+        assert list(lane.adapt.tap) == [int(v) for v in lane.fields.active]
+
+
 def test_apb_writes_refused_while_a_group_runs():
     run, _ = closed_loop("NRX_CFG_LL_P8", [1.0, 0.45], CHANNEL_LEVELS, 58, 0b000, [(100, 6)])
     lane = run.lane
@@ -644,7 +797,7 @@ def test_apb_writes_refused_while_a_group_runs():
         if not levels.target_write:
             assert lane.fields.target == lane.adapt.target
     # frozen again, the writes go through and the group owns nothing
-    run.access(0x400, 0x00066607)
+    run.access(0x400, 0x0006660F)
     run.run(2)
     assert run.access(0x500, 5).pslverr == 0
     run.run(2)
@@ -661,14 +814,14 @@ def test_unfreeze_steps_no_value():
     run.access(0x300, 1)
     run.run(4)
     writes = []
-    run.access(0x400, 0x00066600)
+    run.access(0x400, 0x00066608)
     for _ in range(60):
         run.step()
         bank, levels = lane.adapt.bank, lane.adapt.levels
         if bank.write and bank.tap == 3:
             writes.append(("tap", bank.value, 40))
         if levels.level_write & 2:
-            writes.append(("level", levels.level_value, -20))
+            writes.append(("level", levels.level_value[1], -20))
         if levels.target_write:
             writes.append(("target", levels.target_value, 60))
     assert {kind for kind, _, _ in writes} == {"tap", "level", "target"}
@@ -701,7 +854,7 @@ def test_lane_engine_follows_the_float_engine():
         run.access(0x510, 40)
         run.run(20)
         first = len(run.samples)
-        run.access(0x400, 1 << 8 | 1 << 12 | 2 << 16)  # steps of 1/2, 1/2 and 1/4 LSB
+        run.access(0x400, 1 << 8 | 1 << 12 | 2 << 16 | 8)  # steps of 1/2, 1/2 and 1/4 LSB, gain frozen
         run.run(6000)
         x = np.concatenate(run.samples[first:]).astype(float)
         start = float_model.Adapted(taps=np.eye(cfg.taps)[cfg.pre_taps],

@@ -364,6 +364,8 @@ def run_loop_case(cfg_name, ctrl, load, count, seed, invalid=(), quiet=(), targe
         assert ctrl["trim"] == 0 and ctrl["direct"] == 0
         bench = Bench(cfg_name)
         bench.write(0x510, target)
+        for index, value in enumerate(LEVELS):
+            bench.write(0x500 + 4 * index, value & 0xFF)
         bench.write(0x900, 2)
         bench.write(0x804, density_word(ctrl))
         bench.write(0x808, ctrl["step"] | ctrl["dwell"] << 16)

@@ -10,6 +10,7 @@ from pipeline import INVALID, Word  # noqa: E402
 
 PRBS7 = 0x60
 PRBS31 = 0x48000000
+LEVELS = [-96, -32, 32, 96]  # thresholds -64, 0 and 64
 SEED = [int(bit) for bit in np.random.default_rng(30).integers(0, 2, 31)]
 GRAY_OF_PAIR = {0b00: 0, 0b01: 1, 0b11: 2, 0b10: 3}
 
@@ -338,7 +339,7 @@ def test_eye_zero_offset_agrees_with_dfe():
 
 
 def test_eye_offset_counts_slots_near_a_threshold():
-    table = m.level_tables(m.RESET_LEVELS, 0)  # thresholds -64, 0, 64
+    table = m.level_tables(LEVELS, 0)  # thresholds -64, 0, 64
     y = np.array([70, 65, 64, 10, -5, -70])
     dec, _ = m.dfe_serial(y, table.spec_threshold, 0, 0)
     # decisions 3, 3, 2, 2, 1, 0. +6 moves the thresholds to -58, 6, 70, so 70
@@ -355,7 +356,7 @@ def test_eye_offset_counts_slots_near_a_threshold():
 def test_monitor_pipeline_edges():
     cfg = m.CONFIGS["NRX_CFG_LL_P4"]
     unit = mon.Mon(cfg)
-    table = m.level_tables(m.RESET_LEVELS, 0)
+    table = m.level_tables(LEVELS, 0)
     ctrl = mon.MonCtrl(hist_enable=1, hist_slot=2, eye_offset=10)
     pcs = Word(False, (np.zeros(4, np.int64), np.zeros(4, bool)))
     for _ in range(256):

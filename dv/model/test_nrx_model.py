@@ -41,7 +41,7 @@ def test_ffe_against_convolution():
 
 def test_level_tables_reset_values():
     table = m.level_tables(m.RESET_LEVELS, 0)
-    assert list(table.threshold) == [-64, 0, 64]
+    assert list(table.threshold) == [-32, 0, 32]
     assert np.array_equal(table.spec_threshold, np.tile(table.threshold, (4, 1)))
     assert np.array_equal(table.reference, np.tile(LEVELS, (4, 1)))
 
@@ -487,7 +487,7 @@ def test_owned_level_write_is_refused():
     bench = Bench()
 
     def own(lane):
-        lane.adapt.owns = [0, 0, 1]  # as the engine presents it before the access edge
+        lane.adapt.owns = [0, 0, 1, 0]  # as the engine presents it before the access edge
 
     bench.edge(m.Apb(1, 0, 1, 0x504, 0x11, 0xF))
     apb = m.Apb(1, 1, 1, 0x504, 0x11, 0xF)
@@ -495,7 +495,7 @@ def test_owned_level_write_is_refused():
     assert bench.lane.outputs(apb).pslverr == 1
     bench.edge(apb)
     bench.edge()
-    assert bench.read(0x504) == (0xE0, 0)
+    assert bench.read(0x504) == (0xF0, 0)
     assert bench.write(0x504, 0x11) == 0
     bench.edge()
     assert bench.read(0x504) == (0x11, 0)
@@ -508,8 +508,8 @@ def test_target_is_nine_bits():
     assert bench.lane.fields.target == -16 and bench.read(0x510) == (0x1F0, 0)
     for _ in range(3):
         bench.edge()
-    # aL(h) = (-16 * L + 64) >> 7 for the reset levels: 12, 4, -4, -12
-    assert bench.read(0x540) == (-52 & 0x3FF, 0)
+    # aL(h) = (-16 * L + 64) >> 7 for the reset levels: 6, 2, -2, -6
+    assert bench.read(0x540) == (-26 & 0x3FF, 0)
 
 
 def test_histogram_read_skips_the_sample_of_its_edge():

@@ -117,8 +117,9 @@ def inner_collapsed_eye(count, rng):
 
 # SETTLE RULE
 def windows_of(eye):
-    """The large-error, outer and polarity-change counts of each window of
-    2^8 updates, one update every STRIDE samples, as the engine counts them."""
+    """The large-error counts, the decisions on each level and the
+    polarity-change counts of each window of 2^8 updates, one update every
+    STRIDE samples, as the engine counts them."""
     size = 1 << CTRL.settle_window
     index = np.arange(1, WINDOWS * size * STRIDE, STRIDE)
     assert index[-1] < eye.y.size
@@ -129,14 +130,15 @@ def windows_of(eye):
     large = 4 * np.abs(error) > level[2] - level[1]
     marks = np.array([ad.decision_marks(int(a), int(b)) for a, b in zip(d1, d0)])
     shape = (WINDOWS, size)
-    return (large.reshape(shape).sum(axis=1), marks[:, 0].reshape(shape).sum(axis=1),
-            marks[:, 1].reshape(shape).sum(axis=1))
+    decisions = np.stack([(d1 == m_).reshape(shape).sum(axis=1) for m_ in range(4)], axis=1)
+    return (large.reshape(shape).sum(axis=1), decisions, marks[:, 1].reshape(shape).sum(axis=1))
 
 
 def settle_run(eye, ctrl):
     """Good windows and the settled flag of each window, with the values still."""
-    good = [ad.window_good(True, ctrl, int(large), int(outer), int(flips), eye.table.level)
-            for large, outer, flips in zip(*windows_of(eye))]
+    good = [ad.window_good(True, ctrl, int(large), [int(n) for n in decisions], int(flips),
+                           eye.table.level, eye.table.target, scaled=False)
+            for large, decisions, flips in zip(*windows_of(eye))]
     streak = 0
     settled = []
     for flag in good:
@@ -165,9 +167,11 @@ def test_good_eyes_settle():
         # four good windows in a row, and at most one window in twenty rejected
         assert settled[:8].any(), (loss_db, good)
         assert good.mean() >= 0.95, (loss_db, good.mean())
-        _, outer, flips = windows_of(eye)
+        _, decisions, flips = windows_of(eye)
         size = 1 << CTRL.settle_window
+        outer = decisions[:, 0] + decisions[:, 3]
         assert abs(outer.mean() / size - 0.5) < 0.05 and abs(flips.mean() / size - 0.5) < 0.05
+        assert np.abs(decisions.mean(axis=0) / size - 0.25).max() < 0.03
 
 
 def test_the_reported_wrong_eye_is_rejected():
@@ -175,13 +179,15 @@ def test_the_reported_wrong_eye_is_rejected():
     assert eye.ser > 0.7
     # the slicer error, the large errors and the level spread all pass, so the
     # rule without the decision test settles on it
-    large, outer, flips = windows_of(eye)
+    large, decisions, flips = windows_of(eye)
     assert all(previous_rule(int(n), eye.table.level) for n in large)
     # the decisions never take an outer level and change polarity every time
+    outer = decisions[:, 0] + decisions[:, 3]
     assert outer.max() == 0 and flips.min() == 1 << CTRL.settle_window
     # from an outer seed they alternate on the outer levels instead
     eye = Eye(eye.y, eye.symbols, eye.table.level, 128, seed=0)
-    _, outer, flips = windows_of(eye)
+    _, decisions, flips = windows_of(eye)
+    outer = decisions[:, 0] + decisions[:, 3]
     assert outer.min() == flips.min() == 1 << CTRL.settle_window
     assert not settle_run(eye, CTRL)[0].any()
     good, settled = settle_run(eye, CTRL)
@@ -207,6 +213,26 @@ def test_plain_rule_is_unchanged():
     eye = alternating_eye(samples_needed(), np.random.default_rng(15))
     good, settled = settle_run(eye, PLAIN)
     assert good.all() and settled[3:].all()
+
+
+def test_level_shares_span_and_target():
+    # 15% to 35% of a window on every level: 20 n within 3 W and 7 W
+    assert ad.shares_even([39, 89, 64, 64], 8) and ad.shares_even([89, 39, 64, 64], 8)
+    assert not ad.shares_even([38, 90, 64, 64], 8) and not ad.shares_even([64, 64, 90, 38], 8)
+    assert ad.shares_even([1, 1, 1, 1], 2) and not ad.shares_even([2, 0, 1, 1], 2)
+    # the outer span within D/8 of 3D, and tested only while the gain group runs
+    assert ad.span_right([-48, -16, 16, 48]) and ad.span_right([-52, -16, 16, 48])
+    assert ad.span_right([-44, -16, 16, 48]) and not ad.span_right([-53, -16, 16, 48])
+    assert not ad.span_right([-43, -16, 16, 48])
+    eye = designed_eye(12, samples_needed(), np.random.default_rng(16))
+    large, decisions, flips = [v[0] for v in windows_of(eye)]
+    args = (CTRL, int(large), [int(n) for n in decisions], int(flips))
+    assert ad.window_good(True, *args, eye.table.level, 0, scaled=False)
+    assert not ad.window_good(True, *args, [-60, -20, 20, 60], 0, scaled=True)
+    assert ad.window_good(True, *args, [-50, -17, 15, 46], 0, scaled=True)
+    # a target at its upper limit never settles
+    assert not ad.window_good(True, *args, eye.table.level, CTRL.target_max, scaled=False)
+    assert ad.window_good(True, *args, eye.table.level, CTRL.target_max - 1, scaled=False)
 
 
 def test_quarter_bounds():

@@ -17,6 +17,7 @@ module nrx_ffe_no_mix_adapt_fv
     input logic                                                    low_density_i,
     input nrx_adapt_ctrl_t                                         ctrl_i,
     input logic             [       NRX_GROUPS-1:0]                seq_freeze_i,
+    input logic             [     NRX_PRESET_W-1:0]                preset_i,
     input nrx_bank_req_t                                           bank_apb_i
 );
 
@@ -52,6 +53,7 @@ module nrx_ffe_no_mix_adapt_fv
   nrx_bank_req_t                     bank_adapt;
   nrx_levels_ctrl_t                  levels_adapt;
   logic             [NRX_GROUPS-1:0] owns;
+  logic                              bank_owned;
   nrx_adapt_stat_t                   adapt_stat;
 
   assign x_word.valid    = x_valid_i;
@@ -79,6 +81,7 @@ module nrx_ffe_no_mix_adapt_fv
       .active_i     (stat.active),
       .ctrl_i       (ctrl_i),
       .seq_freeze_i (seq_freeze_i),
+      .preset_i     (preset_i),
       .bank_o       (bank_adapt),
       .levels_o     (levels_adapt),
       .owns_o       (owns),
@@ -86,6 +89,9 @@ module nrx_ffe_no_mix_adapt_fv
   );
 
   // FFE
+  // The FFE and gain groups share the bank.
+  assign bank_owned = owns[NRX_GROUP_FFE] || owns[NRX_GROUP_GAIN];
+
   nrx_ffe #(
       .CFG     (CFG),
       .x_word_t(nrx_sample_word_t),
@@ -98,7 +104,7 @@ module nrx_ffe_no_mix_adapt_fv
       .y_o         (ffe_y),
       .bank_apb_i  (bank_apb_i),
       .bank_adapt_i(bank_adapt),
-      .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .adapt_owns_i(bank_owned),
       .stat_o      (stat)
   );
 
@@ -112,7 +118,7 @@ module nrx_ffe_no_mix_adapt_fv
       .x_sample_i  (x_sample_i),
       .bank_apb_i  (bank_apb_i),
       .bank_adapt_i(bank_adapt),
-      .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .adapt_owns_i(bank_owned),
       .y_valid_i   (ffe_y.valid),
       .y_sample_i  (ffe_y.sample),
       .stat_i      (stat)
@@ -120,25 +126,21 @@ module nrx_ffe_no_mix_adapt_fv
 
   // ENGINE WRITES ARE TAKEN
   // Every write the engine presents reaches the shadow bank: it is owned on
-  // both edges the FFE looks at, and it never names a held tap.
+  // both edges the FFE looks at.
   logic owned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owned_q <= 1'b0;
     end else begin
-      owned_q <= owns[NRX_GROUP_FFE];
+      owned_q <= bank_owned;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && bank_adapt.write) begin
-      assert (owns[NRX_GROUP_FFE] && owned_q);
-      assert (32'(bank_adapt.tap) != CFG.pre_taps && 32'(bank_adapt.tap) != CFG.pre_taps - 1);
+      assert (bank_owned && owned_q);
       assert (32'(bank_adapt.tap) < CFG.taps);
-    end
-    if (rst_ni && bank_adapt.swap) begin
-      assert (bank_adapt.write);
     end
   end
 

@@ -46,8 +46,7 @@ module nrx_ffe_no_mix_check
       if (!ref_owned_q && bank_apb_i.write && int'(bank_apb_i.tap) == t) begin
         ref_shadow_d[t] = bank_apb_i.value;
       end
-      if (adapt_owns_i && ref_owned_q && bank_adapt_i.write && int'(bank_adapt_i.tap) == t &&
-          t != Pre && t != Pre - 1) begin
+      if (adapt_owns_i && ref_owned_q && bank_adapt_i.write && int'(bank_adapt_i.tap) == t) begin
         ref_shadow_d[t] = bank_adapt_i.value;
       end
     end

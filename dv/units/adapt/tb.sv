@@ -27,6 +27,9 @@ module tb;
   localparam int Ffe = 0;
   localparam int Target = 1;
   localparam int Lvl = 2;
+  localparam int Gain = 3;
+  localparam int Groups = 4;
+  localparam int Spacing = 32;
 
   `NRX_TYPEDEF_ALL(CFG)
 
@@ -42,6 +45,7 @@ module tb;
   logic                                                low_density;
   nrx_adapt_ctrl_t                                     ctrl;
   logic             [  NRX_GROUPS-1:0]                 seq_freeze;
+  logic             [NRX_PRESET_W-1:0]                 preset;
   nrx_bank_req_t                                       bank_adapt;
   nrx_levels_ctrl_t                                    levels_adapt;
   logic             [  NRX_GROUPS-1:0]                 owns;
@@ -62,8 +66,11 @@ module tb;
   nrx_dfe_ctrl_t                                       dfe_ctrl;
 
   bit                                                  closed_loop;
+  logic                                                bank_owned;
 
   always #2 clk = !clk;
+
+  assign bank_owned = owns[NRX_GROUP_FFE] || owns[NRX_GROUP_GAIN];
 
   assign y_in      = closed_loop ? ffe_y : rand_y;
   assign dec_in    = closed_loop ? dfe_dec : rand_dec;
@@ -87,6 +94,7 @@ module tb;
       .active_i     (active_in),
       .ctrl_i       (ctrl),
       .seq_freeze_i (seq_freeze),
+      .preset_i     (preset),
       .bank_o       (bank_adapt),
       .levels_o     (levels_adapt),
       .owns_o       (owns),
@@ -105,7 +113,7 @@ module tb;
       .y_o         (ffe_y),
       .bank_apb_i  (bank_apb),
       .bank_adapt_i(bank_adapt),
-      .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .adapt_owns_i(bank_owned),
       .stat_o      (ffe_stat)
   );
 
@@ -120,7 +128,7 @@ module tb;
       .x_sample_i  (x_word.sample),
       .bank_apb_i  (bank_apb),
       .bank_adapt_i(bank_adapt),
-      .adapt_owns_i(owns[NRX_GROUP_FFE]),
+      .adapt_owns_i(bank_owned),
       .y_valid_i   (ffe_y.valid),
       .y_sample_i  (ffe_y.sample),
       .stat_i      (ffe_stat)
@@ -168,16 +176,17 @@ module tb;
     int reference[4][4];
   } table_t;
 
-  xword_t h_x                                                          [Hist];
-  int     h_y                                                          [Hist] [P];
-  dword_t h_dec                                                        [Hist];
-  table_t h_table                                                      [Hist];
-  int     h_slot                                                       [Hist];
-  int     h_turn                                                       [Hist];
-  int     h_seed                                                       [Hist];
-  int     h_step                                                       [Hist] [3];
-  bit     h_blind                                                      [Hist];
-  bit     h_gear                                                       [Hist] [3];
+  xword_t h_x              [Hist];
+  int     h_y              [Hist] [     P];
+  dword_t h_dec            [Hist];
+  table_t h_table          [Hist];
+  int     h_slot           [Hist];
+  int     h_turn           [Hist];
+  int     h_seed           [Hist];
+  int     h_step           [Hist] [Groups];
+  bit     h_blind          [Hist];
+  bit     h_couple         [Hist];
+  bit     h_gear           [Hist];
 
   int     model_edge;  // number of the edge being modelled
   int     slot_count;
@@ -185,55 +194,62 @@ module tb;
   int     seed;
 
   // engine state after the last edge
-  bit     m_owns                                                       [   3];
-  bit     m_loaded                                                     [   3];
-  int     m_run_edges                                                  [   3];
-  longint m_tap                                                        [Taps];
+  bit     m_owns           [Groups];
+  bit     m_loaded         [Groups];
+  int     m_run_edges      [Groups];
+  longint m_tap            [  Taps];
   longint m_target;
-  longint m_level                                                      [   4];
+  longint m_level          [     4];
+  int     m_tie;  // sign of the phase tie, registered from the taps
   int     m_timer;
-  int     m_burst;  // index presented after the last edge, -1 for none
-  int     m_copy                                                       [   M];
-  int     m_count                                                      [   3];
-  int     m_large_count                                                [   3];
-  int     m_large_window                                               [   3];
-  int     m_outer_count                                                [   3];
-  int     m_outer_window                                               [   3];
-  int     m_flip_count                                                 [   3];
-  int     m_flip_window                                                [   3];
-  int     m_streak                                                     [   3];
-  int     m_gear_count                                                 [   3];
-  bit     m_close                                                      [   3];
-  bit     m_settled                                                    [   3];
-  int     m_tap_ref                                                    [Taps];
-  int     m_level_ref                                                  [   4];
+  int     m_burst;  // slot presented after the last edge, -1 for none
+  int     m_copy           [  Taps];
+  int     m_count          [Groups];
+  int     m_large_count    [Groups];
+  int     m_large_window   [Groups];
+  int     m_flip_count     [Groups];
+  int     m_flip_window    [Groups];
+  int     m_decision_count [Groups] [     4];
+  int     m_decision_window[Groups] [     4];
+  int     m_streak         [Groups];
+  int     m_gear_count;
+  bit     m_close          [Groups];
+  bit     m_settled        [Groups];
+  int     m_tap_ref        [  Taps];
+  int     m_level_ref      [     4];
   int     m_target_ref;
-  bit     m_level_write                                                [   4];
-  int     m_level_value;
+  bit     m_level_write    [     4];
+  int     m_level_value    [     4];
   bit     m_target_write;
   int     m_target_value;
 
   // coverage
-  int     cov_load                                                     [   3];
-  int     cov_apply                                                    [   3];
+  int     cov_load         [Groups];
+  int     cov_apply        [Groups];
   int     cov_held_low_density;
   int     cov_burst_start;
   int     cov_burst_swap;
   int     cov_burst_cut;
+  int     cov_burst_masked;
   int     cov_tap_sat_high;
   int     cov_tap_sat_low;
   int     cov_level_sat;
-  int     cov_target_sat;
+  int     cov_pair_move;
+  int     cov_pair_held;
+  int     cov_tie_move;
+  int     cov_target_clamp;
   int     cov_settled_rise;
   int     cov_settled_fall;
   int     cov_slot0;
-  int     cov_blind_apply                                              [   3];
+  int     cov_blind_apply  [Groups];
   int     cov_gear_apply;
   int     cov_gear_end;
   int     cov_large_fail;
   int     cov_streak_wait;
   int     cov_uneven_fail;
   int     cov_decision_fail;
+  int     cov_share_fail;
+  int     cov_span_fail;
   int     cov_eye_pass;
 
   function automatic int at(int edge_number);
@@ -260,6 +276,17 @@ module tb;
 
   function automatic bit held_tap(int t);
     return (t == Pre) || (t == Pre - 1);
+  endfunction
+
+  function automatic int group_of_tap(int t);
+    return held_tap(t) ? Gain : Ffe;
+  endfunction
+
+  // first pre-cursor and main cursor of the presets, as in the preset table
+  function automatic int preset_value(int index, bit main);
+    int first_pre[4] = '{0, -11, -48, -100};
+    int main_cursor[4] = '{128, 173, 294, 450};
+    return main ? main_cursor[index] : first_pre[index];
   endfunction
 
   function automatic int adapted_tap(int i);
@@ -292,7 +319,7 @@ module tb;
   endfunction
 
   task automatic model_reset();
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       m_owns[g] = 0;
       m_loaded[g] = 0;
       m_run_edges[g] = 0;
@@ -301,29 +328,34 @@ module tb;
       m_settled[g] = 0;
       m_large_count[g] = 0;
       m_large_window[g] = 0;
-      m_outer_count[g] = 0;
-      m_outer_window[g] = 0;
       m_flip_count[g] = 0;
       m_flip_window[g] = 0;
+      for (int m = 0; m < 4; m++) begin
+        m_decision_count[g][m]  = 0;
+        m_decision_window[g][m] = 0;
+      end
       m_streak[g] = 0;
-      m_gear_count[g] = 0;
     end
+    m_gear_count = 0;
     for (int t = 0; t < Taps; t++) begin
       m_tap[t] = 0;
       m_tap_ref[t] = 0;
+      m_copy[t] = 0;
     end
     m_target   = 0;
-    m_level[0] = -96 * 32768;
-    m_level[1] = -32 * 32768;
-    m_level[2] = 32 * 32768;
-    m_level[3] = 96 * 32768;
+    m_level[0] = -48 * 32768;
+    m_level[1] = -16 * 32768;
+    m_level[2] = 16 * 32768;
+    m_level[3] = 48 * 32768;
     for (int m = 0; m < 4; m++) m_level_ref[m] = 0;
     m_target_ref = 0;
+    m_tie = 0;
     m_timer = 0;
     m_burst = -1;
-    for (int i = 0; i < M; i++) m_copy[i] = 0;
-    for (int m = 0; m < 4; m++) m_level_write[m] = 0;
-    m_level_value  = 0;
+    for (int m = 0; m < 4; m++) begin
+      m_level_write[m] = 0;
+      m_level_value[m] = 0;
+    end
     m_target_write = 0;
     m_target_value = 0;
   endtask
@@ -331,31 +363,33 @@ module tb;
   // Records the inputs presented before edge E = model_edge and steps the model.
   task automatic model_step();
     int     e;
-    bit     run        [   3];
-    bit     load       [   3];
-    bit     apply      [   3];
+    bit     run        [Groups];
+    bit     load       [Groups];
+    bit     live       [Groups];
+    bit     apply      [Groups];
     bit     word_valid;
     int     slot;
-    int     group;
+    int     turn;
     int     d0;
     int     d1;
     int     error;
     int     error_sign;
     int     level_sign;
-    int     x_sign     [Taps];
+    int     x_sign     [  Taps];
     bit     blind;
+    bit     couple;
     bit     large_error;
-    bit     outer;
     bit     flip;
     int     blind_value;
     int     sato_sign;
     int     gain_sign;
     int     level_index;
-    longint step       [   3];
+    longint step       [Groups];
     bit     start;
     int     interval;
-    longint tap_before [Taps];
-    bit     still      [   3];
+    int     tie_used;
+    longint tap_before [  Taps];
+    bit     still      [Groups];
 
     e = model_edge;
 
@@ -374,14 +408,12 @@ module tb;
       end
     end
 
-    // the gear picks the step from the count held before this edge
-    for (int g = 0; g < 3; g++) begin
-      bit gear;
-      gear = (ctrl.gear_length != 0) && (m_gear_count[g] < (1 << int'(ctrl.gear_length)));
-      h_step[at(e)][g] = gear ? int'(ctrl.gear_step) : int'(ctrl.step[g]);
-      h_gear[at(e)][g] = gear;
-    end
-    h_blind[at(e)] = ctrl.blind;
+    // the FFE group's gear picks its step from the count held before this edge
+    h_gear[at(e)] = (ctrl.gear_length != 0) && (m_gear_count < (1 << int'(ctrl.gear_length)));
+    for (int g = 0; g < Groups; g++) h_step[at(e)][g] = int'(ctrl.step[g]);
+    if (h_gear[at(e)]) h_step[at(e)][Ffe] = int'(ctrl.gear_step);
+    h_blind[at(e)]  = ctrl.blind;
+    h_couple[at(e)] = dp_rst_n && !ctrl.freeze[Gain] && !seq_freeze[Gain];
 
     // slot and turn counters, held at 0 in the datapath reset
     h_slot[at(e)] = dp_rst_n ? slot_count : 0;
@@ -406,7 +438,7 @@ module tb;
 
     // WORD AT ITS EDGE 10
     slot = h_slot[at(e-6)];
-    group = h_turn[at(e-6)];
+    turn = h_turn[at(e-6)];
     word_valid = h_dec[at(e-2)].valid;
     d1 = h_dec[at(e-2)].symbol[slot];
     d0 = (slot == 0) ? h_seed[at(e-2)] : h_dec[at(e-2)].symbol[slot-1];
@@ -414,9 +446,9 @@ module tb;
     error_sign = sgn(error);
     level_sign = sgn(h_table[at(e-1)].level[d0]);
     blind = h_blind[at(e-1)];
+    couple = h_couple[at(e-1)];
     large_error = 4 * ((error < 0) ? -error : error) >
         (h_table[at(e-1)].level[2] - h_table[at(e-1)].level[1]);
-    outer = (d1 == 0) || (d1 == 3);
     flip = (d1 >= 2) != (d0 >= 2);
     blind_value = error + h_table[at(e-1)].level[d1];
     sato_sign = sgn(blind_value - ((blind_value < 0) ? h_table[at(e-1)].threshold[0] :
@@ -438,34 +470,49 @@ module tb;
     end
 
     // RUN, LOAD AND UPDATE
-    for (int g = 0; g < 3; g++) begin
+    // The gain group takes the FFE group's turns.
+    for (int g = 0; g < Groups; g++) begin
+      int group_turn;
+      group_turn = (g == Gain) ? Ffe : g;
       run[g] = dp_rst_n && !ctrl.freeze[g] && !seq_freeze[g];
+      live[g] = run[g] && m_loaded[g];
       step[g] = longint'(1) <<< (FracBits - h_step[at(e-1)][g]);
       m_run_edges[g] = run[g] ? m_run_edges[g] + 1 : 0;
       load[g] = run[g] && !m_loaded[g] && (m_run_edges[g] == 5);
-      apply[g] = word_valid && !low_density && (group == g) && m_loaded[g] && run[g] &&
-          !(blind && g == Target);
-      if (word_valid && low_density && group == g && m_loaded[g] && run[g]) cov_held_low_density++;
+      apply[g] = word_valid && !low_density && (turn == group_turn) && m_loaded[g] && run[g] &&
+          !(blind && g == Target) && !(blind && couple && g == Lvl);
+      if (word_valid && low_density && turn == group_turn && m_loaded[g] && run[g])
+        cov_held_low_density++;
       if (load[g]) cov_load[g]++;
       if (apply[g]) cov_apply[g]++;
       if (apply[g] && blind) cov_blind_apply[g]++;
-      if (apply[g] && h_gear[at(e-1)][g]) cov_gear_apply++;
     end
+    if (apply[Ffe] && h_gear[at(e-1)]) cov_gear_apply++;
     if (apply[Ffe] && slot == 0) cov_slot0++;
 
     for (int t = 0; t < Taps; t++) tap_before[t] = m_tap[t];
 
+    // the tie registered at the last edge steps the first pre-cursor at this one
+    tie_used = m_tie;
+    m_tie = sgn(longint'(preset_value(int'(preset), 0)) * floor_int(m_tap[Pre]) -
+                longint'(preset_value(int'(preset), 1)) * floor_int(m_tap[Pre-1]));
+
     for (int t = 0; t < Taps; t++) begin
-      if (!held_tap(t)) begin
-        if (load[Ffe]) begin
-          m_tap[t] = longint'($signed(active_in[t])) * 32768;
-        end else if (apply[Ffe]) begin
-          longint sum;
-          sum = m_tap[t] - longint'((blind ? sato_sign : error_sign) * x_sign[t]) * step[Ffe];
-          m_tap[t] = saturate(sum, NRX_COEF_W + FracBits);
-          if (m_tap[t] != sum && sum > 0) cov_tap_sat_high++;
-          if (m_tap[t] != sum && sum < 0) cov_tap_sat_low++;
+      int g;
+      g = group_of_tap(t);
+      if (load[g]) begin
+        m_tap[t] = longint'($signed(active_in[t])) * 32768;
+      end else if (apply[g]) begin
+        longint sum;
+        if (t == Pre - 1) begin
+          sum = m_tap[t] + longint'(tie_used) * 4096;
+          if (tie_used != 0) cov_tie_move++;
+        end else begin
+          sum = m_tap[t] - longint'((blind ? sato_sign : error_sign) * x_sign[t]) * step[g];
         end
+        m_tap[t] = saturate(sum, NRX_COEF_W + FracBits);
+        if (m_tap[t] != sum && sum > 0) cov_tap_sat_high++;
+        if (m_tap[t] != sum && sum < 0) cov_tap_sat_low++;
       end
     end
 
@@ -479,11 +526,19 @@ module tb;
       m_target = longint'(h_table[at(e)].target) * 32768;
     end else if (apply[Target]) begin
       longint sum;
-      sum = m_target + longint'(error_sign * level_sign) * step[Target];
-      m_target = saturate(sum, NRX_A_W + FracBits);
-      if (m_target != sum) cov_target_sat++;
+      longint low;
+      longint high;
+      sum  = m_target + longint'(error_sign * level_sign) * step[Target];
+      low  = longint'(signed_field(32'(ctrl.target_min), NRX_A_W)) * 32768;
+      high = longint'(signed_field(32'(ctrl.target_max), NRX_A_W)) * 32768;
+      m_target = (sum < low) ? low : ((sum > high) ? high : sum);
+      if (m_target != sum) cov_target_clamp++;
     end
 
+    for (int m = 0; m < 4; m++) begin
+      m_level_write[m] = 0;
+      m_level_value[m] = 0;
+    end
     if (load[Lvl]) begin
       for (int m = 0; m < 4; m++) m_level[m] = longint'(h_table[at(e)].level[m]) * 32768;
     end else if (apply[Lvl] && blind) begin
@@ -494,86 +549,96 @@ module tb;
         m_level[m] = saturate(sum, NRX_LVL_W + FracBits);
         if (m_level[m] != sum) cov_level_sat++;
       end
+      m_level_write[level_index] = 1;
+    end else if (apply[Lvl] && couple && (d1 == 0 || d1 == 3)) begin
+      // both outer levels move, or neither when one of them would saturate
+      longint low;
+      longint high;
+      low  = m_level[0] + longint'(error_sign) * step[Lvl];
+      high = m_level[3] + longint'(error_sign) * step[Lvl];
+      if (saturate(low, NRX_LVL_W + FracBits) == low &&
+          saturate(high, NRX_LVL_W + FracBits) == high) begin
+        m_level[0] = low;
+        m_level[3] = high;
+        if (error_sign != 0) cov_pair_move++;
+      end else begin
+        cov_pair_held++;
+      end
+      m_level_write[0] = 1;
+      m_level_write[3] = 1;
     end else if (apply[Lvl]) begin
       longint sum;
       sum = m_level[d1] + longint'(error_sign) * step[Lvl];
       m_level[d1] = saturate(sum, NRX_LVL_W + FracBits);
       if (m_level[d1] != sum) cov_level_sat++;
+      m_level_write[d1] = 1;
     end
 
     // LEVEL AND TARGET WRITES
-    for (int m = 0; m < 4; m++) m_level_write[m] = 0;
-    m_level_value  = 0;
-    m_target_write = 0;
-    m_target_value = 0;
-    if (apply[Lvl]) begin
-      int index;
-      index = blind ? level_index : d1;
-      m_level_write[index] = 1;
-      m_level_value = int'(floor_int(m_level[index]));
+    for (int m = 0; m < 4; m++) begin
+      if (m_level_write[m]) m_level_value[m] = int'(floor_int(m_level[m]));
     end
-    if (apply[Target]) begin
-      m_target_write = 1;
-      m_target_value = int'(floor_int(m_target));
-    end
+    m_target_write = apply[Target];
+    m_target_value = apply[Target] ? int'(floor_int(m_target)) : 0;
 
     // BANK BURSTS
-    interval = (int'(ctrl.bank_interval) > M) ? int'(ctrl.bank_interval) : M;
-    start = m_loaded[Ffe] && run[Ffe] && (m_timer >= interval - 1);
-    if (!run[Ffe]) begin
+    // The FFE and gain groups share them. A load of either ends a burst.
+    interval = (int'(ctrl.bank_interval) > Taps) ? int'(ctrl.bank_interval) : Taps;
+    start = (live[Ffe] || live[Gain]) && (m_timer >= interval - 1);
+    if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain]) begin
       if (m_burst >= 0) cov_burst_cut++;
       m_burst = -1;
     end else if (start) begin
-      if (m_burst >= 0 && m_burst != M - 1) $error("tb model: burst start inside a burst");
-      for (int i = 0; i < M; i++) m_copy[i] = int'(floor_int(tap_before[adapted_tap(i)]));
+      if (m_burst >= 0 && m_burst != Taps - 1) $error("tb model: burst start inside a burst");
+      for (int t = 0; t < Taps; t++) m_copy[t] = int'(floor_int(tap_before[t]));
       m_burst = 0;
       cov_burst_start++;
     end else if (m_burst >= 0) begin
-      m_burst = (m_burst == M - 1) ? -1 : m_burst + 1;
+      m_burst = (m_burst == Taps - 1) ? -1 : m_burst + 1;
     end
-    if (m_burst == M - 1) cov_burst_swap++;
-    if (!run[Ffe] || load[Ffe] || start) begin
+    if (m_burst == Taps - 1) cov_burst_swap++;
+    if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || start) begin
       m_timer = 0;
-    end else if (m_loaded[Ffe] && m_timer < 65535) begin
+    end else if ((live[Ffe] || live[Gain]) && m_timer < 65535) begin
       m_timer++;
     end
 
     // SETTLE WINDOWS
-    still[Ffe] = 1;
+    for (int g = 0; g < Groups; g++) still[g] = 1;
     for (int t = 0; t < Taps; t++) begin
-      if (!held_tap(t)) begin
-        int move;
-        move = int'(floor_int(tap_before[t])) - m_tap_ref[t];
-        if (move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit)) still[Ffe] = 0;
-      end
+      int move;
+      move = int'(floor_int(tap_before[t])) - m_tap_ref[t];
+      if (move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit))
+        still[group_of_tap(t)] = 0;
     end
     begin
       int move;
       move = int'(floor_int(m_target)) - m_target_ref;
       still[Target] = !(move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit));
     end
-    still[Lvl] = 1;
     for (int m = 0; m < 4; m++) begin
       int move;
       move = int'(floor_int(m_level[m])) - m_level_ref[m];
       if (move > int'(ctrl.settle_limit) || move < -int'(ctrl.settle_limit)) still[Lvl] = 0;
     end
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       if (!run[g] || load[g]) begin
         m_count[g]   = 0;
         m_close[g]   = 0;
         m_settled[g] = 0;
         m_large_count[g] = 0;
         m_large_window[g] = 0;
-        m_outer_count[g] = 0;
-        m_outer_window[g] = 0;
         m_flip_count[g] = 0;
         m_flip_window[g] = 0;
+        for (int m = 0; m < 4; m++) begin
+          m_decision_count[g][m]  = 0;
+          m_decision_window[g][m] = 0;
+        end
         m_streak[g] = 0;
-        m_gear_count[g] = 0;
+        if (g == Ffe) m_gear_count = 0;
         if (load[g]) begin
           for (int t = 0; t < Taps; t++) begin
-            if (g == Ffe && !held_tap(t)) m_tap_ref[t] = int'(floor_int(m_tap[t]));
+            if (group_of_tap(t) == g) m_tap_ref[t] = int'(floor_int(m_tap[t]));
           end
           if (g == Target) m_target_ref = int'(floor_int(m_target));
           if (g == Lvl) for (int m = 0; m < 4; m++) m_level_ref[m] = int'(floor_int(m_level[m]));
@@ -583,22 +648,42 @@ module tb;
           bit good;
           bit settled;
           bit mixed;
+          bit shares;
+          bit span;
+          bit below;
+          bit even;
+          bit eye;
           int limit;
           int size;
+          int outer;
+          int lv[4];
+          lv = h_table[at(e)].level;
           size = 1 << int'(ctrl.settle_window);
           limit = size >> int'(ctrl.settle_errors);
+          outer = m_decision_window[g][0] + m_decision_window[g][3];
           // outer decisions and polarity changes from a quarter to three quarters
-          mixed = m_outer_window[g] >= size / 4 && m_outer_window[g] <= size - size / 4 &&
+          mixed = outer >= size / 4 && outer <= size - size / 4 &&
               m_flip_window[g] >= size / 4 && m_flip_window[g] <= size - size / 4;
-          good = still[g] && (ctrl.settle_errors == 0 ||
-                              (m_large_window[g] <= limit && levels_even(h_table[at(e)].level) &&
-                               mixed));
-          if (still[g] && m_large_window[g] <= limit && ctrl.settle_errors != 0 &&
-              !levels_even(h_table[at(e)].level))
-            cov_uneven_fail++;
-          if (still[g] && m_large_window[g] <= limit && ctrl.settle_errors != 0 &&
-              levels_even(h_table[at(e)].level) && !mixed)
-            cov_decision_fail++;
+          // every level 15% to 35% of the decisions
+          shares = 1;
+          for (int m = 0; m < 4; m++) begin
+            if (real'(m_decision_window[g][m]) < 0.15 * real'(size) ||
+                real'(m_decision_window[g][m]) > 0.35 * real'(size))
+              shares = 0;
+          end
+          // the outer span within D/8 of 3D while the gain group owns the scale
+          span = !run[Gain] || ((lv[3] - lv[0] - 3 * Spacing <= Spacing / 8) &&
+                                (3 * Spacing - (lv[3] - lv[0]) <= Spacing / 8));
+          below = h_table[at(e)].target < signed_field(32'(ctrl.target_max), NRX_A_W);
+          even = levels_even(lv);
+          eye = m_large_window[g] <= limit && even && span && below;
+          good = still[g] && (ctrl.settle_errors == 0 || (eye && mixed && shares));
+          if (still[g] && ctrl.settle_errors != 0) begin
+            if (m_large_window[g] <= limit && !even) cov_uneven_fail++;
+            if (m_large_window[g] <= limit && even && !span) cov_span_fail++;
+            if (eye && !mixed) cov_decision_fail++;
+            if (eye && mixed && !shares) cov_share_fail++;
+          end
           if (still[g] && !good) cov_large_fail++;
           m_streak[g] = good ? ((m_streak[g] < 15) ? m_streak[g] + 1 : 15) : 0;
           settled = good && (m_streak[g] >= int'(ctrl.settle_count));
@@ -607,44 +692,45 @@ module tb;
           if (settled && !m_settled[g]) cov_settled_rise++;
           if (!settled && m_settled[g]) cov_settled_fall++;
           m_settled[g] = settled;
-          if (g == Ffe) begin
-            for (int t = 0; t < Taps; t++) begin
-              if (!held_tap(t)) m_tap_ref[t] = int'(floor_int(m_tap[t]));
-            end
+          for (int t = 0; t < Taps; t++) begin
+            if (group_of_tap(t) == g) m_tap_ref[t] = int'(floor_int(m_tap[t]));
           end
           if (g == Target) m_target_ref = int'(floor_int(m_target));
           if (g == Lvl) for (int m = 0; m < 4; m++) m_level_ref[m] = int'(floor_int(m_level[m]));
         end
         m_close[g] = 0;
         if (apply[g]) begin
+          m_large_count[g] += int'(large_error);
+          m_flip_count[g] += int'(flip);
+          m_decision_count[g][d1]++;
           if (m_count[g] >= (1 << int'(ctrl.settle_window)) - 1) begin
             m_count[g] = 0;
             m_close[g] = 1;
-            m_large_window[g] = m_large_count[g] + int'(large_error);
+            m_large_window[g] = m_large_count[g];
             m_large_count[g] = 0;
-            m_outer_window[g] = m_outer_count[g] + int'(outer);
-            m_outer_count[g] = 0;
-            m_flip_window[g] = m_flip_count[g] + int'(flip);
+            m_flip_window[g] = m_flip_count[g];
             m_flip_count[g] = 0;
+            for (int m = 0; m < 4; m++) begin
+              m_decision_window[g][m] = m_decision_count[g][m];
+              m_decision_count[g][m]  = 0;
+            end
           end else begin
             m_count[g]++;
-            m_large_count[g] += int'(large_error);
-            m_outer_count[g] += int'(outer);
-            m_flip_count[g] += int'(flip);
           end
-          if (m_gear_count[g] < 32768) begin
-            m_gear_count[g]++;
-            if (ctrl.gear_length != 0 && m_gear_count[g] == (1 << int'(ctrl.gear_length)))
+          if (g == Ffe && m_gear_count < 32768) begin
+            m_gear_count++;
+            if (ctrl.gear_length != 0 && m_gear_count == (1 << int'(ctrl.gear_length)))
               cov_gear_end++;
           end
         end
       end
     end
 
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       m_owns[g]   = run[g];
       m_loaded[g] = run[g] && (m_loaded[g] || load[g]);
     end
+    if (m_burst >= 0 && !m_loaded[group_of_tap(m_burst)]) cov_burst_masked++;
   endtask
 
   // CHECKS
@@ -659,7 +745,7 @@ module tb;
 
   task automatic check_outputs();
     checks++;
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       if (owns[g] !== m_owns[g])
         fail($sformatf("owns_o[%0d] is %b, expected %b", g, owns[g], m_owns[g]));
       if (stat.running[g] !== m_owns[g]) fail($sformatf("running[%0d]", g));
@@ -669,7 +755,7 @@ module tb;
     end
     for (int t = 0; t < NRX_MAX_TAPS; t++) begin
       int want;
-      want = (t < Taps && !held_tap(t)) ? int'(floor_int(m_tap[t])) : 0;
+      want = (t < Taps) ? int'(floor_int(m_tap[t])) : 0;
       if (signed_field(32'(stat.tap[t]), NRX_COEF_W) !== want) begin
         fail($sformatf(
              "tap %0d is %0d, expected %0d", t, signed_field(32'(stat.tap[t]), NRX_COEF_W), want));
@@ -701,11 +787,11 @@ module tb;
            ));
     end
 
-    // bank request
+    // bank request, a tap written only while its group is loaded
     if (m_burst >= 0) begin
-      if (bank_adapt.write !== 1'b1) fail("bank write missing");
-      if (int'(bank_adapt.tap) !== adapted_tap(m_burst)) begin
-        fail($sformatf("bank tap %0d, expected %0d", bank_adapt.tap, adapted_tap(m_burst)));
+      if (bank_adapt.write !== m_loaded[group_of_tap(m_burst)]) fail("bank write strobe");
+      if (int'(bank_adapt.tap) !== m_burst) begin
+        fail($sformatf("bank tap %0d, expected %0d", bank_adapt.tap, m_burst));
       end
       if (signed_field(32'(bank_adapt.value), NRX_COEF_W) !== m_copy[m_burst]) begin
         fail($sformatf(
@@ -716,7 +802,7 @@ module tb;
              m_copy[m_burst]
              ));
       end
-      if (bank_adapt.swap !== (m_burst == M - 1)) fail("bank swap");
+      if (bank_adapt.swap !== (m_burst == Taps - 1)) fail("bank swap");
     end else if (bank_adapt !== '0) begin
       fail("bank request without a burst");
     end
@@ -724,15 +810,16 @@ module tb;
     // level and target writes
     for (int m = 0; m < 4; m++) begin
       if (levels_adapt.level_write[m] !== m_level_write[m]) fail($sformatf("level_write[%0d]", m));
-    end
-    if (signed_field(32'(levels_adapt.level_value), NRX_LVL_W) !== m_level_value) begin
-      fail($sformatf(
-           "level_value %0d, expected %0d",
-           signed_field(
-               32'(levels_adapt.level_value), NRX_LVL_W
-           ),
-           m_level_value
-           ));
+      if (signed_field(32'(levels_adapt.level_value[m]), NRX_LVL_W) !== m_level_value[m]) begin
+        fail($sformatf(
+             "level_value[%0d] %0d, expected %0d",
+             m,
+             signed_field(
+                 32'(levels_adapt.level_value[m]), NRX_LVL_W
+             ),
+             m_level_value[m]
+             ));
+      end
     end
     if (levels_adapt.target_write !== m_target_write) fail("target_write");
     if (signed_field(32'(levels_adapt.target_value), NRX_A_W) !== m_target_value) begin
@@ -837,13 +924,20 @@ module tb;
       for (int t = 0; t < NRX_MAX_TAPS; t++) rand_active[t] = random_coef();
     end
     low_density = ($urandom_range(6) == 0);
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       if ($urandom_range(59) == 0) ctrl.freeze[g] = !ctrl.freeze[g];
       if ($urandom_range(89) == 0) seq_freeze[g] = !seq_freeze[g];
       if ($urandom_range(299) == 0) ctrl.step[g] = 4'($urandom_range(15));
       if ($urandom_range(899) == 0) ctrl.step[g] = 4'd0;
     end
-    if ($urandom_range(199) == 0) ctrl.bank_interval = 16'($urandom_range(3 * M));
+    if ($urandom_range(199) == 0) ctrl.bank_interval = 16'($urandom_range(3 * Taps));
+    if ($urandom_range(199) == 0) preset = NRX_PRESET_W'($urandom_range(NRX_PRESETS - 1));
+    if ($urandom_range(299) == 0) begin
+      int low;
+      low = $urandom_range(64) - 64;
+      ctrl.target_min = NRX_A_W'(low);
+      ctrl.target_max = NRX_A_W'(low + $urandom_range(127));
+    end
     if ($urandom_range(199) == 0) ctrl.settle_window = 4'($urandom_range(4));
     if ($urandom_range(199) == 0) ctrl.settle_limit = 4'($urandom_range(3));
     if ($urandom_range(199) == 0) ctrl.settle_count = 4'($urandom_range(3));
@@ -961,11 +1055,12 @@ module tb;
   int aid_errors;
   int block_words;
   int block_errors;
-  bit block_settled[3];
+  bit block_settled[Groups];
   int block_number;
   int settled_in_drift;
   int drift_blocks;
-  int first_settled[3];
+  int first_settled[Groups];
+  bit gain_run;  // the gain group runs in the closed loop
   int y_queue[$];  // equalized samples of every valid FFE word, in order
   int last_decision;
   int last_sent;
@@ -1041,10 +1136,11 @@ module tb;
   // its values before W, and otherwise strobes the unit after W.
   nrx_bank_req_t    next_bank_apb;
   nrx_levels_ctrl_t next_levels_apb;
-  int               refused         [3];
+  int               refused         [Groups];
 
+  // The FFE and gain groups share the bank, so either refuses a tap write.
   function automatic bit apb_write_tap(int t, int value);
-    if (owns[NRX_GROUP_FFE]) begin
+    if (bank_owned) begin
       refused[Ffe]++;
       return 0;
     end
@@ -1064,7 +1160,7 @@ module tb;
       return 0;
     end
     next_levels_apb.level_write[m] = 1'b1;
-    next_levels_apb.level_value = NRX_LVL_W'(value);
+    next_levels_apb.level_value = {NRX_LEVELS{NRX_LVL_W'(value)}};
     return 1;
   endfunction
 
@@ -1082,7 +1178,7 @@ module tb;
   // and no group may report settled in it.
   task automatic monitor_block();
     block_words++;
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       if (stat.settled[g] === 1'b1) begin
         block_settled[g] = 1'b1;
         if (first_settled[g] < 0) first_settled[g] = block_number * BlockWords + block_words;
@@ -1091,13 +1187,14 @@ module tb;
     if (block_words == BlockWords) begin
       bit drift;
       drift = block_errors > BlockWords * P / 1000;
-      $display("tb adapt block %0d: %0d symbol errors, settled %0d%0d%0d, levels %0d %0d %0d %0d, a = %0d/128%s",
+      $display("tb adapt block %0d: %0d symbol errors, settled %0d%0d%0d%0d, levels %0d %0d %0d %0d, a = %0d/128%s",
                block_number, block_errors, block_settled[0], block_settled[1], block_settled[2],
+               block_settled[3],
                signed_field(32'(stat.level[0]), NRX_LVL_W), signed_field(32'(stat.level[1]), NRX_LVL_W),
                signed_field(32'(stat.level[2]), NRX_LVL_W), signed_field(32'(stat.level[3]), NRX_LVL_W),
                signed_field(32'(stat.target), NRX_A_W), ctrl.blind ? ", start-up" : "");
       if (drift) drift_blocks++;
-      for (int g = 0; g < 3; g++) begin
+      for (int g = 0; g < Groups; g++) begin
         if (drift && block_settled[g]) settled_in_drift++;
         block_settled[g] = 1'b0;
       end
@@ -1172,7 +1269,7 @@ module tb;
       end
       tick(1'b1);
     end
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       if (cov_load[g] < 3) fail($sformatf("group %0d loaded only %0d times", g, cov_load[g]));
       if (cov_apply[g] < 100)
         fail($sformatf("group %0d applied only %0d updates", g, cov_apply[g]));
@@ -1182,7 +1279,10 @@ module tb;
     if (cov_burst_cut == 0) fail("no burst cut by a freeze");
     if (cov_tap_sat_high == 0 || cov_tap_sat_low == 0) fail("tap saturation not reached");
     if (cov_level_sat == 0) fail("level saturation not reached");
-    if (cov_target_sat == 0) fail("target saturation not reached");
+    if (cov_target_clamp == 0) fail("target limits not reached");
+    if (cov_tie_move < 100) fail("too few steps of the phase tie");
+    if (cov_pair_move < 100) fail("too few coupled moves of the outer levels");
+    if (cov_burst_masked == 0) fail("no burst slot of a group that was not loaded");
     if (cov_settled_rise == 0 || cov_settled_fall == 0) fail("settled never rose and fell");
     if (cov_slot0 == 0) fail("slot 0 never adapted the taps");
     if (cov_blind_apply[Ffe] < 100 || cov_blind_apply[Lvl] < 100)
@@ -1193,15 +1293,20 @@ module tb;
     if (cov_streak_wait == 0) fail("no good window waited for its streak");
     if (cov_uneven_fail == 0) fail("no window failed on uneven levels alone");
     if (cov_decision_fail == 0) fail("no window failed on its decisions alone");
+    if (cov_share_fail == 0) fail("no window failed on its level shares alone");
+    if (cov_span_fail == 0) fail("no window failed on the outer span alone");
     if (cov_eye_pass == 0) fail("no good window passed the large-error and level tests");
     $display(
-        "tb adapt random: loads %0d/%0d/%0d, updates %0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut)",
-        cov_load[0], cov_load[1], cov_load[2], cov_apply[0], cov_apply[1], cov_apply[2],
-        cov_burst_start, cov_burst_swap, cov_burst_cut);
+        "tb adapt random: loads %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut, %0d masked slots)",
+        cov_load[0], cov_load[1], cov_load[2], cov_load[3], cov_apply[0], cov_apply[1],
+        cov_apply[2], cov_apply[3], cov_burst_start, cov_burst_swap, cov_burst_cut,
+        cov_burst_masked);
     $display(
-        "tb adapt random: saturation tap %0d/%0d level %0d target %0d, settled %0d up %0d down, %0d held",
-        cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_sat, cov_settled_rise,
+        "tb adapt random: saturation tap %0d/%0d level %0d, target clamps %0d, settled %0d up %0d down, %0d held",
+        cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_clamp, cov_settled_rise,
         cov_settled_fall, cov_held_low_density);
+    $display("tb adapt random: tie steps %0d, outer pair moves %0d (%0d held), share windows %0d, span windows %0d",
+             cov_tie_move, cov_pair_move, cov_pair_held, cov_share_fail, cov_span_fail);
     $display(
         "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, uneven-level windows %0d, decision windows %0d, eye passes %0d, streak waits %0d",
         cov_blind_apply[Ffe], cov_blind_apply[Lvl], cov_gear_apply, cov_gear_end, cov_large_fail,
@@ -1240,8 +1345,9 @@ module tb;
     sent_product = 0;
     outer_decisions = 0;
 
-    // The first pre-cursor tap is held, so a channel with a large one gets it
-    // programmed, as software would.
+    // The gain group runs only with +gain, so elsewhere the first pre-cursor
+    // tap is held and a channel with a large one gets it programmed, as
+    // software would.
     if ($value$plusargs("first_pre=%d", first_pre)) begin
       void'(apb_write_tap(Pre - 1, first_pre));
       wait_cycles(1, 1'b0);
@@ -1270,7 +1376,7 @@ module tb;
       wait_cycles(4, 1'b0);
     end
 
-    ctrl.step = {4'd4, 4'd4, 4'd4};
+    ctrl.step = {4'd5, 4'd4, 4'd4, 4'd4};
     ctrl.bank_interval = 16'd32;
     ctrl.settle_window = 4'd8;
     ctrl.settle_limit = 4'd2;
@@ -1287,10 +1393,10 @@ module tb;
       // the sequencer's order: start-up with the taps and the levels, then
       // the taps (the levels too with +levels_run), the levels and the
       // target, each until it settled or for at most 15,000 words
-      ctrl.freeze = $test$plusargs("startup_hold_levels") ? 3'b110 : 3'b010;
+      ctrl.freeze = {!gain_run, $test$plusargs("startup_hold_levels") ? 3'b110 : 3'b010};
       wait_cycles(startup_words, 1'b0);
       ctrl.blind  = 1'b0;
-      ctrl.freeze = $test$plusargs("levels_run") ? 3'b010 : 3'b110;
+      ctrl.freeze = {!gain_run, $test$plusargs("levels_run") ? 3'b010 : 3'b110};
       used = startup_words;
       for (int i = 0; i < 3; i++) begin
         int g;
@@ -1306,10 +1412,10 @@ module tb;
         $display("tb adapt converge: group %0d settled after %0d words of its step%s", g, waited,
                  (stat.settled[g] === 1'b1) ? "" : " (step timeout)");
       end
-      ctrl.freeze = '0;
+      ctrl.freeze = {!gain_run, 3'b000};
       if (used < words * 3 / 4) wait_cycles(words * 3 / 4 - used, 1'b0);
     end else begin
-      ctrl.freeze = '0;
+      ctrl.freeze = {!gain_run, 3'b000};
       wait_cycles(startup_words, 1'b0);
       ctrl.blind = 1'b0;
       wait_cycles(words * 3 / 4 - startup_words, 1'b0);
@@ -1331,7 +1437,7 @@ module tb;
           aid_errors, aid_open_words, drift_blocks - drift_before);
       if (drift_blocks != drift_before) fail("start-up mode closed the open eye");
     end
-    ctrl.step = {4'd6, 4'd7, 4'd7};
+    ctrl.step = {4'd7, 4'd6, 4'd7, 4'd7};
     wait_cycles(words / 4 - settle_words - aid_open_words, 1'b0);
     count_errors = 1'b1;
     wait_cycles(settle_words, 1'b0);
@@ -1352,15 +1458,16 @@ module tb;
              real'(decision_product) / real'(symbols_compared),
              real'(sent_product) / real'(symbols_compared),
              real'(outer_decisions) / real'(symbols_compared));
-    $display("tb adapt converge: first settled after %0d / %0d / %0d words (FFE, target, levels), %0d settled blocks in the drift phase",
-             first_settled[Ffe], first_settled[Target], first_settled[Lvl], settled_in_drift);
+    $display("tb adapt converge: first settled after %0d / %0d / %0d / %0d words (FFE, target, levels, gain), %0d settled blocks in the drift phase",
+             first_settled[Ffe], first_settled[Target], first_settled[Lvl], first_settled[Gain],
+             settled_in_drift);
     if (symbols_compared < settle_words * P / 2) fail("too few symbols compared");
     // With +expect_wrong_eye the lane is known to end on a wrong eye, on which
     // no group may ever report settled.
     if ($test$plusargs("expect_wrong_eye")) begin
       if (symbol_errors * 10 < symbols_compared) fail("the lane did not end on a wrong eye");
       if (settled_in_drift != 0) fail($sformatf("%0d settled blocks on the wrong eye", settled_in_drift));
-      for (int g = 0; g < 3; g++) begin
+      for (int g = 0; g < Groups; g++) begin
         if (first_settled[g] >= 0) fail($sformatf("group %0d settled on the wrong eye", g));
       end
       return;
@@ -1375,8 +1482,17 @@ module tb;
     end else if (settled_in_drift != 0) begin
       fail($sformatf("%0d settled blocks in the drift phase", settled_in_drift));
     end
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < (gain_run ? Groups : Gain); g++) begin
       if (stat.settled[g] !== 1'b1) fail($sformatf("group %0d not settled at the end", g));
+    end
+    // with the gain group running the outer levels keep their span
+    if (gain_run) begin
+      int span;
+      span = signed_field(32'(stat.level[3]), NRX_LVL_W) - signed_field(32'(stat.level[0]), NRX_LVL_W);
+      $display("tb adapt converge: main cursor %0d, first pre-cursor %0d, outer span %0d",
+               signed_field(32'(stat.tap[Pre]), NRX_COEF_W),
+               signed_field(32'(stat.tap[Pre-1]), NRX_COEF_W), span);
+      if (span != 3 * Spacing) fail($sformatf("outer span %0d with the gain group running", span));
     end
   endtask
 
@@ -1484,9 +1600,9 @@ module tb;
     $display("tb adapt track: %0d symbol errors in %0d symbols at the design, error rms %0.2f LSB",
              frozen_errors, symbols_compared, frozen_rms);
 
-    ctrl.step = {4'd8, 4'd8, 4'd8};
+    ctrl.step = {4'd8, 4'd8, 4'd8, 4'd8};
     ctrl.bank_interval = 16'd64;
-    ctrl.freeze = '0;
+    ctrl.freeze = 4'b1000;
     for (int w = 0; w < windows; w++) begin
       symbol_errors = 0;
       symbols_compared = 0;
@@ -1522,7 +1638,7 @@ module tb;
     int edge_level;
     bit ok;
 
-    // held taps get values of their own while everything is frozen
+    // the gain group's taps get values of their own while everything is frozen
     held_main = 250;
     held_pre = -9;
     ok = apb_write_tap(Pre, held_main);
@@ -1533,10 +1649,11 @@ module tb;
     wait_cycles(4, 1'b0);
     if (int'($signed(ffe_stat.active[Pre])) != held_main) fail("main cursor write not taken");
 
-    // run every group so the accumulators move away from the bank and table
-    ctrl.step = {4'd3, 4'd3, 4'd3};
-    ctrl.bank_interval = 16'(M);
-    ctrl.freeze = '0;
+    // run every group but the gain group so the accumulators move away from
+    // the bank and table
+    ctrl.step = {4'd3, 4'd3, 4'd3, 4'd3};
+    ctrl.bank_interval = 16'(Taps);
+    ctrl.freeze = 4'b1000;
     wait_cycles(3000, 1'b0);
 
     // OWNERSHIP: every group refuses register writes while it runs
@@ -1561,7 +1678,7 @@ module tb;
     // SAME-EDGE SWAP: a register swap on the edge of the engine's swap
     join_swap = 1'b1;
     joined = 0;
-    for (int c = 0; c < 4 * M + 8 && joined == 0; c++) tick(1'b0);
+    for (int c = 0; c < 4 * Taps + 8 && joined == 0; c++) tick(1'b0);
     if (joined == 0) fail("no engine swap seen for the shared-edge case");
     tick(1'b0);
     if (ffe_stat.swapped !== 1'b1) fail("no swap on the shared edge");
@@ -1594,10 +1711,10 @@ module tb;
     target_before = int'($signed(stat.target)) - 25;
     ok = apb_write_target(target_before);
     wait_cycles(1, 1'b0);
-    ctrl.step = {4'd12, 4'd12, 4'd12};
-    ctrl.bank_interval = 16'(M);
+    ctrl.step = {4'd12, 4'd12, 4'd12, 4'd12};
+    ctrl.bank_interval = 16'(Taps);
     // unfreeze with a register write completing on the edge ownership rises
-    ctrl.freeze = '0;
+    ctrl.freeze = 4'b1000;
     edge_level = int'($signed(levels_stat.level[1])) + 3;
     ok = apb_write_level(1, edge_level);
     if (!ok) fail("level write on the ownership edge refused");
@@ -1616,6 +1733,7 @@ module tb;
         int t;
         int value;
         t = int'(bank_adapt.tap);
+        if (held_tap(t)) fail($sformatf("tap %0d of the frozen gain group written", t));
         value = int'($signed(bank_adapt.value));
         if (value - wanted[t] > 1 || wanted[t] - value > 1) begin
           fail($sformatf("tap %0d stepped from %0d to %0d on unfreeze", t, wanted[t], value));
@@ -1624,7 +1742,7 @@ module tb;
       end
       if (levels_adapt.level_write[2] === 1'b1) begin
         int value;
-        value = int'($signed(levels_adapt.level_value));
+        value = int'($signed(levels_adapt.level_value[2]));
         if (value - level_before > 1 || level_before - value > 1) begin
           fail($sformatf("level 2 stepped from %0d to %0d on unfreeze", level_before, value));
         end
@@ -1639,7 +1757,7 @@ module tb;
     end
     if (written < M) fail("no complete burst after the unfreeze");
 
-    // HELD TAPS: the engine never wrote them
+    // GAIN TAPS: the engine never wrote them while the gain group was frozen
     if (int'($signed(
             ffe_stat.shadow[Pre]
         )) != held_main || int'($signed(
@@ -1682,10 +1800,11 @@ module tb;
     block_number = 0;
     settled_in_drift = 0;
     drift_blocks = 0;
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       block_settled[g] = 0;
       first_settled[g] = -1;
     end
+    gain_run = $test$plusargs("gain");
     last_decision = 0;
     last_sent = 0;
     error_power = 0.0;
@@ -1694,12 +1813,19 @@ module tb;
     outer_decisions = 0;
     for (int j = 0; j < ChannelTaps; j++) line[j] = 0;
     pick_channel();
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < Groups; g++) begin
       cov_load[g]  = 0;
       cov_apply[g] = 0;
       cov_blind_apply[g] = 0;
       refused[g]   = 0;
     end
+    cov_burst_masked = 0;
+    cov_pair_move = 0;
+    cov_pair_held = 0;
+    cov_tie_move = 0;
+    cov_target_clamp = 0;
+    cov_share_fail = 0;
+    cov_span_fail = 0;
     cov_gear_apply = 0;
     cov_gear_end = 0;
     cov_large_fail = 0;
@@ -1713,9 +1839,10 @@ module tb;
       h_slot[e] = 0;
       h_turn[e] = 0;
       h_seed[e] = 0;
-      for (int g = 0; g < 3; g++) h_step[e][g] = 0;
-      for (int g = 0; g < 3; g++) h_gear[e][g] = 0;
+      for (int g = 0; g < Groups; g++) h_step[e][g] = 0;
+      h_gear[e] = 0;
       h_blind[e] = 0;
+      h_couple[e] = 0;
       for (int k = 0; k < P; k++) begin
         h_x[e].sample[k] = 0;
         h_y[e][k] = 0;
@@ -1740,7 +1867,10 @@ module tb;
     low_density = 1'b0;
     ctrl = '0;
     ctrl.freeze = '1;
-    ctrl.step = {4'd8, 4'd8, 4'd8};
+    ctrl.step = {4'd8, 4'd8, 4'd8, 4'd8};
+    ctrl.target_min = -NRX_A_W'(256);
+    ctrl.target_max = NRX_A_W'(255);
+    preset = '0;
     ctrl.bank_interval = 16'd8;
     ctrl.settle_window = 4'd2;
     ctrl.settle_limit = 4'd1;

@@ -579,8 +579,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.CTRL", addr: 12'h400, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFF0FFF07,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(4) & 32'hF) << 8) | ((32'(4) & 32'hF) << 12) | ((32'(4) & 32'hF) << 16) | ((32'(8) & 32'hF) << 24) | ((32'(2) & 32'hF) << 28),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFF0F,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(0) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(4) & 32'hF) << 8) | ((32'(11) & 32'hF) << 12) | ((32'(5) & 32'hF) << 16) | ((32'(5) & 32'hF) << 20) | ((32'(8) & 32'hF) << 24) | ((32'(2) & 32'hF) << 28),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.INTERVAL", addr: 12'h404, access: NRX_ACC_RW,
@@ -589,13 +589,18 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.STATUS", addr: 12'h408, access: NRX_ACC_RO,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000707,
-           reset: ((32'(0) & 32'h7) << 0) | ((32'(0) & 32'h7) << 8),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00000F0F,
+           reset: ((32'(0) & 32'hF) << 0) | ((32'(0) & 32'hF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.START", addr: 12'h40C, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FF0FF1,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(3) & 32'hF) << 4) | ((32'(12) & 32'hF) << 8) | ((32'(4) & 32'hF) << 16) | ((32'(4) & 32'hF) << 20),
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(2) & 32'hF) << 4) | ((32'(11) & 32'hF) << 8) | ((32'(4) & 32'hF) << 16) | ((32'(6) & 32'hF) << 20),
+           owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
+  map.push_back(entry);
+  entry = '{name: "adapt.TARGET_LIMITS", addr: 12'h410, access: NRX_ACC_RW,
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h01FF01FF,
+           reset: ((32'(-32) & 32'h1FF) << 0) | ((32'(112) & 32'h1FF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TAP[0]", addr: 12'h440, access: NRX_ACC_RO,
@@ -720,22 +725,22 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[0]", addr: 12'h4C0, access: NRX_ACC_RO,
            mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(-96) & 32'hFF) << 0),
+           reset: ((32'(-48) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[1]", addr: 12'h4C4, access: NRX_ACC_RO,
            mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(-32) & 32'hFF) << 0),
+           reset: ((32'(-16) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[2]", addr: 12'h4C8, access: NRX_ACC_RO,
            mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(32) & 32'hFF) << 0),
+           reset: ((32'(16) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[3]", addr: 12'h4CC, access: NRX_ACC_RO,
            mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(96) & 32'hFF) << 0),
+           reset: ((32'(48) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TARGET", addr: 12'h4D0, access: NRX_ACC_RO,
@@ -745,22 +750,22 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[0]", addr: 12'h500, access: NRX_ACC_RW,
            mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(-96) & 32'hFF) << 0),
+           reset: ((32'(-48) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[1]", addr: 12'h504, access: NRX_ACC_RW,
            mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(-32) & 32'hFF) << 0),
+           reset: ((32'(-16) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[2]", addr: 12'h508, access: NRX_ACC_RW,
            mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(32) & 32'hFF) << 0),
+           reset: ((32'(16) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[3]", addr: 12'h50C, access: NRX_ACC_RW,
            mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(96) & 32'hFF) << 0),
+           reset: ((32'(48) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.TARGET", addr: 12'h510, access: NRX_ACC_RW,
@@ -770,7 +775,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[0]", addr: 12'h520, access: NRX_ACC_RO,
            mapped: 1 && (0 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(-64) & 32'hFF) << 0),
+           reset: ((32'(-32) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[1]", addr: 12'h524, access: NRX_ACC_RO,
@@ -780,12 +785,12 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[2]", addr: 12'h528, access: NRX_ACC_RO,
            mapped: 1 && (2 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(64) & 32'hFF) << 0),
+           reset: ((32'(32) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[0]", addr: 12'h540, access: NRX_ACC_RO,
            mapped: 1 && (0 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-64) & 32'h3FF) << 0),
+           reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[1]", addr: 12'h544, access: NRX_ACC_RO,
@@ -795,12 +800,12 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[2]", addr: 12'h548, access: NRX_ACC_RO,
            mapped: 1 && (2 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(64) & 32'h3FF) << 0),
+           reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[3]", addr: 12'h54C, access: NRX_ACC_RO,
            mapped: 1 && (3 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-64) & 32'h3FF) << 0),
+           reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[4]", addr: 12'h550, access: NRX_ACC_RO,
@@ -810,12 +815,12 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[5]", addr: 12'h554, access: NRX_ACC_RO,
            mapped: 1 && (5 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(64) & 32'h3FF) << 0),
+           reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[6]", addr: 12'h558, access: NRX_ACC_RO,
            mapped: 1 && (6 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-64) & 32'h3FF) << 0),
+           reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[7]", addr: 12'h55C, access: NRX_ACC_RO,
@@ -825,12 +830,12 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[8]", addr: 12'h560, access: NRX_ACC_RO,
            mapped: 1 && (8 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(64) & 32'h3FF) << 0),
+           reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[9]", addr: 12'h564, access: NRX_ACC_RO,
            mapped: 1 && (9 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-64) & 32'h3FF) << 0),
+           reset: ((32'(-32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[10]", addr: 12'h568, access: NRX_ACC_RO,
@@ -840,87 +845,87 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[11]", addr: 12'h56C, access: NRX_ACC_RO,
            mapped: 1 && (11 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(64) & 32'h3FF) << 0),
+           reset: ((32'(32) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[0]", addr: 12'h580, access: NRX_ACC_RO,
            mapped: 1 && (0 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-96) & 32'h3FF) << 0),
+           reset: ((32'(-48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[1]", addr: 12'h584, access: NRX_ACC_RO,
            mapped: 1 && (1 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[2]", addr: 12'h588, access: NRX_ACC_RO,
            mapped: 1 && (2 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[3]", addr: 12'h58C, access: NRX_ACC_RO,
            mapped: 1 && (3 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(96) & 32'h3FF) << 0),
+           reset: ((32'(48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[4]", addr: 12'h590, access: NRX_ACC_RO,
            mapped: 1 && (4 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-96) & 32'h3FF) << 0),
+           reset: ((32'(-48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[5]", addr: 12'h594, access: NRX_ACC_RO,
            mapped: 1 && (5 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[6]", addr: 12'h598, access: NRX_ACC_RO,
            mapped: 1 && (6 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[7]", addr: 12'h59C, access: NRX_ACC_RO,
            mapped: 1 && (7 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(96) & 32'h3FF) << 0),
+           reset: ((32'(48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[8]", addr: 12'h5A0, access: NRX_ACC_RO,
            mapped: 1 && (8 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-96) & 32'h3FF) << 0),
+           reset: ((32'(-48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[9]", addr: 12'h5A4, access: NRX_ACC_RO,
            mapped: 1 && (9 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[10]", addr: 12'h5A8, access: NRX_ACC_RO,
            mapped: 1 && (10 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[11]", addr: 12'h5AC, access: NRX_ACC_RO,
            mapped: 1 && (11 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(96) & 32'h3FF) << 0),
+           reset: ((32'(48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[12]", addr: 12'h5B0, access: NRX_ACC_RO,
            mapped: 1 && (12 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-96) & 32'h3FF) << 0),
+           reset: ((32'(-48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[13]", addr: 12'h5B4, access: NRX_ACC_RO,
            mapped: 1 && (13 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[14]", addr: 12'h5B8, access: NRX_ACC_RO,
            mapped: 1 && (14 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(16) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[15]", addr: 12'h5BC, access: NRX_ACC_RO,
            mapped: 1 && (15 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(96) & 32'h3FF) << 0),
+           reset: ((32'(48) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mlse.MARGIN", addr: 12'h600, access: NRX_ACC_RW,
