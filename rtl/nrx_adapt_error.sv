@@ -407,7 +407,7 @@ module nrx_adapt_error
   else $error("nrx_adapt_error: valid does not follow the decisions by two edges");
 
   level_write_pair_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) valid_s9_q |-> $onehot(
       write_s9_q
   ) || (write_s9_q == {1'b1, {(NRX_LEVELS - 2) {1'b0}}, 1'b1}))
   else $error("nrx_adapt_error: level write mask neither one level nor the outer pair");

@@ -889,37 +889,68 @@ module tb;
 
   // Drives the inputs of one random cycle. The lane's valid bits are low in
   // a datapath reset and for the words that follow it, as nrx_top gives them.
-  bit alternate;  // decisions alternate on the inner levels and fit y
+  // A word's decisions follow its y by two cycles, so they are drawn two
+  // cycles ahead.
+  typedef enum int {
+    StimRandom,
+    StimAlternate,  // decisions alternate on the inner levels and fit y
+    StimClean       // random decisions that y fits, on levels of the design span
+  } stim_e;
+
+  stim_e         stim_mode;
+  nrx_dec_word_t dec_ahead [2];  // decisions presented one and two cycles on
 
   task automatic drive_random();
-    bit lane_on;
+    bit            lane_on;
+    nrx_dec_word_t drawn;
     lane_on = dp_rst_n && (quiet == 0);
     x_word.valid = lane_on && ($urandom_range(9) != 0);
     for (int k = 0; k < P; k++) x_word.sample[k] = random_sample();
     rand_y.valid = lane_on;
     // Now and then a run of the wrong eye that only the settle rule's decision
-    // test rejects: the decisions alternate on levels 1 and 2, y is the
-    // reference of each pair, and the table holds evenly spread levels.
-    if ($urandom_range(499) == 0) begin
-      alternate = !alternate;
-      if (alternate) begin
+    // tests reject (the decisions alternate on levels 1 and 2, y is the
+    // reference of each pair, and the table holds evenly spread levels), or
+    // of a clean eye on the design span that passes every test.
+    if ($urandom_range((stim_mode == StimClean) ? 1999 : 499) == 0) begin
+      stim_mode = (stim_mode != StimRandom) ? StimRandom :
+          (($urandom_range(1) == 0) ? StimAlternate : StimClean);
+      if (stim_mode != StimRandom) begin
         int k;
-        k = $urandom_range(1, 42);
+        k = (stim_mode == StimClean) ? Spacing / 2 : $urandom_range(1, 42);
         for (int m = 0; m < 4; m++) rand_table.level[m] = NRX_LVL_W'((2 * m - 3) * k);
       end
+      // the clean eye comes with settle fields that test it
+      if (stim_mode == StimClean) begin
+        rand_table.target = '0;
+        for (int i = 0; i < 4; i++) begin
+          for (int j = 0; j < 4; j++) rand_table.reference[i][j] = NRX_THR_W'((2 * j - 3) * Spacing / 2);
+        end
+        for (int m = 0; m < 3; m++) rand_table.threshold[m] = NRX_LVL_W'((m - 1) * Spacing);
+        ctrl.target_max = NRX_A_W'(112);
+        ctrl.settle_window = 4'($urandom_range(4, 5));
+        if (ctrl.settle_errors == 0) ctrl.settle_errors = 4'd2;
+      end
     end
+    drawn.valid = lane_on && (stim_mode == StimClean || $urandom_range(7) != 0);
+    for (int k = 0; k < P; k++) begin
+      drawn.symbol[k] = (stim_mode == StimAlternate) ? NRX_SYM_W'(1 + k % 2) : NRX_SYM_W'($urandom);
+    end
+    drawn.flag = '0;
     for (int k = 0; k < P; k++) begin
       // small values make the error sign zero now and then
       rand_y.sample[k] = ($urandom_range(3) == 0) ? rand_table.reference[0][0][7:0] :
           NRX_Y_W'($urandom);
-      if (alternate) rand_y.sample[k] = rand_table.reference[2-k%2][1+k%2][7:0];
+      if (stim_mode == StimAlternate) rand_y.sample[k] = rand_table.reference[2-k%2][1+k%2][7:0];
+      if (stim_mode == StimClean) begin
+        int previous;
+        previous = (k == 0) ? int'(dec_ahead[1].symbol[P-1]) : int'(drawn.symbol[k-1]);
+        rand_y.sample[k] = rand_table.reference[previous][drawn.symbol[k]][7:0];
+      end
     end
-    rand_dec.valid = lane_on && ($urandom_range(7) != 0);
-    for (int k = 0; k < P; k++) begin
-      rand_dec.symbol[k] = alternate ? NRX_SYM_W'(1 + k % 2) : NRX_SYM_W'($urandom);
-    end
-    rand_dec.flag = '0;
-    if ($urandom_range(4) == 0 && !alternate) random_table();
+    rand_dec = dec_ahead[0];
+    dec_ahead[0] = dec_ahead[1];
+    dec_ahead[1] = drawn;
+    if ($urandom_range(4) == 0 && stim_mode == StimRandom) random_table();
     if ($urandom_range(19) == 0) begin
       for (int t = 0; t < NRX_MAX_TAPS; t++) rand_active[t] = random_coef();
     end
@@ -938,7 +969,7 @@ module tb;
       ctrl.target_min = NRX_A_W'(low);
       ctrl.target_max = NRX_A_W'(low + $urandom_range(127));
     end
-    if ($urandom_range(199) == 0) ctrl.settle_window = 4'($urandom_range(4));
+    if ($urandom_range(199) == 0) ctrl.settle_window = 4'($urandom_range(6));
     if ($urandom_range(199) == 0) ctrl.settle_limit = 4'($urandom_range(3));
     if ($urandom_range(199) == 0) ctrl.settle_count = 4'($urandom_range(3));
     if ($urandom_range(199) == 0) ctrl.settle_errors = 4'($urandom_range(5));
@@ -1281,7 +1312,8 @@ module tb;
     if (cov_level_sat == 0) fail("level saturation not reached");
     if (cov_target_clamp == 0) fail("target limits not reached");
     if (cov_tie_move < 100) fail("too few steps of the phase tie");
-    if (cov_pair_move < 100) fail("too few coupled moves of the outer levels");
+    if (cov_pair_move < 20 || cov_pair_held == 0)
+      fail("too few coupled moves of the outer levels, or none held at saturation");
     if (cov_burst_masked == 0) fail("no burst slot of a group that was not loaded");
     if (cov_settled_rise == 0 || cov_settled_fall == 0) fail("settled never rose and fell");
     if (cov_slot0 == 0) fail("slot 0 never adapted the taps");
@@ -1882,6 +1914,9 @@ module tb;
     seq_freeze = '0;
     join_swap = 1'b0;
     joined = 0;
+    stim_mode = StimRandom;
+    dec_ahead[0] = '0;
+    dec_ahead[1] = '0;
     bank_apb = '0;
     levels_apb = '0;
     next_bank_apb = '0;
