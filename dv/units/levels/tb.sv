@@ -39,10 +39,10 @@ module tb;
 
   function automatic regs_t reset_regs();
     regs_t regs;
-    regs.level[0] = -96;
-    regs.level[1] = -32;
-    regs.level[2] = 32;
-    regs.level[3] = 96;
+    regs.level[0] = -48;
+    regs.level[1] = -16;
+    regs.level[2] = 16;
+    regs.level[3] = 48;
     regs.target   = 0;
     return regs;
   endfunction
@@ -158,9 +158,11 @@ module tb;
         adapt.level_write  = 4'($urandom);
         adapt.target_write = ($urandom_range(1) == 0);
       end
-      apb.level_value = random_value();
+      for (int i = 0; i < 4; i++) begin
+        apb.level_value[i]   = random_value();
+        adapt.level_value[i] = random_value();
+      end
       apb.target_value = random_target();
-      adapt.level_value = random_value();
       adapt.target_value = random_target();
 
       // MODEL EDGE
@@ -171,10 +173,10 @@ module tb;
       end else begin
         for (int i = 0; i < 4; i++) begin
           if (adapt.level_write[i]) begin
-            next.level[i] = int'($signed(adapt.level_value));
+            next.level[i] = int'($signed(adapt.level_value[i]));
             if (apb.level_write[i]) conflicts++;
           end else if (apb.level_write[i]) begin
-            next.level[i] = int'($signed(apb.level_value));
+            next.level[i] = int'($signed(apb.level_value[i]));
           end
         end
         if (adapt.target_write) begin

@@ -142,7 +142,7 @@ module tb;
       model_active <= '0;
       model_shadow[CFG.pre_taps] <= NRX_COEF_W'(256);
       model_active[CFG.pre_taps] <= NRX_COEF_W'(256);
-      model_level <= {8'sd96, 8'sd32, -8'sd32, -8'sd96};
+      model_level <= {8'sd48, 8'sd16, -8'sd16, -8'sd48};
       model_target <= '0;
       for (int j = 0; j < NRX_MAX_SUB_ADCS; j++) begin
         model_offset[j] <= '0;
@@ -156,7 +156,7 @@ module tb;
       model_shadow <= shadow_next;
       if (ffe_ctrl.bank.swap) model_active <= shadow_next;
       for (int m = 0; m < NRX_LEVELS; m++) begin
-        if (levels_ctrl.level_write[m]) model_level[m] <= levels_ctrl.level_value;
+        if (levels_ctrl.level_write[m]) model_level[m] <= levels_ctrl.level_value[m];
       end
       if (levels_ctrl.target_write) model_target <= levels_ctrl.target_value;
       for (int j = 0; j < NRX_MAX_SUB_ADCS; j++) begin
@@ -491,7 +491,10 @@ module tb;
         agc_ctrl.loss_time !== times[31:16] || agc_ctrl.ctle_table !== table_value) begin
       fail("gain loop control differs from the agc registers");
     end
-    if (adapt_ctrl.freeze !== adapt[2:0] || adapt_ctrl.step !== {adapt[19:16], adapt[15:12], adapt[11:8]} ||
+    if (adapt_ctrl.freeze !== adapt[3:0] ||
+        adapt_ctrl.step !== {adapt[23:20], adapt[19:16], adapt[15:12], adapt[11:8]} ||
+        adapt_ctrl.target_min !== stored("adapt.TARGET_LIMITS")[8:0] ||
+        adapt_ctrl.target_max !== stored("adapt.TARGET_LIMITS")[24:16] ||
         adapt_ctrl.settle_window !== adapt[27:24] || adapt_ctrl.settle_limit !== adapt[31:28] ||
         adapt_ctrl.bank_interval !== stored("adapt.INTERVAL")[15:0] ||
         adapt_ctrl.blind !== start[0] || adapt_ctrl.gear_step !== start[7:4] ||
@@ -556,7 +559,7 @@ module tb;
                            ffe_ctrl.bank.value !== exp_bank_value)) begin
       fail("tap write carries the wrong tap or value");
     end
-    if (|exp_level_write && levels_ctrl.level_value !== exp_level_value) begin
+    if (|exp_level_write && levels_ctrl.level_value !== {NRX_LEVELS{exp_level_value}}) begin
       fail("level write carries the wrong value");
     end
     if (exp_target_write && levels_ctrl.target_value !== exp_target_value) begin
