@@ -130,10 +130,13 @@ Fields                       Group                  Running while
 ``adc_if.CORR[i].OFFSET``    sub-ADC offset loop    offset freeze in use 0 (``seq.STATUS.ADC_FREEZE[24]``),
                                                     datapath out of reset
 ``adc_if.CORR[i].GAIN``      sub-ADC gain loop      ``adc_if.CTRL.GAIN_FREEZE`` 0, datapath out of reset
-``ffe.SHADOW[t]``            FFE adaptation         ``adapt.STATUS.RUNNING[0]``
+``ffe.SHADOW[t]``            FFE or gain adaptation ``adapt.STATUS.RUNNING[0]`` or ``RUNNING[3]``
 ``levels.TARGET``            target adaptation      ``adapt.STATUS.RUNNING[1]``
 ``levels.LEVEL[m]``          level adaptation       ``adapt.STATUS.RUNNING[2]``
 ===========================  =====================  ===========================================================
+
+The FFE and gain groups share the shadow bank, so while either runs every
+shadow tap is refused, the main cursor and the first pre-cursor included.
 
 The group's state before W decides. A group runs after edge E when, before E,
 the datapath was out of reset and both its software freeze
@@ -269,8 +272,9 @@ APB write at W, group starts running after W           The write reaches the uni
 APB swap and engine swap on one edge                   One swap, which includes the engine's last tap write.
 APB swap while the FFE group runs                      Taken, copying the shadow bank as it stands.
 APB shadow write and an engine swap at W+1             The write is in the copy.
-Freeze during an engine bank burst                     The burst ends, the written taps stay in the shadow bank, no
-                                                       swap.
+Freeze during an engine bank burst                     With both tap groups frozen the burst ends, the written taps
+                                                       stay in the shadow bank, no swap. With one still running
+                                                       the burst goes on and skips the taps of the frozen group.
 A swap and a relock                                    Both take effect, because the sequencer never touches the
                                                        banks or the datapath reset.
 APB and engine write of one field of the levels        Cannot happen (a write is refused while owned and the engine

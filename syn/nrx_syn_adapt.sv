@@ -20,6 +20,7 @@ module nrx_syn_adapt
     input logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_i,
     input nrx_adapt_ctrl_t ctrl_i,
     input logic [NRX_GROUPS-1:0] seq_freeze_i,
+    input logic [NRX_PRESET_W-1:0] preset_i,
     output nrx_bank_req_t bank_o,
     output nrx_levels_ctrl_t levels_o,
     output logic [NRX_GROUPS-1:0] owns_o,
@@ -38,6 +39,7 @@ module nrx_syn_adapt
   logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_q;
   nrx_adapt_ctrl_t ctrl_q;
   logic [NRX_GROUPS-1:0] seq_freeze_q;
+  logic [NRX_PRESET_W-1:0] preset_q;
 
   always_ff @(posedge clk_i) begin
     dp_rst_q <= dp_rst_ni;
@@ -53,6 +55,7 @@ module nrx_syn_adapt
     active_q <= active_i;
     ctrl_q <= ctrl_i;
     seq_freeze_q <= seq_freeze_i;
+    preset_q <= preset_i;
   end
 
   // UNIT
@@ -78,6 +81,7 @@ module nrx_syn_adapt
       .active_i(active_q),
       .ctrl_i(ctrl_q),
       .seq_freeze_i(seq_freeze_q),
+      .preset_i(preset_q),
       .bank_o(unit_bank),
       .levels_o(unit_levels),
       .owns_o(unit_owns),

@@ -1,32 +1,41 @@
 nrx_adapt
 =========
 
-The adaptation engine is one sign-sign LMS loop shared in time by three
-groups: the FFE taps, the target A and the four levels. Every word gives it
-one slot, at a position that moves by one slot a word, and one group in a
-fixed rotation. From that slot it forms the error of the equalized sample
-against the reference of the tentative decisions, and the group of the word
-takes one step in its accumulators. The taps reach the shadow bank in bursts
-at a programmed interval, each ending with a swap request, and every level or
+The adaptation engine is one sign-sign LMS loop shared in time by four
+groups: the FFE taps, the target A, the four levels and the gain group (the
+main cursor and the first pre-cursor). Every word gives it one slot, at a
+position that moves by one slot a word, and one turn in a fixed rotation of
+three. From that slot it forms the error of the equalized sample against the
+reference of the tentative decisions, and the groups of the turn take one
+step in their accumulators. The taps reach the shadow bank in bursts at a
+programmed interval, each ending with a swap request, and every level or
 target step is written to ``nrx_levels``. The engine never stalls the
 datapath.
+
+The signal scale has one owner. While the gain group runs, the main cursor is
+the lane's digital gain: it adapts like the other taps, the first pre-cursor
+follows it at the ratio of the chosen preset, and the levels may not change
+their common scale, so the two outer levels move by one common offset and
+keep the design span 3D (D = ``NRX_SPACING`` = 32). While the gain group is
+frozen, as when software writes the taps, the four levels adapt alone and
+carry the scale.
 
 A start-up mode opens the closed eye of a lossy channel from the reset
 coefficients, where a decision-directed start would collapse the inner
 levels. The taps then follow a reduced-constellation error that needs no
-decision, the four levels move together as one scale and the target holds. A
-gear gives each group a larger step for its first updates after a load. The
-engine is the same in both builds, and A is the MLSE target in LR and the DFE
-tap in LL (a = A/128).
+decision, the four levels move together as one scale (unless the gain group
+owns it) and the target holds. A gear gives the FFE group a larger step for
+its first updates after a load. The engine is the same in both builds, and A
+is the MLSE target in LR and the DFE tap in LL (a = A/128).
 
 Notation
 --------
 
 T is ``CFG.taps``, pre is ``CFG.pre_taps`` and P is ``CFG.par``. Tap t
 multiplies x(k+pre-t). Tap pre (the main cursor) and tap pre-1 (the first
-pre-cursor) are held, and the other taps are adapted, numbered i = 0 to M-1 in
-increasing tap index with M = T-2 (22 in LR, 10 in LL). ``sgn(v)`` is +1, 0
-or -1. Edges are counted per word as in the architecture notes.
+pre-cursor) belong to the gain group and the other T-2 taps to the FFE group.
+``sgn(v)`` is +1, 0 or -1. Edges are counted per word as in the architecture
+notes.
 
 Ports
 -----
@@ -45,6 +54,7 @@ Port               Dir  Type                        Description
 ``active_i``       in   taps x ``NRX_COEF_W``       active bank of the FFE
 ``ctrl_i``         in   ``nrx_adapt_ctrl_t``        register fields
 ``seq_freeze_i``   in   ``NRX_GROUPS`` bits         sequencer freeze of each group
+``preset_i``       in   ``NRX_PRESET_W`` bits       chosen preset, for the phase tie
 ``bank_o``         out  ``nrx_bank_req_t``          to ``nrx_ffe`` ``bank_adapt_i``
 ``levels_o``       out  ``nrx_levels_ctrl_t``       to ``nrx_levels`` ``adapt_i``
 ``owns_o``         out  ``NRX_GROUPS`` bits         group runs and owns its values
@@ -62,10 +72,9 @@ Edge  Registered
 5     the T signs xs(t) of the slot
 6     y(k)
 8     d(k), d(k-1), valid, seed
-9     signed step of every accumulator, written level index, start-up bit,
-      large-error, outer-decision and polarity-change flags
-10    accumulators, ``levels_o``, settle, large-error, outer, flip and gear
-      counts
+9     signed step of every accumulator, written levels, start-up and coupling
+      bits, large-error, decision and polarity-change flags
+10    accumulators, ``levels_o``, settle, flag and gear counts
 11    ``settled`` and the streak, when a window closed at 10
 ====  =========================================================================
 
@@ -74,11 +83,13 @@ Slot and group
 
 The slot counter s (modulo P) and the turn counter g (modulo 3) advance at
 every edge with ``dp_rst_ni`` high and are 0 while it is low. Word n takes the
-values held before its edge 4. Turn 0 is the FFE group, 1 the target and 2 the
-levels. After a datapath reset the word whose edge 4 is the first edge with
-``dp_rst_ni`` high has slot 0 and the FFE group. Because 3 and P have no
-common factor, each group sees every slot once in 3P words. A turn that falls
-on an invalid or low-density word, or on a group that is not loaded, is lost.
+values held before its edge 4. Turn 0 is the FFE and gain groups, 1 the target
+and 2 the levels. The gain group shares the FFE turn, because a rotation of
+four would share a factor with P and leave each group a quarter of the slots.
+After a datapath reset the word whose edge 4 is the first edge with
+``dp_rst_ni`` high has slot 0 and turn 0. Because 3 and P have no common
+factor, each group sees every slot once in 3P words. A turn that falls on an
+invalid or low-density word, or on a group that is not loaded, is lost.
 
 Error
 -----
@@ -102,20 +113,26 @@ first valid word after a datapath reset, counts as 0.
 Update
 ------
 
-The update of word n is applied at its edge 10 when ``dec_i.valid`` of the
-word was high, ``low_density_i`` was low before edge 10, and the word's group
-is loaded and still runs before edge 10. ``step`` is 2^(15 - shift)
-accumulator LSBs, with the shift taken before edge 9 (so a step written at
-edge W is first used at W+2).
+The update of word n is applied at its edge 10 to each group of its turn
+when ``dec_i.valid`` of the word was high, ``low_density_i`` was low before
+edge 10, and the group is loaded and still runs before edge 10. ``step`` is
+2^(15 - shift) accumulator LSBs, with the shift of the group taken before
+edge 9 (so a step written at edge W is first used at W+2). The word is
+coupled when the gain group ran before its edge 9.
 
 ======  ==================================================  ==========================================================
 Group   Decision directed (``blind`` 0 before edge 9)       Start-up mode (``blind`` 1)
 ======  ==================================================  ==========================================================
-FFE     every adapted tap: C(t) = sat(C(t) - sgn(e)         every adapted tap: C(t) = sat(C(t) - sato·xs(t)·step)
-        ·xs(t)·step)
-target  Acc_A = sat(Acc_A + sgn(e)·lsign·step)              none, the turn is lost and counts toward nothing
-levels  Acc_L(d1) = sat(Acc_L(d1) + sgn(e)·step)            Acc_L(0) -= 3·gain·step, Acc_L(1) -= gain·step,
-                                                            Acc_L(2) += gain·step, Acc_L(3) += 3·gain·step, each sat
+FFE     every FFE tap: C(t) = sat(C(t) - sgn(e)·xs(t)       every FFE tap: C(t) = sat(C(t) - sato·xs(t)·step)
+        ·step)
+gain    C(pre) = sat(C(pre) - sgn(e)·xs(pre)·step),         C(pre) = sat(C(pre) - sato·xs(pre)·step),
+        C(pre-1) by the phase tie                           C(pre-1) by the phase tie
+target  Acc_A = clamp(Acc_A + sgn(e)·lsign·step)            none, the turn is lost and counts toward nothing
+levels  not coupled or d1 = 1, 2:                           not coupled: Acc_L(0) -= 3·gain·step, Acc_L(1) -=
+        Acc_L(d1) = sat(Acc_L(d1) + sgn(e)·step)            gain·step, Acc_L(2) += gain·step, Acc_L(3) +=
+        coupled and d1 = 0, 3: Acc_L(0) and Acc_L(3) both   3·gain·step, each sat. Coupled: none, the turn is lost
+        += sgn(e)·step, or neither if either would          and counts toward nothing.
+        saturate
 ======  ==================================================  ==========================================================
 
 with, in start-up mode:
@@ -131,33 +148,75 @@ A word with e = 0, or a tap with xs(t) = 0, changes nothing but still counts
 as applied (for the settle window, the gear and the level and target writes).
 The start-up level rule keeps the outer levels at three times the inner ones
 and scales all four about the sample's reference, so the outer levels cannot
-be abandoned while the inner ones collapse.
+be abandoned while the inner ones collapse. A change of scale is what the gain
+group owns, so while it runs the start-up level turns are lost and the main
+cursor opens the eye instead.
+
+Phase tie
+---------
+
+The first pre-cursor is tied to the main cursor at the ratio of the preset
+chosen by the sequencer, which holds the sampling phase where the preset's
+channel has its best phase. With each gain update it moves by 2^12 (1/8 LSB):
+
+.. code-block:: text
+
+   C(pre-1) = sat(C(pre-1) + 2^12·sgn(p(-1)·c(0) - p(0)·c(-1)))
+
+where p(-1) and p(0) are the first pre-cursor and main cursor of preset
+``preset_i`` and c(-1), c(0) the integer parts of C(pre-1) and C(pre). The
+sign is registered at every edge from the values held before it, so the
+update at edge E uses the integer parts and ``preset_i`` held before E-1. The
+gain group updates at most every third edge, so these are its current values
+unless it was loaded at E-1. Preset 0 (p(-1) = 0) drives the first
+pre-cursor to 0. The two products are of 10-bit values and the rule has no
+divide.
+
+============  ========  ========
+Preset        p(-1)     p(0)
+============  ========  ========
+0, flat       0         128
+1, 12 dB      -11       173
+2, 22 dB      -48       294
+3, 30 dB      -100      450
+============  ========  ========
+
+The values are those of the long-reach preset table in the start-up scheme,
+and every configuration uses them until the generated preset package gives
+each its own.
 
 Gear
 ----
 
-Each group counts its applied updates since its load in a 16-bit count G(g),
-0 after the load edge and after every unloaded edge, saturating at 2^15. The
+The FFE group counts its applied updates since its load in a 16-bit count G,
+0 after the load edge and after every unloaded edge, saturating at 2^15. Its
 update uses
 
 .. code-block:: text
 
-   shift = gear_step   if gear_length != 0 and G(g) < 2^gear_length
-           step[g]     otherwise
+   shift = gear_step   if gear_length != 0 and G < 2^gear_length
+           step[FFE]   otherwise
 
-with every value as it stood before edge 9. Every load restarts the gear.
+with every value as it stood before edge 9. Every load restarts the gear. The
+other groups always take their own step. The reset values give the taps 1/4
+LSB for 2,048 updates and 1/16 LSB after, the main cursor and the levels
+1/32 LSB and the target 1/2048.
 
 Accumulators
 ------------
 
 Every accumulator is signed with 15 fraction bits and saturates at the limits
 of its width (the top value has an all-ones fraction). The integer part is
-``floor(Acc / 2^15)``, which the engine writes and reports.
+``floor(Acc / 2^15)``, which the engine writes and reports. An update of
+Acc_A is clamped to ``target_min``·2^15 and ``target_max``·2^15 (-0.25 and
+7/8 at reset), taking ``target_min`` when the sum is below it and otherwise
+``target_max`` when the sum is above that, with the limits held before edge
+10. The limits lie within the range, so the clamp also saturates.
 
 ===================  ===========================  ===========  ===============
 Accumulator          Integer width                Total width  Integer range
 ===================  ===========================  ===========  ===============
-C(t), adapted taps   10 (1.0 = 256)               25           -512 to 511
+C(t), every tap      10 (1.0 = 256)               25           -512 to 511
 Acc_A                9 (a = A/128)                24           -256 to 255
 Acc_L(m)             8 (y LSB)                    23           -128 to 127
 ===================  ===========================  ===========  ===============
@@ -168,8 +227,9 @@ Freeze and ownership
 Group g runs while ``run(g) = dp_rst_ni and not ctrl_i.freeze[g] and not
 seq_freeze_i[g]``. ``owns_o[g]`` after edge E is ``run(g)`` before E, and
 ``stat_o.running`` equals it. The register block refuses an APB write to the
-group's values (shadow taps, ``LEVEL[m]``, ``TARGET``) completing at W with
-``owns_o[g]`` high before W.
+group's values (``LEVEL[m]``, ``TARGET``) completing at W with ``owns_o[g]``
+high before W. The FFE and gain groups share the shadow bank, which
+``nrx_top`` marks owned while either runs.
 
 Let U be the edge after which ``owns_o[g]`` rises. At the load edge U+4 the
 group loads C(t) from ``active_i`` and Acc_A and Acc_L(m) from ``table_i``, as
@@ -178,32 +238,35 @@ before U is in the loaded values and an unfreeze never steps a coefficient.
 An update that falls on the load edge is dropped.
 
 When ``run(g)`` is low before an edge F, the group is unloaded at F: no update
-or load at F, ``owns_o[g]`` falls after F, its strobes are low after F, a bank
-burst in progress ends without its swap, and the bank timer is 0 after F. The
+or load at F, ``owns_o[g]`` falls after F and its strobes are low after F. The
 accumulators keep their values. A datapath reset holds every group frozen and
 clears the engine's valid bits and seed.
 
 Bank writes and swap
 --------------------
 
-While the FFE group is loaded a bank timer counts edges, 0 after the load edge
-and after every burst start, saturating at 65535. With
-I = max(``bank_interval``, M), a burst starts at edge B when the timer before
-B is I-1 or more. At B the engine copies the integer parts of all C(t) as they
-stood before B. After edge B+i (i = 0 to M-1) it presents ``write``, the tap
-index of adapted tap i (i below pre-1, i+2 from there on) and the copied
-value, and with the last write also ``swap``. The FFE writes the taps at B+1
-to B+M and swaps at B+M, the last write included, so the first word equalized
-with the new bank is the one whose edge 3 is B+M. The held taps are never
-written. ``bank_o`` is zero when no burst runs.
+The FFE and gain groups share the bursts. A tap group is live at an edge when
+it is loaded and runs before it. A bank timer counts the edges with a live
+tap group, saturating at 65535, and is 0 after an edge at which neither tap
+group runs, either loads or a burst starts. With I = max(``bank_interval``,
+T), a burst starts at edge B when a tap group is live and the timer before B
+is I-1 or more. At B the engine copies the integer parts of all C(t) as they
+stood before B. After edge B+i (i = 0 to T-1) it presents tap i with its
+copied value, ``write`` high when the tap's group is loaded after B+i, and at
+i = T-1 also ``swap``. The FFE writes the taps at B+1 to B+T and swaps at
+B+T, so the first word equalized with the new bank is the one whose edge 3
+is B+T. A burst ends without its swap at an edge where neither tap group runs
+or either loads, because its copy predates the load. ``bank_o`` is zero when
+no burst runs.
 
 Level and target writes
 -----------------------
 
 An applied level update presents ``level_write[m]`` and the new integer part
-of Acc_L(m) after its edge 10, with m = d1 when decision directed and
+of Acc_L(m) in ``level_value[m]`` after its edge 10, for m = d1 when decision
+directed, for m = 0 and 3 together on a coupled outer update, and for
 m = s(n) mod 4 in start-up mode (so the table follows the accumulators within
-four level turns). An applied target update presents ``target_write`` and the
+four level turns). The other values are 0. An applied target update presents ``target_write`` and the
 integer part of Acc_A. ``nrx_levels`` registers the value at the next edge S,
 its tables change after S+2, and the first word whose decisions use them has
 its edge 6 at S+3. A level and the target are never written on one edge.
@@ -214,13 +277,13 @@ Settle status
 ``settled[g]`` reports that group g has stopped moving and that its eye is
 open. A word's large-error flag is set when ``4·|e| > level[2] - level[1]``
 (the decision-directed e in both modes, spacings as in ``nrx_level_spacing``).
-An update is outer when its decision d1 is 0 or 3, and it flips when
-d1 >= 2 differs from d0 >= 2.
+An update flips when d1 >= 2 differs from d0 >= 2. Each group keeps one
+16-bit counter a flag (large error, flip and a decision on each level m).
 The window is 2^``settle_window`` applied updates. An applied update at edge E
 closes it when the 16-bit count before E is 2^``settle_window`` - 1 or more,
-and the count restarts. The window's large-error, outer and flip counts
-including E are kept as W_large, W_outer and W_flip. At E+1, with
-W = 2^``settle_window`` and every field read before E+1:
+and the count restarts. The window's counts including E are kept as W_large,
+W_flip and W_level(m), and W_outer = W_level(0) + W_level(3). At E+1, with
+W = 2^``settle_window`` and every field and ``run`` read before E+1:
 
 .. code-block:: text
 
@@ -228,36 +291,50 @@ W = 2^``settle_window`` and every field read before E+1:
              by more than settle_limit
    even    = every spacing s(m) = level[m+1] - level[m] is above 0 and
              2·s(i) >= s(j) for all i, j
+   span    = run(gain) is low, or |level[3] - level[0] - 3D| <= D/8
+   below   = target < target_max
    mixed   = W/4 <= W_outer <= W - W/4 and W/4 <= W_flip <= W - W/4
+   shares  = 3·W <= 20·W_level(m) <= 7·W for every m (15% to 35%)
    good    = still and (settle_errors = 0 or
-                        (W_large <= (W >> settle_errors) and even and mixed))
+                        (W_large <= (W >> settle_errors) and even and span
+                         and below and mixed and shares))
    streak  = good ? min(streak + 1, 15) : 0
    settled = good and streak >= settle_count
 
 and the reference copy takes the integer parts. The shift is done in 16 bits.
-``settle_errors`` 0 turns the large-error, level and decision tests off, and
+``level`` and ``target`` are those of ``table_i``. ``settle_errors`` 0 turns
+every test but ``still`` off, and
 ``settle_count`` 0 and 1 both need one good window. After a load the counts
 and the streak are 0, the reference copy holds the loaded values and
 ``settled`` is 0. Unloading clears them, and a window that closed at E is
 dropped when the group is unloaded at E+1.
 
-The decision test rejects a wrong eye that the large-error test passes. Near
+With the reset fields (windows of 256 updates, limit 2, four windows,
+``settle_errors`` 6) this is the rule of the start-up scheme: slicer failures
+(the large errors, 4·|e| above the inner spacing, D/4 at the design spacing)
+at most 1/64 of the updates, every level 15% to 35% of the decisions, the
+outer span within D/8 of 3D, the main cursor moved by at most 2 LSB and a
+below 7/8. The span holds by construction while the gain group runs, and while
+it is frozen the levels carry the channel's scale, so the span is tested only
+while it runs.
+
+The decision tests reject a wrong eye that the large-error test passes. Near
 a = 1 the decisions can follow another sequence that fits the samples, such as
 d(k) = s(k) +- (-1)^k·delta, and a collapsed level set gives few outer
-decisions. Scrambled data gives about half of each. The rule was checked on
-the word-rate model (model test ``test_settle_rule.py`` in ``make test``),
-which rejects every window of the reproduced wrong eye, of the alternating
-sequence at a = 1 and of two collapsed level sets, and settles within
-8 windows, at least 95% of them good, on the designed flat, 12 and 22 dB
-eyes.
+decisions. Scrambled data gives about half of each, and a quarter on each
+level. The rule was checked on the word-rate model (model test
+``test_settle_rule.py`` in ``make test``), which rejects every window of the
+reproduced wrong eye, of the alternating sequence at a = 1 and of two
+collapsed level sets, and settles within 8 windows, at least 95% of them good,
+on the designed flat, 12 and 22 dB eyes.
 
 Reset
 -----
 
 ``rst_ni`` clears every control register. The reset value of C(t) is 0, of
-Acc_A 0 and of Acc_L -96, -32, 32 and 96, each with a zero fraction, and the
+Acc_A 0 and of Acc_L -48, -16, 16 and 48, each with a zero fraction, and the
 datapath reset keeps them. Ownership, loads, the bank timer and burst, and the
-settle, large-error, streak and gear counts clear one edge after
+settle, flag, streak and gear counts clear one edge after
 ``dp_rst_ni`` falls. The slot and turn counters, the valid pipeline and the
 seed are 0 while it is low. The software freeze bits reset to 0, and the
 disabled sequencer then holds every group through ``seq_freeze_i``. The
@@ -312,9 +389,16 @@ Known limits
 - The 30 dB pulse does not converge from the reset coefficients, because the
   design needs the first post-cursor tap at the top of its range and neither
   error drives it there from zero.
-- The decision test assumes scrambled data. With ``settle_errors`` set, a
-  pattern with fewer than a quarter of its decisions outer, or fewer than a
-  quarter changing polarity, never settles.
-- At a fixed phase the engine cannot take the channel's first pre-cursor, so a
-  cold start needs that tap programmed or a phase with a small pre-cursor.
+- The decision tests assume scrambled data. With ``settle_errors`` set, a
+  pattern with fewer than a quarter of its decisions outer, fewer than a
+  quarter changing polarity, or a level outside 15% to 35% of the decisions,
+  never settles.
+- The phase tie takes the first pre-cursor of the preset, not of the channel,
+  so with the FFE group running alone a cold start still needs that tap
+  programmed or a phase with a small pre-cursor.
+- The presets of the phase tie are those of the long-reach table in every
+  configuration, and ``nrx_top`` ties ``preset_i`` to 0 until the sequencer
+  reports its choice.
+- The outer pair holds when either outer level would saturate, so the span is
+  kept but the pair stops following the signal at the ends of the range.
 - The start-up mode needs a still sampling phase.

@@ -4,7 +4,8 @@ nrx_levels
 The levels unit holds the four level estimates L(0..3) and the target register
 A (a = A/128), and builds from them the tables that the look-ahead DFE, the
 MLSE, the clock recovery and the monitor use. The tables leave on ``table_o``
-as one ``nrx_level_table_t``, and the whole struct changes at one edge.
+as one ``nrx_level_table_t``, and the whole struct changes at one edge. The
+levels reset to the design spacing D = ``NRX_SPACING`` = 32 y LSB.
 
 Ports
 -----
@@ -43,7 +44,10 @@ Writes and timing
 -----------------
 
 The strobes ``level_write[i]`` and ``target_write`` of either source act at the
-next edge S, with ``level_value`` or ``target_value``. An APB write completing
+next edge S, with ``level_value[i]`` or ``target_value``. Each level has its
+own value, so the engine can move both outer levels at one edge and keep
+their span exact in every table. The register block sends one value to all
+four. An APB write completing
 at W gives S = W+1. L or A is registered at S, the snapshot, the products and
 the thresholds at S+1, and the whole table appears on ``table_o`` at S+2, so
 ``table_o`` after edge E is always the table of the registers after E-2, one
@@ -52,8 +56,8 @@ value is taken, and writes to different fields both take effect.
 ``stat_o.level`` and ``stat_o.target`` show the registers after S, and
 ``stat_o.threshold`` the table after S+2.
 
-``rst_ni`` alone resets the unit, to L = -96, -32, 32, 96 and A = 0, which
-give thresholds -64, 0, 64, ``spec_threshold[h][m] = threshold[m]`` and
+``rst_ni`` alone resets the unit, to L = -48, -16, 16, 48 and A = 0, which
+give thresholds -32, 0, 32, ``spec_threshold[h][m] = threshold[m]`` and
 ``reference[i][j] = L(j)``. The datapath reset keeps it. The fields are in the
 register map (Block levels).
 
@@ -61,7 +65,7 @@ Results
 -------
 
 ``make test TESTS=levels_unit`` writes random levels and targets from both
-sources, often on consecutive edges and on one field at one edge, with the
+sources, each level with its own value, often on consecutive edges and on one field at one edge, with the
 extreme products (+256 and -255) and a port reset in mid-run. On every cycle it
 compares all 31 table values, the copies of L and A and the status with the
 formulas applied to its own model of the registers two edges earlier, so a

@@ -92,11 +92,12 @@ function automatic bit is_held(int unsigned t);
   return t == ADAPT_PRE || t == ADAPT_PRE - 1;
 endfunction
 
-// adapt.CTRL with the given freeze bits, steps and settle fields
+// adapt.CTRL with the given freeze bits of the FFE, target and level groups,
+// steps and settle fields, and the gain group frozen at its reset step
 function automatic logic [31:0] adapt_ctrl(logic [2:0] freeze, int step_ffe, int step_target,
                                            int step_levels, int window, int settle_limit);
-  return {4'(settle_limit), 4'(window), 4'(0), 4'(step_levels), 4'(step_target), 4'(step_ffe),
-          5'(0), freeze};
+  return {4'(settle_limit), 4'(window), 4'(5), 4'(step_levels), 4'(step_target), 4'(step_ffe),
+          4'(0), 1'b1, freeze};
 endfunction
 
 // A write that must end with PSLVERR

@@ -26,7 +26,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import check_trace  # noqa: E402
 import nrx_model  # noqa: E402
 
-GROUP_NAMES = ("ffe", "target", "levels")
+GROUP_NAMES = ("ffe", "target", "levels", "gain")
 MAX_OFFSET = 4  # symbols a word may sit from its place in the line, after slips
 
 
@@ -84,12 +84,13 @@ def replay(path, line_symbols=None):
     lane = nrx_model.Lane(cfg)
     activity = {g: {"writes": 0, "moves": 0, "owned_edges": 0} for g in GROUP_NAMES}
     activity["ffe"]["swaps"] = 0
+    gain_taps = (cfg.pre_taps - 1, cfg.pre_taps)
     before = None
     errors = []
     offset = 0
     rises = {g: [] for g in GROUP_NAMES}
     ran = set()
-    settled_before = [0] * 3
+    settled_before = [0] * len(GROUP_NAMES)
     for lineno, line in enumerate(lines[1:], start=2):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
@@ -104,22 +105,26 @@ def replay(path, line_symbols=None):
             if lane.dp_rst_n and final.valid:
                 count, offset = word_errors(np.asarray(final.data[0]), line_symbols, len(errors), offset)
                 errors.append(count)
-            for g in range(3):
+            for g in range(len(GROUP_NAMES)):
                 if engine.owns[g]:
                     ran.add(GROUP_NAMES[g])
                 if engine.settled[g] and not settled_before[g]:
                     rises[GROUP_NAMES[g]].append((row["cycle"], len(errors)))
             settled_before = list(engine.settled)
         bank, levels = engine.bank, engine.levels
-        activity["ffe"]["writes"] += bank.write
-        activity["ffe"]["swaps"] += bank.swap
+        activity["gain" if bank.tap in gain_taps else "ffe"]["writes"] += bank.write
+        # a swap belongs to the FFE group when it runs, else to the gain group
+        activity["ffe" if engine.owns[0] else "gain"]["swaps"] = (
+            activity["ffe" if engine.owns[0] else "gain"].get("swaps", 0) + bank.swap)
         activity["target"]["writes"] += levels.target_write
         activity["levels"]["writes"] += bin(levels.level_write).count("1")
-        now = (list(engine.tap), engine.target, list(engine.level))
+        taps = list(engine.tap)
+        now = ([v for t, v in enumerate(taps) if t not in gain_taps], engine.target, list(engine.level),
+               [taps[t] for t in gain_taps])
         for g, (old, new) in enumerate(zip(before or now, now)):
             if old != new:
                 activity[GROUP_NAMES[g]]["moves"] += 1
-        for g in range(3):
+        for g in range(len(GROUP_NAMES)):
             activity[GROUP_NAMES[g]]["owned_edges"] += engine.owns[g]
         before = now
     final = {"tap": list(lane.adapt.tap), "target": lane.adapt.target, "level": list(lane.adapt.level)}
@@ -130,7 +135,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("trace")
     parser.add_argument("--running", default="",
-                        help="comma-separated groups released in the test (ffe, target, levels)")
+                        help="comma-separated groups released in the test (ffe, target, levels, gain)")
     parser.add_argument("--lost", default="",
                         help="comma-separated groups released whose turns are all lost (the target in start-up mode)")
     parser.add_argument("--min-moves", type=int, default=2,

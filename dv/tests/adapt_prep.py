@@ -13,7 +13,7 @@ import link_prep  # noqa: E402
 
 TARGET_WIDTH = 9
 ADAPT_MANUAL = 0x2  # seq.CTRL: the software freeze bits alone decide while the sequencer is disabled
-FREEZE_ALL = 0x7    # adapt.CTRL freeze bits of the three groups
+FREEZE_ALL = 0xF    # adapt.CTRL freeze bits of the four groups
 
 
 def main():

@@ -1092,6 +1092,7 @@ module tb;
   int drift_blocks;
   int first_settled[Groups];
   bit gain_run;  // the gain group runs in the closed loop
+  int preset_index;  // preset of the phase tie in the closed loop
   int y_queue[$];  // equalized samples of every valid FFE word, in order
   int last_decision;
   int last_sent;
@@ -1837,6 +1838,8 @@ module tb;
       first_settled[g] = -1;
     end
     gain_run = $test$plusargs("gain");
+    preset = '0;
+    if ($value$plusargs("preset=%d", preset_index)) preset = NRX_PRESET_W'(preset_index);
     last_decision = 0;
     last_sent = 0;
     error_power = 0.0;
@@ -1902,7 +1905,6 @@ module tb;
     ctrl.step = {4'd8, 4'd8, 4'd8, 4'd8};
     ctrl.target_min = -NRX_A_W'(256);
     ctrl.target_max = NRX_A_W'(255);
-    preset = '0;
     ctrl.bank_interval = 16'd8;
     ctrl.settle_window = 4'd2;
     ctrl.settle_limit = 4'd1;
