@@ -272,9 +272,8 @@ APB write at W, group starts running after W           The write reaches the uni
 APB swap and engine swap on one edge                   One swap, which includes the engine's last tap write.
 APB swap while the FFE group runs                      Taken, copying the shadow bank as it stands.
 APB shadow write and an engine swap at W+1             The write is in the copy.
-Freeze during an engine bank burst                     With both tap groups frozen the burst ends, the written taps
-                                                       stay in the shadow bank, no swap. With one still running
-                                                       the burst goes on and skips the taps of the frozen group.
+Freeze during an engine bank burst                     The burst ends when a group it writes stops, the written
+                                                       taps stay in the shadow bank, no swap.
 A swap and a relock                                    Both take effect, because the sequencer never touches the
                                                        banks or the datapath reset.
 APB and engine write of one field of the levels        Cannot happen (a write is refused while owned and the engine

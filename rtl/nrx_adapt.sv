@@ -379,51 +379,79 @@ module nrx_adapt
 
   // BANK BURSTS
   // The FFE and gain groups share the bursts. A burst copies the integer part
-  // of every tap at its start and presents one a cycle, the swap riding on
-  // the last. A tap is written only while its group is loaded, and a load of
-  // either group ends a burst in progress, whose copy predates the load.
+  // of every tap at its start and presents those of the groups then loaded,
+  // one a cycle in increasing tap order, the swap riding on the last. It ends
+  // without its swap when a group it writes stops or either group loads,
+  // because its copy predates the load.
+  localparam int unsigned Adapted = Taps - 2;
+  localparam int unsigned FirstAdapted = (Pre == 1) ? 2 : 0;
+
   logic   [CountW-1:0]                 interval;
+  logic   [CountW-1:0]                 length;
   logic   [CountW-1:0]                 timer_q;
+  logic   [       1:0]                 live_groups;  // {gain, FFE} loaded and running
+  logic   [       1:0]                 burst_groups_q;  // groups the burst writes
   logic                                bank_run;
-  logic                                bank_live;
   logic                                bank_load;
+  logic                                burst_cut;
   logic                                start;
   logic                                burst_q;
+  logic                                last;
   index_t                              index_q;
+  index_t                              first_index;
+  index_t                              next_index;
   logic   [  Taps-1:0][NRX_COEF_W-1:0] copy_q;
 
   always_comb begin
+    live_groups = {loaded_q[GroupGain] && run[GroupGain], loaded_q[GroupFfe] && run[GroupFfe]};
     bank_run = run[GroupFfe] || run[GroupGain];
-    bank_live = (loaded_q[GroupFfe] && run[GroupFfe]) || (loaded_q[GroupGain] && run[GroupGain]);
     bank_load = load[GroupFfe] || load[GroupGain];
-    interval = (ctrl_i.bank_interval > CountW'(Taps)) ? ctrl_i.bank_interval : CountW'(Taps);
-    start = bank_live && (timer_q >= interval - CountW'(1));
+    burst_cut = (burst_groups_q[0] && !run[GroupFfe]) || (burst_groups_q[1] && !run[GroupGain]);
+    length = (live_groups[0] ? CountW'(Adapted) : '0) + (live_groups[1] ? CountW'(2) : '0);
+    interval = (ctrl_i.bank_interval > length) ? ctrl_i.bank_interval : length;
+    start = (live_groups != '0) && (timer_q >= interval - CountW'(1));
+
+    if (!live_groups[1]) begin
+      first_index = index_t'(FirstAdapted);
+    end else begin
+      first_index = live_groups[0] ? '0 : index_t'(Pre - 1);
+    end
+    if (burst_groups_q == 2'b01 && (32'(index_q) + 2 == Pre)) begin
+      next_index = index_q + index_t'(3);
+    end else begin
+      next_index = index_q + index_t'(1);
+    end
+    last = burst_groups_q[0] ? (32'(index_q) == Taps - 1) : (32'(index_q) == Pre);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_q <= '0;
-      burst_q <= 1'b0;
-      index_q <= '0;
+      timer_q        <= '0;
+      burst_q        <= 1'b0;
+      burst_groups_q <= '0;
+      index_q        <= '0;
     end else begin
       if (!bank_run || bank_load || start) begin
         timer_q <= '0;
-      end else if (bank_live && (timer_q != '1)) begin
+      end else if ((live_groups != '0) && (timer_q != '1)) begin
         timer_q <= timer_q + CountW'(1);
       end
 
-      if (!bank_run || bank_load) begin
-        burst_q <= 1'b0;
-        index_q <= '0;
+      if (!bank_run || bank_load || burst_cut) begin
+        burst_q        <= 1'b0;
+        burst_groups_q <= '0;
+        index_q        <= '0;
       end else if (start) begin
-        burst_q <= 1'b1;
-        index_q <= '0;
+        burst_q        <= 1'b1;
+        burst_groups_q <= live_groups;
+        index_q        <= first_index;
       end else if (burst_q) begin
-        if (index_q == index_t'(Taps - 1)) begin
-          burst_q <= 1'b0;
-          index_q <= '0;
+        if (last) begin
+          burst_q        <= 1'b0;
+          burst_groups_q <= '0;
+          index_q        <= '0;
         end else begin
-          index_q <= index_q + index_t'(1);
+          index_q <= next_index;
         end
       end
     end
@@ -441,10 +469,10 @@ module nrx_adapt
     bank_o = '0;
     for (int t = 0; t < Taps; t++) begin
       if (burst_q && (index_q == index_t'(t))) begin
-        bank_o.write = loaded_q[tap_group(t)];
+        bank_o.write = 1'b1;
         bank_o.tap   = TapW'(t);
         bank_o.value = copy_q[t];
-        bank_o.swap  = (t == Taps - 1);
+        bank_o.swap  = last;
       end
     end
   end
@@ -703,10 +731,17 @@ module nrx_adapt
   )])
   else $error("nrx_adapt: bank write presented without ownership of the tap");
 
-  bank_swap_ends_burst_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank_o.swap |-> burst_q && (32'(index_q) == Taps - 1))
-  else $error("nrx_adapt: swap presented outside the last slot of a burst");
+  bank_swap_with_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.swap |-> bank_o.write)
+  else $error("nrx_adapt: swap presented without the last tap write");
+
+  burst_writes_loaded_groups_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> loaded_q[tap_group(
+      32'(bank_o.tap)
+  )] && burst_groups_q[tap_group(
+      32'(bank_o.tap)
+  )==GroupGain])
+  else $error("nrx_adapt: burst writes a tap of a group it does not write");
 
   bank_tap_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> 32'(bank_o.tap) < Taps)

@@ -189,24 +189,27 @@ module nrx_adapt_error
 
   // DECISIONS (EDGE 8)
   // Slot 0 takes the last decision of the previous valid word, as the DFE does.
-  logic [ NRX_SYM_W-1:0] seed_q;
-  logic [ NRX_SYM_W-1:0] symbol_s7;
-  logic [ NRX_SYM_W-1:0] previous_s7;
-  logic [ NRX_SYM_W-1:0] symbol_s8_q;
-  logic [ NRX_SYM_W-1:0] previous_s8_q;
+  logic [NRX_SYM_W-1:0] seed_q;
+  logic [NRX_SYM_W-1:0] symbol_s7;
+  logic [NRX_SYM_W-1:0] previous_s7;
+  logic [NRX_SYM_W-1:0] symbol_s8_q;
+  logic [NRX_SYM_W-1:0] previous_s8_q;
   logic [NRX_LEVELS-1:0] decided_s8_q;
-  logic                  flip_s8_q;  // decision of the other polarity than the one before
-  logic                  valid_s8_q;
+  logic [NRX_LEVELS*NRX_LEVELS-1:0] pair_s8_q;  // one-hot of d(k-1), d(k)
+  logic flip_s8_q;  // decision of the other polarity than the one before
+  logic valid_s8_q;
 
   assign symbol_s7   = dec_i.symbol[slot_s7_q];
   assign previous_s7 = (slot_s7_q == '0) ? seed_q : dec_i.symbol[slot_s7_q-slot_t'(1)];
 
-  // The settle flags are formed here rather than from symbol_s8_q, which
-  // leads the edge-9 error path and must carry no more loads.
+  // The settle flags, the one-hot decision that selects the level update and
+  // the one-hot pair that selects the reference are formed here, which keeps
+  // the decode off the edge-9 error path.
   always_ff @(posedge clk_i) begin
     symbol_s8_q   <= symbol_s7;
     previous_s8_q <= previous_s7;
     decided_s8_q  <= NRX_LEVELS'(1) << symbol_s7;
+    pair_s8_q     <= (NRX_LEVELS * NRX_LEVELS)'(1) << {previous_s7, symbol_s7};
     flip_s8_q     <= symbol_s7[1] ^ previous_s7[1];
   end
 
@@ -279,9 +282,16 @@ module nrx_adapt_error
     return direction[0] ? down : up;
   endfunction
 
+  logic [NRX_THR_W-1:0] pair_reference;
+
   always_comb begin
-    error = ErrorW'($signed(sample_s8_q)) -
-        ErrorW'($signed(table_i.reference[previous_s8_q][symbol_s8_q]));
+    pair_reference = '0;
+    for (int i = 0; i < NRX_LEVELS; i++) begin
+      for (int j = 0; j < NRX_LEVELS; j++) begin
+        pair_reference |= {NRX_THR_W{pair_s8_q[NRX_LEVELS*i+j]}} & table_i.reference[i][j];
+      end
+    end
+    error = ErrorW'($signed(sample_s8_q)) - ErrorW'($signed(pair_reference));
     previous_level = table_i.level[previous_s8_q];
     error_sign = {|error, error[ErrorW-1]};
     level_sign = {|previous_level, previous_level[NRX_LVL_W-1]};
@@ -358,10 +368,12 @@ module nrx_adapt_error
       write_s9_q[0] <= 1'b1;
       write_s9_q[NRX_LEVELS-1] <= 1'b1;
     end else begin
-      if (error_sign[1]) begin
-        level_delta_q[symbol_s8_q] <= error_sign[0] ? level_down : level_up;
+      for (int m = 0; m < NRX_LEVELS; m++) begin
+        if (error_sign[1] && decided_s8_q[m]) begin
+          level_delta_q[m] <= error_sign[0] ? level_down : level_up;
+        end
       end
-      write_s9_q[symbol_s8_q] <= 1'b1;
+      write_s9_q <= decided_s8_q;
     end
     blind_s9_q   <= blind_i;
     couple_s9_q  <= couple_i;

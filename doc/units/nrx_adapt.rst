@@ -248,16 +248,20 @@ Bank writes and swap
 The FFE and gain groups share the bursts. A tap group is live at an edge when
 it is loaded and runs before it. A bank timer counts the edges with a live
 tap group, saturating at 65535, and is 0 after an edge at which neither tap
-group runs, either loads or a burst starts. With I = max(``bank_interval``,
-T), a burst starts at edge B when a tap group is live and the timer before B
-is I-1 or more. At B the engine copies the integer parts of all C(t) as they
-stood before B. After edge B+i (i = 0 to T-1) it presents tap i with its
-copied value, ``write`` high when the tap's group is loaded after B+i, and at
-i = T-1 also ``swap``. The FFE writes the taps at B+1 to B+T and swaps at
-B+T, so the first word equalized with the new bank is the one whose edge 3
-is B+T. A burst ends without its swap at an edge where neither tap group runs
-or either loads, because its copy predates the load. ``bank_o`` is zero when
-no burst runs.
+group runs, either loads or a burst starts. A burst writes L taps, the T-2
+FFE taps, the two gain taps or all T as the live groups give, and with
+I = max(``bank_interval``, L) it starts at edge B when a tap group is live and
+the timer before B is I-1 or more. At B the engine copies the integer parts
+of all C(t) as they stood before B. After edge B+i (i = 0 to L-1) it presents
+``write``, the i-th tap of the groups live at B in increasing tap index and
+its copied value, and with the last write also ``swap``. The FFE writes the
+taps at B+1 to B+L and swaps at B+L, the last write included, so the first
+word equalized with the new bank is the one whose edge 3 is B+L. A burst ends
+without its swap at an edge before which a group it writes no longer runs,
+or at which either tap group loads, because its copy predates the load.
+``bank_o`` is zero when no burst runs. With the gain group frozen the bursts
+are those of the FFE group alone, and the main cursor and the first
+pre-cursor are never written.
 
 Level and target writes
 -----------------------
@@ -357,31 +361,41 @@ synthesis alone, LR, P = 128, slow corner                      ``make synth-unit
 The converge lines run the engine with ``nrx_ffe``, ``nrx_levels`` and
 ``nrx_dfe_la`` at P = 128 on the symbol-spaced pulse of the lane's channel
 model, with steps 4, a settle window of 256 updates, limit 2, four good
-windows and at most 16 large errors a window, and the first pre-cursor tap
-programmed. The last 5,000 words must have no symbol error and an error rms
-below 3 LSB, every group must be settled at the end, and no group may settle
-in a 1,000-word block above SER 1e-3. Words count from the release.
+windows and at most 16 large errors a window. The gain group is frozen and
+the first pre-cursor tap programmed, except on the ``_gain`` lines, where the
+gain group runs with steps 5 and ties the first pre-cursor to the preset
+given. The last 5,000 words must have no symbol error and an error rms below
+3 LSB, every running group must be settled at the end, and no group may
+settle in a 1,000-word block above SER 1e-3. On the ``_gain`` lines the outer
+span must end at exactly 96. Words count from the release.
 
-=========================================  ========================================  ====================================  ===============================
-Line                                       Start                                     First settled (FFE, target, levels)   Last 5,000 words
-=========================================  ========================================  ====================================  ===============================
-``adapt_unit_converge_loss12``             decision directed                         40,709, 39,942, 39,940                no error, 1.35 LSB rms
-``adapt_unit_converge_loss12_startup``     20,000 words start-up                     25,349, 24,609, 23,812                no error, 1.25 LSB rms
-``adapt_unit_converge_loss22``             20,000 words start-up                     32,261, 29,217, 28,420                no error, 1.44 LSB rms
-``adapt_unit_converge_ll_loss22``          LL, 20,000 words start-up                 32,261, 28,449, 28,420                no error, 1.52 LSB rms
-``adapt_unit_converge_loss22_sequencer``   sequencer's order, gear 2 for 8,192       27,653, 30,729, 25,348                no error, 1.50 LSB rms
-``adapt_unit_converge_loss30``             20,000 words start-up                     never                                 SER 0.37, known failure
-``adapt_unit_converge_loss30_main128``     main cursor 128, pre-cursor -88           never                                 SER 0.47, known failure
-``adapt_unit_converge_loss30_target128``   target a = 128/128                        never                                 wrong eye, 480,606 errors in 640,000
-=========================================  ========================================  ====================================  ===============================
+==============================================  ========================================  ==========================================  ===============================
+Line                                            Start                                     First settled (FFE, target, levels, gain)   Last 5,000 words
+==============================================  ========================================  ==========================================  ===============================
+``adapt_unit_converge_loss12``                  decision directed                         7,685, 6,918, 6,148                         no error, 1.29 LSB rms
+``adapt_unit_converge_loss12_startup``          20,000 words start-up                     25,349, 24,609, 23,812                      no error, 1.35 LSB rms
+``adapt_unit_converge_gain_loss12``             decision directed, preset 1               10,756, 6,917, 6,918, 10,756                no error, 1.76 LSB rms
+``adapt_unit_converge_loss22``                  20,000 words start-up                     32,261, 27,681, 27,652                      no error, 1.37 LSB rms
+``adapt_unit_converge_ll_loss22``               LL, 20,000 words start-up                 29,957, 26,913, 26,884                      no error, 1.54 LSB rms
+``adapt_unit_converge_loss22_sequencer``        sequencer's order, gear 2 for 8,192       28,421, 31,497, 25,348                      no error, 1.46 LSB rms
+``adapt_unit_converge_loss30``                  20,000 words start-up                     never                                       SER 0.35, known failure
+``adapt_unit_converge_loss30_main128``          main cursor 128, pre-cursor -88           never                                       SER 0.48, known failure
+``adapt_unit_converge_loss30_target128``        target a = 128/128                        never                                       wrong eye, 285,547 errors in 640,000
+==============================================  ========================================  ==========================================  ===============================
+
+On ``adapt_unit_converge_gain_loss12`` the main cursor ends at 212 and the
+first pre-cursor at -13, the ratio -11/173 of preset 1. On the short channels
+of ``adapt_unit_converge_gain`` (LR, P = 8) and ``_gain_ll`` (LL, P = 8),
+whose unit symbol is 22 and 26 LSB at a main cursor of 256, the gain group
+brings the main cursor to 186 and 157 and keeps the span at 96.
 
 ``adapt_unit_converge_loss22_plain_settle`` passes only if the plain movement
 rule lets a group settle at a high error rate. The ``_aid_open`` lines put a
-converged lane into start-up mode for 10,000 words and lose 1 to 3 symbols in
-1,280,000. ``adapt_unit_converge_ll_loss22_first_pre0`` (first pre-cursor tap
-at 0) ends at SER 0.19 and is a known failure.
-``adapt_unit_converge_loss30_target128`` expects the wrong eye (levels -114,
--37, 37 and 112) and passes when no group settles on it.
+converged lane into start-up mode for 10,000 words and lose 3 and 7 symbols
+in 1,280,000. ``adapt_unit_converge_ll_loss22_first_pre0`` (first pre-cursor
+tap at 0) ends at SER 0.21 and is a known failure.
+``adapt_unit_converge_loss30_target128`` ends on a wrong eye (levels -12, -3,
+6 and 15, a = 83/128) and passes when no group settles on it.
 
 Known limits
 ------------

@@ -220,7 +220,7 @@ class Adapt:
         self.groups = [Group() for _ in range(GROUPS)]
         self.tie = 0  # sign of the phase tie, registered from the taps one edge ahead
         self.bank_timer = 0
-        self.burst = None  # (copied integer parts, index of the next slot)
+        self.burst = None  # (copied integer parts, taps in order, groups, slot presented)
         self.bank = IDLE_BANK
         self.levels = IDLE_LEVELS
         self.slot = 0
@@ -363,30 +363,31 @@ class Adapt:
         group.reference = self.integers(g)
 
     def _bank_edge(self, ctrl, run, live, load, taps_before):
-        """Bursts of the FFE and gain groups: every tap a slot, written while its group is loaded."""
+        """Bursts of the FFE and gain groups: the taps of the groups loaded at the start, in tap order."""
         cfg = self.cfg
         bank_run = run[GROUP_FFE] or run[GROUP_GAIN]
-        bank_live = live[GROUP_FFE] or live[GROUP_GAIN]
-        bank_load = load[GROUP_FFE] or load[GROUP_GAIN]
-        interval = max(ctrl.bank_interval, cfg.taps)
-        start = bank_live and self.bank_timer >= interval - 1
-        if not bank_run or bank_load or start:
+        groups = [g for g in (GROUP_FFE, GROUP_GAIN) if live[g]]
+        length = sum(len(self.adapted) if g == GROUP_FFE else 2 for g in groups)
+        interval = max(ctrl.bank_interval, length)
+        start = bool(groups) and self.bank_timer >= interval - 1
+        if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or start:
             self.bank_timer = 0
-        elif bank_live:
+        elif groups:
             self.bank_timer = min(self.bank_timer + 1, BANK_TIMER_MAX)
-        if not bank_run or bank_load:
+        cut = self.burst is not None and any(not run[g] for g in self.burst[2])
+        if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or cut:
             self.burst = None
         elif start:
-            self.burst = (taps_before, 0)
+            order = sorted(t for g in groups for t in (self.adapted if g == GROUP_FFE else self.gain))
+            self.burst = (taps_before, order, groups, 0)
         elif self.burst is not None:
-            copy, index = self.burst
-            self.burst = None if index == cfg.taps - 1 else (copy, index + 1)
+            copy, order, written, index = self.burst
+            self.burst = None if index == len(order) - 1 else (copy, order, written, index + 1)
         if self.burst is None:
             return IDLE_BANK
-        copy, index = self.burst
-        loaded = self.groups[tap_group(cfg, index)].loaded
-        return BankRequest(write=int(loaded), tap=index, value=copy[index],
-                           swap=int(index == cfg.taps - 1))
+        copy, order, _, index = self.burst
+        tap = order[index]
+        return BankRequest(write=1, tap=tap, value=copy[tap], swap=int(index == len(order) - 1))
 
     def _apply(self, word, g, ctrl, tie):
         step = 1 << (ADAPT_FRAC - word.steps[g])

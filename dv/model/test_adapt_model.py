@@ -187,7 +187,7 @@ def reference_engine(stim):
     streak = {g: 0 for g in range(4)}
     gear = 0
     tie = 0
-    timer, burst = 0, None  # burst: (copy, slot of the last edge)
+    timer, burst = 0, None  # burst: (copy, taps in order, groups, slot presented)
     expected = {}
     for e in range(1, edges + 1):
         levels = ad.IDLE_LEVELS
@@ -281,26 +281,27 @@ def reference_engine(stim):
                     counts[g] = [empty(), opened]
             window[g] = (number, reference, closing)
 
-        # bank bursts of the FFE and gain groups
-        interval = max(stim.ctrl[e].bank_interval, taps)
+        # bank bursts of the FFE and gain groups: the taps of the groups
+        # loaded at the start, in tap order, cut when one of them stops
         bank_run = run[0][e] or run[3][e]
-        bank_live = live[0] or live[3]
-        began = bank_live and timer >= interval - 1
-        if not bank_run or loads & {0, 3}:
-            timer, burst = 0, None
-        else:
-            if began:
-                timer, burst = 0, (before, 0)
-            else:
-                if bank_live:
-                    timer = min(timer + 1, 65535)
-                if burst is not None:
-                    burst = None if burst[1] == taps - 1 else (burst[0], burst[1] + 1)
+        groups = [g for g in (0, 3) if live[g]]
+        interval = max(stim.ctrl[e].bank_interval, sum(len(members[g]) for g in groups))
+        began = bool(groups) and timer >= interval - 1
+        cut = burst is not None and not all(run[g][e] for g in burst[2])
+        if not bank_run or loads & {0, 3} or began:
+            timer = 0
+        elif groups:
+            timer = min(timer + 1, 65535)
+        if not bank_run or loads & {0, 3} or cut:
+            burst = None
+        elif began:
+            burst = (before, sorted(t for g in groups for t in members[g]), groups, 0)
+        elif burst is not None:
+            burst = None if burst[3] == len(burst[1]) - 1 else burst[:3] + (burst[3] + 1,)
         bank = ad.IDLE_BANK
         if burst is not None:
-            t = burst[1]
-            bank = ad.BankRequest(int(run[owner[t]][e] and (load[owner[t]] is not None)), t, burst[0][t],
-                                  int(t == taps - 1))
+            t = burst[1][burst[3]]
+            bank = ad.BankRequest(1, t, burst[0][t], int(burst[3] == len(burst[1]) - 1))
 
         expected[e] = dict(owns=[run[g][e] for g in range(4)], bank=bank, levels=levels,
                            tap=[v >> 15 for v in acc["tap"]],
@@ -510,16 +511,20 @@ def test_bank_bursts_and_cut():
 
 
 def test_bank_bursts_of_one_tap_group():
-    # With the FFE group frozen the gain group's bursts write its own two taps
-    # and swap on the last slot without a write.
-    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    # A burst writes the taps of the groups loaded at its start: the gain
+    # group's two alone, or the FFE group's with the gain group's skipped.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]  # 6 taps, the gain group's are 0 and 1
     stim = Stimulus(cfg, 40, seed=8)
     stim.ctrl = [ad.AdaptCtrl(freeze=0b0111, step=(0, 8, 8, 0), bank_interval=8)] * 41
     seen, _ = compare(stim)
     slots = [(e, seen[e]["bank"]) for e in seen if seen[e]["bank"] != ad.IDLE_BANK]
-    assert [e for e, _ in slots[:6]] == list(range(13, 19))
-    assert [(b.write, b.tap, b.swap) for _, b in slots[:6]] == [
-        (1, 0, 0), (1, 1, 0), (0, 2, 0), (0, 3, 0), (0, 4, 0), (0, 5, 1)]
+    assert [e for e, _ in slots[:4]] == [13, 14, 21, 22]
+    assert [(b.tap, b.swap) for _, b in slots[:4]] == [(0, 0), (1, 1), (0, 0), (1, 1)]
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b1110, step=(0, 8, 8, 0), bank_interval=1)] * 41
+    seen, _ = compare(stim)
+    slots = [(e, seen[e]["bank"]) for e in seen if seen[e]["bank"] != ad.IDLE_BANK]
+    assert [e for e, _ in slots[:8]] == list(range(9, 17))
+    assert [(b.tap, b.swap) for _, b in slots[:8]] == [(2, 0), (3, 0), (4, 0), (5, 1)] * 2
 
 
 def test_interval_below_the_tap_count_is_the_tap_count():
@@ -530,6 +535,12 @@ def test_interval_below_the_tap_count_is_the_tap_count():
     writes = sorted(e for e in seen if seen[e]["bank"].write)
     assert writes[:12] == list(range(11, 23))
     assert [seen[e]["bank"].swap for e in writes[:12]] == [0, 0, 0, 0, 0, 1] * 2
+    # with the FFE group alone the burst is its four taps
+    stim.ctrl = [ad.AdaptCtrl(freeze=0b1110, bank_interval=1)] * (stim.edges + 1)
+    seen, _ = compare(stim)
+    writes = sorted(e for e in seen if seen[e]["bank"].write)
+    assert writes[:8] == list(range(9, 17))
+    assert [seen[e]["bank"].swap for e in writes[:8]] == [0, 0, 0, 1] * 2
 
 
 def test_low_density_and_invalid_words_hold():

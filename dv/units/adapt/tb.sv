@@ -202,7 +202,9 @@ module tb;
   longint m_level          [     4];
   int     m_tie;  // sign of the phase tie, registered from the taps
   int     m_timer;
-  int     m_burst;  // slot presented after the last edge, -1 for none
+  int     m_burst;  // tap presented after the last edge, -1 for none
+  bit     m_burst_ffe;  // the burst writes the FFE group's taps
+  bit     m_burst_gain;  // and the gain group's
   int     m_copy           [  Taps];
   int     m_count          [Groups];
   int     m_large_count    [Groups];
@@ -282,6 +284,18 @@ module tb;
     return held_tap(t) ? Gain : Ffe;
   endfunction
 
+  function automatic bit burst_writes(int t);
+    return held_tap(t) ? m_burst_gain : m_burst_ffe;
+  endfunction
+
+  // the burst's tap is the last of the groups it writes
+  function automatic bit burst_last();
+    for (int t = m_burst + 1; t < Taps; t++) begin
+      if (burst_writes(t)) return 0;
+    end
+    return 1;
+  endfunction
+
   // first pre-cursor and main cursor of the presets, as in the preset table
   function automatic int preset_value(int index, bit main);
     int first_pre[4] = '{0, -11, -48, -100};
@@ -352,6 +366,8 @@ module tb;
     m_tie = 0;
     m_timer = 0;
     m_burst = -1;
+    m_burst_ffe = 0;
+    m_burst_gain = 0;
     for (int m = 0; m < 4; m++) begin
       m_level_write[m] = 0;
       m_level_value[m] = 0;
@@ -582,25 +598,46 @@ module tb;
     m_target_value = apply[Target] ? int'(floor_int(m_target)) : 0;
 
     // BANK BURSTS
-    // The FFE and gain groups share them. A load of either ends a burst.
-    interval = (int'(ctrl.bank_interval) > Taps) ? int'(ctrl.bank_interval) : Taps;
-    start = (live[Ffe] || live[Gain]) && (m_timer >= interval - 1);
-    if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain]) begin
-      if (m_burst >= 0) cov_burst_cut++;
-      m_burst = -1;
-    end else if (start) begin
-      if (m_burst >= 0 && m_burst != Taps - 1) $error("tb model: burst start inside a burst");
-      for (int t = 0; t < Taps; t++) m_copy[t] = int'(floor_int(tap_before[t]));
-      m_burst = 0;
-      cov_burst_start++;
-    end else if (m_burst >= 0) begin
-      m_burst = (m_burst == Taps - 1) ? -1 : m_burst + 1;
-    end
-    if (m_burst == Taps - 1) cov_burst_swap++;
-    if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || start) begin
-      m_timer = 0;
-    end else if ((live[Ffe] || live[Gain]) && m_timer < 65535) begin
-      m_timer++;
+    // The FFE and gain groups share them. A burst writes the taps of the
+    // groups loaded at its start in tap order, and a load of either group,
+    // or a stop of a group it writes, ends it.
+    begin
+      int  length;
+      bit  cut;
+      length = (live[Ffe] ? M : 0) + (live[Gain] ? 2 : 0);
+      interval = (int'(ctrl.bank_interval) > length) ? int'(ctrl.bank_interval) : length;
+      start = (live[Ffe] || live[Gain]) && (m_timer >= interval - 1);
+      cut = m_burst >= 0 && ((m_burst_ffe && !run[Ffe]) || (m_burst_gain && !run[Gain]));
+      if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || cut) begin
+        if (m_burst >= 0) cov_burst_cut++;
+        m_burst = -1;
+      end else if (start) begin
+        if (m_burst >= 0 && !burst_last()) $error("tb model: burst start inside a burst");
+        for (int t = 0; t < Taps; t++) m_copy[t] = int'(floor_int(tap_before[t]));
+        m_burst_ffe  = live[Ffe];
+        m_burst_gain = live[Gain];
+        m_burst = -1;
+        for (int t = Taps - 1; t >= 0; t--) begin
+          if (burst_writes(t)) m_burst = t;
+        end
+        cov_burst_start++;
+        if (m_burst_ffe != m_burst_gain) cov_burst_masked++;
+      end else if (m_burst >= 0) begin
+        if (burst_last()) begin
+          m_burst = -1;
+        end else begin
+          int t;
+          t = m_burst + 1;
+          while (!burst_writes(t)) t++;
+          m_burst = t;
+        end
+      end
+      if (m_burst >= 0 && burst_last()) cov_burst_swap++;
+      if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || start) begin
+        m_timer = 0;
+      end else if ((live[Ffe] || live[Gain]) && m_timer < 65535) begin
+        m_timer++;
+      end
     end
 
     // SETTLE WINDOWS
@@ -730,7 +767,6 @@ module tb;
       m_owns[g]   = run[g];
       m_loaded[g] = run[g] && (m_loaded[g] || load[g]);
     end
-    if (m_burst >= 0 && !m_loaded[group_of_tap(m_burst)]) cov_burst_masked++;
   endtask
 
   // CHECKS
@@ -789,7 +825,7 @@ module tb;
 
     // bank request, a tap written only while its group is loaded
     if (m_burst >= 0) begin
-      if (bank_adapt.write !== m_loaded[group_of_tap(m_burst)]) fail("bank write strobe");
+      if (bank_adapt.write !== 1'b1) fail("bank write missing");
       if (int'(bank_adapt.tap) !== m_burst) begin
         fail($sformatf("bank tap %0d, expected %0d", bank_adapt.tap, m_burst));
       end
@@ -802,7 +838,7 @@ module tb;
              m_copy[m_burst]
              ));
       end
-      if (bank_adapt.swap !== (m_burst == Taps - 1)) fail("bank swap");
+      if (bank_adapt.swap !== burst_last()) fail("bank swap");
     end else if (bank_adapt !== '0) begin
       fail("bank request without a burst");
     end
@@ -1315,7 +1351,7 @@ module tb;
     if (cov_tie_move < 100) fail("too few steps of the phase tie");
     if (cov_pair_move < 20 || cov_pair_held == 0)
       fail("too few coupled moves of the outer levels, or none held at saturation");
-    if (cov_burst_masked == 0) fail("no burst slot of a group that was not loaded");
+    if (cov_burst_masked == 0) fail("no burst of one tap group alone");
     if (cov_settled_rise == 0 || cov_settled_fall == 0) fail("settled never rose and fell");
     if (cov_slot0 == 0) fail("slot 0 never adapted the taps");
     if (cov_blind_apply[Ffe] < 100 || cov_blind_apply[Lvl] < 100)
@@ -1330,7 +1366,7 @@ module tb;
     if (cov_span_fail == 0) fail("no window failed on the outer span alone");
     if (cov_eye_pass == 0) fail("no good window passed the large-error and level tests");
     $display(
-        "tb adapt random: loads %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut, %0d masked slots)",
+        "tb adapt random: loads %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut, %0d of one group)",
         cov_load[0], cov_load[1], cov_load[2], cov_load[3], cov_apply[0], cov_apply[1],
         cov_apply[2], cov_apply[3], cov_burst_start, cov_burst_swap, cov_burst_cut,
         cov_burst_masked);
