@@ -355,7 +355,7 @@ register block emulated: refusals, swaps, unfreezes            ``make test TESTS
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
-synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    +54.3 ps endpoint, +101.3 ps layout estimate, 16,440 cells
+synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    +94.6 ps endpoint, +72.8 ps layout estimate, 21,597 cells
 =============================================================  ====================================================  ======================================================
 
 The converge lines run the engine with ``nrx_ffe``, ``nrx_levels`` and
