@@ -131,10 +131,13 @@ Fields                       Group                  Running while
                                                     datapath out of reset
 ``adc_if.CORR[i].GAIN``      sub-ADC gain loop      gain freeze in use 0 (``seq.STATUS.ADC_FREEZE[25]``),
                                                     datapath out of reset
-``ffe.SHADOW[t]``            FFE adaptation         ``adapt.STATUS.RUNNING[0]``
+``ffe.SHADOW[t]``            FFE or gain group      ``adapt.STATUS.RUNNING[0]`` or ``RUNNING[3]``
 ``levels.TARGET``            target adaptation      ``adapt.STATUS.RUNNING[1]``
 ``levels.LEVEL[m]``          level adaptation       ``adapt.STATUS.RUNNING[2]``
 ===========================  =====================  ===========================================================
+
+The FFE and gain groups share the shadow bank, so while either runs every
+shadow tap is refused, the main cursor and the first pre-cursor included.
 
 The group's state before W decides. A group runs after edge E when, before E,
 the datapath was out of reset and both its software freeze
@@ -273,8 +276,8 @@ APB write at W, group starts running after W           The write reaches the uni
 APB swap and engine swap on one edge                   One swap, which includes the engine's last tap write.
 APB swap while the FFE group runs                      Taken, copying the shadow bank as it stands.
 APB shadow write and an engine swap at W+1             The write is in the copy.
-Freeze during an engine bank burst                     The burst ends, the written taps stay in the shadow bank, no
-                                                       swap.
+Freeze during an engine bank burst                     The burst ends when a group it writes stops, the written
+                                                       taps stay in the shadow bank, no swap.
 A swap and a relock                                    Both take effect, because a relock edge loads no preset and
                                                        the sequencer never touches the datapath reset.
 A preset load and a tap write or a swap on one edge    The preset is taken in both banks, the write and the swap

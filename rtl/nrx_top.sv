@@ -75,6 +75,7 @@ module nrx_top
   nrx_adapt_ctrl_t                   adapt_ctrl;
   nrx_adapt_stat_t                   adapt_stat;
   logic             [NRX_GROUPS-1:0] adapt_owns;
+  logic                              bank_owned;  // the FFE or the gain group owns the shadow bank
   nrx_levels_ctrl_t                  levels_ctrl;
   nrx_levels_stat_t                  levels_stat;
   nrx_level_table_t                  level_table;
@@ -110,7 +111,7 @@ module nrx_top
       .agc_stat_i     (agc_stat),
       .ffe_ctrl_o     (ffe_ctrl),
       .ffe_stat_i     (ffe_stat),
-      .ffe_owned_i    (adapt_owns[NRX_GROUP_FFE]),
+      .ffe_owned_i    (bank_owned),
       .adapt_ctrl_o   (adapt_ctrl),
       .adapt_stat_i   (adapt_stat),
       .levels_ctrl_o  (levels_ctrl),
@@ -230,7 +231,7 @@ module nrx_top
       .y_o         (y_word),
       .bank_apb_i  (ffe_ctrl.bank),
       .bank_adapt_i(adapt_bank),
-      .adapt_owns_i(adapt_owns[NRX_GROUP_FFE]),
+      .adapt_owns_i(bank_owned),
       .preset_i    (seq_cmd.preset),
       .stat_o      (ffe_stat)
   );
@@ -267,6 +268,10 @@ module nrx_top
   );
 
   // ADAPTATION
+  // The FFE or the gain group owns the shadow bank, and the phase tie takes
+  // the sequencer's chosen preset.
+  assign bank_owned = adapt_owns[NRX_GROUP_FFE] || adapt_owns[NRX_GROUP_GAIN];
+
   nrx_adapt #(
       .CFG       (CFG),
       .x_word_t  (nrx_sample_word_t),
@@ -284,6 +289,7 @@ module nrx_top
       .active_i     (ffe_stat.active),
       .ctrl_i       (adapt_ctrl),
       .seq_freeze_i (seq_cmd.adapt_freeze),
+      .preset_i     (seq_stat.preset),
       .bank_o       (adapt_bank),
       .levels_o     (adapt_levels),
       .owns_o       (adapt_owns),

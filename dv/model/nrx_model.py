@@ -43,7 +43,7 @@ LATENCY_LL = 7
 BUILD_LR = 0
 BUILD_LL = 1
 
-RESET_LEVELS = (-96, -32, 32, 96)
+RESET_LEVELS = (-48, -16, 16, 48)
 PRESETS = read_package()  # (taps, pre_taps): (tap rows, targets x128) of every preset
 GRAY_BITS = np.array([0b00, 0b01, 0b11, 0b10], dtype=np.int64)
 
@@ -960,7 +960,7 @@ class Lane:
         self.mon.port_reset()
         self.irq.__init__()
         self.adapt.port_reset()
-        self.owns_before = [0, 0, 0]  # adaptation ownership one edge older than adapt.owns
+        self.owns_before = [0, 0, 0, 0]  # adaptation ownership one edge older than adapt.owns
         if cfg.has_mlse:
             self.mlse = MlseBatch(cfg, self.timing.mlse_pair_order, self.table.reference)
             self.bm_valid = [False] * 3
@@ -998,12 +998,13 @@ class Lane:
         and the sequencer's preset load, which sets both banks over them."""
         f = self.fields
         cfg = self.cfg
-        if not owns_before[0]:
+        owned = owns[0] or owns[GROUP_GAIN]
+        owned_before = owns_before[0] or owns_before[GROUP_GAIN]
+        if not owned_before:
             for kind, action in due:
                 if kind == "shadow":
                     f.shadow[action[0]] = action[1]
-        held = (cfg.pre_taps, cfg.pre_taps - 1)
-        if bank.write and owns[0] and owns_before[0] and bank.tap < cfg.taps and bank.tap not in held:
+        if bank.write and owned and owned_before and bank.tap < cfg.taps:
             f.shadow[bank.tap] = bank.value
         if preset is not None:
             f.shadow = preset_bank(cfg, preset)
@@ -1019,7 +1020,7 @@ class Lane:
         f = self.fields
         for m_ in range(LEVELS):
             if levels.level_write >> m_ & 1:
-                f.level[m_] = levels.level_value
+                f.level[m_] = levels.level_value[m_]
         if preset is not None:
             f.target = preset_target(self.cfg, preset)
         elif levels.target_write:
@@ -1041,7 +1042,9 @@ class Lane:
             return bool(self.dp_rst_n and not freeze & 1)
         if owner == "gain":
             return bool(self.dp_rst_n and not freeze & 2)
-        group = {"ffe": 0, "target": 1, "levels": 2}[owner]
+        if owner == "ffe":
+            return bool(self.adapt.owns[0] or self.adapt.owns[GROUP_GAIN])
+        group = {"target": 1, "levels": 2}[owner]
         return bool(self.adapt.owns[group])
 
     # SEQUENCER COMMANDS
@@ -1152,10 +1155,12 @@ class Lane:
         owns, owns_before = list(self.adapt.owns), self.owns_before
         self.owns_before = owns
         if port_active:
-            adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"))
+            adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"),
+                                      0, f.word("adapt.TARGET_LIMITS"))
+            freeze = self.seq.adapt_freeze(enable, f.seq_adapt_manual)
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
-                            self.cdr.low_density, f.active, adapt_ctrl,
-                            self.seq.adapt_freeze(enable, f.seq_adapt_manual), self.dp_rst_n)
+                            self.cdr.low_density, f.active, adapt_ctrl, freeze, self.dp_rst_n,
+                            self.seq.preset_stat)
         else:
             self.adapt.port_reset()
 
