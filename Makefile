@@ -130,7 +130,7 @@ model-speed:
 
 # Floating-point start-up matrix, outside CI (about an hour on two processes)
 startup-model:
-	@$(PYTHON) dv/model/startup_matrix.py --processes $(or $(filter 1 2 3,$(JOBS)),2)
+	@$(PYTHON) dv/model/startup_matrix.py --processes $(or $(filter 1 2 3,$(JOBS)),2) $(if $(ROWS),--rows $(ROWS))
 
 sim-speed:
 	@$(PYTHON) dv/tests/sim_speed.py --sim $(SIM_RUN) --out $(BUILD)/speed

@@ -24,7 +24,7 @@ def start(job):
         kind, name, ppm, phase = job[:4]
         return {"kind": kind, "line": name, "ppm": ppm, "phase": phase, "state": "CRASH " + repr(error),
                 "lock": -1, "data": -1, "preset": -1, "errors": 0, "counted": 0, "mlse_errors": 0,
-                "mlse_counted": 0, "slips": 0, "kicks": 0, "freq_ppm": float("nan"),
+                "mlse_counted": 0, "clipped": 0, "slips": 0, "kicks": 0, "freq_ppm": float("nan"),
                 "code_ppm": float("nan"), "main": float("nan"), "seconds": 0.0}
 
 
@@ -40,7 +40,8 @@ def run_job(job):
            "state": result.state, "lock": result.lock_word, "data": result.data_word,
            "preset": result.preset, "errors": result.errors, "counted": result.counted,
            "mlse_errors": result.mlse_errors, "mlse_counted": result.mlse_counted,
-           "slips": result.slips, "kicks": result.kicks, "freq_ppm": result.freq_ppm_mean,
+           "clipped": result.clipped, "slips": result.slips, "kicks": result.kicks,
+           "freq_ppm": result.freq_ppm_mean,
            "code_ppm": result.code_ppm, "main": result.main_value, "main_tap": result.main_tap,
            "first_drift": result.c_first_drift, "phase_ui": result.sampling_phase,
            "a": result.a, "vga": result.vga, "seconds": time.time() - began}
@@ -90,13 +91,13 @@ def jobs(quick):
 
 def table(rows):
     head = ("kind", "line", "ppm", "phase", "state", "lock", "data", "preset", "slips", "kicks",
-            "dfe err", "mlse err/count", "freq ppm", "code ppm", "main", "pass")
+            "dfe err", "mlse err/count", "clipped", "freq ppm", "code ppm", "main", "pass")
     print(" | ".join(head))
     for row in rows:
         print(" | ".join([row["kind"], row["line"], f"{row['ppm']:+.0f}", f"{row['phase']:.2f}",
                           row["state"], str(row["lock"]), str(row["data"]), str(row["preset"]),
                           str(row["slips"]), str(row["kicks"]), str(row["errors"]),
-                          f"{row['mlse_errors']}/{row['mlse_counted']}",
+                          f"{row['mlse_errors']}/{row['mlse_counted']}", str(row["clipped"]),
                           f"{row['freq_ppm']:+.2f}", f"{row['code_ppm']:+.2f}",
                           f"{row['main']:.1f}", "yes" if passes(row) else "NO"]))
     print()

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 import channel  # noqa: E402
 import float_model
 from adc_model import adc_sums
-from agc_model import Agc, AgcCtrl
+from agc_model import VGA_MAX, Agc, AgcCtrl
 from cdr_model import CDR_FREQ_MAX, KICK_EDGES, Search
 from pipeline import INVALID, Word
 
@@ -33,12 +33,12 @@ TAP_MIN, TAP_MAX = -512, 511
 # SCALE
 FFE_SHIFT = 8                  # y = c . x / 2^8, so a main cursor of 256 is unity gain
 COEF_UNIT = 1 << FFE_SHIFT
-SPACING = 32.0                 # design level spacing in y LSB
+SPACING = 24.0                 # design level spacing in y LSB
 GRID = np.array([-1.5, -0.5, 0.5, 1.5]) * SPACING
 LOCK_ERROR = SPACING / 4
 
 # GAIN LOOP
-AGC_TARGET = 64                # mean raw magnitude, as the reset target of the gain loop
+AGC_TARGET = 28                # mean raw magnitude the gain loop settles at
 AGC_CLIP_LIMIT = 16
 AGC_WINDOW = 6
 AGC_ALARM = 4 * AGC_CLIP_LIMIT  # clipped samples in a window that let the VGA step in data mode
@@ -51,7 +51,7 @@ SEARCH_LIMIT = 1536
 PRESET_ROTATION = 3            # code steps a word while the presets are compared
 PRESET_WORDS = 64
 PRESET_SKIP = 4
-DETECTOR_GAIN = 1.47e-5        # code steps a word per unit detector sum, proportional path
+DETECTOR_GAIN = 2.61e-5        # code steps a word per unit detector sum, proportional path
 LEAD = 4                       # direct term against the proportional term
 INTEGRAL_SHIFT = 5             # integral gain is the proportional gain / 2^5
 TERM_LIMIT = 0.5               # proportional and direct terms, code steps a word
@@ -201,11 +201,32 @@ class Sampler:
         return value
 
 
+@lru_cache(maxsize=None)
+def mean_magnitude(line, samples=200000):
+    """Mean ADC magnitude of the line at VGA code 0, noise included."""
+    pulse, cursor = line_pulse(line)
+    rng = np.random.default_rng(17)
+    symbols = rng.integers(0, 4, samples + 4096)
+    sampler = Sampler(pulse, cursor, line.amplitude, symbols)
+    u = sampler.lead + 64 + np.arange(samples) + rng.uniform(0.0, 1.0, samples)
+    sigma = math.sqrt(5.0 * line.amplitude ** 2 / 10 ** (line.snr_db / 10))
+    return float(np.abs(sampler.at(u) + rng.normal(0.0, sigma, samples)).mean())
+
+
+def settled_code(line):
+    """VGA code where the gain loop stops stepping up from code 0 on the line."""
+    low = AGC_TARGET * (1 - 1 / 32)
+    code = 0
+    while code < VGA_MAX and mean_magnitude(line) * vga_gain(code) < low:
+        code += 1
+    return code
+
+
 # PRESETS
 def preset_design(line, sigma_share=None):
     """Free MMSE taps to the 1+aD target at the best whole-point phase, main cursor 1.0."""
     pulse, cursor = line_pulse(line)
-    amplitude = line_amplitude(line, pulse, cursor) * vga_gain(line.vga_code)
+    amplitude = line_amplitude(line, pulse, cursor) * vga_gain(settled_code(line))
     sigma = math.sqrt(5.0 * amplitude ** 2 / 10 ** (line.snr_db / 10))
     best = None
     for phase in range(-48, 17, 2):
@@ -313,6 +334,7 @@ class Result:
     errors: int = 0
     counted: int = 0
     slips: int = 0
+    clipped: int = 0
     freq_ppm_mean: float = float("nan")
     c_first_drift: float = float("nan")
     main_tap: int = -1
@@ -405,6 +427,7 @@ class StartupModel:
         first_start = None
         first_track = []
         errors = counted = 0
+        clipped = 0
         slips = 0
         align = None
         chunk, offsets, code_moves = [], [], []
@@ -420,6 +443,8 @@ class StartupModel:
 
             # gain loop on the raw word
             data = state == DATA
+            if data:
+                clipped += int(np.count_nonzero((raw == -128) | (raw == 127)))
             agc_run = state == GAIN or (state > GAIN and agc.clips > AGC_ALARM)
             agc.edge(True, raw.astype(np.int64), agc_ctrl, agc_run, 0)
 
@@ -635,7 +660,7 @@ class StartupModel:
 
         result = Result(state=STATES[state], data_word=data_word, lock_word=lock_word,
                         preset=preset_best, words=n + 1, errors=errors, counted=counted,
-                        slips=slips, kicks=kicks)
+                        slips=slips, kicks=kicks, clipped=clipped)
         if freq_count:
             result.freq_ppm_mean = -freq_sum / freq_count / CODES_PER_WORD_PPM
         result.mlse_errors, result.mlse_counted = mlse_errors, mlse_counted

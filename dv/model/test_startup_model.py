@@ -43,6 +43,37 @@ def test_presets_fit_coefficient_range():
     assert np.all((targets >= 0) & (targets < model.TARGET_MAX))
 
 
+def test_gain_target_keeps_lossy_lines_inside_adc_range():
+    # the gain loop settles by its target, not by the clip limit, on every lossy line
+    for name in ("loss12", "loss22", "loss30"):
+        line = model.LINES[name]
+        code = model.settled_code(line)
+        pulse, cursor = model.line_pulse(line)
+        rng = np.random.default_rng(8)
+        symbols = rng.integers(0, 4, 300000)
+        sampler = model.Sampler(pulse, cursor, line.amplitude, symbols)
+        u = sampler.lead + 64 + np.arange(290000) + rng.uniform(0.0, 1.0, 290000)
+        sigma = np.sqrt(5.0 * line.amplitude ** 2 / 10 ** (line.snr_db / 10))
+        value = (sampler.at(u) + rng.normal(0.0, sigma, u.size)) * model.vga_gain(code)
+        assert np.abs(value).max() < 127.5, (name, code, np.abs(value).max())
+        assert np.abs(value).mean() < model.AGC_TARGET * 33 / 32
+    presets, _ = model.build_presets()
+    # the 30 dB line's gain group needs room above its preset
+    assert presets[:, model.MAIN].max() <= model.TAP_MAX - 32
+
+
+def test_loop_gain_within_margin_of_design():
+    # 0.051 code steps a word per code step of phase error is the loop's design gain
+    presets, targets = model.build_presets()
+    for index, name in enumerate(("loss12", "loss22", "loss30")):
+        line = model.LINES[name]
+        _, phase, _, _ = model.preset_design(line)
+        slope = model.detector_gain(line, presets[index + 1], model.GRID, targets[index + 1],
+                                    phase / model.POINTS, model.settled_code(line))
+        gain = model.DETECTOR_GAIN * slope
+        assert 0.051 / 2 < gain < 0.051 * 2, (name, slope, gain)
+
+
 def test_flat_start_reaches_data_mode_error_free():
     ppm = 200.0
     options = model.Options(ppm=ppm, start_phase=0.5, data_words=1024,
@@ -56,6 +87,20 @@ def test_flat_start_reaches_data_mode_error_free():
     # the lane's code must follow the line's own frequency offset
     assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
     assert abs((result.levels[3] - result.levels[0]) / 3 - model.SPACING) < 0.5
+
+
+def test_loss30_start_error_free_without_clipping():
+    ppm = -200.0
+    options = model.Options(ppm=ppm, start_phase=0.25, seed=3, data_words=2048,
+                            words=model.DATA_BOUND + 2100)
+    result = model.StartupModel(model.LINES["loss30"], options).run()
+    assert result.state == "DATA", result.state
+    assert result.preset == 3
+    assert result.clipped == 0
+    assert result.slips == 0 and result.mlse_counted > 200000
+    assert result.mlse_errors == 0, result.mlse_errors
+    assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
+    assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
 
 
 if __name__ == "__main__":
