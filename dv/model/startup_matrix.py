@@ -46,11 +46,15 @@ def run_job(job):
            "first_drift": result.c_first_drift, "phase_ui": result.sampling_phase,
            "a": result.a, "vga": result.vga, "seconds": time.time() - began}
     if kind == "long" and result.state == "DATA":
-        presets, _ = model.build_presets()
+        presets, targets = model.build_presets()
         chosen = presets[result.preset]
         ratio = chosen[model.FIRST_PRE] / chosen[model.MAIN]
+        post = held_a = None
+        if result.preset == 0:
+            post, held_a = chosen[model.FIRST_POST] / chosen[model.MAIN], targets[0]
         line = model.LINES[name]
-        rule, best = model.phase_reference_cost(line, ratio, result.sampling_phase, result.vga)
+        rule, best = model.phase_reference_cost(line, ratio, result.sampling_phase, result.vga,
+                                                post, held_a)
         row["rule_cost_db"] = rule
         row["adapted_cost_db"] = model.adapted_cost(line, result.taps, result.a,
                                                     result.sampling_phase, result.vga, best)

@@ -24,6 +24,7 @@ TAPS = 24
 PRE_TAPS = 3
 MAIN = PRE_TAPS
 FIRST_PRE = PRE_TAPS - 1
+FIRST_POST = PRE_TAPS + 1
 POINTS = channel.POINTS_PER_UI
 CODES_PER_WORD_PPM = PAR * POINTS * 1e-6  # frequency in code steps a word for 1 ppm
 LOOP_WORDS = 13                           # a word's correction first moves the sampling of word n + 13
@@ -319,6 +320,7 @@ class Options:
     data_words: int = 0        # stop this many words after data mode, 0 to run to words
     presets: tuple = ("flat", "loss12", "loss22", "loss30")
     phase_reference: str = "ratio"  # ratio (tied to the main cursor), free, or held
+    flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
     trust_gate: bool = True
     phase_step: float = 0.0    # line phase step (UI) PHASE_STEP_DELAY words after data mode
     record: bool = False
@@ -399,7 +401,7 @@ class StartupModel:
         taps = self.presets[0].astype(float).copy()
         levels = GRID.copy()
         a = 0.0
-        ratio = (self.presets[0][FIRST_PRE], self.presets[0][MAIN])
+        ratio = self.presets[0][[FIRST_PRE, MAIN, FIRST_POST]]
 
         theta = 0.0                   # phase accumulator, code steps
         freq = 0.0                    # code steps a word
@@ -532,13 +534,24 @@ class StartupModel:
                 free[MAIN] = False
                 if opt.phase_reference != "free":
                     free[FIRST_PRE] = False
+                flat = opt.flat_tie and preset_best == 0
+                if flat:
+                    free[FIRST_POST] = False
                 taps[free] -= step * sign * signs[free]
                 taps[MAIN] -= MAIN_STEP * sign * signs[MAIN]
                 if opt.phase_reference == "ratio":
                     goal = ratio[0] * taps[MAIN] - ratio[1] * taps[FIRST_PRE]
                     taps[FIRST_PRE] += TIE_STEP * np.sign(goal)
+
+                # On a nearly flat line the phase, the first post-cursor and the target can walk
+                # together, so the flat preset ties that tap as well and holds the target.
+                if flat:
+                    goal = ratio[2] * taps[MAIN] - ratio[1] * taps[FIRST_POST]
+                    taps[FIRST_POST] += TIE_STEP * np.sign(goal)
                 taps = np.clip(taps, TAP_MIN, TAP_MAX)
-                a = float(np.clip(a + TARGET_STEP * sign * np.sign(levels[before]), -0.25, TARGET_MAX))
+                if not flat:
+                    a += TARGET_STEP * sign * np.sign(levels[before])
+                    a = float(np.clip(a, -0.25, TARGET_MAX))
                 d = decisions[k]
                 if d in (1, 2):
                     levels[d] += LEVEL_STEP * sign
@@ -616,7 +629,7 @@ class StartupModel:
                         state = FREQ
                         taps = self.presets[preset_best].astype(float).copy()
                         a = self.targets[preset_best]
-                        ratio = (self.presets[preset_best][FIRST_PRE], self.presets[preset_best][MAIN])
+                        ratio = self.presets[preset_best][[FIRST_PRE, MAIN, FIRST_POST]]
                         theta = float(new_code)
                         search = None
                     else:
@@ -763,7 +776,15 @@ def snr_of(taps, pulse, cursor, phase_points, amplitude, sigma, a=None):
     return (2.0 * level) ** 2 / mse
 
 
-def phase_reference_cost(line, ratio, phase, vga):
+def held_taps(ratio, post=None):
+    """Taps held against the main cursor, the first post-cursor only on preset 0."""
+    held = {MAIN: 1.0, FIRST_PRE: ratio}
+    if post is not None:
+        held[FIRST_POST] = post
+    return held
+
+
+def phase_reference_cost(line, ratio, phase, vga, post=None, a=None):
     """dB against the free FFE at its best phase: the held-ratio MMSE at the lane's phase."""
     pulse, cursor = line_pulse(line)
     amplitude = line.amplitude * vga_gain(vga)
@@ -773,7 +794,7 @@ def phase_reference_cost(line, ratio, phase, vga):
     points = int(round(phase * POINTS))
     response, peak = symbol_response(pulse, cursor, points)
     held = float_model.design_held(response, peak, TAPS, PRE_TAPS, amplitude, sigma,
-                                   {MAIN: 1.0, FIRST_PRE: ratio})
+                                   held_taps(ratio, post), a)
     rule = (held.levels[2] - held.levels[1]) ** 2 / held.mse
     return 10 * math.log10(best / rule), best
 

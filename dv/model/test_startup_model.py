@@ -87,6 +87,11 @@ def test_flat_start_reaches_data_mode_error_free():
     # the lane's code must follow the line's own frequency offset
     assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
     assert abs((result.levels[3] - result.levels[0]) / 3 - model.SPACING) < 0.5
+    # the flat preset holds its target and ties its first post-cursor
+    presets, targets = model.build_presets()
+    assert result.preset == 0
+    assert result.a == targets[0]
+    assert abs(result.taps[model.FIRST_POST] - presets[0][model.FIRST_POST]) <= 0.5
 
 
 def test_loss30_start_error_free_without_clipping():
