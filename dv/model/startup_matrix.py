@@ -58,6 +58,8 @@ def run_job(job):
         row["rule_cost_db"] = rule
         row["adapted_cost_db"] = model.adapted_cost(line, result.taps, result.a,
                                                     result.sampling_phase, result.vga, best)
+        row["rounding_db"], row["adaptation_db"] = model.adapted_parts(
+            line, ratio, result.taps, result.a, result.sampling_phase, result.vga, best, post, held_a)
         row["gain_track"] = model.detector_gain(line, result.taps, result.levels, result.a,
                                                 result.sampling_phase, result.vga)
         row["gain_acquire"] = model.detector_gain(line, chosen, model.GRID,
@@ -106,13 +108,15 @@ def table(rows):
                           f"{row['main']:.1f}", "yes" if passes(row) else "NO"]))
     print()
     print("long runs: line | words | first pre-cursor ratio drift | main tap | main | max tap |"
-          " freq ppm | code ppm | rule cost dB | adapted cost dB | detector gain acquire / track")
+          " freq ppm | code ppm | rule cost dB | adapted cost dB (rounding + adaptation) |"
+          " detector gain acquire / track")
     for row in rows:
         if row["kind"] != "long" or "rule_cost_db" not in row:
             continue
         print(f"{row['line']} | {row['mlse_counted'] // model.PAR} | {row['first_drift']:+.5f} | "
               f"{row['main_tap']} | {row['main']:.1f} | {row['max_tap']} | {row['freq_ppm']:+.3f} | "
-              f"{row['code_ppm']:+.3f} | {row['rule_cost_db']:.2f} | {row['adapted_cost_db']:.2f} | "
+              f"{row['code_ppm']:+.3f} | {row['rule_cost_db']:.2f} | {row['adapted_cost_db']:.2f} "
+              f"({row['rounding_db']:.2f} + {row['adaptation_db']:.2f}) | "
               f"{row['gain_acquire']:.0f} / {row['gain_track']:.0f}")
 
 

@@ -64,6 +64,7 @@ FALSE_NULL_FAILURES = PAR // 8  # mean failures a word in a locked window that k
 # ADAPTATION
 TAP_STEP = 1 / 16
 TAP_STEP_GEAR = 1 / 4
+DATA_TAP_STEP = 1 / 64
 GEAR_WORDS = 2048
 MAIN_STEP = 1 / 32
 TIE_STEP = 1 / 8
@@ -435,7 +436,7 @@ class StartupModel:
         chunk, offsets, code_moves = [], [], []
         mlse_errors = mlse_counted = 0
         trace = {"state": [], "freq": [], "code": [], "main": [], "first": [], "spacing": [],
-                 "failures": [], "vga": []} if opt.record else None
+                 "failures": [], "vga": [], "taps": [], "a": []} if opt.record else None
         detector_sum = []
 
         for n in range(opt.words):
@@ -528,7 +529,9 @@ class StartupModel:
                 before = decisions[k - 1] if k else decisions[0]
                 error = y[k] - reference[k]
                 sign = np.sign(error)
-                step = TAP_STEP_GEAR if adapt_words < GEAR_WORDS else TAP_STEP
+                step = DATA_TAP_STEP if data else TAP_STEP
+                if adapt_words < GEAR_WORDS:
+                    step = TAP_STEP_GEAR
                 signs = np.sign(windows[k])
                 free = np.ones(TAPS, dtype=bool)
                 free[MAIN] = False
@@ -599,6 +602,8 @@ class StartupModel:
                 trace["code"].append(new_code)
                 trace["main"].append(taps[MAIN])
                 trace["first"].append(taps[FIRST_PRE])
+                trace["taps"].append(taps.copy())
+                trace["a"].append(a)
                 trace["spacing"].append((levels[3] - levels[0]) / 3)
                 trace["failures"].append(failures)
                 trace["vga"].append(vga)
@@ -806,3 +811,23 @@ def adapted_cost(line, taps, a, phase, vga, best):
     value = snr_of(np.floor(np.asarray(taps) + 0.5), pulse, cursor, int(round(phase * POINTS)),
                    amplitude, sigma, a)
     return 10 * math.log10(best / value)
+
+
+def adapted_parts(line, ratio, taps, a, phase, vga, best, post=None, held_a=None):
+    """The adapted lane's loss in dB split into its rounding and its adaptation.
+
+    The rounding is that of the tied MMSE taps scaled to the lane's main
+    cursor, and the adaptation is the rest, against those rounded taps.
+    """
+    pulse, cursor = line_pulse(line)
+    amplitude = line.amplitude * vga_gain(vga)
+    sigma = math.sqrt(5.0 * line.amplitude ** 2 / 10 ** (line.snr_db / 10)) * vga_gain(vga)
+    points = int(round(phase * POINTS))
+    response, peak = symbol_response(pulse, cursor, points)
+    held = float_model.design_held(response, peak, TAPS, PRE_TAPS, amplitude, sigma,
+                                   held_taps(ratio, post), held_a)
+    exact = snr_of(held.taps, pulse, cursor, points, amplitude, sigma, held.a)
+    rounded = snr_of(np.floor(held.taps * taps[MAIN] + 0.5), pulse, cursor, points, amplitude,
+                     sigma, held.a)
+    lane = snr_of(np.floor(np.asarray(taps) + 0.5), pulse, cursor, points, amplitude, sigma, a)
+    return 10 * math.log10(exact / rounded), 10 * math.log10(rounded / lane)

@@ -97,7 +97,7 @@ def test_flat_start_reaches_data_mode_error_free():
 def test_loss30_start_error_free_without_clipping():
     ppm = -200.0
     options = model.Options(ppm=ppm, start_phase=0.25, seed=3, data_words=2048,
-                            words=model.DATA_BOUND + 2100)
+                            words=model.DATA_BOUND + 2100, record=True)
     result = model.StartupModel(model.LINES["loss30"], options).run()
     assert result.state == "DATA", result.state
     assert result.preset == 3
@@ -105,7 +105,12 @@ def test_loss30_start_error_free_without_clipping():
     assert result.slips == 0 and result.mlse_counted > 200000
     assert result.mlse_errors == 0, result.mlse_errors
     assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
-    assert abs(result.code_ppm - ppm) < 1.0, result.code_ppm
+    # once the gear ends, the free taps take the small data-mode step
+    data = np.flatnonzero(result.trace["state"] == model.DATA)
+    data = data[data > result.lock_word + model.GEAR_WORDS]
+    moves = np.abs(np.diff(result.trace["taps"][data][:, model.MAIN + 2]))
+    assert np.all((moves == 0) | np.isclose(moves, model.DATA_TAP_STEP))
+    assert np.count_nonzero(moves) > data.size // 2
 
 
 if __name__ == "__main__":
