@@ -30,7 +30,7 @@ levels carry the scale as they do today.
    * - FFE output
      - y = (c . x) >> 8, so a main cursor of 256 is unity gain
    * - Design level spacing D
-     - 32 y LSB, levels -48, -16, 16 and 48 when the gain group runs
+     - 24 y LSB, levels -36, -12, 12 and 36 when the gain group runs
    * - Main cursor
      - sign-sign LMS on the main tap, 1/32 LSB a word, own freeze (the gain
        group)
@@ -43,21 +43,76 @@ levels carry the scale as they do today.
    * - Thresholds, speculative thresholds, MLSE references
      - formed from the learned levels and a as today
    * - Lock-test and failure bound
-     - a slot fails when abs(y - reference) > D/4 = 8
+     - a slot fails when abs(y - reference) > D/4 = 6
 
-The main cursor that the gain group settles at follows the channel, because
-on a lossy line the equalized main cursor is a small part of the ADC signal
-that the gain loop regulates. In the matrix it settles at 116 to 139 (flat
-with the 45 GHz limit), 168 to 174 (12 dB), 285 to 300 (22 dB) and 441 to
-457 (30 dB). The largest tap of every design is the main cursor, so 30 dB
-keeps at least 54 LSB of room below the tap limit of 511.
+The main cursor that the gain group settles at follows the channel, because on
+a lossy line the equalized main cursor is a small part of the ADC signal that
+the gain loop regulates. In the matrix it settles at 95 to 97 (flat), 99 to
+102 (flat with the 45 GHz limit), 206 to 232 (12 dB), 310 to 326 (22 dB) and
+452 to 467 (30 dB). The largest tap of every design is the main cursor, so 30
+dB keeps at least 44 LSB of room below the tap limit of 511.
 
-We took the largest scale that fits because tap rounding is costly on the
-lossy lines. At 22 dB the MMSE taps rounded at a main cursor of 184 lose
-0.56 dB against the unrounded taps, at 300 they lose 0.16 dB and at 460
-0.03 dB. A shift of 7 with D = 40 was tried first. It left the adapted
-22 dB lane 1.76 dB short of the free FFE at its best phase, 0.56 dB of it from
-the rounding of the preset alone.
+The spacing is the largest that fits the 30 dB line at the gain loop's
+target (see ADC range), because tap rounding is costly on the lossy lines.
+At 22 dB the MMSE taps rounded at a main cursor of 184 lose 0.56 dB against
+the unrounded taps, at 300 they lose 0.16 dB and at 460 0.03 dB. A shift of 7
+with D = 40 was tried first. It left the adapted 22 dB lane 1.76 dB short of
+the free FFE at its best phase, 0.56 dB of it from the rounding of the preset
+alone.
+
+ADC range
+---------
+
+The gain loop regulates the mean ADC magnitude to 28. A PAM4 signal through
+a lossy line has a high crest factor, and with the earlier target of 64 the
+gain loop stepped up on the lossy lines until the clip limit held it, which
+left 1 to 2 samples in 1,000 clipped at 22 and 30 dB. The FFE multiplies the error
+of a clipped sample by its taps (the 30 dB main cursor is a gain of 1.8), so
+a clipped sample becomes a symbol error at 22 and 30 dB. We measured it on
+one start of each line at 0 ppm from phase 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line, gain loop
+     - Clipped samples in data mode
+     - MLSE errors / symbols
+     - Errors within the FFE span of a clipped sample
+   * - 22 dB, target 64
+     - 2.0 in 1,000
+     - 10 / 360,096
+     - 10
+   * - 22 dB, target 64, no clipping in the data path
+     - none
+     - 0 / 360,096
+     - none
+   * - 30 dB, target 64
+     - 1.2 in 1,000
+     - 79 / 360,096
+     - 79
+   * - 30 dB, target 64, no clipping in the data path
+     - none
+     - 0 / 360,096
+     - none
+
+In the runs without clipping the gain loop still saw the clipped samples,
+so the gain and the adaptation were those of the lane. A target of 56
+changed nothing, because the clip limit and not the target set the gain on
+these lines. The adapted taps were 0.6 to 0.7 dB from the free FFE, which
+for a Gaussian residual predicts no error at these SNRs, so the errors came
+from the clipping alone.
+
+At a target of 28 the lossy lines settle by the target, at VGA codes 1
+(12 dB), 7 (22 dB) and 9 (30 dB), and no sample of 290,000 reaches the ADC's
+full scale (``test_startup_model.py``). The flat lines stay at code 0, where
+their mean magnitude is 56 to 64. The smaller signal needs a larger
+equalizer gain, and at D = 32 the 30 dB main cursor would pass the tap limit,
+so D is 24 and the taps keep the resolution they had at D = 32 and the old
+gain. The ADC's quantization noise grows against the line noise by about
+0.3 dB at 30 dB (by the noise powers at the two codes).
+
+The presets are scaled at the code where the gain loop stops stepping up
+from code 0, found from the line's mean magnitude.
 
 Presets and frequency acquisition
 ---------------------------------
@@ -76,26 +131,26 @@ runs the frequency search with it.
      - Taps 0 to 23 (register values, tap 3 is the main cursor)
      - Target a (x128)
    * - 0, flat
-     - 0, 0, 0, 128, then 20 zeros
+     - 0, 0, 0, 96, then 20 zeros
      - 0
    * - 1, 12 dB
-     - 0, 1, -11, 173, -5, -25, -4, -3, -2, -1, -1, -1, -1, -1, -1, 0, 0, 0,
-       0, 0, 0, 0, 0, 0
+     - 0, 1, -15, 224, -6, -32, -5, -4, -3, -2, -1, -1, -1, -1, -1, -1, -1,
+       0, 0, 0, 0, 0, 0, 0
      - 47
    * - 2, 22 dB
-     - -1, 8, -48, 294, -37, -86, 13, -10, -2, -3, -2, -2, -1, -1, -1, -1,
-       -1, -1, -1, -1, 0, -1, 0, -1
+     - -1, 8, -52, 321, -41, -93, 15, -10, -2, -3, -2, -2, -1, -1, -1, -1,
+       -1, -1, -1, -1, -1, -1, 0, -1
      - 76
    * - 3, 30 dB
-     - -4, 21, -100, 450, -116, -166, 70, -30, 5, -5, -1, -2, -1, -1, -1, -1,
+     - -4, 22, -103, 464, -119, -171, 72, -31, 5, -6, -1, -2, -1, -1, -1, -1,
        -1, -1, -1, -1, 0, -1, 1, -2
      - 92
 
-Each preset is the MMSE FFE to the 1+aD target of its channel (the channel
-of the unattended start-up case, at 30 dB SNR) at the best sampling phase on
-a grid of 1/32 UI, with the main cursor scaled so that its own channel gives
-the spacing D at the gain loop's settled code. The table is generated by
-``build_presets`` in the model.
+Each preset is the MMSE FFE to the 1+aD target of its channel (the channel of
+the unattended start-up case, at 30 dB SNR) at the best sampling phase on a
+grid of 1/32 UI, with the main cursor scaled so that its own channel gives the
+spacing D at the gain loop's settled code (see ADC range). The table is
+generated by ``build_presets`` in the model.
 
 The sequencer tries the presets in the order 0, 1, 2, 3. Each is held for 64
 words while the interpolator code is turned by +3 steps a word. At up to
@@ -123,11 +178,56 @@ moves, and adaptation cannot drag the phase: the detector's null stays where
 the channel's MMSE first pre-cursor has that ratio, which is the best phase
 of the preset's channel.
 
+On preset 0 the first post-cursor is tied to the main cursor in the same way
+(its ratio is 0) and the target is held at the preset's value (0). On a
+nearly flat line the MMSE first pre-cursor stays near 0 over a wide range of
+phases, so that tie alone barely holds the phase, and the phase, the first
+post-cursor and the target walk together. Without the second tie the long
+run of the flat line with the 45 GHz limit, at the earlier spacing of 32,
+went 0.33 UI early with a = 0.21 and slipped 913 times in 95,139 words. At
+the present scale we ran the two remedies and the first tie alone on that
+line at +200 ppm from 0.25 UI, with the tap step of 1/16 in data mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Preset 0 holds
+     - Words of data mode
+     - Sampling phase against the best (UI)
+     - Cost of the first pre-cursor's tie at that phase (dB)
+     - MLSE errors, slips
+   * - the first pre-cursor only
+     - 60,000
+     - -0.26
+     - 0.70
+     - 0, 0
+   * - also the target
+     - 60,000
+     - -0.14
+     - 0.15
+     - 0, 0
+   * - also the target and the first post-cursor
+     - 60,000
+     - -0.21
+     - 0.36
+     - 0, 0
+
+None of the three slipped in that time, but only the second tie fixes the
+phase. Holding the target alone costs least and still leaves the phase free
+to run with the first post-cursor. On the start from 0.5 UI at +200 ppm the
+phase ran 0.45 UI off as c(+1) grew from 0 to 5, and the lane made 5 MLSE
+errors in data mode (4 with the first tie alone). With both held the
+detector's null lies near the phase where the line's own first pre- and
+post-cursors are equal, and every run we made was error-free, so we keep
+both. The long run of the matrix gives the cost with both ties and the held
+target.
+
 The cost of the rule is the MMSE with the ratio held at the phase where the
-lane settles, against the free 24-tap FFE at its best phase, both to the
-1+aD target with a free. For a Gaussian residual this ratio is the SNR
-penalty at a BER of 1e-4. The adapted lane's own taps, rounded as the FFE
-uses them, are given beside it. Both are in the results below.
+lane settles, against the free 24-tap FFE at its best phase, both to the 1+aD
+target with a free (held at 0 for the rule on preset 0). For a Gaussian
+residual this ratio is the SNR penalty at a BER of 1e-4. The adapted lane's
+own taps, rounded as the FFE uses them, are given beside it. Both are in the
+results below.
 
 Clock recovery
 --------------
@@ -160,15 +260,17 @@ Clock recovery
 
 The gains are the loop design's per-word gains (0.051 proportional, 0.20
 direct and 0.0016 integral per code step of error) at a detector slope of
-3,470 a word per code step. The slope grows with the square of the level
-spacing, which the gain group now holds, and with the slope of the equalized
+1,950 a word per code step. The slope grows with the square of the level
+spacing, which the gain group now holds, so the proportional gain rose by
+(32/24)^2 with the spacing. It also grows with the slope of the equalized
 pulse, which still depends on the channel. With the chosen preset and the
-grid levels at the lane's settled phase the model measures 2,881 (flat with
-the 45 GHz limit), 3,081 (12 dB), 4,623 (22 dB) and 5,299 (30 dB) a word per
-code step, a spread of 1.84 to 1 between the flat and the 30 dB line, within
-the loop's margin of about 2 to 1. The loop therefore runs at 0.83 to 1.53
+grid levels at the lane's settled phase the model measures 1,788 (12 dB),
+2,532 (22 dB) and 3,083 (30 dB) a word per code step, so the loop runs at
+0.92 to 1.58 times its design gain on the lossy lines, within its margin of
+about 2 to 1. The flat line with the 45 GHz limit settles 0.21 UI early
+(see Phase reference), where the slope is 724 and the loop runs at 0.37
 times its design gain. No table maps the learned spacing to a loop gain.
-The ideal flat line has no slope at all (about 10), which is the first
+The ideal flat line has no slope at all (about 5), which is the first
 failure below.
 
 Sequencer
@@ -184,7 +286,7 @@ Sequencer
      - nothing
      - 256 words
    * - Gain
-     - VGA (window of 64 words, target 64, clip limit 16), sub-ADC offset
+     - VGA (window of 64 words, target 28, clip limit 16), sub-ADC offset
        and gain loops
      - VGA code unchanged for 4 windows, or 8,192 words
    * - Presets
@@ -198,7 +300,8 @@ Sequencer
      - phase lock; after 4,096 words back to the search
    * - Adapt
      - every group (taps, gain group, levels, target), the first pre-cursor
-       tie, the skew loop, the trust gate
+       tie (on preset 0 also the first post-cursor tie and a held target),
+       the skew loop, the trust gate
      - settle rule; after 24,576 words failure
    * - Data
      - every group, all loops, the VGA only on a clip alarm
@@ -219,9 +322,18 @@ After the gain step the VGA steps only when a 64-word window holds more than
 64 clipped samples (four times the clip limit). A VGA step inside the
 adaptation made the gain group hunt.
 
-The tap step is 1/4 LSB a word for the first 2,048 words after the release
-and 1/16 LSB after it, the target steps by 1/2048 a word and is held within
--0.25 and 7/8. One slot a word is adapted, as in the engine.
+The tap step is 1/4 LSB a word for the first 2,048 words after the release,
+1/16 LSB after it in the adaptation step and 1/64 LSB in data mode. The
+target steps by 1/2048 a word and is held within -0.25 and 7/8. One slot a
+word is adapted, as in the engine. The small data-mode step is there for
+the flat lines, whose main cursor is near 100. With 1/16 the taps that
+should be 0 dithered by half an LSB and rounded to 1 now and then, and the
+adapted taps of the 45 GHz line lost 2.4 dB against the rounded MMSE taps
+after 60,000 words of data mode (target held on preset 0). With 1/64 they
+lost 0.25 dB. Over 10,000 words the same change took the 12 dB line from
+0.90 to 0.61 dB and the 22 dB line from 0.49 to 0.09 dB, and left the
+30 dB line at 0.13 and 0.21 dB, within the spread of one end-of-run
+snapshot.
 
 The data-mode bound is 40,000 words from the enable, and the acquisition
 bound (phase lock) is 20,000 words.
@@ -248,15 +360,16 @@ Results
 -------
 
 ``make startup-model`` runs the matrix with two processes (``JOBS=3`` for
-three) and prints one table. Every line is run at -200, 0 and +200 ppm from
-start phases of 0, 0.25, 0.5 and 0.75 UI, with 3,000 words of data mode. A
-start passes when the phase lock comes within 20,000 words of the enable,
-data mode within 40,000, the MLSE makes no symbol error in data mode away from
-the slips, and the lane's code follows the line within 1 ppm (the slope of
-the code over data mode). Slips and half-UI kicks are listed. The 22 dB line is run again with sub-ADC mismatch
-drawn uniformly within +-2 LSB offset, +-2% gain and +-0.02 UI skew. The step
-rows put a 0.45 UI step into the line 1,024 words into data mode, so that
-tracking starts that far off the eye centre.
+three, ``ROWS=file`` to keep each run as a JSON line) and prints one table.
+Every line is run at -200, 0 and +200 ppm from start phases of 0, 0.25, 0.5
+and 0.75 UI, with 3,000 words of data mode. A start passes when the phase
+lock comes within 20,000 words of the enable, data mode within 40,000, the
+MLSE makes no symbol error in data mode away from the slips, and the lane's
+code follows the line within 1 ppm (the slope of the code over data mode).
+Slips and half-UI kicks are listed. The 22 dB line is run again with sub-ADC
+mismatch drawn uniformly within +-2 LSB offset, +-2% gain and +-0.02 UI skew.
+The step rows put a 0.45 UI step into the line 1,024 words into data mode,
+so that tracking starts that far off the eye centre.
 
 The figures below are of the run on the committed model. The line is the
 case's channel at 30 dB SNR, and the errors are counted from 26 words after
@@ -272,193 +385,216 @@ data mode with the first and last sub-block of every 256 words left out.
      - Data mode (words)
      - MLSE errors / symbols
      - Slips, kicks
+     - Clipped samples in data mode
      - Worst code offset against the line (ppm)
    * - flat
      - -200
      - 0 of 4
      - 7,170 to 7,170
-     - 8,194 to 9,218
-     - 2,393 / 1,113,024
+     - 8,194 to 8,194
+     - 705 / 1,309,440
      - 74, 0
-     - 54.33
+     - 0
+     - 11.08
    * - flat
      - +0
-     - 0 of 4
+     - 3 of 4
      - 5,634 to 5,634
      - 6,658 to 6,658
-     - 50 / 294,624
-     - 111, 0
-     - 63.85
+     - 1,089 / 1,440,384
+     - 0, 0
+     - 0
+     - 1.14
    * - flat
      - +200
-     - 0 of 4
+     - 1 of 4
      - 9,090 to 9,090
      - 10,114 to 10,114
-     - 3,987 / 1,014,816
-     - 94, 0
-     - 49.53
+     - 371 / 1,342,176
+     - 166, 0
+     - 0
+     - 10.64
    * - flat_bw45
      - -200
-     - 3 of 4
-     - 7,820 to 9,868
-     - 9,036 to 11,916
-     - 4 / 1,440,384
+     - 4 of 4
+     - 7,170 to 7,170
+     - 9,218 to 9,218
+     - 0 / 1,440,384
      - 0, 0
-     - 0.15
+     - 0
+     - 0.04
    * - flat_bw45
      - +0
-     - 3 of 4
-     - -1 to 5,900
-     - -1 to 8,844
-     - 0 / 1,080,288
+     - 4 of 4
+     - 5,634 to 9,858
+     - 7,682 to 11,906
+     - 0 / 1,440,384
      - 0, 0
-     - inf
+     - 0
+     - 0.00
    * - flat_bw45
      - +200
      - 4 of 4
-     - 10,380 to 11,532
-     - 11,404 to 15,180
+     - 9,090 to 13,314
+     - 11,138 to 15,362
      - 0 / 1,440,384
      - 0, 0
-     - 0.15
+     - 0
+     - 0.04
    * - loss12
      - -200
      - 4 of 4
-     - 9,612 to 9,932
-     - 10,636 to 10,956
+     - 7,308 to 7,436
+     - 9,356 to 9,484
      - 0 / 1,440,384
      - 0, 0
-     - 0.08
+     - 0
+     - 0.07
    * - loss12
      - +0
      - 4 of 4
-     - 8,076 to 12,684
-     - 9,100 to 13,708
+     - 5,644 to 10,252
+     - 6,668 to 13,324
      - 0 / 1,440,384
      - 0, 0
-     - 0.03
+     - 0
+     - 0.05
    * - loss12
      - +200
      - 4 of 4
-     - 11,532 to 11,852
-     - 12,556 to 12,876
+     - 9,228 to 9,548
+     - 11,276 to 11,596
      - 0 / 1,440,384
      - 0, 0
-     - 0.08
+     - 0
+     - 0.07
    * - loss22
      - -200
-     - 0 of 4
-     - 9,484 to 9,996
-     - 10,636 to 11,532
-     - 16 / 1,440,384
+     - 4 of 4
+     - 7,948 to 8,076
+     - 8,972 to 11,148
+     - 0 / 1,440,384
      - 0, 0
-     - 0.08
+     - 0
+     - 0.09
    * - loss22
      - +0
-     - 0 of 4
-     - 8,460 to 10,636
-     - 9,484 to 11,660
-     - 29 / 1,440,384
+     - 4 of 4
+     - 6,796 to 9,100
+     - 7,820 to 12,172
+     - 0 / 1,440,384
      - 0, 0
-     - 0.01
+     - 0
+     - 0.08
    * - loss22
      - +200
-     - 1 of 4
-     - 11,404 to 11,916
-     - 12,556 to 15,500
-     - 20 / 1,440,384
+     - 4 of 4
+     - 9,868 to 9,996
+     - 10,892 to 13,068
+     - 0 / 1,440,384
      - 0, 0
-     - 0.11
-   * - loss30
-     - -200
-     - 0 of 4
-     - 9,484 to 9,740
-     - 10,636 to 11,788
-     - 546 / 1,440,384
-     - 0, 0
+     - 0
      - 0.07
    * - loss30
-     - +0
-     - 0 of 4
-     - 7,948 to 10,636
-     - 8,972 to 11,660
-     - 405 / 1,440,384
+     - -200
+     - 4 of 4
+     - 8,204 to 8,204
+     - 9,228 to 9,228
+     - 0 / 1,440,384
      - 0, 0
+     - 0
+     - 0.09
+   * - loss30
+     - +0
+     - 4 of 4
+     - 6,668 to 9,228
+     - 7,692 to 10,252
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
      - 0.05
    * - loss30
      - +200
-     - 0 of 4
-     - 11,404 to 11,532
-     - 12,556 to 13,452
-     - 373 / 1,440,384
+     - 4 of 4
+     - 10,124 to 10,124
+     - 11,148 to 11,148
+     - 0 / 1,440,384
      - 0, 0
-     - 0.08
+     - 0
+     - 0.09
    * - loss22 mismatch
      - -200
-     - 0 of 4
-     - 9,612 to 9,996
-     - 11,020 to 12,812
-     - 63 / 1,440,384
+     - 4 of 4
+     - 7,948 to 8,204
+     - 9,100 to 10,252
+     - 0 / 1,440,384
      - 0, 0
+     - 0
      - 0.06
    * - loss22 mismatch
      - +0
-     - 0 of 4
-     - 8,844 to 10,764
-     - 9,868 to 12,812
-     - 65 / 1,440,384
+     - 4 of 4
+     - 6,668 to 13,196
+     - 7,820 to 14,220
+     - 0 / 1,440,384
      - 0, 0
-     - 0.04
+     - 0
+     - 0.05
    * - loss22 mismatch
      - +200
-     - 0 of 4
-     - 11,532 to 11,916
-     - 12,556 to 13,708
-     - 60 / 1,440,384
+     - 4 of 4
+     - 9,868 to 10,124
+     - 10,892 to 13,196
+     - 0 / 1,440,384
      - 0, 0
-     - 0.10
+     - 0
+     - 0.09
    * - loss12 0.45 UI step
      - +0
      - 0 of 1
-     - 8,204 to 8,204
-     - 10,252 to 10,252
-     - 27 / 294,624
+     - 6,018 to 6,018
+     - 8,066 to 8,066
+     - 17 / 294,624
      - 274, 1
-     - 2.16
+     - 0
+     - 2.24
    * - loss22 0.45 UI step
      - +0
      - 0 of 1
-     - 8,204 to 8,204
-     - 11,276 to 11,276
-     - 38 / 294,624
+     - 6,604 to 6,604
+     - 8,652 to 8,652
+     - 4 / 294,624
      - 276, 1
-     - 2.24
+     - 0
+     - 2.28
    * - loss30 0.45 UI step
      - +0
      - 0 of 1
-     - 12,172 to 12,172
-     - 13,196 to 13,196
-     - 12 / 98,208
-     - 1026, 7
-     - 2.06
+     - 6,796 to 6,796
+     - 8,844 to 8,844
+     - 0 / 98,208
+     - 773, 7
+     - 0
+     - 1.93
 
-Every start but one reached the phase lock within 12,684 words and data mode
-within 15,500 words, and on every line but the ideal flat one the code
-followed the line within 0.5 ppm (the step rows aside). The start that missed is the 45 GHz flat
-line at 0 ppm from 0.5 UI, which never passed the phase lock. 23 of the 75
-starts pass the whole rule. The 22 and 30 dB lines, with and without
-mismatch, miss it by their symbol errors, and the ideal flat line by its
-slips (see below). The whole matrix took 3,182 s on three processes of the
-shared machine (load near 35 on 8 cores), and one start took 68 s (median)
-of wall time there and about 17 s of processor time.
+64 of the 75 starts pass the whole rule. Every start reached the phase lock
+within 13,314 words and data mode within 15,362 words, and no sample was
+clipped in data mode. Every start on the 12, 22 and 30 dB lines, with and
+without mismatch, and on the flat line with the 45 GHz limit passes, with no
+MLSE error and the code within 0.1 ppm of the line. The ideal flat line
+passes 4 of its 12 starts, and the three step rows fail (see below). The
+whole matrix took 2,539 s on three processes of the shared machine (load
+near 35 on 8 cores), and one start took 47 s (median) of wall time there.
 
 The long runs hold every group running for 100,000 words of data mode on
-each line at +200 ppm, half the 200,000 words planned, because the machine
-was shared. The drift is the change of c(-1)/c(0) between the first and the
-last quarter of data mode. The rule cost is the MMSE with the tie at the
-lane's settled phase against the free FFE at its best phase, and the adapted
-lane's loss is that of its own rounded taps and target at that phase, both
-as SNR at the decision point, which for a Gaussian residual is the penalty
+each line at +200 ppm. The drift is the change of c(-1)/c(0) between the
+first and the last quarter of data mode. The rule cost is the MMSE with the
+ties (and on preset 0 the held target) at the lane's settled phase against
+the free FFE at its best phase. The adapted lane's loss is that of its own
+rounded taps and target at that phase against the same free FFE. It is the
+rule cost plus two parts, given in brackets: the rounding of the tied MMSE
+taps at the lane's main cursor, and the adaptation, which is the rest. All
+are SNR at the decision point, which for a Gaussian residual is the penalty
 at a BER of 1e-4.
 
 .. list-table::
@@ -471,95 +607,79 @@ at a BER of 1e-4.
      - Frequency mean, code slope (ppm, line +200)
      - MLSE errors / symbols, slips
      - Rule cost (dB)
-     - Adapted lane's loss (dB)
+     - Adapted lane's loss (rounding + adaptation) (dB)
      - Detector slope, acquisition / tracking
    * - flat
-     - 97,952
+     - 98,975
      - +0.00000
-     - tap 3, 128.1
-     - 107.35, 110.24
-     - 51,090 / 12,537,888, 41
+     - tap 3, 95.3
+     - 203.50, 202.65
+     - 25,982 / 12,668,832, 26
      - 0.00
-     - 1.83
-     - 10 / 10
+     - 0.87 (0.00 + 0.87)
+     - 5 / 5
    * - flat_bw45
-     - 95,139
+     - 99,742
      - +0.00000
-     - tap 3, 111.5
-     - 200.17, 202.06
-     - 1,947 / 12,177,792, 913
-     - 1.23
-     - 13.47
-     - 2,881 / -596
+     - tap 3, 100.4
+     - 199.96, 199.96
+     - 0 / 12,767,040, 0
+     - 0.40
+     - 0.66 (0.01 + 0.24)
+     - 724 / 754
    * - loss12
      - 99,742
-     - +0.00010
-     - tap 3, 174.4
+     - +0.00003
+     - tap 3, 220.1
+     - 199.95, 199.95
+     - 0 / 12,767,040, 0
+     - 0.02
+     - 0.42 (0.37 + 0.03)
+     - 1,788 / 1,786
+   * - loss22
+     - 99,742
+     - +0.00001
+     - tap 3, 321.8
      - 199.95, 199.95
      - 0 / 12,767,040, 0
      - 0.01
-     - 1.77
-     - 3,081 / 3,107
-   * - loss22
-     - 99,742
-     - -0.00001
-     - tap 3, 285.5
-     - 199.95, 199.95
-     - 906 / 12,767,040, 0
-     - 0.01
-     - 0.70
-     - 4,623 / 4,583
+     - 0.24 (0.18 + 0.05)
+     - 2,532 / 2,558
    * - loss30
      - 99,742
-     - +0.00000
-     - tap 3, 455.5
+     - -0.00000
+     - tap 3, 452.1
      - 199.95, 199.95
-     - 6,943 / 12,767,040, 0
+     - 0 / 12,767,040, 0
      - 0.01
-     - 0.64
-     - 5,299 / 5,426
+     - 0.63 (0.07 + 0.54)
+     - 3,083 / 2,981
+
+The phase reference's cost on the long-reach lines is 0.02 dB (12 dB),
+0.01 dB (22 dB), 0.01 dB (30 dB) and 0.40 dB (flat with the 45 GHz limit),
+against the requirement of at most 0.2 dB.
 
 What fails
 ----------
 
-- The ideal flat line (no band limit) fails every start and the long run.
-  The lane reaches data mode, but it slips 4 to 50 times in 3,000 words and
-  its code is up to 64 ppm off the line. The testbench waveform of this line
-  is a rectangular pulse with edges one point wide, so no sample inside the
-  UI carries timing information (detector slope about 10 a word per code
-  step against 2,881 with the 45 GHz limit). The integral path then
+- The ideal flat line (no band limit) passes 4 of its 12 starts and fails
+  the long run. The lane reaches data mode, but it slips up to 78 times in
+  3,000 words and its code is up to 11 ppm off the line, and the long run
+  slipped 26 times with its code 2.6 ppm off. The testbench waveform of this
+  line is a rectangular pulse with edges one point wide, so no sample inside
+  the UI carries timing information (detector slope about 5 a word per code
+  step against 724 with the 45 GHz limit). The integral path then
   integrates the small detector bias of the adapting taps, and the phase
   slides through the UI edge. A decision-directed detector on the FFE output
   cannot hold this line, and we have no fix for it.
-- The long run on the flat line with the 45 GHz limit slips 913 times in
-  95,139 words. Preset 0 ties the first pre-cursor to 0, and on a nearly flat
-  line the MMSE first pre-cursor stays near 0 over a wide range of phases, so
-  the tie barely holds the phase. The phase and the target walked together
-  (0.33 UI early, a = 0.21, main cursor 111) until the detector slope turned
-  negative (-596) and the failures set off 19 kicks. Holding the target at
-  the preset's value on preset 0, or tying the first post-cursor as well,
-  may hold it, and neither was tried.
-- Every 22 and 30 dB start keeps the clock within 0.1 ppm of the line without
-  a slip, but 11 of the 12 starts at 22 dB make 1 to 10 MLSE errors in
-  360,096 symbols (3 to 42 with sub-ADC mismatch) and every 30 dB start 50
-  to 231. These lines fail on their errors alone.
-- The long runs at 22 and 30 dB keep the clock (no slip, code within
-  0.05 ppm) but the MLSE makes errors at the line's SNR: 906 and 6,943 in
-  12.8 million symbols. The adapted taps are 0.70 and 0.64 dB from the free
-  FFE at its best phase, which for a Gaussian residual predicts almost no
-  error. The gain loop leaves about 1 sample in 1,000 clipped on these lines
-  (the case's line is made to clip 8 samples in a 64-word window at code
-  20), and clipping is the likely cause. We did not check it.
-- The 45 GHz flat line at 0 ppm from 0.5 UI never reached the phase lock,
-  and the start at -200 ppm from 0.75 UI made 4 MLSE errors. Neither was
-  looked into.
+- On the flat line with the 45 GHz limit the phase reference costs 0.40 dB,
+  above the 0.2 dB required. Preset 0's two ties and held target hold the
+  phase (no slip and no error in the long run), but 0.21 UI early, where the
+  line's own first pre- and post-cursors balance, and the detector slope
+  there runs the clock recovery at 0.37 times its design gain.
 - The step rows do not measure the recovery cleanly. After the 0.45 UI step
   the false-null escape kicked once at 12 and 22 dB and seven times at
   30 dB, and data mode went on, but the symbol check counts every word with
-  more than 32 errors as a slip (274, 276 and 1,026 words), and the step
-  moves the code's slope by about 2 ppm over 3,000 words. Whether the lane
-  settles at the centre or at the false null is not shown by these figures.
-- The adapted lane's loss against the free FFE (0.64 to 1.83 dB) is far above
-  the cost of the tie itself (at most 0.02 dB). It comes from the sign-sign
-  adaptation of one slot a word and the 10-bit rounding, not from the phase
-  reference, but the two were not separated in these runs.
+  more than 32 errors as a slip (274, 276 and 773 words), and the step moves
+  the code's slope by about 2 ppm over 3,000 words. Whether the lane settles
+  at the centre or at the false null is not shown by these figures.
