@@ -325,15 +325,38 @@ adaptation made the gain group hunt.
 The tap step is 1/4 LSB a word for the first 2,048 words after the release,
 1/16 LSB after it in the adaptation step and 1/64 LSB in data mode. The
 target steps by 1/2048 a word and is held within -0.25 and 7/8. One slot a
-word is adapted, as in the engine. The small data-mode step is there for
-the flat lines, whose main cursor is near 100. With 1/16 the taps that
-should be 0 dithered by half an LSB and rounded to 1 now and then, and the
-adapted taps of the 45 GHz line lost 2.4 dB against the rounded MMSE taps
-after 60,000 words of data mode (target held on preset 0). With 1/64 they
-lost 0.25 dB. Over 10,000 words the same change took the 12 dB line from
-0.90 to 0.61 dB and the 22 dB line from 0.49 to 0.09 dB, and left the
-30 dB line at 0.13 and 0.21 dB, within the spread of one end-of-run
-snapshot.
+word is adapted, as in the engine.
+
+The small data-mode step reduces the dither of the sign-sign taps, which
+otherwise costs more than their rounding. With 1/16 the taps of the flat
+line with the 45 GHz limit (main cursor near 100) that should be 0 dithered
+by half an LSB and rounded to 1 now and then. We compared the adaptation
+part of the adapted lane's loss (see Results) at the end of the long run,
+same seed and length, for the two steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Data-mode words
+     - Adaptation part, step 1/16 (dB)
+     - Adaptation part, step 1/64 (dB)
+   * - flat_bw45 (target held on preset 0)
+     - 60,000
+     - 2.40
+     - 0.25
+   * - loss12
+     - 100,000
+     - 0.73
+     - 0.03
+   * - loss22
+     - 100,000
+     - 0.42
+     - 0.05
+   * - loss30
+     - 100,000
+     - 1.11
+     - 0.54
 
 The data-mode bound is 40,000 words from the enable, and the acquisition
 bound (phase lock) is 20,000 words.
