@@ -247,7 +247,7 @@ def preset_design(line, sigma_share=None):
 
 
 @lru_cache(maxsize=None)
-def build_presets(names=("flat", "loss12", "loss22", "loss30")):
+def build_presets(names=("flat_bw45", "loss12", "loss22", "loss30")):
     """Register taps of each preset: unity main scaled so its own line gives the design spacing."""
     rows, targets = [], []
     for name in names:
@@ -319,7 +319,7 @@ class Options:
     mismatch: Mismatch = None
     words: int = 60000
     data_words: int = 0        # stop this many words after data mode, 0 to run to words
-    presets: tuple = ("flat", "loss12", "loss22", "loss30")
+    presets: tuple = ("flat_bw45", "loss12", "loss22", "loss30")
     phase_reference: str = "ratio"  # ratio (tied to the main cursor), free, or held
     flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
     trust_gate: bool = True

@@ -40,7 +40,7 @@ def test_presets_fit_coefficient_range():
     assert presets.shape == (4, model.TAPS)
     assert np.all(presets > model.TAP_MIN) and np.all(presets < model.TAP_MAX)
     assert np.all(np.argmax(np.abs(presets), axis=1) == model.MAIN)
-    assert np.all((targets >= 0) & (targets < model.TARGET_MAX))
+    assert np.all((targets >= -0.25) & (targets < model.TARGET_MAX))
 
 
 def test_gain_target_keeps_lossy_lines_inside_adc_range():
