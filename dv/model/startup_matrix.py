@@ -24,7 +24,7 @@ def start(job):
         kind, name, ppm, phase = job[:4]
         return {"kind": kind, "line": name, "ppm": ppm, "phase": phase, "state": "CRASH " + repr(error),
                 "lock": -1, "data": -1, "preset": -1, "errors": 0, "counted": 0, "mlse_errors": 0,
-                "mlse_counted": 0, "slips": 0, "kicks": 0, "freq_ppm": float("nan"),
+                "mlse_counted": 0, "clipped": 0, "slips": 0, "kicks": 0, "freq_ppm": float("nan"),
                 "code_ppm": float("nan"), "main": float("nan"), "seconds": 0.0}
 
 
@@ -40,19 +40,26 @@ def run_job(job):
            "state": result.state, "lock": result.lock_word, "data": result.data_word,
            "preset": result.preset, "errors": result.errors, "counted": result.counted,
            "mlse_errors": result.mlse_errors, "mlse_counted": result.mlse_counted,
-           "slips": result.slips, "kicks": result.kicks, "freq_ppm": result.freq_ppm_mean,
+           "clipped": result.clipped, "slips": result.slips, "kicks": result.kicks,
+           "freq_ppm": result.freq_ppm_mean,
            "code_ppm": result.code_ppm, "main": result.main_value, "main_tap": result.main_tap,
            "first_drift": result.c_first_drift, "phase_ui": result.sampling_phase,
            "a": result.a, "vga": result.vga, "seconds": time.time() - began}
     if kind == "long" and result.state == "DATA":
-        presets, _ = model.build_presets()
+        presets, targets = model.build_presets()
         chosen = presets[result.preset]
         ratio = chosen[model.FIRST_PRE] / chosen[model.MAIN]
+        post = held_a = None
+        if result.preset == 0:
+            post, held_a = chosen[model.FIRST_POST] / chosen[model.MAIN], targets[0]
         line = model.LINES[name]
-        rule, best = model.phase_reference_cost(line, ratio, result.sampling_phase, result.vga)
+        rule, best = model.phase_reference_cost(line, ratio, result.sampling_phase, result.vga,
+                                                post, held_a)
         row["rule_cost_db"] = rule
         row["adapted_cost_db"] = model.adapted_cost(line, result.taps, result.a,
                                                     result.sampling_phase, result.vga, best)
+        row["rounding_db"], row["adaptation_db"] = model.adapted_parts(
+            line, ratio, result.taps, result.a, result.sampling_phase, result.vga, best, post, held_a)
         row["gain_track"] = model.detector_gain(line, result.taps, result.levels, result.a,
                                                 result.sampling_phase, result.vga)
         row["gain_acquire"] = model.detector_gain(line, chosen, model.GRID,
@@ -90,24 +97,26 @@ def jobs(quick):
 
 def table(rows):
     head = ("kind", "line", "ppm", "phase", "state", "lock", "data", "preset", "slips", "kicks",
-            "dfe err", "mlse err/count", "freq ppm", "code ppm", "main", "pass")
+            "dfe err", "mlse err/count", "clipped", "freq ppm", "code ppm", "main", "pass")
     print(" | ".join(head))
     for row in rows:
         print(" | ".join([row["kind"], row["line"], f"{row['ppm']:+.0f}", f"{row['phase']:.2f}",
                           row["state"], str(row["lock"]), str(row["data"]), str(row["preset"]),
                           str(row["slips"]), str(row["kicks"]), str(row["errors"]),
-                          f"{row['mlse_errors']}/{row['mlse_counted']}",
+                          f"{row['mlse_errors']}/{row['mlse_counted']}", str(row["clipped"]),
                           f"{row['freq_ppm']:+.2f}", f"{row['code_ppm']:+.2f}",
                           f"{row['main']:.1f}", "yes" if passes(row) else "NO"]))
     print()
     print("long runs: line | words | first pre-cursor ratio drift | main tap | main | max tap |"
-          " freq ppm | code ppm | rule cost dB | adapted cost dB | detector gain acquire / track")
+          " freq ppm | code ppm | rule cost dB | adapted cost dB (rounding + adaptation) |"
+          " detector gain acquire / track")
     for row in rows:
         if row["kind"] != "long" or "rule_cost_db" not in row:
             continue
         print(f"{row['line']} | {row['mlse_counted'] // model.PAR} | {row['first_drift']:+.5f} | "
               f"{row['main_tap']} | {row['main']:.1f} | {row['max_tap']} | {row['freq_ppm']:+.3f} | "
-              f"{row['code_ppm']:+.3f} | {row['rule_cost_db']:.2f} | {row['adapted_cost_db']:.2f} | "
+              f"{row['code_ppm']:+.3f} | {row['rule_cost_db']:.2f} | {row['adapted_cost_db']:.2f} "
+              f"({row['rounding_db']:.2f} + {row['adaptation_db']:.2f}) | "
               f"{row['gain_acquire']:.0f} / {row['gain_track']:.0f}")
 
 

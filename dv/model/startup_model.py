@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 import channel  # noqa: E402
 import float_model
 from adc_model import adc_sums
-from agc_model import Agc, AgcCtrl
+from agc_model import VGA_MAX, Agc, AgcCtrl
 from cdr_model import CDR_FREQ_MAX, KICK_EDGES, Search
 from pipeline import INVALID, Word
 
@@ -24,6 +24,7 @@ TAPS = 24
 PRE_TAPS = 3
 MAIN = PRE_TAPS
 FIRST_PRE = PRE_TAPS - 1
+FIRST_POST = PRE_TAPS + 1
 POINTS = channel.POINTS_PER_UI
 CODES_PER_WORD_PPM = PAR * POINTS * 1e-6  # frequency in code steps a word for 1 ppm
 LOOP_WORDS = 13                           # a word's correction first moves the sampling of word n + 13
@@ -33,12 +34,12 @@ TAP_MIN, TAP_MAX = -512, 511
 # SCALE
 FFE_SHIFT = 8                  # y = c . x / 2^8, so a main cursor of 256 is unity gain
 COEF_UNIT = 1 << FFE_SHIFT
-SPACING = 32.0                 # design level spacing in y LSB
+SPACING = 24.0                 # design level spacing in y LSB
 GRID = np.array([-1.5, -0.5, 0.5, 1.5]) * SPACING
 LOCK_ERROR = SPACING / 4
 
 # GAIN LOOP
-AGC_TARGET = 64                # mean raw magnitude, as the reset target of the gain loop
+AGC_TARGET = 28                # mean raw magnitude the gain loop settles at
 AGC_CLIP_LIMIT = 16
 AGC_WINDOW = 6
 AGC_ALARM = 4 * AGC_CLIP_LIMIT  # clipped samples in a window that let the VGA step in data mode
@@ -51,7 +52,7 @@ SEARCH_LIMIT = 1536
 PRESET_ROTATION = 3            # code steps a word while the presets are compared
 PRESET_WORDS = 64
 PRESET_SKIP = 4
-DETECTOR_GAIN = 1.47e-5        # code steps a word per unit detector sum, proportional path
+DETECTOR_GAIN = 2.61e-5        # code steps a word per unit detector sum, proportional path
 LEAD = 4                       # direct term against the proportional term
 INTEGRAL_SHIFT = 5             # integral gain is the proportional gain / 2^5
 TERM_LIMIT = 0.5               # proportional and direct terms, code steps a word
@@ -63,6 +64,7 @@ FALSE_NULL_FAILURES = PAR // 8  # mean failures a word in a locked window that k
 # ADAPTATION
 TAP_STEP = 1 / 16
 TAP_STEP_GEAR = 1 / 4
+DATA_TAP_STEP = 1 / 64
 GEAR_WORDS = 2048
 MAIN_STEP = 1 / 32
 TIE_STEP = 1 / 8
@@ -201,11 +203,32 @@ class Sampler:
         return value
 
 
+@lru_cache(maxsize=None)
+def mean_magnitude(line, samples=200000):
+    """Mean ADC magnitude of the line at VGA code 0, noise included."""
+    pulse, cursor = line_pulse(line)
+    rng = np.random.default_rng(17)
+    symbols = rng.integers(0, 4, samples + 4096)
+    sampler = Sampler(pulse, cursor, line.amplitude, symbols)
+    u = sampler.lead + 64 + np.arange(samples) + rng.uniform(0.0, 1.0, samples)
+    sigma = math.sqrt(5.0 * line.amplitude ** 2 / 10 ** (line.snr_db / 10))
+    return float(np.abs(sampler.at(u) + rng.normal(0.0, sigma, samples)).mean())
+
+
+def settled_code(line):
+    """VGA code where the gain loop stops stepping up from code 0 on the line."""
+    low = AGC_TARGET * (1 - 1 / 32)
+    code = 0
+    while code < VGA_MAX and mean_magnitude(line) * vga_gain(code) < low:
+        code += 1
+    return code
+
+
 # PRESETS
 def preset_design(line, sigma_share=None, taps=TAPS, pre_taps=PRE_TAPS):
     """Free MMSE taps to the 1+aD target at the best whole-point phase, main cursor 1.0."""
     pulse, cursor = line_pulse(line)
-    amplitude = line_amplitude(line, pulse, cursor) * vga_gain(line.vga_code)
+    amplitude = line_amplitude(line, pulse, cursor) * vga_gain(settled_code(line))
     sigma = math.sqrt(5.0 * amplitude ** 2 / 10 ** (line.snr_db / 10))
     best = None
     for phase in range(-48, 17, 2):
@@ -224,7 +247,7 @@ def preset_design(line, sigma_share=None, taps=TAPS, pre_taps=PRE_TAPS):
 
 
 @lru_cache(maxsize=None)
-def build_presets(names=("flat", "loss12", "loss22", "loss30"), taps=TAPS, pre_taps=PRE_TAPS):
+def build_presets(names=("flat_bw45", "loss12", "loss22", "loss30"), taps=TAPS, pre_taps=PRE_TAPS):
     """Register taps of each preset: unity main scaled so its own line gives the design spacing."""
     rows, targets = [], []
     for name in names:
@@ -296,8 +319,9 @@ class Options:
     mismatch: Mismatch = None
     words: int = 60000
     data_words: int = 0        # stop this many words after data mode, 0 to run to words
-    presets: tuple = ("flat", "loss12", "loss22", "loss30")
+    presets: tuple = ("flat_bw45", "loss12", "loss22", "loss30")
     phase_reference: str = "ratio"  # ratio (tied to the main cursor), free, or held
+    flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
     trust_gate: bool = True
     phase_step: float = 0.0    # line phase step (UI) PHASE_STEP_DELAY words after data mode
     record: bool = False
@@ -313,6 +337,7 @@ class Result:
     errors: int = 0
     counted: int = 0
     slips: int = 0
+    clipped: int = 0
     freq_ppm_mean: float = float("nan")
     c_first_drift: float = float("nan")
     main_tap: int = -1
@@ -377,7 +402,7 @@ class StartupModel:
         taps = self.presets[0].astype(float).copy()
         levels = GRID.copy()
         a = 0.0
-        ratio = (self.presets[0][FIRST_PRE], self.presets[0][MAIN])
+        ratio = self.presets[0][[FIRST_PRE, MAIN, FIRST_POST]]
 
         theta = 0.0                   # phase accumulator, code steps
         freq = 0.0                    # code steps a word
@@ -405,12 +430,13 @@ class StartupModel:
         first_start = None
         first_track = []
         errors = counted = 0
+        clipped = 0
         slips = 0
         align = None
         chunk, offsets, code_moves = [], [], []
         mlse_errors = mlse_counted = 0
         trace = {"state": [], "freq": [], "code": [], "main": [], "first": [], "spacing": [],
-                 "failures": [], "vga": []} if opt.record else None
+                 "failures": [], "vga": [], "taps": [], "a": []} if opt.record else None
         detector_sum = []
 
         for n in range(opt.words):
@@ -420,6 +446,8 @@ class StartupModel:
 
             # gain loop on the raw word
             data = state == DATA
+            if data:
+                clipped += int(np.count_nonzero((raw == -128) | (raw == 127)))
             agc_run = state == GAIN or (state > GAIN and agc.clips > AGC_ALARM)
             agc.edge(True, raw.astype(np.int64), agc_ctrl, agc_run, 0)
 
@@ -501,19 +529,32 @@ class StartupModel:
                 before = decisions[k - 1] if k else decisions[0]
                 error = y[k] - reference[k]
                 sign = np.sign(error)
-                step = TAP_STEP_GEAR if adapt_words < GEAR_WORDS else TAP_STEP
+                step = DATA_TAP_STEP if data else TAP_STEP
+                if adapt_words < GEAR_WORDS:
+                    step = TAP_STEP_GEAR
                 signs = np.sign(windows[k])
                 free = np.ones(TAPS, dtype=bool)
                 free[MAIN] = False
                 if opt.phase_reference != "free":
                     free[FIRST_PRE] = False
+                flat = opt.flat_tie and preset_best == 0
+                if flat:
+                    free[FIRST_POST] = False
                 taps[free] -= step * sign * signs[free]
                 taps[MAIN] -= MAIN_STEP * sign * signs[MAIN]
                 if opt.phase_reference == "ratio":
                     goal = ratio[0] * taps[MAIN] - ratio[1] * taps[FIRST_PRE]
                     taps[FIRST_PRE] += TIE_STEP * np.sign(goal)
+
+                # On a nearly flat line the phase, the first post-cursor and the target can walk
+                # together, so the flat preset ties that tap as well and holds the target.
+                if flat:
+                    goal = ratio[2] * taps[MAIN] - ratio[1] * taps[FIRST_POST]
+                    taps[FIRST_POST] += TIE_STEP * np.sign(goal)
                 taps = np.clip(taps, TAP_MIN, TAP_MAX)
-                a = float(np.clip(a + TARGET_STEP * sign * np.sign(levels[before]), -0.25, TARGET_MAX))
+                if not flat:
+                    a += TARGET_STEP * sign * np.sign(levels[before])
+                    a = float(np.clip(a, -0.25, TARGET_MAX))
                 d = decisions[k]
                 if d in (1, 2):
                     levels[d] += LEVEL_STEP * sign
@@ -561,6 +602,8 @@ class StartupModel:
                 trace["code"].append(new_code)
                 trace["main"].append(taps[MAIN])
                 trace["first"].append(taps[FIRST_PRE])
+                trace["taps"].append(taps.copy())
+                trace["a"].append(a)
                 trace["spacing"].append((levels[3] - levels[0]) / 3)
                 trace["failures"].append(failures)
                 trace["vga"].append(vga)
@@ -591,7 +634,7 @@ class StartupModel:
                         state = FREQ
                         taps = self.presets[preset_best].astype(float).copy()
                         a = self.targets[preset_best]
-                        ratio = (self.presets[preset_best][FIRST_PRE], self.presets[preset_best][MAIN])
+                        ratio = self.presets[preset_best][[FIRST_PRE, MAIN, FIRST_POST]]
                         theta = float(new_code)
                         search = None
                     else:
@@ -635,7 +678,7 @@ class StartupModel:
 
         result = Result(state=STATES[state], data_word=data_word, lock_word=lock_word,
                         preset=preset_best, words=n + 1, errors=errors, counted=counted,
-                        slips=slips, kicks=kicks)
+                        slips=slips, kicks=kicks, clipped=clipped)
         if freq_count:
             result.freq_ppm_mean = -freq_sum / freq_count / CODES_PER_WORD_PPM
         result.mlse_errors, result.mlse_counted = mlse_errors, mlse_counted
@@ -738,7 +781,15 @@ def snr_of(taps, pulse, cursor, phase_points, amplitude, sigma, a=None):
     return (2.0 * level) ** 2 / mse
 
 
-def phase_reference_cost(line, ratio, phase, vga):
+def held_taps(ratio, post=None):
+    """Taps held against the main cursor, the first post-cursor only on preset 0."""
+    held = {MAIN: 1.0, FIRST_PRE: ratio}
+    if post is not None:
+        held[FIRST_POST] = post
+    return held
+
+
+def phase_reference_cost(line, ratio, phase, vga, post=None, a=None):
     """dB against the free FFE at its best phase: the held-ratio MMSE at the lane's phase."""
     pulse, cursor = line_pulse(line)
     amplitude = line.amplitude * vga_gain(vga)
@@ -748,7 +799,7 @@ def phase_reference_cost(line, ratio, phase, vga):
     points = int(round(phase * POINTS))
     response, peak = symbol_response(pulse, cursor, points)
     held = float_model.design_held(response, peak, TAPS, PRE_TAPS, amplitude, sigma,
-                                   {MAIN: 1.0, FIRST_PRE: ratio})
+                                   held_taps(ratio, post), a)
     rule = (held.levels[2] - held.levels[1]) ** 2 / held.mse
     return 10 * math.log10(best / rule), best
 
@@ -760,3 +811,23 @@ def adapted_cost(line, taps, a, phase, vga, best):
     value = snr_of(np.floor(np.asarray(taps) + 0.5), pulse, cursor, int(round(phase * POINTS)),
                    amplitude, sigma, a)
     return 10 * math.log10(best / value)
+
+
+def adapted_parts(line, ratio, taps, a, phase, vga, best, post=None, held_a=None):
+    """The adapted lane's loss in dB split into its rounding and its adaptation.
+
+    The rounding is that of the tied MMSE taps scaled to the lane's main
+    cursor, and the adaptation is the rest, against those rounded taps.
+    """
+    pulse, cursor = line_pulse(line)
+    amplitude = line.amplitude * vga_gain(vga)
+    sigma = math.sqrt(5.0 * line.amplitude ** 2 / 10 ** (line.snr_db / 10)) * vga_gain(vga)
+    points = int(round(phase * POINTS))
+    response, peak = symbol_response(pulse, cursor, points)
+    held = float_model.design_held(response, peak, TAPS, PRE_TAPS, amplitude, sigma,
+                                   held_taps(ratio, post), held_a)
+    exact = snr_of(held.taps, pulse, cursor, points, amplitude, sigma, held.a)
+    rounded = snr_of(np.floor(held.taps * taps[MAIN] + 0.5), pulse, cursor, points, amplitude,
+                     sigma, held.a)
+    lane = snr_of(np.floor(np.asarray(taps) + 0.5), pulse, cursor, points, amplitude, sigma, a)
+    return 10 * math.log10(exact / rounded), 10 * math.log10(rounded / lane)
