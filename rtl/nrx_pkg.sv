@@ -320,7 +320,7 @@ package nrx_pkg;
 
   // ADAPTATION
   localparam int unsigned NRX_GROUPS = 4;
-  localparam int unsigned NRX_SPACING = 32;  // design level spacing, y LSB
+  localparam int unsigned NRX_SPACING = 24;  // design level spacing, y LSB
 
   typedef enum int unsigned {
     NRX_GROUP_FFE    = 0,  // FFE taps but the main cursor and the first pre-cursor

@@ -5,16 +5,16 @@ package nrx_preset_pkg;
 
   // TABLES
   localparam nrx_coef_t NRX_PRESET_TAPS_24_3[NRX_PRESETS][24] = '{
-      '{0, 0, 0, 128, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
-      '{0, 1, -11, 173, -5, -25, -4, -3, -2, -1, -1, -1, -1, -1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 0, 0, 96, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 1, -15, 224, -6, -32, -5, -4, -3, -2, -1, -1, -1, -1, -1, -1, -1, 0, 0, 0, 0, 0, 0, 0},
       '{
           -1,
           8,
-          -48,
-          294,
-          -37,
-          -86,
-          13,
+          -52,
+          321,
+          -41,
+          -93,
+          15,
           -10,
           -2,
           -3,
@@ -28,22 +28,22 @@ package nrx_preset_pkg;
           -1,
           -1,
           -1,
-          0,
+          -1,
           -1,
           0,
           -1
       },
       '{
           -4,
-          21,
-          -100,
-          450,
-          -116,
-          -166,
-          70,
-          -30,
+          22,
+          -103,
+          464,
+          -119,
+          -171,
+          72,
+          -31,
           5,
-          -5,
+          -6,
           -1,
           -2,
           -1,
@@ -60,31 +60,31 @@ package nrx_preset_pkg;
           -2
       }
   };
-  localparam nrx_target_t NRX_PRESET_TARGETS_24_3[NRX_PRESETS] = '{0, 47, 76, 92};
+  localparam nrx_target_t NRX_PRESET_TARGETS_24_3[NRX_PRESETS] = '{-5, 47, 76, 92};
 
   localparam nrx_coef_t NRX_PRESET_TAPS_12_3[NRX_PRESETS][12] = '{
-      '{0, 0, 0, 128, 0, 0, 0, 0, 0, 0, 0, 0},
-      '{0, 1, -11, 175, -26, -17, -4, -3, -2, -1, -1, -1},
-      '{-1, 8, -49, 302, -83, -53, 6, -7, -2, -3, -1, -4},
-      '{-4, 21, -102, 461, -164, -121, 52, -25, 4, -6, 1, -7}
+      '{0, 0, 0, 96, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 1, -15, 226, -33, -22, -5, -4, -2, -2, -1, -2},
+      '{-1, 9, -54, 329, -91, -58, 6, -8, -2, -3, -1, -4},
+      '{-4, 22, -105, 474, -169, -125, 54, -25, 4, -6, 2, -7}
   };
-  localparam nrx_target_t NRX_PRESET_TARGETS_12_3[NRX_PRESETS] = '{0, 32, 58, 80};
+  localparam nrx_target_t NRX_PRESET_TARGETS_12_3[NRX_PRESETS] = '{-5, 32, 58, 80};
 
   localparam nrx_coef_t NRX_PRESET_TAPS_6_1[NRX_PRESETS][6] = '{
-      '{0, 128, 0, 0, 0, 0},
-      '{-9, 177, -75, 3, -4, -3},
-      '{-30, 307, -157, -4, -4, -8},
-      '{-56, 465, -255, -54, 38, -25}
+      '{0, 96, 0, 0, 0, 0},
+      '{-11, 230, -98, 4, -5, -3},
+      '{-33, 335, -171, -4, -4, -9},
+      '{-58, 479, -262, -55, 39, -26}
   };
-  localparam nrx_target_t NRX_PRESET_TARGETS_6_1[NRX_PRESETS] = '{0, -2, 40, 75};
+  localparam nrx_target_t NRX_PRESET_TARGETS_6_1[NRX_PRESETS] = '{-5, -2, 40, 75};
 
   localparam nrx_coef_t NRX_PRESET_TAPS_4_1[NRX_PRESETS][4] = '{
-      '{0, 128, 0, 0},
-      '{-19, 187, -126, 18},
-      '{-34, 303, -119, -33},
-      '{-63, 470, -293, -5}
+      '{0, 96, 0, 0},
+      '{-24, 242, -163, 24},
+      '{-37, 330, -130, -36},
+      '{-65, 484, -302, -5}
   };
-  localparam nrx_target_t NRX_PRESET_TARGETS_4_1[NRX_PRESETS] = '{0, -44, 50, 61};
+  localparam nrx_target_t NRX_PRESET_TARGETS_4_1[NRX_PRESETS] = '{-5, -44, 50, 61};
 
   // LOOKUP
   // A shape without a table, a preset or a tap out of range reads 0.

@@ -113,7 +113,7 @@ module nrx_regs_store
       agc_ctrl_q.enable       <= 1'b1;
       agc_ctrl_q.ctle_manual  <= 1'b1;
       agc_ctrl_q.window       <= 4'd6;
-      agc_ctrl_q.target       <= 8'd64;
+      agc_ctrl_q.target       <= 8'd28;
       agc_ctrl_q.clip_limit   <= 8'd16;
       agc_ctrl_q.detect_level <= 8'd16;
       agc_ctrl_q.loss_level   <= 8'd8;
@@ -272,8 +272,9 @@ module nrx_regs_store
       cdr_ctrl_q.ki_slow       <= 4'd5;
       cdr_ctrl_q.lead_fast     <= 2'd2;
       cdr_ctrl_q.lead_slow     <= 2'd2;
+      cdr_ctrl_q.gain_trim     <= 4'd12;
       cdr_ctrl_q.density_floor <= DensityFloorReset;
-      cdr_ctrl_q.lock_error    <= 8'd8;
+      cdr_ctrl_q.lock_error    <= 8'd6;
       cdr_ctrl_q.trust_limit   <= TrustLimitReset;
       cdr_ctrl_q.search_step   <= 16'd26843;
       cdr_ctrl_q.search_dwell  <= 16'd384;

@@ -16,7 +16,7 @@ The signal scale has one owner. While the gain group runs, the main cursor is
 the lane's digital gain: it adapts like the other taps, the first pre-cursor
 follows it at the ratio of the chosen preset, and the levels may not change
 their common scale, so the two outer levels move by one common offset and
-keep the design span 3D (D = ``NRX_SPACING`` = 32). While the gain group is
+keep the design span 3D (D = ``NRX_SPACING`` = 24). While the gain group is
 frozen, as when software writes the taps, the four levels adapt alone and
 carry the scale.
 
@@ -175,10 +175,10 @@ divide.
 ============  ========  ========
 Preset        p(-1)     p(0)
 ============  ========  ========
-0, flat       0         128
-1, 12 dB      -11       173
-2, 22 dB      -48       294
-3, 30 dB      -100      450
+0, flat       0         96
+1, 12 dB      -15       224
+2, 22 dB      -52       321
+3, 30 dB      -103      464
 ============  ========  ========
 
 The values are those of the long-reach preset table in the start-up scheme,
@@ -336,7 +336,7 @@ Reset
 -----
 
 ``rst_ni`` clears every control register. The reset value of C(t) is 0, of
-Acc_A 0 and of Acc_L -48, -16, 16 and 48, each with a zero fraction, and the
+Acc_A 0 and of Acc_L -36, -12, 12 and 36, each with a zero fraction, and the
 datapath reset keeps them. Ownership, loads, the bank timer and burst, and the
 settle, flag, streak and gear counts clear one edge after
 ``dp_rst_ni`` falls. The slot and turn counters, the valid pipeline and the
@@ -367,14 +367,14 @@ gain group runs with steps 5 and ties the first pre-cursor to the preset
 given. The last 5,000 words must have no symbol error and an error rms below
 3 LSB, every running group must be settled at the end, and no group may
 settle in a 1,000-word block above SER 1e-3. On the ``_gain`` lines the outer
-span must end at exactly 96. Words count from the release.
+span must end at exactly 72. Words count from the release.
 
 ==============================================  ========================================  ==========================================  ===============================
 Line                                            Start                                     First settled (FFE, target, levels, gain)   Last 5,000 words
 ==============================================  ========================================  ==========================================  ===============================
 ``adapt_unit_converge_loss12``                  decision directed                         7,685, 6,918, 6,148                         no error, 1.29 LSB rms
 ``adapt_unit_converge_loss12_startup``          20,000 words start-up                     25,349, 24,609, 23,812                      no error, 1.35 LSB rms
-``adapt_unit_converge_gain_loss12``             decision directed, preset 1               10,756, 6,917, 6,918, 10,756                no error, 1.76 LSB rms
+``adapt_unit_converge_gain_loss12``             decision directed, preset 1               17,669, 17,670, 17,668, 22,277              no error, 1.40 LSB rms
 ``adapt_unit_converge_loss22``                  20,000 words start-up                     32,261, 27,681, 27,652                      no error, 1.37 LSB rms
 ``adapt_unit_converge_ll_loss22``               LL, 20,000 words start-up                 29,957, 26,913, 26,884                      no error, 1.54 LSB rms
 ``adapt_unit_converge_loss22_sequencer``        sequencer's order, gear 2 for 8,192       28,421, 31,497, 25,348                      no error, 1.46 LSB rms
@@ -383,11 +383,11 @@ Line                                            Start                           
 ``adapt_unit_converge_loss30_target128``        target a = 128/128                        never                                       wrong eye, 285,547 errors in 640,000
 ==============================================  ========================================  ==========================================  ===============================
 
-On ``adapt_unit_converge_gain_loss12`` the main cursor ends at 212 and the
-first pre-cursor at -13, the ratio -11/173 of preset 1. On the short channels
+On ``adapt_unit_converge_gain_loss12`` the main cursor ends at 160 and the
+first pre-cursor at -11, the ratio -15/224 of preset 1. On the short channels
 of ``adapt_unit_converge_gain`` (LR, P = 8) and ``_gain_ll`` (LL, P = 8),
 whose unit symbol is 22 and 26 LSB at a main cursor of 256, the gain group
-brings the main cursor to 186 and 157 and keeps the span at 96.
+brings the main cursor to 139 and 118 and keeps the span at 72.
 
 ``adapt_unit_converge_loss22_plain_settle`` passes only if the plain movement
 rule lets a group settle at a high error rate. The ``_aid_open`` lines put a

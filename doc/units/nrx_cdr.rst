@@ -296,7 +296,7 @@ it starts the kick. For 32 edges the code moves by one step plus the
 frequency (loop filter above), which is half a UI against the line, and then
 the windows start again. The kick counts slots whose error is above
 ``lock_error``, so its bound goes with the lock error of a quarter of the
-level spacing (8 at the design spacing of 32). The start-up scheme's model
+level spacing (6 at the design spacing of 24). The start-up scheme's model
 kicks by +4 steps a word for 8 words without the frequency. The unit keeps its
 kick of 32 edges, which moves the code half a UI against the line at any
 frequency, and takes the scheme's bound.
@@ -356,38 +356,46 @@ Loop gains
 The detector gain grows with the square of the level spacing and with the
 slope of the equalized pulse, and the loop delay of 13 words (9 edges, D and
 the word itself) limits the bandwidth. The gain group holds the spacing at
-NRX_SPACING = 32 on every channel, so the gains are fixed design values and
+NRX_SPACING = 24 on every channel, so the gains are fixed design values and
 the register resets carry them. The design is that of the start-up scheme
 (Start-up scheme, Clock recovery): per-word gains of 0.051 (proportional),
 0.20 (direct) and 0.0016 (integral) per code step of phase error at a detector
-slope of 3,470 a word per code step. With the trim at 0 the proportional gain
-is 2^-(kp + 16) code steps a word per unit of the untrimmed sum S/16, and kp
-= 0 gives 1.53e-5 against the design's 1.47e-5, the nearest a shift reaches
-(3.8% high).
+slope of 1,950 a word per code step, which is a proportional gain of 2.61e-5.
+That gain was raised by (32/24)^2 = 1.78 from the design at a spacing of 32,
+where kp = 0 with the trim at 0 gave 1.53e-5.
+
+The shifts kp 0, ki 5 and lead 2 are already at their ends, so the raise is
+taken by the trim. ``gain_trim`` resets to 12, which multiplies every gain by
+28/16 = 1.75 and gives 2.67e-5 against the design's 2.61e-5 (2.3% high). The
+trim is a fixed design value. No table maps the learned spacing to a trim,
+and the sequencer does not drive it.
 
 =====================  ======================  ===========================================
-Quantity               Reset                   Per-word gain at 3,470 (design)
+Quantity               Reset                   Per-word gain at 1,950 (design)
 =====================  ======================  ===========================================
-detector               ``gain_trim`` 0         factor 16 / 16
-proportional           ``kp`` 0, both          0.053 (0.051)
-direct                 ``lead`` 2, both        4 times the proportional, 0.212 (0.20)
-integral               ``ki`` 5, both          the proportional / 32, 0.00166 (0.0016)
+detector               ``gain_trim`` 12        factor 28 / 16
+proportional           ``kp`` 0, both          0.052 (0.051)
+direct                 ``lead`` 2, both        4 times the proportional, 0.208 (0.20)
+integral               ``ki`` 5, both          the proportional / 32, 0.00163 (0.0016)
 term limits            fixed                   +-0.5 code steps a word (16 bits)
 =====================  ======================  ===========================================
 
-The model of the start-up measures slopes of 2,881 to 5,299 a word per code
-step on the flat (45 GHz) to 30 dB lines with the chosen preset, so the loop
-runs at 0.86 to 1.59 times the design gain, within its margin of about 2 to 1.
-The integral zero near 2.4 MHz (ki = kp + 5) gives the gain at 1 MHz, and the
-direct term restores the phase lead that the integral path takes near the
-crossover. With ki = kp + 4 the loop is close to unstable.
+The model of the start-up measures slopes of 1,788 (12 dB), 2,532 (22 dB) and
+3,083 (30 dB) a word per code step with the chosen preset and the grid levels
+at the lane's settled phase, so the loop runs at 0.94 to 1.61 times the design
+gain on the lossy lines, within its margin of about 2 to 1. The flat line with
+the 45 GHz limit settles early, where the slope is 724 and the loop runs at
+0.38 times the design gain (Start-up scheme, What fails). The integral zero
+near 2.4 MHz (ki = kp + 5) gives the gain at 1 MHz, and the direct term
+restores the phase lead that the integral path takes near the crossover. With
+ki = kp + 4 the loop is close to unstable.
 
 The lock-test and lock bounds go with the spacing as well:
 
 =====================  ======================  ===========================================
 Field                  Reset                   Meaning at P = 128
 =====================  ======================  ===========================================
-``lock_error``         8                       a slot fails above a quarter of the spacing
+``lock_error``         6                       a slot fails above a quarter of the spacing
 ``lock_limit``         1,536                   8 failures a word over the 192 counted words
 ``trust_limit``        P / 16                  8 failures in a word
 ``phase_window``       8                       256 words
@@ -399,10 +407,9 @@ The start-up model runs its search with the same lock error, dwell and limit,
 and 74 of its 75 starts reach the phase lock (Start-up scheme, Results). We did
 not rerun that model for this change.
 
-``gain_trim`` stays as a software override. The sequencer does not drive it,
-and with the gain group frozen and the levels carrying a different spacing s
-the loop gain scales by (s / 32)^2, which software can correct with the trim
-and the shifts.
+With the gain group frozen and the levels carrying a different spacing s, the
+loop gain scales by (s / 24)^2, which software can correct with the trim and
+the shifts.
 
 Results
 -------

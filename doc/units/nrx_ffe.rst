@@ -98,7 +98,7 @@ high                           high                       ignored (refused at W)
 At most one source writes the shadow bank at an edge, and an accepted APB write
 is never lost when ownership rises behind it. Swaps are not owned.
 
-``rst_ni`` loads both banks with preset 0 (the main cursor at 128 and every
+``rst_ni`` loads both banks with preset 0 (the main cursor at 96 and every
 other tap at 0 in every configuration) and clears ``swapped`` and the
 ownership copy. The datapath reset clears the
 valid pipeline and keeps both banks, and writes and swaps are taken during it.

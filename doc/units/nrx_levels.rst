@@ -5,7 +5,7 @@ The levels unit holds the four level estimates L(0..3) and the target register
 A (a = A/128), and builds from them the tables that the look-ahead DFE, the
 MLSE, the clock recovery and the monitor use. The tables leave on ``table_o``
 as one ``nrx_level_table_t``, and the whole struct changes at one edge. The
-levels reset to the design spacing D = ``NRX_SPACING`` = 32 y LSB.
+levels reset to the design spacing D = ``NRX_SPACING`` = 24 y LSB.
 
 Ports
 -----
@@ -56,10 +56,10 @@ value is taken, and writes to different fields both take effect.
 ``stat_o.level`` and ``stat_o.target`` show the registers after S, and
 ``stat_o.threshold`` the table after S+2.
 
-``rst_ni`` alone resets the unit, to L = -48, -16, 16, 48 and A = 0, which
-give thresholds -32, 0, 32, ``spec_threshold[h][m] = threshold[m]`` and
-``reference[i][j] = L(j)``. The datapath reset keeps it. The fields are in the
-register map (Block levels).
+``rst_ni`` alone resets the unit, to L = -36, -12, 12, 36 and A = -5, the
+target of preset 0, which give thresholds -24, 0, 24 and the speculative
+thresholds and references formed from them as in operation. The datapath
+reset keeps it. The fields are in the register map (Block levels).
 
 Results
 -------

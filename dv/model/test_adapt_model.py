@@ -10,7 +10,7 @@ import float_model  # noqa: E402
 import mlse_serial  # noqa: E402
 import nrx_model as m  # noqa: E402
 
-RESET_LEVELS = [-48, -16, 16, 48]
+RESET_LEVELS = [-36, -12, 12, 36]
 RUN_ALL = ad.AdaptCtrl(freeze=0)
 START_ADDRESS = 0x40C
 CTRL_ADDRESS = 0x400
@@ -171,7 +171,7 @@ def reference_engine(stim):
         outer = counts["d"][0] + counts["d"][3]
         mixed = all(quarter <= c <= size - quarter for c in (outer, counts["flip"]))
         shares = all(0.15 * size <= c <= 0.35 * size for c in counts["d"])
-        span = abs(levels[3] - levels[0] - 96) <= 4 or not run[3][e]
+        span = abs(levels[3] - levels[0] - 72) <= 3 or not run[3][e]
         below = int(stim.tables[e].target) < ctrl.target_max
         return (still and counts["large"] <= (size & 0xFFFF) >> ctrl.settle_errors and even and mixed
                 and shares and span and below)
@@ -352,11 +352,11 @@ def test_hand_updates_of_each_group():
     # n+10 with slot (n+3) mod 8 and group (n+3) mod 3
     n_level = 20  # slot 7, levels
     stim.d[20][6], stim.d[20][7] = 3, 2
-    stim.y[20][7] = 40  # reference L(2) = 16, e = +24
+    stim.y[20][7] = 40  # reference L(2) = 12, e = +28
     n_target = 13  # slot 0, target, d0 is the seed d(P-1) of word 12
     stim.d[12][-1] = 0
     stim.d[13][0] = 1
-    stim.y[13][0] = -40  # reference L(1) = -16, e = -24, lsign = sgn(L(0)) = -1, so A rises
+    stim.y[13][0] = -40  # reference L(1) = -12, e = -28, lsign = sgn(L(0)) = -1, so A rises
     n_ffe = 24  # slot 3, FFE and gain
     stim.y[24][3] = 127  # e > 0 whatever the decisions
     for n in (23, 24, 25):
@@ -365,14 +365,14 @@ def test_hand_updates_of_each_group():
     x_signs = {t: int(np.sign(stream[8 + 3 + 1 - t])) for t in range(6)}
     assert [x_signs[t] for t in range(6)] == [-1, 1, 0, -1, 1, -1]
     seen, engine = compare(stim)
-    assert seen[n_level + 10]["levels"] == ad.LevelsRequest(level_write=0b0100, level_value=(0, 0, 17, 0))
+    assert seen[n_level + 10]["levels"] == ad.LevelsRequest(level_write=0b0100, level_value=(0, 0, 13, 0))
     assert seen[n_target + 10]["levels"] == ad.LevelsRequest(target_write=1, target_value=1)
     assert seen[n_target + 10]["target"] == 1
     assert seen[n_ffe + 9]["tap"] == [0, 256, 0, 0, 0, 0]
     # the main cursor steps with the FFE taps, and the first pre-cursor holds at
     # the ratio 0 of preset 0
     assert seen[n_ffe + 10]["tap"] == [0, 255, 0, 1, -1, 1]
-    assert seen[stim.edges]["level"] == [-48, -16, 17, 48]
+    assert seen[stim.edges]["level"] == [-36, -12, 13, 36]
 
 
 def test_outer_levels_move_together_while_the_gain_group_runs():
@@ -384,14 +384,14 @@ def test_outer_levels_move_together_while_the_gain_group_runs():
             stim.y[n] = np.array(RESET_LEVELS)[stim.d[n]]
             stim.x[n] = np.zeros(cfg.par, np.int64)
         stim.d[20][6], stim.d[20][7] = 3, 0
-        stim.y[20][7] = -40  # slot 7, levels: reference L(0) = -48, e = +8
+        stim.y[20][7] = -28  # slot 7, levels: reference L(0) = -36, e = +8
         seen, _ = compare(stim)
         if gain_frozen:
-            assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b0001, level_value=(-47, 0, 0, 0))
-            assert seen[60]["level"] == [-47, -16, 16, 48]
+            assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b0001, level_value=(-35, 0, 0, 0))
+            assert seen[60]["level"] == [-35, -12, 12, 36]
         else:
-            assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b1001, level_value=(-47, 0, 0, 49))
-            assert seen[60]["level"] == [-47, -16, 16, 49]
+            assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b1001, level_value=(-35, 0, 0, 37))
+            assert seen[60]["level"] == [-35, -12, 12, 37]
 
 
 def test_first_pre_cursor_follows_the_preset_ratio():
@@ -404,7 +404,7 @@ def test_first_pre_cursor_follows_the_preset_ratio():
         stim.ctrl = [ad.AdaptCtrl(freeze=0b0111, step=(8, 8, 8, 15))] * 1501
         stim.preset = [preset] * 1501
         seen, _ = compare(stim)
-        first, main = ad.PRESET_TIE[preset]
+        first, main = ad.preset_tap(cfg, preset, cfg.pre_taps - 1), ad.preset_tap(cfg, preset, cfg.pre_taps)
         tap = seen[1500]["tap"]
         assert tap[1] in (255, 256) and abs(tap[0] - first * tap[1] / main) <= 1, (preset, tap)
 
@@ -778,7 +778,7 @@ def test_closed_loop_all_groups():
 
 def test_closed_loop_gain_group():
     # The channel's unit symbol is 20 LSB at a main cursor of 256, so the
-    # design spacing of 32 needs about 205. With the FFE and the target frozen
+    # design spacing of 24 needs about 154. With the FFE and the target frozen
     # the gain group must scale the main cursor there while the outer levels
     # keep their span, and the lane must decide every symbol.
     for name in ("NRX_CFG_LL_P8", "NRX_CFG_LR_P8"):
@@ -788,8 +788,8 @@ def test_closed_loop_gain_group():
         lane = run.lane
         levels = [int(v) for v in lane.fields.level]
         assert run.symbol_errors(300) == 0, name
-        assert levels[3] - levels[0] == 96, levels
-        assert abs(int(lane.fields.active[pre]) - 205) <= 8, lane.fields.active
+        assert levels[3] - levels[0] == 72, levels
+        assert abs(int(lane.fields.active[pre]) - 154) <= 8, lane.fields.active
         assert lane.fields.active[pre - 1] == 0  # preset 0 ties the first pre-cursor to 0
         assert list(lane.adapt.tap) == [int(v) for v in lane.fields.active]
 

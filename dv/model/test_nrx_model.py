@@ -41,7 +41,7 @@ def test_ffe_against_convolution():
 
 def test_level_tables_reset_values():
     table = m.level_tables(m.RESET_LEVELS, 0)
-    assert list(table.threshold) == [-32, 0, 32]
+    assert list(table.threshold) == [-24, 0, 24]
     assert np.array_equal(table.spec_threshold, np.tile(table.threshold, (4, 1)))
     assert np.array_equal(table.reference, np.tile(LEVELS, (4, 1)))
 
@@ -241,7 +241,7 @@ def test_lane_mlse_against_word_windows():
     zeros = np.zeros(cfg.par, np.int64)
     x = [w if v else zeros for w, v in zip(words, valid)] + [zeros]
     # words whose y reaches edge 6 after the level tables took the new target
-    targets = [0 if n + 5 <= change + 3 else 48 for n in range(count + 1)]
+    targets = [m.preset_target(cfg, 0) if n + 5 <= change + 3 else 48 for n in range(count + 1)]
     trees = []
     for n in range(count + 1):
         y = m.ffe(x[n - 1] if n else zeros, x[n], x[n + 1] if n + 1 < len(x) else zeros,
@@ -332,7 +332,7 @@ def test_reads_after_reset_give_the_reset_values():
         # the commands of a disabled sequencer: with ADAPT_MANUAL at 0 the
         # gain loop is held and every group is frozen, and the sub-ADC loops
         # keep the freezes of adc_if.CTRL
-        assert bench.read(0xB40) == (0x7700000, 0)
+        assert bench.read(0xB40) == (0x7F00000, 0)
         for reg in bench.lane.registers.map.values():
             if reg.key in ("mon.STATUS", "seq.STATUS"):
                 continue
@@ -497,7 +497,7 @@ def test_owned_level_write_is_refused():
     assert bench.lane.outputs(apb).pslverr == 1
     bench.edge(apb)
     bench.edge()
-    assert bench.read(0x504) == (0xF0, 0)
+    assert bench.read(0x504) == (0xF4, 0)
     assert bench.write(0x504, 0x11) == 0
     bench.edge()
     assert bench.read(0x504) == (0x11, 0)
@@ -510,18 +510,18 @@ def test_target_is_nine_bits():
     assert bench.lane.fields.target == -16 and bench.read(0x510) == (0x1F0, 0)
     for _ in range(3):
         bench.edge()
-    # aL(h) = (-16 * L + 64) >> 7 for the reset levels: 6, 2, -2, -6
-    assert bench.read(0x540) == (-26 & 0x3FF, 0)
+    # aL(h) = (-16 * L + 64) >> 7 for the reset levels: 5, 2, -1, -4
+    assert bench.read(0x540) == (-19 & 0x3FF, 0)
 
 
 def test_histogram_read_skips_the_sample_of_its_edge():
     # Six level words with the histogram on slot 1, where the reset main cursor
-    # of 128 gives y = 32, which decides level 2 and falls in bin
-    # 64 * 2 + (160 >> 2) = 168, bin 40 of the level-2 window.
+    # of 96 gives y = 18, which decides level 2 and falls in bin
+    # 64 * 2 + (146 >> 2) = 164, bin 36 of the level-2 window.
     # The words reach edge 9 at edges first+8 to first+13. A bin read whose setup
     # edge S is one of them skips that word's sample and no other; a read with S
     # outside them skips none.
-    word = np.array([96, 64, -64, -96])
+    word = np.array([96, 48, -48, -96])
     for offset, expected in ((0, 5), (-2, 5), (3, 5), (-3, 6), (4, 6)):
         bench = Bench("NRX_CFG_LL_P4")
         for _ in range(260):
@@ -539,7 +539,7 @@ def test_histogram_read_skips_the_sample_of_its_edge():
                 apb = m.Apb(1, 1, 0, 0xC00, 0, 0)
             valid = first <= step < first + 6
             bench.edge(apb, word=word if valid else None, valid=int(valid))
-        assert bench.read(0xC00 + 4 * 40) == (expected, 0), offset
+        assert bench.read(0xC00 + 4 * 36) == (expected, 0), offset
 
 
 # TRACE CHECKER

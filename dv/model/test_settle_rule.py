@@ -221,15 +221,15 @@ def test_level_shares_span_and_target():
     assert not ad.shares_even([38, 90, 64, 64], 8) and not ad.shares_even([64, 64, 90, 38], 8)
     assert ad.shares_even([1, 1, 1, 1], 2) and not ad.shares_even([2, 0, 1, 1], 2)
     # the outer span within D/8 of 3D, and tested only while the gain group runs
-    assert ad.span_right([-48, -16, 16, 48]) and ad.span_right([-52, -16, 16, 48])
-    assert ad.span_right([-44, -16, 16, 48]) and not ad.span_right([-53, -16, 16, 48])
-    assert not ad.span_right([-43, -16, 16, 48])
+    assert ad.span_right([-36, -12, 12, 36]) and ad.span_right([-39, -12, 12, 36])
+    assert ad.span_right([-33, -12, 12, 36]) and not ad.span_right([-40, -12, 12, 36])
+    assert not ad.span_right([-32, -12, 12, 36])
     eye = designed_eye(12, samples_needed(), np.random.default_rng(16))
     large, decisions, flips = [v[0] for v in windows_of(eye)]
     args = (CTRL, int(large), [int(n) for n in decisions], int(flips))
     assert ad.window_good(True, *args, eye.table.level, 0, scaled=False)
     assert not ad.window_good(True, *args, [-60, -20, 20, 60], 0, scaled=True)
-    assert ad.window_good(True, *args, [-50, -17, 15, 46], 0, scaled=True)
+    assert ad.window_good(True, *args, [-37, -13, 11, 34], 0, scaled=True)
     # a target at its upper limit never settles
     assert not ad.window_good(True, *args, eye.table.level, CTRL.target_max, scaled=False)
     assert ad.window_good(True, *args, eye.table.level, CTRL.target_max - 1, scaled=False)

@@ -180,11 +180,13 @@ task automatic test_mon_snr(longint seed);
   real         words;
   int          level[4] = '{-96, -32, 32, 96};
   mon_setup();
-  // The sums are worked for unity gain and the levels of the source, which
-  // the reset bank and levels need not be, so both are written.
+  // The sums are worked for unity gain, the levels of the source and a target
+  // of 0, which the reset bank, levels and target need not be, so all are
+  // written.
   reg_write($sformatf("ffe.SHADOW[%0d]", CFG.pre_taps), 32'd256);
   reg_write("ffe.SWAP", 32'h1);
   foreach (level[m]) reg_write($sformatf("levels.LEVEL[%0d]", m), 32'(level[m]) & 32'hFF);
+  reg_write("levels.TARGET", 32'd0);
   src_state = 31'(seed * 7919 + 13);
   src_start(SRC_PRBS);
   foreach (spans[i]) begin

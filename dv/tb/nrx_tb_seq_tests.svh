@@ -178,6 +178,11 @@ endtask
 // acquisition until the PHASE timeout.
 task automatic seq_setup(int acq_limit, int phase_timeout, int phase_threshold = 1024);
   bit err;
+  // The source is the flat line that preset 0 is built for. Shaped with
+  // a = -4/128, its words land exactly on preset 0's references (main cursor
+  // 96, target -5/128) after the FFE's rounding, so the detector sees no error
+  // and the phase lock of the first window ends PHASE.
+  src_target = -4;
   // a density floor of 2, since a word of P = 8 has at most 8 transitions
   apb_write(reg_addr("cdr.DENSITY")[11:0], 32'h2, err, 4'h1);
   if (err) fail("cdr.DENSITY write ended with PSLVERR");

@@ -3,6 +3,7 @@
 
 module tb;
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 
 `ifdef NRX_ADAPT_TB_P128
   localparam nrx_cfg_t CFG = NRX_CFG_LR;
@@ -29,7 +30,7 @@ module tb;
   localparam int Lvl = 2;
   localparam int Gain = 3;
   localparam int Groups = 4;
-  localparam int Spacing = 32;
+  localparam int Spacing = 24;
 
   `NRX_TYPEDEF_ALL(CFG)
 
@@ -301,11 +302,9 @@ module tb;
     return 1;
   endfunction
 
-  // first pre-cursor and main cursor of the presets, as in the preset table
+  // first pre-cursor and main cursor of the presets, from the generated preset table
   function automatic int preset_value(int index, bit main);
-    int first_pre[4] = '{0, -11, -48, -100};
-    int main_cursor[4] = '{128, 173, 294, 450};
-    return main ? main_cursor[index] : first_pre[index];
+    return int'(nrx_preset_tap(CFG, index, main ? Pre : Pre - 1));
   endfunction
 
   function automatic int adapted_tap(int i);
@@ -362,10 +361,10 @@ module tb;
       m_copy[t] = 0;
     end
     m_target   = 0;
-    m_level[0] = -48 * 32768;
-    m_level[1] = -16 * 32768;
-    m_level[2] = 16 * 32768;
-    m_level[3] = 48 * 32768;
+    m_level[0] = -36 * 32768;
+    m_level[1] = -12 * 32768;
+    m_level[2] = 12 * 32768;
+    m_level[3] = 36 * 32768;
     for (int m = 0; m < 4; m++) m_level_ref[m] = 0;
     m_target_ref = 0;
     m_tie = 0;

@@ -45,10 +45,10 @@ module tb;
 
   function automatic regs_t reset_regs();
     regs_t regs;
-    regs.level[0] = -48;
-    regs.level[1] = -16;
-    regs.level[2] = 16;
-    regs.level[3] = 48;
+    regs.level[0] = -36;
+    regs.level[1] = -12;
+    regs.level[2] = 12;
+    regs.level[3] = 36;
     regs.target   = int'(nrx_preset_target(CFG, 0));
     return regs;
   endfunction

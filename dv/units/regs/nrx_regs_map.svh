@@ -300,7 +300,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "agc.GAIN", addr: 12'h204, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000FFFF,
-           reset: ((32'(64) & 32'hFF) << 0) | ((32'(16) & 32'hFF) << 8),
+           reset: ((32'(28) & 32'hFF) << 0) | ((32'(16) & 32'hFF) << 8),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "agc.DETECT", addr: 12'h208, access: NRX_ACC_RW,
@@ -340,242 +340,242 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[0]", addr: 12'h320, access: NRX_ACC_RW,
            mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[1]", addr: 12'h324, access: NRX_ACC_RW,
            mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[2]", addr: 12'h328, access: NRX_ACC_RW,
            mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[3]", addr: 12'h32C, access: NRX_ACC_RW,
            mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[4]", addr: 12'h330, access: NRX_ACC_RW,
            mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[5]", addr: 12'h334, access: NRX_ACC_RW,
            mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[6]", addr: 12'h338, access: NRX_ACC_RW,
            mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[7]", addr: 12'h33C, access: NRX_ACC_RW,
            mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[8]", addr: 12'h340, access: NRX_ACC_RW,
            mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[9]", addr: 12'h344, access: NRX_ACC_RW,
            mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[10]", addr: 12'h348, access: NRX_ACC_RW,
            mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[11]", addr: 12'h34C, access: NRX_ACC_RW,
            mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[12]", addr: 12'h350, access: NRX_ACC_RW,
            mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[13]", addr: 12'h354, access: NRX_ACC_RW,
            mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[14]", addr: 12'h358, access: NRX_ACC_RW,
            mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[15]", addr: 12'h35C, access: NRX_ACC_RW,
            mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[16]", addr: 12'h360, access: NRX_ACC_RW,
            mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[17]", addr: 12'h364, access: NRX_ACC_RW,
            mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[18]", addr: 12'h368, access: NRX_ACC_RW,
            mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[19]", addr: 12'h36C, access: NRX_ACC_RW,
            mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[20]", addr: 12'h370, access: NRX_ACC_RW,
            mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[21]", addr: 12'h374, access: NRX_ACC_RW,
            mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[22]", addr: 12'h378, access: NRX_ACC_RW,
            mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.SHADOW[23]", addr: 12'h37C, access: NRX_ACC_RW,
            mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b1, mask: 32'h000003FF,
-           reset: ((32'(128 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[0]", addr: 12'h380, access: NRX_ACC_RO,
            mapped: 1 && (0 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (0 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[1]", addr: 12'h384, access: NRX_ACC_RO,
            mapped: 1 && (1 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (1 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[2]", addr: 12'h388, access: NRX_ACC_RO,
            mapped: 1 && (2 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (2 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[3]", addr: 12'h38C, access: NRX_ACC_RO,
            mapped: 1 && (3 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (3 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[4]", addr: 12'h390, access: NRX_ACC_RO,
            mapped: 1 && (4 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (4 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[5]", addr: 12'h394, access: NRX_ACC_RO,
            mapped: 1 && (5 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (5 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[6]", addr: 12'h398, access: NRX_ACC_RO,
            mapped: 1 && (6 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (6 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[7]", addr: 12'h39C, access: NRX_ACC_RO,
            mapped: 1 && (7 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (7 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[8]", addr: 12'h3A0, access: NRX_ACC_RO,
            mapped: 1 && (8 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (8 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[9]", addr: 12'h3A4, access: NRX_ACC_RO,
            mapped: 1 && (9 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (9 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[10]", addr: 12'h3A8, access: NRX_ACC_RO,
            mapped: 1 && (10 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (10 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[11]", addr: 12'h3AC, access: NRX_ACC_RO,
            mapped: 1 && (11 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (11 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[12]", addr: 12'h3B0, access: NRX_ACC_RO,
            mapped: 1 && (12 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (12 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[13]", addr: 12'h3B4, access: NRX_ACC_RO,
            mapped: 1 && (13 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (13 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[14]", addr: 12'h3B8, access: NRX_ACC_RO,
            mapped: 1 && (14 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (14 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[15]", addr: 12'h3BC, access: NRX_ACC_RO,
            mapped: 1 && (15 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (15 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[16]", addr: 12'h3C0, access: NRX_ACC_RO,
            mapped: 1 && (16 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (16 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[17]", addr: 12'h3C4, access: NRX_ACC_RO,
            mapped: 1 && (17 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (17 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[18]", addr: 12'h3C8, access: NRX_ACC_RO,
            mapped: 1 && (18 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (18 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[19]", addr: 12'h3CC, access: NRX_ACC_RO,
            mapped: 1 && (19 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (19 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[20]", addr: 12'h3D0, access: NRX_ACC_RO,
            mapped: 1 && (20 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (20 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[21]", addr: 12'h3D4, access: NRX_ACC_RO,
            mapped: 1 && (21 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (21 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[22]", addr: 12'h3D8, access: NRX_ACC_RO,
            mapped: 1 && (22 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (22 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "ffe.ACTIVE[23]", addr: 12'h3DC, access: NRX_ACC_RO,
            mapped: 1 && (23 < (cfg.taps)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(128 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
+           reset: ((32'(96 * (23 == cfg.pre_taps)) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.CTRL", addr: 12'h400, access: NRX_ACC_RW,
@@ -725,22 +725,22 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[0]", addr: 12'h4C0, access: NRX_ACC_RO,
            mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(-48) & 32'hFF) << 0),
+           reset: ((32'(-36) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[1]", addr: 12'h4C4, access: NRX_ACC_RO,
            mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(-16) & 32'hFF) << 0),
+           reset: ((32'(-12) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[2]", addr: 12'h4C8, access: NRX_ACC_RO,
            mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(16) & 32'hFF) << 0),
+           reset: ((32'(12) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.LEVEL[3]", addr: 12'h4CC, access: NRX_ACC_RO,
            mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(48) & 32'hFF) << 0),
+           reset: ((32'(36) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TARGET", addr: 12'h4D0, access: NRX_ACC_RO,
@@ -750,32 +750,32 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[0]", addr: 12'h500, access: NRX_ACC_RW,
            mapped: 1 && (0 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(-48) & 32'hFF) << 0),
+           reset: ((32'(-36) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[1]", addr: 12'h504, access: NRX_ACC_RW,
            mapped: 1 && (1 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(-16) & 32'hFF) << 0),
+           reset: ((32'(-12) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[2]", addr: 12'h508, access: NRX_ACC_RW,
            mapped: 1 && (2 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(16) & 32'hFF) << 0),
+           reset: ((32'(12) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.LEVEL[3]", addr: 12'h50C, access: NRX_ACC_RW,
            mapped: 1 && (3 < (4)), dp: 1'b0, strobe: 1'b1, mask: 32'h000000FF,
-           reset: ((32'(48) & 32'hFF) << 0),
+           reset: ((32'(36) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h000000FF, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.TARGET", addr: 12'h510, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b1, mask: 32'h000001FF,
-           reset: ((32'(0) & 32'h1FF) << 0),
+           reset: ((32'(-5) & 32'h1FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h000001FF}};
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[0]", addr: 12'h520, access: NRX_ACC_RO,
            mapped: 1 && (0 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(-32) & 32'hFF) << 0),
+           reset: ((32'(-24) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[1]", addr: 12'h524, access: NRX_ACC_RO,
@@ -785,27 +785,27 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.THRESHOLD[2]", addr: 12'h528, access: NRX_ACC_RO,
            mapped: 1 && (2 < (3)), dp: 1'b0, strobe: 1'b0, mask: 32'h000000FF,
-           reset: ((32'(32) & 32'hFF) << 0),
+           reset: ((32'(24) & 32'hFF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[0]", addr: 12'h540, access: NRX_ACC_RO,
            mapped: 1 && (0 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-23) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[1]", addr: 12'h544, access: NRX_ACC_RO,
            mapped: 1 && (1 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(0) & 32'h3FF) << 0),
+           reset: ((32'(1) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[2]", addr: 12'h548, access: NRX_ACC_RO,
            mapped: 1 && (2 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(25) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[3]", addr: 12'h54C, access: NRX_ACC_RO,
            mapped: 1 && (3 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-24) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[4]", addr: 12'h550, access: NRX_ACC_RO,
@@ -815,12 +815,12 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[5]", addr: 12'h554, access: NRX_ACC_RO,
            mapped: 1 && (5 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(24) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[6]", addr: 12'h558, access: NRX_ACC_RO,
            mapped: 1 && (6 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-24) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[7]", addr: 12'h55C, access: NRX_ACC_RO,
@@ -830,102 +830,102 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[8]", addr: 12'h560, access: NRX_ACC_RO,
            mapped: 1 && (8 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(24) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[9]", addr: 12'h564, access: NRX_ACC_RO,
            mapped: 1 && (9 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-32) & 32'h3FF) << 0),
+           reset: ((32'(-25) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[10]", addr: 12'h568, access: NRX_ACC_RO,
            mapped: 1 && (10 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(0) & 32'h3FF) << 0),
+           reset: ((32'(-1) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.SPEC_THRESHOLD[11]", addr: 12'h56C, access: NRX_ACC_RO,
            mapped: 1 && (11 < (12)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(32) & 32'h3FF) << 0),
+           reset: ((32'(23) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[0]", addr: 12'h580, access: NRX_ACC_RO,
            mapped: 1 && (0 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-48) & 32'h3FF) << 0),
+           reset: ((32'(-35) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[1]", addr: 12'h584, access: NRX_ACC_RO,
            mapped: 1 && (1 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-16) & 32'h3FF) << 0),
+           reset: ((32'(-11) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[2]", addr: 12'h588, access: NRX_ACC_RO,
            mapped: 1 && (2 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(16) & 32'h3FF) << 0),
+           reset: ((32'(13) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[3]", addr: 12'h58C, access: NRX_ACC_RO,
            mapped: 1 && (3 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(48) & 32'h3FF) << 0),
+           reset: ((32'(37) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[4]", addr: 12'h590, access: NRX_ACC_RO,
            mapped: 1 && (4 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-48) & 32'h3FF) << 0),
+           reset: ((32'(-36) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[5]", addr: 12'h594, access: NRX_ACC_RO,
            mapped: 1 && (5 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-16) & 32'h3FF) << 0),
+           reset: ((32'(-12) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[6]", addr: 12'h598, access: NRX_ACC_RO,
            mapped: 1 && (6 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(16) & 32'h3FF) << 0),
+           reset: ((32'(12) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[7]", addr: 12'h59C, access: NRX_ACC_RO,
            mapped: 1 && (7 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(48) & 32'h3FF) << 0),
+           reset: ((32'(36) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[8]", addr: 12'h5A0, access: NRX_ACC_RO,
            mapped: 1 && (8 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-48) & 32'h3FF) << 0),
+           reset: ((32'(-36) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[9]", addr: 12'h5A4, access: NRX_ACC_RO,
            mapped: 1 && (9 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-16) & 32'h3FF) << 0),
+           reset: ((32'(-12) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[10]", addr: 12'h5A8, access: NRX_ACC_RO,
            mapped: 1 && (10 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(16) & 32'h3FF) << 0),
+           reset: ((32'(12) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[11]", addr: 12'h5AC, access: NRX_ACC_RO,
            mapped: 1 && (11 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(48) & 32'h3FF) << 0),
+           reset: ((32'(36) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[12]", addr: 12'h5B0, access: NRX_ACC_RO,
            mapped: 1 && (12 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-48) & 32'h3FF) << 0),
+           reset: ((32'(-37) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[13]", addr: 12'h5B4, access: NRX_ACC_RO,
            mapped: 1 && (13 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(-16) & 32'h3FF) << 0),
+           reset: ((32'(-13) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[14]", addr: 12'h5B8, access: NRX_ACC_RO,
            mapped: 1 && (14 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(16) & 32'h3FF) << 0),
+           reset: ((32'(11) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "levels.REFERENCE[15]", addr: 12'h5BC, access: NRX_ACC_RO,
            mapped: 1 && (15 < (16)), dp: 1'b0, strobe: 1'b0, mask: 32'h000003FF,
-           reset: ((32'(48) & 32'h3FF) << 0),
+           reset: ((32'(35) & 32'h3FF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "mlse.MARGIN", addr: 12'h600, access: NRX_ACC_RW,
@@ -945,7 +945,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.DENSITY", addr: 12'h804, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
-           reset: ((32'(cfg.par / 8) & 32'hFF) << 0) | ((32'(8) & 32'hFF) << 8) | ((32'(0) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22) | ((32'(cfg.par / 16) & 32'hFF) << 24),
+           reset: ((32'(cfg.par / 8) & 32'hFF) << 0) | ((32'(6) & 32'hFF) << 8) | ((32'(12) & 32'hF) << 16) | ((32'(2) & 32'h3) << 20) | ((32'(2) & 32'h3) << 22) | ((32'(cfg.par / 16) & 32'hFF) << 24),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.SEARCH", addr: 12'h808, access: NRX_ACC_RW,
@@ -980,7 +980,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.EFFECTIVE", addr: 12'h820, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFF7F,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h1) << 5) | ((32'(0) & 32'h1) << 6) | ((32'(8) & 32'hFF) << 8) | ((32'(1536) & 32'hFFFF) << 16),
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(0) & 32'h1) << 1) | ((32'(1) & 32'h1) << 2) | ((32'(0) & 32'h1) << 3) | ((32'(0) & 32'h1) << 4) | ((32'(0) & 32'h1) << 5) | ((32'(0) & 32'h1) << 6) | ((32'(6) & 32'hFF) << 8) | ((32'(1536) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.PHASE_LOCK", addr: 12'h824, access: NRX_ACC_RW,
@@ -995,7 +995,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.EFFECTIVE_TRIM", addr: 12'h82C, access: NRX_ACC_RO,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h0000000F,
-           reset: ((32'(0) & 32'hF) << 0),
+           reset: ((32'(12) & 32'hF) << 0),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "demap.CTRL", addr: 12'h900, access: NRX_ACC_RW,

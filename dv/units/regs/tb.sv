@@ -145,8 +145,8 @@ module tb;
         model_shadow[t] <= nrx_preset_tap(CFG, 0, t);
         model_active[t] <= nrx_preset_tap(CFG, 0, t);
       end
-      model_level <= {8'sd48, 8'sd16, -8'sd16, -8'sd48};
-      model_target <= '0;
+      model_level <= {8'sd36, 8'sd12, -8'sd12, -8'sd36};
+      model_target <= nrx_preset_target(CFG, 0);
       for (int j = 0; j < NRX_MAX_SUB_ADCS; j++) begin
         model_offset[j] <= '0;
         model_gain[j]   <= NRX_GAIN_W'(512);
