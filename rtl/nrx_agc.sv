@@ -276,22 +276,23 @@ module nrx_agc
   // The clip count saturates far above any clip limit, so the saturated count
   // compares as the full one. In data mode only the clip alarm steps the code,
   // because every VGA step is a scale step that the adaptation must remove.
-  logic [  BandW-1:0] target_high;
-  logic [  BandW-1:0] target_low;
-  logic               over;
-  logic [   SumW-1:0] excess_raw;
-  logic [   SumW-1:0] excess_sum;
-  logic               persists;
-  logic               clip_alarm;
-  logic               step_down;
-  logic               step_up;
-  logic               decide;
-  logic               clear;
-  logic               settled_q;
-  logic               skip_q;
-  logic               clip_hold_q;
-  logic [ CleanW-1:0] clean_q;
-  logic [ExcessW-1:0] excess_q;
+  logic [    BandW-1:0] target_high;
+  logic [    BandW-1:0] target_low;
+  logic                 over;
+  logic [     SumW-1:0] excess_raw;
+  logic [     SumW-1:0] excess_sum;
+  logic                 persists;
+  logic                 clip_alarm;
+  logic                 step_down;
+  logic                 step_up;
+  logic                 decide;
+  logic                 clear;
+  logic                 settled_q;
+  logic                 skip_q;
+  logic                 clip_hold_q;
+  logic [NRX_VGA_W-1:0] vga_q;
+  logic [   CleanW-1:0] clean_q;
+  logic [  ExcessW-1:0] excess_q;
 
   assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
   assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
@@ -312,7 +313,7 @@ module nrx_agc
     end else if (!dp_rst_ni) begin
       settled_q <= 1'b0;
     end else if (decide) begin
-      settled_q <= !step_down && !step_up;
+      settled_q <= !(step_down && (vga_q != '0)) && !(step_up && (vga_q != '1));
     end
   end
 
@@ -321,7 +322,6 @@ module nrx_agc
   logic                 ctle_manual;
   logic                 loop_runs;
   logic                 loop_step;
-  logic [NRX_VGA_W-1:0] vga_q;
   logic [NRX_VGA_W-1:0] vga_next;
 
   assign vga_manual  = !ctrl_i.enable || ctrl_i.vga_manual;

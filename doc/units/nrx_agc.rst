@@ -89,7 +89,11 @@ sampled there:
    alarm    = clips > 4 * clip_limit
    down     = data_mode ? alarm : high or (over and persists)
    up       = low and not over and not clip_hold and not data_mode
-   settled' = not down and not up
+   settled' = not (down and code > 0) and not (up and code < 63)
+
+A code held at an end of its range counts as settled. A flat line stays at
+code 0 above the gain loop's target of 28 (Start-up scheme, ADC range), and
+its gain step would otherwise last to its timeout.
 
 The loop runs when ``vga_manual_eff`` is low and ``run_i`` is high. At edge 12
 of a window, in order:

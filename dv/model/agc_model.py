@@ -28,7 +28,7 @@ class AgcCtrl:
     ctle_code: int = 0
     window: int = 6
     ctle_table: tuple = (0,) * CTLE_TABLE
-    target: int = 64
+    target: int = 28
     clip_limit: int = 16
     detect_level: int = 16
     loss_level: int = 8
@@ -158,7 +158,8 @@ class Agc:
             if self.skip:
                 self.skip = 0
             else:
-                self.settled_q = int(not down and not up)
+                # a code held at an end of its range counts as settled
+                self.settled_q = int(not (down and self.vga_q > 0) and not (up and self.vga_q < VGA_MAX))
                 excess = 0 if down or up else clip_sum(self.excess, self.clips, ctrl.clip_limit)
                 if self.clips > ctrl.clip_limit:
                     clip_hold, clean = 1, 0

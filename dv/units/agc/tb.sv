@@ -249,7 +249,7 @@ module tb;
       ref_skip = 0;
     end else if (ref_result_valid) begin
       if (ref_skip) ref_skip = 0;
-      else ref_settled = !down && !up;
+      else ref_settled = !(down && ref_vga != 0) && !(up && ref_vga != (1 << NRX_VGA_W) - 1);
       if (stepped) ref_skip = 1;
     end
     if (!dp || !runs || data) ref_excess = 0;
