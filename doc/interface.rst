@@ -211,6 +211,11 @@ left. ``seq.CTRL.PRESET_FORCE`` with ``PRESET`` loads one preset without the
 scan. Software that programs its own taps and target writes them once
 ``seq.STATUS.STATE`` reads ``FREQ``, while every group is still frozen, or
 runs the lane with ``ENABLE`` at 0.
+The engine ties its taps to the preset of the last load
+(``seq.STATUS.PRESET``, 0 after reset), also while ``ENABLE`` is 0. On
+preset 0 a running gain group therefore also ties the first post-cursor and
+holds the target (engine notes, Preset 0). With the gain group running, the
+target adapts only after the sequencer has loaded another preset.
 
 While ``ENABLE`` is 0 the sequencer stays in ``IDLE`` and loads no preset. The
 clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``, the demapper takes

@@ -57,9 +57,10 @@ module nrx_adapt
       NRX_LVL_W'(3 * NRX_SPACING / 2)
   };
 
-  // The main cursor and the first pre-cursor belong to the gain group.
-  function automatic int unsigned tap_group(int unsigned t);
-    return (t == Pre || t == Pre - 1) ? GroupGain : GroupFfe;
+  // The main cursor and the first pre-cursor belong to the gain group, and so
+  // does the first post-cursor while preset 0 ties it.
+  function automatic int unsigned tap_group(int unsigned t, logic post);
+    return (t == Pre || t == Pre - 1 || (post && t == Pre + 1)) ? GroupGain : GroupFfe;
   endfunction
 
   // An integer part still counts as settled when it moved by limit or less.
@@ -122,6 +123,7 @@ module nrx_adapt
   // level table that the accumulators load from.
   logic [NRX_GROUPS-1:0]           run;
   logic [NRX_GROUPS-1:0]           load;
+  logic                            flat;  // preset 0's rules in force
   logic [NRX_GROUPS-1:0]           owns_q;
   logic [NRX_GROUPS-1:0]           loaded_q;
   logic [NRX_GROUPS-1:0][AgeW-1:0] age_q;
@@ -132,6 +134,7 @@ module nrx_adapt
       load[g] = run[g] && !loaded_q[g] && (age_q[g] == AgeW'(LoadDelay));
     end
     run_gain = run[GroupGain];
+    flat = run_gain && (preset_i == '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,14 +206,19 @@ module nrx_adapt
   // The first pre-cursor steps towards the preset's ratio to the main cursor,
   // in the direction of p(-1).c(0) - p(0).c(-1). The sign is registered from
   // the integer parts one edge ahead, which still holds at the update edge
-  // because the gain group updates at most every third edge.
+  // because the gain group updates at most every third edge. While preset 0
+  // runs with the gain group, the first post-cursor is tied the same way and
+  // the target is held.
   tap_acc_t    [Taps-1:0] tap_acc_q;
   tap_acc_t    [Taps-1:0] tap_acc_d;
   logic signed [TieW-1:0] tie_goal;
   logic        [     1:0] tie_q;  // {nonzero, negative}
+  logic        [     1:0] post_tie_q;  // {nonzero, negative}
   logic        [Frac+1:0] tie_delta;
+  logic        [Frac+1:0] post_delta;
   nrx_coef_t              tie_first;
   nrx_coef_t              tie_main;
+  nrx_coef_t              post_value;
 
   always_comb begin
     tie_first = nrx_preset_tap(CFG, 32'(preset_i), Pre - 1);
@@ -219,18 +227,29 @@ module nrx_adapt
         TieW'(tie_main) * TieW'($signed(tap_acc_q[Pre-1][TapAccW-1-:NRX_COEF_W]));
   end
 
+  // Preset 0's first post-cursor is 0 and its main cursor positive, so the
+  // post-cursor's goal -p(0).c(1) has the sign of -c(1) and needs no multiply.
+  assign post_value = tap_acc_q[Pre+1][TapAccW-1-:NRX_COEF_W];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tie_q <= '0;
+      tie_q      <= '0;
+      post_tie_q <= '0;
     end else begin
-      tie_q <= {|tie_goal, tie_goal[TieW-1]};
+      tie_q      <= {|tie_goal, tie_goal[TieW-1]};
+      post_tie_q <= {|post_value, !post_value[NRX_COEF_W-1]};
     end
   end
 
   always_comb begin
-    tie_delta = '0;
+    tie_delta  = '0;
+    post_delta = '0;
     if (tie_q[1]) begin
       tie_delta = tie_q[0] ? -((Frac + 2)'(1) << (Frac - TieShift)) :
+          ((Frac + 2)'(1) << (Frac - TieShift));
+    end
+    if (post_tie_q[1]) begin
+      post_delta = post_tie_q[0] ? -((Frac + 2)'(1) << (Frac - TieShift)) :
           ((Frac + 2)'(1) << (Frac - TieShift));
     end
   end
@@ -241,8 +260,13 @@ module nrx_adapt
     for (int t = 0; t < Taps; t++) begin
       logic signed [TapAccW:0] sum;
       logic        [ Frac+1:0] delta;
-      delta = (t == Pre - 1) ? tie_delta : tap_delta[t];
-      sum   = (TapAccW + 1)'(tap_acc_q[t]) + (TapAccW + 1)'($signed(delta));
+      delta = tap_delta[t];
+      if (t == Pre - 1) begin
+        delta = tie_delta;
+      end else if (t == Pre + 1 && flat) begin
+        delta = post_delta;
+      end
+      sum = (TapAccW + 1)'(tap_acc_q[t]) + (TapAccW + 1)'($signed(delta));
       if (sum[TapAccW] != sum[TapAccW-1]) begin
         tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
       end else begin
@@ -256,9 +280,9 @@ module nrx_adapt
       tap_acc_q <= '0;
     end else begin
       for (int t = 0; t < Taps; t++) begin
-        if (load[tap_group(t)]) begin
+        if (load[tap_group(t, flat)]) begin
           tap_acc_q[t] <= {active_i[t], Frac'(0)};
-        end else if (apply[tap_group(t)]) begin
+        end else if (apply[tap_group(t, flat)]) begin
           tap_acc_q[t] <= tap_acc_d[t];
         end
       end
@@ -267,7 +291,8 @@ module nrx_adapt
 
   // TARGET ACCUMULATOR
   // An update is held within target_min and target_max, which lie inside the
-  // accumulator's range, so the clamp also saturates.
+  // accumulator's range, so the clamp also saturates. The held target of
+  // preset 0 still takes its turns, so that its settle windows close.
   target_acc_t                target_acc_q;
   target_acc_t                target_acc_d;
   logic signed [TargetAccW:0] target_low;
@@ -292,7 +317,7 @@ module nrx_adapt
       target_acc_q <= '0;
     end else if (load[GroupTarget]) begin
       target_acc_q <= {table_i.target, Frac'(0)};
-    end else if (apply[GroupTarget]) begin
+    end else if (apply[GroupTarget] && !flat) begin
       target_acc_q <= target_acc_d;
     end
   end
@@ -355,7 +380,7 @@ module nrx_adapt
           end
         end
       end
-      if (apply[GroupTarget]) begin
+      if (apply[GroupTarget] && !flat) begin
         levels_q.target_write <= 1'b1;
         levels_q.target_value <= target_acc_d[TargetAccW-1-:NRX_A_W];
       end
@@ -369,15 +394,19 @@ module nrx_adapt
   // of every tap at its start and presents those of the groups then loaded,
   // one a cycle in increasing tap order, the swap riding on the last. It ends
   // without its swap when a group it writes stops or either group loads,
-  // because its copy predates the load.
+  // because its copy predates the load. The interval is at least the longest
+  // burst the live groups can have, whichever taps preset 0 gives the gain
+  // group, so that a change of preset inside a burst never starts the next
+  // burst before this one ends.
   localparam int unsigned Adapted = Taps - 2;
   localparam int unsigned FirstAdapted = (Pre == 1) ? 2 : 0;
 
   logic   [CountW-1:0]                 interval;
-  logic   [CountW-1:0]                 length;
+  logic   [CountW-1:0]                 longest;  // longest burst of the live groups
   logic   [CountW-1:0]                 timer_q;
   logic   [       1:0]                 live_groups;  // {gain, FFE} loaded and running
   logic   [       1:0]                 burst_groups_q;  // groups the burst writes
+  logic                                burst_post_q;  // the first post-cursor is the gain group's
   logic                                bank_run;
   logic                                bank_load;
   logic                                burst_cut;
@@ -394,21 +423,25 @@ module nrx_adapt
     bank_run = run[GroupFfe] || run[GroupGain];
     bank_load = load[GroupFfe] || load[GroupGain];
     burst_cut = (burst_groups_q[0] && !run[GroupFfe]) || (burst_groups_q[1] && !run[GroupGain]);
-    length = (live_groups[0] ? CountW'(Adapted) : '0) + (live_groups[1] ? CountW'(2) : '0);
-    interval = (ctrl_i.bank_interval > length) ? ctrl_i.bank_interval : length;
+    longest = (live_groups[0] ? CountW'(Adapted) : '0) + (live_groups[1] ? CountW'(3) : '0);
+    if (longest > CountW'(Taps)) begin
+      longest = CountW'(Taps);
+    end
+    interval = (ctrl_i.bank_interval > longest) ? ctrl_i.bank_interval : longest;
     start = (live_groups != '0) && (timer_q >= interval - CountW'(1));
 
     if (!live_groups[1]) begin
-      first_index = index_t'(FirstAdapted);
+      first_index = index_t'(FirstAdapted) + index_t'(Pre == 1 && flat);
     end else begin
       first_index = live_groups[0] ? '0 : index_t'(Pre - 1);
     end
     if (burst_groups_q == 2'b01 && (32'(index_q) + 2 == Pre)) begin
-      next_index = index_q + index_t'(3);
+      next_index = index_q + index_t'(3) + index_t'(burst_post_q);
     end else begin
       next_index = index_q + index_t'(1);
     end
-    last = burst_groups_q[0] ? (32'(index_q) == Taps - 1) : (32'(index_q) == Pre);
+    last = burst_groups_q[0] ? (32'(index_q) == Taps - 1) :
+        (32'(index_q) == Pre + 32'(burst_post_q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,6 +449,7 @@ module nrx_adapt
       timer_q        <= '0;
       burst_q        <= 1'b0;
       burst_groups_q <= '0;
+      burst_post_q   <= 1'b0;
       index_q        <= '0;
     end else begin
       if (!bank_run || bank_load || start) begin
@@ -431,6 +465,7 @@ module nrx_adapt
       end else if (start) begin
         burst_q        <= 1'b1;
         burst_groups_q <= live_groups;
+        burst_post_q   <= flat;
         index_q        <= first_index;
       end else if (burst_q) begin
         if (last) begin
@@ -540,8 +575,8 @@ module nrx_adapt
 
     still = '1;
     for (int t = 0; t < Taps; t++) begin
-      still[tap_group(t)] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
-                                          $signed(tap_ref_q[t]), ctrl_i.settle_limit);
+      still[tap_group(t, flat)] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
+                                                $signed(tap_ref_q[t]), ctrl_i.settle_limit);
     end
     still[GroupTarget] = close_enough(
       NRX_COEF_W'($signed(
@@ -671,9 +706,9 @@ module nrx_adapt
       target_ref_q <= '0;
     end else begin
       for (int t = 0; t < Taps; t++) begin
-        if (load[tap_group(t)]) begin
+        if (load[tap_group(t, flat)]) begin
           tap_ref_q[t] <= active_i[t];
-        end else if (close_q[tap_group(t)]) begin
+        end else if (close_q[tap_group(t, flat)]) begin
           tap_ref_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
         end
       end
@@ -714,7 +749,7 @@ module nrx_adapt
 `ifndef SYNTHESIS
   bank_write_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> owns_q[tap_group(
-      32'(bank_o.tap)
+      32'(bank_o.tap), burst_post_q
   )])
   else $error("nrx_adapt: bank write presented without ownership of the tap");
 
@@ -724,9 +759,9 @@ module nrx_adapt
 
   burst_writes_loaded_groups_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> loaded_q[tap_group(
-      32'(bank_o.tap)
+      32'(bank_o.tap), burst_post_q
   )] && burst_groups_q[tap_group(
-      32'(bank_o.tap)
+      32'(bank_o.tap), burst_post_q
   )==GroupGain])
   else $error("nrx_adapt: burst writes a tap of a group it does not write");
 
@@ -766,7 +801,7 @@ module nrx_adapt
       assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
           owns_q[g]
       ) |-> !(bank_o.write && (tap_group(
-          32'(bank_o.tap)
+          32'(bank_o.tap), burst_post_q
       ) == g)) [* LoadDelay])
       else $error("nrx_adapt: bank write of group %0d within its load delay", g);
     end
@@ -777,7 +812,7 @@ module nrx_adapt
   else $error("nrx_adapt: target written by a start-up word");
 
   target_within_limits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply[GroupTarget] |=> ($signed(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply[GroupTarget] && !flat |=> ($signed(
       target_acc_q[TargetAccW-1-:NRX_A_W]
   ) >= $signed(
       $past(ctrl_i.target_min)
@@ -795,6 +830,14 @@ module nrx_adapt
   gear_count_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gear_count_q <= (CountW'(1) << 15))
   else $error("nrx_adapt: gear count past 2^15");
+
+  flat_target_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flat |=> !levels_q.target_write)
+  else $error("nrx_adapt: target written while preset 0 holds it");
+
+  flat_post_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nrx_preset_tap(CFG, 0, Pre + 1) == '0)
+  else $error("nrx_adapt: preset 0 has a first post-cursor, which the post-cursor tie takes as 0");
 
   settled_only_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q & ~owns_q) == '0)

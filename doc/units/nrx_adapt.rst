@@ -33,7 +33,9 @@ Notation
 
 T is ``CFG.taps``, pre is ``CFG.pre_taps`` and P is ``CFG.par``. Tap t
 multiplies x(k+pre-t). Tap pre (the main cursor) and tap pre-1 (the first
-pre-cursor) belong to the gain group and the other T-2 taps to the FFE group.
+pre-cursor) belong to the gain group and the other T-2 taps to the FFE group,
+except under preset 0's rules (below), where tap pre+1 (the first
+post-cursor) moves to the gain group.
 ``sgn(v)`` is +1, 0 or -1. Edges are counted per word as in the architecture
 notes.
 
@@ -54,7 +56,7 @@ Port               Dir  Type                        Description
 ``active_i``       in   taps x ``NRX_COEF_W``       active bank of the FFE
 ``ctrl_i``         in   ``nrx_adapt_ctrl_t``        register fields
 ``seq_freeze_i``   in   ``NRX_GROUPS`` bits         sequencer freeze of each group
-``preset_i``       in   ``NRX_PRESET_W`` bits       chosen preset, for the phase tie
+``preset_i``       in   ``NRX_PRESET_W`` bits       chosen preset, for the phase ties and preset 0
 ``bank_o``         out  ``nrx_bank_req_t``          to ``nrx_ffe`` ``bank_adapt_i``
 ``levels_o``       out  ``nrx_levels_ctrl_t``       to ``nrx_levels`` ``adapt_i``
 ``owns_o``         out  ``NRX_GROUPS`` bits         group runs and owns its values
@@ -181,9 +183,36 @@ Preset        p(-1)     p(0)
 3, 30 dB      -103      464
 ============  ========  ========
 
-The values are those of the long-reach preset table in the start-up scheme,
-and every configuration uses them until the generated preset package gives
-each its own.
+The values are those of the long-reach build. Every configuration takes its
+own from the generated preset package.
+
+Preset 0
+--------
+
+Preset 0 is built for the flat lines, where the first pre-cursor's tie alone
+barely holds the phase, so two more rules hold while ``preset_i`` is 0 and the
+gain group runs (F below):
+
+- The first post-cursor is tied to the main cursor in the same way, at
+  preset 0's ratio of 0. With each gain update it moves by 2^12 towards 0:
+
+  .. code-block:: text
+
+     C(pre+1) = sat(C(pre+1) - 2^12·sgn(c(1)))
+
+  which is the rule above with p(1) = 0 and p(0) > 0, so it needs no
+  multiply. The sign is registered at every edge as for the first
+  pre-cursor. The FFE group skips the tap, the gain group's load loads it,
+  its settle test moves to the gain group, and bursts write it with the gain
+  group's taps.
+- The target is held. A target turn still counts for the settle windows, so
+  the target group can settle, but Acc_A keeps its loaded value (the preset's
+  target) and no target write is presented.
+
+While the gain group is frozen, as when software owns the scale and the taps,
+both rules are off and the FFE group and the target adapt as usual. F is
+formed from ``preset_i`` and the run bits held before the edge, and a burst
+keeps the tap membership of its start.
 
 Gear
 ----
@@ -387,7 +416,9 @@ On ``adapt_unit_converge_gain_loss12`` the main cursor ends at 160 and the
 first pre-cursor at -11, the ratio -15/224 of preset 1. On the short channels
 of ``adapt_unit_converge_gain`` (LR, P = 8) and ``_gain_ll`` (LL, P = 8),
 whose unit symbol is 22 and 26 LSB at a main cursor of 256, the gain group
-brings the main cursor to 139 and 118 and keeps the span at 72.
+brings the main cursor to 143 and 123 and keeps the span at 72. Both run on
+preset 1 (first pre-cursors -6 and -13), because their first post-cursor is
+large and preset 0 would tie it to 0.
 
 ``adapt_unit_converge_loss22_plain_settle`` passes only if the plain movement
 rule lets a group settle at a high error rate. The ``_aid_open`` lines put a

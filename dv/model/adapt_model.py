@@ -91,18 +91,19 @@ def window_good(still, ctrl, window_large, window_decisions, window_flips, level
             and int(target) < ctrl.target_max and decisions)
 
 
-def adapted_taps(cfg):
-    """Taps of the FFE group, all but the main cursor and the first pre-cursor."""
-    return [t for t in range(cfg.taps) if t not in (cfg.pre_taps, cfg.pre_taps - 1)]
+def gain_taps(cfg, flat=False):
+    """Taps of the gain group: the first pre-cursor and the main cursor, and
+    the first post-cursor while preset 0's rules are in force (flat)."""
+    return [cfg.pre_taps - 1, cfg.pre_taps] + ([cfg.pre_taps + 1] if flat else [])
 
 
-def gain_taps(cfg):
-    """Taps of the gain group: the first pre-cursor and the main cursor."""
-    return [cfg.pre_taps - 1, cfg.pre_taps]
+def adapted_taps(cfg, flat=False):
+    """Taps of the FFE group, all that the gain group does not hold."""
+    return [t for t in range(cfg.taps) if t not in gain_taps(cfg, flat)]
 
 
-def tap_group(cfg, t):
-    return GROUP_GAIN if t in (cfg.pre_taps, cfg.pre_taps - 1) else GROUP_FFE
+def tap_group(cfg, t, flat=False):
+    return GROUP_GAIN if t in gain_taps(cfg, flat) else GROUP_FFE
 
 
 def signed9(value):
@@ -205,9 +206,16 @@ class Adapt:
 
     def __init__(self, cfg):
         self.cfg = cfg
-        self.adapted = adapted_taps(cfg)
-        self.gain = gain_taps(cfg)
+        self.flat = False  # preset 0 with the gain group running
         self.port_reset()
+
+    @property
+    def adapted(self):
+        return adapted_taps(self.cfg, self.flat)
+
+    @property
+    def gain(self):
+        return gain_taps(self.cfg, self.flat)
 
     def port_reset(self):
         cfg = self.cfg
@@ -216,7 +224,7 @@ class Adapt:
         self.level_acc = [v << ADAPT_FRAC for v in RESET_ACC_LEVELS]
         self.owns = [0] * GROUPS
         self.groups = [Group() for _ in range(GROUPS)]
-        self.tie = 0  # sign of the phase tie, registered from the taps one edge ahead
+        self.tie = (0, 0)  # signs of the first pre- and post-cursor ties, registered one edge ahead
         self.bank_timer = 0
         self.burst = None  # (copied integer parts, taps in order, groups, slot presented)
         self.bank = IDLE_BANK
@@ -258,12 +266,12 @@ class Adapt:
     def settled(self):
         return [group.settled for group in self.groups]
 
-    def tie_sign(self, preset):
-        """Direction of the first pre-cursor's step, p(-1).c(0) - p(0).c(-1)."""
+    def tie_sign(self, preset, tap):
+        """Direction of a tied tap's step, p(t).c(0) - p(0).c(t)."""
         cfg = self.cfg
-        first, main = cfg.pre_taps - 1, cfg.pre_taps
-        goal = (preset_tap(cfg, preset, first) * (self.tap_acc[main] >> ADAPT_FRAC)
-                - preset_tap(cfg, preset, main) * (self.tap_acc[first] >> ADAPT_FRAC))
+        main = cfg.pre_taps
+        goal = (preset_tap(cfg, preset, tap) * (self.tap_acc[main] >> ADAPT_FRAC)
+                - preset_tap(cfg, preset, main) * (self.tap_acc[tap] >> ADAPT_FRAC))
         return sign(goal)
 
     # CLOCK EDGE
@@ -281,8 +289,9 @@ class Adapt:
                for g in range(GROUPS)]
         levels = IDLE_LEVELS
         gear = self.groups[GROUP_FFE].gear
+        self.flat = bool(run[GROUP_GAIN]) and preset == 0
         tie = self.tie
-        self.tie = self.tie_sign(preset)
+        self.tie = (self.tie_sign(preset, cfg.pre_taps - 1), self.tie_sign(0, cfg.pre_taps + 1))
         taps_before = self.tap
         live = [run[g] and self.groups[g].loaded for g in range(GROUPS)]
         load = [0] * GROUPS
@@ -365,8 +374,9 @@ class Adapt:
         cfg = self.cfg
         bank_run = run[GROUP_FFE] or run[GROUP_GAIN]
         groups = [g for g in (GROUP_FFE, GROUP_GAIN) if live[g]]
-        length = sum(len(self.adapted) if g == GROUP_FFE else 2 for g in groups)
-        interval = max(ctrl.bank_interval, length)
+        # the longest burst of the live groups, whichever taps preset 0 gives the gain group
+        longest = min(cfg.taps, sum(len(adapted_taps(cfg)) if g == GROUP_FFE else 3 for g in groups))
+        interval = max(ctrl.bank_interval, longest)
         start = bool(groups) and self.bank_timer >= interval - 1
         if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or start:
             self.bank_timer = 0
@@ -399,8 +409,15 @@ class Adapt:
             main, first = cfg.pre_taps, cfg.pre_taps - 1
             self.tap_acc[main] = saturate(self.tap_acc[main] - error * int(word.x_signs[main]) * step,
                                           TAP_ACC_W)
-            self.tap_acc[first] = saturate(self.tap_acc[first] + tie * (1 << (ADAPT_FRAC - TIE_SHIFT)),
+            self.tap_acc[first] = saturate(self.tap_acc[first] + tie[0] * (1 << (ADAPT_FRAC - TIE_SHIFT)),
                                            TAP_ACC_W)
+            if self.flat:
+                post = cfg.pre_taps + 1
+                self.tap_acc[post] = saturate(self.tap_acc[post] + tie[1] * (1 << (ADAPT_FRAC - TIE_SHIFT)),
+                                              TAP_ACC_W)
+            return IDLE_LEVELS
+        if g == GROUP_TARGET and self.flat:
+            # preset 0 holds the target, and the turn still counts for the settle windows
             return IDLE_LEVELS
         if g == GROUP_TARGET:
             value = self.target_acc + error * word.level_sign * step

@@ -93,12 +93,16 @@ def reference_engine(stim):
     par = cfg.par
     taps = cfg.taps
     edges = stim.edges
-    main, first = cfg.pre_taps, cfg.pre_taps - 1
-    members = {0: [t for t in range(taps) if t not in (main, first)], 3: [first, main]}
-    owner = {t: g for g, group in members.items() for t in group}
+    main, first, post = cfg.pre_taps, cfg.pre_taps - 1, cfg.pre_taps + 1
     dp = stim.dp
     run = {g: [0] + [int(dp[e] and not stim.ctrl[e].freeze >> g & 1 and not stim.seq[e] >> g & 1)
                      for e in range(1, edges + 1)] for g in range(4)}
+    # preset 0 with the gain group running also ties the first post-cursor and holds the target
+    flat = [0] + [int(run[3][e] and stim.preset[e] == 0) for e in range(1, edges + 1)]
+
+    def members(g, flat_now):
+        tied = [first, main, post] if flat_now else [first, main]
+        return tied if g == 3 else [t for t in range(taps) if t not in tied]
 
     # counters as held before each edge
     slot, turn = [0] * (edges + 2), [0] * (edges + 2)
@@ -152,9 +156,9 @@ def reference_engine(stim):
     def clamp(value, kind):
         return max(-limits[kind], min(limits[kind] - 1, value))
 
-    def ints(g):
-        if g in members:
-            return [acc["tap"][t] >> 15 for t in members[g]]
+    def ints(g, flat_now):
+        if g in (0, 3):
+            return [acc["tap"][t] >> 15 for t in members(g, flat_now)]
         if g == 1:
             return [acc["target"] >> 15]
         return [v >> 15 for v in acc["level"]]
@@ -186,7 +190,7 @@ def reference_engine(stim):
     settled = {g: 0 for g in range(4)}
     streak = {g: 0 for g in range(4)}
     gear = 0
-    tie = 0
+    tie = post_tie = 0
     timer, burst = 0, None  # burst: (copy, taps in order, groups, slot presented)
     expected = {}
     for e in range(1, edges + 1):
@@ -194,6 +198,8 @@ def reference_engine(stim):
         update = word_update(e - 10)
         tie_used, tie = tie, sign(ad.preset_tap(cfg, stim.preset[e], first) * (acc["tap"][main] >> 15)
                                   - ad.preset_tap(cfg, stim.preset[e], main) * (acc["tap"][first] >> 15))
+        post_used, post_tie = post_tie, sign(ad.preset_tap(cfg, 0, post) * (acc["tap"][main] >> 15)
+                                             - ad.preset_tap(cfg, 0, main) * (acc["tap"][post] >> 15))
         before = [v >> 15 for v in acc["tap"]]
         live = {g: run[g][e] and load[g] is not None for g in range(4)}
         loads = set()
@@ -211,8 +217,8 @@ def reference_engine(stim):
                 if e == start[g] + 4:
                     load[g] = e
                     loads.add(g)
-                    if g in members:
-                        for t in members[g]:
+                    if g in (0, 3):
+                        for t in members(g, flat[e]):
                             acc["tap"][t] = int(stim.active[e][t]) << 15
                     elif g == 1:
                         acc["target"] = int(stim.tables[e].target) << 15
@@ -220,11 +226,11 @@ def reference_engine(stim):
                         acc["level"] = [int(v) << 15 for v in stim.tables[e].level]
                     if g == 0:
                         gear = 0
-                    window[g] = (0, ints(g), False)
+                    window[g] = (0, ints(g, flat[e]), False)
                 continue
             number, reference, closing = window[g]
             if closing:
-                present = ints(g)
+                present = ints(g, flat[e])
                 still = all(abs(a - b) <= stim.ctrl[e].settle_limit for a, b in zip(present, reference))
                 good = good_window(g, e, still, counts[g][1])
                 streak[g] = min(streak[g] + 1, 15) if good else 0
@@ -244,12 +250,16 @@ def reference_engine(stim):
                 step = 1 << (15 - shift)
                 error = u["sato"] if u["blind"] else u["error"]
                 if g == 0:
-                    for t in members[0]:
+                    for t in members(0, flat[e]):
                         acc["tap"][t] = clamp(acc["tap"][t] - error * u["xs"][t] * step, "tap")
                     gear = min(gear + 1, 1 << 15)
                 elif g == 3:
                     acc["tap"][main] = clamp(acc["tap"][main] - error * u["xs"][main] * step, "tap")
                     acc["tap"][first] = clamp(acc["tap"][first] + tie_used * (1 << 12), "tap")
+                    if flat[e]:
+                        acc["tap"][post] = clamp(acc["tap"][post] + post_used * (1 << 12), "tap")
+                elif g == 1 and flat[e]:
+                    pass  # preset 0 holds the target, and the turn still counts
                 elif g == 1:
                     value = acc["target"] + u["error"] * u["lsign"] * step
                     limits_now = stim.ctrl[e]  # the limits are read at the update edge
@@ -285,7 +295,8 @@ def reference_engine(stim):
         # loaded at the start, in tap order, cut when one of them stops
         bank_run = run[0][e] or run[3][e]
         groups = [g for g in (0, 3) if live[g]]
-        interval = max(stim.ctrl[e].bank_interval, sum(len(members[g]) for g in groups))
+        longest = min(taps, sum(len(members(0, False)) if g == 0 else 3 for g in groups))
+        interval = max(stim.ctrl[e].bank_interval, longest)
         began = bool(groups) and timer >= interval - 1
         cut = burst is not None and not all(run[g][e] for g in burst[2])
         if not bank_run or loads & {0, 3} or began:
@@ -295,7 +306,7 @@ def reference_engine(stim):
         if not bank_run or loads & {0, 3} or cut:
             burst = None
         elif began:
-            burst = (before, sorted(t for g in groups for t in members[g]), groups, 0)
+            burst = (before, sorted(t for g in groups for t in members(g, flat[e])), groups, 0)
         elif burst is not None:
             burst = None if burst[3] == len(burst[1]) - 1 else burst[:3] + (burst[3] + 1,)
         bank = ad.IDLE_BANK
@@ -366,8 +377,12 @@ def test_hand_updates_of_each_group():
     assert [x_signs[t] for t in range(6)] == [-1, 1, 0, -1, 1, -1]
     seen, engine = compare(stim)
     assert seen[n_level + 10]["levels"] == ad.LevelsRequest(level_write=0b0100, level_value=(0, 0, 13, 0))
-    assert seen[n_target + 10]["levels"] == ad.LevelsRequest(target_write=1, target_value=1)
-    assert seen[n_target + 10]["target"] == 1
+    # preset 0 holds the target, and on preset 1 the same word moves it
+    assert seen[n_target + 10]["levels"] == ad.IDLE_LEVELS and seen[n_target + 10]["target"] == 0
+    stim.preset = [1] * (stim.edges + 1)
+    moved, _ = compare(stim)
+    assert moved[n_target + 10]["levels"] == ad.LevelsRequest(target_write=1, target_value=1)
+    assert moved[n_target + 10]["target"] == 1
     assert seen[n_ffe + 9]["tap"] == [0, 256, 0, 0, 0, 0]
     # the main cursor steps with the FFE taps, and the first pre-cursor holds at
     # the ratio 0 of preset 0
@@ -392,6 +407,26 @@ def test_outer_levels_move_together_while_the_gain_group_runs():
         else:
             assert seen[30]["levels"] == ad.LevelsRequest(level_write=0b1001, level_value=(-35, 0, 0, 37))
             assert seen[60]["level"] == [-35, -12, 12, 37]
+
+
+def test_preset_zero_holds_the_target_and_ties_the_first_post_cursor():
+    # LR_P8 with every group running on the same words. On preset 0 no target
+    # turn writes, and the first post-cursor walks from 3 to 0 by 1/8 LSB a
+    # gain update and then hunts there. On preset 1 the target moves.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    post = cfg.pre_taps + 1
+    seen = {}
+    for preset in (0, 1):
+        stim = Stimulus(cfg, 400, seed=9)
+        stim.ctrl = [replace(RUN_ALL, step=(4, 4, 4, 10))] * (stim.edges + 1)
+        stim.active = [np.array([0, 256, 3, 0, 0, 0])] * (stim.edges + 1)
+        stim.preset = [preset] * (stim.edges + 1)
+        seen[preset], _ = compare(stim)
+    flat = seen[0]
+    assert not any(flat[e]["levels"].target_write for e in flat)
+    assert all(flat[e]["target"] == 0 for e in flat)
+    assert flat[5]["tap"][post] == 3 and flat[40]["tap"][post] > 0 and flat[400]["tap"][post] in (-1, 0)
+    assert any(seen[1][e]["levels"].target_write for e in seen[1])
 
 
 def test_first_pre_cursor_follows_the_preset_ratio():
@@ -480,6 +515,7 @@ def test_load_and_first_update_edges():
     for e in range(release + 1, stim.edges + 1):
         stim.ctrl[e] = replace(RUN_ALL, step=(0, 0, 0, 0))
     stim.tables = [m.level_tables([-90, -30, 30, 90], 17)] * (stim.edges + 1)
+    stim.preset = [1] * (stim.edges + 1)  # preset 0 would hold the target
     seen, engine = compare(stim)
     assert seen[release]["owns"] == [0, 0, 0, 0] and seen[release + 1]["owns"] == [1, 1, 1, 1]
     # loaded at U+4 = 25 from the table, so the status shows the table values
@@ -512,14 +548,21 @@ def test_bank_bursts_and_cut():
 
 def test_bank_bursts_of_one_tap_group():
     # A burst writes the taps of the groups loaded at its start: the gain
-    # group's two alone, or the FFE group's with the gain group's skipped.
+    # group's two alone (three on preset 0), or the FFE group's with the gain
+    # group's skipped.
     cfg = m.CONFIGS["NRX_CFG_LR_P8"]  # 6 taps, the gain group's are 0 and 1
     stim = Stimulus(cfg, 40, seed=8)
     stim.ctrl = [ad.AdaptCtrl(freeze=0b0111, step=(0, 8, 8, 0), bank_interval=8)] * 41
+    stim.preset = [1] * 41
     seen, _ = compare(stim)
     slots = [(e, seen[e]["bank"]) for e in seen if seen[e]["bank"] != ad.IDLE_BANK]
     assert [e for e, _ in slots[:4]] == [13, 14, 21, 22]
     assert [(b.tap, b.swap) for _, b in slots[:4]] == [(0, 0), (1, 1), (0, 0), (1, 1)]
+    stim.preset = [0] * 41
+    seen, _ = compare(stim)
+    slots = [(e, seen[e]["bank"]) for e in seen if seen[e]["bank"] != ad.IDLE_BANK]
+    assert [e for e, _ in slots[:6]] == [13, 14, 15, 21, 22, 23]
+    assert [(b.tap, b.swap) for _, b in slots[:6]] == [(0, 0), (1, 0), (2, 1)] * 2
     stim.ctrl = [ad.AdaptCtrl(freeze=0b1110, step=(0, 8, 8, 0), bank_interval=1)] * 41
     seen, _ = compare(stim)
     slots = [(e, seen[e]["bank"]) for e in seen if seen[e]["bank"] != ad.IDLE_BANK]
@@ -564,6 +607,7 @@ def test_saturation_of_each_accumulator():
         stim.ctrl = [ctrl] * (stim.edges + 1)
         stim.tables = [m.level_tables(levels, target)] * (stim.edges + 1)
         stim.active = [np.array([500, 500, 505, 510])] * (stim.edges + 1)
+        stim.preset = [1] * (stim.edges + 1)  # preset 0 would tie tap 2 and hold the target
         for n in range(len(stim.y)):
             stim.y[n][:] = 127
             stim.d[n][:] = decision

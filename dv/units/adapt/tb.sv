@@ -207,6 +207,9 @@ module tb;
   longint m_target;
   longint m_level          [     4];
   int     m_tie;  // sign of the phase tie, registered from the taps
+  int     m_post_tie;  // sign of preset 0's first post-cursor tie
+  bit     m_flat;  // preset 0's rules in force at this edge
+  bit     m_burst_post;  // the burst takes the first post-cursor as the gain group's
   int     m_timer;
   int     m_burst;  // tap presented after the last edge, -1 for none
   bit     m_burst_ffe;  // the burst writes the FFE group's taps
@@ -245,6 +248,9 @@ module tb;
   int     cov_pair_move;
   int     cov_pair_held;
   int     cov_tie_move;
+  int     cov_post_tie_move;
+  int     cov_flat_edges;
+  int     cov_flat_target_held;
   int     cov_target_clamp;
   int     cov_settled_rise;
   int     cov_settled_fall;
@@ -282,8 +288,12 @@ module tb;
     return value;
   endfunction
 
+  function automatic bit gain_tap(int t, bit post);
+    return (t == Pre) || (t == Pre - 1) || (post && t == Pre + 1);
+  endfunction
+
   function automatic bit held_tap(int t);
-    return (t == Pre) || (t == Pre - 1);
+    return gain_tap(t, m_flat);
   endfunction
 
   function automatic int group_of_tap(int t);
@@ -291,7 +301,7 @@ module tb;
   endfunction
 
   function automatic bit burst_writes(int t);
-    return held_tap(t) ? m_burst_gain : m_burst_ffe;
+    return gain_tap(t, m_burst_post) ? m_burst_gain : m_burst_ffe;
   endfunction
 
   // the burst's tap is the last of the groups it writes
@@ -368,6 +378,9 @@ module tb;
     for (int m = 0; m < 4; m++) m_level_ref[m] = 0;
     m_target_ref = 0;
     m_tie = 0;
+    m_post_tie = 0;
+    m_flat = 0;
+    m_burst_post = 0;
     m_timer = 0;
     m_burst = -1;
     m_burst_ffe = 0;
@@ -408,6 +421,7 @@ module tb;
     bit     start;
     int     interval;
     int     tie_used;
+    int     post_tie_used;
     longint tap_before [  Taps];
     bit     still      [Groups];
 
@@ -512,10 +526,17 @@ module tb;
 
     for (int t = 0; t < Taps; t++) tap_before[t] = m_tap[t];
 
+    // preset 0 ties the first post-cursor and holds the target while the gain group runs
+    m_flat = run[Gain] && preset == 0;
+    if (m_flat) cov_flat_edges++;
+
     // the tie registered at the last edge steps the first pre-cursor at this one
     tie_used = m_tie;
     m_tie = sgn(longint'(preset_value(int'(preset), 0)) * floor_int(m_tap[Pre]) -
                 longint'(preset_value(int'(preset), 1)) * floor_int(m_tap[Pre-1]));
+    post_tie_used = m_post_tie;
+    m_post_tie = sgn(longint'(nrx_preset_tap(CFG, 0, Pre + 1)) * floor_int(m_tap[Pre]) -
+                     longint'(nrx_preset_tap(CFG, 0, Pre)) * floor_int(m_tap[Pre+1]));
 
     for (int t = 0; t < Taps; t++) begin
       int g;
@@ -527,6 +548,9 @@ module tb;
         if (t == Pre - 1) begin
           sum = m_tap[t] + longint'(tie_used) * 4096;
           if (tie_used != 0) cov_tie_move++;
+        end else if (t == Pre + 1 && m_flat) begin
+          sum = m_tap[t] + longint'(post_tie_used) * 4096;
+          if (post_tie_used != 0) cov_post_tie_move++;
         end else begin
           sum = m_tap[t] - longint'((blind ? sato_sign : error_sign) * x_sign[t]) * step[g];
         end
@@ -544,7 +568,7 @@ module tb;
     end
     if (load[Target]) begin
       m_target = longint'(h_table[at(e)].target) * 32768;
-    end else if (apply[Target]) begin
+    end else if (apply[Target] && !m_flat) begin
       longint sum;
       longint low;
       longint high;
@@ -598,8 +622,9 @@ module tb;
     for (int m = 0; m < 4; m++) begin
       if (m_level_write[m]) m_level_value[m] = int'(floor_int(m_level[m]));
     end
-    m_target_write = apply[Target];
-    m_target_value = apply[Target] ? int'(floor_int(m_target)) : 0;
+    m_target_write = apply[Target] && !m_flat;
+    m_target_value = m_target_write ? int'(floor_int(m_target)) : 0;
+    if (apply[Target] && m_flat) cov_flat_target_held++;
 
     // BANK BURSTS
     // The FFE and gain groups share them. A burst writes the taps of the
@@ -608,7 +633,9 @@ module tb;
     begin
       int  length;
       bit  cut;
-      length = (live[Ffe] ? M : 0) + (live[Gain] ? 2 : 0);
+      // the longest burst of the live groups, whichever taps preset 0 gives the gain group
+      length = (live[Ffe] ? M : 0) + (live[Gain] ? 3 : 0);
+      if (length > Taps) length = Taps;
       interval = (int'(ctrl.bank_interval) > length) ? int'(ctrl.bank_interval) : length;
       start = (live[Ffe] || live[Gain]) && (m_timer >= interval - 1);
       cut = m_burst >= 0 && ((m_burst_ffe && !run[Ffe]) || (m_burst_gain && !run[Gain]));
@@ -620,6 +647,7 @@ module tb;
         for (int t = 0; t < Taps; t++) m_copy[t] = int'(floor_int(tap_before[t]));
         m_burst_ffe  = live[Ffe];
         m_burst_gain = live[Gain];
+        m_burst_post = m_flat;
         m_burst = -1;
         for (int t = Taps - 1; t >= 0; t--) begin
           if (burst_writes(t)) m_burst = t;
@@ -1353,6 +1381,8 @@ module tb;
     if (cov_level_sat == 0) fail("level saturation not reached");
     if (cov_target_clamp == 0) fail("target limits not reached");
     if (cov_tie_move < 100) fail("too few steps of the phase tie");
+    if (cov_post_tie_move < 10 || cov_flat_target_held == 0)
+      fail("too few steps of preset 0's post-cursor tie, or no target turn held");
     if (cov_pair_move < 20 || cov_pair_held == 0)
       fail("too few coupled moves of the outer levels, or none held at saturation");
     if (cov_burst_masked == 0) fail("no burst of one tap group alone");
@@ -1380,6 +1410,8 @@ module tb;
         cov_settled_fall, cov_held_low_density);
     $display("tb adapt random: tie steps %0d, outer pair moves %0d (%0d held), share windows %0d, span windows %0d",
              cov_tie_move, cov_pair_move, cov_pair_held, cov_share_fail, cov_span_fail);
+    $display("tb adapt random: preset 0 edges %0d, post-cursor tie steps %0d, held target turns %0d",
+             cov_flat_edges, cov_post_tie_move, cov_flat_target_held);
     $display(
         "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, uneven-level windows %0d, decision windows %0d, eye passes %0d, streak waits %0d",
         cov_blind_apply[Ffe], cov_blind_apply[Lvl], cov_gear_apply, cov_gear_end, cov_large_fail,
@@ -1904,6 +1936,9 @@ module tb;
     cov_pair_move = 0;
     cov_pair_held = 0;
     cov_tie_move = 0;
+    cov_post_tie_move = 0;
+    cov_flat_edges = 0;
+    cov_flat_target_held = 0;
     cov_target_clamp = 0;
     cov_share_fail = 0;
     cov_span_fail = 0;
