@@ -197,7 +197,8 @@ bits reset to 0 and the gain loop resets enabled on its own code
 While ``ENABLE`` is 1 the sequencer drives the clock recovery's ``MANUAL``
 (0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``, sweep and trust
 fields, as well as data mode, the gain loop's run bit, the adaptation freezes,
-the preset loads and the update hold (sequencer notes, What each state
+the preset loads, the update hold and the choice of the FFE group's
+data-mode step ``adapt.START.DATA_STEP`` (sequencer notes, What each state
 drives). Unless ``seq.CTRL.ADC_MANUAL`` is 1 it also drives the sub-ADC
 offset, gain and skew freezes (sequencer notes, Sub-ADC loops). The register
 fields keep the software values. The lock error, the lock limit, the gain

@@ -19,6 +19,7 @@ module nrx_adapt
     input  logic             [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_i,
     input  nrx_adapt_ctrl_t                                     ctrl_i,
     input  logic             [  NRX_GROUPS-1:0]                 seq_freeze_i,
+    input  logic                                                data_step_i,
     input  logic             [NRX_PRESET_W-1:0]                 preset_i,
     output nrx_bank_req_t                                       bank_o,
     output nrx_levels_ctrl_t                                    levels_o,
@@ -174,11 +175,12 @@ module nrx_adapt
     apply[GroupLevels] = apply[GroupLevels] && !(word_blind && word_couple);
   end
 
-  // GEAR
+  // GEAR AND DATA-MODE STEP
   // The FFE group counts its applied updates from its load. While the count
   // is below 2^gear_length the error stage takes gear_step instead of the
-  // group's step. The group updates at most every third edge, so the count
-  // read before edge 9 is still the count before the update at edge 10.
+  // group's step, and otherwise data_step while the sequencer is in data
+  // mode. The group updates at most every third edge, so the count read
+  // before edge 9 is still the count before the update at edge 10.
   logic [CountW-1:0] gear_count_q;
   logic [CountW-1:0] gear_last;
   logic              gear;
@@ -189,6 +191,8 @@ module nrx_adapt
     step = ctrl_i.step;
     if (gear) begin
       step[GroupFfe] = ctrl_i.gear_step;
+    end else if (data_step_i) begin
+      step[GroupFfe] = ctrl_i.data_step;
     end
   end
 

@@ -342,6 +342,7 @@ package nrx_pkg;
     logic                       blind;          // start-up error rules
     logic [3:0]                 gear_step;      // step shift of the first FFE updates after a load
     logic [3:0]                 gear_length;    // log2 of the updates taken with gear_step, 0 off
+    logic [3:0]                 data_step;      // step shift of the FFE group in the sequencer's data mode
     nrx_target_t                target_min;     // the target accumulator is held within these
     nrx_target_t                target_max;
   } nrx_adapt_ctrl_t;
@@ -445,6 +446,7 @@ package nrx_pkg;
   // What the sequencer drives while it is enabled
   typedef struct packed {
     logic                     data_mode;
+    logic                     data_step;    // the FFE group takes its data-mode step
     logic                     agc_run;
     logic [NRX_GROUPS-1:0]    adapt_freeze;
     logic                     update_hold;  // gain and sub-ADC updates held on this word

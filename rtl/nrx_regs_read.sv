@@ -212,6 +212,7 @@ module nrx_regs_read
         loop_value[0]     = adapt_ctrl_i.blind;
         loop_value[7:4]   = adapt_ctrl_i.gear_step;
         loop_value[11:8]  = adapt_ctrl_i.gear_length;
+        loop_value[15:12] = adapt_ctrl_i.data_step;
         loop_value[19:16] = adapt_ctrl_i.settle_count;
         loop_value[23:20] = adapt_ctrl_i.settle_errors;
       end

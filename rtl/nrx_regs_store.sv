@@ -189,6 +189,7 @@ module nrx_regs_store
       adapt_ctrl_q.blind                  <= 1'b0;
       adapt_ctrl_q.gear_step              <= 4'd2;
       adapt_ctrl_q.gear_length            <= 4'd11;
+      adapt_ctrl_q.data_step              <= 4'd6;
       adapt_ctrl_q.target_min             <= -NRX_A_W'(32);
       adapt_ctrl_q.target_max             <= NRX_A_W'(112);
     end else begin
@@ -203,6 +204,7 @@ module nrx_regs_store
         adapt_ctrl_q.blind         <= value[0];
         adapt_ctrl_q.gear_step     <= value[7:4];
         adapt_ctrl_q.gear_length   <= value[11:8];
+        adapt_ctrl_q.data_step     <= value[15:12];
         adapt_ctrl_q.settle_count  <= value[19:16];
         adapt_ctrl_q.settle_errors <= value[23:20];
       end

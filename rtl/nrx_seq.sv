@@ -508,6 +508,7 @@ module nrx_seq
       cmd_o.adapt_freeze = ctrl_i.adapt_manual ? FreezeNone : FreezeAll;
     end else begin
       cmd_o.data_mode    = modes_q.data_mode;
+      cmd_o.data_step    = modes_q.data_mode;
       cmd_o.agc_run      = modes_q.agc_run;
       cmd_o.adapt_freeze = modes_q.adapt_freeze;
       cmd_o.update_hold  = modes_q.data_mode && low_density_i;

@@ -289,6 +289,7 @@ module nrx_top
       .active_i     (ffe_stat.active),
       .ctrl_i       (adapt_ctrl),
       .seq_freeze_i (seq_cmd.adapt_freeze),
+      .data_step_i  (seq_cmd.data_step),
       .preset_i     (seq_stat.preset),
       .bank_o       (adapt_bank),
       .levels_o     (adapt_levels),

@@ -56,6 +56,7 @@ Port               Dir  Type                        Description
 ``active_i``       in   taps x ``NRX_COEF_W``       active bank of the FFE
 ``ctrl_i``         in   ``nrx_adapt_ctrl_t``        register fields
 ``seq_freeze_i``   in   ``NRX_GROUPS`` bits         sequencer freeze of each group
+``data_step_i``    in   logic                       sequencer in data mode, for the FFE group's step
 ``preset_i``       in   ``NRX_PRESET_W`` bits       chosen preset, for the phase ties and preset 0
 ``bank_o``         out  ``nrx_bank_req_t``          to ``nrx_ffe`` ``bank_adapt_i``
 ``levels_o``       out  ``nrx_levels_ctrl_t``       to ``nrx_levels`` ``adapt_i``
@@ -214,8 +215,8 @@ both rules are off and the FFE group and the target adapt as usual. F is
 formed from ``preset_i`` and the run bits held before the edge, and a burst
 keeps the tap membership of its start.
 
-Gear
-----
+Gear and data-mode step
+-----------------------
 
 The FFE group counts its applied updates since its load in a 16-bit count G,
 0 after the load edge and after every unloaded edge, saturating at 2^15. Its
@@ -224,12 +225,16 @@ update uses
 .. code-block:: text
 
    shift = gear_step   if gear_length != 0 and G < 2^gear_length
+           data_step   else if data_step_i
            step[FFE]   otherwise
 
-with every value as it stood before edge 9. Every load restarts the gear. The
-other groups always take their own step. The reset values give the taps 1/4
-LSB for 2,048 updates and 1/16 LSB after, the main cursor and the levels
-1/32 LSB and the target 1/2048.
+with every value as it stood before edge 9. Every load restarts the gear.
+``data_step_i`` is the sequencer's data mode, and it is 0 while the sequencer
+is disabled, so software keeps ``step[FFE]`` in its own data mode. The other
+groups always take their own step. The reset values give the taps 1/4 LSB
+for 2,048 updates, 1/16 LSB after them and 1/64 LSB in data mode, the main
+cursor and the levels 1/32 LSB and the target 1/2048. The small data-mode
+step reduces the dither of the sign-sign taps (Start-up scheme, Sequencer).
 
 Accumulators
 ------------

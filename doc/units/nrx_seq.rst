@@ -190,7 +190,9 @@ data mode. The update hold
 
    update_hold = enable and state is DATA and low_density_i
 
-goes to the gain loop and to all three sub-ADC loops.
+goes to the gain loop and to all three sub-ADC loops. ``cmd_o.data_step``
+follows data mode while ``enable`` is high, and the engine then gives the
+FFE group its data-mode step.
 
 Sub-ADC loops
 -------------
@@ -215,7 +217,7 @@ State                           Offset freeze  Gain freeze  Skew freeze
 ``seq.STATUS.ADC_FREEZE`` reads the three freezes in use.
 
 While ``enable`` is low, data mode is ``manual_data_mode_i``, no preset is
-loaded, ``update_hold`` is 0, and with ``adapt_manual`` 0 every freeze is set
+loaded, ``update_hold`` and ``data_step`` are 0, and with ``adapt_manual`` 0 every freeze is set
 and ``agc_run`` is 0, with ``adapt_manual`` 1 no freeze is set and ``agc_run``
 is 1, ``adapt_manual`` taken in the present cycle. ``cmd_o`` is a multiplexer
 on ``enable`` between these and the modes and preset registers.

@@ -123,12 +123,15 @@ class AdaptCtrl:
     blind: int = 0
     gear_step: int = 4
     gear_length: int = 0
+    data_step: int = 6
+    data: int = 0  # the sequencer's data mode, which gives the FFE group data_step
     target_min: int = -32
     target_max: int = 112
 
     @classmethod
-    def of(cls, ctrl, interval, start=0x10040, seq_blind=0, limits=RESET_LIMITS):
-        """From the CTRL, INTERVAL, START and TARGET_LIMITS registers of the adapt block and the sequencer's start-up bit.
+    def of(cls, ctrl, interval, start=0x10040, seq_blind=0, limits=RESET_LIMITS, seq_data=0):
+        """From the CTRL, INTERVAL, START and TARGET_LIMITS registers of the adapt block and the
+        sequencer's start-up and data-mode bits.
 
         The default start word turns the gear off and takes one good window
         with no large-error test, the rule of the engine before START existed.
@@ -139,6 +142,7 @@ class AdaptCtrl:
                    settle_limit=ctrl >> 28 & 0xF, settle_count=start >> 16 & 0xF,
                    settle_errors=start >> 20 & 0xF, blind=int(bool(start & 1 or seq_blind)),
                    gear_step=start >> 4 & 0xF, gear_length=start >> 8 & 0xF,
+                   data_step=start >> 12 & 0xF, data=int(bool(seq_data)),
                    target_min=signed9(limits), target_max=signed9(limits >> 16))
 
 
@@ -474,6 +478,8 @@ class Adapt:
             steps = list(ctrl.step)
             if geared:
                 steps[GROUP_FFE] = ctrl.gear_step
+            elif ctrl.data:
+                steps[GROUP_FFE] = ctrl.data_step
             word.steps = tuple(steps)
         new[9] = word
 

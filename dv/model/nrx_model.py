@@ -1156,7 +1156,7 @@ class Lane:
         self.owns_before = owns
         if port_active:
             adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"),
-                                      0, f.word("adapt.TARGET_LIMITS"))
+                                      0, f.word("adapt.TARGET_LIMITS"), bool(cmd and cmd.data_mode))
             freeze = self.seq.adapt_freeze(enable, f.seq_adapt_manual)
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
                             self.cdr.low_density, f.active, adapt_ctrl, freeze, self.dp_rst_n,

@@ -247,6 +247,8 @@ def reference_engine(stim):
                 shift = ctrl.step[g]
                 if g == 0 and ctrl.gear_length and gear < 1 << ctrl.gear_length:
                     shift = ctrl.gear_step
+                elif g == 0 and ctrl.data:
+                    shift = ctrl.data_step
                 step = 1 << (15 - shift)
                 error = u["sato"] if u["blind"] else u["error"]
                 if g == 0:
@@ -429,6 +431,26 @@ def test_preset_zero_holds_the_target_and_ties_the_first_post_cursor():
     assert any(seen[1][e]["levels"].target_write for e in seen[1])
 
 
+def test_data_mode_step_follows_the_gear():
+    # LR_P8, the FFE group alone with every update of one sign: after a gear of
+    # 2^2 updates at 1/4 LSB, tap 2 moves 1/64 LSB an update in the
+    # sequencer's data mode and 1/16 LSB outside it.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    moves = {}
+    for data in (0, 1):
+        stim = Stimulus(cfg, 200, seed=11)
+        stim.ctrl = [ad.AdaptCtrl(freeze=0b1110, step=(4, 8, 8, 8), gear_step=2, gear_length=2,
+                                  data_step=6, data=data)] * (stim.edges + 1)
+        for n in range(len(stim.y)):
+            stim.y[n] = np.full(cfg.par, 127)  # e > 0 whatever the decisions
+            stim.x[n] = np.full(cfg.par, -5)   # every sign -1, so every tap rises
+        seen, engine = compare(stim)
+        moves[data] = engine.tap_acc[2]
+    after_gear = (moves[0] - 4 * (1 << 13)) >> 11
+    assert after_gear > 40 and moves[0] == 4 * (1 << 13) + after_gear * (1 << 11), moves
+    assert moves[1] == 4 * (1 << 13) + after_gear * (1 << 9), moves
+
+
 def test_first_pre_cursor_follows_the_preset_ratio():
     # The gain group alone, with a main-cursor step too small to matter: the
     # first pre-cursor walks 1/8 LSB an update to p(-1)/p(0) of the preset
@@ -484,7 +506,8 @@ def random_streams(start_fields):
             if start_fields and rng.random() < 0.02:
                 ctrl = replace(ctrl, settle_count=int(rng.integers(0, 4)), settle_errors=int(rng.choice([0, 0, 1, 3])),
                                blind=int(rng.random() < 0.4), gear_step=int(rng.integers(0, 16)),
-                               gear_length=int(rng.integers(0, 6)))
+                               gear_length=int(rng.integers(0, 6)), data_step=int(rng.integers(0, 16)),
+                               data=int(rng.random() < 0.5))
             if rng.random() < 0.1:
                 levels = np.sort(rng.integers(-128, 128, 4))
                 table = m.level_tables(levels, int(rng.integers(-256, 256)))

@@ -17,6 +17,7 @@ module nrx_ffe_no_mix_adapt_fv
     input logic                                                    low_density_i,
     input nrx_adapt_ctrl_t                                         ctrl_i,
     input logic             [       NRX_GROUPS-1:0]                seq_freeze_i,
+    input logic                                                    data_step_i,
     input nrx_bank_req_t                                           bank_apb_i,
     input nrx_preset_cmd_t                                         preset_i,
     input logic             [     NRX_PRESET_W-1:0]                tie_preset_i
@@ -82,6 +83,7 @@ module nrx_ffe_no_mix_adapt_fv
       .active_i     (stat.active),
       .ctrl_i       (ctrl_i),
       .seq_freeze_i (seq_freeze_i),
+      .data_step_i  (data_step_i),
       .preset_i     (tie_preset_i),
       .bank_o       (bank_adapt),
       .levels_o     (levels_adapt),

@@ -46,6 +46,7 @@ module tb;
   logic                                                low_density;
   nrx_adapt_ctrl_t                                     ctrl;
   logic             [  NRX_GROUPS-1:0]                 seq_freeze;
+  logic                                                data_step;  // the sequencer's data mode
   logic             [NRX_PRESET_W-1:0]                 preset;
   nrx_bank_req_t                                       bank_adapt;
   nrx_levels_ctrl_t                                    levels_adapt;
@@ -95,6 +96,7 @@ module tb;
       .active_i     (active_in),
       .ctrl_i       (ctrl),
       .seq_freeze_i (seq_freeze),
+      .data_step_i  (data_step),
       .preset_i     (preset),
       .bank_o       (bank_adapt),
       .levels_o     (levels_adapt),
@@ -249,6 +251,7 @@ module tb;
   int     cov_pair_held;
   int     cov_tie_move;
   int     cov_post_tie_move;
+  int     cov_data_step_edges;
   int     cov_flat_edges;
   int     cov_flat_target_held;
   int     cov_target_clamp;
@@ -446,6 +449,8 @@ module tb;
     h_gear[at(e)] = (ctrl.gear_length != 0) && (m_gear_count < (1 << int'(ctrl.gear_length)));
     for (int g = 0; g < Groups; g++) h_step[at(e)][g] = int'(ctrl.step[g]);
     if (h_gear[at(e)]) h_step[at(e)][Ffe] = int'(ctrl.gear_step);
+    else if (data_step) h_step[at(e)][Ffe] = int'(ctrl.data_step);
+    if (data_step && !h_gear[at(e)]) cov_data_step_edges++;
     h_blind[at(e)]  = ctrl.blind;
     h_couple[at(e)] = dp_rst_n && !ctrl.freeze[Gain] && !seq_freeze[Gain];
 
@@ -1031,6 +1036,9 @@ module tb;
     end
     if ($urandom_range(199) == 0) ctrl.bank_interval = 16'($urandom_range(3 * Taps));
     if ($urandom_range(199) == 0) preset = NRX_PRESET_W'($urandom_range(NRX_PRESETS - 1));
+    // the sequencer's data mode on a fixed schedule, which leaves the draws in order
+    data_step = (cycle % 1500) >= 900;
+    if (cycle % 2300 == 0) ctrl.data_step = 4'((cycle / 2300) % 16);
     if ($urandom_range(299) == 0) begin
       int low;
       low = $urandom_range(64) - 64;
@@ -1383,6 +1391,7 @@ module tb;
     if (cov_tie_move < 100) fail("too few steps of the phase tie");
     if (cov_post_tie_move < 10 || cov_flat_target_held == 0)
       fail("too few steps of preset 0's post-cursor tie, or no target turn held");
+    if (cov_data_step_edges < 100) fail("too few edges with the data-mode step");
     if (cov_pair_move < 20 || cov_pair_held == 0)
       fail("too few coupled moves of the outer levels, or none held at saturation");
     if (cov_burst_masked == 0) fail("no burst of one tap group alone");
@@ -1410,8 +1419,8 @@ module tb;
         cov_settled_fall, cov_held_low_density);
     $display("tb adapt random: tie steps %0d, outer pair moves %0d (%0d held), share windows %0d, span windows %0d",
              cov_tie_move, cov_pair_move, cov_pair_held, cov_share_fail, cov_span_fail);
-    $display("tb adapt random: preset 0 edges %0d, post-cursor tie steps %0d, held target turns %0d",
-             cov_flat_edges, cov_post_tie_move, cov_flat_target_held);
+    $display("tb adapt random: preset 0 edges %0d, post-cursor tie steps %0d, held target turns %0d, data-mode step edges %0d",
+             cov_flat_edges, cov_post_tie_move, cov_flat_target_held, cov_data_step_edges);
     $display(
         "tb adapt random: start-up updates %0d/%0d, gear updates %0d (%0d ends), large-error windows %0d, uneven-level windows %0d, decision windows %0d, eye passes %0d, streak waits %0d",
         cov_blind_apply[Ffe], cov_blind_apply[Lvl], cov_gear_apply, cov_gear_end, cov_large_fail,
@@ -1937,6 +1946,7 @@ module tb;
     cov_pair_held = 0;
     cov_tie_move = 0;
     cov_post_tie_move = 0;
+    cov_data_step_edges = 0;
     cov_flat_edges = 0;
     cov_flat_target_held = 0;
     cov_target_clamp = 0;
@@ -1994,7 +2004,9 @@ module tb;
     ctrl.blind = 1'b0;
     ctrl.gear_step = 4'd4;
     ctrl.gear_length = 4'd0;
+    ctrl.data_step = 4'd6;
     seq_freeze = '0;
+    data_step = 1'b0;
     join_swap = 1'b0;
     joined = 0;
     stim_mode = StimRandom;

@@ -594,8 +594,8 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.START", addr: 12'h40C, access: NRX_ACC_RW,
-           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FF0FF1,
-           reset: ((32'(0) & 32'h1) << 0) | ((32'(2) & 32'hF) << 4) | ((32'(11) & 32'hF) << 8) | ((32'(4) & 32'hF) << 16) | ((32'(6) & 32'hF) << 20),
+           mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'h00FFFFF1,
+           reset: ((32'(0) & 32'h1) << 0) | ((32'(2) & 32'hF) << 4) | ((32'(11) & 32'hF) << 8) | ((32'(6) & 32'hF) << 12) | ((32'(4) & 32'hF) << 16) | ((32'(6) & 32'hF) << 20),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "adapt.TARGET_LIMITS", addr: 12'h410, access: NRX_ACC_RW,

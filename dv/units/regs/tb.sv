@@ -501,7 +501,7 @@ module tb;
         adapt_ctrl.settle_window !== adapt[27:24] || adapt_ctrl.settle_limit !== adapt[31:28] ||
         adapt_ctrl.bank_interval !== stored("adapt.INTERVAL")[15:0] ||
         adapt_ctrl.blind !== start[0] || adapt_ctrl.gear_step !== start[7:4] ||
-        adapt_ctrl.gear_length !== start[11:8] || adapt_ctrl.settle_count !== start[19:16] ||
+        adapt_ctrl.gear_length !== start[11:8] || adapt_ctrl.data_step !== start[15:12] || adapt_ctrl.settle_count !== start[19:16] ||
         adapt_ctrl.settle_errors !== start[23:20]) begin
       fail("adaptation control differs from the adapt registers");
     end

@@ -289,6 +289,7 @@ module tb;
       end
       S_ADAPT, S_DATA: begin
         m.data_mode = (ref_state == S_DATA);
+        m.data_step = (ref_state == S_DATA);
         m.agc_run = 1;
         m.adapt_freeze = '0;
         {c.freeze, c.fast, c.integral_en, c.search, c.sweep, c.trust} = 6'b001001;
