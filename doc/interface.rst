@@ -205,11 +205,11 @@ fields keep the software values. The lock error, the lock limit, the gain
 trim, the gain shifts and leads, the density floor, the frequency load, the
 search grid and dwell and ``cdr.PHASE_LOCK`` always come from the registers.
 
-The sequencer's preset step loads presets into both FFE banks and the target
-(sequencer notes, Preset scan), so an unattended start-up, and every relock
+The sequencer's preset step loads presets into both FFE banks and the target,
+and the grid levels into the level table (sequencer notes, Preset scan), so an unattended start-up, and every relock
 from data mode, replaces the taps and the target that software or the engine
 left. ``seq.CTRL.PRESET_FORCE`` with ``PRESET`` loads one preset without the
-scan. Software that programs its own taps and target writes them once
+scan. Software that programs its own taps, levels and target writes them once
 ``seq.STATUS.STATE`` reads ``FREQ``, while every group is still frozen, or
 runs the lane with ``ENABLE`` at 0.
 The engine ties its taps to the preset of the last load
@@ -288,7 +288,7 @@ A swap and a relock                                    Both take effect, because
                                                        the sequencer never touches the datapath reset.
 A preset load and a tap write or a swap on one edge    The preset is taken in both banks, the write and the swap
                                                        are lost.
-A preset load and a target write on one edge           The preset's target is taken.
+A preset load and a level or target write on one edge  The grid levels and the preset's target are taken.
 APB and engine write of one field of the levels        Cannot happen (a write is refused while owned and the engine
                                                        loads four edges after taking ownership). Should both
                                                        arrive, the engine's value is taken.

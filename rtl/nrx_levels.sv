@@ -91,7 +91,7 @@ module nrx_levels
 
   // REGISTERS (EDGE S)
   // A field written by both sources on one edge takes the adaptation value,
-  // and a preset load takes the target over both.
+  // and a preset load takes the grid levels and the target over both.
   level_set_t  level_q;
   nrx_target_t target_q;
 
@@ -101,7 +101,9 @@ module nrx_levels
       target_q <= ResetTarget;
     end else begin
       for (int i = 0; i < Levels; i++) begin
-        if (adapt_i.level_write[i]) begin
+        if (preset_i.load) begin
+          level_q[i] <= ResetLevels[i];
+        end else if (adapt_i.level_write[i]) begin
           level_q[i] <= adapt_i.level_value[i];
         end else if (apb_i.level_write[i]) begin
           level_q[i] <= apb_i.level_value[i];

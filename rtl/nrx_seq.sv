@@ -32,9 +32,10 @@ module nrx_seq
   // count of the first word on its taps and target is seen LoadDelay cycles
   // later: the FFE and the target take the load at the end of that cycle, the
   // word's edge 3 is that edge, and its count leaves the clock recovery at its
-  // edge 10. The first PresetSkip words of a preset are not scored.
+  // edge 10. The first PresetSkip words of a preset are not scored, and neither
+  // is a word below the clock recovery's density floor.
   localparam int unsigned PresetWords = 64;
-  localparam int unsigned PresetSkip = 4;
+  localparam int unsigned PresetSkip = 8;
   localparam int unsigned LoadDelay = 8;
   localparam int unsigned WordW = $clog2(PresetWords);
   localparam int unsigned ScanW = WordW + NRX_PRESET_W;
@@ -331,12 +332,16 @@ module nrx_seq
   // PRESET SCORES
   // A preset scores the fewest failures of any one of its scored words, and
   // the best score so far is replaced only by a lower one, so the earlier
-  // preset wins a tie.
+  // preset wins a tie. A preset without a dense word scores the most. The
+  // density flag leaves the clock recovery at edge 9 and the failure count at
+  // edge 10, so the flag is registered once here to meet its own word.
   logic [       ScanW-1:0] score_time;
   logic [       WordW-1:0] score_word;
   logic [NRX_PRESET_W-1:0] score_preset;
   logic                    score_on;
+  logic                    score_dense;
   logic                    score_last;
+  logic                    low_word_q;  // the word of the failure count is below the floor
   logic [       FailW-1:0] failures;
   logic [       FailW-1:0] low_d;
   logic [       FailW-1:0] low_q;
@@ -351,14 +356,15 @@ module nrx_seq
   assign score_preset = score_time[WordW+:NRX_PRESET_W];
   assign score_on = (state_q == NRX_SEQ_PRESET) && (step_timer_q >= StepW'(LoadDelay)) &&
       (step_timer_q <= StepW'(ScanLast)) && (score_word >= WordW'(PresetSkip));
+  assign score_dense = score_on && !low_word_q;
   assign score_last = score_on && (score_word == WordW'(PresetWords - 1));
 
   always_comb begin
     low_d = low_q;
-    if (score_on) begin
-      if ((score_word == WordW'(PresetSkip)) || (failures < low_q)) begin
-        low_d = failures;
-      end
+    if (score_on && (score_word == WordW'(PresetSkip))) begin
+      low_d = score_dense ? failures : '1;
+    end else if (score_dense && (failures < low_q)) begin
+      low_d = failures;
     end
     best_score_d = best_score_q;
     best_d = best_q;
@@ -370,14 +376,17 @@ module nrx_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      low_word_q   <= 1'b0;
       low_q        <= '0;
       best_score_q <= '0;
       best_q       <= '0;
     end else if (!dp_rst_ni) begin
+      low_word_q   <= 1'b0;
       low_q        <= '0;
       best_score_q <= '0;
       best_q       <= '0;
     end else begin
+      low_word_q   <= low_density_i;
       low_q        <= low_d;
       best_score_q <= best_score_d;
       best_q       <= best_d;

@@ -17,6 +17,7 @@ Port          Dir  Description
 ``rst_ni``    in   asynchronous reset
 ``apb_i``     in   level and target writes from the registers
 ``adapt_i``   in   level and target writes from the engine
+``preset_i``  in   the sequencer's preset load (``nrx_preset_cmd_t``)
 ``table_o``   out  levels, target and tables (``nrx_level_table_t``)
 ``stat_o``    out  registers and thresholds (``nrx_levels_stat_t``)
 ============  ===  ===============================================================
@@ -52,7 +53,10 @@ at W gives S = W+1. L or A is registered at S, the snapshot, the products and
 the thresholds at S+1, and the whole table appears on ``table_o`` at S+2, so
 ``table_o`` after edge E is always the table of the registers after E-2, one
 table an edge. When both sources write the same field at one edge the engine's
-value is taken, and writes to different fields both take effect.
+value is taken, and writes to different fields both take effect. A preset
+load at S sets the four levels to the grid levels -36, -12, 12 and 36 and A to
+the preset's target, over both sources, so every preset of the scan is scored
+on the design spacing.
 ``stat_o.level`` and ``stat_o.target`` show the registers after S, and
 ``stat_o.threshold`` the table after S+2.
 

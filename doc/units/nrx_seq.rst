@@ -134,23 +134,28 @@ after the load that shaped it:
 Edge   Event
 =====  ==========================================================================
 L      ``cmd_o.preset`` registered (step timer 64p after L)
-L+1    both FFE banks and the target take preset p, edge 3 of the first word on
-       them
+L+1    both FFE banks, the target and the grid levels (-36, -12, 12, 36) take
+       preset p, edge 3 of the first word on them
 L+3    the level tables hold the new target
 L+8    edge 10 of that word, ``word_failures`` registered
 =====  ==========================================================================
 
 Word k of preset p (k from 0) is therefore seen in the cycle with step timer
-64p + 8 + k. Words 4 to 63 of each preset are scored, so the first four words
-after a load are left out, as in the start-up model. The score of a preset is
-the fewest failures of any one of its scored words, and the best preset is
-the one with the lowest score, the earlier one on a tie:
+64p + 8 + k. Words 8 to 63 of each preset are scored, so the first eight words
+after a load are left out while the FFE, the level tables and the clock
+recovery's references settle on it. A word below the clock recovery's
+density floor is not scored either, because its few transitions say little
+about the eye. Its flag leaves the clock recovery one edge before its failure
+count, so it is registered once (``low_word``). The score of a preset is the
+fewest failures of any one of its scored dense words, 255 when it has none,
+and the best preset is the one with the lowest score, the earlier one on a
+tie:
 
 .. code-block:: text
 
-   low'  = word_failures             first scored word of a preset
-         = min(low, word_failures)   later scored words
-   best' = p, best_score' = low'     last scored word, if p is 0 or low' < best_score
+   low'  = low_word ? 255 : word_failures              first scored word of a preset
+         = low_word ? low : min(low, word_failures)    later scored words
+   best' = p, best_score' = low'                       last scored word, if p is 0 or low' < best_score
 
 The last scored word is seen at step timer 263, and that edge leaves for
 ``FREQ`` with a load of ``best'``. With ``preset_force`` the scan loads

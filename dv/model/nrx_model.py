@@ -1016,12 +1016,13 @@ class Lane:
 
     def levels_edge(self, levels, preset):
         """Level and target writes of the engine, after those of APB on the same
-        edge, and the preset's target over both."""
+        edge, and the preset's grid levels and target over both."""
         f = self.fields
         for m_ in range(LEVELS):
             if levels.level_write >> m_ & 1:
                 f.level[m_] = levels.level_value[m_]
         if preset is not None:
+            f.level[:] = RESET_LEVELS
             f.target = preset_target(self.cfg, preset)
         elif levels.target_write:
             f.target = levels.target_value
@@ -1140,9 +1141,9 @@ class Lane:
                 software_freeze=f.adapt_ctrl & (1 << GROUPS) - 1,
                 timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"),
                 preset_force=f.seq_preset_force, preset=f.seq_preset,
-                word_failures=self.cdr.fail_count)
+                word_failures=self.cdr.fail_count, low_density=self.cdr.low_density)
         else:
-            seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect)
+            seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect, low_density=self.cdr.low_density)
         mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])
         self.irq_sources = (
             tuple(self.mon.presented[c] for c in (CLIP, SWAP, WRAP, SLIP)),

@@ -15,7 +15,8 @@ ADC_ALL = 0b111  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
 # PRESET SCAN
 PRESETS = 4
 PRESET_WORDS = 64
-PRESET_SKIP = 4
+PRESET_SKIP = 8
+FAIL_MAX = (1 << 8) - 1  # score of a preset without a dense word
 LOAD_DELAY = 8  # cycles from a load command to the failure count of the first word it shapes
 SCAN_WORDS = PRESETS * PRESET_WORDS
 SCAN_LAST = SCAN_WORDS + LOAD_DELAY - 1
@@ -67,6 +68,7 @@ class SeqInputs:
     preset_force: int = 0
     preset: int = 0
     word_failures: int = 0    # slots of the clock recovery's last word that failed the lock test
+    low_density: int = 0      # the clock recovery's density flag, one word ahead of word_failures
 
 
 class Seq:
@@ -92,6 +94,7 @@ class Seq:
         self.relock = 0
         self.data_event = 0
         self.low = 0
+        self.low_word = 0  # density flag of the word of the failure count
         self.best_score = 0
         self.best = 0
         self.load = None  # preset index of the load command, None for none
@@ -180,15 +183,18 @@ class Seq:
             return FAIL, False, False, FAIL_STEP
         return state, False, False, FAIL_NONE
 
-    def score(self, failures):
-        """The scan's low and best registers at an edge, from the state before it."""
+    def score(self, failures, low_word):
+        """The scan's low and best registers at an edge, from the state before it.
+        A word below the density floor is not scored."""
         if self.state != PRESET or not LOAD_DELAY <= self.step_timer <= SCAN_LAST:
             return
         time = self.step_timer - LOAD_DELAY
         word, preset = time % PRESET_WORDS, time // PRESET_WORDS
         if word < PRESET_SKIP:
             return
-        if word == PRESET_SKIP or failures < self.low:
+        if word == PRESET_SKIP:
+            self.low = FAIL_MAX if low_word else failures
+        elif not low_word and failures < self.low:
             self.low = failures
         if word == PRESET_WORDS - 1 and (preset == 0 or self.low < self.best_score):
             self.best_score, self.best = self.low, preset
@@ -198,6 +204,7 @@ class Seq:
         if not dp_active:
             self.datapath_reset()
             return
+        low_word, self.low_word = self.low_word, int(bool(inputs.low_density))
         if not inputs.enable and self.state == IDLE:
             # the first rule holds the state, so only the timers and rearm move
             self.step_timer = 0
@@ -209,7 +216,7 @@ class Seq:
         state = self.state
         nxt, clear, relock, cause = self.next_state(inputs)
         entered = nxt != state or relock or clear
-        self.score(inputs.word_failures)
+        self.score(inputs.word_failures, low_word)
 
         if clear or nxt in (IDLE, DATA) or (state == FAIL and nxt != FAIL):
             self.acq_timer = 0

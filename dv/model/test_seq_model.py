@@ -48,7 +48,7 @@ def test_walk_to_data_mode_with_a_forced_preset():
     assert bench.seq.command(1).data_mode == 1
 
 
-def scan_bench(failures_of, groups=3):
+def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0):
     """A bench walked into PRESET, and the failure count fed in each PRESET cycle.
 
     failures_of(p, k) is the count of the k-th word shaped by preset p. A load
@@ -56,26 +56,32 @@ def scan_bench(failures_of, groups=3):
     that cycle, that edge is the word's edge 3, and the count leaves the clock
     recovery at its edge 10, so word k of preset p is seen in the cycle with
     step timer 64p + 8 + k. Other cycles see 0, which would win if scored.
+    low_of(p, k) is the word's density flag, which leaves the clock recovery
+    at its edge 9, one cycle before its count.
     """
     bench = Bench(groups=groups, signal_detect=1, agc_settled=1, timeout=T)
     bench.edge()
     bench.edge()
     bench.edge()
     assert bench.seq.state == s.PRESET and bench.seq.step_timer == 0
-    seen = {}
+    seen, low = {}, {}
     for p in range(4):
         for k in range(64):
             seen[64 * p + 8 + k] = failures_of(p, k)
+            low[64 * p + 7 + k] = low_of(p, k)
     loads = []
     while bench.seq.state == s.PRESET:
         loads.append((bench.seq.step_timer, bench.seq.preset_load(1)))
-        bench.edge(word_failures=seen.get(bench.seq.step_timer, 0))
+        timer = bench.seq.step_timer
+        bench.edge(word_failures=seen.get(timer, 0), low_density=low.get(timer, 0))
     return bench, loads
 
 
-def reference_choice(failures_of):
-    """The note's rule: fewest failures of one word after the first 4, lowest wins, earlier on a tie."""
-    scores = [min(failures_of(p, k) for k in range(4, 64)) for p in range(4)]
+def reference_choice(failures_of, low_of=lambda p, k: 0):
+    """Fewest failures of one dense word after the first 8, 255 without one, lowest wins,
+    earlier on a tie."""
+    scores = [min([failures_of(p, k) for k in range(8, 64) if not low_of(p, k)] or [255])
+              for p in range(4)]
     return scores.index(min(scores))
 
 
@@ -91,9 +97,9 @@ def test_scan_chooses_by_the_note_rule():
     rng = random.Random(3)
     cases = [
         lambda p, k: 40 - 10 * p,                                   # 3 clearly best
-        lambda p, k: 0 if k < 4 else 30 + (p == 2) * -25,           # low counts in the skipped words
+        lambda p, k: 0 if k < 8 else 30 + (p == 2) * -25,           # low counts in the skipped words
         lambda p, k: 20 if (p, k) != (1, 63) else 2,                # the last word of a preset counts
-        lambda p, k: 20 if (p, k) != (2, 4) else 3,                 # the first scored word counts
+        lambda p, k: 20 if (p, k) != (2, 8) else 3,                 # the first scored word counts
         lambda p, k: 12 if p in (1, 3) else 13,                     # a tie goes to the earlier
     ]
     for _ in range(20):
@@ -105,6 +111,28 @@ def test_scan_chooses_by_the_note_rule():
         assert bench.seq.preset_load(1) == expected, (index, expected)
         assert bench.seq.preset_stat == expected
         assert bench.seq.command(1).frozen == 1
+
+
+def test_scan_skips_low_density_words():
+    rng = random.Random(5)
+    cases = [
+        # the best count of preset 3 is on a low-density word, so preset 1 wins
+        (lambda p, k: 2 if (p, k) == (3, 30) else 10 - 2 * (p == 1), lambda p, k: (p, k) == (3, 30)),
+        # the first scored word is low density, and the later ones still count
+        (lambda p, k: 1 if (p, k) == (2, 8) else 9 - (p == 2), lambda p, k: (p, k) == (2, 8)),
+        # preset 0 has no dense word and scores 255, so preset 1 wins on 200
+        (lambda p, k: 0 if p == 0 else 200, lambda p, k: p == 0),
+        # every word is low density, so all score 255 and preset 0 wins
+        (lambda p, k: 7, lambda p, k: 1),
+    ]
+    for _ in range(20):
+        table = [[rng.randint(0, 128) for _ in range(64)] for _ in range(4)]
+        flags = [[int(rng.random() < 0.3) for _ in range(64)] for _ in range(4)]
+        cases.append((lambda p, k, table=table: table[p][k], lambda p, k, flags=flags: flags[p][k]))
+    for index, (failures_of, low_of) in enumerate(cases):
+        bench, _ = scan_bench(failures_of, low_of=low_of)
+        expected = reference_choice(failures_of, low_of)
+        assert bench.seq.preset_load(1) == expected, (index, expected)
 
 
 def test_scan_is_left_on_relock_and_restarted_from_preset_0():

@@ -201,15 +201,20 @@ task automatic seq_setup(int acq_limit, int phase_timeout, int phase_threshold =
 endtask
 
 // SOFTWARE TAPS OVER THE PRESET STEP
-// The preset step loads both banks and the target, so a test that programs
-// its own taps and target keeps them before the enable and writes them again
-// once the lane is in FREQ, where every group is still frozen.
+// The preset step loads both banks, the grid levels and the target, so a test
+// that programs its own taps, levels and target keeps them before the enable
+// and writes them again once the lane is in FREQ, where every group is still
+// frozen.
 int software_tap[NRX_MAX_TAPS];
+int software_level[NRX_LEVELS];
 int software_target;
 
 task automatic software_taps_keep();
   for (int unsigned t = 0; t < CFG.taps; t++) begin
     read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, software_tap[t]);
+  end
+  for (int m = 0; m < NRX_LEVELS; m++) begin
+    read_signed($sformatf("levels.LEVEL[%0d]", m), 8, software_level[m]);
   end
   read_signed("levels.TARGET", 9, software_target);
 endtask
@@ -222,8 +227,12 @@ task automatic software_taps_restore(longint max_words);
     reg_write($sformatf("ffe.SHADOW[%0d]", t), 32'(software_tap[t]) & 32'h3FF);
   end
   reg_write("ffe.SWAP", 32'h1);
+  for (int m = 0; m < NRX_LEVELS; m++) begin
+    reg_write($sformatf("levels.LEVEL[%0d]", m), 32'(software_level[m]) & 32'hFF);
+  end
   reg_write("levels.TARGET", 32'(software_target) & 32'h1FF);
-  $display("edge %0d: software taps and target written again after the preset step", edge_count);
+  $display("edge %0d: software taps, levels and target written again after the preset step",
+           edge_count);
 endtask
 
 task automatic clear_irq();

@@ -134,6 +134,7 @@ module tb;
 
   initial begin
     regs_t next;
+    regs_t grid;  // the levels a preset load sets
     bit wrote;
     errors = 0;
     cycle = 0;
@@ -196,8 +197,10 @@ module tb;
         end else if (apb.target_write) begin
           next.target = int'($signed(apb.target_value));
         end
-        // a preset load takes the target over both sources
+        // a preset load takes the grid levels and the target over both sources
         if (preset.load) begin
+          grid = reset_regs();
+          next.level = grid.level;
           next.target = int'($signed(nrx_preset_target(CFG, int'(preset.index))));
           preset_loads[preset.index]++;
           if (apb.target_write || adapt.target_write) preset_over_writes++;

@@ -8,7 +8,7 @@ module tb;
   localparam int RandomCycles = 60000;
   localparam int WatchdogCycles = 300000;
   localparam int PresetWords = 64;
-  localparam int PresetSkip = 4;
+  localparam int PresetSkip = 8;
   localparam int LoadDelay = 8;  // a load seen at step timer c shapes the count seen at c + 8
   localparam int ScanLast = NRX_PRESETS * PresetWords + LoadDelay - 1;
   localparam logic [NRX_GROUPS-1:0] AllGroups = '1;
@@ -77,6 +77,7 @@ module tb;
   bit            ref_relock;
   bit            ref_data_event;
   int            ref_low;  // fewest failures of the preset being scored
+  bit            ref_low_word;  // the word of the failure count was below the density floor
   int            ref_best_score;
   int            ref_best;
   bit            ref_load;  // preset load command of the current cycle
@@ -95,6 +96,7 @@ module tb;
     ref_relock = 0;
     ref_data_event = 0;
     ref_low = 0;
+    ref_low_word = 0;
     ref_best_score = 0;
     ref_best = 0;
     ref_load = 0;
@@ -110,15 +112,17 @@ module tb;
     return state >= S_DETECT && state <= S_ADAPT;
   endfunction
 
-  // Scored word k of preset p is seen at step timer 64p + 8 + k, k from 4 to 63
-  function automatic void ref_score(int failures);
+  // Scored word k of preset p is seen at step timer 64p + 8 + k, k from 8 to 63,
+  // unless the word was below the density floor
+  function automatic void ref_score(int failures, bit low_word);
     int time_in, word, preset;
     if (ref_state != S_PRESET || ref_step_timer < LoadDelay || ref_step_timer > ScanLast) return;
     time_in = int'(ref_step_timer) - LoadDelay;
     word = time_in % PresetWords;
     preset = time_in / PresetWords;
     if (word < PresetSkip) return;
-    if (word == PresetSkip || failures < ref_low) ref_low = failures;
+    if (word == PresetSkip) ref_low = low_word ? 255 : failures;
+    else if (!low_word && failures < ref_low) ref_low = failures;
     if (word == PresetWords - 1 && (preset == 0 || ref_low < ref_best_score)) begin
       ref_best_score = ref_low;
       ref_best = preset;
@@ -130,6 +134,7 @@ module tb;
     bit fail, relock, clear_acq, enter, done;
     int cause, timeout;
     bit sd;
+    bit low_word;
     if (!rst) begin
       ref_reset(1);
       return;
@@ -139,6 +144,8 @@ module tb;
       load_drive();
       return;
     end
+    low_word = ref_low_word;
+    ref_low_word = low_density;
     sd = agc_stat.signal_detect;
     next = ref_state;
     fail = 0;
@@ -192,7 +199,7 @@ module tb;
       fail  = 1;
       cause = 1;
     end
-    ref_score(int'(cdr_stat.word_failures));
+    ref_score(int'(cdr_stat.word_failures), low_word);
     enter = (next != ref_state) || (ctrl.enable && ctrl.restart);
     if (next == S_IDLE || next == S_DATA) clear_acq = 1;
     // Timers
@@ -403,15 +410,20 @@ module tb;
 
   // Failure count of word k shaped by preset p, for the scan sections
   int failure_table[NRX_PRESETS][PresetWords];
+  bit low_table[NRX_PRESETS][PresetWords];  // the word is below the density floor
 
   function automatic void random_failures(int low, int high);
     for (int p = 0; p < NRX_PRESETS; p++) begin
-      for (int k = 0; k < PresetWords; k++) failure_table[p][k] = $urandom_range(high, low);
+      for (int k = 0; k < PresetWords; k++) begin
+        failure_table[p][k] = $urandom_range(high, low);
+        low_table[p][k] = ($urandom_range(3) == 0);
+      end
     end
   endfunction
 
-  // The note's rule, applied to the whole table: fewest failures of one word
-  // after the first four, the lowest score wins, the earlier on a tie.
+  // The note's rule, applied to the whole table: fewest failures of one dense
+  // word after the first eight, 255 without one, the lowest score wins, the
+  // earlier on a tie.
   function automatic int chosen_preset();
     int best;
     int best_score;
@@ -419,9 +431,9 @@ module tb;
     best_score = 1 << 30;
     for (int p = 0; p < NRX_PRESETS; p++) begin
       int score;
-      score = 1 << 30;
+      score = 255;
       for (int k = PresetSkip; k < PresetWords; k++) begin
-        if (failure_table[p][k] < score) score = failure_table[p][k];
+        if (!low_table[p][k] && failure_table[p][k] < score) score = failure_table[p][k];
       end
       if (score < best_score) begin
         best_score = score;
@@ -435,8 +447,10 @@ module tb;
   // comes a few words after it was entered. In PRESET the failure count of
   // the word shaped by each loaded preset arrives LoadDelay cycles after the
   // load, and every other cycle sees 0, which would win if it were scored.
+  // The word's density flag arrives one cycle before its count.
   task automatic healthy_inputs(int delay);
     int since;
+    int since_low;
     agc_stat.signal_detect = 1'b1;
     agc_stat.settled = (stat.state == NRX_SEQ_AGC) && (stat.step_timer >= 16'(delay));
     cdr_stat.search_locked = (stat.state == NRX_SEQ_FREQ) && (stat.step_timer >= 16'(delay));
@@ -447,6 +461,10 @@ module tb;
     since = int'(stat.step_timer) - LoadDelay;
     if (stat.state == NRX_SEQ_PRESET && since >= 0 && since < NRX_PRESETS * PresetWords) begin
       cdr_stat.word_failures = 8'(failure_table[since/PresetWords][since%PresetWords]);
+    end
+    since_low = since + 1;
+    if (stat.state == NRX_SEQ_PRESET && since_low >= 0 && since_low < NRX_PRESETS * PresetWords) begin
+      low_density = low_table[since_low/PresetWords][since_low%PresetWords];
     end
   endtask
 
@@ -460,8 +478,8 @@ module tb;
     last_load = -1;
     preset_cycles = 0;
     while (stat.state != NRX_SEQ_DATA && cycle < start + 3000) begin
-      healthy_inputs(7);
       low_density = 1'($urandom_range(1));
+      healthy_inputs(7);
       tick();
       if (stat.state == NRX_SEQ_PRESET) preset_cycles++;
       if (cmd.preset.load) begin
@@ -511,8 +529,9 @@ module tb;
 
     // UNATTENDED START-UP WITH THE PRESET SCAN
     // The scan takes 264 cycles, loads presets 0 to 3 and then the one the
-    // note's rule picks from the failure table. Random tables, a tie, and a
-    // low count in the skipped words and at both ends of the scored words.
+    // note's rule picks from the failure table. Random tables, a tie, a low
+    // count in the skipped words, at both ends of the scored words and on a
+    // low-density word, and a preset without a dense word.
     setup_timers(5000, 400, 30);
     quiet_inputs();
     for (int i = 0; i < 50; i++) tick();
@@ -525,11 +544,25 @@ module tb;
           random_failures(20, 40);
           failure_table[2][3] = 0;  // skipped word
           failure_table[3][PresetWords-1] = 1;  // last scored word
+          low_table[3][PresetWords-1] = 0;
         end
         2: begin
           random_failures(20, 40);
           failure_table[1][PresetSkip] = 2;  // first scored word
+          low_table[1][PresetSkip] = 0;
           failure_table[2][PresetSkip] = 2;  // a tie with a later preset
+          low_table[2][PresetSkip] = 0;
+        end
+        3: begin
+          random_failures(20, 40);
+          failure_table[1][20] = 0;  // a low-density word is not scored
+          low_table[1][20] = 1;
+          failure_table[3][40] = 1;
+          low_table[3][40] = 0;
+        end
+        4: begin
+          random_failures(20, 40);
+          for (int k = 0; k < PresetWords; k++) low_table[0][k] = 1;  // no dense word scores 255
         end
         default: random_failures(0, 128);
       endcase
