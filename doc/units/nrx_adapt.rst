@@ -282,10 +282,13 @@ Bank writes and swap
 The FFE and gain groups share the bursts. A tap group is live at an edge when
 it is loaded and runs before it. A bank timer counts the edges with a live
 tap group, saturating at 65535, and is 0 after an edge at which neither tap
-group runs, either loads or a burst starts. A burst writes L taps, the T-2
-FFE taps, the two gain taps or all T as the live groups give, and with
-I = max(``bank_interval``, L) it starts at edge B when a tap group is live and
-the timer before B is I-1 or more. At B the engine copies the integer parts
+group runs, either loads or a burst starts. A burst writes L taps, the taps of
+the live groups (T-2 and 2, or T-3 and 3 under preset 0's rules, or all T).
+With M the longest burst the live groups can have (T-2 for the FFE group
+alone, 3 for the gain group alone, T for both) and I = max(``bank_interval``,
+M), it starts at edge B when a tap group is live and the timer before B is
+I-1 or more. A change of preset inside a burst therefore never starts the next
+burst before it ends. At B the engine copies the integer parts
 of all C(t) as they stood before B. After edge B+i (i = 0 to L-1) it presents
 ``write``, the i-th tap of the groups live at B in increasing tap index and
 its copied value, and with the last write also ``swap``. The FFE writes the
