@@ -84,7 +84,6 @@ def replay(path, line_symbols=None):
     lane = nrx_model.Lane(cfg)
     activity = {g: {"writes": 0, "moves": 0, "owned_edges": 0} for g in GROUP_NAMES}
     activity["ffe"]["swaps"] = 0
-    gain_taps = (cfg.pre_taps - 1, cfg.pre_taps)
     before = None
     errors = []
     offset = 0
@@ -112,6 +111,7 @@ def replay(path, line_symbols=None):
                     rises[GROUP_NAMES[g]].append((row["cycle"], len(errors)))
             settled_before = list(engine.settled)
         bank, levels = engine.bank, engine.levels
+        gain_taps = engine.gain  # with the first post-cursor under preset 0's rules
         activity["gain" if bank.tap in gain_taps else "ffe"]["writes"] += bank.write
         # a swap belongs to the FFE group when it runs, else to the gain group
         activity["ffe" if engine.owns[0] else "gain"]["swaps"] = (
@@ -119,11 +119,17 @@ def replay(path, line_symbols=None):
         activity["target"]["writes"] += levels.target_write
         activity["levels"]["writes"] += bin(levels.level_write).count("1")
         taps = list(engine.tap)
-        now = ([v for t, v in enumerate(taps) if t not in gain_taps], engine.target, list(engine.level),
-               [taps[t] for t in gain_taps])
-        for g, (old, new) in enumerate(zip(before or now, now)):
-            if old != new:
-                activity[GROUP_NAMES[g]]["moves"] += 1
+        now = (taps, engine.target, list(engine.level))
+        old = before or now
+        moved_taps = {t for t in range(len(taps)) if taps[t] != old[0][t]}
+        if moved_taps - set(gain_taps):
+            activity["ffe"]["moves"] += 1
+        if moved_taps & set(gain_taps):
+            activity["gain"]["moves"] += 1
+        if now[1] != old[1]:
+            activity["target"]["moves"] += 1
+        if now[2] != old[2]:
+            activity["levels"]["moves"] += 1
         for g in range(len(GROUP_NAMES)):
             activity[GROUP_NAMES[g]]["owned_edges"] += engine.owns[g]
         before = now
