@@ -9,7 +9,7 @@ from cdr_model import (CDR_FAIL_MAX, CDR_FRAC, CDR_FREQ_MAX, CDR_MAX_STEP,  # no
                        CDR_PHASE_W, CDR_PROP_MAX, CDR_REG_W, Cdr, CdrCtrl, Search, cdr_detector,
                        clamp)
 from pipeline import INVALID, Word  # noqa: F401
-from adapt_model import GROUPS, IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
+from adapt_model import GROUP_GAIN, GROUPS, IDLE_BANK, IDLE_LEVELS, Adapt, AdaptCtrl
 from agc_model import Agc, AgcCtrl
 from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
                        WORD_ERR, WRAP, Access, Mon, MonCtrl)

@@ -404,7 +404,7 @@ def test_first_pre_cursor_follows_the_preset_ratio():
         stim.ctrl = [ad.AdaptCtrl(freeze=0b0111, step=(8, 8, 8, 15))] * 1501
         stim.preset = [preset] * 1501
         seen, _ = compare(stim)
-        first, main = ad.PRESET_TIE[preset]
+        first, main = ad.preset_tap(cfg, preset, cfg.pre_taps - 1), ad.preset_tap(cfg, preset, cfg.pre_taps)
         tap = seen[1500]["tap"]
         assert tap[1] in (255, 256) and abs(tap[0] - first * tap[1] / main) <= 1, (preset, tap)
 
@@ -791,7 +791,9 @@ def test_closed_loop_gain_group():
         assert levels[3] - levels[0] == 96, levels
         assert abs(int(lane.fields.active[pre]) - 205) <= 8, lane.fields.active
         assert lane.fields.active[pre - 1] == 0  # preset 0 ties the first pre-cursor to 0
-        assert list(lane.adapt.tap) == [int(v) for v in lane.fields.active]
+        # the bank takes the accumulators once a burst, and the main cursor
+        # moves by less than one LSB between two bursts at this step
+        assert all(abs(int(a) - int(b)) <= 1 for a, b in zip(lane.adapt.tap, lane.fields.active))
 
 
 def test_apb_writes_refused_while_a_group_runs():

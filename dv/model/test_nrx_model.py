@@ -332,7 +332,7 @@ def test_reads_after_reset_give_the_reset_values():
         # the commands of a disabled sequencer: with ADAPT_MANUAL at 0 the
         # gain loop is held and every group is frozen, and the sub-ADC loops
         # keep the freezes of adc_if.CTRL
-        assert bench.read(0xB40) == (0x7700000, 0)
+        assert bench.read(0xB40) == (0x7F00000, 0)
         for reg in bench.lane.registers.map.values():
             if reg.key in ("mon.STATUS", "seq.STATUS"):
                 continue
