@@ -301,11 +301,9 @@ module tb;
     return 1;
   endfunction
 
-  // first pre-cursor and main cursor of the presets, as in the preset table
+  // first pre-cursor and main cursor of the presets, from the generated table
   function automatic int preset_value(int index, bit main);
-    int first_pre[4] = '{0, -11, -48, -100};
-    int main_cursor[4] = '{128, 173, 294, 450};
-    return main ? main_cursor[index] : first_pre[index];
+    return int'(nrx_preset_pkg::nrx_preset_tap(CFG, index, main ? Pre : Pre - 1));
   endfunction
 
   function automatic int adapted_tap(int i);

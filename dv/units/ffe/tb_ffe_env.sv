@@ -134,7 +134,7 @@ module tb_ffe_env
   int    apb_taken_on_rise;
   int    adapt_refused_on_rise;
   bit    owned_before_m;  // ownership before the previous edge
-  int    adapt_held_refused;
+  int    adapt_gain_taps;  // adaptation writes of the main cursor or the first pre-cursor
   int    adapt_unowned_refused;
   int    saturated_high;
   int    saturated_low;
@@ -199,10 +199,9 @@ module tb_ffe_env
     if (bank_apb.write && owned_before_m) apb_refused++;
     if (bank_adapt.write && adapt_owns && owned_before_m && int'(bank_adapt.tap) < Taps) begin
       if (int'(bank_adapt.tap) == Pre || int'(bank_adapt.tap) == Pre - 1) begin
-        adapt_held_refused++;
-      end else begin
-        shadow_m[bank_adapt.tap] = bank_adapt.value;
+        adapt_gain_taps++;
       end
+      shadow_m[bank_adapt.tap] = bank_adapt.value;
     end
     if (bank_adapt.write && !adapt_owns) adapt_unowned_refused++;
     if (bank_adapt.write && adapt_owns && !owned_before_m) adapt_refused_on_rise++;
@@ -371,7 +370,7 @@ module tb_ffe_env
     if (swaps_in_traffic == 0) fail("no swap under traffic");
     if (same_edge_swaps == 0) fail("no same-edge swap");
     if (apb_refused == 0) fail("no APB write while owned");
-    if (adapt_held_refused == 0) fail("no adaptation write to a held tap");
+    if (adapt_gain_taps == 0) fail("no adaptation write of the main cursor or the first pre-cursor");
     if (adapt_unowned_refused == 0) fail("no adaptation write while not owned");
     if (apb_taken_on_rise == 0) fail("no APB write taken on the edge ownership rose");
     if (adapt_refused_on_rise == 0) fail("no adaptation write refused on the edge ownership rose");
@@ -382,9 +381,9 @@ module tb_ffe_env
     end
     if (preset_over_requests == 0) fail("no preset load on the edge of a write or a swap");
     $display(
-        "tb_ffe_env P=%0d taps=%0d: %0d words, %0d swaps in traffic, %0d same-edge, %0d near a swap, %0d/%0d/%0d refused, sat %0d/%0d, preset loads %p (%0d over a request), %0d errors",
+        "tb_ffe_env P=%0d taps=%0d: %0d words, %0d swaps in traffic, %0d same-edge, %0d near a swap, %0d APB refused, %0d gain-tap writes, %0d unowned refused, sat %0d/%0d, preset loads %p (%0d over a request), %0d errors",
         Par, Taps, words_checked, swaps_in_traffic, same_edge_swaps, words_near_swap, apb_refused,
-        adapt_held_refused, adapt_unowned_refused, saturated_high, saturated_low, preset_loads,
+        adapt_gain_taps, adapt_unowned_refused, saturated_high, saturated_low, preset_loads,
         preset_over_requests, errors);
     errors_o = errors;
     done_o   = 1'b1;
