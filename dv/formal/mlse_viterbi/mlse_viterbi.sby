@@ -19,9 +19,15 @@
 #   _serial_cost0 to 5 (11): a path that agrees with the survivor of its
 #     state costs the survivor's metric. Each assumes the slot before.
 #   _serial_final, _serial_witness: the same for the chosen end state.
-#   _alpha, _own, _beta, _pair, _regroup, _part_bound, then _tree_bound:
-#     every path costs at least the tree's best pair and, on a tie, has a
-#     key not below the tree's.
+#   _alpha, _own, _beta, _pair, _regroup, then _part_bound (from the first
+#     three and _regroup): a path costs at least its pair sum, and only as
+#     much when every part is tight.
+#   _tree_cost, from _pair, _regroup and _part_bound: every path costs at
+#     least the tree's best pair, and one that costs as much has the best
+#     pair sum and a tight own part.
+#   _tree_tie, from _tree_cost, _pair and _own: a path that costs as much as
+#     the tree's best pair has a key not below the tree's. It reasons about
+#     comparisons alone, so the tie key never meets the cost arithmetic.
 #   _pair_scan0 to 15: a scan over the pair sums finds a pair that wins the
 #     selection among the pairs seen so far, each assuming the one before,
 #     so the selection always has a winner. _pair_case0 to 15 give the
@@ -101,7 +107,8 @@ s2_beta lemma
 s2_pair lemma select
 s2_regroup lemma
 s2_part_bound lemma roots
-s2_tree_bound lemma roots
+s2_tree_cost lemma roots
+s2_tree_tie lemma roots
 s2_warm_witness lemma
 s2_own_witness lemma
 s2_trace_witness lemma
@@ -207,7 +214,8 @@ s4_beta lemma roots
 s4_pair lemma select
 s4_regroup lemma
 s4_part_bound lemma roots
-s4_tree_bound lemma roots
+s4_tree_cost lemma roots
+s4_tree_tie lemma roots
 s4_warm_witness lemma roots
 s4_own_witness lemma roots
 s4_trace_witness lemma roots
@@ -309,7 +317,8 @@ s2_beta: read_slang -G Lemma=203 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_r
 s2_pair: read_slang -G Lemma=204 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_regroup: read_slang -G Lemma=600 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_part_bound: read_slang -G Lemma=601 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
-s2_tree_bound: read_slang -G Lemma=205 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_tree_cost: read_slang -G Lemma=205 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s2_tree_tie: read_slang -G Lemma=213 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_warm_witness: read_slang -G Lemma=208 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_own_witness: read_slang -G Lemma=209 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s2_trace_witness: read_slang -G Lemma=210 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
@@ -415,7 +424,8 @@ s4_beta: read_slang -G Lemma=203 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_
 s4_pair: read_slang -G Lemma=204 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s4_regroup: read_slang -G Lemma=600 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s4_part_bound: read_slang -G Lemma=601 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
-s4_tree_bound: read_slang -G Lemma=205 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_tree_cost: read_slang -G Lemma=205 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
+s4_tree_tie: read_slang -G Lemma=213 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s4_warm_witness: read_slang -G Lemma=208 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s4_own_witness: read_slang -G Lemma=209 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv
 s4_trace_witness: read_slang -G Lemma=210 -G SubBlock=4 --top nrx_mlse_viterbi_lemma nrx_mlse_viterbi_ref.sv nrx_mlse_viterbi_tree.sv nrx_mlse_viterbi_lemma.sv

@@ -27,7 +27,7 @@ module nrx_mlse_viterbi_lemma #(
   localparam int OwnBound = 202;
   localparam int BetaBound = 203;
   localparam int PairBound = 204;
-  localparam int TreeBound = 205;
+  localparam int TreeCost = 205;
   localparam int TreeWitness = 206;
   localparam int Decision = 207;
   localparam int WarmWitness = 208;
@@ -35,6 +35,7 @@ module nrx_mlse_viterbi_lemma #(
   localparam int TraceWitness = 210;
   localparam int PairWitness = 211;
   localparam int SerialWitness = 212;
+  localparam int TreeTie = 213;
   localparam int SerialCost = 500;  // SerialCost + t covers slot t
   localparam int TieCover = 300;
   localparam int PairScan = 400;  // PairScan + k covers the first k+1 pairs
@@ -371,10 +372,20 @@ module nrx_mlse_viterbi_lemma #(
          trace_metric(path) == sum_t'(beta[path[Last]]));
   endfunction
 
-  function automatic logic tree_bound(path_t path);
+  // Every path costs at least the tree's best pair. One that costs as much
+  // has the best pair sum and a tight own part, which is what the tie part
+  // needs.
+  function automatic logic tree_cost(path_t path);
     sum_t value;
     value = prefix_metric(path, Slots - 1);
-    return (value > pair_best) || (value == pair_best && !key_t::less(path, tree_path));
+    return (value > pair_best) ||
+        (value == pair_best && pair[{path[Entry], path[Last]}] == pair_best &&
+         own_metric(path) == sum_t'(root[path[Entry]][path[Last]]));
+  endfunction
+
+  // A path that ties with the tree's best pair has a key not below the tree's.
+  function automatic logic tree_tie(path_t path);
+    return (prefix_metric(path, Slots - 1) != pair_best) || !key_t::less(path, tree_path);
   endfunction
 
   // A best path of the tree form: the own symbols from the descent, and the
@@ -551,10 +562,13 @@ module nrx_mlse_viterbi_lemma #(
     if (Lemma == OwnBound) assert (own_bound(path_i));
     if (Lemma == BetaBound) assert (beta_bound(path_i));
     if (Lemma == PairBound) assert (pair_bound(path_i));
-    if (Lemma == TreeBound) begin
-      assume (alpha_bound(path_i) && own_bound(path_i) && beta_bound(path_i) && pair_bound(path_i));
-      assume (part_bound(path_i));
-      assert (tree_bound(path_i));
+    if (Lemma == TreeCost) begin
+      assume (pair_bound(path_i) && part_bound(path_i) && regroup(path_i));
+      assert (tree_cost(path_i));
+    end
+    if (Lemma == TreeTie) begin
+      assume (pair_bound(path_i) && own_bound(path_i) && tree_cost(path_i));
+      assert (tree_tie(path_i));
     end
     if (Lemma == WarmWitness) assert (warm_witness(path_i[Entry]));
     if (Lemma == OwnWitness) assert (own_witness(path_i[Entry], path_i[Last]));
@@ -585,13 +599,15 @@ module nrx_mlse_viterbi_lemma #(
     end
     if (Lemma == Decision) begin
       assume (serial_final(tree_path) && prefix_metric(survivor, Slots - 1) == best);
-      assume (tree_bound(survivor) && tree_bound(tree_path));
+      assume (tree_cost(survivor) && tree_cost(tree_path));
+      assume (tree_tie(survivor) && tree_tie(tree_path));
       assume (prefix_metric(tree_path, Slots - 1) <= pair_best);
       assert (symbol == tree_symbol);
     end
     if (Lemma == TieCover) begin
       assume (serial_final(tree_path) && prefix_metric(survivor, Slots - 1) == best);
-      assume (tree_bound(survivor) && tree_bound(tree_path));
+      assume (tree_cost(survivor) && tree_cost(tree_path));
+      assume (tree_tie(survivor) && tree_tie(tree_path));
       assume (prefix_metric(tree_path, Slots - 1) <= pair_best);
       cover (prefix_metric(path_i, Slots - 1) == best && key_t::less(survivor, path_i));
     end
