@@ -32,8 +32,10 @@
 #     selection among the pairs seen so far, each assuming the one before,
 #     so the selection always has a winner. _pair_case0 to 15 give the
 #     selection for each pair at which the scan can end.
-#   _warm_witness, _own_witness, _trace_witness, _pair_witness, then
-#     _tree_witness: a path through the tree's decisions reaches that cost.
+#   _warm_witness, _own_witness, _trace_witness, _pair_witness and
+#     _regroup, then _tree_witness: a path through the tree's decisions
+#     reaches that cost. _regroup holds for every path, so _tree_witness
+#     assumes it for the tree's path and is left only the parts.
 #   _decision: from these, the tree's decisions are the serial Viterbi's.
 #   At sub-block 4 _alpha, _own, _beta and the three part witnesses assume
 #   the lemmas of their segment's root node, each proved from its two

@@ -594,7 +594,7 @@ module nrx_mlse_viterbi_lemma #(
     if (Lemma == TreeWitness) begin
       assume (warm_witness(pair_index[3:2]) && trace_witness(pair_index[1:0]));
       assume (own_witness(pair_index[3:2], pair_index[1:0]));
-      assume (pair[pair_index] == pair_best);
+      assume (pair[pair_index] == pair_best && regroup(tree_path));
       assert (prefix_metric(tree_path, Slots - 1) <= pair_best);
     end
     if (Lemma == Decision) begin
