@@ -224,31 +224,59 @@ Proof (tasks)                Property                                           
 ``seq_progress`` (2)         data mode or failure within the limit with every input        k-induction,       12,    both
                              free, the disabled commands, the driven trim, the sub-ADC     cover              20
                              freezes, with a cover
-``mlse_viterbi`` (184)       branch, window and tree lemmas, then every decision equal to  k-induction, BMC   1 to   the 70 tasks of P = 4,
-                             a serial Viterbi at P = 4 and 8, sub-block 2 and 4                               14     sub-block 2
+``mlse_viterbi`` (186)       branch, window and tree lemmas, then every decision equal to  k-induction, BMC   1 to   the 71 tasks of P = 4,
+                             a serial Viterbi at P = 4 and 8, sub-block 2 and 4                               14     sub-block 2, and
+                                                                                                                     ``s4_tree_tie``
 ===========================  ============================================================  =================  =====  ======================
 
-``make formal-ci`` (80 tasks) passed on the final RTL in 828 s wall at three
-jobs, beside the coverage runs, in the CI run on a clean clone. Its longest
-task is the sub-block 2 tree bound. The long-reach latency, the P = 8 look-ahead DFE, the bounded FFE
-checks from reset (which the k-induction tasks cover at every depth) and the
-P = 8 MLSE tasks are left to ``make formal``.
+``make formal-ci`` (82 tasks) passed on the final RTL in 1,121 s wall at two
+jobs, with nothing else running beside it. Its longest task is
+``s2_pair_scan15`` (425 s). The long-reach latency, the P = 8 look-ahead DFE,
+the bounded FFE checks from reset (which the k-induction tasks cover at every
+depth) and the P = 8 MLSE tasks other than ``s4_tree_tie`` are left to
+``make formal``.
 
 At sub-block 4 (``NRX_CFG_LR_P8``) the segment trees are proved one min-plus
 product at a time. A node bound assumes its children's bounds with the level
 below cut loose, and the part, tree and decision lemmas see the tree nodes and
-arg-mins only through the lemmas they assume. The pipeline tasks passed
-(branch lemma in 848 s, base from reset at depth 14 in 609 s, step from any
-state at depth 13 in 976 s, on the tree as it stood before each level became a
-signal of its own), as did the 38 serial tasks and the node, root, alpha, own,
-beta, witness and part tasks that were run. The tree bound is undecided at
-1,200 s (smtbmc with yices, depth 1), and the tree witness, decision, regroup,
-tie and 34 pair tasks, the reach cover and ten node tasks were not run on the
-present lemmas. So the decisions at sub-block 4 are not proved, and
-``make formal`` fails on the sub-block 4 tasks. The next step is to split the
-tree bound into its cost part and its tie-key part. ``make formal`` was not run
-whole on the final RTL. The decision property also runs as concurrent SVA at
-sub-block 4 in ``mlse_unit_p8``.
+arg-mins only through the lemmas they assume. The tree bound is proved in two
+parts at both sub-blocks, because as one lemma it is not decided within
+``FORMAL_TIMEOUT`` at sub-block 4:
+
+- ``_tree_cost``: every path costs at least the tree's best pair, and a path
+  that costs as much has the best pair sum and a tight own part.
+- ``_tree_tie``: from that and the pair and own lemmas, such a path has a key
+  not below the tree's. The task compares keys and carries no sum.
+
+The decision lemma assumes both. The tree witness, undecided at sub-block 4
+otherwise, assumes the regroup lemma for the tree's path, which leaves it only
+the part witnesses. All 107 ``s4_`` lemma tasks passed, run two at a time as
+``make formal-mlse_viterbi`` runs them (smtbmc with yices, depth 1), 92 of them
+in under a minute. The pipeline tasks at sub-block 4 passed on the final RTL,
+so the decisions at sub-block 4 are proved. The table gives the pipeline
+tasks, the longest lemmas and the lemmas named above. The times were taken on
+a shared machine, and the longest task leaves about 40% of ``FORMAL_TIMEOUT``.
+
+==========================  =======  ========================================
+Task                        Time     Property
+==========================  =======  ========================================
+``p8_s4_branch``            318 s    branch lemma (k-induction, bitwuzla)
+``p8_s4_base``              333 s    from reset, BMC to depth 14
+``p8_s4_reach``             643 s    reach cover, depth 13
+``p8_s4_step``              275 s    from any state, BMC to depth 13
+``s4_pair_scan15``          712 s    scan over all 16 pairs
+``s4_trace_witness``        605 s    traceback witness
+``s4_pair_scan13``          465 s    scan over 14 pairs
+``s4_alpha``                441 s    warm-up bound
+``s4_part_bound``           195 s    part bound
+``s4_decision``             28 s     decisions equal the serial Viterbi's
+``s4_tree_cost``            26 s     tree bound, cost part
+``s4_tree_tie``             23 s     tree bound, tie part
+``s4_tree_witness``         15 s     tree witness
+==========================  =======  ========================================
+
+``make formal`` was not run whole on the final RTL. The decision property also
+runs as concurrent SVA at sub-block 4 in ``mlse_unit_p8``.
 
 Mutants
 -------

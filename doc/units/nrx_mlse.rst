@@ -136,14 +136,13 @@ equal metrics, exact and near two-slot ties at sub-block and word boundaries,
 saturated words reaching 765S, a reset under traffic and thresholds changed
 between words. The proof's checker also runs there as assertions.
 
-``make formal-mlse_viterbi`` compares every decision with the serial Viterbi
-at P = 4 and 8 with S = 2 and full 8-bit metrics, with free samples, valid
-bits and references. A single solver run was out of reach, so the proof has
-three layers: the ``_branch`` tasks prove the branch metrics, lemma tasks on
-one window tie a tree form of the RTL to the serial Viterbi step by step
-(``s2_decision`` concludes), and the ``_base`` (from reset, depth 14) and
-``_step`` (any state, step 12 of 13) tasks prove every valid decision equal
-with the lemmas assumed. The ``_reach`` and ``s2_tie`` covers show a decision
-and a tie of different keys. The lemmas are written for S = 2, so the
-sub-block of 4 of ``NRX_CFG_LR_P8`` is not proved. The results are in the
+``make formal-mlse_viterbi`` compares every decision with the serial Viterbi at
+P = 4 and 8 with S = 2 and at P = 8 with S = 4, with full 8-bit metrics and
+free samples, valid bits and references. A single solver run was out of reach,
+so the proof has three layers: the ``_branch`` tasks prove the branch metrics,
+lemma tasks on one window tie a tree form of the RTL to the serial Viterbi step
+by step (``s2_decision`` and ``s4_decision`` conclude), and the ``_base`` (from
+reset, depth 14) and ``_step`` (any state, step 12 of 13) tasks prove every
+valid decision equal with the lemmas assumed. The ``_reach`` and ``_tie``
+covers show a decision and a tie of different keys. The results are in the
 verification notes (Formal proofs).

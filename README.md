@@ -137,8 +137,8 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
 | Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 80 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma), each task and depth listed in the verification notes (Formal proofs), 828 s wall beside the coverage runs | `make formal-ci` |
-| Proofs, full set at P = 4 and 8 | proved | not run whole on the final RTL; MLSE decisions at sub-block 4 (P = 8) not proved: the tree bound is undecided at 1,200 s | `make formal` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma, the MLSE tree tie lemma at sub-block 4), each task and depth listed in the verification notes (Formal proofs), 1,121 s wall at two jobs | `make formal-ci` |
+| Proofs, full set at P = 4 and 8 | proved | not run whole on the final RTL; the 111 MLSE tasks at sub-block 4 (P = 8) passed, the longest in 712 s | `make formal`, `make formal-mlse_viterbi` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LR +122.9 ps, LL +81.0 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` on the final RTL, every control output known after reset from X, 400 PCS words bit-exact | `make gate CFG=NRX_CFG_LL_P8` |
@@ -192,9 +192,6 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   alternatives tried, Booth digits held in the active bank met (+85.6 ps) but
   left the FFE no-mix proof undecided, and one sample copy a slot missed by
   164.8 ps.
-- The MLSE decision proof is not closed at sub-block 4, because its tree bound
-  stays undecided at 1,200 s, so `make formal` fails on those tasks. Sub-block
-  2 is proved in CI.
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
 - Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 9.5 (LL) and 4.9 (LR),
