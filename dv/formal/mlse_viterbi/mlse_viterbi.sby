@@ -36,7 +36,8 @@
 #     _regroup, then _tree_witness: a path through the tree's decisions
 #     reaches that cost. _regroup holds for every path, so _tree_witness
 #     assumes it for the tree's path and is left only the parts.
-#   _decision: from these, the tree's decisions are the serial Viterbi's.
+#   _decision, from _serial_final, _serial_witness, _tree_cost, _tree_tie
+#     and _tree_witness: the tree's decisions are the serial Viterbi's.
 #   At sub-block 4 _alpha, _own, _beta and the three part witnesses assume
 #   the lemmas of their segment's root node, each proved from its two
 #   children: _warm_node, _own_node and _trace_node L_N bound every path
