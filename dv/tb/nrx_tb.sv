@@ -121,6 +121,12 @@ module nrx_tb #(
   bit adc_silent = 1'b0;  // the line carries no signal
   real adc_compression = 0.0;  // share by which a sample of compression_ref_lsb is compressed
   real adc_compression_ref_lsb = 96.0;
+  real line_step_ui = 0.0;  // line phase step taken by the words from line_step_word on
+  longint line_step_word = -1;
+  real burst_sigma_lsb = 0.0;  // Gaussian noise on the words of the burst
+  longint burst_first_word = -1;
+  longint burst_last_word = -1;
+  nrx_draw burst_draw = new(29);
 
   function automatic real vga_gain(logic [NRX_VGA_W-1:0] code);
     return 10.0 ** (0.25 * real'(code) / 20.0);
@@ -140,6 +146,19 @@ module nrx_tb #(
     return adc_compression_ref_lsb * ratio * (1.0 - adc_compression * ratio * ratio);
   endfunction
 
+  function automatic real line_step_at(longint word);
+    return (line_step_word >= 0 && word >= line_step_word) ? line_step_ui : 0.0;
+  endfunction
+
+  function automatic real burst_noise(longint word);
+    real first;
+    real second;
+    if (burst_sigma_lsb == 0.0 || word < burst_first_word || word > burst_last_word) return 0.0;
+    first  = (real'(burst_draw.next()) + 1.0) / 4294967297.0;
+    second = real'(burst_draw.next()) / 4294967296.0;
+    return burst_sigma_lsb * $sqrt(-2.0 * $ln(first)) * $cos(6.283185307179586 * second);
+  endfunction
+
   // The interpolator turns only within one UI: slot m is sampled code/64 UI
   // after its nominal instant. A wrap of the code therefore repeats or drops a
   // symbol against the line, as a real phase interpolator does.
@@ -147,15 +166,16 @@ module nrx_tb #(
                                                       logic [NRX_CODE_W-1:0] code);
     real position, value, early;
     int level;
-    position = (real'(slot) + real'(code) / POINTS_PER_UI + adc_skew_ui[sub_adc] -
-                real'($signed(skew_code[sub_adc])) * skew_code_ui) * POINTS_PER_UI;
+    position = (real'(slot) + line_step_at(slot / P) + real'(code) / POINTS_PER_UI +
+                adc_skew_ui[sub_adc] - real'($signed(skew_code[sub_adc])) * skew_code_ui) *
+        POINTS_PER_UI;
     value = wave.at(position);
     early = wave.at(position - POINTS_PER_UI);
     value = value + ctle_boost(ctle_code) * (value - early);
     value = value * vga_gain(vga_code);
     if (adc_silent) value = 0.0;
     if (adc_compression != 0.0) value = compress(value);
-    value = value * adc_gain[sub_adc] + adc_offset_lsb[sub_adc];
+    value = value * adc_gain[sub_adc] + adc_offset_lsb[sub_adc] + burst_noise(slot / P);
     level = round_half_up(value);
     if (level > 127 || level < -128) clip_count++;
     if (level > 127) level = 127;
