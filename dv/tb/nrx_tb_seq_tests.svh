@@ -1008,8 +1008,9 @@ task automatic seq_wait_start_phase(int phase16);
   real    half = 0.5 * (drift < 0.0 ? -drift : drift);
   real    error;
   longint stop = edge_count + 400;
-  // a slow drift (small P) needs up to one UI of it
-  if (drift != 0.0 && 2.0 * half * 400.0 < 1.0) stop = edge_count + longint'(1.0 / (2.0 * half)) + 2;
+  // a slow drift (small P) needs up to one UI of it, and a second one covers a
+  // miss at the edges of the window
+  if (drift != 0.0 && 2.0 * half * 400.0 < 1.0) stop = edge_count + longint'(1.0 / half) + 2;
   forever begin
     @(posedge clk);
     error = cdr_offset_now() + drift - target;
