@@ -420,6 +420,7 @@ module nrx_tb #(
   `include "nrx_tb_mon_tests.svh"
   `include "nrx_tb_adapt_tests.svh"
   `include "nrx_tb_lane_tests.svh"
+  `include "nrx_tb_startup_tests.svh"
 
   initial begin
     string  test;
@@ -454,6 +455,7 @@ module nrx_tb #(
 
     if (test.len() > 6 && test.substr(0, 5) == "adapt_") run_adapt_test(test, seed);
     else if (test.len() > 5 && test.substr(0, 4) == "lane_") run_lane_test(test, seed);
+    else if (test.len() > 8 && test.substr(0, 7) == "startup_") run_startup_test(test, seed);
     else run_test(test, seed);
 
     if (trace_fd != 0) $fclose(trace_fd);

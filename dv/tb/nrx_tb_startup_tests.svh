@@ -1,0 +1,936 @@
+// Start-up scheme tests at the top level, included in nrx_tb.
+
+// SCHEME REGISTER FIELDS
+// States and fields of the sequencer of the start-up scheme, as the register
+// map numbers them.
+localparam int ST_IDLE = 0;
+localparam int ST_DETECT = 1;
+localparam int ST_GAIN = 2;
+localparam int ST_PRESET = 3;
+localparam int ST_FREQ = 4;
+localparam int ST_PHASE = 5;
+localparam int ST_ADAPT = 6;
+localparam int ST_DATA = 7;
+localparam int ST_FAIL = 8;
+localparam int ST_COUNT = 9;
+localparam int SEQ_PRESET_LSB = 28;  // seq.STATUS.PRESET, the chosen preset once the scan has ended
+localparam int SCHEME_DATA_BOUND = 40000;  // words from the enable to data mode
+localparam int SCHEME_MAIN_LIMIT = 511;
+localparam int SCHEME_PRESET_WORDS = 64;
+localparam int SCHEME_LEVEL[4] = '{-48, -16, 16, 48};
+
+// Presets of the start-up model for this build's taps, from +presets=FILE:
+// one preset a line, the target (x128) and then the taps
+int scheme_preset_taps[4][$];
+int scheme_preset_target[4];
+
+task automatic scheme_read_presets();
+  string path;
+  int    fd;
+  int    value;
+  if (!$value$plusargs("presets=%s", path)) $fatal(1, "no +presets=FILE");
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", path);
+  for (int p = 0; p < 4; p++) begin
+    if ($fscanf(fd, "%d", scheme_preset_target[p]) != 1) $fatal(1, "%s: no preset %0d", path, p);
+    for (int unsigned t = 0; t < CFG.taps; t++) begin
+      if ($fscanf(fd, "%d", value) != 1) $fatal(1, "%s: preset %0d has no tap %0d", path, p, t);
+      scheme_preset_taps[p].push_back(value);
+    end
+  end
+  $fclose(fd);
+endtask
+
+function automatic string scheme_state_name(int state);
+  case (state)
+    ST_IDLE: return "IDLE";
+    ST_DETECT: return "DETECT";
+    ST_GAIN: return "AGC";
+    ST_PRESET: return "PRESET";
+    ST_FREQ: return "FREQ";
+    ST_PHASE: return "PHASE";
+    ST_ADAPT: return "ADAPT";
+    ST_DATA: return "DATA";
+    ST_FAIL: return "FAIL";
+    default: return $sformatf("state %0d", state);
+  endcase
+endfunction
+
+// STATE POLLING
+// Every read of seq.STATUS goes through scheme_poll, which logs each change
+// of state with the preset field, keeps the first and last edge each state
+// was read, and counts the returns to DETECT from a later state (relocks).
+int          scheme_state = -1;
+int          scheme_preset = -1;
+longint      scheme_first[ST_COUNT];
+longint      scheme_last[ST_COUNT];
+int          scheme_relocks = 0;
+int          scheme_preset_entries = 0;
+longint      scheme_preset_enter = -1;  // first read of the last visit to PRESET
+logic [31:0] scheme_status = '0;
+
+task automatic scheme_poll_clear();
+  scheme_state = -1;
+  scheme_preset = -1;
+  scheme_relocks = 0;
+  scheme_preset_entries = 0;
+  scheme_preset_enter = -1;
+  for (int s = 0; s < ST_COUNT; s++) begin
+    scheme_first[s] = -1;
+    scheme_last[s]  = -1;
+  end
+endtask
+
+// One read of seq.STATUS; returns the state read and its completing edge
+task automatic scheme_poll(output int state, output longint done);
+  logic [31:0] value;
+  bit          err;
+  apb_transfer(1'b0, reg_addr("seq.STATUS")[11:0], 32'h0, 4'h0, value, err, done);
+  if (err) begin
+    fail("a read of seq.STATUS ended with PSLVERR");
+    state = -1;
+    return;
+  end
+  scheme_status = value;
+  state = int'(value[3:0]);
+  if (state != scheme_state) begin
+    $display("edge %0d: seq.STATUS.STATE reads %s (seq.STATUS %h, preset %0d)", done,
+             scheme_state_name(state), value, value[SEQ_PRESET_LSB+:2]);
+    if (state == ST_DETECT && scheme_state > ST_DETECT && scheme_state != ST_FAIL) scheme_relocks++;
+    if (state == ST_PRESET) begin
+      scheme_preset_entries++;
+      scheme_preset_enter = done;
+    end
+    if (scheme_state == ST_PRESET) scheme_preset = int'(value[SEQ_PRESET_LSB+:2]);
+  end
+  scheme_state = state;
+  if (state >= 0 && state < ST_COUNT) begin
+    if (scheme_first[state] < 0) scheme_first[state] = done;
+    scheme_last[state] = done;
+  end
+endtask
+
+// Polls until the state reads want, FAIL or the edge stop; returns the edge of
+// the first read of want, or -1
+task automatic scheme_wait(int want, longint stop, output longint seen);
+  int     state;
+  longint done;
+  seen = -1;
+  while (edge_count < stop) begin
+    scheme_poll(state, done);
+    if (state == want) begin
+      seen = done;
+      return;
+    end
+    if (state == ST_FAIL) return;
+  end
+endtask
+
+// CODE STEP AND LINE PHASE
+// Every edge the interpolator code may move by at most 4 steps. Every word on
+// the line adds its offset from the line's symbol centre to an unwrapped
+// phase against the line. An advance of the phase by more than scheme_kick_rise UI within
+// 40 words is an escape kick, because the tracking loop moves the phase
+// towards its settled phase, which the tests place on the other side. A kick
+// is measured from the lowest phase of the 40 words before it to its peak,
+// once the phase has not risen for 16 words. The phase settles where the FFE
+// output has its best eye, which on a lossy line is not the line's symbol
+// centre, so a slip is a move of the phase by more than 3/4 UI from where it
+// started or from the last slip.
+localparam int SCHEME_HISTORY = 64;
+localparam int SCHEME_KICK_SPAN = 40;
+
+bit     scheme_code_watch = 1'b0;
+int     scheme_code_faults = 0;
+logic [NRX_CODE_W-1:0] scheme_code_last = '0;
+bit     scheme_phase_on = 1'b0;
+longint scheme_phase_from = 0;
+real    scheme_kick_rise = 0.2;
+real    scheme_phase = 0.0;  // unwrapped, UI
+real    scheme_offset_last = 0.0;
+longint scheme_phase_word = -1;
+real    scheme_phase_history[SCHEME_HISTORY];
+longint scheme_phase_words = 0;
+int     scheme_slips = 0;
+real    scheme_slip_base = 0.0;
+int     scheme_kicks = 0;
+longint scheme_kick_word[$];
+real    scheme_kick_size[$];
+longint scheme_kick_open = -1;  // first word of a kick being measured
+real    scheme_kick_base = 0.0;
+real    scheme_kick_peak = 0.0;
+longint scheme_kick_peak_word = -1;
+longint scheme_kick_rearm = 0;  // the look-back of the next kick starts after the last one
+real    scheme_offset_min = 0.0;
+real    scheme_offset_max = 0.0;
+
+// The phase starts again from the offset of stream word first_word
+task automatic scheme_phase_restart(longint first_word);
+  scheme_phase_from = first_word;
+  scheme_phase_on = 1'b1;
+  scheme_phase_word = -1;
+  scheme_phase_words = 0;
+  scheme_phase = 0.0;
+  scheme_slips = 0;
+  scheme_kicks = 0;
+  scheme_kick_word.delete();
+  scheme_kick_size.delete();
+  scheme_kick_open = -1;
+  scheme_kick_rearm = 0;
+  scheme_offset_min = 0.5;
+  scheme_offset_max = -0.5;
+endtask
+
+always @(posedge clk) begin
+  logic signed [NRX_CODE_W-1:0] step;
+  step = $signed(interp_code - scheme_code_last);
+  if (scheme_code_watch && (step > 4 || step < -4)) begin
+    scheme_code_faults++;
+    if (scheme_code_faults <= 5) begin
+      fail($sformatf("the interpolator code moved by %0d steps in one word (%0d to %0d)",
+                     int'(step), scheme_code_last, interp_code));
+    end
+  end
+  scheme_code_last <= interp_code;
+end
+
+always @(posedge clk) begin
+  real offset;
+  real delta;
+  real lowest;
+  if (scheme_phase_on && adc_mode == 2 && adc_valid === 1'b1 && current_word >= scheme_phase_from) begin
+    offset = cdr_offset_now();
+    if (scheme_phase_word < 0 || current_word != scheme_phase_word + 1) begin
+      scheme_phase = offset;
+      scheme_slip_base = offset;
+      scheme_phase_words = 0;
+    end else begin
+      delta = offset - scheme_offset_last;
+      delta = delta - $floor(delta + 0.5);
+      scheme_phase += delta;
+      if (scheme_phase - scheme_slip_base > 0.75 || scheme_phase - scheme_slip_base < -0.75) begin
+        scheme_slips++;
+        scheme_slip_base += (scheme_phase > scheme_slip_base) ? 1.0 : -1.0;
+      end
+    end
+    scheme_offset_last = offset;
+    scheme_phase_word = current_word;
+    if (offset < scheme_offset_min) scheme_offset_min = offset;
+    if (offset > scheme_offset_max) scheme_offset_max = offset;
+    scheme_phase_history[scheme_phase_words%SCHEME_HISTORY] = scheme_phase;
+    scheme_phase_words++;
+
+    if (scheme_kick_open < 0 && scheme_phase_words > SCHEME_KICK_SPAN &&
+        current_word >= scheme_kick_rearm) begin
+      lowest = scheme_phase;
+      for (int i = 1; i <= SCHEME_KICK_SPAN; i++) begin
+        if (scheme_phase_history[(scheme_phase_words-1-i)%SCHEME_HISTORY] < lowest) begin
+          lowest = scheme_phase_history[(scheme_phase_words-1-i)%SCHEME_HISTORY];
+        end
+      end
+      if (scheme_phase - lowest > scheme_kick_rise) begin
+        scheme_kick_open = current_word;
+        scheme_kick_base = lowest;
+        scheme_kick_peak = scheme_phase;
+        scheme_kick_peak_word = current_word;
+        for (int i = 1; i <= SCHEME_KICK_SPAN; i++) begin
+          if (scheme_phase_history[(scheme_phase_words-1-i)%SCHEME_HISTORY] == lowest) begin
+            scheme_kick_open = current_word - i;
+          end
+        end
+      end
+    end else if (scheme_kick_open >= 0) begin
+      if (scheme_phase > scheme_kick_peak) begin
+        scheme_kick_peak = scheme_phase;
+        scheme_kick_peak_word = current_word;
+      end
+      if (current_word >= scheme_kick_open + SCHEME_KICK_SPAN &&
+          current_word >= scheme_kick_peak_word + 16) begin
+        scheme_kicks++;
+        scheme_kick_word.push_back(scheme_kick_open);
+        scheme_kick_size.push_back(scheme_kick_peak - scheme_kick_base);
+        $display("stream word %0d: the phase advanced by %0.3f UI against the line within %0d words",
+                 scheme_kick_open, scheme_kick_peak - scheme_kick_base, SCHEME_KICK_SPAN);
+        scheme_kick_open = -1;
+        scheme_kick_rearm = current_word + SCHEME_KICK_SPAN;
+      end
+    end
+  end
+end
+
+// ENABLE ONLY ON A LINE
+// The port reset is released when slot 0 of the word on the ADC port sits
+// start_phase/16 UI from its eye centre at the reset code, and seq.CTRL = 1
+// follows at once. At P = 8 the case may give the signal-detect levels and a
+// search step, which are written before the enable. Returns the edge of the
+// enable.
+task automatic scheme_enable(longint extra_cycles, output longint enable_edge);
+  longint      reset_edge;
+  logic [31:0] value;
+  real         offset;
+  int          phase16 = 0;
+  cdr_load(extra_cycles);
+  void'($value$plusargs("start_phase=%d", phase16));
+  port_reset_assert();
+  repeat (4) @(posedge clk);
+  cdr_rewind();
+  repeat (HISTORY + 2) @(posedge clk);
+  seq_wait_start_phase(phase16);
+  port_reset_release(reset_edge);
+  offset = cdr_offset_now();
+  $display("port reset released at edge %0d on stream word %0d: slot 0 %0.4f UI from its eye centre (start phase %0d/16 UI, %0.0f ppm)",
+           port_release_edge, current_word, offset, phase16, cdr_ppm);
+  wait_edge(reset_edge + 1);
+  if (limit_value.exists("set_detect_level")) begin
+    value = '0;
+    value[7:0] = 8'(int'(limit("set_detect_level", 16.0)));
+    value[15:8] = 8'(int'(limit("set_loss_level", 8.0)));
+    reg_write("agc.DETECT", value);
+    reg_write("agc.TIME", 32'h0800_0040);
+  end
+  if (limit_value.exists("search_step")) begin
+    reg_read("cdr.SEARCH", value);
+    value[15:0] = 16'(int'(limit("search_step", 0.0)));
+    reg_write("cdr.SEARCH", value);
+  end
+  scheme_poll_clear();
+  scheme_code_watch = 1'b1;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  $display("enable at edge %0d, stream word %0d", enable_edge, current_word);
+endtask
+
+// Polls until data mode within the data-mode bound of the enable. The lane
+// must not fail on the way.
+task automatic scheme_wait_data(longint enable_edge, output longint data_edge);
+  longint stop = enable_edge + longint'(limit("data_bound", real'(SCHEME_DATA_BOUND))) + 256;
+  scheme_wait(ST_DATA, stop, data_edge);
+  if (data_edge < 0) begin
+    seq_report_lane("no data mode");
+    fail($sformatf("no data mode within %0d words of the enable (%s read last, seq.STATUS %h)",
+                   stop - 256 - enable_edge, scheme_state_name(scheme_state), scheme_status));
+    return;
+  end
+  $display("data mode read %0d words after the enable, preset %0d, %0d relocks", data_edge - enable_edge,
+           scheme_status[SEQ_PRESET_LSB+:2], scheme_relocks);
+endtask
+
+task automatic scheme_stop();
+  scheme_phase_on = 1'b0;
+  scheme_code_watch = 1'b0;
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
+// Polls the state for the given words and fails on any read other than DATA
+task automatic scheme_hold_data(longint words, string what);
+  int     state;
+  longint done;
+  longint stop = edge_count + words;
+  int     others = 0;
+  while (edge_count < stop) begin
+    scheme_poll(state, done);
+    if (state != ST_DATA) others++;
+  end
+  if (others != 0) fail($sformatf("%s: %0d reads of seq.STATUS outside data mode", what, others));
+endtask
+
+// No relock, failure or signal loss since the interrupt status was cleared
+task automatic scheme_expect_quiet(string what);
+  expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, what);
+  if (scheme_relocks != 0) fail($sformatf("%s: %0d relocks", what, scheme_relocks));
+endtask
+
+function automatic int scheme_main_tap();
+  return int'(CFG.pre_taps);
+endfunction
+
+// ONE LEVEL OVER THE PRESET SCAN
+// Enable only on the line. When the sequencer is first read in PRESET the
+// stream moves on to the case's run of one level (level_run0_word), so the
+// run covers the scan from its first words. The scan must score only the
+// words that carry data and choose the line's preset (case preset), and the
+// lane must reach data mode with the latency N from the line and the case's
+// symbol error rate away from slips.
+task automatic test_startup_one_level_scan(longint seed);
+  longint enable_edge;
+  longint preset_edge;
+  longint data_edge;
+  longint run_word;
+  longint run_length;
+  int     want;
+  scheme_enable(4000, enable_edge);
+  run_word = longint'(limit("level_run0_word", -1.0));
+  run_length = longint'(limit("level_run0_length", 0.0));
+  want = int'(limit("preset", -1.0));
+  if (run_word < 0 || want < 0) $fatal(1, "the case gives no level run or no preset");
+
+  scheme_wait(ST_PRESET, enable_edge + SCHEME_DATA_BOUND, preset_edge);
+  if (preset_edge < 0) begin
+    seq_report_lane("no preset scan");
+    fail($sformatf("the sequencer never read PRESET within %0d words of the enable (%s read last)",
+                   SCHEME_DATA_BOUND, scheme_state_name(scheme_state)));
+    scheme_stop();
+    return;
+  end
+  if (next_stream_word > run_word) $fatal(1, "the scan started after the level run of the line");
+  @(negedge clk);
+  next_stream_word = run_word;
+  $display("edge %0d: PRESET read at edge %0d, the stream moves on to the run of %0d words of one level at word %0d",
+           edge_count, preset_edge, run_length, run_word);
+
+  scheme_wait_data(enable_edge, data_edge);
+  $display("scan: PRESET entered %0d times, first read at edge %0d, the last visit read from edge %0d to %0d, the run of one level from edge %0d to about %0d",
+           scheme_preset_entries, scheme_first[ST_PRESET], scheme_preset_enter, scheme_last[ST_PRESET],
+           preset_edge, preset_edge + run_length);
+  if (scheme_preset != want) begin
+    fail($sformatf("the scan chose preset %0d after the run of one level, the line's preset is %0d",
+                   scheme_preset, want));
+  end
+  if (data_edge < 0) begin
+    scheme_stop();
+    return;
+  end
+  if (int'(scheme_status[SEQ_PRESET_LSB+:2]) != want) begin
+    fail($sformatf("seq.STATUS.PRESET reads %0d in data mode, the line's preset is %0d",
+                   scheme_status[SEQ_PRESET_LSB+:2], want));
+  end
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode", 1'b1);
+  scheme_hold_data(64, "held data mode");
+  seq_report_lane("data mode");
+  scheme_stop();
+endtask
+
+// OUTER LEVEL IN THE GAIN STEP
+// Enable only on the line. Once the VGA code has held for one and a half
+// windows of the gain loop in the gain step, so that a whole window passed
+// without a step, that code is the settled one, and the stream
+// moves on to the case's run of the outer level. From there to data mode the
+// VGA code must stay within vga_tolerance codes of the settled code, because
+// words of one level carry no amplitude information, and the lane must reach
+// data mode within the data-mode bound with the latency N from the line.
+task automatic test_startup_gain_outer(longint seed);
+  longint      enable_edge;
+  longint      gain_edge;
+  longint      data_edge;
+  longint      held_since;
+  longint      hold;
+  longint      run_word;
+  longint      run_length;
+  longint      done;
+  logic [31:0] value;
+  int          settled;
+  int          tolerance;
+  int          low;
+  int          high;
+  int          state;
+  scheme_enable(4000, enable_edge);
+  run_word = longint'(limit("level_run0_word", -1.0));
+  run_length = longint'(limit("level_run0_length", 0.0));
+  tolerance = int'(limit("vga_tolerance", 1.0));
+  if (run_word < 0) $fatal(1, "the case gives no level run");
+  reg_read("agc.CTRL", value);
+  hold = 3 * (longint'(1) << value[27:24]) / 2;
+
+  scheme_wait(ST_GAIN, enable_edge + SCHEME_DATA_BOUND, gain_edge);
+  if (gain_edge < 0) begin
+    seq_report_lane("no gain step");
+    fail($sformatf("the gain step was never read (%s read last)", scheme_state_name(scheme_state)));
+    scheme_stop();
+    return;
+  end
+  settled = int'(vga_code);
+  held_since = edge_count;
+  state = ST_GAIN;
+  while (state == ST_GAIN && edge_count - held_since < hold) begin
+    scheme_poll(state, done);
+    if (int'(vga_code) != settled) begin
+      settled = int'(vga_code);
+      held_since = edge_count;
+    end
+  end
+  if (state != ST_GAIN) begin
+    seq_report_lane("gain step ended");
+    fail($sformatf("the gain step ended (%s read) before the VGA code held for %0d words", scheme_state_name(state), hold));
+    scheme_stop();
+    return;
+  end
+  if (next_stream_word > run_word) $fatal(1, "the gain step settled after the level run of the line");
+  @(negedge clk);
+  next_stream_word = run_word;
+  $display("edge %0d: VGA code %0d held since edge %0d in the gain step, the stream moves on to the run of %0d words of the outer level at word %0d",
+           edge_count, settled, held_since, run_length, run_word);
+
+  // VGA code from the run to data mode
+  low  = int'(vga_code);
+  high = int'(vga_code);
+  data_edge = -1;
+  while (data_edge < 0 && edge_count < enable_edge + SCHEME_DATA_BOUND + 256) begin
+    scheme_poll(state, done);
+    if (int'(vga_code) < low) low = int'(vga_code);
+    if (int'(vga_code) > high) high = int'(vga_code);
+    if (state == ST_DATA) data_edge = done;
+    if (state == ST_FAIL) break;
+  end
+  $display("VGA code %0d to %0d from the run to data mode, settled code %0d, now %0d, the gain step read until edge %0d",
+           low, high, settled, vga_code, scheme_last[ST_GAIN]);
+  if (low < settled - tolerance || high > settled + tolerance) begin
+    fail($sformatf("the VGA code left %0d +-%0d after the run of the outer level (%0d to %0d)",
+                   settled, tolerance, low, high));
+  end
+  if (data_edge < 0) begin
+    seq_report_lane("no data mode");
+    fail($sformatf("no data mode within %0d words of the enable (%s read last)", SCHEME_DATA_BOUND,
+                   scheme_state_name(scheme_state)));
+    scheme_stop();
+    return;
+  end
+  $display("data mode read %0d words after the enable, preset %0d", data_edge - enable_edge,
+           scheme_status[SEQ_PRESET_LSB+:2]);
+  seq_line_check(longint'(limit("hold_words", 1000.0)), "after data mode", 1'b1);
+  scheme_hold_data(64, "held data mode");
+  seq_report_lane("data mode");
+  scheme_stop();
+endtask
+
+// FALSE-NULL ESCAPE
+// Enable only on the line. After step_after_words words of data mode the line
+// takes a phase step of step_ui UI, which leaves the sampling instant late
+// and near the false null half a UI from the settled phase. The escape must
+// kick the phase by half a UI against the line (within kick_tolerance_ui), the
+// code must never move by more than 4 steps a word, and after recover_words
+// the lane must still be in data mode with no relock, the phase within
+// max_offset_ui of where it settled before the step, and the case's symbol
+// error rate away from slips over hold_words.
+task automatic test_startup_false_null(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  longint step_word;
+  real    step;
+  real    tolerance;
+  real    offset;
+  real    start_offset;
+  scheme_enable(4000, enable_edge);
+  scheme_wait_data(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    scheme_stop();
+    return;
+  end
+  wait_words(longint'(limit("step_after_words", 1024.0)));
+  clear_irq();
+  scheme_relocks = 0;
+  step = limit("step_ui", 0.45);
+  tolerance = limit("kick_tolerance_ui", 0.1);
+  scheme_kick_rise = limit("kick_rise_ui", 0.2);
+  start_offset = cdr_offset_now();
+  step_word = next_stream_word + 1;
+  line_step_word = step_word;
+  line_step_ui = step;
+  scheme_phase_restart(step_word);
+  $display("phase step of %0.3f UI from stream word %0d, line offset %0.3f UI before it", step,
+           step_word, start_offset);
+  scheme_hold_data(longint'(limit("recover_words", 4096.0)), "after the phase step");
+  offset = cdr_offset_now();
+  $display("after the step: %0d kicks, %0d slips, line offset %0.3f UI, %0.3f UI before the step",
+           scheme_kicks, scheme_slips, offset, start_offset);
+  if (scheme_kicks == 0) begin
+    fail("no escape kick after the phase step, so the kick was not measured");
+  end
+  foreach (scheme_kick_size[i]) begin
+    if (scheme_kick_size[i] < 0.5 - tolerance || scheme_kick_size[i] > 0.5 + tolerance) begin
+      fail($sformatf("the kick from stream word %0d moved the phase by %0.3f UI against the line, not half a UI",
+                     scheme_kick_word[i], scheme_kick_size[i]));
+    end
+  end
+  offset = offset - start_offset;
+  offset = offset - $floor(offset + 0.5);
+  if (offset > limit("max_offset_ui", 0.125) || offset < -limit("max_offset_ui", 0.125)) begin
+    fail($sformatf("the phase ends %0.3f UI from where it settled before the step", offset));
+  end
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "after the escape", 1'b1);
+  cdr_check_tracking();
+  scheme_expect_quiet("after the escape");
+  seq_report_lane("after the escape");
+  scheme_stop();
+endtask
+
+// NOISE BURST
+// Enable only on the line. After burst_after_words words of data mode the
+// front end adds Gaussian noise to burst_words words, with a sigma chosen
+// from the active taps so that the noise alone takes burst_share of the
+// slots beyond the lock error of D/4 at the FFE output. A locked lane must not
+// be kicked: no advance of the phase against the line by kick_rise_ui within
+// 40 words, no relock, and after the burst no symbol error away from slips.
+task automatic test_startup_noise_burst(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  longint first_word;
+  real    energy;
+  real    sigma_y;
+  real    quantile;
+  int     tap;
+  scheme_enable(4000, enable_edge);
+  scheme_wait_data(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    scheme_stop();
+    return;
+  end
+  wait_words(longint'(limit("burst_after_words", 1024.0)));
+  clear_irq();
+  scheme_relocks = 0;
+
+  // noise at the ADC for the share of slots beyond D/4 at the FFE output
+  energy = 0.0;
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+    energy += real'(tap * tap);
+  end
+  quantile = limit("burst_quantile", 0.6745);  // two-sided share of 0.5 beyond it
+  sigma_y = (real'(SCHEME_LEVEL[2] - SCHEME_LEVEL[1]) / 4.0) / quantile;
+  burst_sigma_lsb = sigma_y * 256.0 / $sqrt(energy);
+  scheme_kick_rise = limit("kick_rise_ui", 0.2);
+  scheme_phase_restart(next_stream_word);
+  wait_words(SCHEME_KICK_SPAN + 2);
+  first_word = next_stream_word + 1;
+  burst_first_word = first_word;
+  burst_last_word = first_word + longint'(limit("burst_words", 65.0)) - 1;
+  $display("noise burst on stream words %0d to %0d, sigma %0.2f LSB at the ADC for %0.2f LSB at the FFE output (tap energy %0.0f)",
+           burst_first_word, burst_last_word, burst_sigma_lsb, sigma_y, energy);
+  scheme_hold_data(longint'(limit("recover_words", 2048.0)), "after the noise burst");
+  $display("after the burst: %0d kicks, %0d slips, line offset %0.3f to %0.3f UI, now %0.3f UI",
+           scheme_kicks, scheme_slips, scheme_offset_min, scheme_offset_max, cdr_offset_now());
+  if (scheme_kicks != 0) fail($sformatf("the noise burst kicked the locked lane %0d times", scheme_kicks));
+  if (scheme_slips != 0) fail($sformatf("the clock recovery slipped %0d times after the burst", scheme_slips));
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "after the noise burst", 1'b1);
+  scheme_expect_quiet("after the noise burst");
+  seq_report_lane("after the noise burst");
+  scheme_stop();
+endtask
+
+// SETTLE AT LOW SNR
+// Enable only on a line at the SNR of the case. The adaptation step must
+// settle and the lane reach data mode within the data-mode bound, then hold
+// it with the case's symbol error rate away from slips.
+task automatic test_startup_settle(longint seed);
+  longint enable_edge;
+  longint data_edge;
+  scheme_enable(4000, enable_edge);
+  scheme_wait_data(enable_edge, data_edge);
+  if (scheme_first[ST_ADAPT] >= 0) begin
+    $display("ADAPT read from edge %0d to %0d (%0d words)", scheme_first[ST_ADAPT],
+             scheme_last[ST_ADAPT], scheme_last[ST_ADAPT] - scheme_first[ST_ADAPT]);
+  end
+  if (data_edge < 0) begin
+    scheme_stop();
+    return;
+  end
+  clear_irq();
+  seq_line_check(longint'(limit("hold_words", 2000.0)), "after data mode", 1'b1);
+  scheme_hold_data(64, "held data mode");
+  scheme_expect_quiet("held data mode");
+  seq_report_lane("data mode");
+  scheme_stop();
+endtask
+
+// REPEATED CLIP ALARMS
+// Enable only on the line. In data mode the front-end gain rises by
+// clip_gain for clip_words words, clip_bursts times, clip_gap words apart.
+// Each burst clips enough samples of a window to raise the clip alarm, and
+// the VGA steps down. The main cursor is read every sample_words words and
+// must stay below 511, the lane must stay in data mode with no relock, and
+// at least min_alarms VGA steps down must have been seen, so that the case
+// really tests the room of the main cursor.
+task automatic test_startup_clip_alarm(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      stop;
+  int          main_tap;
+  int          highest;
+  int          downs;
+  int          ups;
+  int          start_code;
+  int          bursts;
+  logic [ 5:0] last;
+  scheme_enable(4000, enable_edge);
+  scheme_wait_data(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    scheme_stop();
+    return;
+  end
+  wait_words(longint'(limit("settle_words", 2048.0)));
+  clear_irq();
+  scheme_relocks = 0;
+  read_signed($sformatf("ffe.ACTIVE[%0d]", scheme_main_tap()), 10, main_tap);
+  highest = main_tap;
+  start_code = int'(vga_code);
+  $display("data mode: main cursor %0d, VGA code %0d before the clip bursts", main_tap, start_code);
+  downs = 0;
+  ups = 0;
+  last = vga_code;
+  bursts = int'(limit("clip_bursts", 8.0));
+  for (int b = 0; b < bursts; b++) begin
+    for (int s = 0; s < S; s++) adc_gain[s] = limit("clip_gain", 2.0);
+    stop = edge_count + longint'(limit("clip_words", 128.0));
+    while (edge_count < stop) begin
+      @(posedge clk);
+      if (vga_code < last) downs++;
+      if (vga_code > last) ups++;
+      last = vga_code;
+    end
+    for (int s = 0; s < S; s++) adc_gain[s] = 1.0;
+    stop = edge_count + longint'(limit("clip_gap", 1024.0));
+    while (edge_count < stop) begin
+      read_signed($sformatf("ffe.ACTIVE[%0d]", scheme_main_tap()), 10, main_tap);
+      if (main_tap > highest) highest = main_tap;
+      if (main_tap >= SCHEME_MAIN_LIMIT) begin
+        fail($sformatf("burst %0d: the main cursor reached %0d", b, main_tap));
+        break;
+      end
+      repeat (longint'(limit("sample_words", 32.0))) begin
+        @(posedge clk);
+        if (vga_code < last) downs++;
+        if (vga_code > last) ups++;
+        last = vga_code;
+      end
+    end
+    $display("after clip burst %0d: VGA code %0d, main cursor %0d, %0d steps down and %0d up so far", b,
+             vga_code, main_tap, downs, ups);
+  end
+  $display("clip bursts: VGA code %0d to %0d, %0d steps down, %0d up, highest main cursor %0d", start_code,
+           vga_code, downs, ups, highest);
+  if (downs < int'(limit("min_alarms", 5.0))) begin
+    fail($sformatf("only %0d VGA steps down from %0d clip bursts, so the room of the main cursor was not tested",
+                   downs, bursts));
+  end
+  scheme_hold_data(64, "after the clip bursts");
+  scheme_expect_quiet("after the clip bursts");
+  seq_report_lane("after the clip bursts");
+  scheme_stop();
+endtask
+
+// PRESET LOAD AND APB SWAP ON ONE EDGE
+// On the direct word source, with clean words at the reset levels times two,
+// so that preset 0 slices them exactly. In the scan the load of preset 1 is
+// found by reading the main cursor, and the load of preset 2 is expected
+// SCHEME_PRESET_WORDS edges later. A bank that no preset holds is written to
+// the shadow bank, and an APB swap is timed to act on the expected load of
+// preset 2, offset by seed mod 4 minus 2 edges, so that the seeds cover the
+// two edges the read leaves open and one on either side. After the edge the
+// outcome of Requests that meet must hold (the preset load is taken whole
+// in both banks, target and levels), the scan must end on preset 0 and the
+// lane must reach data mode with the marker latency N.
+task automatic test_startup_swap_at_preset(longint seed);
+  longint      enable_edge;
+  longint      preset_edge;
+  longint      seen;
+  longint      done;
+  longint      expected;
+  longint      swap_edge;
+  logic [31:0] value;
+  logic [31:0] previous;
+  bit          err;
+  int          tap;
+  int          want;
+  int          main_tap = scheme_main_tap();
+  int          state;
+  longint      data_edge;
+  scheme_read_presets();
+  if (scheme_preset_taps[1][main_tap] == scheme_preset_taps[0][main_tap]) begin
+    $fatal(1, "presets 0 and 1 share their main cursor, so the load of preset 1 cannot be seen");
+  end
+  src_state = 31'(seed * 7919 + 1);
+  src_amp = 32;
+  port_reset(4);
+  src_start(SRC_PRBS);
+  reg_write("agc.CTRL", 32'h0400_0001);  // loop on, window 16 words
+  reg_write("agc.TIME", 32'h0800_0032);  // detect time 50, loss time 2048
+  reg_write("cdr.SEARCH", 32'h0020_68DB);  // dwell of 32 words
+  reg_write("seq.TIMEOUT[0]", 32'h0);
+  reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  clear_irq();
+  scheme_poll_clear();
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  scheme_wait(ST_PRESET, enable_edge + 20000, preset_edge);
+  if (preset_edge < 0) begin
+    seq_report_lane("no preset scan");
+    fail($sformatf("the sequencer never read PRESET (%s read last)", scheme_state_name(scheme_state)));
+    manual_data_tail();
+    return;
+  end
+
+  // the load of preset 1, from the main cursor of the active bank
+  seen = -1;
+  previous = '0;
+  while (seen < 0 && edge_count < preset_edge + 4 * SCHEME_PRESET_WORDS) begin
+    apb_transfer(1'b0, reg_addr($sformatf("ffe.ACTIVE[%0d]", main_tap))[11:0], 32'h0, 4'h0, value,
+                 err, done);
+    if (sext(value, 10) == scheme_preset_taps[1][main_tap]) seen = done;
+    else previous = value;
+  end
+  if (seen < 0) begin
+    fail("the main cursor of preset 1 was never read in the scan");
+    manual_data_tail();
+    return;
+  end
+  // read at W, so the load acted at W-2 or W-1
+  expected = seen - 2 + SCHEME_PRESET_WORDS;
+  $display("preset 1 read at edge %0d (main cursor %0d before), preset 2 expected at edge %0d or %0d",
+           seen, sext(previous, 10), expected, expected + 1);
+
+  // a bank that no preset holds
+  for (int unsigned t = 0; t < CFG.taps; t++) begin
+    reg_write($sformatf("ffe.SHADOW[%0d]", t), t == main_tap ? 32'd200 : 32'h0);
+  end
+  swap_edge = expected - 1 + (seed % 4);
+  if (edge_count > swap_edge - 3) $fatal(1, "the shadow writes ran past the swap edge");
+  wait_edge(swap_edge - 3);
+  timed_write("ffe.SWAP", 32'h1, done);
+  $display("APB swap acts at edge %0d (expected load of preset 2 at %0d or %0d)", done + 1, expected,
+           expected + 1);
+  if (done + 1 != swap_edge) fail($sformatf("the swap acted at %0d, not at %0d", done + 1, swap_edge));
+
+  // both banks, the target and the levels hold preset 2, read after the later
+  // of the two edges the load can take
+  wait_edge(expected + 2);
+  for (int unsigned t = main_tap - 1; t <= main_tap + 2; t++) begin
+    want = scheme_preset_taps[2][t];
+    read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+    if (tap != want) fail($sformatf("ACTIVE[%0d] reads %0d after the swap met the load, preset 2 holds %0d", t, tap, want));
+    read_signed($sformatf("ffe.SHADOW[%0d]", t), 10, tap);
+    if (tap != want) fail($sformatf("SHADOW[%0d] reads %0d after the swap met the load, preset 2 holds %0d", t, tap, want));
+  end
+  read_signed("levels.TARGET", 9, tap);
+  if (tap != scheme_preset_target[2]) fail($sformatf("TARGET reads %0d in preset 2, the preset holds %0d", tap, scheme_preset_target[2]));
+  for (int m = 0; m < 4; m++) begin
+    read_signed($sformatf("levels.LEVEL[%0d]", m), 8, tap);
+    if (tap != SCHEME_LEVEL[m]) fail($sformatf("LEVEL[%0d] reads %0d in the scan, expected %0d", m, tap, SCHEME_LEVEL[m]));
+  end
+  if (edge_count >= expected + SCHEME_PRESET_WORDS) fail("the read-back ran into the load of preset 3");
+
+  // the scan ends on preset 0, then data mode
+  scheme_wait(ST_DATA, enable_edge + 20000, data_edge);
+  if (scheme_preset != 0) fail($sformatf("the scan chose preset %0d on clean words, not preset 0", scheme_preset));
+  if (data_edge < 0) begin
+    seq_report_lane("no data mode");
+    fail($sformatf("no data mode after the scan (%s read last)", scheme_state_name(scheme_state)));
+    manual_data_tail();
+    return;
+  end
+  wait_words(2 * N);
+  if (pcs_valid !== 1'b1) fail("PCS valid is low in data mode");
+  seq_report_lane("data mode");
+  src_mode = SRC_OFF;
+  adc_mode = 0;
+  wait_words(N + 4);
+  check_marker_latency(seed);
+  scheme_poll(state, done);
+  if (state != ST_DATA) fail($sformatf("%s read after the marker, not DATA", scheme_state_name(state)));
+endtask
+
+// LONG RUN
+// Enable only on the line, then run_words words of data mode with every group
+// running. The clock recovery must not slip or kick, the mean of cdr.FREQ must lie within max_freq_error_ppm of the
+// line, the main cursor must stay the largest tap, and no symbol may be in
+// error away from slips.
+task automatic test_startup_long_run(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      run;
+  longint      samples;
+  logic [31:0] value;
+  real         freq_sum;
+  real         mean;
+  real         share;
+  real         ratio_first;
+  real         ratio_last;
+  int          lag;
+  int          tap;
+  int          largest;
+  int          largest_index;
+  int          misplaced;
+  int          main_tap = scheme_main_tap();
+  int          pre_value;
+  int          main_value;
+  scheme_enable(4000, enable_edge);
+  scheme_wait_data(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    scheme_stop();
+    return;
+  end
+  clear_irq();
+  scheme_relocks = 0;
+  run = longint'(limit("run_words", 50000.0));
+  lane_report_taps("start of the long run");
+  scheme_kick_rise = limit("kick_rise_ui", 0.2);
+  scheme_phase_restart(next_stream_word);
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_lag_clear();
+  cdr_lag_on = 1'b1;
+  samples = 0;
+  freq_sum = 0.0;
+  misplaced = 0;
+  ratio_first = 0.0;
+  ratio_last = 0.0;
+  while (cdr_last_word < cdr_strict_from + run && cdr_monitor_on) begin
+    wait_words(longint'(limit("sample_words", 256.0)));
+    reg_read("cdr.FREQ", value);
+    freq_sum += cdr_freq_ppm(value);
+    samples++;
+    largest = -1024;
+    largest_index = -1;
+    for (int unsigned t = 0; t < CFG.taps; t++) begin
+      read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+      if (t == main_tap - 1) pre_value = tap;
+      if (t == main_tap) main_value = tap;
+      if (tap > largest) begin
+        largest = tap;
+        largest_index = int'(t);
+      end
+    end
+    if (samples == 1) ratio_first = real'(pre_value) / real'(main_value);
+    ratio_last = real'(pre_value) / real'(main_value);
+    if (largest_index != main_tap) begin
+      misplaced++;
+      if (misplaced <= 5) begin
+        fail($sformatf("stream word %0d: the largest tap %0d is tap %0d, not the main cursor",
+                       cdr_last_word, largest, largest_index));
+      end
+    end
+  end
+  mean = samples > 0 ? freq_sum / real'(samples) : 0.0;
+  cdr_report("long run");
+  cdr_lag_best(lag, share);
+  $display("long run: %0d samples over %0d words, mean frequency %0.3f ppm for a line at %0.1f ppm, c(-1)/c(0) %0.4f at the start and %0.4f at the end",
+           samples, run, mean, cdr_ppm, ratio_first, ratio_last);
+  $display("long run: %0d slips, %0d kicks, line offset %0.3f to %0.3f UI", scheme_slips,
+           scheme_kicks, scheme_offset_min, scheme_offset_max);
+  $display("long run: latency from the line %0d edges (N = %0d), %0.4f of the slots match at it", lag,
+           N, share);
+  lane_report_taps("end of the long run");
+  if (lag != N) fail($sformatf("latency %0d edges from the line, expected N = %0d", lag, N));
+  if (samples == 0) fail("no sample in the long run");
+  if (scheme_slips != 0) fail($sformatf("the clock recovery slipped %0d times", scheme_slips));
+  if (scheme_kicks != 0) fail($sformatf("%0d kicks", scheme_kicks));
+  if (mean - cdr_ppm > limit("max_freq_error_ppm", 1.0) || cdr_ppm - mean > limit("max_freq_error_ppm", 1.0)) begin
+    fail($sformatf("mean frequency %0.3f ppm, line %0.1f ppm", mean, cdr_ppm));
+  end
+  cdr_check_tracking();
+  scheme_hold_data(64, "after the long run");
+  scheme_expect_quiet("after the long run");
+  seq_report_lane("after the long run");
+  scheme_stop();
+endtask
+
+task automatic run_startup_test(string test, longint seed);
+  case (test)
+    "startup_one_level_scan": test_startup_one_level_scan(seed);
+    "startup_gain_outer": test_startup_gain_outer(seed);
+    "startup_false_null": test_startup_false_null(seed);
+    "startup_noise_burst": test_startup_noise_burst(seed);
+    "startup_settle": test_startup_settle(seed);
+    "startup_clip_alarm": test_startup_clip_alarm(seed);
+    "startup_swap_at_preset": test_startup_swap_at_preset(seed);
+    "startup_long_run": test_startup_long_run(seed);
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+endtask
