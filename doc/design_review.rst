@@ -399,7 +399,8 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - Score only words above the density floor and extend a preset's hold
        until it has 56 scored words. A second survey over the lock limit
        returns to the scan.
-     - ``top_seq_one_level_scan_lr_loss22_p200`` (slow, to be written)
+     - ``top_seq_one_level_scan_lr_loss22_p200`` (slow),
+       ``top_seq_one_level_scan_lr_p8_loss22``
    * - During the gain step a run of the outer level on the flat line takes the
        VGA code down 14 codes (3.5 dB), one code every two windows. The step
        can then end on four unchanged windows about 2,000 words after the run
@@ -408,7 +409,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - medium
      - The gain step leaves low-density words out of its windows, as data mode
        does.
-     - ``top_seq_one_level_gain_outer_ll_p8`` (to be written)
+     - ``top_seq_one_level_gain_outer_ll_p8``
    * - The false-null escape moves the code by +4 steps a word for 8 words.
        At +200 ppm, with the frequency left out as in the search kick, that is
        0.30 UI against the line instead of half a UI, and with the frequency
@@ -420,7 +421,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
        kick does (half a UI against the line at any frequency, at most 3.46
        steps a word). The preset turn adds no frequency.
      - ``make formal-cdr_step``, ``cdr_unit``,
-       ``top_cdr_false_null_lr_loss22_p200`` (slow, to be written)
+       ``top_cdr_false_null_lr_loss22_p200`` (slow)
    * - At the SNR where the MLSE gives BER 1e-4 the residual is about 4.7, 5.1
        and 5.4 LSB at 12, 22 and 30 dB (estimate), so 11, 15 and 18 slots a
        word fail the D/4 bound without a decision error. The escape then kicks
@@ -433,7 +434,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
        and the escape kicks only after two windows in a row over its bound
        with the movement test passed.
      - ``top_cdr_jitter_*_1mhz`` (slow) with the gate, ``top_lr_ber_loss30``
-       (slow), ``top_lane_noise_burst_lr_loss22`` (slow, to be written)
+       (slow), ``top_lane_noise_burst_lr_loss22`` (slow)
    * - The settle rule's 2 failures a word needs a residual of at most 3.3 LSB,
        3.0 dB (12 dB) to 4.3 dB (30 dB) above the SNR of BER 1e-4 (estimate). A
        lane on a line with less margin than that never settles and fails after
@@ -441,7 +442,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - medium
      - The settle rule counts slots beyond D/2, with a bound set from the
        target BER.
-     - ``top_seq_enable_only_lr_loss30_low_snr`` (slow, to be written)
+     - ``top_seq_enable_only_lr_loss30_low_snr`` (slow)
    * - The MLSE errors of the 22 and 30 dB lines (7e-5 and 5e-4 in the long
        runs). The gain step allows 16 clipped samples in 8,192, and the note
        reports about 1 in 1,000 on these lines. A main cursor of 1.15 (22 dB)
@@ -462,7 +463,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - medium
      - In data mode the VGA steps up one code while the main cursor is within
        one VGA step of 511 and no window is over the clip limit.
-     - ``top_lane_clip_alarm_lr_loss30`` (slow, to be written)
+     - ``top_lane_clip_alarm_lr_loss30`` (slow)
    * - The gain group and the tie adapt taps 3 and 2, but the FFE ignores
        engine writes to taps pre and pre-1 and ``make formal-ffe_no_mix``
        asserts the engine never names them. The note also gives no path for a
@@ -475,7 +476,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
        with every group frozen, and the interface (Requests that meet) gives
        its order against an APB or engine swap.
      - ``ffe_unit``, ``make formal-ffe_no_mix``, ``top_seq_swap_at_relock_*``,
-       ``top_seq_swap_at_preset_lr_p8`` (to be written)
+       ``top_seq_swap_at_preset_lr_p8``
    * - The 45 GHz flat line slips 913 times in 95,139 words of the long run.
        Preset 0 ties the first pre-cursor to 0, which holds no phase on a
        nearly flat line, and the phase and the target walk together.
@@ -485,7 +486,7 @@ residual at the decision point (D = 32) or from a loss model of the lines
        pre-cursor, which leaves the detector its null at the symmetric phase.
        Neither was run.
      - long runs of ``make startup-model``, ``top_lane_long_run_lr_flat_bw45``
-       (slow, to be written)
+       (slow)
    * - The step bounds of the scheme add up to 23,168 words to phase lock (256
        detect, 8,192 gain, 256 presets, 10,368 for a search at -300 ppm with a
        retry, 4,096 phase), beyond the 20,000-word acquisition bound.
