@@ -281,6 +281,16 @@ task automatic scheme_enable(longint extra_cycles, output longint enable_edge);
   $display("port reset released at edge %0d on stream word %0d: slot 0 %0.4f UI from its eye centre (start phase %0d/16 UI, %0.0f ppm)",
            port_release_edge, current_word, offset, phase16, cdr_ppm);
   wait_edge(reset_edge + 1);
+  scheme_case_setup();
+  scheme_poll_clear();
+  scheme_code_watch = 1'b1;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  $display("enable at edge %0d, stream word %0d", enable_edge, current_word);
+endtask
+
+// The writes a P = 8 case needs before the enable
+task automatic scheme_case_setup();
+  logic [31:0] value;
   if (limit_value.exists("set_detect_level")) begin
     value = '0;
     value[7:0] = 8'(int'(limit("set_detect_level", 16.0)));
@@ -293,10 +303,6 @@ task automatic scheme_enable(longint extra_cycles, output longint enable_edge);
     value[15:0] = 16'(int'(limit("search_step", 0.0)));
     reg_write("cdr.SEARCH", value);
   end
-  scheme_poll_clear();
-  scheme_code_watch = 1'b1;
-  timed_write("seq.CTRL", 32'h1, enable_edge);
-  $display("enable at edge %0d, stream word %0d", enable_edge, current_word);
 endtask
 
 // Polls until data mode within the data-mode bound of the enable. The lane
@@ -401,64 +407,73 @@ task automatic test_startup_one_level_scan(longint seed);
 endtask
 
 // OUTER LEVEL IN THE GAIN STEP
-// Enable only on the line. Once the VGA code has held for one and a half
-// windows of the gain loop in the gain step, so that a whole window passed
-// without a step, that code is the settled one, and the stream
-// moves on to the case's run of the outer level. From there to data mode the
-// VGA code must stay within vga_tolerance codes of the settled code, because
-// words of one level carry no amplitude information, and the lane must reach
-// data mode within the data-mode bound with the latency N from the line.
+// Enable only on the line, taken to the end of the gain step, where the VGA
+// code has settled. The port reset then starts the lane again from code 0,
+// and once the gain step has brought the code within vga_tolerance + 1 of the
+// settled code the stream moves on to the case's run of the outer level. Two
+// starts on the same line settle up to two codes apart. From the run to data
+// mode the VGA code must not fall by more than one code and not rise beyond
+// vga_tolerance above the settled code, because words of one level carry no
+// amplitude information. It must end within vga_tolerance of the settled
+// code, and the lane must reach data mode within the data-mode bound with the
+// latency N from the line.
 task automatic test_startup_gain_outer(longint seed);
-  longint      enable_edge;
-  longint      gain_edge;
-  longint      data_edge;
-  longint      held_since;
-  longint      hold;
-  longint      run_word;
-  longint      run_length;
-  longint      done;
-  logic [31:0] value;
-  int          settled;
-  int          tolerance;
-  int          low;
-  int          high;
-  int          state;
+  longint enable_edge;
+  longint preset_edge;
+  longint gain_edge;
+  longint data_edge;
+  longint run_word;
+  longint run_length;
+  longint done;
+  int     settled;
+  int     start_code;
+  int     tolerance;
+  int     low;
+  int     high;
+  int     state;
   scheme_enable(4000, enable_edge);
   run_word = longint'(limit("level_run0_word", -1.0));
   run_length = longint'(limit("level_run0_length", 0.0));
   tolerance = int'(limit("vga_tolerance", 1.0));
   if (run_word < 0) $fatal(1, "the case gives no level run");
-  reg_read("agc.CTRL", value);
-  hold = 3 * (longint'(1) << value[27:24]) / 2;
 
-  scheme_wait(ST_GAIN, enable_edge + SCHEME_DATA_BOUND, gain_edge);
-  if (gain_edge < 0) begin
-    seq_report_lane("no gain step");
-    fail($sformatf("the gain step was never read (%s read last)", scheme_state_name(scheme_state)));
+  // settled code of the first start
+  scheme_wait(ST_PRESET, enable_edge + SCHEME_DATA_BOUND, preset_edge);
+  if (preset_edge < 0) begin
+    seq_report_lane("no end of the gain step");
+    fail($sformatf("the first gain step never ended (%s read last)", scheme_state_name(scheme_state)));
     scheme_stop();
     return;
   end
   settled = int'(vga_code);
-  held_since = edge_count;
+  $display("first start: the gain step ended, read at edge %0d, VGA code %0d", preset_edge, settled);
+
+  // second start, with the run as the code comes within one of it
+  scheme_code_watch = 1'b0;
+  port_reset(4);
+  scheme_case_setup();
+  scheme_poll_clear();
+  scheme_code_watch = 1'b1;
+  timed_write("seq.CTRL", 32'h1, enable_edge);
+  $display("second start: enable at edge %0d, stream word %0d", enable_edge, current_word);
+  scheme_wait(ST_GAIN, enable_edge + SCHEME_DATA_BOUND, gain_edge);
   state = ST_GAIN;
-  while (state == ST_GAIN && edge_count - held_since < hold) begin
+  while (gain_edge >= 0 && state == ST_GAIN && int'(vga_code) < settled - tolerance - 1) begin
     scheme_poll(state, done);
-    if (int'(vga_code) != settled) begin
-      settled = int'(vga_code);
-      held_since = edge_count;
-    end
   end
-  if (state != ST_GAIN) begin
-    seq_report_lane("gain step ended");
-    fail($sformatf("the gain step ended (%s read) before the VGA code held for %0d words", scheme_state_name(state), hold));
+  if (gain_edge < 0 || state != ST_GAIN) begin
+    seq_report_lane("second gain step");
+    fail($sformatf("the second gain step ended (%s read) before the VGA code came within %0d of %0d",
+                   scheme_state_name(scheme_state), tolerance + 1, settled));
     scheme_stop();
     return;
   end
-  if (next_stream_word > run_word) $fatal(1, "the gain step settled after the level run of the line");
+  if (next_stream_word > run_word) $fatal(1, "the gain step came near its code after the level run of the line");
   @(negedge clk);
   next_stream_word = run_word;
-  $display("edge %0d: VGA code %0d held since edge %0d in the gain step, the stream moves on to the run of %0d words of the outer level at word %0d",
-           edge_count, settled, held_since, run_length, run_word);
+  start_code = int'(vga_code);
+  $display("edge %0d: VGA code %0d in the gain step, the stream moves on to the run of %0d words of the outer level at word %0d",
+           edge_count, vga_code, run_length, run_word);
 
   // VGA code from the run to data mode
   low  = int'(vga_code);
@@ -473,9 +488,13 @@ task automatic test_startup_gain_outer(longint seed);
   end
   $display("VGA code %0d to %0d from the run to data mode, settled code %0d, now %0d, the gain step read until edge %0d",
            low, high, settled, vga_code, scheme_last[ST_GAIN]);
-  if (low < settled - tolerance || high > settled + tolerance) begin
-    fail($sformatf("the VGA code left %0d +-%0d after the run of the outer level (%0d to %0d)",
-                   settled, tolerance, low, high));
+  if (low < start_code - 1 || high > settled + tolerance) begin
+    fail($sformatf("the VGA code ran from %0d to %0d after the run of the outer level began at %0d, the first start settled at %0d",
+                   low, high, start_code, settled));
+  end
+  if (int'(vga_code) < settled - tolerance || int'(vga_code) > settled + tolerance) begin
+    fail($sformatf("the VGA code is %0d at the end, the first start settled at %0d +-%0d", vga_code,
+                   settled, tolerance));
   end
   if (data_edge < 0) begin
     seq_report_lane("no data mode");
