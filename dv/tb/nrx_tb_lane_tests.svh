@@ -119,18 +119,19 @@ task automatic lane_signal_back();
   adc_silent = 1'b0;
 endtask
 
-task automatic lane_freeze(logic [2:0] bits);
+task automatic lane_freeze(logic [NRX_GROUPS-1:0] bits);
   logic [31:0] value;
   reg_read("adapt.CTRL", value);
-  value[2:0] = bits;
+  value[NRX_GROUPS-1:0] = bits;
   reg_write("adapt.CTRL", value);
 endtask
 
 // RELOCK
-// In data mode the FFE group is frozen by software, a changed bank is written
-// to the shadow bank and the line goes silent. The swap is timed to act on the
+// In data mode the FFE and gain groups are frozen by software, since the
+// engine owns the shadow bank while either runs. A changed bank is written to
+// the shadow bank and the line goes silent. The swap is timed to act on the
 // edge at which loss of signal relocks the lane, and the whole bank must be
-// active after it. The FFE group is released and the signal returns; once the
+// active after it. Every group is released and the signal returns; once the
 // lane is in the adaptation step the line goes silent again, which must relock it
 // from there. A case can freeze more groups over the first silence with
 // silence_freeze. With the signal back the lane must reach data mode with the
@@ -163,7 +164,7 @@ task automatic test_lane_relock(longint seed);
   seq_report_lane("first data mode");
 
   // loss of signal in data mode, with a swap on the relock edge
-  lane_freeze(3'(int'(limit("silence_freeze", 1.0))) | 3'b001);
+  lane_freeze(NRX_GROUPS'(int'(limit("silence_freeze", 1.0)) | (1 << NRX_GROUP_FFE) | (1 << NRX_GROUP_GAIN)));
   wait_words(8);
   for (int unsigned t = 0; t < CFG.taps; t++) begin
     read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
@@ -192,7 +193,7 @@ task automatic test_lane_relock(longint seed);
   seq_report_lane("relock from data mode");
 
   // signal back, then loss of signal in the adaptation step
-  lane_freeze(3'b000);
+  lane_freeze('0);
   clear_irq();
   seq_seen_clear();
   lane_signal_back();
@@ -290,7 +291,7 @@ task automatic test_lane_levels(longint seed);
     return;
   end
   seq_line_check(longint'(limit("hold_words", 2000.0)), "with offset and compression", 1'b1);
-  lane_freeze(3'b111);
+  lane_freeze('1);
   wait_words(8);
   for (int m = 0; m < 4; m++) read_signed($sformatf("levels.LEVEL[%0d]", m), 8, level[m]);
   read_signed("levels.TARGET", 9, target);
@@ -333,10 +334,11 @@ task automatic test_lane_levels(longint seed);
 endtask
 
 // FROZEN SCALED TAPS
-// The designed taps scaled by tap_scale, written by software with the FFE
-// group frozen. The levels and target run, so the learned outer level spacing
-// must carry the scale against the designed one, within level_scale_tol, and
-// the lane must reach the case's symbol error rate.
+// The designed taps scaled by tap_scale, written by software with the FFE and
+// gain groups frozen. The levels and target run and the levels own the scale,
+// so the learned outer level spacing must carry the scale against the
+// designed one, within level_scale_tol, and the lane must reach the case's
+// symbol error rate.
 task automatic test_lane_frozen_scale(longint seed);
   longint enable_edge;
   longint data_edge;
@@ -390,7 +392,7 @@ task automatic test_lane_long_run(longint seed);
     return;
   end
   run = longint'(limit("run_words", 50000.0));
-  lane_freeze(3'b000);
+  lane_freeze('0);
   wait_words(8);
   read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps), 10, main_tap);
   read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps - 1), 10, pre_tap);

@@ -21,6 +21,7 @@ from scipy import signal, special
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import adapt_model  # noqa: E402
 import channel  # noqa: E402
 import float_model  # noqa: E402
 from link_prep import CONFIGS, register_addresses, to_field  # noqa: E402
@@ -212,6 +213,15 @@ def main():
         coef = [int(value) for value in design.taps_q]
         target = design.target_q
         levels = [int(value) for value in design.levels_q]
+        # The running gain group keeps the outer span the levels are loaded
+        # with, so a case that runs it loads the design levels and taps scaled
+        # to the design spacing.
+        if case.get("design_spacing", False):
+            factor = adapt_model.SPACING / float(design.levels[2] - design.levels[1])
+            scaled = np.floor(np.asarray(design.taps) * float_model.COEF_ONE * factor + 0.5)
+            limit = 1 << (float_model.COEF_W - 1)
+            coef = [int(value) for value in np.clip(scaled, -limit, limit - 1)]
+            levels = list(adapt_model.RESET_ACC_LEVELS)
     if target < case.get("min_target", -128):
         sys.exit(f"target register {target} below the case's minimum {case['min_target']}")
 
