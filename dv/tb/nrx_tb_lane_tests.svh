@@ -13,6 +13,7 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
   longint      acq_limit;
   longint      fail_edge;
   logic [31:0] value;
+  logic [31:0] ctrl;
   real         scale;
   real         offset;
   int          delta;
@@ -75,8 +76,16 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
   clear_irq();
   seq_seen_clear();
 
+  // The gain group ties the first pre-cursor to the chosen preset, so a case
+  // can load the preset of its own line instead of the scan's choice. The
+  // scan scores the best word of 8 slots at P = 8, where preset 0 often ties.
+  ctrl = 32'h1;
+  if (limit("preset", -1.0) >= 0.0) begin
+    ctrl[4] = 1'b1;
+    ctrl[9:8] = 2'(int'(limit("preset", 0.0)));
+  end
   software_taps_keep();
-  timed_write("seq.CTRL", 32'h1, enable_edge);
+  timed_write("seq.CTRL", ctrl, enable_edge);
   software_taps_restore(acq_limit);
   seq_wait_outcome(edge_count + acq_limit + 200, data_edge, fail_edge);
   seq_check_grid_point();
