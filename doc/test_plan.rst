@@ -98,8 +98,8 @@ tracking kick from a false null                   model test ``test_cdr_false_nu
 every control output known after reset            ``top_reset_known_*``, ``make gate``
 VGA step in data mode, no error                   ``top_lane_vga_step_*_p8_loss12``
 scale frozen, learned spacing                     ``top_lane_frozen_scale_*_p8_loss12``
-front-end offset and compression, level tables    ``top_lane_levels_*_p8_loss12`` (LR lines known failures)
-relock on a lossy line                            ``top_lane_relock_*`` (known failures)
+front-end offset and compression, level tables    ``top_lane_levels_*_p8_loss12`` (the compression lines fail, the LR ones known failures)
+relock on a lossy line                            ``top_lane_relock_*`` (known failures except ``top_lane_relock_lr_p8_loss22``)
 50,000 words at +200 ppm, slips matched to wraps  ``top_lane_long_run_*_loss12`` (slow)
 ================================================  ==============================================================================================
 

@@ -161,16 +161,25 @@ it does with its scale, its levels and a relock. The P = 8 lines are in CI
 and hold the search on one grid point (``cdr.SEARCH.STEP`` = 0), because the
 reset grid is 800 ppm apart at P = 8.
 
+Where the gain group runs, a case loads its MMSE design scaled to the design
+spacing with the levels -48, -16, 16 and 48, because the group keeps the outer
+span it loads. It also forces the preset of its own line, because the first
+pre-cursor is tied to the chosen preset and the scan, which scores the best
+word of 8 slots at P = 8, often ties to preset 0. The frozen-scale cases
+freeze the gain group with the FFE group, so that the levels carry the scale.
+
 =======================================================  =================================  =========================================================
 Test                                                     Line                               Result
 =======================================================  =================================  =========================================================
-``top_lane_vga_step_lr_p8_loss12``, ``_ll_``             12 dB, VGA code step 0 to 1        pass, no error away from slips in 16,016 symbols
-``top_lane_levels_offset_lr_p8_loss12``                  12 dB, front-end offset            pass
-``top_lane_levels_ll_p8_loss12``                         12 dB, offset and compression      pass
-``top_lane_levels_lr_p8_loss12``                         12 dB, offset and compression      known failure, SER 4.3e-3
-``top_lane_levels_compression_lr_p8_loss12``             12 dB, 10% compression, +100 ppm   known failure, SER 4.0e-3
-``top_lane_frozen_scale_lr_p8_loss12``, ``_ll_``         12 dB, scale frozen                pass, spacing 0.886 and 0.900 of the design (0.9 +- 0.03)
-``top_lane_relock_lr_p8_loss22``, ``_ll_``               22 dB, relock                      known failures
+``top_lane_vga_step_lr_p8_loss12``, ``_ll_``             12 dB, VGA code step 0 to 1        pass, no error in 16,016 symbols before or after the step
+``top_lane_levels_offset_lr_p8_loss12``                  12 dB, front-end offset            pass, no error, 0 of 31 table values differ
+``top_lane_levels_ll_p8_loss12``                         12 dB, offset and compression      fails, no data mode (open fault below)
+``top_lane_levels_lr_p8_loss12``                         12 dB, offset and compression      known failure, no data mode
+``top_lane_levels_compression_lr_p8_loss12``             12 dB, 10% compression, +100 ppm   known failure, no data mode
+``top_lane_frozen_scale_lr_p8_loss12``                   12 dB, scale frozen                pass, spacing 0.893 of the design (0.9 +- 0.03)
+``top_lane_frozen_scale_ll_p8_loss12``                   12 dB, scale frozen                fails, no data mode (open fault below)
+``top_lane_relock_lr_p8_loss22``                         22 dB, relock                      pass, no error after either data mode, latency 15
+``top_lane_relock_ll_p8_loss22``                         22 dB, relock                      known failure
 ``top_lane_relock_lr_loss22_p200``, ``_ll_loss22_m200``  22 dB, relock, P = 128 (slow)      known failures
 ``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures, kept for diagnosis
 ``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass, 50,196 words, mean 200.118 ppm, latency 7
@@ -180,20 +189,23 @@ Test                                                     Line                   
 Both long runs see 1,285 slips, each matched to a wrap, and 363 (LL) and 344
 (LR) errors, all beside slips.
 
-Two design faults show in these runs and are open:
+Three design faults show in these runs and are open:
 
 - On a silent line the decisions alternate between the inner levels, so every
   word has P transitions and the density floor never holds the engine or the
-  clock recovery. Over 2,058 silent words in data mode the inner levels fall
-  from +-13 to +-1 and the target rises from between 64 and 70 to between 86
-  and 94. Over silence in the FFE step the frequency moves from 100.1 to 52.6
-  ppm (LR) and from -93.5 to 177.6 ppm (LL), and no run reaches data mode
-  after a relock from the FFE step. The bank swap on the relock edge is taken
-  whole. Gating the engine and the integral path on the gain loop's low words
-  may fix it.
-- The long-reach build loses SER under 10% front-end compression and the
-  low-latency build does not. Every threshold, speculative threshold and
-  reference matches its formula, and the cause is not found.
+  clock recovery. On ``top_lane_relock_ll_p8_loss22`` the inner levels fall
+  from 15 to 5 over the silence in data mode and to 1 over the silence in the
+  adaptation step, and after the second relock that step ends at its timeout.
+  The long-reach line reaches data mode after both relocks. The bank swap on
+  the relock edge is taken whole.
+- With the reset settle fields a good window has at most 4 large errors in
+  256 updates. Under 10% front-end compression the lane makes 5 to 134 a
+  window, and no window of any group is good in 19,000 words of the
+  adaptation step, in both builds.
+- With the FFE and gain groups frozen on ``top_lane_frozen_scale_ll_p8_loss12``
+  the sampling phase wanders over the whole UI through the adaptation step,
+  59 to 107 of 256 updates a window are large errors and the frequency ends
+  at -347.4 ppm on a +100 ppm line. The long-reach line settles.
 
 The gain loop's data-mode rule is checked in the lane by
 ``top_seq_agc_data_mode_ll_p8``, and the false-null escape by the late-start
