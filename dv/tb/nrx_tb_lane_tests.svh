@@ -13,6 +13,7 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
   longint      acq_limit;
   longint      fail_edge;
   logic [31:0] value;
+  logic [31:0] ctrl;
   real         scale;
   real         offset;
   int          delta;
@@ -75,8 +76,16 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
   clear_irq();
   seq_seen_clear();
 
+  // The gain group ties the first pre-cursor to the chosen preset, so a case
+  // can load the preset of its own line instead of the scan's choice. The
+  // scan scores the best word of 8 slots at P = 8, where preset 0 often ties.
+  ctrl = 32'h1;
+  if (limit("preset", -1.0) >= 0.0) begin
+    ctrl[4] = 1'b1;
+    ctrl[9:8] = 2'(int'(limit("preset", 0.0)));
+  end
   software_taps_keep();
-  timed_write("seq.CTRL", 32'h1, enable_edge);
+  timed_write("seq.CTRL", ctrl, enable_edge);
   software_taps_restore(acq_limit);
   seq_wait_outcome(edge_count + acq_limit + 200, data_edge, fail_edge);
   seq_check_grid_point();
@@ -119,18 +128,19 @@ task automatic lane_signal_back();
   adc_silent = 1'b0;
 endtask
 
-task automatic lane_freeze(logic [2:0] bits);
+task automatic lane_freeze(logic [NRX_GROUPS-1:0] bits);
   logic [31:0] value;
   reg_read("adapt.CTRL", value);
-  value[2:0] = bits;
+  value[NRX_GROUPS-1:0] = bits;
   reg_write("adapt.CTRL", value);
 endtask
 
 // RELOCK
-// In data mode the FFE group is frozen by software, a changed bank is written
-// to the shadow bank and the line goes silent. The swap is timed to act on the
+// In data mode the FFE and gain groups are frozen by software, since the
+// engine owns the shadow bank while either runs. A changed bank is written to
+// the shadow bank and the line goes silent. The swap is timed to act on the
 // edge at which loss of signal relocks the lane, and the whole bank must be
-// active after it. The FFE group is released and the signal returns; once the
+// active after it. Every group is released and the signal returns; once the
 // lane is in the adaptation step the line goes silent again, which must relock it
 // from there. A case can freeze more groups over the first silence with
 // silence_freeze. With the signal back the lane must reach data mode with the
@@ -163,7 +173,7 @@ task automatic test_lane_relock(longint seed);
   seq_report_lane("first data mode");
 
   // loss of signal in data mode, with a swap on the relock edge
-  lane_freeze(3'(int'(limit("silence_freeze", 1.0))) | 3'b001);
+  lane_freeze(NRX_GROUPS'(int'(limit("silence_freeze", 1.0)) | (1 << NRX_GROUP_FFE) | (1 << NRX_GROUP_GAIN)));
   wait_words(8);
   for (int unsigned t = 0; t < CFG.taps; t++) begin
     read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
@@ -192,7 +202,7 @@ task automatic test_lane_relock(longint seed);
   seq_report_lane("relock from data mode");
 
   // signal back, then loss of signal in the adaptation step
-  lane_freeze(3'b000);
+  lane_freeze('0);
   clear_irq();
   seq_seen_clear();
   lane_signal_back();
@@ -290,7 +300,7 @@ task automatic test_lane_levels(longint seed);
     return;
   end
   seq_line_check(longint'(limit("hold_words", 2000.0)), "with offset and compression", 1'b1);
-  lane_freeze(3'b111);
+  lane_freeze('1);
   wait_words(8);
   for (int m = 0; m < 4; m++) read_signed($sformatf("levels.LEVEL[%0d]", m), 8, level[m]);
   read_signed("levels.TARGET", 9, target);
@@ -333,10 +343,11 @@ task automatic test_lane_levels(longint seed);
 endtask
 
 // FROZEN SCALED TAPS
-// The designed taps scaled by tap_scale, written by software with the FFE
-// group frozen. The levels and target run, so the learned outer level spacing
-// must carry the scale against the designed one, within level_scale_tol, and
-// the lane must reach the case's symbol error rate.
+// The designed taps scaled by tap_scale, written by software with the FFE and
+// gain groups frozen. The levels and target run and the levels own the scale,
+// so the learned outer level spacing must carry the scale against the
+// designed one, within level_scale_tol, and the lane must reach the case's
+// symbol error rate.
 task automatic test_lane_frozen_scale(longint seed);
   longint enable_edge;
   longint data_edge;
@@ -390,7 +401,7 @@ task automatic test_lane_long_run(longint seed);
     return;
   end
   run = longint'(limit("run_words", 50000.0));
-  lane_freeze(3'b000);
+  lane_freeze('0);
   wait_words(8);
   read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps), 10, main_tap);
   read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps - 1), 10, pre_tap);
