@@ -70,9 +70,19 @@ task automatic lane_start(output longint enable_edge, output longint data_edge);
   reg_write("seq.TIMEOUT[3]", 32'h0);
   reg_write("seq.ACQ_LIMIT", 32'(acq_limit));
   reg_write("lane.IRQ_ENABLE", 32'h1FFF);
+  // The groups keep the steps, gear and settle error limit these start-ups
+  // were tuned with: steps of 1/16 LSB for the FFE, target and level groups,
+  // 1/8 LSB for the first 4,096 updates, and a sixteenth of a window's
+  // updates. The gain group keeps its reset step.
   reg_read("adapt.CTRL", value);
   value[NRX_GROUPS-1:0] = NRX_GROUPS'(int'(limit("freeze", 0.0)));
+  value[19:8] = 12'h444;
   reg_write("adapt.CTRL", value);
+  reg_read("adapt.START", value);
+  value[7:4] = 4'd3;
+  value[11:8] = 4'd12;
+  value[23:20] = 4'd4;
+  reg_write("adapt.START", value);
   clear_irq();
   seq_seen_clear();
 
