@@ -80,6 +80,10 @@ task automatic test_apb_smoke(longint seed);
       // gain loop off so that the manual codes reach the ports
       if (regs[i].name == "adc_if.CTRL") wdata[2:0] = 3'b111;
       if (regs[i].name == "agc.CTRL") wdata[0] = 1'b0;
+      // ADAPT_MANUAL only with ENABLE, so that the sequencer keeps every group
+      // frozen. A released gain group loads the main cursor of the active bank
+      // into its accumulator, which keeps it once frozen again.
+      if (regs[i].name == "seq.CTRL" && wdata[1]) wdata[0] = 1'b1;
       lanes = strobe_mask(strb);
       expected = ((value & ~lanes) | (wdata & lanes)) & regs[i].mask;
       apb_write(regs[i].addr, wdata, err, strb);
