@@ -401,7 +401,10 @@ endtask
 // INTERMITTENT SIGNAL
 // The signal drops for longer than the loss time before each acquisition ends
 // (the phase never locks), so loss of signal relocks the lane again and again;
-// the acquisition timer runs on and the limit fails the lane.
+// the acquisition timer runs on and the limit fails the lane in PHASE. A burst
+// lasts 1,000 words because the lane reaches PHASE about 740 words after the
+// signal starts, and a silence in FREQ would end on that step's timeout of
+// 1,000 words before the loss time of 2,048 words.
 task automatic test_seq_intermittent(longint seed);
   longint enable_edge;
   longint fail_edge;
@@ -414,7 +417,7 @@ task automatic test_seq_intermittent(longint seed);
   fail_edge = -1;
   for (int round = 0; round < 6 && fail_edge < 0; round++) begin
     src_start(SRC_PRBS);
-    wait_words(600);
+    wait_words(1000);
     src_start(SRC_SILENT);
     wait_words(2200);
     wait_state(NRX_SEQ_FAIL, 1, fail_edge);
@@ -424,7 +427,7 @@ task automatic test_seq_intermittent(longint seed);
     fail("the intermittent signal kept the lane out of failure");
     return;
   end
-  expect_reg("seq.STATUS", 32'h0000_031F, 32'h0000_0218, "intermittent signal");
+  expect_reg("seq.STATUS", 32'h0000_F31F, 32'h0000_5218, "intermittent signal");
   expect_reg("lane.IRQ_STATUS", 32'h0000_00A0, 32'h0000_00A0, "intermittent signal");
   manual_data_tail();
 endtask
