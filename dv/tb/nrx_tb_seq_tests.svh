@@ -595,7 +595,9 @@ task automatic test_seq_agc_overshoot(longint seed);
   @(negedge clk);
   next_stream_word = 0;
   adc_mode = 2;
+  software_taps_keep();
   timed_write("seq.CTRL", 32'h1, enable_edge);
+  software_taps_restore(6000);
   wait_state(NRX_SEQ_DATA, 6000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode before the overshoot");
@@ -620,7 +622,9 @@ endtask
 // With the front-end model and the gain loop running: in data mode the ADC
 // gain drops by 3 dB, which takes the amplitude out of the target band
 // without clipping, and the VGA code must not move. Then a burst of clipping
-// (ADC gain x 4) must step the code down and never up. Before that, a sub-ADC
+// (ADC gain x 4) must step the code down and never up. The line is 3 dB below
+// that of the set-up throughout, so that the loop settles about 12 codes above
+// the bottom of the VGA range and has room to step down. Before that, a sub-ADC
 // write is refused while the sequencer runs the offset loop and accepted once
 // seq.CTRL.ADC_MANUAL hands the loops back to adc_if.CTRL, whose reset
 // freezes hold them.
@@ -629,11 +633,13 @@ task automatic test_seq_agc_data_mode(longint seed);
   longint      enable_edge;
   longint      data_edge;
   logic [31:0] value;
+  logic [31:0] amplitude;
   bit          err;
   int          moves;
   int          ups;
   int          downs;
   logic [ 5:0] last;
+  real         line_gain = 0.708;
   if (!$value$plusargs("wave=%s", path)) $fatal(1, "no +wave=FILE");
   wave = new(path, counts_per_lsb);
   port_reset(4);
@@ -643,8 +649,11 @@ task automatic test_seq_agc_data_mode(longint seed);
   clear_irq();
   @(negedge clk);
   next_stream_word = 0;
+  for (int s = 0; s < S; s++) adc_gain[s] = line_gain;
   adc_mode = 2;
+  software_taps_keep();
   timed_write("seq.CTRL", 32'h1, enable_edge);
+  software_taps_restore(6000);
   wait_state(NRX_SEQ_DATA, 6000, data_edge);
   if (data_edge < 0) begin
     fail("no data mode before the amplitude change");
@@ -663,7 +672,7 @@ task automatic test_seq_agc_data_mode(longint seed);
   wait_words(200);
 
   // 3 dB weaker, no clipping: 30 windows of 16 words
-  for (int s = 0; s < S; s++) adc_gain[s] = 0.708;
+  for (int s = 0; s < S; s++) adc_gain[s] = 0.708 * line_gain;
   moves = 0;
   last = vga_code;
   repeat (480) begin
@@ -672,15 +681,16 @@ task automatic test_seq_agc_data_mode(longint seed);
     last = vga_code;
   end
   reg_read("agc.STATUS", value);
+  reg_read("agc.AMPLITUDE", amplitude);
   $display("3 dB weaker in data mode: VGA code %0d, %0d moves, amplitude %0.2f, %0d clipped samples a window",
-           vga_code, moves, real'(value[15:0]) / 256.0, value[31:16]);
+           vga_code, moves, real'(amplitude[15:0]) / 256.0, value[31:16]);
   if (moves != 0) fail($sformatf("the VGA code moved %0d times without clipping in data mode", moves));
-  if (real'(value[15:0]) / 256.0 > 62.0) begin
+  if (real'(amplitude[15:0]) / 256.0 > 62.0) begin
     fail("the weaker line left the amplitude within the target band, so the case tests nothing");
   end
 
   // clipping burst: 10 windows
-  for (int s = 0; s < S; s++) adc_gain[s] = 4.0;
+  for (int s = 0; s < S; s++) adc_gain[s] = 4.0 * line_gain;
   ups = 0;
   downs = 0;
   last = vga_code;
@@ -693,7 +703,7 @@ task automatic test_seq_agc_data_mode(longint seed);
   $display("clipping burst in data mode: VGA code %0d, %0d steps down, %0d up", vga_code, downs, ups);
   if (downs == 0) fail("the clipping burst did not step the VGA code down");
   if (ups != 0) fail("the VGA code stepped up in data mode");
-  for (int s = 0; s < S; s++) adc_gain[s] = 1.0;
+  for (int s = 0; s < S; s++) adc_gain[s] = line_gain;
   wait_words(64);
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the clipping burst");
   adc_mode = 0;
