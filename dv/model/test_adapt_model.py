@@ -858,7 +858,9 @@ def test_closed_loop_gain_group():
         assert levels[3] - levels[0] == 72, levels
         assert abs(int(lane.fields.active[pre]) - 154) <= 8, lane.fields.active
         assert lane.fields.active[pre - 1] == 0  # preset 0 ties the first pre-cursor to 0
-        assert list(lane.adapt.tap) == [int(v) for v in lane.fields.active]
+        # the bank takes the accumulators once a burst, and the main cursor
+        # moves by less than one LSB between two bursts at this step
+        assert all(abs(int(a) - int(b)) <= 1 for a, b in zip(lane.adapt.tap, lane.fields.active))
 
 
 def test_apb_writes_refused_while_a_group_runs():
