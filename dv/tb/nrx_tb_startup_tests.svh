@@ -17,7 +17,7 @@ localparam int SEQ_PRESET_LSB = 28;  // seq.STATUS.PRESET, the chosen preset onc
 localparam int SCHEME_DATA_BOUND = 40000;  // words from the enable to data mode
 localparam int SCHEME_MAIN_LIMIT = 511;
 localparam int SCHEME_PRESET_WORDS = 64;
-localparam int SCHEME_LEVEL[4] = '{-48, -16, 16, 48};
+localparam int SCHEME_LEVEL[4] = '{-36, -12, 12, 36};
 
 // Presets of the start-up model for this build's taps, from +presets=FILE:
 // one preset a line, the target (x128) and then the taps
