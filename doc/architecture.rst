@@ -15,7 +15,7 @@ property of the pipeline and never of the traffic.
        ^        skew codes               |   final         |                 |
        |                                 +--> nrx_mlse ----+-----------------+ (LR build)
    interp code <-- nrx_cdr <---------------------------------+
-   vga/ctle    <-- registers (manual)   nrx_levels --> thresholds and references
+   vga/ctle    <-- nrx_agc (gain loop)  nrx_levels --> thresholds and references
    apb <--> nrx_regs <--> every unit
 
 Builds and configuration
@@ -115,9 +115,10 @@ Datapath arithmetic
                   Gray 0, 1, 2, 3 -> bits 00, 01, 11, 10 in data[2m+1:2m]
 
 The FFE sum is exact and runs across word boundaries. The reset levels are
--96, -32, 32 and 96 and the reset target 0. The symbol before the first slot
-of a word is the last decision of the previous valid word, and 0 after a
-reset.
+the grid levels -36, -12, 12 and 36 of the design spacing D = 24, and the
+reset taps and target are those of preset 0 (main cursor 96, a = -5/128).
+The symbol before the first slot of a word is the last decision of the
+previous valid word, and 0 after a reset.
 
 Clock recovery and slips
 ------------------------
@@ -159,20 +160,23 @@ meet (Interface, Requests that meet).
 Loops and sequencing
 --------------------
 
-One sign-sign LMS engine, shared in time, adapts the FFE taps (all but the
-main cursor and the first pre-cursor), the target and the four levels. The
-gain loop steps the VGA code toward an amplitude target below clipping, and
-in data mode it and the sub-ADC loops hold on low-density words. The clock
-recovery searches the frequency on a 50 ppm grid, because a proportional loop
-cannot pull in 200 ppm through its delay, then tracks and reports phase lock.
-The sequencer runs these in order under an acquisition timer that a relock
-does not clear, and relock never resets the datapath, so the latency does not
-move. It also schedules the sub-ADC loops, the offset loop from the gain step
-on and the skew loop from phase lock on, while the sub-ADC gain loop stays
-with software. In data mode the gain loop steps the VGA code only down, on
-persistent clipping. Each is specified in its unit note.
+One sign-sign LMS engine, shared in time, adapts the FFE taps, the target
+and the four levels. The main cursor is the lane's digital gain and adapts in
+a gain group with its own freeze, and the first pre-cursor is tied to it at
+the ratio of the chosen preset, which holds the sampling phase. While the
+gain group runs the levels keep the design span 3D, so the scale has one
+owner. The gain loop steps the VGA code toward a mean ADC magnitude of 28,
+below clipping, and in data mode it and the sub-ADC loops hold on
+low-density words. In data mode the VGA code steps only down, and only when a
+window's clip count exceeds four times the clip limit.
 
-A revised start-up for the lossy lines, with presets for the frequency
-search, a phase reference and a trust gate on the integral path, is worked
-out in a floating-point model and described in the note Start-up scheme. It
-is not yet in the bit-accurate model or the RTL.
+The sequencer runs the start-up under an acquisition timer that a relock
+does not clear: signal detect, the gain step, a scan of four FFE presets
+while the clock recovery sweeps the phase, a frequency search on a 50 ppm
+grid (a proportional loop cannot pull in 200 ppm through its delay), phase
+lock, adaptation and data mode. A relock never resets the datapath, so the
+latency does not move. The sequencer also schedules the sub-ADC loops, the
+offset and gain loops from the gain step on and the skew loop from the
+adaptation step on, and the clock recovery's integral trust gate from the
+adaptation step on. Each is specified in its unit note, and the scheme and
+its numbers come from the note Start-up scheme.
