@@ -449,9 +449,10 @@ Known limits
 - The phase tie takes the first pre-cursor of the preset, not of the channel,
   so with the FFE group running alone a cold start still needs that tap
   programmed or a phase with a small pre-cursor.
-- The presets of the phase tie are those of the long-reach table in every
-  configuration, and ``nrx_top`` ties ``preset_i`` to 0 until the sequencer
-  reports its choice.
+- ``nrx_top`` drives ``preset_i`` from the sequencer's last preset load,
+  which is 0 after the port reset. Until the sequencer loads another preset,
+  a running gain group therefore takes preset 0's rules: the first pre-cursor
+  and the first post-cursor are driven towards 0 and the target is held.
 - The outer pair holds when either outer level would saturate, so the span is
   kept but the pair stops following the signal at the ends of the range.
 - The start-up mode needs a still sampling phase.
