@@ -86,17 +86,19 @@ An APB write completing at W is acted on at E = W+1.
 The FFE keeps a copy of ``adapt_owns_i`` one edge old to judge APB writes by
 the ownership the register block saw.
 
-=============================  =========================  ============================  ============================================
+=============================  =========================  ============================  ==================
 ``adapt_owns_i`` before E-1    ``adapt_owns_i`` before E  APB write at E                Engine write at E
-=============================  =========================  ============================  ============================================
+=============================  =========================  ============================  ==================
 low                            low                        accepted                      ignored
 low                            high                       accepted                      ignored
 high                           low                        ignored                       ignored
-high                           high                       ignored (refused at W)        accepted, except to taps ``pre`` and ``pre-1``
-=============================  =========================  ============================  ============================================
+high                           high                       ignored (refused at W)        accepted
+=============================  =========================  ============================  ==================
 
-At most one source writes the shadow bank at an edge, and an accepted APB write
-is never lost when ownership rises behind it. Swaps are not owned.
+The engine may write every tap below T, the main cursor and the first
+pre-cursor included, because the gain group adapts them. At most one source
+writes the shadow bank at an edge, and an accepted APB write is never lost
+when ownership rises behind it. Swaps are not owned.
 
 ``rst_ni`` loads both banks with preset 0 (the main cursor at 96 and every
 other tap at 0 in every configuration) and clears ``swapped`` and the
@@ -125,7 +127,7 @@ behaviour because every copy loads the same input. The proof closes only while
 the products are plain signed multiplications added in the order of the
 direct convolution with the rounding half last. A second harness,
 ``ffe_no_mix_adapt``, takes ``nrx_adapt`` as the writer and also asserts that
-every engine write is owned on both edges and never names a held tap (BMC depth
+every engine write is owned on both edges and names a tap below T (BMC depth
 12, k-induction depth 6). The checker also runs as assertions in the unit and
 engine testbenches.
 
