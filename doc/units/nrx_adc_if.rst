@@ -103,9 +103,9 @@ W+2. The register block refuses it while the loop runs, so a write and an
 update never meet. The skew codes have no write.
 
 The freeze bits in ``ctrl_i`` are the ones in use, not the register fields.
-While the sequencer is enabled with ``seq.CTRL.ADC_MANUAL`` at 0 it drives the
-offset and skew freezes by its state, and the gain freeze always comes from
-``adc_if.CTRL`` (sequencer notes, Sub-ADC loops).
+While the sequencer is enabled with ``seq.CTRL.ADC_MANUAL`` at 0 it drives all
+three freezes by its state (sequencer notes, Sub-ADC loops), and otherwise
+they come from ``adc_if.CTRL``.
 
 Reset and registers
 -------------------
