@@ -468,7 +468,7 @@ Known limits
 
 - Jitter near the crossover is amplified, about 2.4 times at 4 MHz, which is
   the price of the gain at 1 MHz with 13 words of delay.
-- The reset gains are right only at the design spacing of 32. While the gain
+- The reset gains are right only at the design spacing of 24. While the gain
   group is frozen and the levels hold another spacing, the loop gain is off by
   the square of the ratio until software sets the trim and the shifts.
 - The tracking kick sees a false null only with the lock error near a quarter
