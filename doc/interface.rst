@@ -280,14 +280,17 @@ APB write at W, group starts running after W           The write reaches the uni
                                                        edges after taking ownership, so the written value is
                                                        loaded. No coefficient steps.
 APB swap and engine swap on one edge                   One swap, which includes the engine's last tap write.
-APB swap while the FFE group runs                      Taken, copying the shadow bank as it stands.
+APB swap while the FFE or gain group runs              Taken, copying the shadow bank as it stands.
 APB shadow write and an engine swap at W+1             The write is in the copy.
 Freeze during an engine bank burst                     The burst ends when a group it writes stops, the written
                                                        taps stay in the shadow bank, no swap.
 A swap and a relock                                    Both take effect, because a relock edge loads no preset and
                                                        the sequencer never touches the datapath reset.
-A preset load and a tap write or a swap on one edge    The preset is taken in both banks, the write and the swap
-                                                       are lost.
+A preset load and a tap write or a swap on one edge    The preset is taken in both banks, the APB write and swap
+                                                       are lost. An engine write or swap cannot meet a load,
+                                                       because the sequencer loads only in ``PRESET`` and on
+                                                       the edge into ``FREQ``, with every group frozen since
+                                                       ``DETECT``.
 A preset load and a level or target write on one edge  The grid levels and the preset's target are taken.
 APB and engine write of one field of the levels        Cannot happen (a write is refused while owned and the engine
                                                        loads four edges after taking ownership). Should both
