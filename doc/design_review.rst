@@ -23,7 +23,9 @@ Plan review
        towards 0.
      - high
      - The detector uses r(k) = L(d(k)) + a.L(d(k-1)) and rests at the 1+aD
-       target. The first pre-cursor tap is held like the main cursor.
+       target. The first pre-cursor tap was held like the main cursor. Both
+       now adapt in the gain group, the first pre-cursor tied to the chosen
+       preset's ratio.
      - ``top_cdr_target_*_unclipped`` (slow)
    * - Holding the whole loop for 2,000 one-level words at +200 ppm stops the
        code, and 51 symbols are lost with no slip flag.
@@ -77,8 +79,8 @@ Plan review
        leaves about 0.13 UI pp of the 1 MHz jitter untracked.
      - medium
      - Both paths merged into the accumulator edge, the external delay bounded
-       at 3 words, a gain trim from the level spacing, an integral zero near
-       2.4 MHz and a direct term.
+       at 3 words, a gain trim (now fixed at 12 for the design spacing of 24),
+       an integral zero near 2.4 MHz and a direct term.
      - ``top_cdr_jitter_*_1mhz``, ``top_cdr_jitter_*_20mhz`` (slow)
    * - The target runs need at least 135,000 words at P = 128, beyond the CI
        aim if each run acquires afresh.
@@ -169,6 +171,8 @@ Start-up additions
      - high
      - While the start-up aid will follow, every survey goes on to its best
        point, and the sequencer returns to the search once after the aid.
+       Since replaced by the preset scan. The aid and the second search are
+       removed, and a survey over the lock limit starts another survey.
      - ``seq_unit``. The 30 dB start-ups ``top_seq_acquire_*_loss30_*`` and
        ``top_adapt_cold_*_loss30`` (slow) still fail (known issue)
    * - A fixed phase dwell entered the FFE step with the loop still moving.
@@ -226,6 +230,8 @@ Unattended start-up
        levels.
      - medium
      - The sequencer drives the gain trim from the learned level spacing.
+       Since replaced by fixed gains for the spacing of 24, which the gain
+       group holds. The sequencer no longer drives the trim.
      - ``seq_unit``, ``make formal-seq_progress``
    * - The clip hold walked the VGA code down one chance window at a time on
        the 12 dB line.
@@ -243,24 +249,25 @@ Unattended start-up
    * - With the target held at 0 the FFE tried to equalize the whole channel
        and the 22 dB cold start timed out.
      - high
-     - The target runs with the taps and levels from the FFE step on.
+     - The target runs with the taps and levels from the FFE step on. Every
+       group now runs from ``ADAPT`` on, and a preset load sets the target.
      - ``top_adapt_cold_lr_loss12`` (slow). ``top_adapt_cold_ll_loss22`` and
        ``top_adapt_cold_lr_loss22`` fail (known issue)
    * - On the flat channel the start-up aid followed an open-eye search and
        the frequency ran to a clamp.
      - high
      - When the first search's best count is within the lock limit, the aid
-       and the second search are skipped.
+       and the second search are skipped. Since removed with the aid.
      - ``seq_unit``. ``top_seq_enable_only_*_flat_*`` (slow) reach data mode
        but miss on SER (known issue)
 
 Start-up revision
 -----------------
 
-Part of the fixes below is in the RTL (the gain loop's data-mode rule and
-thresholds formed from the learned levels). The rest is worked out in the
-floating-point start-up model (Start-up scheme) and not yet built. The last column gives the tests and runs
-that cover each case, and a test that still fails is a known failure.
+The fixes below were worked out in the floating-point start-up model
+(Start-up scheme), and the Fix column says whether each is built in the RTL.
+The last column gives the tests and runs that cover each case, and a test
+that still fails is a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +283,9 @@ that cover each case, and a test that still fails is a known failure.
      - high
      - The gate applies only from phase lock on. The acquisition frequency
        comes from a mechanism that the floating-point start-up model shows to
-       work on the closed eye.
+       work on the closed eye. Built. The sequencer sets the trust gate in
+       ``ADAPT`` and ``DATA`` only, and the frequency search runs on the
+       preset chosen by the scan.
      - ``top_seq_enable_only_*_loss22_*`` and ``top_seq_enable_only_*_loss30_*``
        (slow), ``top_seq_enable_only_ll_p8_loss12_p200``,
        ``top_seq_enable_only_lr_p8_loss22_p200`` and the re-acquisitions of
@@ -286,7 +295,10 @@ that cover each case, and a test that still fails is a known failure.
        only a wrap was flagged.
      - high
      - The pinned quantity shows no mean drift, the main cursor stays on its
-       tap, and the mean frequency stays within 1 ppm of the line.
+       tap, and the mean frequency stays within 1 ppm of the line. Built as
+       the tie of the first pre-cursor to the main cursor at the preset's
+       ratio (engine notes, Phase tie). The three figures are the pass
+       criteria of the covering runs.
      - ``top_lane_long_run_ll_loss12`` and ``top_lane_long_run_lr_loss12``
        (slow), and the long runs of ``make startup-model``
    * - The detector gain on the reset coefficients is about a quarter at 30 dB
@@ -295,10 +307,13 @@ that cover each case, and a test that still fails is a known failure.
      - medium
      - The acquisition gain comes from a measured detector gain, or from a
        start shown to keep the spread within the margin. The tracking gains
-       are fixed.
+       are fixed. The fixed gains are built (trim 12, kp 0, ki 5 and lead 2 at
+       reset, not driven by the sequencer). No measured acquisition gain is
+       built. The fast and slow settings reset equal, so the acquisition
+       runs on the tracking gains.
      - ``make startup-model`` measures the acquisition detector gain (3,081,
        4,623 and 5,299 at 12, 22 and 30 dB, 2,881 on the flat line with a
-       45 GHz limit). No RTL test yet.
+       45 GHz limit, all at the earlier spacing of 32). No RTL test yet.
    * - With the FFE group frozen the main cursor no longer regulates the scale
        while the levels' common scale is pinned, so a lane 10% off nominal
        gain keeps its outer thresholds about 1.6 dB off. A VGA step in data
@@ -306,7 +321,9 @@ that cover each case, and a test that still fails is a known failure.
      - high
      - The main cursor joins a gain group with its own freeze, so the scale
        has one owner in every mode. In data mode the VGA steps only on a
-       clip-rate alarm.
+       clip-rate alarm. Built (``adapt.CTRL.FREEZE_GAIN``, and in data mode
+       a step down only when a window's clip count exceeds four times the
+       clip limit).
      - ``top_lane_frozen_scale_lr_p8_loss12``,
        ``top_lane_frozen_scale_ll_p8_loss12``,
        ``top_lane_vga_step_lr_p8_loss12``, ``top_lane_vga_step_ll_p8_loss12``
@@ -317,20 +334,22 @@ that cover each case, and a test that still fails is a known failure.
      - medium
      - Decision thresholds, speculative thresholds and MLSE references are all
        formed from the learned levels and a. Only the lock bounds, failure
-       margins, detector gain and step sizes are design constants.
+       margins, detector gain and step sizes are design constants. Built.
      - ``top_lane_levels_offset_lr_p8_loss12``,
        ``top_lane_levels_ll_p8_loss12``, ``top_lane_levels_lr_p8_loss12`` and
        ``top_lane_levels_compression_lr_p8_loss12``, the last two known
        failures
 
-Before it is built, the start-up scheme was worked through with each line at
+Before it was built, the start-up scheme was worked through with each line at
 +200 ppm, loss of signal in the adaptation step, a swap on the relock word, a
 target near 1 and a run of one level in every step. The rows below are the
-cases that fail or are at risk on the scheme as the note states it. The start-up
-model was not rerun for them. Figures marked as estimates come from a Gaussian
-residual at the decision point (D = 32) or from a loss model of the lines
-(skin and dielectric loss fitted to the loss at Nyquist, whose MMSE taps at
-12, 22 and 30 dB come within a few LSB of presets 1 to 3).
+cases that fail or are at risk on the scheme as the note then stated it, and
+the Fix column says whether each fix is now built. The start-up model was not
+rerun for them. Every figure in the rows that depends on the scale is of the
+earlier spacing D = 32 and was not redone at 24. Figures marked as estimates come from a Gaussian
+residual at the decision point or from a loss model of the lines (skin and
+dielectric loss fitted to the loss at Nyquist, whose MMSE taps at 12, 22 and
+30 dB come within a few LSB of presets 1 to 3).
 
 .. list-table::
    :header-rows: 1
@@ -345,9 +364,10 @@ residual at the decision point (D = 32) or from a loss model of the lines
        +-48, every slot fails the D/4 bound by 16 LSB, all four presets score
        128 and preset 0 wins the tie, so a 22 or 30 dB line never locks.
      - high
-     - Every preset load also loads the levels -48, -16, 16 and 48, which the
-       preset table then holds.
-     - ``seq_unit`` (preset load, to be written),
+     - Every preset load also loads the grid levels. Built. ``nrx_levels``
+       takes -36, -12, 12 and 36 (D = 24) on every load, over both other
+       writers.
+     - ``seq_unit`` (preset loads), ``levels_unit`` (grid levels on a load),
        ``top_seq_enable_only_*_loss22_*`` and
        ``top_seq_enable_only_*_loss30_*`` (slow)
    * - The note fixes the loop gains and the failure bound, but the unit notes
@@ -357,8 +377,11 @@ residual at the decision point (D = 32) or from a loss model of the lines
        design gain across the lines) and a lock error of 12 instead of 8.
      - medium
      - The scheme gives the trim, the lock error and the reset shifts it
-       needs (trim 15 with kp 1, ki 6 and lead 2, lock error 8), and the
-       sequencer notes drop the spacing rules.
+       needs, and the sequencer notes drop the spacing rules. Built with the
+       values of D = 24: trim 12 with kp 0, ki 5 and lead 2, and lock error
+       6, all register resets. The sequencer does not drive the trim (clock
+       recovery notes, Loop gains). Trim 15 with kp 1 and ki 6 and lock
+       error 8 were the values for D = 32.
      - ``seq_unit``, ``cdr_unit``, ``top_cdr_jitter_*_1mhz`` (slow)
    * - A preset scores from its fifth word, but a new bank reaches a word's
        failure count 7 edges later (bank at edge 3, count at edge 10), plus the
@@ -370,8 +393,11 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - high
      - Score a word only when the bank that equalized it holds the preset (a
        tag carried from edge 3 to edge 10), or skip at least 8 words. At
-       +200 ppm the 56 words left still sweep 76 steps, more than a UI.
-     - ``seq_unit`` (preset boundary, to be written),
+       +200 ppm the 56 words left still sweep 76 steps, more than a UI. Built
+       as the skip. Counting from the first word on the preset's bank, the
+       first 8 words of each preset are not scored (sequencer notes, Preset
+       scan). The tag is not built.
+     - ``seq_unit`` (skipped words),
        ``top_lane_relock_lr_loss22_p200`` (slow)
    * - Loss of signal in the adaptation step or in data mode on a lossy line.
        With a above 0 the silent input is decided 1, 2, 1, 2, so no word is
@@ -386,7 +412,10 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - Hold every adaptation group, the first pre-cursor tie, the sub-ADC
        loops and the integral path on words whose magnitude sum is below the
        loss level, in every state from the gain step on, and load the levels
-       with every preset.
+       with every preset. The level load is built. The hold on words below
+       the loss level is not built. The engine and the clock recovery's
+       detector skip only low-density words, and the sub-ADC loops hold on
+       them only in data mode.
      - ``top_seq_loss_in_adapt_lr_loss22_p200`` (slow, to be written),
        ``top_lane_relock_lr_loss22_p200`` (slow)
    * - 2,000 words of one level over the 256-word preset scan. Every preset
@@ -398,7 +427,11 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - high
      - Score only words above the density floor and extend a preset's hold
        until it has 56 scored words. A second survey over the lock limit
-       returns to the scan.
+       returns to the scan. Partly built. Words below the density floor are
+       not scored, and a preset without a dense word scores 255. The hold is
+       not extended (every preset keeps 64 words), and no step returns to the
+       scan. A survey over the lock limit starts another survey until the
+       ``FREQ`` timeout fails the step.
      - ``top_seq_one_level_scan_lr_loss22_p200`` (slow),
        ``top_seq_one_level_scan_lr_p8_loss22``
    * - During the gain step a run of the outer level on the flat line takes the
@@ -408,7 +441,8 @@ residual at the decision point (D = 32) or from a loss model of the lines
        levels at 48, and after the gain step nothing raises the code.
      - medium
      - The gain step leaves low-density words out of its windows, as data mode
-       does.
+       does. Not built. The update hold covers data mode only (sequencer
+       notes, What each state drives).
      - ``top_seq_one_level_gain_outer_ll_p8``
    * - The false-null escape moves the code by +4 steps a word for 8 words.
        At +200 ppm, with the frequency left out as in the search kick, that is
@@ -419,7 +453,9 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - high
      - Kick by 1 step plus f for 32 words, as the clock recovery's tracking
        kick does (half a UI against the line at any frequency, at most 3.46
-       steps a word). The preset turn adds no frequency.
+       steps a word). The preset turn adds no frequency. Built. The tracking
+       kick is the escape, and the sweep adds no frequency and holds f (clock
+       recovery notes, Loop filter and Phase lock).
      - ``make formal-cdr_step``, ``cdr_unit``,
        ``top_cdr_false_null_lr_loss22_p200`` (slow)
    * - At the SNR where the MLSE gives BER 1e-4 the residual is about 4.7, 5.1
@@ -432,7 +468,10 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - high
      - The escape and the gate count slots beyond D/2 (0.4 a word at 5.4 LSB),
        and the escape kicks only after two windows in a row over its bound
-       with the movement test passed.
+       with the movement test passed. Not built. The escape and the gate
+       count slots beyond the lock error (6, D/4), and the escape kicks on a
+       window over its bound that passes the movement test after a passed
+       window (clock recovery notes, Phase lock).
      - ``top_cdr_jitter_*_1mhz`` (slow) with the gate, ``top_lr_ber_loss30``
        (slow), ``top_lane_noise_burst_lr_loss22`` (slow)
    * - The settle rule's 2 failures a word needs a residual of at most 3.3 LSB,
@@ -441,7 +480,9 @@ residual at the decision point (D = 32) or from a loss model of the lines
        24,576 words.
      - medium
      - The settle rule counts slots beyond D/2, with a bound set from the
-       target BER.
+       target BER. Not built. The settle rule counts errors beyond a quarter
+       of the inner spacing, at most 1/64 of the updates at reset (engine
+       notes, Settle status).
      - ``top_seq_enable_only_lr_loss30_low_snr`` (slow)
    * - The MLSE errors of the 22 and 30 dB lines (7e-5 and 5e-4 in the long
        runs). The gain step allows 16 clipped samples in 8,192, and the note
@@ -452,7 +493,11 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - high
      - Confirm with a long run with the ADC range widened. If clipping is the
        cause, hold the clip rate near 1e-5 (2.6 dB less signal) and lower D
-       to 24, so that the 30 dB main cursor stays near 460, below 511.
+       to 24, so that the 30 dB main cursor stays near 460, below 511. Built
+       in another form. D is 24 and the gain loop's target is 28, at which
+       the model clips no sample on the lossy lines. The model's runs with
+       and without clipping are in the start-up note (Start-up scheme, ADC
+       range).
      - long runs of ``make startup-model`` with the ADC range widened (to be
        written), ``top_lr_ber_loss22``, ``top_lr_ber_loss30`` (slow)
    * - In data mode the VGA steps only down, on the clip alarm. Each step
@@ -462,7 +507,8 @@ residual at the decision point (D = 32) or from a loss model of the lines
        code afterwards.
      - medium
      - In data mode the VGA steps up one code while the main cursor is within
-       one VGA step of 511 and no window is over the clip limit.
+       one VGA step of 511 and no window is over the clip limit. Not built.
+       In data mode the VGA code never steps up.
      - ``top_lane_clip_alarm_lr_loss30`` (slow)
    * - The gain group and the tie adapt taps 3 and 2, but the FFE ignores
        engine writes to taps pre and pre-1 and ``make formal-ffe_no_mix``
@@ -474,7 +520,10 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - The engine's burst writes all T taps. A preset load is a third bank
        request that loads both banks, the target and the levels at one edge
        with every group frozen, and the interface (Requests that meet) gives
-       its order against an APB or engine swap.
+       its order against an APB or engine swap. Built. The FFE takes engine
+       writes of every tap, a burst writes all T taps while both tap groups
+       run, and the engine harness of ``make formal-ffe_no_mix`` asserts
+       ownership and a tap below T for every engine write.
      - ``ffe_unit``, ``make formal-ffe_no_mix``, ``top_seq_swap_at_relock_*``,
        ``top_seq_swap_at_preset_lr_p8``
    * - The 45 GHz flat line slips 913 times in 95,139 words of the long run.
@@ -484,7 +533,11 @@ residual at the decision point (D = 32) or from a loss model of the lines
      - On preset 0 the target is held at 0 (a two-pole 45 GHz model puts the
        best a at 0.03) and the first post-cursor is tied to the first
        pre-cursor, which leaves the detector its null at the symmetric phase.
-       Neither was run.
+       Built in changed form. On preset 0 the target is held at the preset's
+       -5/128, the target of the 45 GHz line, and the first post-cursor is
+       tied to the main cursor at ratio 0 (engine notes, Preset 0). The model
+       runs behind the change are in the start-up note (Start-up scheme,
+       Phase reference).
      - long runs of ``make startup-model``, ``top_lane_long_run_lr_flat_bw45``
        (slow)
    * - The step bounds of the scheme add up to 23,168 words to phase lock (256
@@ -492,5 +545,6 @@ residual at the decision point (D = 32) or from a loss model of the lines
        retry, 4,096 phase), beyond the 20,000-word acquisition bound.
      - medium
      - Bound the gain step at 4,096 words, with the VGA reset code near its
-       settled range, which gives 19,072 words.
+       settled range, which gives 19,072 words. Not built. The gain step's
+       timeout resets to 8,192 words and the VGA code to 0.
      - ``make formal-seq_progress``, ``top_seq_acquire_*`` (slow)
