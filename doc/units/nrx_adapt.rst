@@ -352,7 +352,7 @@ dropped when the group is unloaded at E+1.
 
 With the reset fields (windows of 256 updates, limit 2, four windows,
 ``settle_errors`` 6) this is the rule of the start-up scheme: slicer failures
-(the large errors, 4·|e| above the inner spacing, D/4 at the design spacing)
+(the large errors, ``4·|e|`` above the inner spacing, D/4 at the design spacing)
 at most 1/64 of the updates, every level 15% to 35% of the decisions, the
 outer span within D/8 of 3D, the main cursor moved by at most 2 LSB and a
 below 7/8. The span holds by construction while the gain group runs, and while
