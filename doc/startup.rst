@@ -6,13 +6,15 @@ signal scale, what holds the sampling phase while the FFE adapts, how the
 frequency is found on the closed eye of a long channel, and when the
 sequencer may call the lane settled. We settled the mechanisms and their
 numbers in a floating-point model of the whole start-up at P = 128
-(``dv/model/startup_model.py``) before any RTL or bit-accurate model is
-changed. The model reuses the channel model, the gain loop, the sub-ADC loop
-sums, the frequency search and the MLSE of the existing models, and it keeps
-the lane's fixed-point shape: 8-bit samples, 10-bit taps, a 6-bit
-interpolator code of 64 steps a UI moving at most 4 steps a word, and a loop
-delay of 13 words from a sampled word to the first word sampled with its
-correction (12 words of loop bound plus the word itself).
+(``dv/model/startup_model.py``) before the RTL and the bit-accurate model
+were changed. Both now follow the scheme, and where the RTL differs from the
+model this note says so and names the unit note. The model reuses the
+channel model, the gain loop, the sub-ADC loop sums, the frequency search and
+the MLSE of the existing models, and it keeps the lane's fixed-point shape:
+8-bit samples, 10-bit taps, a 6-bit interpolator code of 64 steps a UI moving
+at most 4 steps a word, and a loop delay of 13 words from a sampled word to
+the first word sampled with its correction (12 words of loop bound plus the
+word itself).
 
 Signal scale
 ------------
@@ -160,6 +162,10 @@ crosses a whole UI within 47 words and every preset is seen at its best
 phase. A preset scores the fewest slicer failures of any one word after its
 first 4 words, and the lowest score wins (the earlier preset on a tie). This
 costs 256 words, a failure counter, a minimum register and one comparator.
+The RTL leaves out the first 8 words of each preset and every word below the
+clock recovery's density floor, and takes 264 words for the scan. It also
+loads the grid levels with every preset, which the model keeps from the
+start until the adaptation step (sequencer notes, Preset scan).
 
 With the chosen preset loaded the frequency search runs as today: a survey
 of the 50 ppm grid from -300 to +300 ppm with a 384-word dwell, failures
@@ -250,7 +256,7 @@ Clock recovery
      - Mueller-Muller sum over the word, references from the learned levels
        and a, no gain trim
    * - Proportional gain
-     - 1.47e-5 code steps a word per unit detector sum
+     - 2.61e-5 code steps a word per unit detector sum
    * - Direct term
      - 4 times the proportional term, not integrated
    * - Integral gain
@@ -281,6 +287,13 @@ about 2 to 1. The flat line with the 45 GHz limit settles 0.21 UI early
 times its design gain. No table maps the learned spacing to a loop gain.
 The ideal flat line has no slope at all (about 5), which is the first
 failure below.
+
+The RTL reaches the raised gain with a fixed gain trim of 12, because the
+shifts kp 0, ki 5 and lead 2 are at their ends. Its escape is the clock
+recovery's tracking kick, which moves the code by one step plus the
+frequency a word for 32 words. It starts only on a window that is over the
+same bound, passes the movement test and follows a passed window (clock
+recovery notes, Loop gains and Phase lock).
 
 Sequencer
 ---------
@@ -329,7 +342,11 @@ falling common gain. The model takes a skew code step as 1/256 UI.
 
 After the gain step the VGA steps only when a 64-word window holds more than
 64 clipped samples (four times the clip limit). A VGA step inside the
-adaptation made the gain group hunt.
+adaptation made the gain group hunt. The RTL applies this rule in data mode
+only and runs the gain loop by its normal rule from the gain step to the
+adaptation step (sequencer notes, Known limits). Its gain step ends on the
+first decided window that asks for no step the code can take, not on four
+unchanged windows (gain loop notes, Window and step).
 
 The tap step is 1/4 LSB a word for the first 2,048 words after the release,
 1/16 LSB after it in the adaptation step and 1/64 LSB in data mode. The
