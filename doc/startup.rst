@@ -47,10 +47,10 @@ levels carry the scale as they do today.
 
 The main cursor that the gain group settles at follows the channel, because on
 a lossy line the equalized main cursor is a small part of the ADC signal that
-the gain loop regulates. In the matrix it settles at 95 to 97 (flat), 99 to
-102 (flat with the 45 GHz limit), 206 to 232 (12 dB), 310 to 326 (22 dB) and
-452 to 467 (30 dB). The largest tap of every design is the main cursor, so 30
-dB keeps at least 44 LSB of room below the tap limit of 511.
+the gain loop regulates. In the matrix it settles at 96 to 99 (flat with the
+45 GHz limit), 206 to 232 (12 dB), 310 to 326 (22 dB) and 452 to 467
+(30 dB). The largest tap of every design is the main cursor, so the 30 dB
+line keeps at least 44 LSB of room below the tap limit of 511.
 
 The spacing is the largest that fits the 30 dB line at the gain loop's
 target (see ADC range), because tap rounding is costly on the lossy lines.
@@ -276,11 +276,11 @@ pulse, which still depends on the channel. With the chosen preset and the
 grid levels at the lane's settled phase the model measures 1,788 (12 dB),
 2,532 (22 dB) and 3,083 (30 dB) a word per code step, so the loop runs at
 0.92 to 1.58 times its design gain on the lossy lines, within its margin of
-about 2 to 1. The flat line with the 45 GHz limit settles 0.21 UI early
-(see Phase reference), where the slope is 724 and the loop runs at 0.37
-times its design gain. No table maps the learned spacing to a loop gain.
-The ideal flat line has no slope at all (about 5), which is the first
-failure below.
+about 2 to 1. The flat line with the 45 GHz limit settles 0.07 UI early
+(see Phase reference), where the slope is 159 and the loop runs at 0.08
+times its design gain, which is listed below. No table maps the learned
+spacing to a loop gain. The ideal flat line has no slope at all (about 5
+with the target held at 0), which is the first failure below.
 
 Sequencer
 ---------
@@ -422,35 +422,35 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat
      - -200
      - 0 of 4
-     - 7,170 to 7,170
-     - 8,194 to 8,194
-     - 705 / 1,309,440
-     - 74, 0
-     - 0
-     - 11.08
+     - never
+     - never
+     - none
+     - none
+     - none
+     - none
    * - flat
      - +0
-     - 3 of 4
-     - 5,634 to 5,634
-     - 6,658 to 6,658
-     - 1,089 / 1,440,384
-     - 0, 0
-     - 0
-     - 1.14
+     - 0 of 4
+     - never
+     - never
+     - none
+     - none
+     - none
+     - none
    * - flat
      - +200
-     - 1 of 4
-     - 9,090 to 9,090
-     - 10,114 to 10,114
-     - 371 / 1,342,176
-     - 166, 0
-     - 0
-     - 10.64
+     - 0 of 4
+     - never
+     - never
+     - none
+     - none
+     - none
+     - none
    * - flat_bw45
      - -200
      - 4 of 4
      - 7,170 to 7,170
-     - 9,218 to 9,218
+     - 8,194 to 9,218
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -459,16 +459,16 @@ data mode with the first and last sub-block of every 256 words left out.
      - +0
      - 4 of 4
      - 5,634 to 9,858
-     - 7,682 to 11,906
+     - 6,658 to 10,882
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.00
+     - 0.04
    * - flat_bw45
      - +200
      - 4 of 4
      - 9,090 to 13,314
-     - 11,138 to 15,362
+     - 10,114 to 14,338
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -609,17 +609,18 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0
      - 1.93
 
-64 of the 75 starts pass the whole rule. Every start reached the phase lock
-within 13,314 words and data mode within 15,362 words, and no sample was
-clipped in data mode. Every start on the 12, 22 and 30 dB lines, with and
-without mismatch, and on the flat line with the 45 GHz limit passes, with no
-MLSE error and the code within 0.1 ppm of the line. The ideal flat line
-passes 4 of its 12 starts, and the three step rows fail (see below). The
-whole matrix took 2,539 s on three processes of the shared machine (load
-near 35 on 8 cores), and one start took 47 s (median) of wall time there.
+60 of the 75 starts pass the whole rule. Every start on the 12, 22 and
+30 dB lines, with and without mismatch, and on the flat line with the 45 GHz
+limit passes, with no MLSE error and the code within 0.1 ppm of the line.
+Each of them reached the phase lock within 13,314 words and data mode within
+14,338 words, and no sample was clipped in data mode. The ideal flat line
+never reaches the phase lock, and the three step rows fail (see below). The
+whole matrix took 1,663 s on three processes of the shared machine (load 12
+to 35 on 8 cores), and one start took 52 s (median) of wall time there.
 
 The long runs hold every group running for 100,000 words of data mode on
-each line at +200 ppm. The drift is the change of c(-1)/c(0) between the
+each line at +200 ppm. The ideal flat line never reached data mode and has
+no row. The drift is the change of c(-1)/c(0) between the
 first and the last quarter of data mode. The rule cost is the MMSE with the
 ties (and on preset 0 the held target) at the lane's settled phase against
 the free FFE at its best phase. The adapted lane's loss is that of its own
@@ -641,24 +642,15 @@ at a BER of 1e-4.
      - Rule cost (dB)
      - Adapted lane's loss (rounding + adaptation) (dB)
      - Detector slope, acquisition / tracking
-   * - flat
-     - 98,975
-     - +0.00000
-     - tap 3, 95.3
-     - 203.50, 202.65
-     - 25,982 / 12,668,832, 26
-     - 0.00
-     - 0.87 (0.00 + 0.87)
-     - 5 / 5
    * - flat_bw45
      - 99,742
      - +0.00000
-     - tap 3, 100.4
+     - tap 3, 97.4
      - 199.96, 199.96
      - 0 / 12,767,040, 0
-     - 0.40
-     - 0.66 (0.01 + 0.24)
-     - 724 / 754
+     - 0.05
+     - 1.25 (0.01 + 1.19)
+     - 159 / 161
    * - loss12
      - 99,742
      - +0.00003
@@ -688,27 +680,35 @@ at a BER of 1e-4.
      - 3,083 / 2,981
 
 The phase reference's cost on the long-reach lines is 0.02 dB (12 dB),
-0.01 dB (22 dB), 0.01 dB (30 dB) and 0.40 dB (flat with the 45 GHz limit),
-against the requirement of at most 0.2 dB.
+0.01 dB (22 dB), 0.01 dB (30 dB) and 0.05 dB (flat with the 45 GHz limit),
+against the requirement of at most 0.2 dB. The long run of that flat line
+with preset 0 built from the ideal flat line (target held at 0) settled
+0.21 UI early and cost 0.40 dB (``make startup-model`` on the model before
+this preset).
 
 What fails
 ----------
 
-- The ideal flat line (no band limit) passes 4 of its 12 starts and fails
-  the long run. The lane reaches data mode, but it slips up to 78 times in
-  3,000 words and its code is up to 11 ppm off the line, and the long run
-  slipped 26 times with its code 2.6 ppm off. The testbench waveform of this
-  line is a rectangular pulse with edges one point wide, so no sample inside
-  the UI carries timing information (detector slope about 5 a word per code
-  step against 724 with the 45 GHz limit). The integral path then
-  integrates the small detector bias of the adapting taps, and the phase
-  slides through the UI edge. A decision-directed detector on the FFE output
-  cannot hold this line, and we have no fix for it.
-- On the flat line with the 45 GHz limit the phase reference costs 0.40 dB,
-  above the 0.2 dB required. Preset 0's two ties and held target hold the
-  phase (no slip and no error in the long run), but 0.21 UI early, where the
-  line's own first pre- and post-cursors balance, and the detector slope
-  there runs the clock recovery at 0.37 times its design gain.
+- The ideal flat line (no band limit) fails every start and the long run. It
+  never passes the phase step, which hands it back to the search every
+  4,096 words. The testbench waveform of this line is a rectangular pulse
+  with edges one point wide, so no sample inside the UI carries timing
+  information, and the target of -5/128 that preset 0 holds is wrong for a
+  line without ISI. The detector's bias from it drives the integral path,
+  and the phase never settles. With the target held at 0 this line reached
+  data mode but slipped up to 78 times in 3,000 words and passed 4 of its
+  12 starts. A decision-directed detector on the FFE output cannot hold this
+  line, and we have no fix for it.
+- On the flat line with the 45 GHz limit the detector slope at the settled
+  phase is 159 a word per code step, so the clock recovery runs at 0.08
+  times its design gain there, far outside its margin of about 2 to 1. The
+  lane still held the line at +200 ppm for 100,000 words without a slip or
+  an error, through the integral path. The adapted lane's loss on this line
+  (1.25 dB, 1.19 dB of it from the adaptation) is the highest of the long
+  runs.
+- At 30 dB the adaptation part of the adapted lane's loss is 0.54 dB in the
+  long run, the largest of the lossy lines, although the data-mode step of
+  1/64 halved it.
 - The step rows do not measure the recovery cleanly. After the 0.45 UI step
   the false-null escape kicked once at 12 and 22 dB and seven times at
   30 dB, and data mode went on, but the symbol check counts every word with
