@@ -29,9 +29,11 @@ module nrx_cdr
   localparam int unsigned CountW = $clog2(P + 1);
   localparam int unsigned FracW = NRX_CDR_FRAC_W;
   localparam int unsigned PhaseW = NRX_CODE_W + FracW;
-  localparam int signed FreqMax = 161061;  // floor(2.4576 * 2^16), 300 ppm
+  localparam int signed FreqMax = nrx_cdr_ppm(P, NRX_CDR_RANGE_PPM);  // 161061 at P = 128
   localparam int unsigned TermMaxW = 16;  // proportional and direct terms, saturated
-  localparam int unsigned FreqW = $clog2(FreqMax + 1) + 1;
+  // The frequency keeps the width of P = 128 in every configuration, so that
+  // a search step written beyond a small clamp cannot wrap the grid sum.
+  localparam int unsigned FreqW = $clog2(nrx_cdr_ppm(128, NRX_CDR_RANGE_PPM) + 1) + 1;
   localparam int unsigned IntegW = FreqW + 2;  // beyond twice the frequency range
   localparam int unsigned FreqSumW = IntegW + 1;
   localparam int unsigned FailW = 24;  // search failure counts

@@ -103,6 +103,8 @@ module nrx_cdr_search
   logic  [FreqW-1:0] grid_step_sum;
   logic              step_zero;
   logic              step_out;  // m + s leaves the range
+  logic              step_over;  // s alone leaves the range
+  freq_t             step_value;
   logic              point_first;
   logic              point_last;
   logic              point_best;
@@ -114,16 +116,19 @@ module nrx_cdr_search
     grid_step_sum = {1'b0, grid_mag_q} + FreqW'(ctrl_i.search_step);
     step_zero = (ctrl_i.search_step == '0);
     step_out = (grid_step_sum > FreqW'(FreqMax));
+    step_over = (FreqW'(ctrl_i.search_step) > FreqW'(FreqMax));
+    step_value = step_over ? FreqW'(FreqMax) : FreqW'(ctrl_i.search_step);
     point_first = (grid_mag_q == '0);
     point_last = step_zero || (grid_neg_q && step_out);
     point_best = (grid_mag_q == best_mag_q) && (grid_neg_q == best_neg_q);
 
-    // Every next value is within the range by construction: a step is below
-    // the limit, and m + s is taken only when it stays within it.
+    // Every next value is within the range: m + s is taken only when it stays
+    // within it, and a step alone is clamped. A 16-bit step is always below
+    // the clamp of P = 128, so there the clamp folds away.
     if (point_first) begin
       grid_next_mag   = (FreqW - 1)'(ctrl_i.search_step);
       grid_next_neg   = 1'b0;
-      grid_next_value = FreqW'(ctrl_i.search_step);
+      grid_next_value = step_value;
     end else if (!grid_neg_q && !step_out) begin
       grid_next_mag   = grid_step_sum[FreqW-2:0];
       grid_next_neg   = 1'b0;
@@ -131,7 +136,7 @@ module nrx_cdr_search
     end else if (!grid_neg_q) begin
       grid_next_mag   = (FreqW - 1)'(ctrl_i.search_step);
       grid_next_neg   = 1'b1;
-      grid_next_value = -FreqW'(ctrl_i.search_step);
+      grid_next_value = -step_value;
     end else begin
       grid_next_mag   = grid_step_sum[FreqW-2:0];
       grid_next_neg   = 1'b1;

@@ -268,6 +268,15 @@ package nrx_pkg;
   localparam int unsigned NRX_CDR_FRAC_W = 16;
   localparam int unsigned NRX_CDR_REG_W = 24;  // phase, frequency and search step fields
   localparam int unsigned NRX_CDR_SWEEP_STEP = 3;  // code steps a word in sweep mode
+  localparam int unsigned NRX_CDR_RANGE_PPM = 300;  // frequency clamp
+  localparam int unsigned NRX_CDR_GRID_PPM = 50;  // reset spacing of the search grid
+
+  // A line offset in ppm as a frequency in code steps a word. The steps a word
+  // grow with the slots of a word, so the clamp and the grid are set from ppm
+  // and hold the same line offsets in every configuration.
+  function automatic int unsigned nrx_cdr_ppm(int unsigned par, int unsigned ppm);
+    return int'((longint'(par) * longint'(ppm) * 64 * (longint'(1) << NRX_CDR_FRAC_W)) / 1000000);
+  endfunction
 
   typedef struct packed {
     logic                     manual;         // code slews toward manual_code, loop held

@@ -261,6 +261,7 @@ module nrx_regs_store
   // small configuration can still pass it.
   localparam logic [7:0] DensityFloorReset = 8'(CFG.par / 8);
   localparam logic [7:0] TrustLimitReset = 8'(CFG.par / 16);
+  localparam logic [15:0] SearchStepReset = 16'(nrx_cdr_ppm(CFG.par, NRX_CDR_GRID_PPM));
 
   nrx_cdr_ctrl_t cdr_ctrl_q;
 
@@ -278,7 +279,7 @@ module nrx_regs_store
       cdr_ctrl_q.density_floor <= DensityFloorReset;
       cdr_ctrl_q.lock_error    <= 8'd6;
       cdr_ctrl_q.trust_limit   <= TrustLimitReset;
-      cdr_ctrl_q.search_step   <= 16'd26843;
+      cdr_ctrl_q.search_step   <= SearchStepReset;
       cdr_ctrl_q.search_dwell  <= 16'd384;
       cdr_ctrl_q.lock_limit    <= 16'd1536;
       // The mutant table quotes the lines above by their text, so these stay out

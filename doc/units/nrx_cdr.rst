@@ -104,7 +104,7 @@ already.
 .. code-block:: text
 
    kp, ki, lead = fast ? (kp_fast, ki_fast, lead_fast) : (kp_slow, ki_slow, lead_slow)
-   FREQ_MAX     = floor(2.4576 * 2^16) = 161061           300 ppm
+   FREQ_MAX     = floor(P * 300e-6 * 64 * 2^16)           300 ppm, 161061 at P = 128
    sat16(x)     = clamp(x, -32768, +32767)
    prop         = sat16(Sg >>> (kp + 4))
    direct       = (lead = 0) ? 0 : sat16(Sg >>> (kp + 4 - lead))
@@ -137,8 +137,8 @@ crosses a UI in 22 words and, against a line of up to 200 ppm (1.64 steps a
 word), in at most 47. Manual mode wins over the sweep, the sweep over both
 kicks, and the search kick over the tracking kick. A tracking kick moves the
 code by 1 + f steps, which is under 4. The code moves by at most
-32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16 a word, so the step limit
-of 4 codes holds by construction.
+32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16 a word at P = 128, and by
+less at smaller P, so the step limit of 4 codes holds by construction.
 
 A wrap is flagged on the edge that loads code':
 
@@ -180,6 +180,14 @@ unit searches the frequency while ``search`` is set. The integral term is then
 
    0, +s, +2s, ... , +ns, -s, -2s, ... , -ns      s = search_step
    n = 0 when s = 0, otherwise n = floor(FREQ_MAX / s)
+
+A frequency in code steps a word grows with the P symbols of a word, so the
+clamp and the reset of ``search_step`` (50 ppm, floor(P x 2^21 / 10^4)) are
+set from ppm for the configuration. They are 161,061 and 26,843 at P = 128 and
+10,066 and 1,677 at P = 8, and the reset grid has n = 6 in both. The
+frequency register and the grid sum keep the widths of P = 128. A point of a
+single step is clamped, so a step written above the clamp of a small P gives
+the grid 0, +FREQ_MAX, -FREQ_MAX.
 
 Each point is held for D = max(``search_dwell``, 1) edges. Its failure count
 is the number of slots, over the second half of the dwell, whose slicer error

@@ -8,7 +8,8 @@ from pipeline import INVALID, Word
 CDR_FRAC = 16
 CDR_PHASE_W = 22
 CDR_REG_W = 24
-CDR_FREQ_MAX = 161061  # floor(2.4576 * 2^16), 300 ppm in code steps a word
+CDR_RANGE_PPM = 300  # frequency clamp
+CDR_GRID_PPM = 50  # reset spacing of the search grid
 CDR_TERM_W = 16  # proportional and direct terms, half a step either way
 CDR_PROP_MAX = (1 << (CDR_TERM_W - 1)) - 1
 CDR_TRIM_BASE = 16
@@ -22,6 +23,14 @@ TRACK_KICK_SHIFT = 3  # a window fails more than one slot in 8 to kick
 PHASE_WINDOW_RESET = 8
 PHASE_THRESHOLD_RESET = 1024
 PHASE_COUNT_SPAN = 1 << 15
+
+
+def cdr_ppm(par, ppm):
+    """A line offset in ppm as a frequency in code steps a word, floored."""
+    return par * ppm * 64 * (1 << CDR_FRAC) // 1_000_000
+
+
+CDR_FREQ_MAX = cdr_ppm(128, CDR_RANGE_PPM)  # 161061, the clamp at P = 128
 
 
 def clamp(value, limit):
@@ -132,20 +141,21 @@ class Search:
     negative: bool = False
     best: int = 0
     best_point: tuple = (0, False)
+    freq_max: int = CDR_FREQ_MAX
 
     @property
     def value(self):
         value = -self.magnitude if self.negative else self.magnitude
-        return clamp(value, CDR_FREQ_MAX)
+        return clamp(value, self.freq_max)
 
     def is_last(self, step):
         if step == 0:
             return True
-        return self.negative and self.magnitude + step > CDR_FREQ_MAX
+        return self.negative and self.magnitude + step > self.freq_max
 
     def next_point(self, step):
         """0, +s, +2s, ... up to +ns, then -s, -2s, ... down to -ns."""
-        if self.magnitude and not self.negative and self.magnitude + step > CDR_FREQ_MAX:
+        if self.magnitude and not self.negative and self.magnitude + step > self.freq_max:
             self.magnitude = step
             self.negative = True
         else:
@@ -255,6 +265,7 @@ class Cdr:
     def __init__(self, cfg, timing):
         self.cfg = cfg
         self.timing = timing
+        self.freq_max = cdr_ppm(cfg.par, CDR_RANGE_PPM)
         self.port_reset()
 
     def port_reset(self):
@@ -263,7 +274,7 @@ class Cdr:
         self.direct = 0  # h, the direct term held in the code
         self.code = 0
         self.wrap = (0, 0)  # (event, repeat) registered with the code
-        self.search = Search()
+        self.search = Search(freq_max=self.freq_max)
         self.search_bound = 0  # lock bound of the approach, from the survey's best count
         self.grid_load = None  # frequency of the search, loaded on the next edge
         self.phase_lock = PhaseLock()
@@ -290,7 +301,7 @@ class Cdr:
         self.wrap = (0, 0)
         best = self.search.best
         self.search_bound = best + (best >> 1) + (ctrl.search_dwell >> 1)
-        self.search = Search()
+        self.search = Search(freq_max=self.freq_max)
         self.grid_load = None
         self.phase_lock.clear()
         self.fail_count = self.cfg.par
@@ -339,9 +350,9 @@ class Cdr:
         failures_before = self.fail_count
         best = self.search.best
         if not ctrl.search:
-            self.search = Search()
+            self.search = Search(freq_max=self.freq_max)
         elif not self.search.active:
-            self.search = Search(active=True)
+            self.search = Search(active=True, freq_max=self.freq_max)
             grid_value = 0
         elif not self.search.locked:
             grid_value = self.search.edge(self.fail_count, ctrl, self.search_bound)
@@ -358,12 +369,12 @@ class Cdr:
         if load is not None:
             load &= (1 << CDR_REG_W) - 1
             signed = load - (1 << CDR_REG_W) if load >> (CDR_REG_W - 1) else load
-            self.freq = clamp(signed, CDR_FREQ_MAX)
+            self.freq = clamp(signed, self.freq_max)
         elif ctrl.search and self.grid_load is not None:
             self.freq = self.grid_load
         elif not (ctrl.search or ctrl.sweep or tracking_kick
                   or ctrl.trust and failures > ctrl.trust_limit):
-            self.freq = clamp(self.freq + integ, CDR_FREQ_MAX)
+            self.freq = clamp(self.freq + integ, self.freq_max)
         self.grid_load = grid_value
 
         # edge 9: gating and loop filter terms

@@ -10,7 +10,14 @@ import check_trace  # noqa: E402
 import nrx_model as m  # noqa: E402
 
 LEVELS = [-96, -32, 32, 96]
-FREQ_LIMIT = int(2.4576 * 65536)
+
+
+def freq_limit(par):
+    """The frequency clamp, 300 ppm of a word of par symbols in code steps with 16 fraction bits."""
+    return int(par * 300e-6 * 64 * 65536)
+
+
+FREQ_LIMIT = freq_limit(128)
 PHASE_SPAN = 1 << 22
 
 
@@ -55,9 +62,11 @@ class Bench:
 
 
 # SERIAL REFERENCE OF THE LOOP
-def grid_points(step):
-    """The search order: 0, the positive points upward, the negative points downward."""
-    side = list(range(step, FREQ_LIMIT + 1, step)) if step else []
+def grid_points(step, par=128):
+    """The search order: 0, the positive points upward, the negative points downward.
+    A first point beyond the clamp is held at the clamp."""
+    limit = freq_limit(par)
+    side = ([min(step, limit)] + list(range(2 * step, limit + 1, step))) if step else []
     return [0] + side + [-value for value in side]
 
 
@@ -185,7 +194,7 @@ class SerialLoop:
         self.code = code
 
         new_freq = None
-        grid = grid_points(ctrl["step"])
+        grid = grid_points(ctrl["step"], self.par)
         trusted = not ctrl["trust"] or fails <= ctrl["trust_limit"]
         fails, self.fail_reg = self.fail_reg, fails
         bound, self.bound = self.bound, self.best + self.best // 2 + ctrl["dwell"] // 2
@@ -259,11 +268,11 @@ class SerialLoop:
         grid_load, self.grid_reg = self.grid_reg, new_freq
         if load is not None:
             value = load - (1 << 24) if load >= 1 << 23 else load
-            self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, value))
+            self.freq = max(-freq_limit(self.par), min(freq_limit(self.par), value))
         elif ctrl["search"] and grid_load is not None:
             self.freq = grid_load
         elif not ctrl["search"] and not ctrl["sweep"] and not kicking and trusted:
-            self.freq = max(-FREQ_LIMIT, min(FREQ_LIMIT, self.freq + integ))
+            self.freq = max(-freq_limit(self.par), min(freq_limit(self.par), self.freq + integ))
             self.trust_takes += bool(ctrl["trust"] and integ)
         elif not ctrl["search"] and not ctrl["sweep"] and not kicking:
             self.trust_skips += bool(integ)
@@ -662,8 +671,9 @@ def test_cdr_manual_slew():
 
 def test_cdr_search_grid_and_lock():
     # invalid words fail every slot, so with a limit of 0 no survey passes and
-    # the grid repeats, each survey starting again from 0
-    for step, dwell in ((26843, 6), (60000, 5), (26843, 1)):
+    # the grid repeats, each survey starting again from 0. The reset step of
+    # P = 8 gives 13 points, and the step of P = 128 only the clamps.
+    for step, dwell in ((1677, 6), (3750, 5), (1677, 1), (26843, 4)):
         bench = Bench("NRX_CFG_LL_P8")
         bench.write(0x808, step | dwell << 16)
         bench.write(0x80C, 0)
@@ -673,7 +683,7 @@ def test_cdr_search_grid_and_lock():
         for _ in range(dwell * 30):
             bench.edge()
             freqs.append(bench.lane.cdr.freq)
-        grid = grid_points(step)
+        grid = grid_points(step, 8)
         # each point's frequency loads on the edge after the one that starts its dwell
         expected = [grid[((k - 1) // dwell) % len(grid)] if k else 0 for k in range(len(freqs))]
         assert freqs == expected, (step, dwell)
@@ -685,10 +695,10 @@ def test_cdr_search_grid_and_lock():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     dwell = 10
     failures = cfg.par * (dwell - dwell // 2)
-    points = len(grid_points(60000))
+    points = len(grid_points(3750, cfg.par))
     for limit, locks in ((failures, True), (failures - 1, False)):
         bench = Bench(cfg)
-        bench.write(0x808, 60000 | dwell << 16)
+        bench.write(0x808, 3750 | dwell << 16)
         bench.write(0x80C, limit)
         start, _ = bench.write(0x800, ctrl_word(default_ctrl(search=1)))
         # the field reaches the clock recovery one edge after it takes effect,
@@ -705,7 +715,7 @@ def test_cdr_search_grid_and_lock():
         # ended and the next point's frequency loads on the next edge
         assert bench.lane.cdr.freq == 0
         bench.edge()
-        assert bench.lane.cdr.freq == (0 if locks else 60000)
+        assert bench.lane.cdr.freq == (0 if locks else 3750)
         assert bench.lane.cdr.search.best == failures
         status, _ = bench.read(0x814)
         assert bool(status >> 9 & 1) == locks
@@ -714,7 +724,7 @@ def test_cdr_search_grid_and_lock():
 
     # clearing search clears the lock and keeps the frequency
     bench = Bench(cfg)
-    bench.write(0x808, 60000 | 2 << 16)
+    bench.write(0x808, 3750 | 2 << 16)
     bench.write(0x80C, 10 ** 4)
     bench.write(0x800, ctrl_word(default_ctrl(search=1)))
     for _ in range(14):
@@ -736,8 +746,8 @@ def test_cdr_search_takes_the_best_point():
     # lowest count, the earlier point on a tie, and the approach walks back and
     # locks on it when its dwell is within the limit again
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
-    step = 60000
-    grid = grid_points(step)
+    step = 3750
+    grid = grid_points(step, cfg.par)
     dwell = 4
     idle = m.Word(False)
 
@@ -807,7 +817,8 @@ def test_cdr_search_with_live_words():
 
 def test_frequency_write_precedence_and_clamp():
     bench = Bench("NRX_CFG_LL_P8")
-    for value, expected in ((0x7FFFFF, m.CDR_FREQ_MAX), (0x800000, -m.CDR_FREQ_MAX), (-5 & 0xFFFFFF, -5)):
+    limit = freq_limit(8)
+    for value, expected in ((0x7FFFFF, limit), (0x800000, -limit), (-5 & 0xFFFFFF, -5)):
         step, error = bench.write(0x810, value)
         assert not error
         assert bench.lane.cdr.freq != expected or value == 0  # not yet at W
@@ -884,7 +895,9 @@ def test_low_density_clears_in_the_datapath_reset():
 
 
 def test_cdr_status_reads():
-    bench = Bench("NRX_CFG_LL_P8")
+    # P = 128, where a frequency of one step a word is within the clamp, so the
+    # code moves on every edge
+    bench = Bench("NRX_CFG_LL")
     bench.write(0x810, 0x10001)
     for _ in range(5):
         bench.edge()

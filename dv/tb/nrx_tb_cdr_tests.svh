@@ -396,9 +396,11 @@ endfunction
 // code falls.
 function automatic logic [31:0] cdr_freq_value(real ppm);
   real steps;
+  real limit;
+  limit = $floor(300.0e-6 * P * POINTS_PER_UI * 65536.0);
   steps = -ppm * 1.0e-6 * P * POINTS_PER_UI * 65536.0;
-  if (steps > 161061.0) steps = 161061.0;
-  if (steps < -161061.0) steps = -161061.0;
+  if (steps > limit) steps = limit;
+  if (steps < -limit) steps = -limit;
   return 32'(longint'($floor(steps + 0.5))) & 32'h00FF_FFFF;
 endfunction
 

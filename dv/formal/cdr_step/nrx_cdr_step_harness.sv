@@ -19,7 +19,7 @@ module nrx_cdr_step_harness
 
   `NRX_TYPEDEF_ALL(CFG)
 
-  localparam int signed FreqMax = 161061;
+  localparam int signed FreqMax = int'((longint'(CFG.par) * 300 * 64 * 65536) / 1000000);  // 300 ppm
 
   // DUT
   nrx_eq_word_t                   y_word;

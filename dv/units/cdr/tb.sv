@@ -12,7 +12,7 @@ module tb;
 `endif
   localparam int Par = CFG.par;
   localparam int Frac = NRX_CDR_FRAC_W;
-  localparam int FreqMax = 161061;
+  localparam int FreqMax = int'((longint'(Par) * 300 * 64 * 65536) / 1000000);  // 300 ppm
   localparam int TermMax = 32767;  // proportional and direct terms saturate to 16 bits
   localparam int TermMin = -32768;
   localparam int TrimOffset = 4;  // every shift is the field plus 4
@@ -67,6 +67,11 @@ module tb;
   // Phases of the run, in cycles
   localparam int RandomEnd = 9000;
   localparam int LowDensityEnd = 12000;
+  // The frequency alone moves the code while the words are gated, 115 wraps
+  // over the section at the clamp of P = 128 and 7 at that of P = 8. The
+  // section needs 40 wraps at P = 128 and a third of the clamp's below it.
+  localparam int GatedWraps = int'(longint'(LowDensityEnd - RandomEnd) * FreqMax / PhaseMod);
+  localparam int GatedWrapsMin = (Par == 128) ? 40 : GatedWraps / 3;
   localparam int ManualEnd = 14500;
   localparam int SearchEnd = 20150;
   localparam int LatencyStart = 20200;
@@ -75,7 +80,7 @@ module tb;
   // Searches: the grid of the test has 13 points (n = 6) of 64 edges. A
   // search locks after a survey of the 13 points and an approach to the best
   // point j, (13 + j + 1) dwells after its first edge.
-  localparam int SearchStep = 26843;
+  localparam int SearchStep = int'((longint'(Par) * 50 * 64 * 65536) / 1000000);  // 50 ppm
   localparam int SearchDwell = 64;
   localparam int GridPoints = 13;
   localparam int SweepEdges = GridPoints * SearchDwell;
@@ -1039,7 +1044,7 @@ module tb;
       errors++;
       $error("frequency never reached both limits (%0d, %0d)", saturated_high, saturated_low);
     end
-    if (low_density_wraps < 40) begin
+    if (low_density_wraps < GatedWrapsMin) begin
       errors++;
       $error("only %0d wraps in the one-level section", low_density_wraps);
     end

@@ -950,7 +950,7 @@ function automatic void nrx_regs_map_build(input nrx_pkg::nrx_cfg_t cfg,
   map.push_back(entry);
   entry = '{name: "cdr.SEARCH", addr: 12'h808, access: NRX_ACC_RW,
            mapped: 1, dp: 1'b0, strobe: 1'b0, mask: 32'hFFFFFFFF,
-           reset: ((32'(26843) & 32'hFFFF) << 0) | ((32'(384) & 32'hFFFF) << 16),
+           reset: ((32'(cfg.par * 2097152 / 10000) & 32'hFFFF) << 0) | ((32'(384) & 32'hFFFF) << 16),
            owned: '{32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000}};
   map.push_back(entry);
   entry = '{name: "cdr.LOCK", addr: 12'h80C, access: NRX_ACC_RW,
