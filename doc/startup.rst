@@ -165,7 +165,9 @@ costs 256 words, a failure counter, a minimum register and one comparator.
 The RTL leaves out the first 8 words of each preset and every word below the
 clock recovery's density floor, and takes 264 words for the scan. It also
 loads the grid levels with every preset, which the model keeps from the
-start until the adaptation step (sequencer notes, Preset scan).
+start until the adaptation step. Below P = 32 the RTL scores windows of
+consecutive words of 32 slots in all, because a single word of 8 slots
+often ties (sequencer notes, Preset scan).
 
 With the chosen preset loaded the frequency search runs as today: a survey
 of the 50 ppm grid from -300 to +300 ppm with a 384-word dwell, failures

@@ -33,10 +33,16 @@ module nrx_seq
   // later: the FFE and the target take the load at the end of that cycle, the
   // word's edge 3 is that edge, and its count leaves the clock recovery at its
   // edge 10. The first PresetSkip words of a preset are not scored, and neither
-  // is a word below the clock recovery's density floor.
+  // is a window that holds a word below the clock recovery's density floor.
+  // A window is ScoreWords words of at least 32 slots in all, because the count
+  // of a single word of 8 slots is 0 now and then on a closed eye and then ties
+  // with the open eye of the right preset.
   localparam int unsigned PresetWords = 64;
   localparam int unsigned PresetSkip = 8;
   localparam int unsigned LoadDelay = 8;
+  localparam int unsigned ScoreSlots = 32;
+  localparam int unsigned ScoreWords = (CFG.par >= ScoreSlots) ? 1 : ScoreSlots / CFG.par;
+  localparam int unsigned RunW = $clog2(ScoreWords + 1);
   localparam int unsigned WordW = $clog2(PresetWords);
   localparam int unsigned ScanW = WordW + NRX_PRESET_W;
   localparam int unsigned ScanWords = NRX_PRESETS * PresetWords;
@@ -330,19 +336,26 @@ module nrx_seq
   end
 
   // PRESET SCORES
-  // A preset scores the fewest failures of any one of its scored words, and
-  // the best score so far is replaced only by a lower one, so the earlier
-  // preset wins a tie. A preset without a dense word scores the most. The
-  // density flag leaves the clock recovery at edge 9 and the failure count at
-  // edge 10, so the flag is registered once here to meet its own word.
+  // A preset scores the fewest failures of any one of its scored windows,
+  // saturated at the top of the count, and the best score so far is replaced
+  // only by a lower one, so the earlier preset wins a tie. A preset without a
+  // dense window scores the most. The density flag leaves the clock recovery
+  // at edge 9 and the failure count at edge 10, so the flag is registered once
+  // here to meet its own word.
+  localparam logic [FailW-1:0] FailTop = '1;
+
   logic [       ScanW-1:0] score_time;
   logic [       WordW-1:0] score_word;
   logic [NRX_PRESET_W-1:0] score_preset;
   logic                    score_on;
   logic                    score_dense;
   logic                    score_last;
+  logic                    score_window;  // the window's words are all dense and of this preset
   logic                    low_word_q;  // the word of the failure count is below the floor
   logic [       FailW-1:0] failures;
+  logic [       FailW-1:0] window_sum;
+  logic [        RunW-1:0] run_d;
+  logic [        RunW-1:0] run_q;  // dense words of the preset in a row, up to ScoreWords
   logic [       FailW-1:0] low_d;
   logic [       FailW-1:0] low_q;
   logic [       FailW-1:0] best_score_d;
@@ -359,12 +372,54 @@ module nrx_seq
   assign score_dense = score_on && !low_word_q;
   assign score_last = score_on && (score_word == WordW'(PresetWords - 1));
 
+  // WINDOW SUM
+  // The counts of the last ScoreWords - 1 words are kept, and a single-word
+  // window is the count itself.
+  if (ScoreWords > 1) begin : g_window
+    logic [ScoreWords-2:0][FailW-1:0] history_q;
+    logic [   FailW+RunW-1:0]         sum;
+
+    always_comb begin
+      sum = (FailW + RunW)'(failures);
+      for (int unsigned k = 0; k < ScoreWords - 1; k++) begin
+        sum = sum + (FailW + RunW)'(history_q[k]);
+      end
+      window_sum = (sum > (FailW + RunW)'(FailTop)) ? FailTop : sum[FailW-1:0];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        history_q <= '0;
+      end else if (!dp_rst_ni) begin
+        history_q <= '0;
+      end else if (score_on) begin
+        history_q[0] <= failures;
+        for (int unsigned k = 1; k < ScoreWords - 1; k++) begin
+          history_q[k] <= history_q[k-1];
+        end
+      end
+    end
+  end else begin : g_word
+    assign window_sum = failures;
+  end
+
   always_comb begin
+    if (!score_dense) begin
+      run_d = '0;
+    end else if (score_word == WordW'(PresetSkip)) begin
+      run_d = RunW'(1);
+    end else if (run_q == RunW'(ScoreWords)) begin
+      run_d = run_q;
+    end else begin
+      run_d = run_q + RunW'(1);
+    end
+    score_window = score_dense && (run_d == RunW'(ScoreWords));
+
     low_d = low_q;
     if (score_on && (score_word == WordW'(PresetSkip))) begin
-      low_d = score_dense ? failures : '1;
-    end else if (score_dense && (failures < low_q)) begin
-      low_d = failures;
+      low_d = score_window ? window_sum : FailTop;
+    end else if (score_window && (window_sum < low_q)) begin
+      low_d = window_sum;
     end
     best_score_d = best_score_q;
     best_d = best_q;
@@ -377,16 +432,19 @@ module nrx_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_word_q   <= 1'b0;
+      run_q        <= '0;
       low_q        <= '0;
       best_score_q <= '0;
       best_q       <= '0;
     end else if (!dp_rst_ni) begin
       low_word_q   <= 1'b0;
+      run_q        <= '0;
       low_q        <= '0;
       best_score_q <= '0;
       best_q       <= '0;
     end else begin
       low_word_q   <= low_density_i;
+      run_q        <= score_on ? run_d : '0;
       low_q        <= low_d;
       best_score_q <= best_score_d;
       best_q       <= best_d;

@@ -143,19 +143,29 @@ L+8    edge 10 of that word, ``word_failures`` registered
 Word k of preset p (k from 0) is therefore seen in the cycle with step timer
 64p + 8 + k. Words 8 to 63 of each preset are scored, so the first eight words
 after a load are left out while the FFE, the level tables and the clock
-recovery's references settle on it. A word below the clock recovery's
-density floor is not scored either, because its few transitions say little
-about the eye. Its flag leaves the clock recovery one edge before its failure
-count, so it is registered once (``low_word``). The score of a preset is the
-fewest failures of any one of its scored dense words, 255 when it has none,
-and the best preset is the one with the lowest score, the earlier one on a
-tie:
+recovery's references settle on it. The counts are summed over windows of
+W = max(1, 32 / P) scored words of the same preset, one word at P = 128 and
+four at P = 8. A window that holds a word below the clock recovery's density
+floor is not scored, because its few transitions say little about the eye.
+The flag leaves the clock recovery one edge before its failure count, so it
+is registered once (``low_word``). The score of a preset is the fewest
+failures of any of its scored windows, each sum held at 255, or 255 when it
+has none. The best preset is the one with the lowest score, the earlier one
+on a tie:
 
 .. code-block:: text
 
-   low'  = low_word ? 255 : word_failures              first scored word of a preset
-         = low_word ? low : min(low, word_failures)    later scored words
+   run'  = low_word ? 0 : (first scored word ? 1 : min(run + 1, W))
+   sum   = min(word_failures + counts of the W - 1 scored words before, 255)
+   low'  = (run' = W) ? sum : 255                      first scored word of a preset
+         = (run' = W) ? min(low, sum) : low            later scored words
    best' = p, best_score' = low'                       last scored word, if p is 0 or low' < best_score
+
+A window of at least 32 slots is needed because a single word of 8 slots
+is too short a sample. On the 12 dB line at P = 8 the closed eye of preset 0
+shows a word without a failure now and then, which ties with the open eye of
+preset 1 and keeps preset 0. At the sweep's 3 steps a word, a window of four
+words at P = 8 spans 12 code steps.
 
 The last scored word is seen at step timer 263, and that edge leaves for
 ``FREQ`` with a load of ``best'``. With ``preset_force`` the scan loads
@@ -292,8 +302,9 @@ Its directed sections run twelve unattended start-ups whose failure counts
 come from a table through the timing above, and check that ``PRESET`` lasts
 264 cycles, that presets 0 to 3 and then the preset the start-up note's rule
 picks from the whole table are loaded, and that the status shows it. The
-tables are random, a tie of every preset, a low count in a skipped word, and
-low counts in the first and last scored words. Further sections cover each
+tables are random, a tie of every preset, a low count in a skipped word, low
+counts in the first and last scored windows, and a clean window broken by a
+low-density word. Further sections cover each
 forced preset (``PRESET`` of one edge, one load), every group and each single
 group frozen by software, an ``AGC`` timeout (``PRESET`` 41 edges after
 ``AGC`` at a timeout of 40), a late transmitter (failure at ``acq_limit`` + 1,
@@ -316,7 +327,6 @@ Known limits
 - The gain loop runs from ``AGC`` on, while the start-up note holds the VGA
   after the gain step unless a window clips more than four times the clip
   limit. The loop's own run rule decides this in data mode only.
-- The reset values of the search grid, the frequency clamp and the signal
-  detect level are sized for P = 128. At P = 8 the grid points are 800 ppm
-  apart, the clamp is 4,800 ppm and the detect level is compared with 8-sample
-  words, so the enable-only lossy lines at P = 8 fail.
+- The reset signal detect level is sized for P = 128. At P = 8 it is compared
+  with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
+  ``DETECT``.

@@ -935,7 +935,7 @@ class Lane:
         self.registers = Registers(self)
         self.cycle = 0
         self.agc = Agc(cfg)
-        self.seq = Seq(GROUPS)
+        self.seq = Seq(GROUPS, cfg.par)
         self.mon = Mon(cfg)
         self.irq = Irq()
         self.adapt = Adapt(cfg)

@@ -16,7 +16,8 @@ ADC_ALL = 0b111  # sub-ADC loops: bit 0 offset, 1 gain, 2 skew
 PRESETS = 4
 PRESET_WORDS = 64
 PRESET_SKIP = 8
-FAIL_MAX = (1 << 8) - 1  # score of a preset without a dense word
+FAIL_MAX = (1 << 8) - 1  # score of a preset without a dense window, and the top of a sum
+SCORE_SLOTS = 32  # slots of a scored window at least
 LOAD_DELAY = 8  # cycles from a load command to the failure count of the first word it shapes
 SCAN_WORDS = PRESETS * PRESET_WORDS
 SCAN_LAST = SCAN_WORDS + LOAD_DELAY - 1
@@ -74,8 +75,9 @@ class SeqInputs:
 class Seq:
     """nrx_seq: start-up, preset scan, relock and failure."""
 
-    def __init__(self, groups=3):
+    def __init__(self, groups=3, par=128):
         self.groups = groups
+        self.score_words = max(1, SCORE_SLOTS // par)
         self.all_frozen = (1 << groups) - 1
         self.port_reset()
 
@@ -95,6 +97,8 @@ class Seq:
         self.data_event = 0
         self.low = 0
         self.low_word = 0  # density flag of the word of the failure count
+        self.run = 0  # dense words of the preset in a row, up to score_words
+        self.history = [0] * (self.score_words - 1)  # counts of the words before, newest first
         self.best_score = 0
         self.best = 0
         self.load = None  # preset index of the load command, None for none
@@ -185,17 +189,27 @@ class Seq:
 
     def score(self, failures, low_word):
         """The scan's low and best registers at an edge, from the state before it.
-        A word below the density floor is not scored."""
-        if self.state != PRESET or not LOAD_DELAY <= self.step_timer <= SCAN_LAST:
-            return
+        A window scores the failures of its score_words words, and a window
+        with a word below the density floor is not scored."""
         time = self.step_timer - LOAD_DELAY
         word, preset = time % PRESET_WORDS, time // PRESET_WORDS
-        if word < PRESET_SKIP:
+        if (self.state != PRESET or not LOAD_DELAY <= self.step_timer <= SCAN_LAST
+                or word < PRESET_SKIP):
+            self.run = 0
             return
+        if low_word:
+            self.run = 0
+        elif word == PRESET_SKIP:
+            self.run = 1
+        else:
+            self.run = min(self.run + 1, self.score_words)
+        window = self.run == self.score_words
+        total = min(failures + sum(self.history), FAIL_MAX)
+        self.history = ([failures] + self.history)[:self.score_words - 1]
         if word == PRESET_SKIP:
-            self.low = FAIL_MAX if low_word else failures
-        elif not low_word and failures < self.low:
-            self.low = failures
+            self.low = total if window else FAIL_MAX
+        elif window and total < self.low:
+            self.low = total
         if word == PRESET_WORDS - 1 and (preset == 0 or self.low < self.best_score):
             self.best_score, self.best = self.low, preset
 

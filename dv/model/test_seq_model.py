@@ -10,8 +10,8 @@ T = (9, 9, 300, 9, 9, 9)  # step timeouts that none of the walks below reach
 
 
 class Bench:
-    def __init__(self, groups=3, **fields):
-        self.seq = s.Seq(groups)
+    def __init__(self, groups=3, par=128, **fields):
+        self.seq = s.Seq(groups, par)
         self.inputs = s.SeqInputs(enable=1, **fields)
         self.states = []
 
@@ -48,7 +48,7 @@ def test_walk_to_data_mode_with_a_forced_preset():
     assert bench.seq.command(1).data_mode == 1
 
 
-def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0):
+def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0, par=128):
     """A bench walked into PRESET, and the failure count fed in each PRESET cycle.
 
     failures_of(p, k) is the count of the k-th word shaped by preset p. A load
@@ -59,7 +59,7 @@ def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0):
     low_of(p, k) is the word's density flag, which leaves the clock recovery
     at its edge 9, one cycle before its count.
     """
-    bench = Bench(groups=groups, signal_detect=1, agc_settled=1, timeout=T)
+    bench = Bench(groups=groups, par=par, signal_detect=1, agc_settled=1, timeout=T)
     bench.edge()
     bench.edge()
     bench.edge()
@@ -82,6 +82,18 @@ def reference_choice(failures_of, low_of=lambda p, k: 0):
     earlier on a tie."""
     scores = [min([failures_of(p, k) for k in range(8, 64) if not low_of(p, k)] or [255])
               for p in range(4)]
+    return scores.index(min(scores))
+
+
+def window_choice(failures_of, low_of, words):
+    """Fewest failures of a window of the given dense words after the first 8,
+    the sum held at 255, 255 without one, lowest wins, earlier on a tie."""
+    scores = []
+    for p in range(4):
+        sums = [min(sum(failures_of(p, j) for j in range(k - words + 1, k + 1)), 255)
+                for k in range(8 + words - 1, 64)
+                if not any(low_of(p, j) for j in range(k - words + 1, k + 1))]
+        scores.append(min(sums or [255]))
     return scores.index(min(scores))
 
 
@@ -133,6 +145,39 @@ def test_scan_skips_low_density_words():
         bench, _ = scan_bench(failures_of, low_of=low_of)
         expected = reference_choice(failures_of, low_of)
         assert bench.seq.preset_load(1) == expected, (index, expected)
+
+
+def test_scan_sums_windows_of_32_slots_at_small_p():
+    # a lone clean word of preset 0 ties with the clean run of preset 1 at
+    # P = 128, and loses to it at P = 8
+    def lone_and_run(p, k):
+        if p == 0:
+            return 0 if k == 22 else 3
+        if p == 1:
+            return 0 if 35 <= k <= 39 else 4
+        return 5
+    assert scan_bench(lone_and_run)[0].seq.preset_load(1) == 0
+    assert scan_bench(lone_and_run, par=8)[0].seq.preset_load(1) == 1
+
+    rng = random.Random(7)
+    cases = [
+        # a clean window broken by a low-density word is not scored
+        (lambda p, k: 0 if p == 2 and 20 <= k <= 23 else 2, lambda p, k: (p, k) == (2, 21)),
+        # the first and the last scored windows count
+        (lambda p, k: 1 if p == 3 and 8 <= k <= 11 else 3, lambda p, k: 0),
+        (lambda p, k: 1 if p == 1 and k >= 60 else 3, lambda p, k: 0),
+        # sums are held at 255
+        (lambda p, k: 100 - p, lambda p, k: 0),
+    ]
+    for _ in range(20):
+        table = [[rng.randint(0, 8) for _ in range(64)] for _ in range(4)]
+        flags = [[int(rng.random() < 0.1) for _ in range(64)] for _ in range(4)]
+        cases.append((lambda p, k, table=table: table[p][k], lambda p, k, flags=flags: flags[p][k]))
+    for par, words in ((8, 4), (4, 8), (16, 2), (32, 1)):
+        for index, (failures_of, low_of) in enumerate(cases):
+            bench, _ = scan_bench(failures_of, low_of=low_of, par=par)
+            expected = window_choice(failures_of, low_of, words)
+            assert bench.seq.preset_load(1) == expected, (par, index, expected)
 
 
 def test_scan_is_left_on_relock_and_restarted_from_preset_0():

@@ -11,6 +11,7 @@ module tb;
   localparam int PresetSkip = 8;
   localparam int LoadDelay = 8;  // a load seen at step timer c shapes the count seen at c + 8
   localparam int ScanLast = NRX_PRESETS * PresetWords + LoadDelay - 1;
+  localparam int ScoreWords = (CFG.par >= 32) ? 1 : 32 / CFG.par;  // words of a scored window
   localparam logic [NRX_GROUPS-1:0] AllGroups = '1;
 
   // DESIGN
@@ -78,6 +79,8 @@ module tb;
   bit            ref_data_event;
   int            ref_low;  // fewest failures of the preset being scored
   bit            ref_low_word;  // the word of the failure count was below the density floor
+  int            ref_run;  // dense words of the preset in a row
+  int            ref_history[$];  // counts of the scored words, newest first
   int            ref_best_score;
   int            ref_best;
   bit            ref_load;  // preset load command of the current cycle
@@ -97,6 +100,8 @@ module tb;
     ref_data_event = 0;
     ref_low = 0;
     ref_low_word = 0;
+    ref_run = 0;
+    ref_history = {};
     ref_best_score = 0;
     ref_best = 0;
     ref_load = 0;
@@ -112,17 +117,32 @@ module tb;
     return state >= S_DETECT && state <= S_ADAPT;
   endfunction
 
-  // Scored word k of preset p is seen at step timer 64p + 8 + k, k from 8 to 63,
-  // unless the word was below the density floor
+  // Scored word k of preset p is seen at step timer 64p + 8 + k, k from 8 to 63.
+  // A window is the word and the ScoreWords - 1 words before it of the same
+  // preset, scored when none was below the density floor, its sum saturated
+  // at 255.
   function automatic void ref_score(int failures, bit low_word);
-    int time_in, word, preset;
-    if (ref_state != S_PRESET || ref_step_timer < LoadDelay || ref_step_timer > ScanLast) return;
+    int time_in, word, preset, total;
+    bit window;
     time_in = int'(ref_step_timer) - LoadDelay;
     word = time_in % PresetWords;
     preset = time_in / PresetWords;
-    if (word < PresetSkip) return;
-    if (word == PresetSkip) ref_low = low_word ? 255 : failures;
-    else if (!low_word && failures < ref_low) ref_low = failures;
+    if (ref_state != S_PRESET || ref_step_timer < LoadDelay || ref_step_timer > ScanLast ||
+        word < PresetSkip) begin
+      ref_run = 0;
+      return;
+    end
+    if (low_word) ref_run = 0;
+    else if (word == PresetSkip) ref_run = 1;
+    else if (ref_run < ScoreWords) ref_run++;
+    window = (ref_run == ScoreWords);
+    total = failures;
+    for (int k = 0; k < ScoreWords - 1 && k < ref_history.size(); k++) total += ref_history[k];
+    if (total > 255) total = 255;
+    ref_history.push_front(failures);
+    if (ref_history.size() > ScoreWords) void'(ref_history.pop_back());
+    if (word == PresetSkip) ref_low = window ? total : 255;
+    else if (window && total < ref_low) ref_low = total;
     if (word == PresetWords - 1 && (preset == 0 || ref_low < ref_best_score)) begin
       ref_best_score = ref_low;
       ref_best = preset;
@@ -421,9 +441,18 @@ module tb;
     end
   endfunction
 
-  // The note's rule, applied to the whole table: fewest failures of one dense
-  // word after the first eight, 255 without one, the lowest score wins, the
-  // earlier on a tie.
+  // A dense window of preset p from word first whose sum is total, all of it
+  // in the first word
+  function automatic void clean_window(int p, int first, int total);
+    for (int k = first; k < first + ScoreWords; k++) begin
+      failure_table[p][k] = (k == first) ? total : 0;
+      low_table[p][k] = 0;
+    end
+  endfunction
+
+  // The note's rule, applied to the whole table: fewest failures of a window
+  // of ScoreWords dense words after the first eight, the sum saturated at
+  // 255, 255 without such a window, the lowest score wins, the earlier on a tie.
   function automatic int chosen_preset();
     int best;
     int best_score;
@@ -432,8 +461,17 @@ module tb;
     for (int p = 0; p < NRX_PRESETS; p++) begin
       int score;
       score = 255;
-      for (int k = PresetSkip; k < PresetWords; k++) begin
-        if (!low_table[p][k] && failure_table[p][k] < score) score = failure_table[p][k];
+      for (int k = PresetSkip + ScoreWords - 1; k < PresetWords; k++) begin
+        int  total;
+        bit  dense;
+        total = 0;
+        dense = 1;
+        for (int j = k - ScoreWords + 1; j <= k; j++) begin
+          total += failure_table[p][j];
+          dense &= !low_table[p][j];
+        end
+        if (total > 255) total = 255;
+        if (dense && total < score) score = total;
       end
       if (score < best_score) begin
         best_score = score;
@@ -543,22 +581,18 @@ module tb;
         1: begin
           random_failures(20, 40);
           failure_table[2][3] = 0;  // skipped word
-          failure_table[3][PresetWords-1] = 1;  // last scored word
-          low_table[3][PresetWords-1] = 0;
+          clean_window(3, PresetWords - ScoreWords, 1);  // last scored window
         end
         2: begin
           random_failures(20, 40);
-          failure_table[1][PresetSkip] = 2;  // first scored word
-          low_table[1][PresetSkip] = 0;
-          failure_table[2][PresetSkip] = 2;  // a tie with a later preset
-          low_table[2][PresetSkip] = 0;
+          clean_window(1, PresetSkip, 2);  // first scored window
+          clean_window(2, PresetSkip, 2);  // a tie with a later preset
         end
         3: begin
           random_failures(20, 40);
-          failure_table[1][20] = 0;  // a low-density word is not scored
+          clean_window(1, 20, 0);  // a window with a low-density word is not scored
           low_table[1][20] = 1;
-          failure_table[3][40] = 1;
-          low_table[3][40] = 0;
+          clean_window(3, 40, 1);
         end
         4: begin
           random_failures(20, 40);
