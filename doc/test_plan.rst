@@ -29,8 +29,9 @@ aid and second search, skipped on an open eye     ``seq_unit``, ``top_adapt_cold
 survey, lock on the line's point, kick            ``cdr_unit``, ``top_cdr_search_grid_*`` and ``top_seq_acquire_*`` (slow)
 bank swap and relock on one word, latency N       ``top_seq_swap_at_relock_*``
 every state visited, random start state           ``seq_unit``, ``seq_unit_random_init``
-unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``_lr_p8_loss22_p200`` (known failures)
-sub-ADC freezes by state, ``adc_manual``          ``make formal-seq_progress``, ``top_seq_enable_only_ll_p8_adc`` (known failure)
+preset scores over 32-slot windows at small P     ``seq_unit``, ``test_seq_model.py``
+unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``_lr_p8_loss22_p200`` (known failure)
+sub-ADC freezes by state, ``adc_manual``          ``make formal-seq_progress``, ``top_seq_enable_only_ll_p8_adc``
 CORR write refused while the sequencer runs it    ``top_seq_agc_data_mode_ll_p8``
 ================================================  ==============================================================================================
 

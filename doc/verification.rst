@@ -121,16 +121,17 @@ ideal flat                data mode after 22,808 to 25,112 words with no aid, la
                           bit-exact
 22 dB                     second FFE visit times out with the frequency at +300 ppm (known failures)
 30 dB                     the same (known failures)
-direct source, P = 8, LL  ``top_seq_enable_only_ll_p8``: data mode after 41,532 words, latency N, bit-exact
-line model, P = 8         ``top_seq_enable_only_ll_p8_loss12_p200``, ``_lr_p8_loss22_p200``: known
-                          failures, because the reset values are sized for P = 128
+direct source, P = 8, LL  ``top_seq_enable_only_ll_p8``: data mode after 16,156 words, latency N, bit-exact
+line model, P = 8         ``top_seq_enable_only_ll_p8_loss12_p200``: data mode after 21,454 words, no
+                          symbol error, latency N, bit-exact. ``_lr_p8_loss22_p200``: known failure,
+                          because the signal detect level is sized for P = 128
 ========================  ================================================================================
 
 Of the 12 dB lines only ``top_seq_enable_only_ll_loss12_p200`` (58,046 words)
 and ``top_seq_enable_only_lr_loss12_m200`` (51,902 words) were run on the
-present RTL. At P = 8 the reset search grid is 800 ppm apart, the frequency
-clamp is 4,800 ppm and the signal detect level is compared with 8-sample
-words.
+present RTL. The frequency clamp and the reset search grid are set from ppm
+for the configuration's P, so the P = 8 lines search the same 50 ppm grid.
+The signal detect level is still compared with 8-sample words at P = 8.
 
 The ``top_seq_acquire_*`` runs (slow) start the lane the same way with the
 designed taps, levels and target programmed and the groups frozen by software.
@@ -158,14 +159,12 @@ Lane tests
 
 The ``top_lane_*`` tests run the whole lane on the line model and check what
 it does with its scale, its levels and a relock. The P = 8 lines are in CI
-and hold the search on one grid point (``cdr.SEARCH.STEP`` = 0), because the
-reset grid is 800 ppm apart at P = 8.
+and hold the search on one grid point (``cdr.SEARCH.STEP`` = 0).
 
 Where the gain group runs, a case loads its MMSE design scaled to the design
 spacing with the levels -48, -16, 16 and 48, because the group keeps the outer
 span it loads. It also forces the preset of its own line, because the first
-pre-cursor is tied to the chosen preset and the scan, which scores the best
-word of 8 slots at P = 8, often ties to preset 0. The frozen-scale cases
+pre-cursor is tied to the chosen preset. The frozen-scale cases
 freeze the gain group with the FFE group, so that the levels carry the scale.
 
 =======================================================  =================================  =========================================================
@@ -359,8 +358,9 @@ Gaps
   testbench.
 - The latency of the waveform start-ups is taken from the line data, not from a
   marker word, because the marker needs the reset levels and target.
-- The only start-up run with a sub-ADC mismatch,
-  ``top_seq_enable_only_ll_p8_adc``, is a known failure (sequencer notes,
-  Results).
+- A sub-ADC mismatch is run in one start-up only,
+  ``top_seq_enable_only_ll_p8_adc`` (P = 8, +100 ppm), which reaches data
+  mode after 16,542 words with no symbol error and the worst offset error at
+  1.37 quarter LSB.
 - The 20 MHz jitter runs and most acquisition starts were not rerun after the
   tracking kick (clock-recovery notes, Results).

@@ -492,3 +492,9 @@ Known limits
   Unattended start-up).
 - The search bound of 1.5 b and the phase-lock threshold were checked only
   with the detector curve of an open eye.
+- The detector sums P slots, so at P = 8 the reset gains give 1/16 of the
+  design's loop gain, and the reset ``lock_limit`` and ``phase_threshold``
+  are those of P = 128. The search then tells the grid points apart only
+  loosely. On the 12 dB line at +200 ppm it handed the phase step the point
+  at +300 ppm, and the integral path took the frequency to 197 ppm
+  (``make test TESTS=top_seq_enable_only_ll_p8_loss12_p200``).
