@@ -428,7 +428,8 @@ dielectric loss fitted to the loss at Nyquist, whose MMSE taps at 12, 22 and
      - Score only words above the density floor and extend a preset's hold
        until it has 56 scored words. A second survey over the lock limit
        returns to the scan. Partly built. Words below the density floor are
-       not scored, and a preset without a dense word scores 255. The hold is
+       not scored (below P = 32 no window that holds one), and a preset
+       without a scored word or window scores 255. The hold is
        not extended (every preset keeps 64 words), and no step returns to the
        scan. A survey over the lock limit starts another survey until the
        ``FREQ`` timeout fails the step.
