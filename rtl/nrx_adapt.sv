@@ -402,6 +402,11 @@ module nrx_adapt
   // burst the live groups can have, whichever taps preset 0 gives the gain
   // group, so that a change of preset inside a burst never starts the next
   // burst before this one ends.
+  //
+  // The swap is dropped already in the cycle before that edge, because the
+  // FFE takes it there. A cut burst leaves some taps in the shadow bank, so
+  // the next burst presents every tap, those of the other groups with their
+  // active values, and no swap activates a tap of the cut burst.
   localparam int unsigned Adapted = Taps - 2;
   localparam int unsigned FirstAdapted = (Pre == 1) ? 2 : 0;
 
@@ -409,11 +414,14 @@ module nrx_adapt
   logic   [CountW-1:0]                 longest;  // longest burst of the live groups
   logic   [CountW-1:0]                 timer_q;
   logic   [       1:0]                 live_groups;  // {gain, FFE} loaded and running
-  logic   [       1:0]                 burst_groups_q;  // groups the burst writes
+  logic   [       1:0]                 burst_groups_q;  // groups copied from their accumulators
   logic                                burst_post_q;  // the first post-cursor is the gain group's
+  logic                                burst_full_q;  // the burst presents every tap
+  logic                                restore_q;  // a burst was cut since the last swap
   logic                                bank_run;
   logic                                bank_load;
   logic                                burst_cut;
+  logic                                burst_end;
   logic                                start;
   logic                                burst_q;
   logic                                last;
@@ -427,24 +435,27 @@ module nrx_adapt
     bank_run = run[GroupFfe] || run[GroupGain];
     bank_load = load[GroupFfe] || load[GroupGain];
     burst_cut = (burst_groups_q[0] && !run[GroupFfe]) || (burst_groups_q[1] && !run[GroupGain]);
+    burst_end = !bank_run || bank_load || burst_cut;
     longest = (live_groups[0] ? CountW'(Adapted) : '0) + (live_groups[1] ? CountW'(3) : '0);
-    if (longest > CountW'(Taps)) begin
+    if (longest > CountW'(Taps) || restore_q || (burst_q && burst_full_q)) begin
       longest = CountW'(Taps);
     end
     interval = (ctrl_i.bank_interval > longest) ? ctrl_i.bank_interval : longest;
     start = (live_groups != '0) && (timer_q >= interval - CountW'(1));
 
-    if (!live_groups[1]) begin
+    if (restore_q) begin
+      first_index = '0;
+    end else if (!live_groups[1]) begin
       first_index = index_t'(FirstAdapted) + index_t'(Pre == 1 && flat);
     end else begin
       first_index = live_groups[0] ? '0 : index_t'(Pre - 1);
     end
-    if (burst_groups_q == 2'b01 && (32'(index_q) + 2 == Pre)) begin
+    if (!burst_full_q && burst_groups_q == 2'b01 && (32'(index_q) + 2 == Pre)) begin
       next_index = index_q + index_t'(3) + index_t'(burst_post_q);
     end else begin
       next_index = index_q + index_t'(1);
     end
-    last = burst_groups_q[0] ? (32'(index_q) == Taps - 1) :
+    last = (burst_full_q || burst_groups_q[0]) ? (32'(index_q) == Taps - 1) :
         (32'(index_q) == Pre + 32'(burst_post_q));
   end
 
@@ -454,6 +465,8 @@ module nrx_adapt
       burst_q        <= 1'b0;
       burst_groups_q <= '0;
       burst_post_q   <= 1'b0;
+      burst_full_q   <= 1'b0;
+      restore_q      <= 1'b0;
       index_q        <= '0;
     end else begin
       if (!bank_run || bank_load || start) begin
@@ -462,7 +475,13 @@ module nrx_adapt
         timer_q <= timer_q + CountW'(1);
       end
 
-      if (!bank_run || bank_load || burst_cut) begin
+      if (burst_q && burst_end) begin
+        restore_q <= 1'b1;
+      end else if (burst_q && last) begin
+        restore_q <= 1'b0;
+      end
+
+      if (burst_end) begin
         burst_q        <= 1'b0;
         burst_groups_q <= '0;
         index_q        <= '0;
@@ -470,6 +489,7 @@ module nrx_adapt
         burst_q        <= 1'b1;
         burst_groups_q <= live_groups;
         burst_post_q   <= flat;
+        burst_full_q   <= restore_q;
         index_q        <= first_index;
       end else if (burst_q) begin
         if (last) begin
@@ -486,7 +506,11 @@ module nrx_adapt
   always_ff @(posedge clk_i) begin
     if (start) begin
       for (int t = 0; t < Taps; t++) begin
-        copy_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
+        if (live_groups[tap_group(t, flat) == GroupGain]) begin
+          copy_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
+        end else begin
+          copy_q[t] <= active_i[t];
+        end
       end
     end
   end
@@ -498,7 +522,7 @@ module nrx_adapt
         bank_o.write = 1'b1;
         bank_o.tap   = TapW'(t);
         bank_o.value = copy_q[t];
-        bank_o.swap  = last;
+        bank_o.swap  = last && !burst_end;
       end
     end
   end
@@ -752,22 +776,20 @@ module nrx_adapt
   // ASSERTIONS
 `ifndef SYNTHESIS
   bank_write_owned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> owns_q[tap_group(
-      32'(bank_o.tap), burst_post_q
-  )])
-  else $error("nrx_adapt: bank write presented without ownership of the tap");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_o.write |-> owns_q[GroupFfe] || owns_q[GroupGain])
+  else $error("nrx_adapt: bank write presented without ownership of the bank");
 
   bank_swap_with_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.swap |-> bank_o.write)
   else $error("nrx_adapt: swap presented without the last tap write");
 
   burst_writes_loaded_groups_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> loaded_q[tap_group(
-      32'(bank_o.tap), burst_post_q
-  )] && burst_groups_q[tap_group(
-      32'(bank_o.tap), burst_post_q
-  )==GroupGain])
-  else $error("nrx_adapt: burst writes a tap of a group it does not write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_o.write && burst_groups_q[tap_group(32'(bank_o.tap), burst_post_q) == GroupGain] |->
+      loaded_q[tap_group(32'(bank_o.tap), burst_post_q)] &&
+      owns_q[tap_group(32'(bank_o.tap), burst_post_q)])
+  else $error("nrx_adapt: burst writes an accumulator of a group that is not loaded");
 
   bank_tap_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_o.write |-> 32'(bank_o.tap) < Taps)
@@ -804,10 +826,10 @@ module nrx_adapt
       no_write_before_load_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
           owns_q[g]
-      ) |-> !(bank_o.write && (tap_group(
+      ) |-> !(bank_o.write && burst_groups_q[g == GroupGain] && (tap_group(
           32'(bank_o.tap), burst_post_q
       ) == g)) [* LoadDelay])
-      else $error("nrx_adapt: bank write of group %0d within its load delay", g);
+      else $error("nrx_adapt: accumulator of group %0d written within its load delay", g);
     end
   end
 

@@ -1,4 +1,4 @@
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -109,6 +109,12 @@ def tap_group(cfg, t, flat=False):
 def signed9(value):
     value &= 0x1FF
     return value - 0x200 if value & 0x100 else value
+
+
+def run_bits(ctrl, seq_freeze, dp_rst_n):
+    """run(g) of every group from the inputs held before an edge."""
+    return [int(dp_rst_n and not ctrl.freeze >> g & 1 and not seq_freeze >> g & 1)
+            for g in range(GROUPS)]
 
 
 @dataclass(frozen=True)
@@ -230,7 +236,8 @@ class Adapt:
         self.groups = [Group() for _ in range(GROUPS)]
         self.tie = (0, 0)  # signs of the first pre- and post-cursor ties, registered one edge ahead
         self.bank_timer = 0
-        self.burst = None  # (copied integer parts, taps in order, groups, slot presented)
+        self.burst = None  # (copied bank, taps in order, groups copied, slot presented, every tap)
+        self.restore = False  # a burst was cut since the last swap
         self.bank = IDLE_BANK
         self.levels = IDLE_LEVELS
         self.slot = 0
@@ -289,8 +296,7 @@ class Adapt:
         freeze bits and preset the chosen preset of the phase tie.
         """
         cfg = self.cfg
-        run = [int(dp_rst_n and not ctrl.freeze >> g & 1 and not seq_freeze >> g & 1)
-               for g in range(GROUPS)]
+        run = run_bits(ctrl, seq_freeze, dp_rst_n)
         levels = IDLE_LEVELS
         gear = self.groups[GROUP_FFE].gear
         self.flat = bool(run[GROUP_GAIN]) and preset == 0
@@ -356,7 +362,7 @@ class Adapt:
                 else:
                     group.count += 1
 
-        self.bank = self._bank_edge(ctrl, run, live, load, taps_before)
+        self.bank = self._bank_edge(ctrl, run, live, load, taps_before, active)
         self.owns = run
         self.levels = levels
         self._pipeline_edge(x_word, y_word, dec_word, table, ctrl, dp_rst_n, gear, run)
@@ -373,13 +379,16 @@ class Adapt:
             self.level_acc = [int(v) << ADAPT_FRAC for v in table.level]
         group.reference = self.integers(g)
 
-    def _bank_edge(self, ctrl, run, live, load, taps_before):
-        """Bursts of the FFE and gain groups: the taps of the groups loaded at the start, in tap order."""
+    def _bank_edge(self, ctrl, run, live, load, taps_before, active):
+        """Bursts of the FFE and gain groups: the taps of the groups loaded at the start, in tap
+        order, or every tap after a cut burst, those of the other groups with their active values."""
         cfg = self.cfg
         bank_run = run[GROUP_FFE] or run[GROUP_GAIN]
         groups = [g for g in (GROUP_FFE, GROUP_GAIN) if live[g]]
         # the longest burst of the live groups, whichever taps preset 0 gives the gain group
         longest = min(cfg.taps, sum(len(adapted_taps(cfg)) if g == GROUP_FFE else 3 for g in groups))
+        if self.restore or (self.burst is not None and self.burst[4]):
+            longest = cfg.taps
         interval = max(ctrl.bank_interval, longest)
         start = bool(groups) and self.bank_timer >= interval - 1
         if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or start:
@@ -387,19 +396,41 @@ class Adapt:
         elif groups:
             self.bank_timer = min(self.bank_timer + 1, BANK_TIMER_MAX)
         cut = self.burst is not None and any(not run[g] for g in self.burst[2])
-        if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or cut:
+        ended = not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or cut
+        full = self.restore
+        if self.burst is not None:
+            if ended:
+                self.restore = True
+            elif self.burst[3] == len(self.burst[1]) - 1:
+                self.restore = False
+        if ended:
             self.burst = None
         elif start:
-            order = sorted(t for g in groups for t in (self.adapted if g == GROUP_FFE else self.gain))
-            self.burst = (taps_before, order, groups, 0)
+            copied = [t for g in groups for t in (self.adapted if g == GROUP_FFE else self.gain)]
+            copy = [taps_before[t] if t in copied else int(active[t]) for t in range(cfg.taps)]
+            order = list(range(cfg.taps)) if full else sorted(copied)
+            self.burst = (copy, order, groups, 0, full)
         elif self.burst is not None:
-            copy, order, written, index = self.burst
-            self.burst = None if index == len(order) - 1 else (copy, order, written, index + 1)
+            copy, order, written, index, whole = self.burst
+            self.burst = None if index == len(order) - 1 else (copy, order, written, index + 1, whole)
         if self.burst is None:
             return IDLE_BANK
-        copy, order, _, index = self.burst
+        copy, order, _, index, _ = self.burst
         tap = order[index]
         return BankRequest(write=1, tap=tap, value=copy[tap], swap=int(index == len(order) - 1))
+
+    def bank_request(self, ctrl, seq_freeze, dp_rst_n):
+        """The bank request as the FFE takes it at the next edge, from the inputs held before
+        that edge: the swap is dropped when the burst ends there."""
+        if not self.bank.swap:
+            return self.bank
+        run = run_bits(ctrl, seq_freeze, dp_rst_n)
+        load = [run[g] and not self.groups[g].loaded and self.owns[g]
+                and self.groups[g].wait + 1 == LOAD_WAIT for g in (GROUP_FFE, GROUP_GAIN)]
+        cut = any(not run[g] for g in self.burst[2])
+        if not (run[GROUP_FFE] or run[GROUP_GAIN]) or any(load) or cut:
+            return replace(self.bank, swap=0)
+        return self.bank
 
     def _apply(self, word, g, ctrl, tie):
         step = 1 << (ADAPT_FRAC - word.steps[g])

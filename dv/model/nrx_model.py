@@ -1159,6 +1159,7 @@ class Lane:
             adapt_ctrl = AdaptCtrl.of(f.adapt_ctrl, f.adapt_interval, f.word("adapt.START"),
                                       0, f.word("adapt.TARGET_LIMITS"), bool(cmd and cmd.data_mode))
             freeze = self.seq.adapt_freeze(enable, f.seq_adapt_manual)
+            bank = self.adapt.bank_request(adapt_ctrl, freeze, self.dp_rst_n)
             self.adapt.edge(self.x_line[0], self.y_line[1], self.dec_line[0], self.table,
                             self.cdr.low_density, f.active, adapt_ctrl, freeze, self.dp_rst_n,
                             self.seq.preset_stat)

@@ -74,6 +74,10 @@ def run_engine(stim):
     for edge in range(1, stim.edges + 1):
         engine.edge(**stim.inputs(edge))
         seen[edge] = snapshot(engine)
+        if edge < stim.edges:
+            # the request as the FFE takes it at the next edge
+            ahead = stim.inputs(edge + 1)
+            seen[edge]["bank"] = engine.bank_request(ahead["ctrl"], ahead["seq_freeze"], ahead["dp_rst_n"])
     return seen, engine
 
 
@@ -191,7 +195,7 @@ def reference_engine(stim):
     streak = {g: 0 for g in range(4)}
     gear = 0
     tie = post_tie = 0
-    timer, burst = 0, None  # burst: (copy, taps in order, groups, slot presented)
+    timer, burst, restore = 0, None, False  # burst: (copy, taps in order, groups, slot, every tap)
     expected = {}
     for e in range(1, edges + 1):
         levels = ad.IDLE_LEVELS
@@ -294,23 +298,35 @@ def reference_engine(stim):
             window[g] = (number, reference, closing)
 
         # bank bursts of the FFE and gain groups: the taps of the groups
-        # loaded at the start, in tap order, cut when one of them stops
+        # loaded at the start, in tap order, cut when one of them stops; after
+        # a cut every tap, those of the other groups with their active values
         bank_run = run[0][e] or run[3][e]
         groups = [g for g in (0, 3) if live[g]]
         longest = min(taps, sum(len(members(0, False)) if g == 0 else 3 for g in groups))
+        if restore or (burst is not None and burst[4]):
+            longest = taps
         interval = max(stim.ctrl[e].bank_interval, longest)
         began = bool(groups) and timer >= interval - 1
         cut = burst is not None and not all(run[g][e] for g in burst[2])
+        ended = not bank_run or loads & {0, 3} or cut
+        if ended and e > 1 and expected[e - 1]["bank"].swap:
+            # the swap of the cycle before is dropped
+            expected[e - 1]["bank"] = replace(expected[e - 1]["bank"], swap=0)
         if not bank_run or loads & {0, 3} or began:
             timer = 0
         elif groups:
             timer = min(timer + 1, 65535)
-        if not bank_run or loads & {0, 3} or cut:
+        full = restore
+        if burst is not None:
+            restore = True if ended else (False if burst[3] == len(burst[1]) - 1 else restore)
+        if ended:
             burst = None
         elif began:
-            burst = (before, sorted(t for g in groups for t in members(g, flat[e])), groups, 0)
+            copied = [t for g in groups for t in members(g, flat[e])]
+            copy = [before[t] if t in copied else int(stim.active[e][t]) for t in range(taps)]
+            burst = (copy, list(range(taps)) if full else sorted(copied), groups, 0, full)
         elif burst is not None:
-            burst = None if burst[3] == len(burst[1]) - 1 else burst[:3] + (burst[3] + 1,)
+            burst = None if burst[3] == len(burst[1]) - 1 else burst[:3] + (burst[3] + 1, burst[4])
         bank = ad.IDLE_BANK
         if burst is not None:
             t = burst[1][burst[3]]

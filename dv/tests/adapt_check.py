@@ -112,7 +112,10 @@ def replay(path, line_symbols=None):
             settled_before = list(engine.settled)
         bank, levels = engine.bank, engine.levels
         gain_taps = engine.gain  # with the first post-cursor under preset 0's rules
-        activity["gain" if bank.tap in gain_taps else "ffe"]["writes"] += bank.write
+        # a burst writes every tap, but only a group copied from its accumulators writes values
+        tap_group = 3 if bank.tap in gain_taps else 0
+        copied = engine.burst is not None and tap_group in engine.burst[2]
+        activity[GROUP_NAMES[tap_group]]["writes"] += bank.write and copied
         # a swap belongs to the FFE group when it runs, else to the gain group
         activity["ffe" if engine.owns[0] else "gain"]["swaps"] = (
             activity["ffe" if engine.owns[0] else "gain"].get("swaps", 0) + bank.swap)

@@ -214,8 +214,12 @@ module tb;
   bit     m_burst_post;  // the burst takes the first post-cursor as the gain group's
   int     m_timer;
   int     m_burst;  // tap presented after the last edge, -1 for none
-  bit     m_burst_ffe;  // the burst writes the FFE group's taps
+  bit     m_burst_ffe;  // the burst copied the FFE group's accumulators
   bit     m_burst_gain;  // and the gain group's
+  bit     m_burst_full;  // the burst presents every tap, after a cut
+  bit     m_restore;  // a burst was cut since the last swap
+  bit     m_swap;  // the FFE took the engine's swap at the last edge
+  logic   swap_taken;  // the engine's swap as the FFE took it at the last edge
   int     m_copy           [  Taps];
   int     m_count          [Groups];
   int     m_large_count    [Groups];
@@ -243,6 +247,8 @@ module tb;
   int     cov_burst_start;
   int     cov_burst_swap;
   int     cov_burst_cut;
+  int     cov_swap_dropped;
+  int     cov_burst_full;
   int     cov_burst_masked;
   int     cov_tap_sat_high;
   int     cov_tap_sat_low;
@@ -307,12 +313,20 @@ module tb;
     return gain_tap(t, m_burst_post) ? m_burst_gain : m_burst_ffe;
   endfunction
 
-  // the burst's tap is the last of the groups it writes
+  // the burst's tap is the last it presents
   function automatic bit burst_last();
+    if (m_burst_full) return m_burst == Taps - 1;
     for (int t = m_burst + 1; t < Taps; t++) begin
       if (burst_writes(t)) return 0;
     end
     return 1;
+  endfunction
+
+  function automatic int burst_next();
+    int t;
+    t = m_burst + 1;
+    while (!m_burst_full && !burst_writes(t)) t++;
+    return t;
   endfunction
 
   // first pre-cursor and main cursor of the presets, from the generated preset table
@@ -386,6 +400,9 @@ module tb;
     m_burst_post = 0;
     m_timer = 0;
     m_burst = -1;
+    m_swap = 0;
+    m_burst_full = 0;
+    m_restore = 0;
     m_burst_ffe = 0;
     m_burst_gain = 0;
     for (int m = 0; m < 4; m++) begin
@@ -634,42 +651,52 @@ module tb;
     // BANK BURSTS
     // The FFE and gain groups share them. A burst writes the taps of the
     // groups loaded at its start in tap order, and a load of either group,
-    // or a stop of a group it writes, ends it.
+    // or a stop of a group it writes, ends it. The swap presented before that
+    // edge is not taken. After a cut the next burst writes every tap, those
+    // of the other groups with their active values.
     begin
-      int  length;
-      bit  cut;
+      int length;
+      bit ended;
+      bit full;
       // the longest burst of the live groups, whichever taps preset 0 gives the gain group
       length = (live[Ffe] ? M : 0) + (live[Gain] ? 3 : 0);
-      if (length > Taps) length = Taps;
+      if (length > Taps || m_restore || (m_burst >= 0 && m_burst_full)) length = Taps;
       interval = (int'(ctrl.bank_interval) > length) ? int'(ctrl.bank_interval) : length;
       start = (live[Ffe] || live[Gain]) && (m_timer >= interval - 1);
-      cut = m_burst >= 0 && ((m_burst_ffe && !run[Ffe]) || (m_burst_gain && !run[Gain]));
-      if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || cut) begin
+      ended = !(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] ||
+          (m_burst >= 0 && ((m_burst_ffe && !run[Ffe]) || (m_burst_gain && !run[Gain])));
+      m_swap = m_burst >= 0 && burst_last() && !ended;
+      if (m_swap) cov_burst_swap++;
+      if (m_burst >= 0 && burst_last() && ended) cov_swap_dropped++;
+      full = m_restore;
+      if (m_burst >= 0 && ended) m_restore = 1;
+      else if (m_swap) m_restore = 0;
+      if (ended) begin
         if (m_burst >= 0) cov_burst_cut++;
         m_burst = -1;
       end else if (start) begin
-        if (m_burst >= 0 && !burst_last()) $error("tb model: burst start inside a burst");
-        for (int t = 0; t < Taps; t++) m_copy[t] = int'(floor_int(tap_before[t]));
+        if (m_burst >= 0 && !burst_last()) begin
+          $error("tb model: burst start inside a burst, at tap %0d of %0s burst, interval %0d", m_burst,
+                 m_burst_full ? "a full" : "a", interval);
+        end
         m_burst_ffe  = live[Ffe];
         m_burst_gain = live[Gain];
         m_burst_post = m_flat;
+        m_burst_full = full;
+        for (int t = 0; t < Taps; t++) begin
+          m_copy[t] = burst_writes(t) ? int'(floor_int(tap_before[t])) :
+              int'($signed(active_in[t]));
+        end
         m_burst = -1;
         for (int t = Taps - 1; t >= 0; t--) begin
-          if (burst_writes(t)) m_burst = t;
+          if (full || burst_writes(t)) m_burst = t;
         end
         cov_burst_start++;
+        if (full) cov_burst_full++;
         if (m_burst_ffe != m_burst_gain) cov_burst_masked++;
       end else if (m_burst >= 0) begin
-        if (burst_last()) begin
-          m_burst = -1;
-        end else begin
-          int t;
-          t = m_burst + 1;
-          while (!burst_writes(t)) t++;
-          m_burst = t;
-        end
+        m_burst = burst_last() ? -1 : burst_next();
       end
-      if (m_burst >= 0 && burst_last()) cov_burst_swap++;
       if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || start) begin
         m_timer = 0;
       end else if ((live[Ffe] || live[Gain]) && m_timer < 65535) begin
@@ -875,9 +902,12 @@ module tb;
              m_copy[m_burst]
              ));
       end
-      if (bank_adapt.swap !== burst_last()) fail("bank swap");
     end else if (bank_adapt !== '0) begin
       fail("bank request without a burst");
+    end
+
+    if (swap_taken !== m_swap) begin
+      fail($sformatf("engine swap taken at the last edge is %b, expected %b", swap_taken, m_swap));
     end
 
     // level and target writes
@@ -1318,8 +1348,13 @@ module tb;
   bit join_swap;
   int joined;
 
+  // The engine's swap is sampled at the edge, as the FFE takes it, because a
+  // freeze driven in the cycle of the last write drops it. A sampling process
+  // of its own would shift the seeds of the random runs.
   task automatic tick(bit random_inputs);
     model_step();
+    @(posedge clk);
+    swap_taken = bank_adapt.swap;
     @(negedge clk);
     cycle++;
     if (cycle > Watchdog) begin
@@ -1385,6 +1420,8 @@ module tb;
     if (cov_held_low_density == 0) fail("no update held on a low-density word");
     if (cov_burst_swap < 3) fail("fewer than three complete bursts");
     if (cov_burst_cut == 0) fail("no burst cut by a freeze");
+    if (cov_burst_full == 0 || cov_swap_dropped == 0)
+      fail("no burst of every tap after a cut, or no swap dropped by a freeze at the last write");
     if (cov_tap_sat_high == 0 || cov_tap_sat_low == 0) fail("tap saturation not reached");
     if (cov_level_sat == 0) fail("level saturation not reached");
     if (cov_target_clamp == 0) fail("target limits not reached");
@@ -1409,10 +1446,10 @@ module tb;
     if (cov_span_fail == 0) fail("no window failed on the outer span alone");
     if (cov_eye_pass == 0) fail("no good window passed the large-error and level tests");
     $display(
-        "tb adapt random: loads %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut, %0d of one group)",
+        "tb adapt random: loads %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, bursts %0d (%0d swaps, %0d cut, %0d of one group, %0d of every tap after a cut, %0d swaps dropped)",
         cov_load[0], cov_load[1], cov_load[2], cov_load[3], cov_apply[0], cov_apply[1],
         cov_apply[2], cov_apply[3], cov_burst_start, cov_burst_swap, cov_burst_cut,
-        cov_burst_masked);
+        cov_burst_masked, cov_burst_full, cov_swap_dropped);
     $display(
         "tb adapt random: saturation tap %0d/%0d level %0d, target clamps %0d, settled %0d up %0d down, %0d held",
         cov_tap_sat_high, cov_tap_sat_low, cov_level_sat, cov_target_clamp, cov_settled_rise,
@@ -1853,9 +1890,13 @@ module tb;
         int t;
         int value;
         t = int'(bank_adapt.tap);
-        if (held_tap(t)) fail($sformatf("tap %0d of the frozen gain group written", t));
         value = int'($signed(bank_adapt.value));
-        if (value - wanted[t] > 1 || wanted[t] - value > 1) begin
+        if (held_tap(t)) begin
+          // the frozen gain group's taps are rewritten with their active values
+          if (value != int'($signed(ffe_stat.active[t]))) begin
+            fail($sformatf("tap %0d of the frozen gain group written as %0d", t, value));
+          end
+        end else if (value - wanted[t] > 1 || wanted[t] - value > 1) begin
           fail($sformatf("tap %0d stepped from %0d to %0d on unfreeze", t, wanted[t], value));
         end
         written++;
@@ -1942,6 +1983,8 @@ module tb;
       refused[g]   = 0;
     end
     cov_burst_masked = 0;
+    cov_swap_dropped = 0;
+    cov_burst_full = 0;
     cov_pair_move = 0;
     cov_pair_held = 0;
     cov_tie_move = 0;
