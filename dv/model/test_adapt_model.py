@@ -625,6 +625,73 @@ def test_interval_below_the_tap_count_is_the_tap_count():
     assert [seen[e]["bank"].swap for e in writes[:8]] == [0, 0, 0, 1] * 2
 
 
+def bank_after(stim, seen):
+    """Shadow and active banks of an FFE that takes the engine's requests."""
+    shadow, active = list(stim.active[1]), list(stim.active[1])
+    owns_before = owns = [0] * 4
+    banks = {}
+    for e in range(1, stim.edges + 1):
+        bank = seen[e - 1]["bank"] if e > 1 else ad.IDLE_BANK
+        owned = owns[0] or owns[3]
+        if bank.write and owned and (owns_before[0] or owns_before[3]):
+            shadow[bank.tap] = bank.value
+        if bank.swap:
+            active = list(shadow)
+        owns_before, owns = owns, seen[e]["owns"]
+        banks[e] = (list(shadow), list(active))
+    return banks
+
+
+def test_freeze_on_each_cycle_of_a_burst():
+    # A freeze read before any edge of a burst, the last write's edge
+    # included, gives no swap, and a later swap of the other group still
+    # activates whole bursts only.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    first = 30  # the second burst of both groups writes at edges 30 to 35
+    for frozen in (0b1001, 0b0001, 0b1000):
+        for freeze_edge in range(first, first + 6):
+            stim = Stimulus(cfg, 80, seed=8)
+            stim.preset = [1] * 81
+            for e in range(1, stim.edges + 1):
+                stim.ctrl[e] = ad.AdaptCtrl(freeze=frozen if e >= freeze_edge else 0,
+                                            step=(2, 8, 8, 2), bank_interval=12)
+            # the engine reads the active bank that its own swaps build
+            for _ in range(10):
+                seen, _ = compare(stim)
+                banks = bank_after(stim, seen)
+                active = [stim.active[1]] + [np.array(banks[e][1]) for e in range(1, stim.edges + 1)]
+                if all((active[e] == stim.active[e + 1]).all() for e in range(stim.edges)):
+                    break
+                stim.active = [stim.active[1]] + active[:-1]
+            else:
+                raise AssertionError("active bank did not settle")
+            writes = [e + 1 for e in seen if seen[e]["bank"].write and e + 1 >= first]
+            swaps = [e + 1 for e in seen if seen[e]["bank"].swap and e < stim.edges]
+            assert writes[:freeze_edge - first + 1] == list(range(first, freeze_edge + 1))
+            assert first + 5 not in swaps, (frozen, freeze_edge)
+            assert swaps[0] == first - 12 + 5
+            # the active bank after a later swap of the running group holds
+            # that burst's copy of its own taps and the older active values of
+            # the frozen group's taps
+            old_active = banks[first - 1][1]
+            later = [e for e in swaps if e > first + 5]
+            if frozen == 0b1001:
+                assert not later
+                continue
+            running = 0 if frozen == 0b1000 else 3
+            own = set(ad.adapted_taps(cfg)) if running == 0 else set(ad.gain_taps(cfg))
+            for swap in later:
+                written, e = {}, swap - 1
+                while seen[e]["bank"].write:
+                    written[seen[e]["bank"].tap] = seen[e]["bank"].value
+                    e -= 1
+                active = banks[swap][1]
+                assert own <= set(written), (frozen, freeze_edge, swap)
+                for t in range(6):
+                    want = written[t] if t in own else old_active[t]
+                    assert active[t] == want, (frozen, freeze_edge, swap, t)
+
+
 def test_low_density_and_invalid_words_hold():
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     stim = Stimulus(cfg, 80, seed=10)

@@ -219,6 +219,7 @@ module tb;
   bit     m_burst_full;  // the burst presents every tap, after a cut
   bit     m_restore;  // a burst was cut since the last swap
   bit     m_swap;  // the FFE took the engine's swap at the last edge
+  int     m_whole          [  Taps];  // active bank of the last whole burst, engine writes alone
   logic   swap_taken;  // the engine's swap as the FFE took it at the last edge
   int     m_copy           [  Taps];
   int     m_count          [Groups];
@@ -666,7 +667,12 @@ module tb;
       ended = !(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] ||
           (m_burst >= 0 && ((m_burst_ffe && !run[Ffe]) || (m_burst_gain && !run[Gain])));
       m_swap = m_burst >= 0 && burst_last() && !ended;
-      if (m_swap) cov_burst_swap++;
+      if (m_swap) begin
+        cov_burst_swap++;
+        for (int t = 0; t < Taps; t++) begin
+          if (burst_writes(t)) m_whole[t] = m_copy[t];
+        end
+      end
       if (m_burst >= 0 && burst_last() && ended) cov_swap_dropped++;
       full = m_restore;
       if (m_burst >= 0 && ended) m_restore = 1;
@@ -1937,6 +1943,102 @@ module tb;
              refused[0], refused[1], refused[2], same_edge, written);
   endtask
 
+  // FREEZE DURING A BURST
+  // Both tap groups run, and one or both of them freeze in the cycle in which
+  // the engine presents write k of a burst, for every k. The freeze comes
+  // from the register field on even k and from the sequencer on odd k. No
+  // swap may be taken from the freeze edge to the end of that burst, and
+  // after every edge the active bank must hold the last bank that a whole
+  // burst built: the copied taps of that burst and, for the groups it did
+  // not copy, the taps of the bank before it.
+  task automatic track_active();
+    for (int t = 0; t < Taps; t++) begin
+      if (int'($signed(ffe_stat.active[t])) != m_whole[t]) begin
+        fail($sformatf("active tap %0d is %0d, expected %0d from the last whole burst", t,
+                       int'($signed(ffe_stat.active[t])), m_whole[t]));
+      end
+    end
+  endtask
+
+  task automatic run_freeze_burst();
+    logic [Groups-1:0] stopped[3];
+    int freezes;
+    int dropped_last;
+    int later_swaps;
+
+    stopped[0] = 4'b1001;
+    stopped[1] = 4'b0001;
+    stopped[2] = 4'b1000;
+    freezes = 0;
+    dropped_last = 0;
+    later_swaps = 0;
+    ctrl.step = {4'd3, 4'd3, 4'd3, 4'd3};
+    ctrl.bank_interval = 16'(Taps + 5);
+    for (int t = 0; t < Taps; t++) m_whole[t] = int'($signed(ffe_stat.active[t]));
+
+    for (int set = 0; set < 3; set++) begin
+      for (int k = 0; k < Taps; k++) begin
+        int  waited;
+        int  left;
+        bit  last_write;
+
+        // both tap groups run and a whole burst has been taken
+        ctrl.freeze = 4'b0110;
+        seq_freeze  = '0;
+        waited = 0;
+        do begin
+          tick(1'b0);
+          track_active();
+          waited++;
+        end while (swap_taken !== 1'b1 && waited < 400);
+        if (waited >= 400) fail("no swap before the freeze");
+
+        // freeze in the cycle of write k of the next burst
+        waited = 0;
+        while (!(bank_adapt.write === 1'b1 && int'(bank_adapt.tap) == k) && waited < 400) begin
+          tick(1'b0);
+          track_active();
+          waited++;
+        end
+        if (waited >= 400) begin
+          fail($sformatf("write %0d of a burst never presented", k));
+          continue;
+        end
+        if (!(m_burst_ffe && m_burst_gain)) fail("the burst does not copy both tap groups");
+        last_write = bank_adapt.swap === 1'b1;
+        if (last_write != (k == Taps - 1)) fail($sformatf("swap presented with write %0d", k));
+        if (k % 2 == 0) ctrl.freeze = ctrl.freeze | stopped[set];
+        else seq_freeze = stopped[set];
+        freezes++;
+
+        // no swap up to the end of the burst
+        left = Taps - k;
+        for (int c = 0; c < left; c++) begin
+          tick(1'b0);
+          if (swap_taken === 1'b1) begin
+            fail($sformatf("swap taken %0d edges after a freeze at write %0d of stopped set %b", c,
+                           k, stopped[set]));
+          end
+          track_active();
+        end
+        if (last_write) dropped_last++;
+
+        // the group left running keeps bursting on the bank before the cut
+        for (int c = 0; c < 3 * (Taps + 5); c++) begin
+          tick(1'b0);
+          if (swap_taken === 1'b1) later_swaps++;
+          track_active();
+        end
+      end
+    end
+    if (freezes != 3 * Taps) fail($sformatf("%0d freezes, expected %0d", freezes, 3 * Taps));
+    if (dropped_last != 3) fail("the freeze at the last write was not reached for every set");
+    if (later_swaps == 0) fail("no swap of a group left running after a cut");
+    if (cov_burst_full == 0) fail("no burst of every tap after a cut");
+    $display("tb adapt freeze_burst: %0d freezes, %0d at the last write, %0d swaps after a cut, %0d dropped swaps and %0d bursts of every tap in the model",
+             freezes, dropped_last, later_swaps, cov_swap_dropped, cov_burst_full);
+  endtask
+
   // MAIN
   initial begin
     string mode;
@@ -2074,6 +2176,9 @@ module tb;
     end else if (mode == "directed") begin
       wait_cycles(20, 1'b0);
       run_directed();
+    end else if (mode == "freeze_burst") begin
+      wait_cycles(20, 1'b0);
+      run_freeze_burst();
     end else begin
       fail($sformatf("unknown mode %s", mode));
     end
