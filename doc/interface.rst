@@ -282,8 +282,12 @@ APB write at W, group starts running after W           The write reaches the uni
 APB swap and engine swap on one edge                   One swap, which includes the engine's last tap write.
 APB swap while the FFE or gain group runs              Taken, copying the shadow bank as it stands.
 APB shadow write and an engine swap at W+1             The write is in the copy.
-Freeze during an engine bank burst                     The burst ends when a group it writes stops, the written
-                                                       taps stay in the shadow bank, no swap.
+Freeze during an engine bank burst                     The burst ends at the first edge E before which a group it
+                                                       copied no longer runs. The write presented before E is
+                                                       taken and stays in the shadow bank. No swap is taken, also
+                                                       when E is the edge of the last write. The next burst
+                                                       rewrites every tap before its swap, those of the frozen
+                                                       groups with their active values.
 A swap and a relock                                    Both take effect, because a relock edge loads no preset and
                                                        the sequencer never touches the datapath reset.
 A preset load and a tap write or a swap on one edge    The preset is taken in both banks, the APB write and swap

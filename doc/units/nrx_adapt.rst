@@ -204,7 +204,7 @@ gain group runs (F below):
   which is the rule above with p(1) = 0 and p(0) > 0, so it needs no
   multiply. The sign is registered at every edge as for the first
   pre-cursor. The FFE group skips the tap, the gain group's load loads it,
-  its settle test moves to the gain group, and bursts write it with the gain
+  its settle test moves to the gain group, and bursts copy it with the gain
   group's taps.
 - The target is held. A target turn still counts for the settle windows, so
   the target group can settle, but Acc_A keeps its loaded value (the preset's
@@ -283,22 +283,32 @@ The FFE and gain groups share the bursts. A tap group is live at an edge when
 it is loaded and runs before it. A bank timer counts the edges with a live
 tap group, saturating at 65535, and is 0 after an edge at which neither tap
 group runs, either loads or a burst starts. A burst writes L taps, the taps of
-the live groups (T-2 and 2, or T-3 and 3 under preset 0's rules, or all T).
-With M the longest burst the live groups can have (T-2 for the FFE group
-alone, 3 for the gain group alone, T for both) and I = max(``bank_interval``,
-M), it starts at edge B when a tap group is live and the timer before B is
-I-1 or more. A change of preset inside a burst therefore never starts the next
-burst before it ends. At B the engine copies the integer parts
-of all C(t) as they stood before B. After edge B+i (i = 0 to L-1) it presents
-``write``, the i-th tap of the groups live at B in increasing tap index and
-its copied value, and with the last write also ``swap``. The FFE writes the
-taps at B+1 to B+L and swaps at B+L, the last write included, so the first
-word equalized with the new bank is the one whose edge 3 is B+L. A burst ends
-without its swap at an edge before which a group it writes no longer runs,
-or at which either tap group loads, because its copy predates the load.
-``bank_o`` is zero when no burst runs. With the gain group frozen the bursts
-are those of the FFE group alone, and the main cursor and the first
-pre-cursor are never written.
+the live groups (T-2 and 2, or T-3 and 3 under preset 0's rules, or all T),
+or all T taps after a cut (below). With M the longest burst the live groups
+can have (T-2 for the FFE group alone, 3 for the gain group alone, T for
+both, and T while a cut is pending or a burst of all T taps runs) and
+I = max(``bank_interval``, M), it starts at edge B when a tap group is live
+and the timer before B is I-1 or more. A change of preset inside a burst
+therefore never starts the next burst before it ends. At B the engine copies
+the integer parts of the C(t) of the groups live at B as they stood before
+B, and the values on ``active_i`` before B for the other taps. After edge B+i
+(i = 0 to L-1) it presents ``write``, the i-th tap of the burst in increasing
+tap index and its copied value, and with the last write also ``swap``. The
+FFE writes the taps at B+1 to B+L and swaps at B+L, the last write included,
+so the first word equalized with the new bank is the one whose edge 3 is
+B+L. ``bank_o`` is zero when no burst runs.
+
+A burst is cut at an edge E before which a group it copied no longer runs,
+or at which either tap group loads, because its copy predates the load. The
+write presented before E is still taken at E and stays in the shadow bank,
+but ``swap`` is low in the cycle before E. A freeze read before B+L, the edge
+of the last write, therefore gives no swap either. From the cut until a burst
+ends with its swap, a cut is pending, and every burst that starts then
+writes all T taps, those of the groups not live at its start with their
+active values, so a swap never activates a tap that a cut burst left in the
+shadow bank. Such a burst also overwrites a shadow value that APB wrote
+without a swap. With the gain group frozen the bursts are those of the FFE
+group alone, and the main cursor and the first pre-cursor keep their values.
 
 Level and target writes
 -----------------------
@@ -388,6 +398,7 @@ Results
 Check                                                          Make target                                           Result
 =============================================================  ====================================================  ======================================================
 reference model on every cycle, random stimulus, every branch  ``make test TESTS='adapt_unit_random*'``              pass at LR P = 8, LL P = 8 and 4, P = 128
+freeze on each write of a burst, no swap, whole active banks   ``make test TESTS='adapt_unit_freeze_burst*'``        pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
 register block emulated: refusals, swaps, unfreezes            ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
