@@ -44,7 +44,6 @@ module nrx_adapt
   localparam int unsigned GroupGain = NRX_GROUP_GAIN;
   localparam int unsigned TieShift = 3;  // the first pre-cursor steps 1/8 LSB an update
   localparam int unsigned TieW = 2 * NRX_COEF_W + 1;
-  localparam int unsigned ShareW = CountW + 5;
 
   typedef logic signed [TapAccW-1:0] tap_acc_t;
   typedef logic signed [TargetAccW-1:0] target_acc_t;
@@ -62,16 +61,6 @@ module nrx_adapt
   // does the first post-cursor while preset 0 ties it.
   function automatic int unsigned tap_group(int unsigned t, logic post);
     return (t == Pre || t == Pre - 1 || (post && t == Pre + 1)) ? GroupGain : GroupFfe;
-  endfunction
-
-  // An integer part still counts as settled when it moved by limit or less.
-  function automatic logic close_enough(logic signed [NRX_COEF_W-1:0] now,
-                                        logic signed [NRX_COEF_W-1:0] reference, logic [3:0] limit);
-    logic signed [NRX_COEF_W:0] move;
-    logic signed [NRX_COEF_W:0] bound;
-    move  = (NRX_COEF_W + 1)'(now) - (NRX_COEF_W + 1)'(reference);
-    bound = (NRX_COEF_W + 1)'($signed({1'b0, limit}));
-    return (move <= bound) && (move >= -bound);
   endfunction
 
   // ERROR PIPELINE (EDGES 3 TO 9)
@@ -504,232 +493,41 @@ module nrx_adapt
   end
 
   // SETTLE WINDOWS
-  // Updates of one group are at least three edges apart, so the window is
-  // closed on the edge after its last update from the registered values.
-  // Every group counts its large errors, polarity changes and the decisions
-  // on each level, one counter of each a flag.
-  localparam int unsigned StreakW = 4;
-  localparam int unsigned FlagLarge = 0;
-  localparam int unsigned FlagFlip = 1;
-  localparam int unsigned FlagLevel = 2;  // flags FlagLevel to FlagLevel + 3, one a level
-  localparam int unsigned Flags = FlagLevel + NRX_LEVELS;
-  localparam logic signed [NRX_LVL_W+1:0] OuterSpan = (NRX_LVL_W + 2)'(3 * NRX_SPACING);
-  localparam logic signed [NRX_LVL_W+1:0] SpanMargin = (NRX_LVL_W + 2)'(NRX_SPACING / 8);
-
-  typedef logic [Flags-1:0][CountW-1:0] flag_counts_t;
-
-  logic         [     Flags-1:0]                 word_flags;
-  logic         [NRX_GROUPS-1:0]                 close_q;
-  logic         [NRX_GROUPS-1:0]                 settled_q;
-  logic         [NRX_GROUPS-1:0][    CountW-1:0] count_q;
-  flag_counts_t [NRX_GROUPS-1:0]                 flag_count_q;
-  flag_counts_t [NRX_GROUPS-1:0]                 flag_window_q;
-  logic         [NRX_GROUPS-1:0]                 decisions_mixed;
-  logic         [NRX_GROUPS-1:0]                 shares_even;
-  logic         [    CountW-1:0]                 window_size;
-  logic         [    CountW-1:0]                 quarter_low;
-  logic         [    CountW-1:0]                 quarter_high;
-  logic         [    ShareW-1:0]                 share_low;
-  logic         [    ShareW-1:0]                 share_high;
-  logic         [NRX_GROUPS-1:0][   StreakW-1:0] streak_q;
-  logic         [NRX_GROUPS-1:0][   StreakW-1:0] streak_next;
-  logic         [NRX_GROUPS-1:0]                 window_good;
-  logic         [    CountW-1:0]                 large_limit;
-  logic         [NRX_GROUPS-1:0]                 window_end;
-  logic         [NRX_GROUPS-1:0]                 still;
-  logic         [      Taps-1:0][NRX_COEF_W-1:0] tap_ref_q;
-  logic         [NRX_LEVELS-1:0][ NRX_LVL_W-1:0] level_ref_q;
-  logic         [   NRX_A_W-1:0]                 target_ref_q;
-  logic         [    CountW-1:0]                 window_last;
+  logic [      Taps-1:0][NRX_COEF_W-1:0] tap_value;
+  logic [   NRX_A_W-1:0]                 target_value;
+  logic [NRX_LEVELS-1:0][ NRX_LVL_W-1:0] level_value;
+  logic [NRX_GROUPS-1:0]                 settled;
 
   always_comb begin
-    word_flags = '0;
-    word_flags[FlagLarge] = word_large;
-    word_flags[FlagFlip] = word_flip;
-    word_flags[FlagLevel+:NRX_LEVELS] = word_decided;
-  end
-
-  // A level's share of the decisions lies within 15% and 35% of the window
-  // when 20 n is within 3 W and 7 W, which needs no divide.
-  always_comb begin
-    window_size  = CountW'(1) << ctrl_i.settle_window;
-    window_last  = window_size - CountW'(1);
-    large_limit  = window_size >> ctrl_i.settle_errors;
-    quarter_low  = window_size >> 2;
-    quarter_high = window_size - quarter_low;
-    share_low    = (ShareW'(window_size) << 1) + ShareW'(window_size);
-    share_high   = (ShareW'(window_size) << 3) - ShareW'(window_size);
-    for (int g = 0; g < NRX_GROUPS; g++) begin
-      logic [CountW-1:0] outer;
-      window_end[g] = apply[g] && (count_q[g] >= window_last);
-      outer = flag_window_q[g][FlagLevel] + flag_window_q[g][FlagLevel+NRX_LEVELS-1];
-      decisions_mixed[g] = (outer >= quarter_low) && (outer <= quarter_high) &&
-          (flag_window_q[g][FlagFlip] >= quarter_low) &&
-          (flag_window_q[g][FlagFlip] <= quarter_high);
-      shares_even[g] = 1'b1;
-      for (int m = 0; m < NRX_LEVELS; m++) begin
-        logic [ShareW-1:0] share;
-        share = (ShareW'(flag_window_q[g][FlagLevel+m]) << 4) +
-            (ShareW'(flag_window_q[g][FlagLevel+m]) << 2);
-        if (share < share_low || share > share_high) begin
-          shares_even[g] = 1'b0;
-        end
-      end
-    end
-
-    still = '1;
     for (int t = 0; t < Taps; t++) begin
-      still[tap_group(t, flat)] &= close_enough($signed(tap_acc_q[t][TapAccW-1-:NRX_COEF_W]),
-                                                $signed(tap_ref_q[t]), ctrl_i.settle_limit);
+      tap_value[t] = tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
     end
-    still[GroupTarget] = close_enough(
-      NRX_COEF_W'($signed(
-          target_acc_q[TargetAccW-1-:NRX_A_W]
-      )),
-      NRX_COEF_W'($signed(
-          target_ref_q
-      )),
-      ctrl_i.settle_limit
-    );
     for (int m = 0; m < NRX_LEVELS; m++) begin
-      still[GroupLevels] &= close_enough(
-          NRX_COEF_W'($signed(
-              level_acc_q[m][LevelAccW-1-:NRX_LVL_W]
-          )),
-          NRX_COEF_W'($signed(
-              level_ref_q[m]
-          )),
-          ctrl_i.settle_limit
-      );
+      level_value[m] = level_acc_q[m][LevelAccW-1-:NRX_LVL_W];
     end
+    target_value = target_acc_q[TargetAccW-1-:NRX_A_W];
   end
 
-  // The levels in use must rise and be spread evenly, each spacing at least
-  // half of every other one, and while the gain group owns the scale the
-  // outer span must lie within D/8 of 3D. A lane stuck on a degenerate
-  // constellation has small slicer errors and still coefficients, so only
-  // these tests reject it.
-  logic signed        [NRX_LVL_W+1:0] spacing       [NRX_LEVELS-1];
-  logic signed        [NRX_LVL_W+1:0] span;
-  logic                               levels_even;
-  logic                               span_right;
-  logic                               target_inside;
-  nrx_level_spacing_t                 level_spacing;
-
-  always_comb begin
-    level_spacing = nrx_level_spacing(table_i.level);
-    spacing[0] = (NRX_LVL_W + 2)'($signed(level_spacing.lower));
-    spacing[1] = (NRX_LVL_W + 2)'($signed(level_spacing.inner));
-    spacing[2] = (NRX_LVL_W + 2)'($signed(level_spacing.upper));
-    levels_even = 1'b1;
-    for (int i = 0; i < NRX_LEVELS - 1; i++) begin
-      if (spacing[i] <= 0) begin
-        levels_even = 1'b0;
-      end
-      for (int j = 0; j < NRX_LEVELS - 1; j++) begin
-        if (i != j && (spacing[i] <<< 1) < spacing[j]) begin
-          levels_even = 1'b0;
-        end
-      end
-    end
-    span = spacing[0] + spacing[1] + spacing[2];
-    span_right = !run[GroupGain] ||
-        ((span >= OuterSpan - SpanMargin) && (span <= OuterSpan + SpanMargin));
-    target_inside = $signed(table_i.target) < $signed(ctrl_i.target_max);
-  end
-
-  // A good window moved no integer part by more than settle_limit, had no
-  // more large errors than its limit, ended on evenly spread levels of the
-  // design span and a target below its upper limit, and had a quarter to
-  // three quarters of its decisions outer and of a new polarity, where random
-  // data gives half, with 15% to 35% on every level. Decisions alternating on
-  // one pair of levels fit samples near 0 at a near 1 with small errors, and
-  // only the decision tests reject them. settled needs settle_count good
-  // windows in a row.
-  always_comb begin
-    for (int g = 0; g < NRX_GROUPS; g++) begin
-      window_good[g] = still[g] && ((ctrl_i.settle_errors == '0) ||
-                                    ((flag_window_q[g][FlagLarge] <= large_limit) &&
-                                     levels_even && span_right && target_inside &&
-                                     decisions_mixed[g] && shares_even[g]));
-      if (!window_good[g]) begin
-        streak_next[g] = '0;
-      end else if (streak_q[g] == '1) begin
-        streak_next[g] = streak_q[g];
-      end else begin
-        streak_next[g] = streak_q[g] + StreakW'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_q       <= '0;
-      settled_q     <= '0;
-      count_q       <= '0;
-      flag_count_q  <= '0;
-      flag_window_q <= '0;
-      streak_q      <= '0;
-    end else begin
-      for (int g = 0; g < NRX_GROUPS; g++) begin
-        if (!run[g] || load[g]) begin
-          close_q[g]       <= 1'b0;
-          settled_q[g]     <= 1'b0;
-          count_q[g]       <= '0;
-          flag_count_q[g]  <= '0;
-          flag_window_q[g] <= '0;
-          streak_q[g]      <= '0;
-        end else begin
-          close_q[g] <= window_end[g];
-          if (close_q[g]) begin
-            streak_q[g]  <= streak_next[g];
-            settled_q[g] <= window_good[g] && (streak_next[g] >= ctrl_i.settle_count);
-          end
-          for (int f = 0; f < Flags; f++) begin
-            if (window_end[g]) begin
-              flag_count_q[g][f]  <= '0;
-              flag_window_q[g][f] <= flag_count_q[g][f] + CountW'(word_flags[f]);
-            end else if (apply[g]) begin
-              flag_count_q[g][f] <= flag_count_q[g][f] + CountW'(word_flags[f]);
-            end
-          end
-          if (window_end[g]) begin
-            count_q[g] <= '0;
-          end else if (apply[g]) begin
-            count_q[g] <= count_q[g] + CountW'(1);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_ref_q    <= '0;
-      level_ref_q  <= '0;
-      target_ref_q <= '0;
-    end else begin
-      for (int t = 0; t < Taps; t++) begin
-        if (load[tap_group(t, flat)]) begin
-          tap_ref_q[t] <= active_i[t];
-        end else if (close_q[tap_group(t, flat)]) begin
-          tap_ref_q[t] <= tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
-        end
-      end
-      if (load[GroupTarget]) begin
-        target_ref_q <= table_i.target;
-      end else if (close_q[GroupTarget]) begin
-        target_ref_q <= target_acc_q[TargetAccW-1-:NRX_A_W];
-      end
-      for (int m = 0; m < NRX_LEVELS; m++) begin
-        if (load[GroupLevels]) begin
-          level_ref_q[m] <= table_i.level[m];
-        end else if (close_q[GroupLevels]) begin
-          level_ref_q[m] <= level_acc_q[m][LevelAccW-1-:NRX_LVL_W];
-        end
-      end
-    end
-  end
+  nrx_adapt_settle #(
+      .CFG(CFG)
+  ) u_settle (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .ctrl_i   (ctrl_i),
+      .table_i  (table_i),
+      .run_i    (run),
+      .load_i   (load),
+      .apply_i  (apply),
+      .flat_i   (flat),
+      .large_i  (word_large),
+      .flip_i   (word_flip),
+      .decided_i(word_decided),
+      .active_i (active_i),
+      .tap_i    (tap_value),
+      .target_i (target_value),
+      .level_i  (level_value),
+      .settled_o(settled)
+  );
 
   // STATUS
   nrx_adapt_stat_t stat;
@@ -737,14 +535,12 @@ module nrx_adapt
   always_comb begin
     stat = '0;
     stat.running = owns_q;
-    stat.settled = settled_q;
+    stat.settled = settled;
     for (int t = 0; t < Taps; t++) begin
-      stat.tap[t] = tap_acc_q[t][TapAccW-1-:NRX_COEF_W];
+      stat.tap[t] = tap_value[t];
     end
-    for (int m = 0; m < NRX_LEVELS; m++) begin
-      stat.level[m] = level_acc_q[m][LevelAccW-1-:NRX_LVL_W];
-    end
-    stat.target = target_acc_q[TargetAccW-1-:NRX_A_W];
+    stat.level  = level_value;
+    stat.target = target_value;
   end
 
   assign stat_o = stat;
@@ -844,7 +640,7 @@ module nrx_adapt
   else $error("nrx_adapt: preset 0 has a first post-cursor, which the post-cursor tie takes as 0");
 
   settled_only_owned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q & ~owns_q) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (settled & ~owns_q) == '0)
   else $error("nrx_adapt: a group is settled while it does not run");
 `endif
 

@@ -16,6 +16,7 @@ nrx_ffe_slot.sv
 nrx_ffe.sv
 nrx_levels.sv
 nrx_adapt_error.sv
+nrx_adapt_settle.sv
 nrx_adapt.sv
 nrx_dfe_la.sv
 nrx_mlse_segment.sv

@@ -119,7 +119,6 @@ module nrx_adapt_cover
     input logic [NRX_GROUPS-1:0] run,
     input logic [NRX_GROUPS-1:0] load,
     input logic [NRX_GROUPS-1:0] loaded_q,
-    input logic [NRX_GROUPS-1:0] settled_q,
     input logic                  burst_q,
     input nrx_bank_req_t         bank_o,
     input logic                  word_blind,
@@ -132,10 +131,23 @@ module nrx_adapt_cover
   adapt_bank_swap: cover property (@(posedge clk_i) bank_o.write && bank_o.swap);
   adapt_burst_cut: cover property (@(posedge clk_i) burst_q && !run[NRX_GROUP_FFE]);
   adapt_held_low_density: cover property (@(posedge clk_i) word_valid && low_density_i && loaded_q[word_group] && run[word_group]);
-  adapt_settled_rises: cover property (@(posedge clk_i) settled_q[NRX_GROUP_FFE] && !$past(settled_q[NRX_GROUP_FFE]));
-  adapt_settled_falls: cover property (@(posedge clk_i) rst_ni && $past(rst_ni) && run[NRX_GROUP_FFE] && !settled_q[NRX_GROUP_FFE] && $past(settled_q[NRX_GROUP_FFE]));
   adapt_blind_update: cover property (@(posedge clk_i) word_valid && word_blind && loaded_q[NRX_GROUP_FFE] && run[NRX_GROUP_FFE]);
   adapt_gear_update: cover property (@(posedge clk_i) word_valid && !low_density_i && gear[word_group] && loaded_q[word_group] && run[word_group]);
+
+endmodule
+
+// ADAPTATION SETTLE FLAGS
+module nrx_adapt_settle_cover
+  import nrx_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [NRX_GROUPS-1:0] run_i,
+    input logic [NRX_GROUPS-1:0] settled_q
+);
+
+  adapt_settled_rises: cover property (@(posedge clk_i) settled_q[NRX_GROUP_FFE] && !$past(settled_q[NRX_GROUP_FFE]));
+  adapt_settled_falls: cover property (@(posedge clk_i) rst_ni && $past(rst_ni) && run_i[NRX_GROUP_FFE] && !settled_q[NRX_GROUP_FFE] && $past(settled_q[NRX_GROUP_FFE]));
 
 endmodule
 
@@ -309,6 +321,7 @@ bind nrx_agc nrx_agc_cover u_cover (
     .*
 );
 bind nrx_adapt nrx_adapt_cover u_cover (.*);
+bind nrx_adapt_settle nrx_adapt_settle_cover u_cover (.*);
 bind nrx_cdr_search nrx_cdr_search_cover u_cover (.*);
 bind nrx_ffe nrx_ffe_cover u_cover (.*);
 bind nrx_top nrx_top_cover u_cover (

@@ -15,7 +15,7 @@ prove: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I rtl rtl/nrx_pkg.sv rtl/nrx_preset_pkg.sv rtl/nrx_ffe_slot.sv rtl/nrx_ffe.sv rtl/nrx_adapt_error.sv rtl/nrx_adapt.sv nrx_ffe_no_mix_check.sv nrx_ffe_no_mix_adapt_fv.sv --top nrx_ffe_no_mix_adapt_fv
+read_slang -DFORMAL -DSYNTHESIS -I rtl rtl/nrx_pkg.sv rtl/nrx_preset_pkg.sv rtl/nrx_ffe_slot.sv rtl/nrx_ffe.sv rtl/nrx_adapt_error.sv rtl/nrx_adapt_settle.sv rtl/nrx_adapt.sv nrx_ffe_no_mix_check.sv nrx_ffe_no_mix_adapt_fv.sv --top nrx_ffe_no_mix_adapt_fv
 prep -top nrx_ffe_no_mix_adapt_fv
 # As in the proof without the engine, the checker's sample registers are
 # merged with every copy of the FFE's, which load the same inputs on every
@@ -30,6 +30,7 @@ rtl/nrx_preset_pkg.sv ../../../rtl/nrx_preset_pkg.sv
 rtl/nrx_ffe_slot.sv ../../../rtl/nrx_ffe_slot.sv
 rtl/nrx_ffe.sv ../../../rtl/nrx_ffe.sv
 rtl/nrx_adapt_error.sv ../../../rtl/nrx_adapt_error.sv
+rtl/nrx_adapt_settle.sv ../../../rtl/nrx_adapt_settle.sv
 rtl/nrx_adapt.sv ../../../rtl/nrx_adapt.sv
 nrx_ffe_no_mix_check.sv
 nrx_ffe_no_mix_adapt_fv.sv

@@ -1,10 +1,10 @@
 [gold]
-read_slang -DSYNTHESIS -I {gold}/rtl {gold}/rtl/nrx_pkg.sv {gold}/rtl/nrx_preset_pkg.sv {gold}/rtl/nrx_adapt_error.sv {gold}/rtl/nrx_adapt.sv {equiv}/adapt_top.sv --top nrx_adapt_proof_top -G CFG=NRX_CFG_LR_P8
+read_slang -DSYNTHESIS -I {gold}/rtl {gold}/rtl/nrx_pkg.sv {gold}/rtl/nrx_preset_pkg.sv {gold}/rtl/nrx_adapt_error.sv {gold}/rtl/nrx_adapt_settle.sv {gold}/rtl/nrx_adapt.sv {equiv}/adapt_top.sv --top nrx_adapt_proof_top -G CFG=NRX_CFG_LR_P8
 prep -top nrx_adapt_proof_top
 async2sync
 
 [gate]
-read_slang -DSYNTHESIS -I {gate}/rtl {gate}/rtl/nrx_pkg.sv {gate}/rtl/nrx_preset_pkg.sv {gate}/rtl/nrx_adapt_error.sv {gate}/rtl/nrx_adapt.sv {equiv}/adapt_top.sv --top nrx_adapt_proof_top -G CFG=NRX_CFG_LR_P8
+read_slang -DSYNTHESIS -I {gate}/rtl {gate}/rtl/nrx_pkg.sv {gate}/rtl/nrx_preset_pkg.sv {gate}/rtl/nrx_adapt_error.sv {gate}/rtl/nrx_adapt_settle.sv {gate}/rtl/nrx_adapt.sv {equiv}/adapt_top.sv --top nrx_adapt_proof_top -G CFG=NRX_CFG_LR_P8
 prep -top nrx_adapt_proof_top
 async2sync
 
