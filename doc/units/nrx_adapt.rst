@@ -64,6 +64,30 @@ Port               Dir  Type                        Description
 ``stat_o``         out  ``nrx_adapt_stat_t``        status, registered
 =================  ===  ==========================  =================================================
 
+Structure
+---------
+
+The engine is written as three modules. ``nrx_adapt`` is the one the lane
+instantiates, and it holds the other two.
+
+======================  ==============  ====================================================
+Module                  Instance        Contents
+======================  ==============  ====================================================
+``nrx_adapt``                           ownership and load, update selection, gear, phase
+                                        tie, accumulators, level and target writes, bank
+                                        bursts, status
+``nrx_adapt_error``     ``u_error``     slot, error and signed steps, edges 3 to 9
+``nrx_adapt_settle``    ``u_settle``    settle windows, spacing test, good-window rule,
+                                        reference copies and ``settled``
+======================  ==============  ====================================================
+
+Each module is in ``rtl/`` in a file of its own name. ``nrx_adapt_settle``
+takes the run, load, apply and preset 0 bits of every group, the word's
+large-error, flip and decision flags from ``u_error`` and the integer parts
+of the accumulators, and returns ``settled``. The rule that puts a tap in
+the FFE or the gain group is written in both ``nrx_adapt`` and
+``nrx_adapt_settle``, and a change must be made in both.
+
 Pipeline
 --------
 
@@ -392,8 +416,13 @@ register block emulated: refusals, swaps, unfreezes            ``make test TESTS
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
-synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    +94.6 ps endpoint, +72.8 ps layout estimate, 21,597 cells
+synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    fails: -72.4 ps endpoint, +156.1 ps estimate, 21,541 cells
 =============================================================  ====================================================  ======================================================
+
+The synthesis row fails on the path from the harness's datapath reset
+register into the carry chain of a tap accumulator (``tap_acc_q``). The
+engine gave the same netlist figures before its settle logic moved to
+``nrx_adapt_settle``.
 
 The converge lines run the engine with ``nrx_ffe``, ``nrx_levels`` and
 ``nrx_dfe_la`` at P = 128 on the symbol-spaced pulse of the lane's channel
