@@ -295,9 +295,10 @@ Mutants
 
 ``make mutants`` applies each one-line fault of the mutant table to a copy of
 the RTL and runs its test, and ``make test`` runs the rows marked for CI. The
-table holds 33 rows, 15 in control logic. ``make mutants-ci`` gives 29 killed,
-3 proved equivalent and 1 waived with its reason. The mutant notes give each
-row's analysis.
+table holds 34 rows, 17 in control logic. ``make mutants-ci`` gives 32 killed
+and 2 proved equivalent, with no waiver. The rows of the adaptation engine
+were run again when its settle logic moved to a file of its own, and the
+others were not. The mutant notes give each row's analysis.
 
 Verilator
 ---------

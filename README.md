@@ -139,7 +139,7 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma, the MLSE tree tie lemma at sub-block 4), each task and depth listed in the verification notes (Formal proofs), 1,121 s wall at two jobs | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | not run whole on the final RTL; the 111 MLSE tasks at sub-block 4 (P = 8) passed, the longest in 712 s | `make formal`, `make formal-mlse_viterbi` |
-| Mutants | 30, no survivor, at most two waived | 33 rows: 29 killed, 3 equivalent, 1 waived | `make mutants-ci` (part of `make test`) |
+| Mutants | 30, no survivor, at most two waived | 34 rows: 32 killed, 2 equivalent, none waived; the engine's 5 rows run after its settle logic moved to `nrx_adapt_settle.sv`, the others before | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LR +122.9 ps, LL +81.0 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` on the final RTL, every control output known after reset from X, 400 PCS words bit-exact | `make gate CFG=NRX_CFG_LL_P8` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | final RTL: LR P = 8 160,102 nets routed, 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 51,645 nets routed, 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
