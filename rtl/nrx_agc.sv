@@ -287,6 +287,7 @@ module nrx_agc
   logic                 step_up;
   logic                 decide;
   logic                 clear;
+  logic                 loop_runs;
   logic                 settled_q;
   logic                 skip_q;
   logic                 clip_hold_q;
@@ -307,10 +308,14 @@ module nrx_agc
   assign step_up = !data_mode_i && !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
 
+  // The flag clears while the loop does not run, so the sequencer's gain step
+  // waits for a window decided with the loop running. A window decided before
+  // the step under a manual data mode, where only the clip alarm steps, would
+  // otherwise end it at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settled_q <= 1'b0;
-    end else if (!dp_rst_ni) begin
+    end else if (!dp_rst_ni || !loop_runs) begin
       settled_q <= 1'b0;
     end else if (decide) begin
       settled_q <= !(step_down && (vga_q != '0)) && !(step_up && (vga_q != '1));
@@ -320,7 +325,6 @@ module nrx_agc
   // CODES
   logic                 vga_manual;
   logic                 ctle_manual;
-  logic                 loop_runs;
   logic                 loop_step;
   logic [NRX_VGA_W-1:0] vga_next;
 
@@ -463,6 +467,9 @@ module nrx_agc
   ) && (vga_q == $past(
       vga_q
   ) - NRX_VGA_W'(1)));
+
+  settled_in_loop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(!loop_runs) |-> !settled_q);
 
   excess_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) excess_q <= ExcessW'(510));

@@ -104,6 +104,12 @@ of a window, in order:
 #. if the loop runs, ``down`` lowers the code by one and ``up`` raises it,
    clamped to 0 to 63, and a change sets ``skip``.
 
+The settled flag clears at every edge where the loop does not run, so it
+only describes windows decided with the loop running. The sequencer ends its
+gain step on this flag. Before the enable a test or software can hold a manual
+data mode, in which only the clip alarm steps, and a window decided there
+would read settled at any amplitude and end the gain step at once.
+
 The clip hold and its 3-bit count of clean windows, and the 9-bit clip
 excess, follow the first rule that applies at every edge:
 
@@ -209,5 +215,6 @@ model that applies the code after three words at 0.25 dB a step:
   of data mode (the code climbs).
 
 The run must also see a step down by the clip rule alone, at least 5 steps
-up blocked by the hold, and in data mode with the loop running both a decided
-window over the clip alarm and one over the limit but not the alarm.
+up blocked by the hold, in data mode with the loop running both a decided
+window over the clip alarm and one over the limit but not the alarm, and a
+window decided in data mode with the loop enabled and ``run_i`` low.

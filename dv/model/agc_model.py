@@ -175,6 +175,8 @@ class Agc:
                     if vga_next != self.vga_q:
                         self.skip = 1
         self.clip_hold, self.clean, self.excess = (clip_hold, clean, excess) if runs else (0, 0, 0)
+        if not runs:
+            self.settled_q = 0
         if data_mode:
             self.excess = 0
         self.vga_q = ctrl.vga_code if ctrl.vga_manual_eff else vga_next

@@ -38,7 +38,7 @@ class Bench:
 def test_window_mean_and_timing():
     # 4-word windows of magnitude 64 at P = 8: A = 512 a word, Asum = 2048 and
     # amplitude = 2048 * 256 / 2^(2 + 3) = 16384, exactly the target of 64.
-    bench = Bench(window=2, target=64)
+    bench = Bench(enable=1, vga_manual=0, window=2, target=64)
     for _ in range(4):
         bench.edge(word(64))
     bench.idle(12)
@@ -258,13 +258,44 @@ def test_clip_hold_clears_when_the_loop_stops():
     assert bench.agc.clip_hold == 0
 
 
-def test_run_low_holds_code_but_settles():
+def test_run_low_holds_code_and_settled_flag():
+    # A window on target decided with run low moves nothing and leaves the
+    # flag low. The same window with run high sets it.
     bench = Bench(enable=1, vga_manual=0, window=0, target=64)
     bench.run = 0
     bench.agc.vga_q = 5
     bench.edge(word(64))
     bench.idle(11)
+    assert bench.agc.vga_q == 5 and bench.agc.amplitude == 64 * 256 and bench.agc.settled_q == 0
+    bench.run = 1
+    bench.edge(word(64))
+    bench.idle(11)
     assert bench.agc.vga_q == 5 and bench.agc.settled_q == 1
+    bench.run = 0
+    bench.edge()
+    assert bench.agc.settled_q == 0
+
+
+def test_gain_step_ignores_windows_before_the_run():
+    # Windows far below the target in a manual data mode, the loop enabled and
+    # run low as before the sequencer's gain step: the data-mode rule would
+    # call them settled, but the flag stays low. With run high and data mode
+    # low the first decided window steps up and the flag stays low.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=28, clip_limit=16)
+    bench.data_mode = 1
+    bench.run = 0
+    for _ in range(3):
+        for _ in range(2):
+            bench.edge(word(20))
+        bench.idle(11)
+        assert bench.agc.amplitude == 20 * 256 and bench.agc.settled_q == 0
+    assert bench.agc.vga_q == 0
+    bench.data_mode = 0
+    bench.run = 1
+    for _ in range(2):
+        bench.edge(word(20))
+    bench.idle(11)
+    assert bench.agc.vga_q == 1 and bench.agc.settled_q == 0
 
 
 def test_manual_codes_and_table():

@@ -119,6 +119,7 @@ module tb;
   int        hold_blocks = 0;  // decided windows whose step up the clip hold blocked
   int        data_alarms = 0;  // decided data-mode windows over four times the clip limit
   int        data_clips_kept = 0;  // decided data-mode windows over the limit, not the alarm
+  int        idle_data_windows = 0;  // decided data-mode windows with the loop enabled, run low
 
   function automatic void ref_reset();
     for (int s = 1; s <= 9; s++) ref_stage[s] = '{valid: 0, amp: 0, clip: 0};
@@ -244,6 +245,7 @@ module tb;
       if (ref_clips > 4 * int'(c.clip_limit)) data_alarms++;
       else data_clips_kept++;
     end
+    if (decided && !ref_vga_manual(c) && !run_in && data) idle_data_windows++;
     if (!dp) begin
       ref_settled = 0;
       ref_skip = 0;
@@ -252,6 +254,7 @@ module tb;
       else ref_settled = !(down && ref_vga != 0) && !(up && ref_vga != (1 << NRX_VGA_W) - 1);
       if (stepped) ref_skip = 1;
     end
+    if (!runs) ref_settled = 0;
     if (!dp || !runs || data) ref_excess = 0;
     else if (decided) ref_excess = (down || up) ? 0 : excess_sum(c);
     if (!dp || !runs) begin
@@ -823,6 +826,10 @@ module tb;
       $error("data mode: %0d windows over the clip alarm and %0d over the limit alone",
              data_alarms, data_clips_kept);
     end
+    if (idle_data_windows == 0) begin
+      errors++;
+      $error("data mode: no window decided with the loop enabled and run low");
+    end
     if (data_quiet_moves != 0 || data_burst_downs < 1 || data_ups != 0 || free_ups < 3) begin
       errors++;
       $error("data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
@@ -840,8 +847,8 @@ module tb;
         overshoot_code, weak_code);
     $display("  data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
              data_quiet_moves, data_burst_downs, data_ups, free_ups);
-    $display("  data mode: %0d windows over the clip alarm, %0d over the limit alone",
-             data_alarms, data_clips_kept);
+    $display("  data mode: %0d windows over the clip alarm, %0d over the limit alone, %0d with run low",
+             data_alarms, data_clips_kept, idle_data_windows);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
     $finish;
