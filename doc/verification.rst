@@ -149,9 +149,18 @@ flat, 45 GHz limit    9,888, 12,576, 9,888, 7,584, each after a kick  no error, 
                                                                       (known failures)
 ====================  ==============================================  =================================================
 
-On the 22 dB channel the gain loop settles without a limit cycle
-(``top_seq_agc_settle_*_loss22``, slow). The 30 dB lines of that test fail with
-the 30 dB start-up.
+The ``top_seq_agc_settle_*`` runs (slow) start the lane the same way with
+the gain loop running from code 0, and the taps are designed at the code where
+the model's gain loop settles. On the 22 dB channel the gain step ends at code
+7, the model's settled code, but the loop goes on stepping between codes 7 and
+8 by its full rule through the preset scan and the frequency search, and
+neither build acquires within the acquisition limit. Both lines fail at present
+(``make test-list TEST_LIST=dv/tests_slow.list
+TESTS='top_seq_agc_settle_*_loss22'``). They are a regression to be fixed
+and are not marked as known failures. The start-up note holds the VGA after the gain step unless a window raises the
+clip alarm, while the sequencer applies that rule in data mode only
+(sequencer notes, Known limits). The 30 dB lines of that test fail with the
+30 dB start-up.
 
 Lane tests
 ----------

@@ -127,9 +127,11 @@ int     seq_prev_state = -1;
 longint seq_first_seen[10] = '{default: -1};
 longint seq_last_seen[10] = '{default: -1};
 logic [31:0] seq_freq_at_phase = '0;  // cdr.FREQ read on the last entry into PHASE
+int     seq_gain_end_code = -1;  // VGA code at the first read of a state after AGC
 
 task automatic seq_seen_clear();
   seq_prev_state = -1;
+  seq_gain_end_code = -1;
   for (int s = 0; s < 10; s++) begin
     seq_first_seen[s] = -1;
     seq_last_seen[s]  = -1;
@@ -152,6 +154,8 @@ task automatic wait_state(int state, longint max_words, output longint seen_edge
       seq_prev_state = int'(value[3:0]);
       if (seq_log && entered) $display("edge %0d: seq.STATUS.STATE reads %0d", done, value[3:0]);
       if (seq_log && entered && value[3:0] == NRX_SEQ_PHASE) reg_read("cdr.FREQ", seq_freq_at_phase);
+      if (seq_gain_end_code < 0 && value[3:0] > NRX_SEQ_AGC && value[3:0] < NRX_SEQ_FAIL)
+        seq_gain_end_code = int'(vga_code);
       if (seq_first_seen[value[3:0]] < 0) seq_first_seen[value[3:0]] = done;
       seq_last_seen[value[3:0]] = done;
     end
@@ -873,13 +877,18 @@ endtask
 
 // GAIN LOOP ON A LOSSY CHANNEL
 // The unattended start-up with the gain loop running at its reset target, clip
-// limit and window from code 0, on a line whose amplitude puts the loop's
-// clip-limited code near the design code of the case. In data mode the VGA
-// code must stay within one step of its value at the start of the watch for
-// vga_windows windows. Then a manual code overshoot_codes above it clips the
-// ADC, the loop takes over from there, and after recover_words the clipped
-// samples of a window must be within the limit, the code back within one step
-// of the settled code, and the lane still in data mode with no relock.
+// limit and window from code 0. The line amplitude is set by the code at which
+// a window would clip a given number of samples, and the case's taps are
+// designed at the code where the model's gain loop settles on its target. The
+// gain step must end within one code of that settled code, since a window's
+// mean can clear the lower band edge one code early or late. In data mode the
+// VGA steps only on the clip alarm. Over vga_windows windows the code must not
+// move while the ADC words of the watch and of the window before it hold no
+// more clipped samples than the alarm needs, and never step up otherwise. Then
+// a manual code overshoot_codes above it clips the ADC, the loop takes over
+// from there, and after recover_words the clipped samples of a window must be
+// within the alarm, the code below the overshoot and not below the settled
+// code by more than one, and the lane still in data mode with no relock.
 task automatic test_seq_agc_settle(longint seed);
   longint      enable_edge;
   longint      data_edge;
@@ -887,6 +896,7 @@ task automatic test_seq_agc_settle(longint seed);
   logic [31:0] ctrl;
   int          window;
   int          windows;
+  int          expected_code;
   int          settled_code;
   int          low_code;
   int          high_code;
@@ -894,6 +904,8 @@ task automatic test_seq_agc_settle(longint seed);
   int          overshoot;
   int          clip_limit;
   int          clips;
+  int          watch_clips;
+  longint      lead;
   logic [ 5:0] last;
   seq_acquire_start(enable_edge, data_edge);
   if (data_edge < 0) return;
@@ -903,27 +915,55 @@ task automatic test_seq_agc_settle(longint seed);
   clip_limit = int'(value[15:8]);
   windows = int'(limit("vga_windows", 16.0));
 
-  // the VGA code over the watch, edge by edge
-  settled_code = int'(vga_code);
-  low_code = settled_code;
-  high_code = settled_code;
-  steps = 0;
-  last = vga_code;
+  // gain step against the model
+  expected_code = int'(limit("agc_settled_code", -1.0));
+  $display("gain step ended at VGA code %0d, the model's gain loop settles at code %0d",
+           seq_gain_end_code, expected_code);
+  if (expected_code < 0) begin
+    fail("the case gives no settled code of the model's gain loop");
+  end else if (seq_gain_end_code < 0) begin
+    fail("no state after the gain step was read");
+  end else if (seq_gain_end_code < expected_code - 1 || seq_gain_end_code > expected_code + 1) begin
+    fail($sformatf("gain step ended at code %0d, model settles at %0d", seq_gain_end_code,
+                   expected_code));
+  end
+
+  // Clipped samples on the ADC port from a window and the pipeline before the
+  // watch on, and the VGA code over the watch, edge by edge
+  watch_clips = 0;
+  lead = (1 << window) + 16;
   clear_irq();
-  repeat (windows << window) begin
+  for (longint e = 0; e < lead + (longint'(windows) << window); e++) begin
     @(posedge clk);
+    if (adc_valid) begin
+      for (int k = 0; k < P; k++) begin
+        if (adc_data[k] == 8'h80 || adc_data[k] == 8'h7f) watch_clips++;
+      end
+    end
+    if (e < lead) continue;
+    if (e == lead) begin
+      settled_code = int'(vga_code);
+      low_code = settled_code;
+      high_code = settled_code;
+      steps = 0;
+      last = vga_code;
+      continue;
+    end
     if (vga_code !== last) steps++;
     last = vga_code;
     if (int'(vga_code) < low_code) low_code = int'(vga_code);
     if (int'(vga_code) > high_code) high_code = int'(vga_code);
   end
   reg_read("agc.STATUS", value);
-  $display("VGA code %0d at the start of the watch (design code %0d), %0d to %0d over %0d windows, %0d steps, last window %0d clipped samples, clip hold %0d",
-           settled_code, int'(limit("agc_code", 0.0)), low_code, high_code, windows, steps,
-           value[31:16], value[2]);
-  if (low_code < settled_code - 1 || high_code > settled_code + 1) begin
-    fail($sformatf("VGA code left %0d +-1 in data mode (%0d to %0d, %0d steps)", settled_code,
-                   low_code, high_code, steps));
+  $display("VGA code %0d at the start of the watch, %0d to %0d over %0d windows, %0d steps, %0d clipped samples on the ADC port, last window %0d clipped samples, clip hold %0d",
+           settled_code, low_code, high_code, windows, steps, watch_clips, value[31:16],
+           value[2]);
+  if (watch_clips <= 4 * clip_limit && steps != 0) begin
+    fail($sformatf("VGA code moved %0d times in data mode (%0d to %0d from %0d) with %0d clipped samples, no more than the clip alarm's %0d",
+                   steps, low_code, high_code, settled_code, watch_clips, 4 * clip_limit));
+  end
+  if (high_code > settled_code) begin
+    fail($sformatf("VGA code stepped up from %0d to %0d in data mode", settled_code, high_code));
   end
   seq_line_check(1000, "gain loop settled");
 
@@ -945,7 +985,9 @@ task automatic test_seq_agc_settle(longint seed);
   // Then 8 windows. In data mode the loop steps down only on a window with
   // more than four times the clip limit, so the code has come down from the
   // overshoot, never below the settled code by more than one, and the
-  // clipped samples average within four times the limit.
+  // clipped samples average within four times the limit. The code stays well
+  // above the settled code while the groups are frozen, so the symbol errors
+  // are not judged after the overshoot.
   low_code = int'(vga_code);
   high_code = int'(vga_code);
   clips = 0;
@@ -969,7 +1011,6 @@ task automatic test_seq_agc_settle(longint seed);
   end
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the overshoot");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the overshoot");
-  seq_line_check(1000, "after the overshoot");
   cdr_monitor_on = 1'b0;
   adc_mode = 0;
 endtask

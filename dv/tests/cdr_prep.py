@@ -149,14 +149,24 @@ def main():
         channel_args += ["--snr-db", str(args.snr_db)]
     events = case.get("events", {})
 
-    # With the gain loop running, the line amplitude is set so that the loop
-    # settles near the case's VGA code, where the design is made
+    # With the gain loop running, the line amplitude is set so that the case's
+    # VGA code clips the given samples a window. The design is made at that
+    # code, or with design_code "settled" at the code where the model's gain
+    # loop settles on its target.
     agc = case.get("agc")
+    settled = None
     if agc:
         probe = channel_params(channel_args, par, words)
         amplitude, mean = gain_loop_amplitude(probe, agc["code"], agc["clips"],
                                               agc.get("window", 6), par)
         channel_args += ["--amplitude", f"{amplitude:.6f}"]
+        design_code = agc.get("design_code", agc["code"])
+        if design_code == "settled":
+            import startup_model  # slow to load, so only for the cases that need it
+            line = startup_model.Line(args.case.stem, probe["loss_db"], probe["bw_ghz"], amplitude,
+                                      probe["snr_db"], agc["code"])
+            settled = startup_model.settled_code(line)
+            design_code = settled
 
     # The read position runs ahead of the word count by the offset at negative ppm
     probe = channel_params(channel_args, par, words)
@@ -204,7 +214,7 @@ def main():
         levels = [-96, -32, 32, 96]
     else:
         samples = channel.cursor_taps(pulse, cursor, pre=pre_taps + 2, post=taps + 8)
-        gain = vga_gain(agc["code"]) if agc else 1.0
+        gain = vga_gain(design_code) if agc else 1.0
         sigma = max(params["result"]["noise_sigma_lsb"] * gain, 0.5)
         design = float_model.design_taps(samples, pre_taps + 2, taps, pre_taps,
                                          params["amplitude_lsb"] * gain, sigma,
@@ -250,7 +260,9 @@ def main():
     limits["level_spacing"] = levels[2] - levels[1]
     if agc:
         # signal detect at half the mean magnitude at code 0, loss below a quarter
-        limits["agc_code"] = agc["code"]
+        limits["agc_code"] = design_code
+        if settled is not None:
+            limits["agc_settled_code"] = settled
         limits["agc_mean_lsb"] = mean
         limits["detect_level"] = max(int(mean / 2), 1)
         limits["loss_level"] = max(int(mean / 4), 1)
