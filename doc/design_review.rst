@@ -234,6 +234,12 @@ Unattended start-up
        passes twice the limit.
      - ``top_adapt_converge_lr_loss12``, ``agc_unit``,
        ``top_seq_agc_settle_*_loss22`` (slow)
+   * - A window decided in a manual data mode before the enable read settled,
+       because only the clip alarm steps there, so the gain step ended on its
+       first edge and the VGA climbed during the preset scan.
+     - high
+     - The settled flag clears while the gain loop does not run.
+     - ``agc_unit``, model test ``test_agc_model.py``
    * - With a 45 GHz limit the proportional loop has a false null half a UI
        from the eye centre, and the approach's dwell rested there.
      - high
