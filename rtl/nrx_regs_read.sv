@@ -363,6 +363,7 @@ module nrx_regs_read
                            adcif_ctrl_i.gain, adcif_ctrl_i.offset_write, adcif_ctrl_i.gain_write,
                            cdr_ctrl_i.freq_write, cdr_ctrl_i.sweep, cdr_ctrl_i.trust,
                            cdr_stat_i.word_failures, cdr_effective_i, seq_cmd_i.preset, seq_cmd_i.data_step,
+                           seq_cmd_i.agc_hold,
                            table_i.level, table_i.target, table_i.threshold};
 
 endmodule

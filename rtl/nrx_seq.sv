@@ -79,10 +79,13 @@ module nrx_seq
 
   // MODES OF EACH STATE
   // The modes are registered from the next state, so they reach the clock
-  // recovery's gain paths, the engine and the sub-ADC loops from flops.
+  // recovery's gain paths, the engine and the sub-ADC loops from flops. From
+  // PRESET on the gain loop keeps to its data-mode rule (agc_hold), so a VGA
+  // step cannot move the scale under the scan, the search or the adaptation.
   typedef struct packed {
     logic                  data_mode;
     logic                  agc_run;
+    logic                  agc_hold;
     logic [NRX_GROUPS-1:0] adapt_freeze;
     logic                  cdr_freeze;
     logic                  cdr_fast;
@@ -100,6 +103,7 @@ module nrx_seq
     modes = '{
         data_mode: 1'b0,
         agc_run: 1'b1,
+        agc_hold: 1'b1,
         adapt_freeze: FreezeAll,
         cdr_freeze: 1'b0,
         cdr_fast: 1'b1,
@@ -113,6 +117,7 @@ module nrx_seq
     };
     case (state)
       NRX_SEQ_AGC: begin
+        modes.agc_hold   = 1'b0;
         modes.cdr_freeze = 1'b1;
       end
       NRX_SEQ_PRESET: begin
@@ -136,6 +141,7 @@ module nrx_seq
       default: begin
         // IDLE, DETECT and FAIL hold the loops
         modes.agc_run           = 1'b0;
+        modes.agc_hold          = 1'b0;
         modes.cdr_freeze        = 1'b1;
         modes.adc_offset_freeze = 1'b1;
         modes.adc_gain_freeze   = 1'b1;
@@ -514,11 +520,13 @@ module nrx_seq
     if (!ctrl_i.enable) begin
       cmd_o.data_mode    = manual_data_mode_i;
       cmd_o.agc_run      = ctrl_i.adapt_manual;
+      cmd_o.agc_hold     = manual_data_mode_i;
       cmd_o.adapt_freeze = ctrl_i.adapt_manual ? FreezeNone : FreezeAll;
     end else begin
       cmd_o.data_mode    = modes_q.data_mode;
       cmd_o.data_step    = modes_q.data_mode;
       cmd_o.agc_run      = modes_q.agc_run;
+      cmd_o.agc_hold     = modes_q.agc_hold;
       cmd_o.adapt_freeze = modes_q.adapt_freeze;
       cmd_o.update_hold  = modes_q.data_mode && low_density_i;
       cmd_o.preset       = preset_q;
@@ -574,6 +582,9 @@ module nrx_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni) state_q == NRX_SEQ_FAIL &&
                    ctrl_i.enable && !ctrl_i.restart && !(signal && rearm_q) |=> state_q == NRX_SEQ_FAIL);
 
+  data_mode_holds_agc_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_o.data_mode |-> cmd_o.agc_hold);
+
   modes_follow_state_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) modes_q == modes_of(state_q));
 
@@ -589,7 +600,8 @@ module nrx_seq
 
   disabled_passes_through_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |->
-                   cmd_o.data_mode == manual_data_mode_i && cmd_o.agc_run == ctrl_i.adapt_manual &&
+                   cmd_o.data_mode == manual_data_mode_i && cmd_o.agc_hold == manual_data_mode_i &&
+                   cmd_o.agc_run == ctrl_i.adapt_manual &&
                    cmd_o.adapt_freeze == (ctrl_i.adapt_manual ? FreezeNone : FreezeAll) &&
                    !cmd_o.update_hold && !cmd_o.preset.load && cmd_o.adc_freeze == adc_freeze_i);
 

@@ -179,7 +179,7 @@ module nrx_top
       .adc_i      (adc_word),
       .run_i      (seq_cmd.agc_run),
       .hold_i     (seq_cmd.update_hold),
-      .data_mode_i(seq_cmd.data_mode),
+      .data_mode_i(seq_cmd.agc_hold),
       .ctrl_i     (agc_ctrl),
       .vga_code_o (vga_code_o),
       .ctle_code_o(ctle_code_o),
