@@ -27,6 +27,7 @@ class SeqCmd:
     """What the sequencer drives from its modes register while it is enabled."""
     data_mode: int
     agc_run: int
+    agc_hold: int      # the gain loop keeps to its data-mode rule
     frozen: int        # every adaptation group frozen (1) or every group running (0)
     cdr_freeze: int
     cdr_fast: int
@@ -37,17 +38,18 @@ class SeqCmd:
     adc_freeze: int    # bit 0 offset, 1 gain, 2 skew
 
 
-# data mode, agc run, frozen, CDR freeze, fast, integral, search, sweep, trust, sub-ADC freezes
+# data mode, agc run, agc hold, frozen, CDR freeze, fast, integral, search, sweep, trust,
+# sub-ADC freezes
 _DRIVE = {
-    IDLE: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
-    DETECT: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
-    FAIL: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
-    AGC: (0, 1, 1, 1, 1, 0, 0, 0, 0, 0b100),
-    PRESET: (0, 1, 1, 1, 1, 0, 0, 1, 0, 0b100),
-    FREQ: (0, 1, 1, 0, 1, 0, 1, 0, 0, 0b100),
-    PHASE: (0, 1, 1, 0, 1, 1, 0, 0, 0, 0b100),
-    ADAPT: (0, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
-    DATA: (1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+    IDLE: (0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    DETECT: (0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    FAIL: (0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+    AGC: (0, 1, 0, 1, 1, 1, 0, 0, 0, 0, 0b100),
+    PRESET: (0, 1, 1, 1, 1, 1, 0, 0, 1, 0, 0b100),
+    FREQ: (0, 1, 1, 1, 0, 1, 0, 1, 0, 0, 0b100),
+    PHASE: (0, 1, 1, 1, 0, 1, 1, 0, 0, 0, 0b100),
+    ADAPT: (0, 1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+    DATA: (1, 1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
 }
 DRIVE = {state: SeqCmd(*row) for state, row in _DRIVE.items()}
 
@@ -134,6 +136,12 @@ class Seq:
         if cmd is None or adc_manual:
             return software_freeze
         return cmd.adc_freeze
+
+    def agc_hold(self, enable, manual_data_mode):
+        """The gain loop's data-mode rule: from PRESET on while enabled, else
+        the software data mode."""
+        cmd = self.command(enable)
+        return cmd.agc_hold if cmd else int(bool(manual_data_mode))
 
     def update_hold(self, enable, low_density):
         return int(bool(enable) and self.state == DATA and bool(low_density))

@@ -227,31 +227,41 @@ def test_adapt_timeout_fails():
 
 
 def test_drive_table():
-    # data mode, gain loop, every group frozen, clock-recovery freeze, fast,
-    # integral, search, sweep, trust, and sub-ADC freezes (offset, gain, skew)
+    # data mode, gain loop, gain loop on its data-mode rule, every group frozen,
+    # clock-recovery freeze, fast, integral, search, sweep, trust, and sub-ADC
+    # freezes (offset, gain, skew)
     rows = {
-        s.DETECT: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
-        s.AGC: (0, 1, 1, 1, 1, 0, 0, 0, 0, 0b100),
-        s.PRESET: (0, 1, 1, 1, 1, 0, 0, 1, 0, 0b100),
-        s.FREQ: (0, 1, 1, 0, 1, 0, 1, 0, 0, 0b100),
-        s.PHASE: (0, 1, 1, 0, 1, 1, 0, 0, 0, 0b100),
-        s.ADAPT: (0, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
-        s.DATA: (1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
-        s.FAIL: (0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+        s.DETECT: (0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
+        s.AGC: (0, 1, 0, 1, 1, 1, 0, 0, 0, 0, 0b100),
+        s.PRESET: (0, 1, 1, 1, 1, 1, 0, 0, 1, 0, 0b100),
+        s.FREQ: (0, 1, 1, 1, 0, 1, 0, 1, 0, 0, 0b100),
+        s.PHASE: (0, 1, 1, 1, 0, 1, 1, 0, 0, 0, 0b100),
+        s.ADAPT: (0, 1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+        s.DATA: (1, 1, 1, 0, 0, 0, 1, 0, 0, 1, 0b000),
+        s.FAIL: (0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0b111),
     }
     seq = s.Seq()
     for state, row in rows.items():
         seq.state = state
         cmd = seq.command(1)
-        assert (cmd.data_mode, cmd.agc_run, cmd.frozen, cmd.cdr_freeze, cmd.cdr_fast,
+        assert (cmd.data_mode, cmd.agc_run, cmd.agc_hold, cmd.frozen, cmd.cdr_freeze, cmd.cdr_fast,
                 cmd.cdr_integral, cmd.cdr_search, cmd.cdr_sweep, cmd.cdr_trust,
                 seq.adc_freeze(1, 0, 0b010)) == row, state
-        assert seq.adapt_freeze(1, 0) == (0b111 if row[2] else 0)
+        assert seq.adapt_freeze(1, 0) == (0b111 if row[3] else 0)
         assert seq.adc_freeze(1, 1, 0b010) == 0b010
+        assert seq.agc_hold(1, 0) == row[2] and seq.agc_hold(1, 1) == row[2]
     seq.state = s.DATA
     assert seq.update_hold(1, 1) == 1 and seq.update_hold(1, 0) == 0
     seq.state = s.ADAPT
     assert seq.update_hold(1, 1) == 0
+
+
+def test_disabled_agc_hold_follows_software_data_mode():
+    # a disabled sequencer hands the rule to the data-mode field, in any state
+    seq = s.Seq()
+    for state in (s.IDLE, s.AGC, s.FREQ, s.DATA):
+        seq.state = state
+        assert seq.agc_hold(0, 0) == 0 and seq.agc_hold(0, 1) == 1
 
 
 def walk_to_freq(**fields):

@@ -260,6 +260,7 @@ module tb;
     m.adc_freeze = adc_freeze;
     if (!ctrl.enable) begin
       m.data_mode = manual_data_mode;
+      m.agc_hold = manual_data_mode;
       m.agc_run = ctrl.adapt_manual;
       m.adapt_freeze = ctrl.adapt_manual ? '0 : AllGroups;
       return;
@@ -275,6 +276,8 @@ module tb;
         default: m.adc_freeze = 3'b111;
       endcase
     end
+    // Gain loop on its data-mode rule from PRESET on
+    m.agc_hold = ref_state >= S_PRESET && ref_state <= S_DATA;
     // data mode, gain loop, freezes; clock-recovery freeze, fast, integral,
     // search, sweep, trust
     case (ref_state)
@@ -482,6 +485,8 @@ module tb;
       healthy_inputs(7);
       tick();
       if (stat.state == NRX_SEQ_PRESET) preset_cycles++;
+      fail_check(cmd.agc_hold == (stat.state inside {[NRX_SEQ_PRESET : NRX_SEQ_DATA]}),
+                 "start-up: the gain loop's data-mode rule outside PRESET to DATA");
       if (cmd.preset.load) begin
         load_count++;
         last_load = int'(cmd.preset.index);
@@ -523,6 +528,8 @@ module tb;
       ctrl.preset_force = 1'($urandom_range(1));
       tick();
       fail_check(!cmd.preset.load, "disabled: preset load");
+      fail_check(cmd.agc_hold == manual_data_mode,
+                 "disabled: the gain loop's rule must follow the data-mode field");
     end
     ctrl.adapt_manual = 1'b0;
     ctrl.preset_force = 1'b0;
