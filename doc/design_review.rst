@@ -240,6 +240,19 @@ Unattended start-up
      - high
      - The settled flag clears while the gain loop does not run.
      - ``agc_unit``, model test ``test_agc_model.py``
+   * - After the gain step the gain loop kept its full rule until data mode,
+       so on the 22 dB lines the VGA code stepped between 7 and 8 through the
+       preset scan and the frequency search. The scale moved under the scan
+       and the search, and neither build acquired within the 28,000-word
+       limit.
+     - high
+     - The sequencer drives the gain loop's data-mode rule from the preset
+       step to data mode (``agc_hold``), so after the gain step the VGA code
+       steps only down, on the clip alarm, as the start-up note holds it. A
+       disabled sequencer passes the software data mode. The update hold
+       stays with data mode.
+     - ``seq_unit``, model test ``test_seq_model.py``,
+       ``top_seq_agc_settle_*_loss22`` (slow)
    * - With a 45 GHz limit the proportional loop has a false null half a UI
        from the eye centre, and the approach's dwell rested there.
      - high

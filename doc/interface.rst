@@ -196,7 +196,8 @@ bits reset to 0 and the gain loop resets enabled on its own code
 
 While ``ENABLE`` is 1 the sequencer drives the clock recovery's ``MANUAL``
 (0), ``FREEZE``, ``FAST``, ``INTEGRAL_EN``, ``SEARCH``, sweep and trust
-fields, as well as data mode, the gain loop's run bit, the adaptation freezes,
+fields, as well as data mode, the gain loop's run bit and its data-mode rule
+(from the preset step on), the adaptation freezes,
 the preset loads, the update hold and the choice of the FFE group's
 data-mode step ``adapt.START.DATA_STEP`` (sequencer notes, What each state
 drives). Unless ``seq.CTRL.ADC_MANUAL`` is 1 it also drives the sub-ADC
@@ -219,8 +220,9 @@ holds the target (engine notes, Preset 0). With the gain group running, the
 target adapts only after the sequencer has loaded another preset.
 
 While ``ENABLE`` is 0 the sequencer stays in ``IDLE`` and loads no preset. The
-clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``, the demapper takes
-``demap.CTRL.DATA_MODE``, and ``ADAPT_MANUAL`` decides the rest:
+clock recovery takes ``cdr.CTRL`` and ``cdr.DENSITY``, the demapper and the
+gain loop's data-mode rule take ``demap.CTRL.DATA_MODE``, and ``ADAPT_MANUAL``
+decides the rest:
 
 - 0 (reset): the sequencer freezes every group and holds the gain loop
   (every bit of ``seq.STATUS.ADAPT_FREEZE`` set, ``AGC_RUN`` 0). The VGA code

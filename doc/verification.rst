@@ -152,15 +152,20 @@ flat, 45 GHz limit    9,888, 12,576, 9,888, 7,584, each after a kick  no error, 
 The ``top_seq_agc_settle_*`` runs (slow) start the lane the same way with
 the gain loop running from code 0, and the taps are designed at the code where
 the model's gain loop settles. On the 22 dB channel the gain step ends at code
-7, the model's settled code, but the loop goes on stepping between codes 7 and
-8 by its full rule through the preset scan and the frequency search, and
-neither build acquires within the acquisition limit. Both lines fail at present
-(``make test-list TEST_LIST=dv/tests_slow.list
-TESTS='top_seq_agc_settle_*_loss22'``). They are a regression to be fixed
-and are not marked as known failures. The start-up note holds the VGA after the gain step unless a window raises the
-clip alarm, while the sequencer applies that rule in data mode only
-(sequencer notes, Known limits). The 30 dB lines of that test fail with the
-30 dB start-up.
+7, the model's settled code. The sequencer then holds the gain loop on its
+data-mode rule, so the code stays at 7 through the preset scan, the frequency
+search and data mode (``make test-list TEST_LIST=dv/tests_slow.list
+TESTS='top_seq_agc_settle_*_loss22'``).
+
+The LL line acquires after 8,388 words and passes. The LR line acquires after
+20,652 words and misses its lock budget of 20,000 words, which is its only
+error. Its first two surveys find no grid point within the lock limit of 1,536
+failures (best counts 9,194 and 9,108), and the third finds the line's point
+(+200 ppm) at 288 failures. That point comes late in the grid order, so the
+approach then walks 11 dwells of 384 words before it locks. The VGA code
+stays at 7 over all three surveys (the trace replayed on the lane model), and
+the line stays a regression to be fixed in the search, not a known failure. The 30 dB lines of that test fail with the 30 dB
+start-up.
 
 Lane tests
 ----------

@@ -7,10 +7,13 @@ samples of every word over a window, and at the end of each window steps the
 VGA code by at most one toward the amplitude target. A window over the clip
 limit holds the code from stepping up, and clipping that persists steps it
 down, so a high-crest signal settles at the highest code whose clipping stays
-within the limit instead of hunting around it. In data mode the code steps
-only on the clip alarm, a window with more than four times the clip limit of
-clipped samples, and only down, because every VGA step is a scale step that
-the adaptation must follow. The CTLE code follows the VGA code through a
+within the limit instead of hunting around it. Under the data-mode rule the
+code steps only on the clip alarm, a window with more than four times the clip
+limit of clipped samples, and only down, because every VGA step is a scale
+step that the presets, the clock recovery and the adaptation must follow. The
+sequencer selects this rule from its preset step on (``agc_hold``), and
+software's data mode selects it while the sequencer is disabled. "Data mode"
+below means ``data_mode_i``. The CTLE code follows the VGA code through a
 table. Signal detect is decided word by word with two levels and two run
 lengths.
 
@@ -26,7 +29,7 @@ Port               Dir  Type                 Description
 ``adc_i``          in   ``word_t``           raw ADC word and valid bit, as the lane registers it at edge 1
 ``run_i``          in   logic                the loop may step the VGA code (sequencer)
 ``hold_i``         in   logic                the word at edge 10 is left out of the window (sequencer)
-``data_mode_i``    in   logic                data mode, sampled at edge 12 (sequencer)
+``data_mode_i``    in   logic                data-mode rule, sampled at edge 12 (sequencer's ``agc_hold``)
 ``ctrl_i``         in   ``nrx_agc_ctrl_t``   register fields
 ``vga_code_o``     out  6 bits               VGA code
 ``ctle_code_o``    out  4 bits               CTLE code
@@ -53,7 +56,9 @@ Edge     Registered
 The delay line puts the word at edge 10 beside the clock recovery's
 low-density flag of the same word, which the sequencer turns into ``hold_i``.
 An invalid word changes nothing at edge 10. A valid word always updates signal
-detect and enters the window only with ``hold_i`` low.
+detect and enters the window only with ``hold_i`` low. The sequencer raises
+``hold_i`` in its data mode only, not for the whole data-mode rule from the
+preset step on (sequencer notes, What each state drives).
 
 Window and step
 ---------------

@@ -5,7 +5,8 @@ The sequencer brings the lane from power-up or a loss of signal to data mode
 without software. It walks through signal detect, gain, a scan of the FFE
 presets, frequency, phase and adaptation, and then holds data mode. In each
 state it drives the clock-recovery mode fields, the adaptation freezes, the
-preset loads, the gain loop's run bit, the sub-ADC loop freezes and data mode.
+preset loads, the gain loop's run bit and step rule, the sub-ADC loop freezes
+and data mode.
 Each step ends on its own condition or on its timeout, and an acquisition
 timer that a relock does not clear bounds the whole acquisition. The scheme
 and its numbers come from the start-up note (Start-up scheme).
@@ -36,8 +37,8 @@ Port                    Dir  Type                    Description
 ``adapt_stat_i``        in   ``nrx_adapt_stat_t``    ``settled`` of each group
 ``low_density_i``       in   logic                   low-density flag at the clock recovery's edge 9
 ``cdr_ctrl_o``          out  ``nrx_cdr_ctrl_t``      clock-recovery control in use
-``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run, freezes, sub-ADC freezes, preset load,
-                                                     update hold
+``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run and hold, freezes, sub-ADC freezes,
+                                                     preset load, update hold
 ``stat_o``              out  ``nrx_seq_stat_t``      state, timers, failure, preset of the last load, registered
 ======================  ===  ======================  ==============================================================
 
@@ -175,29 +176,44 @@ What each state drives
 While ``enable`` is high the commands come from a modes register loaded at
 every edge from the next state.
 
-==============================  ====  ===  ======  ======  ====  ========  ======  =====  =====
-State                           Data  AGC  Groups  Freeze  Fast  Integral  Search  Sweep  Trust
-==============================  ====  ===  ======  ======  ====  ========  ======  =====  =====
-``IDLE``, ``DETECT``, ``FAIL``  0     0    frozen  1       1     0         0       0      0
-``AGC``                         0     1    frozen  1       1     0         0       0      0
-``PRESET``                      0     1    frozen  1       1     0         0       1      0
-``FREQ``                        0     1    frozen  0       1     0         1       0      0
-``PHASE``                       0     1    frozen  0       1     1         0       0      0
-``ADAPT``                       0     1    run     0       0     1         0       0      1
-``DATA``                        1     1    run     0       0     1         0       0      1
-==============================  ====  ===  ======  ======  ====  ========  ======  =====  =====
+==============================  ====  ===  ========  ======  ======  ====  ========  ======  =====  =====
+State                           Data  AGC  AGC hold  Groups  Freeze  Fast  Integral  Search  Sweep  Trust
+==============================  ====  ===  ========  ======  ======  ====  ========  ======  =====  =====
+``IDLE``, ``DETECT``, ``FAIL``  0     0    0         frozen  1       1     0         0       0      0
+``AGC``                         0     1    0         frozen  1       1     0         0       0      0
+``PRESET``                      0     1    1         frozen  1       1     0         0       1      0
+``FREQ``                        0     1    1         frozen  0       1     0         1       0      0
+``PHASE``                       0     1    1         frozen  0       1     1         0       0      0
+``ADAPT``                       0     1    1         run     0       0     1         0       0      1
+``DATA``                        1     1    1         run     0       0     1         0       0      1
+==============================  ====  ===  ========  ======  ======  ====  ========  ======  =====  =====
 
 "Frozen" sets every bit of ``adapt_freeze``, ``NRX_GROUPS`` of them. Every
 group is released together at the start of ``ADAPT`` and keeps running in
-data mode. The update hold
+data mode.
+
+``agc_hold`` drives the gain loop's ``data_mode_i``, so from ``PRESET`` on
+the VGA code steps only down and only on the clip alarm (gain loop notes,
+Window and step), as the start-up note holds it after the gain step. A VGA
+step is a step of the signal scale, and with the full rule the code kept
+stepping between two codes through the scan and the search of the 22 dB lines. Only the
+gain step itself runs the full rule. A relock or a restart returns to
+``DETECT`` and ``AGC``, so the code can move again after a loss of signal.
+
+The update hold
 
 .. code-block:: text
 
    update_hold = enable and state is DATA and low_density_i
 
-goes to the gain loop and to all three sub-ADC loops. ``cmd_o.data_step``
-follows data mode while ``enable`` is high, and the engine then gives the
-FFE group its data-mode step.
+goes to the gain loop and to all three sub-ADC loops. It stays with data
+mode and does not follow ``agc_hold``. Under the data-mode rule a word below
+the density floor can move the VGA code only through the clip alarm, while
+the same hold in ``PRESET`` to ``ADAPT`` would also stop the sub-ADC offset
+and gain loops on those words, which the start-ups were tuned without. The
+remaining case is listed under Known limits. ``cmd_o.data_step`` follows data
+mode while ``enable`` is high, and the engine then gives the FFE group its
+data-mode step.
 
 Sub-ADC loops
 -------------
@@ -221,11 +237,13 @@ State                           Offset freeze  Gain freeze  Skew freeze
 
 ``seq.STATUS.ADC_FREEZE`` reads the three freezes in use.
 
-While ``enable`` is low, data mode is ``manual_data_mode_i``, no preset is
-loaded, ``update_hold`` and ``data_step`` are 0, and with ``adapt_manual`` 0 every freeze is set
-and ``agc_run`` is 0, with ``adapt_manual`` 1 no freeze is set and ``agc_run``
-is 1, ``adapt_manual`` taken in the present cycle. ``cmd_o`` is a multiplexer
-on ``enable`` between these and the modes and preset registers.
+While ``enable`` is low, data mode and ``agc_hold`` are both
+``manual_data_mode_i``, so software's data mode still selects the gain loop's
+data-mode rule. No preset is loaded, ``update_hold`` and ``data_step`` are 0,
+and with ``adapt_manual`` 0 every freeze is set and ``agc_run`` is 0. With
+``adapt_manual`` 1 no freeze is set and ``agc_run`` is 1, ``adapt_manual``
+taken in the present cycle. ``cmd_o`` is a multiplexer on ``enable`` between
+these and the modes and preset registers.
 
 Clock-recovery drive
 --------------------
@@ -285,13 +303,19 @@ each forced preset at the top, P = 8, both builds            ``make test TESTS='
                                                                                                              package, trace equals the model
 synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 274.8 ps
                                                                                                              (``acq_timer_q``)
+22 dB start-up with the gain loop running, LL, LR (slow)     ``make test-list``                              VGA code 7 from the gain step to data
+                                                             ``TEST_LIST=dv/tests_slow.list``                mode. LL passes (8,388 words), LR
+                                                             ``TESTS='top_seq_agc_settle_*_loss22'``         acquires after 20,652 words, over its
+                                                                                                             budget of 20,000 (Verification notes)
 ===========================================================  ==============================================  ==========================================
 
 The testbench's reference follows these notes edge by edge, the scan included.
 Its directed sections run twelve unattended start-ups whose failure counts
 come from a table through the timing above, and check that ``PRESET`` lasts
 264 cycles, that presets 0 to 3 and then the preset the start-up note's rule
-picks from the whole table are loaded, and that the status shows it. The
+picks from the whole table are loaded, that the status shows it, and that
+``agc_hold`` is high exactly from ``PRESET`` to ``DATA``. While the sequencer
+is disabled ``agc_hold`` must follow a random data-mode field. The
 tables are random, a tie of every preset, a low count in a skipped word, and
 low counts in the first and last scored words. Further sections cover each
 forced preset (``PRESET`` of one edge, one load), every group and each single
@@ -313,9 +337,10 @@ Known limits
   ``word_failures``. The delay of eight cycles from a load to the first count
   assumes the count is registered at the clock recovery's edge 10, with the
   search's failure count.
-- The gain loop runs from ``AGC`` on, while the start-up note holds the VGA
-  after the gain step unless a window clips more than four times the clip
-  limit. The loop's own run rule decides this in data mode only.
+- A run of the outer level long enough to clip more than four times the clip
+  limit in one window still steps the VGA code down from ``PRESET`` to
+  ``ADAPT``, one code every two windows, because the update hold applies in
+  data mode only. No test covers this case.
 - The reset values of the search grid, the frequency clamp and the signal
   detect level are sized for P = 128. At P = 8 the grid points are 800 ppm
   apart, the clamp is 4,800 ppm and the detect level is compared with 8-sample

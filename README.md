@@ -33,9 +33,9 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   gain step and the skew loop from phase lock, and the gain loop is left to
   software. The loops hold on low-transition words in data mode.
 - Gain loop with amplitude and clip-rate statistics, a VGA code stepped by one
-  toward the target (in data mode only down, on a clip alarm), a clip hold, a
-  CTLE code from a table, manual overrides, signal detect, and loss of signal
-  only after more than 2,048 low words.
+  toward the target (from the preset step on only down, on a clip alarm), a
+  clip hold, a CTLE code from a table, manual overrides, signal detect, and
+  loss of signal only after more than 2,048 low words.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
   boundary.
 - Adaptation engine: one sign-sign LMS shared in time by the FFE taps (all but
