@@ -80,7 +80,7 @@ Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
 Adaptation          ``make synth-unit UNIT=nrx_adapt``   +31.7      +8.8
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +272.0     +292.7
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
 Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 ==================  ===================================  =========  =========
 
