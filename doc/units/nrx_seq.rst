@@ -63,8 +63,8 @@ State       Code  Ends when                                                     
 ``FAIL``    8     a new assertion of signal detect                                  ``DETECT``
 ==========  ====  ================================================================  ==========
 
-An ``AGC`` timeout is not a failure. The gain loop is left running and the
-scan starts, as in the start-up note. A ``PHASE`` timeout is not a failure
+An ``AGC`` timeout is not a failure. The gain loop is left running on its
+data-mode rule and the scan starts, as in the start-up note. A ``PHASE`` timeout is not a failure
 either and returns to ``FREQ`` for a new survey. ``PHASE`` ends on the
 phase-lock indication, which is 0 on entry because the search clears it.
 ``ADAPT`` ends when ``settled | adapt_freeze_i`` has every bit set. The engine
