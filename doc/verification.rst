@@ -229,24 +229,60 @@ Proof (tasks)                Property                                           
                              slot lemma
 ``latency`` (4)              a word leaves exactly N edges later and no other word         k-induction,       10,    LL P = 4 and its cover
                              leaves (LL P = 4, LR P = 8), with covers                      cover              18
-``ffe_no_mix`` (4)           no word mixes two banks, with and without ``nrx_adapt`` as    k-induction, BMC   6, 12  k-induction tasks
-                             the writer
+``ffe_no_mix`` (4)           no word mixes two banks, preset loads included, with and      k-induction, BMC   6, 12  k-induction tasks
+                             without ``nrx_adapt`` as the writer
 ``cdr_step`` (2)             step of at most 4, frequency in range, wraps match steps,     k-induction,       4, 16  both
                              through a datapath reset, with a cover                        cover
 ``seq_progress`` (2)         data mode or failure within the limit with every input        k-induction,       12,    both
-                             free, the disabled commands, the driven trim, the sub-ADC     cover              20
-                             freezes, with a cover
+                             free, the disabled commands, preset loads only while every    cover              20
+                             group is frozen, the sub-ADC freezes, with a cover
 ``mlse_viterbi`` (186)       branch, window and tree lemmas, then every decision equal to  k-induction, BMC   1 to   the 71 tasks of P = 4,
                              a serial Viterbi at P = 4 and 8, sub-block 2 and 4                               14     sub-block 2, and
                                                                                                                      ``s4_tree_tie``
 ===========================  ============================================================  =================  =====  ======================
 
-``make formal-ci`` (82 tasks) passed on the final RTL in 1,121 s wall at two
-jobs, with nothing else running beside it. Its longest task is
-``s2_pair_scan15`` (425 s). The long-reach latency, the P = 8 look-ahead DFE,
-the bounded FFE checks from reset (which the k-induction tasks cover at every
-depth) and the P = 8 MLSE tasks other than ``s4_tree_tie`` are left to
-``make formal``.
+``make formal-ci`` (82 tasks) passed on the RTL of the start-up redesign in
+1,716 s wall at two jobs. Its longest task is ``s2_pair_scan15`` (470 s). The
+machine was shared with other runs at a load average of 20 to 40 on 8 cores,
+so every time in this section is an upper figure. The long-reach latency,
+the P = 8 look-ahead DFE, the bounded FFE checks from reset (which the
+k-induction tasks cover at every depth) and the P = 8 MLSE tasks other than
+``s4_tree_tie`` are left to ``make formal``.
+
+No harness needed a change for the redesign. The progress harness states the
+bound of the sequencer note: an acquisition entered with the timer cleared
+reaches ``DATA`` or ``FAIL`` within ``acq_limit`` + 1 edges unless software
+restarts or disables the sequencer or a reset intervenes. The limit is free
+from 0 to 8 on every edge, and the bound is taken from the largest limit
+since the acquisition started. With the expiry compare of a copy of
+``nrx_seq`` moved one edge late (``>`` for ``>=``), the base case of
+``seq_progress`` fails on the progress assertion at step 3.
+
+The tasks outside the CI list were run one task a call with the settings of
+``make formal`` (``FORMAL_TIMEOUT`` of 1200 s, at most two tasks at once),
+not as one ``make formal`` call. Every task of the proofs other than
+``mlse_viterbi`` passed:
+
+==========================  ========================  ======
+Task                        Run by                    Time
+==========================  ========================  ======
+``latency_ll_p4``           ``make formal-ci``        72 s
+``latency_ll_p4_cover``     ``make formal-ci``        88 s
+``latency_lr_p8``           ``make formal``, by task  132 s
+``latency_lr_p8_cover``     ``make formal``, by task  137 s
+``ffe_no_mix_prove``        ``make formal-ci``        62 s
+``ffe_no_mix_bmc``          ``make formal``, by task  14 s
+``ffe_no_mix_adapt_prove``  ``make formal-ci``        76 s
+``ffe_no_mix_adapt_bmc``    ``make formal``, by task  126 s
+``cdr_step_prove``          ``make formal-ci``        26 s
+``cdr_step_cover``          ``make formal-ci``        46 s
+``seq_progress_prove``      ``make formal-ci``        10 s
+``seq_progress_cover``      ``make formal-ci``        29 s
+``dfe_serial_p4``           ``make formal-ci``        22 s
+``dfe_serial_p4_slot``      ``make formal-ci``        40 s
+``dfe_serial_p8``           ``make formal``, by task  80 s
+``dfe_serial_p8_slot``      ``make formal``, by task  272 s
+==========================  ========================  ======
 
 At sub-block 4 (``NRX_CFG_LR_P8``) the segment trees are proved one min-plus
 product at a time. A node bound assumes its children's bounds with the level
@@ -262,33 +298,43 @@ parts at both sub-blocks, because as one lemma it is not decided within
 
 The decision lemma assumes both. The tree witness, undecided at sub-block 4
 otherwise, assumes the regroup lemma for the tree's path, which leaves it only
-the part witnesses. All 107 ``s4_`` lemma tasks passed, run two at a time as
-``make formal-mlse_viterbi`` runs them (smtbmc with yices, depth 1), 92 of them
-in under a minute. The pipeline tasks at sub-block 4 passed on the final RTL,
-so the decisions at sub-block 4 are proved. The table gives the pipeline
-tasks, the longest lemmas and the lemmas named above. The times were taken on
-a shared machine, and the longest task leaves about 40% of ``FORMAL_TIMEOUT``.
+the part witnesses.
+
+The four P = 8 pipeline tasks at sub-block 2 passed (``make formal``, by task):
+``p8_s2_branch`` in 359 s, ``p8_s2_base`` in 222 s, ``p8_s2_step`` in 199 s
+and ``p8_s2_reach`` in 271 s. Of the 110 sub-block 4 tasks outside the CI
+list, 107 passed, none failed and 3 (``s4_alpha``, ``p8_s4_reach`` and
+``s4_pair_scan15``) were not run in the time available, so the decisions at
+sub-block 4 are not proved on this RTL. The table gives the pipeline tasks,
+the longest lemmas and the lemmas named above, with the tasks that were not
+run.
 
 ==========================  =======  ========================================
 Task                        Time     Property
 ==========================  =======  ========================================
-``p8_s4_branch``            318 s    branch lemma (k-induction, bitwuzla)
-``p8_s4_base``              333 s    from reset, BMC to depth 14
-``p8_s4_reach``             643 s    reach cover, depth 13
-``p8_s4_step``              275 s    from any state, BMC to depth 13
-``s4_pair_scan15``          712 s    scan over all 16 pairs
-``s4_trace_witness``        605 s    traceback witness
-``s4_pair_scan13``          465 s    scan over 14 pairs
-``s4_alpha``                441 s    warm-up bound
-``s4_part_bound``           195 s    part bound
-``s4_decision``             28 s     decisions equal the serial Viterbi's
-``s4_tree_cost``            26 s     tree bound, cost part
-``s4_tree_tie``             23 s     tree bound, tie part
-``s4_tree_witness``         15 s     tree witness
+``p8_s4_branch``            467 s    branch lemma (k-induction, bitwuzla)
+``p8_s4_base``              346 s    from reset, BMC to depth 14
+``p8_s4_reach``             not run  reach cover, depth 13
+``p8_s4_step``              440 s    from any state, BMC to depth 13
+``s4_pair_scan15``          not run  scan over all 16 pairs
+``s4_trace_witness``        402 s    traceback witness
+``s4_pair_scan13``          476 s    scan over 14 pairs
+``s4_alpha``                not run  warm-up bound
+``s4_part_bound``           185 s    part bound
+``s4_decision``             84 s     decisions equal the serial Viterbi's
+``s4_tree_cost``            83 s     tree bound, cost part
+``s4_tree_tie``             38 s     tree bound, tie part
+``s4_tree_witness``         72 s     tree witness
 ==========================  =======  ========================================
 
-``make formal`` was not run whole on the final RTL. The decision property also
-runs as concurrent SVA at sub-block 4 in ``mlse_unit_p8``.
+``s4_serial_witness``, ``p8_s4_base`` and ``s4_alpha`` first ended without a
+result when the machine's disk filled, which counts as no result. The first
+two passed when run again, and ``s4_alpha`` was not reached. ``s4_tree_tie``
+runs in ``make formal-ci`` and the other tasks of the table by task with the
+settings of ``make formal``.
+
+``make formal`` was not run whole. The decision property also runs as
+concurrent SVA at sub-block 4 in ``mlse_unit_p8``.
 
 Mutants
 -------
