@@ -122,6 +122,18 @@ module nrx_tb #(
   real adc_compression = 0.0;  // share by which a sample of compression_ref_lsb is compressed
   real adc_compression_ref_lsb = 96.0;
 
+  // Phase steps made at run time: from stream word shift_word[i] on, the line
+  // is sampled shift_ui[i] UI later, until the next entry
+  longint shift_word[$];
+  real shift_ui[$];
+
+  function automatic real line_shift(longint word);
+    for (int i = shift_word.size() - 1; i >= 0; i--) begin
+      if (word >= shift_word[i]) return shift_ui[i];
+    end
+    return 0.0;
+  endfunction
+
   function automatic real vga_gain(logic [NRX_VGA_W-1:0] code);
     return 10.0 ** (0.25 * real'(code) / 20.0);
   endfunction
@@ -148,7 +160,8 @@ module nrx_tb #(
     real position, value, early;
     int level;
     position = (real'(slot) + real'(code) / POINTS_PER_UI + adc_skew_ui[sub_adc] -
-                real'($signed(skew_code[sub_adc])) * skew_code_ui) * POINTS_PER_UI;
+                real'($signed(skew_code[sub_adc])) * skew_code_ui + line_shift(slot / P)) *
+        POINTS_PER_UI;
     value = wave.at(position);
     early = wave.at(position - POINTS_PER_UI);
     value = value + ctle_boost(ctle_code) * (value - early);
@@ -400,6 +413,7 @@ module nrx_tb #(
   `include "nrx_tb_mon_tests.svh"
   `include "nrx_tb_adapt_tests.svh"
   `include "nrx_tb_lane_tests.svh"
+  `include "nrx_tb_startup_tests.svh"
 
   initial begin
     string  test;
@@ -434,6 +448,7 @@ module nrx_tb #(
 
     if (test.len() > 6 && test.substr(0, 5) == "adapt_") run_adapt_test(test, seed);
     else if (test.len() > 5 && test.substr(0, 4) == "lane_") run_lane_test(test, seed);
+    else if (test.len() > 8 && test.substr(0, 7) == "startup_") run_startup_test(test, seed);
     else run_test(test, seed);
 
     if (trace_fd != 0) $fclose(trace_fd);

@@ -36,7 +36,7 @@ endfunction
 
 // Sampling instant of slot m of a stream word, in receiver UI
 function automatic real cdr_instant(longint word, int m, logic [NRX_CODE_W-1:0] code);
-  return real'(word * P + m) + real'(code) / POINTS_PER_UI + adc_skew_ui[m%S];
+  return real'(word * P + m) + real'(code) / POINTS_PER_UI + adc_skew_ui[m%S] + line_shift(word);
 endfunction
 
 function automatic longint cdr_symbol_at(longint word, int m, logic [NRX_CODE_W-1:0] code);

@@ -1008,6 +1008,17 @@ task automatic seq_wait_start_phase(int phase16);
   real    half = 0.5 * (drift < 0.0 ? -drift : drift);
   real    error;
   longint stop = edge_count + 400;
+  // a line without drift is moved to the start phase instead
+  if (drift == 0.0) begin
+    @(negedge clk);
+    #1;
+    error = cdr_line(cdr_instant(next_stream_word, 0, code_history[0])) - target;
+    error = error - $floor(error + 0.5);
+    shift_word.push_back(next_stream_word);
+    shift_ui.push_back(line_shift(next_stream_word) - error);
+    @(posedge clk);
+    return;
+  end
   // a slow drift (small P) needs up to one UI of it
   if (drift != 0.0 && 2.0 * half * 400.0 < 1.0) stop = edge_count + longint'(1.0 / (2.0 * half)) + 2;
   forever begin
@@ -1100,34 +1111,42 @@ task automatic adc_mismatch_check(string what);
   end
 endtask
 
+// Loads the line with the front end's mismatch and releases the port reset
+// with slot 0 start_phase/16 UI from its eye centre at the reset code
+task automatic seq_release_on_line(longint seed, longint extra_cycles);
+  longint reset_edge;
+  real    offset;
+  int     phase16 = 0;
+  cdr_load(extra_cycles);
+  adc_mismatch_draw(seed);
+  void'($value$plusargs("start_phase=%d", phase16));
+  port_reset_assert();
+  repeat (4) @(posedge clk);
+  cdr_rewind();
+  repeat (HISTORY + 2) @(posedge clk);
+  seq_wait_start_phase(phase16);
+  port_reset_release(reset_edge);
+  offset = cdr_offset_now();
+  $display("port reset released at edge %0d on stream word %0d: slot 0 %0.4f UI from its eye centre (start phase %0d/16 UI, %0.0f ppm)",
+           port_release_edge, current_word, offset, phase16, cdr_ppm);
+  offset = offset - real'(phase16) / 16.0;
+  offset = offset - $floor(offset + 0.5);
+  if (offset > 1.0 / 32.0 || offset < -1.0 / 32.0) begin
+    fail($sformatf("start phase %0.4f UI away from %0d/16 UI", offset, phase16));
+  end
+endtask
+
 task automatic test_seq_enable_only(longint seed);
   longint enable_edge;
   longint data_edge;
   longint fail_edge;
   longint stop;
-  longint reset_edge;
-  real    offset;
   int     phase16 = 0;
   bit     line = $test$plusargs("wave=");
 
+  void'($value$plusargs("start_phase=%d", phase16));
   if (line) begin
-    cdr_load(4000);
-    adc_mismatch_draw(seed);
-    void'($value$plusargs("start_phase=%d", phase16));
-    port_reset_assert();
-    repeat (4) @(posedge clk);
-    cdr_rewind();
-    repeat (HISTORY + 2) @(posedge clk);
-    seq_wait_start_phase(phase16);
-    port_reset_release(reset_edge);
-    offset = cdr_offset_now();
-    $display("port reset released at edge %0d on stream word %0d: slot 0 %0.4f UI from its eye centre (start phase %0d/16 UI, %0.0f ppm)",
-             port_release_edge, current_word, offset, phase16, cdr_ppm);
-    offset = offset - real'(phase16) / 16.0;
-    offset = offset - $floor(offset + 0.5);
-    if (offset > 1.0 / 32.0 || offset < -1.0 / 32.0) begin
-      fail($sformatf("start phase %0.4f UI away from %0d/16 UI", offset, phase16));
-    end
+    seq_release_on_line(seed, 4000);
   end else begin
     src_state = 31'(seed * 7919 + 1);
     port_reset(4);
