@@ -49,7 +49,7 @@ ci:
 # LINT
 LINT_TARGETS := $(addprefix lint-verilator-,$(BUILD_TOPS) $(PROOF_CFGS)) \
                 $(addprefix lint-slang-,$(BUILD_TOPS) $(PROOF_CFGS)) \
-                lint-regs
+                lint-regs lint-lists
 
 .PHONY: $(LINT_TARGETS) lint-all
 
@@ -64,6 +64,11 @@ lint-all: $(LINT_TARGETS)
 lint-regs:
 	@echo "lint register map"
 	@$(PYTHON) sw/gen_regs.py --check
+
+# The start-up matrix list must match the table it is generated from
+lint-lists:
+	@echo "lint start-up matrix list"
+	@$(PYTHON) dv/tests/startup_lines.py list --check
 
 $(addprefix lint-verilator-,$(BUILD_TOPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
