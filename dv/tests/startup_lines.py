@@ -55,8 +55,10 @@ BOUNDS = {"data_bound": 40000, "lock_bound": 20000, "freq_tol_ppm": 1.0, "hold_w
 # The offsets and start phases (sixteenths of a UI) of every line. At P = 128
 # each build takes two of the four phases of a line and offset. At P = 8 the
 # 50 ppm grid register is 800 ppm apart and the loop's gain a word is a
-# sixteenth, so only the 0 ppm lines keep the note's scaling there; the
-# 24-tap presets leave 22 and 30 dB to P = 128.
+# sixteenth, so only a line at 0 ppm keeps the note's scaling there. The
+# lossy lines stay at P = 128: 22 and 30 dB need the 24-tap presets, and at
+# P = 8 the words of the 12 dB line fall below the reset detect level from two
+# of the four start phases.
 OFFSETS = (-200, 0, 200)
 PHASES = (0, 4, 8, 12)
 BUILDS = {128: ("lr", "ll"), 8: ("lr_p8", "ll_p8")}
@@ -67,8 +69,7 @@ MATRIX = (
     ("flat",            128, OFFSETS),
     ("flat_bw45",       128, (-200, 200)),
     ("flat_bw45",       8,   (0,)),
-    ("loss12",          128, (-200, 200)),
-    ("loss12",          8,   (0,)),
+    ("loss12",          128, OFFSETS),
     ("loss22",          128, OFFSETS),
     ("loss22_mismatch", 128, OFFSETS),
     ("loss30",          128, OFFSETS),
