@@ -21,33 +21,55 @@ package nrx_tb_pkg;
 
   // WINDOWED FILE READER
   // The waveform of a long run does not fit in memory, so a window of the
-  // file is kept and reloaded when an access falls outside it.
+  // file is kept and reloaded when an access falls outside it. $ftell and
+  // $fseek take 32-bit offsets, so a file past 2 GB comes in parts PATH.0,
+  // PATH.1 and so on, all of the length of the first but the last.
   localparam int unsigned WINDOW_BYTES = 1 << 20;
 
   class nrx_file_window;
     string        path;
-    int           fd;
+    int           fd          [$];
+    longint       part_bytes;
     longint       file_bytes;
     longint       start;
     int           valid_bytes;
     logic   [7:0] data        [WINDOW_BYTES];
 
     function new(string path);
+      int handle;
       this.path = path;
-      fd = $fopen(path, "rb");
-      if (fd == 0) $fatal(1, "cannot open %s", path);
-      void'($fseek(fd, 0, 2));
-      file_bytes = $ftell(fd);
+      handle = $fopen(path, "rb");
+      if (handle != 0) begin
+        fd.push_back(handle);
+      end else begin
+        handle = $fopen($sformatf("%s.0", path), "rb");
+        while (handle != 0) begin
+          fd.push_back(handle);
+          handle = $fopen($sformatf("%s.%0d", path, fd.size()), "rb");
+        end
+      end
+      if (fd.size() == 0) $fatal(1, "cannot open %s", path);
+      file_bytes = 0;
+      foreach (fd[k]) begin
+        void'($fseek(fd[k], 0, 2));
+        if (k == 0) part_bytes = longint'($ftell(fd[k]));
+        file_bytes += longint'($ftell(fd[k]));
+      end
       start = -1;
       valid_bytes = 0;
     endfunction
 
-    function void load(longint offset);
-      int count;
-      if (offset < 0) offset = 0;
+    // A window from offset, kept within the part that holds byte need
+    function void load(longint offset, longint need);
+      int     count;
+      int     part;
+      longint first;
+      part  = int'(need / part_bytes);
+      first = longint'(part) * part_bytes;
+      if (offset < first) offset = first;
       start = offset;
-      void'($fseek(fd, offset, 0));
-      count = $fread(data, fd);
+      void'($fseek(fd[part], int'(offset - first), 0));
+      count = $fread(data, fd[part]);
       valid_bytes = count;
     endfunction
 
@@ -56,7 +78,7 @@ package nrx_tb_pkg;
         $fatal(1, "%s: byte %0d beyond the file (%0d bytes)", path, offset, file_bytes);
       end
       if (start < 0 || offset < start || offset >= start + valid_bytes) begin
-        load(offset - WINDOW_BYTES / 8);
+        load(offset - WINDOW_BYTES / 8, offset);
       end
       return data[offset-start];
     endfunction

@@ -163,6 +163,35 @@ def reset_eye_opening(channel_args):
     return best
 
 
+# The testbench's file reader seeks with 32-bit offsets, so a waveform past
+# 2 GB is split into parts PATH.0, PATH.1 and so on of 1 GiB. A file of its
+# own is cut from the end, so the disk never holds it twice; a link into the
+# waveform cache is copied part by part.
+PART_BYTES = 1 << 30
+
+
+def split_waveform(path):
+    size = path.stat().st_size
+    if size < 1 << 31:
+        return
+    count = (size + PART_BYTES - 1) // PART_BYTES
+    shared = path.stat().st_nlink > 1
+    with open(path, "r+b") as source:
+        for index in reversed(range(count)):
+            first = index * PART_BYTES
+            source.seek(first)
+            with open(f"{path}.{index}", "wb") as part:
+                left = min(PART_BYTES, size - first)
+                while left:
+                    chunk = source.read(min(left, 1 << 26))
+                    part.write(chunk)
+                    left -= len(chunk)
+            if not shared:
+                source.truncate(first)
+    path.unlink()
+    print(f"{path.name}: {size} bytes split into {count} parts")
+
+
 def prep(args):
     spec = LINES[args.line]
     limits = dict(BOUNDS)
@@ -182,6 +211,7 @@ def prep(args):
     if args.cache:
         command += ["--cache", str(args.cache)]
     subprocess.run(command, check=True)
+    split_waveform(args.out / "channel.wave")
 
     extra = {f"state_{name}": value for name, value in sequencer_states().items()}
     for name, (block, field) in FIELDS.items():
