@@ -464,55 +464,49 @@ task automatic test_startup_loss(longint seed);
 endtask
 
 // LOOP GAIN
-// From the phase lock on, the line is moved by +-gain_step_ui every
-// gain_step_words words, and the code change of every word is regressed on
-// the sampling offset e of the word that caused it, STARTUP_LOOP_WORDS
-// earlier: dc(n + L) = f - (kp + kd) e(n) + kd e(n - 1). The offset is that
-// of the middle slot, in code steps, taken from the line.
+// From the phase lock on, the line is moved by gain_step_ui and back every
+// gain_step_words words. The sampling offset e of each word (its middle slot,
+// in code steps, from the line) and the code change dc of each word are
+// averaged over the steps, aligned on the step and signed by its direction,
+// which cancels the line's drift and the code's rounding. The code change is
+// regressed on the offset of the word that caused it, STARTUP_LOOP_WORDS
+// earlier: dc(j + L) = f - (kp + kd) e(j) + kd e(j - 1). kp is the loop's
+// proportional gain a word per code step, and kp + kd its first-word
+// response. The direct term is often at its limit, so the loop's gain is
+// taken from kp.
 bit     startup_gain_on = 1'b0;
+longint startup_gain_first = -1;  // stream word of the first entry
 real    startup_gain_offset[$];
 longint startup_gain_code  [$];
 
 always @(posedge clk) begin
   if (startup_gain_on && adc_valid === 1'b1 && current_word >= 0) begin
     real u;
+    if (startup_gain_first < 0) startup_gain_first = current_word;
     u = cdr_line(cdr_instant(current_word, P / 2, code_history[D]));
     startup_gain_offset.push_back((u - $floor(u + 0.5)) * real'(POINTS_PER_UI));
     startup_gain_code.push_back(phase_history[D]);
   end
 end
 
-// Least squares of y on (1, x0, x1); returns the coefficients and the
-// standard error of the x0 coefficient, or a negative error if singular
-task automatic startup_fit(real y[$], real x0[$], real x1[$], output real b[3], output real error);
+// Least squares of y on (1, x0, x1)
+function automatic void startup_fit(real y[$], real x0[$], real x1[$], output real b[3],
+                                    output bit ok);
   real a[3][4];
   real row[3];
   real scale;
-  real residual;
-  int  n;
-  n = y.size();
   for (int i = 0; i < 3; i++) for (int j = 0; j < 4; j++) a[i][j] = 0.0;
-  for (int k = 0; k < n; k++) begin
+  foreach (y[k]) begin
     row = '{1.0, x0[k], x1[k]};
     for (int i = 0; i < 3; i++) begin
       for (int j = 0; j < 3; j++) a[i][j] += row[i] * row[j];
       a[i][3] += row[i] * y[k];
     end
   end
-  // the x0 diagonal of the inverse, before elimination
-  begin
-    real det;
-    det = a[0][0] * (a[1][1] * a[2][2] - a[1][2] * a[2][1]) -
-        a[0][1] * (a[1][0] * a[2][2] - a[1][2] * a[2][0]) +
-        a[0][2] * (a[1][0] * a[2][1] - a[1][1] * a[2][0]);
-    if (n < 16 || det == 0.0) begin
-      b = '{0.0, 0.0, 0.0};
-      error = -1.0;
-      return;
-    end
-    error = (a[0][0] * a[2][2] - a[0][2] * a[2][0]) / det;
-  end
+  b  = '{0.0, 0.0, 0.0};
+  ok = 1'b0;
   for (int i = 0; i < 3; i++) begin
+    if (a[i][i] == 0.0) return;
     for (int k = i + 1; k < 3; k++) begin
       scale = a[k][i] / a[i][i];
       for (int j = i; j < 4; j++) a[k][j] -= scale * a[i][j];
@@ -523,25 +517,63 @@ task automatic startup_fit(real y[$], real x0[$], real x1[$], output real b[3], 
     for (int j = i + 1; j < 3; j++) b[i] -= a[i][j] * b[j];
     b[i] /= a[i][i];
   end
-  residual = 0.0;
-  for (int k = 0; k < n; k++) begin
-    residual += (y[k] - b[0] - b[1] * x0[k] - b[2] * x1[k]) ** 2;
+  ok = y.size() > 8;
+endfunction
+
+// kp and kp + kd from steps first to last - 1 of the train starting at
+// stream word start; step_codes is the mean offset of the first words after
+// a step, which must show the step
+task automatic startup_gain_fit(longint start, int first, int last, int spacing, output real kp,
+                                output real response, output real step_codes, output bit ok);
+  real    offset[];
+  real    change[];
+  real    y     [$];
+  real    x0    [$];
+  real    x1    [$];
+  real    b     [3];
+  real    sign;
+  longint index;
+  offset = new[spacing];
+  change = new[spacing];
+  for (int j = 0; j < spacing; j++) begin
+    offset[j] = 0.0;
+    change[j] = 0.0;
   end
-  error = $sqrt(residual / real'(n - 3) * error);
+  for (int k = first; k < last; k++) begin
+    sign = k % 2 == 0 ? 1.0 : -1.0;
+    for (int j = 0; j < spacing; j++) begin
+      index = start + longint'(k) * spacing + j - startup_gain_first;
+      offset[j] += sign * startup_gain_offset[index] / real'(last - first);
+      change[j] += sign * real'(startup_gain_code[index] - startup_gain_code[index-1]) /
+          real'(last - first);
+    end
+  end
+  step_codes = 0.0;
+  for (int j = 1; j < STARTUP_LOOP_WORDS; j++) step_codes += offset[j] / real'(STARTUP_LOOP_WORDS - 1);
+  for (int j = 1; j + STARTUP_LOOP_WORDS < spacing; j++) begin
+    y.push_back(change[j+STARTUP_LOOP_WORDS]);
+    x0.push_back(offset[j]);
+    x1.push_back(offset[j-1]);
+  end
+  startup_fit(y, x0, x1, b, ok);
+  kp = -(b[1] + b[2]);
+  response = -b[1];
 endtask
 
 task automatic test_startup_loop_gain(longint seed);
   longint enable_edge;
   longint lock_edge;
   longint data_edge;
+  longint start;
   real    step;
-  real    y          [$];
-  real    x0         [$];
-  real    x1         [$];
-  real    b          [3];
-  real    error;
-  real    total;
+  real    kp;
+  real    response;
+  real    step_codes;
+  real    half_kp   [2];
+  real    unused;
   real    relative;
+  bit     ok;
+  bit     half_ok   [2];
   int     count;
   int     spacing;
   startup_enable(seed, enable_edge);
@@ -556,38 +588,38 @@ task automatic test_startup_loop_gain(longint seed);
   end
   $display("phase lock after %0d words", lock_edge - enable_edge);
 
-  // steps from the phase lock on
+  // step train from the phase lock on, in an even count of steps
   step = limit("gain_step_ui", 1.5 / 64.0);
-  count = int'(limit("gain_steps", 48.0));
+  count = 2 * int'(limit("gain_steps", 64.0) / 2.0);
   spacing = int'(limit("gain_step_words", 128.0));
   startup_gain_offset.delete();
   startup_gain_code.delete();
-  @(posedge clk);
+  startup_gain_first = -1;
   startup_gain_on = 1'b1;
+  repeat (2) @(posedge clk);
   for (int i = 0; i < count; i++) begin
     @(negedge clk);
     #1;
+    if (i == 0) start = next_stream_word;
     shift_word.push_back(next_stream_word);
     shift_ui.push_back(i % 2 == 0 ? step : 0.0);
     repeat (spacing) @(posedge clk);
   end
+  repeat (D + 2) @(posedge clk);
   startup_gain_on = 1'b0;
-  for (int n = 1; n + STARTUP_LOOP_WORDS < startup_gain_code.size(); n++) begin
-    y.push_back(real'(startup_gain_code[n+STARTUP_LOOP_WORDS] -
-                      startup_gain_code[n+STARTUP_LOOP_WORDS-1]));
-    x0.push_back(startup_gain_offset[n]);
-    x1.push_back(startup_gain_offset[n-1]);
-  end
-  startup_fit(y, x0, x1, b, error);
-  total = -b[1];
-  relative = total / (STARTUP_KP + STARTUP_KD);
-  $display("loop gain from %0d words: first-word response %0.4f (+-%0.4f) a word per code step, proportional %0.4f, direct %0.4f, frequency %0.3f code steps a word",
-           y.size(), total, error, total - b[2], b[2], b[0]);
-  $display("loop gain %0.3f of the design's %0.3f (proportional %0.3f of %0.3f, direct %0.3f of %0.3f), a detector slope of about %0.0f a word per code step",
-           relative, STARTUP_KP + STARTUP_KD, (total - b[2]) / STARTUP_KP, STARTUP_KP,
-           b[2] / STARTUP_KD, STARTUP_KD, relative * STARTUP_SLOPE);
-  if (error < 0.0 || total <= 0.0 || error > 0.2 * total) begin
-    fail($sformatf("the loop gain cannot be measured: %0.4f +- %0.4f", total, error));
+  startup_gain_fit(start, 0, count, spacing, kp, response, step_codes, ok);
+  startup_gain_fit(start, 0, count / 2, spacing, half_kp[0], unused, unused, half_ok[0]);
+  startup_gain_fit(start, count / 2, count, spacing, half_kp[1], unused, unused, half_ok[1]);
+  relative = kp / STARTUP_KP;
+  $display("loop gain from %0d steps of %0.4f UI: mean offset %0.2f code steps before the correction, proportional gain %0.4f a word per code step (halves %0.4f and %0.4f), first-word response %0.4f",
+           count, step, step_codes, kp, half_kp[0], half_kp[1], response);
+  $display("loop gain %0.3f of the design's proportional gain %0.3f, a detector slope of about %0.0f a word per code step against the design's %0.0f",
+           relative, STARTUP_KP, relative * STARTUP_SLOPE, STARTUP_SLOPE);
+  if (!ok || !half_ok[0] || !half_ok[1] || step_codes < 0.5 * step * POINTS_PER_UI ||
+      step_codes > 1.5 * step * POINTS_PER_UI || kp <= 0.0 ||
+      (half_kp[0] - half_kp[1]) ** 2 > 0.25 * kp * kp) begin
+    fail($sformatf("the loop gain cannot be measured: proportional gain %0.4f, halves %0.4f and %0.4f, offset %0.2f code steps for a step of %0.2f",
+                   kp, half_kp[0], half_kp[1], step_codes, step * POINTS_PER_UI));
   end else if (relative < 0.5 || relative > 2.0) begin
     fail($sformatf("loop gain %0.3f of the design's, outside the loop's margin of 2 to 1", relative));
   end
