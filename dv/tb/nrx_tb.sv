@@ -121,8 +121,11 @@ module nrx_tb #(
   bit adc_silent = 1'b0;  // the line carries no signal
   real adc_compression = 0.0;  // share by which a sample of compression_ref_lsb is compressed
   real adc_compression_ref_lsb = 96.0;
-  real line_step_ui = 0.0;  // line phase step taken by the words from line_step_word on
-  longint line_step_word = -1;
+  // Line phase steps: from stream word line_step_word[i] on, the line is
+  // sampled line_step_ui[i] UI later, until the next entry. Every step is kept,
+  // so a word still in the pipe is judged at the step it was sampled with.
+  longint line_step_word[$];
+  real line_step_ui[$];
   real burst_sigma_lsb = 0.0;  // Gaussian noise on the words of the burst
   longint burst_first_word = -1;
   longint burst_last_word = -1;
@@ -147,7 +150,15 @@ module nrx_tb #(
   endfunction
 
   function automatic real line_step_at(longint word);
-    return (line_step_word >= 0 && word >= line_step_word) ? line_step_ui : 0.0;
+    for (int i = line_step_word.size() - 1; i >= 0; i--) begin
+      if (word >= line_step_word[i]) return line_step_ui[i];
+    end
+    return 0.0;
+  endfunction
+
+  function automatic void line_step(longint word, real ui);
+    line_step_word.push_back(word);
+    line_step_ui.push_back(ui);
   endfunction
 
   function automatic real burst_noise(longint word);
