@@ -1142,10 +1142,12 @@ endtask
 // On a line whose eye the reset taps leave closed (the prep checks it), the
 // lane must pass PRESET before the search, the search must hand PHASE the
 // grid point nearest the line's offset, and PHASE must end in ADAPT within
-// the acquisition bound.
+// the acquisition bound. The lane then goes on to data mode and the hold,
+// which also gives the trace check its PCS words.
 task automatic test_startup_closed_eye(longint seed);
   longint      enable_edge;
   longint      lock_edge;
+  longint      data_edge;
   logic [31:0] value;
   int          step;
   int          nearest;
@@ -1185,6 +1187,11 @@ task automatic test_startup_closed_eye(longint seed);
     end
   end
   seq_report_lane("phase lock");
+  startup_acquire(enable_edge, "start-up", 1'b0, data_edge);
+  if (data_edge >= 0) begin
+    startup_hold(longint'(limit("hold_words", 3000.0)), "data mode");
+    seq_report_lane("data mode");
+  end
   lane_stop();
 endtask
 
