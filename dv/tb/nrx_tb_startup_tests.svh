@@ -1381,17 +1381,24 @@ endtask
 // earlier: dc(j + L) = f - (kp + kd) e(j) + kd e(j - 1). kp is the loop's
 // proportional gain a word per code step, and kp + kd its first-word
 // response. The direct term is often at its limit, so the loop's gain is
-// taken from kp.
+// taken from kp. The offset is taken against the first word's, because a lane
+// that settles near the edge of the line's UI would otherwise wrap the steps.
 bit     startup_gain_on = 1'b0;
 longint startup_gain_first = -1;  // stream word of the first entry
+real    startup_gain_base = 0.0;  // offset of the first entry from the line's centre, UI
 real    startup_gain_offset[$];
 longint startup_gain_code  [$];
 
 always @(posedge clk) begin
   if (startup_gain_on && adc_valid === 1'b1 && current_word >= 0) begin
     real u;
-    if (startup_gain_first < 0) startup_gain_first = current_word;
     u = cdr_line(cdr_instant(current_word, P / 2, code_history[D]));
+    u = u - $floor(u + 0.5);
+    if (startup_gain_first < 0) begin
+      startup_gain_first = current_word;
+      startup_gain_base = u;
+    end
+    u = u - startup_gain_base;
     startup_gain_offset.push_back((u - $floor(u + 0.5)) * real'(POINTS_PER_UI));
     startup_gain_code.push_back(phase_history[D]);
   end
@@ -1520,6 +1527,7 @@ task automatic test_startup_loop_gain(longint seed);
   startup_gain_fit(start, 0, count / 2, spacing, half_kp[0], unused, unused, half_ok[0]);
   startup_gain_fit(start, count / 2, count, spacing, half_kp[1], unused, unused, half_ok[1]);
   relative = kp / STARTUP_KP;
+  $display("lane sampling %0.3f UI from the line's centre at the first step", startup_gain_base);
   $display("loop gain from %0d steps of %0.4f UI: mean offset %0.2f code steps before the correction, proportional gain %0.4f a word per code step (halves %0.4f and %0.4f), first-word response %0.4f",
            count, step, step_codes, kp, half_kp[0], half_kp[1], response);
   $display("loop gain %0.3f of the design's proportional gain %0.3f, a detector slope of about %0.0f a word per code step against the design's %0.0f",
