@@ -249,22 +249,28 @@ module nrx_adapt
 
   // TAP ACCUMULATORS
   // A step is at most 2^Frac, so a sum leaves the range by one bit at most.
+  function automatic tap_acc_t tap_sum(tap_acc_t acc, logic [Frac+1:0] delta);
+    logic signed [TapAccW:0] sum;
+    sum = (TapAccW + 1)'(acc) + (TapAccW + 1)'($signed(delta));
+    if (sum[TapAccW] != sum[TapAccW-1]) begin
+      return {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
+    end
+    return sum[TapAccW-1:0];
+  endfunction
+
+  // The first post-cursor adds both its FFE step and its preset 0 tie, and
+  // flat selects between the saturated sums. Flat is decoded from the
+  // datapath reset and the freezes and arrives too late to select the adder
+  // input.
+  tap_acc_t post_tied;
+
   always_comb begin
     for (int t = 0; t < Taps; t++) begin
-      logic signed [TapAccW:0] sum;
-      logic        [ Frac+1:0] delta;
-      delta = tap_delta[t];
-      if (t == Pre - 1) begin
-        delta = tie_delta;
-      end else if (t == Pre + 1 && flat) begin
-        delta = post_delta;
-      end
-      sum = (TapAccW + 1)'(tap_acc_q[t]) + (TapAccW + 1)'($signed(delta));
-      if (sum[TapAccW] != sum[TapAccW-1]) begin
-        tap_acc_d[t] = {sum[TapAccW], {(TapAccW - 1) {!sum[TapAccW]}}};
-      end else begin
-        tap_acc_d[t] = sum[TapAccW-1:0];
-      end
+      tap_acc_d[t] = tap_sum(tap_acc_q[t], (t == Pre - 1) ? tie_delta : tap_delta[t]);
+    end
+    post_tied = tap_sum(tap_acc_q[Pre+1], post_delta);
+    if (flat) begin
+      tap_acc_d[Pre+1] = post_tied;
     end
   end
 
