@@ -20,6 +20,7 @@ module nrx_syn_adapt
     input logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_i,
     input nrx_adapt_ctrl_t ctrl_i,
     input logic [NRX_GROUPS-1:0] seq_freeze_i,
+    input logic data_step_i,
     input logic [NRX_PRESET_W-1:0] preset_i,
     output nrx_bank_req_t bank_o,
     output nrx_levels_ctrl_t levels_o,
@@ -39,6 +40,7 @@ module nrx_syn_adapt
   logic [NRX_MAX_TAPS-1:0][NRX_COEF_W-1:0] active_q;
   nrx_adapt_ctrl_t ctrl_q;
   logic [NRX_GROUPS-1:0] seq_freeze_q;
+  logic data_step_q;
   logic [NRX_PRESET_W-1:0] preset_q;
 
   always_ff @(posedge clk_i) begin
@@ -55,6 +57,7 @@ module nrx_syn_adapt
     active_q <= active_i;
     ctrl_q <= ctrl_i;
     seq_freeze_q <= seq_freeze_i;
+    data_step_q <= data_step_i;
     preset_q <= preset_i;
   end
 
@@ -81,6 +84,7 @@ module nrx_syn_adapt
       .active_i(active_q),
       .ctrl_i(ctrl_q),
       .seq_freeze_i(seq_freeze_q),
+      .data_step_i(data_step_q),
       .preset_i(preset_q),
       .bank_o(unit_bank),
       .levels_o(unit_levels),
