@@ -77,7 +77,7 @@ Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +31.7      +8.8
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +40.7      +21.3
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
 Sequencer           ``make synth-unit UNIT=nrx_seq``     +272.0     +292.7
@@ -87,7 +87,7 @@ Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
 rows were run on the final RTL, and the other units, whose own files did not change
 in the last round, on the tree before it. The adaptation's worst path runs
-from ``u_error.symbol_s8_q`` to ``u_error.tap_delta_q``, and the MLSE's from
+from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, and the MLSE's from
 ``alpha_q`` to ``forward_q`` of a window.
 
 Gate level
@@ -153,8 +153,10 @@ Known issues
   Known limits).
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
-  stage, the MLSE window) moves by 100 ps or more between runs after small
-  changes elsewhere.
+  stage, the MLSE window, the engine's start-up error) moves by 100 ps or
+  more between runs after small changes elsewhere. The engine's estimate on
+  ``u_error.tap_delta_q`` went from +156.1 to +21.3 ps when only
+  ``nrx_adapt`` and its harness changed.
 - Only the proof configurations are laid out. The P = 128 builds are not.
 - The macro has one typical Liberty view, read at both corners.
 - Metal 5 is blocked along the macro's edges, because the kit's abstract puts

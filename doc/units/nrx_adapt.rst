@@ -416,13 +416,17 @@ register block emulated: refusals, swaps, unfreezes            ``make test TESTS
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
-synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    fails: -72.4 ps endpoint, +156.1 ps estimate, 21,541 cells
+synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +40.7 ps endpoint, +21.3 ps estimate, 21,649 cells
 =============================================================  ====================================================  ======================================================
 
-The synthesis row fails on the path from the harness's datapath reset
-register into the carry chain of a tap accumulator (``tap_acc_q``). The
-engine gave the same netlist figures before its settle logic moved to
-``nrx_adapt_settle``.
+The synthesis row's worst path, by both endpoint timing and the layout
+estimate, runs from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, through
+the start-up error into a tap's signed step. The first post-cursor's
+accumulator forms the sum with its FFE step and the sum with its tie side by
+side, and F selects between them after saturation. F is decoded from the
+datapath reset and the freezes, and when it chose the step ahead of the adder
+the run failed by 72.4 ps on that path. The harness registers every input of
+the engine, ``data_step_i`` included.
 
 The converge lines run the engine with ``nrx_ffe``, ``nrx_levels`` and
 ``nrx_dfe_la`` at P = 128 on the symbol-spaced pulse of the lane's channel
