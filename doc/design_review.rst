@@ -305,10 +305,13 @@ that still fails is a known failure.
        work on the closed eye. Built. The sequencer sets the trust gate in
        ``ADAPT`` and ``DATA`` only, and the frequency search runs on the
        preset chosen by the scan.
-     - ``top_seq_enable_only_*_loss22_*`` and ``top_seq_enable_only_*_loss30_*``
+     - ``top_startup_closed_eye_*`` (slow, the low-latency 30 dB lines
+       known failures), ``top_startup_enable_only_*`` (slow matrix),
+       ``top_seq_enable_only_*_loss22_*`` and ``top_seq_enable_only_*_loss30_*``
        (slow), ``top_seq_enable_only_ll_p8_loss12_p200``,
-       ``top_seq_enable_only_lr_p8_loss22_p200`` and the re-acquisitions of
-       ``top_lane_relock_*``, all known failures
+       ``top_startup_enable_only_lr_p8_loss12``, and the known failures
+       ``top_seq_enable_only_lr_p8_loss22_p200`` and ``top_lane_relock_*``
+       (slow)
    * - A frequency criterion of 5 ppm still lets the clock recovery and the FFE
        walk together. After one UI the main cursor has moved by a tap while
        only a wrap was flagged.
@@ -318,7 +321,9 @@ that still fails is a known failure.
        the tie of the first pre-cursor to the main cursor at the preset's
        ratio (engine notes, Phase tie). The three figures are the pass
        criteria of the covering runs.
-     - ``top_lane_long_run_ll_loss12`` and ``top_lane_long_run_lr_loss12``
+     - ``top_startup_long_run_lr_loss22`` and ``top_startup_long_run_ll_loss22``
+       (slow, 200,000 words of data mode with every group running),
+       ``top_lane_long_run_ll_loss12`` and ``top_lane_long_run_lr_loss12``
        (slow), and the long runs of ``make startup-model``
    * - The detector gain on the reset coefficients is about a quarter at 30 dB
        of that on the flat channel, while one gain setting keeps its phase
@@ -332,7 +337,10 @@ that still fails is a known failure.
        runs on the tracking gains.
      - ``make startup-model`` measures the acquisition detector gain (3,081,
        4,623 and 5,299 at 12, 22 and 30 dB, 2,881 on the flat line with a
-       45 GHz limit, all at the earlier spacing of 32). No RTL test yet.
+       45 GHz limit, all at the earlier spacing of 32).
+       ``top_startup_loop_gain_*`` (slow) measure the loop gain on the flat
+       line with the 45 GHz limit and at 30 dB with the same registers, all
+       four known failures because the measurement does not resolve it.
    * - With the FFE group frozen the main cursor no longer regulates the scale
        while the levels' common scale is pinned, so a lane 10% off nominal
        gain keeps its outer thresholds about 1.6 dB off. A VGA step in data
