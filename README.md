@@ -29,37 +29,46 @@ two builds from one top module, `nrx_top`, and one configuration struct.
 ## Features
 
 - Sub-ADC offset and gain correction by background sign LMS, and a skew code
-  per sub-ADC to the front end. The sequencer runs the offset loop from its
-  gain step and the skew loop from phase lock, and the gain loop is left to
-  software. The loops hold on low-transition words in data mode.
+  per sub-ADC to the front end. The sequencer runs the offset and gain loops
+  from its gain step and the skew loop from phase lock. The gain loop is
+  referenced to sub-ADC 0, and the loops hold on low-transition words in data
+  mode.
 - Gain loop with amplitude and clip-rate statistics, a VGA code stepped by one
-  toward the target (from the preset step on only down, on a clip alarm), a
-  clip hold, a CTLE code from a table, manual overrides, signal detect, and
-  loss of signal only after more than 2,048 low words.
+  toward a mean magnitude of 28 LSB, a clip hold, a CTLE code from a table,
+  manual overrides, signal detect, and loss of signal only after more than
+  2,048 low words. From the preset step on the code steps only down, on a
+  clip-rate alarm.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
-  boundary.
-- Adaptation engine: one sign-sign LMS shared in time by the FFE taps (all but
-  the main cursor and the first pre-cursor), the target a (9 bits, -2 to
-  255/128) and the four levels, with a step size, a freeze and a settle flag
-  per group that also rejects a wrong eye on scrambled data, ownership of a
-  running group's values (APB writes end with PSLVERR), an unfreeze that loads
-  the active values, bank writes with a swap at a programmed interval, a
-  start-up mode for a closed eye and a step gear.
+  boundary, loaded from a constant preset table on the sequencer's command.
+- Regulated scale: the main cursor adapts as the lane's digital gain in a gain
+  group with its own freeze and drives the mean level spacing to the design
+  value of 24 on every channel. The first pre-cursor is tied to the main
+  cursor at the chosen preset's ratio, which holds the sampling phase while
+  the other taps adapt.
+- Adaptation engine: one sign-sign LMS shared in time by the FFE taps, the
+  gain group, the target a (9 bits, -2 to 255/128) and the four levels, with
+  a step size, a freeze and a settle flag per group, a settle rule that checks
+  the slicer failures, the level shares, the outer span and the main cursor,
+  ownership of a running group's values (APB writes end with PSLVERR), an
+  unfreeze that loads the active values, bank writes with a swap at a
+  programmed interval (a freeze during a burst drops its swap), a start-up
+  mode for a closed eye, a step gear and a finer data-mode step.
 - Level tables (thresholds, speculative DFE thresholds, MLSE references)
-  switched at one word boundary.
+  formed from the learned levels and a, switched at one word boundary.
 - Look-ahead DFE resolved by a seven-level parallel-prefix tree.
 - Sliding-block MLSE with 16-symbol sub-blocks, one stated tie order and exact
   path-metric reliability flags.
 - Digital clock recovery: Mueller-Muller detector with its null at the 1+aD
-  target, a gain trim, proportional, integral and direct terms, a saturating
-  frequency accumulator (+-300 ppm), a frequency search over a 50 ppm grid, a
-  phase-lock indication with a kick out of the detector's false null, a step
-  limit of 4 codes a word and density gating.
-- Sequencer: signal detect, gain, frequency, phase, FFE with target and levels,
-  levels, target and data mode, each step with its end condition and timeout,
-  an acquisition limit that a relock does not clear, held failure, and relock
-  without a datapath reset. It starts from its enable alone, which reaches data
-  mode on the 12 dB line (see Known issues for the others).
+  target, fixed proportional, integral and direct gains, a saturating
+  frequency accumulator (+-300 ppm at every P), a sweep mode and a frequency
+  search over a 50 ppm grid, a phase-lock indication with a kick out of the
+  detector's false null, an integral path that skips words with too many
+  slicer failures, a step limit of 4 codes a word and density gating.
+- Sequencer: signal detect, gain step, preset scan (four presets scored on
+  their slicer failures, the best kept), frequency, phase, adaptation and
+  data mode, each step with its end condition and timeout, an acquisition
+  limit that a relock does not clear, held failure, and relock without a
+  datapath reset. It starts from its enable alone.
 - Monitor: PRBS checker up to degree 31 on all 256 bits of every word, nine
   saturating 32-bit counters with snapshots and read-to-clear, per-level
   histograms in a 1R1W RAM, SNR sums and an eye-margin reference slicer.
@@ -69,12 +78,12 @@ two builds from one top module, `nrx_top`, and one configuration struct.
 - APB4 registers with every tap, level, threshold, reference, target, code,
   counter and status readable, 13 interrupt sources, and a C header
   (`sw/nrx_regs.h`) and register tables generated from `sw/nrx_regs.yaml` by
-  `sw/gen_regs.py`.
+  `sw/gen_regs.py`. The preset table (`rtl/nrx_preset_pkg.sv`) is generated
+  by `dv/model/gen_presets.py` and checked by `make lint`.
 - Port reset and a software datapath reset that keeps the codes, banks, levels
   and target.
-- A floating-point model of a revised start-up for the lossy lines (presets,
-  phase reference, integral trust gate, false-null escape), described in the
-  note Start-up scheme and not yet in the RTL.
+- A floating-point model of the whole start-up at P = 128, described in the
+  note Start-up scheme (`make startup-model`).
 
 ## Using it
 
@@ -101,7 +110,7 @@ make coverage              # line, branch and cover-point coverage of the CI lis
 make gate CFG=NRX_CFG_LL_P8   # gate-level runs of a proof configuration
 make pnr                   # both builds laid out at a proof configuration
 make pnr-equiv             # the routed netlists against the RTL
-make startup-model         # the floating-point start-up model, 80 runs
+make startup-model         # the floating-point start-up model, 75 starts and the long runs
 ```
 
 | Folder | Contents |
