@@ -35,9 +35,12 @@ Test lists
 
 Every test is one line of a test list. ``dv/tests.list`` is the CI list and
 includes the unit lists and the top-level lists of the engine, the start-up
-and the monitor. The long runs are in ``dv/tests_slow.list``. A known failure
-carries ``xfail`` with its figures and stays in its list. ``make test`` runs
-the model tests, the list and the CI mutant rows in one pool.
+and the monitor. The long runs, marked slow below, are in
+``dv/tests_slow.list`` and run with ``make test TEST_LIST=dv/tests_slow.list
+TESTS=<name>``. A CI line runs with ``make test TESTS=<name>``. A known
+failure carries ``xfail`` with its figures and stays in its list, and a line
+without the mark passes. ``make test`` runs the model tests, the list and the
+CI mutant rows in one pool.
 
 The unit testbenches compare every edge with a reference written in the
 testbench from the unit notes, most of them at P = 128 and at a proof size.
@@ -60,36 +63,47 @@ Channel  Amplitude, SNR   RTL BER (errors)  Float BER         SNR difference  Ma
 30 dB    12 LSB, 25.0 dB  9.7e-5 (149)      1.04e-4 (159)     0.06 dB         ``top_lr_ber_loss30`` (slow)
 =======  ===============  ================  ================  ==============  ==============================
 
-The ``top_adapt_ber_lr_*`` runs (slow) let the engine adapt at code 0 and count
-the BER over the last 6,000 words. From the designed coefficients the lane
-stays within 0.18, 0.08 and 0.15 dB of the free design. From the reset
-coefficients at 12 dB it gives BER 2.18e-3 against 1.17e-4 (2.20 dB), of which
-1.58 dB is the first pre-cursor tap held at 0, and at 22 and 30 dB it does not
-converge. These runs were not repeated on the final tree.
+The ``top_adapt_ber_lr_*`` runs (slow) let the engine adapt at code 0 and
+count the BER over the last 6,000 words. The SNR difference is taken against
+the floating-point design with every tap free and against a floating-point
+reference with the main cursor and first pre-cursor held, and its limit is
+0.3 dB.
+
+- From the designed coefficients the 12 dB line is 0.17 dB from the free
+  design and 0.18 dB from the held reference
+  (``top_adapt_ber_lr_loss12_design``), and the 22 dB line 0.10 and 0.09 dB
+  (``top_adapt_ber_lr_loss22_design``). ``top_adapt_ber_lr_loss30_design``
+  passes.
+- ``top_adapt_ber_lr_loss12``, ``_loss22`` and ``_loss30`` start from the
+  reset coefficients with the gain group frozen and the main cursor at 256, a
+  harness older than the regulated scale. At 12 dB the lane gives BER 1.76e-3
+  against 1.17e-4 of the free design (1.98 dB) and is 0.48 dB from the held
+  reference. At 22 and 30 dB it does not converge. The three lines are known
+  failures.
+- ``top_adapt_ber_lr_enable_loss12``, ``_loss22`` and ``_loss30`` start the
+  lane with the enable alone and then count the BER. None reaches data mode at
+  the SNR of the BER runs. The lanes fail in ADAPT or at the acquisition
+  limit, because no group's settle window passes the large-error bound of the
+  settle rule at those SNRs. The BER after an enable-only start is therefore
+  not measured, and the three lines are known failures.
 
 Cold start
 ----------
 
 The ``top_adapt_cold_*`` runs (slow) start the lane under the sequencer from
 the reset coefficients with the clock recovery and the gain loop running, at
-0 ppm and 30 dB SNR. Every rise of a settled flag is judged against the model's
-error rate, and the trace is compared on every edge.
+0 ppm and 30 dB SNR. Every rise of a settled flag is judged against the
+model's error rate, and the trace is compared on every edge.
 
-===============================================  ============================================================
-Run                                              Result
-===============================================  ============================================================
-``top_adapt_cold_ll_flat``, ``_lr_flat``         no aid, data mode after 8,016 words, no error in 256,256
-                                                 symbols, latency N, bit-exact
-``top_adapt_cold_lr_loss12``                     data mode after 36,916 words, no error, latency 15,
-                                                 bit-exact
-``top_adapt_cold_lr_loss22``                     data mode after 49,334 words, 2 errors in 256,256 symbols
-                                                 (known failure)
-``top_adapt_cold_ll_loss12``, ``_ll_loss22``     FFE step after the second search times out (known
-                                                 failures)
-``top_adapt_cold_ll_loss30``, ``_lr_loss30``     FFE step after the second search times out, no group
-                                                 settled (known failures)
-``top_adapt_ber_lr_cold_loss22``, ``_loss30``    FFE step times out at the BER run's SNR (known failures)
-===============================================  ============================================================
+==============================================================  ==========================================================
+Run                                                             Result
+==============================================================  ==========================================================
+``top_adapt_cold_ll_flat``, ``_lr_flat``, ``_lr_loss12``         pass
+``top_adapt_cold_ll_loss22``, ``_lr_loss22``, ``_ll_loss30``,   fail in ADAPT on preset 0 (``seq.STATUS`` 07f06118),
+``_lr_loss30``                                                  known failures
+``top_adapt_cold_ll_loss12``                                    known failure, figures in its mark in the test list
+``top_adapt_ber_lr_cold_loss12``, ``_loss22``, ``_loss30``      known failures, figures in their marks in the test list
+==============================================================  ==========================================================
 
 The engine's own closed-loop figures are in the engine notes (Results).
 
@@ -106,119 +120,146 @@ notes (Results).
 Unattended start-up
 -------------------
 
-The ``top_seq_enable_only_*`` runs (slow) write only ``seq.CTRL = 1`` after
-reset, on the line model at +-200 ppm with start phases of 0, 4, 8 and 12
-sixteenths of a UI. Each gives the words to data mode, the latency from the
-line data and the symbol errors of 2,000 words in data mode, errors beside a
-slip counted apart, and the trace is compared on every edge.
+The enable-only runs write only ``seq.CTRL = 1`` after reset and leave the
+rest to the sequencer: the preset scan, the frequency sweep and search, the
+phase lock, the adaptation step with the gain group regulating the scale, and
+data mode. Each run gives the words to data mode, the latency from the line
+data and the symbol errors of the hold in data mode, with errors within 4
+slots of a slip counted apart, and the trace is compared on every edge. The
+P = 128 runs are in the slow list.
 
-========================  ================================================================================
-Channel (LL and LR)       Result
-========================  ================================================================================
-ideal flat                data mode after 22,808 to 25,112 words with no aid, latency N, bit-exact, but
-                          SER 3.8e-3 to 7.8e-3 away from slips (known failures)
-12 dB                     data mode after 51,902 to 59,966 words, no error away from slips, latency N,
-                          bit-exact
-22 dB                     second FFE visit times out with the frequency at +300 ppm (known failures)
-30 dB                     the same (known failures)
-direct source, P = 8, LL  ``top_seq_enable_only_ll_p8``: data mode after 16,156 words, latency N, bit-exact
-line model, P = 8         ``top_seq_enable_only_ll_p8_loss12_p200``: data mode after 21,454 words, no
-                          symbol error, latency N, bit-exact. ``_lr_p8_loss22_p200``: known failure,
-                          because the signal detect level is sized for P = 128
-========================  ================================================================================
+The ``top_startup_enable_only_*`` matrix covers LL and LR on the flat, 45 GHz
+flat, 12, 22 and 30 dB lines at 0 and +-200 ppm, with a sub-ADC mismatch at
+22 dB and two start phases a build. Eight of its 76 lines were run, one start
+phase for each build, channel and offset below, and all eight pass:
 
-Of the 12 dB lines only ``top_seq_enable_only_ll_loss12_p200`` (58,046 words)
-and ``top_seq_enable_only_lr_loss12_m200`` (51,902 words) were run on the
-present RTL. The frequency clamp and the reset search grid are set from ppm
-for the configuration's P, so the P = 8 lines search the same 50 ppm grid.
-The signal detect level is still compared with 8-sample words at P = 8.
+=======  ==============  ==========================
+Channel  Offset          Data mode after (words)
+=======  ==============  ==========================
+12 dB    +200, -200 ppm  17,824 to 20,128
+22 dB    +200, -200 ppm  18,592 to 23,968
+=======  ==============  ==========================
+
+In every passing line the latency is N, the mean frequency is within 0.11 ppm
+of the line, and every error lies within 4 slots of a slip (23 to 101 a hold).
+The other 68 lines (flat, 45 GHz flat, 0 ppm, mismatch, 30 dB and the other
+start phases) were not run.
+
+The older ``top_seq_enable_only_*`` lines run the same start at P = 128 on
+the line model at +-200 ppm:
+
+======================  ===========================================================================
+Channel (LL and LR)     Result
+======================  ===========================================================================
+12 dB                   every line passes
+22 dB                   ``_ll_loss22_p200`` and ``_lr_loss22_m200`` pass, the other two as their
+                        marks in the test list
+30 dB                   ``_lr_loss30_m200`` passes. ``_ll_loss30_p200`` reaches data mode after
+                        25,888 words, but 3 of its 40 errors lie away from slips (SER 1.2e-5),
+                        a known failure. The other two as their marks in the test list.
+ideal flat              known failures, no phase lock, because the rectangular pulse carries no
+                        timing information
+======================  ===========================================================================
+
+The P = 8 start-ups run in CI:
+
+===============================================  ================================================
+Test                                             Result
+===============================================  ================================================
+``top_seq_enable_only_ll_p8`` (direct source)    pass
+``top_seq_enable_only_ll_p8_loss12_p200``        data mode after 21,454 words, no symbol error
+``top_startup_enable_only_lr_p8_loss12``         data mode after 16,842 words
+``top_seq_enable_only_ll_p8_adc``                data mode after 16,542 words
+``top_seq_enable_only_lr_p8_loss22_p200``        known failure, the signal detect level is sized
+                                                 for P = 128
+===============================================  ================================================
+
+The frequency clamp and the reset search grid are set from ppm for the
+configuration's P, so the P = 8 lines search the same 50 ppm grid.
+
+The ``top_startup_*`` runs below (slow) stress the same start on the line
+model at P = 128:
+
+==================================================  ==========================================================================
+Test                                                Result
+==================================================  ==========================================================================
+``top_startup_closed_eye_*_loss22_*`` (4 lines)     pass, phase lock after 8,600 to 10,904 words, data mode after 19,422 to
+                                                    27,040
+``top_startup_closed_eye_lr_loss30_p200``,          pass, phase lock after 12,824 and 8,920 words
+``_lr_loss30_m200``
+``top_startup_closed_eye_ll_loss30_p200``,          known failures, 7 and 6 symbol errors away from slips
+``_ll_loss30_m200``
+``top_startup_loss_lr_loss22_p200``,                pass, relock 4,106 edges after the silence, data mode again after 23,880
+``_ll_loss22_m200``                                 and 24,782 words, the swap on the relock edge taken whole
+``top_startup_long_run_lr_loss22``                  pass, 200,124 words, c(-1)/c(0) drift 0.00018, main cursor the largest
+                                                    tap throughout, frequency within 0.11 ppm, 5,123 slips all matched
+``top_startup_long_run_ll_loss22``                  not run
+``top_startup_loop_gain_*`` (4 lines)               known failures, the measurement does not resolve the loop gain. The LR
+                                                    30 dB line reads 1.09 times the design gain, but 0.0337 and 0.0668 in
+                                                    the two halves of its train.
+==================================================  ==========================================================================
 
 The ``top_seq_acquire_*`` runs (slow) start the lane the same way with the
 designed taps, levels and target programmed and the groups frozen by software.
-Clock acquisition is the time from the enable to the end of the phase step, and
-data mode follows 4 edges later. The SER covers the 1,000 words after data
-mode.
+Clock acquisition is the time from the enable to the end of the phase step,
+and data mode follows 4 edges later. The flat, 45 GHz flat, 12 dB and 22 dB
+lines pass. The 30 dB lines are known failures with the fixed-point design:
 
-====================  ==============================================  =================================================
-Channel (LL and LR)   Clock acquisition (words)                       After data mode
-====================  ==============================================  =================================================
-ideal flat            9,500 (+200 ppm), 7,196 (-200 ppm)              no error, line's grid point, latency N, bit-exact
-12 dB                 9,500, 7,196                                    7 to 13 errors, all beside slips, bit-exact
-22 dB                 14,492, 7,196                                   13 to 22 errors, all beside slips, bit-exact
-flat, 45 GHz limit    9,888, 12,576, 9,888, 7,584, each after a kick  no error, line's grid point, bit-exact
-30 dB, fixed point    LL 11,296 and 7,200, LR wrong point or none     LL SER 2.0e-2 and 1.9e-2, LR SER 0.20 or failure
-                                                                      (known failures)
-====================  ==============================================  =================================================
+==========================  ====================================================================
+Test                        Result
+==========================  ====================================================================
+``_ll_loss30_p200``         data mode after 11,296 words, SER 2.0e-2 over 1,000 words
+``_ll_loss30_m200``         data mode after 7,200 words, SER 1.9e-2 over 1,000 words
+``_lr_loss30_p200``         search hands the 250 ppm neighbour, data mode after 10,400 words,
+                            SER 0.20
+``_lr_loss30_m200``         search hands the -250 ppm neighbour, fails at the acquisition limit
+==========================  ====================================================================
 
-The ``top_seq_agc_settle_*`` runs (slow) start the lane the same way with
-the gain loop running from code 0, and the taps are designed at the code where
-the model's gain loop settles. On the 22 dB channel the gain step ends at code
-7, the model's settled code. The sequencer then holds the gain loop on its
-data-mode rule, so the code stays at 7 through the preset scan, the frequency
-search and data mode (``make test-list TEST_LIST=dv/tests_slow.list
-TESTS='top_seq_agc_settle_*_loss22'``).
-
-The LL line acquires after 8,388 words and passes. The LR line acquires after
-20,652 words and misses its lock budget of 20,000 words, which is its only
-error. Its first two surveys find no grid point within the lock limit of 1,536
-failures (best counts 9,194 and 9,108), and the third finds the line's point
-(+200 ppm) at 288 failures. That point comes late in the grid order, so the
-approach then walks 11 dwells of 384 words before it locks. The VGA code
-stays at 7 over all three surveys (the trace replayed on the lane model), and
-the line stays a regression to be fixed in the search, not a known failure. The 30 dB lines of that test fail with the 30 dB
-start-up.
+The ``top_seq_agc_settle_*`` runs (slow) start the lane with the gain loop
+running from code 0, with the taps designed at the code where the model's gain
+loop settles. ``top_seq_agc_settle_ll_loss22`` acquires after 8,388 words and
+passes, with the VGA code at 7 throughout.
+``top_seq_agc_settle_lr_loss22`` acquires after 20,652 words, over its bound
+of 20,000 words. It has no mark, because it is a regression in the search to
+be fixed, not a known failure. The 30 dB lines fail with the 30 dB start-up.
 
 Lane tests
 ----------
 
 The ``top_lane_*`` tests run the whole lane on the line model and check what
 it does with its scale, its levels and a relock. The P = 8 lines are in CI
-and hold the search on one grid point (``cdr.SEARCH.STEP`` = 0).
+and hold the search on one grid point (``cdr.SEARCH.STEP`` = 0). The
+frozen-scale cases freeze the gain group with the FFE group, so that the
+levels carry the scale.
 
-Where the gain group runs, a case loads its MMSE design scaled to the design
-spacing with the levels -48, -16, 16 and 48, because the group keeps the outer
-span it loads. It also forces the preset of its own line, because the first
-pre-cursor is tied to the chosen preset. The frozen-scale cases
-freeze the gain group with the FFE group, so that the levels carry the scale.
-
-=======================================================  =================================  =========================================================
+=======================================================  =================================  ===========================
 Test                                                     Line                               Result
-=======================================================  =================================  =========================================================
-``top_lane_vga_step_lr_p8_loss12``, ``_ll_``             12 dB, VGA code step 0 to 1        pass, no error in 16,016 symbols before or after the step
-``top_lane_levels_offset_lr_p8_loss12``                  12 dB, front-end offset            pass, no error, 0 of 31 table values differ
-``top_lane_levels_ll_p8_loss12``                         12 dB, offset and compression      fails, no data mode (open fault below)
-``top_lane_levels_lr_p8_loss12``                         12 dB, offset and compression      known failure, no data mode
-``top_lane_levels_compression_lr_p8_loss12``             12 dB, 10% compression, +100 ppm   known failure, no data mode
-``top_lane_frozen_scale_lr_p8_loss12``                   12 dB, scale frozen                pass, spacing 0.893 of the design (0.9 +- 0.03)
-``top_lane_frozen_scale_ll_p8_loss12``                   12 dB, scale frozen                fails, no data mode (open fault below)
-``top_lane_relock_lr_p8_loss22``                         22 dB, relock                      pass, no error after either data mode, latency 15
-``top_lane_relock_ll_p8_loss22``                         22 dB, relock                      known failure
+=======================================================  =================================  ===========================
+``top_lane_vga_step_lr_p8_loss12``, ``_ll_``             12 dB, VGA code step 0 to 1        pass
+``top_lane_levels_offset_lr_p8_loss12``                  12 dB, front-end offset            pass
+``top_lane_levels_ll_p8_loss12``                         12 dB, offset and compression      pass
+``top_lane_levels_lr_p8_loss12``                         12 dB, offset and compression      known failure
+``top_lane_levels_compression_lr_p8_loss12``             12 dB, 10% compression, +100 ppm   known failure
+``top_lane_frozen_scale_lr_p8_loss12``, ``_ll_``         12 dB, scale frozen                pass
+``top_lane_relock_lr_p8_loss22``, ``_ll_``               22 dB, relock                      pass
 ``top_lane_relock_lr_loss22_p200``, ``_ll_loss22_m200``  22 dB, relock, P = 128 (slow)      known failures
-``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures, kept for diagnosis
-``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass, 50,196 words, mean 200.118 ppm, latency 7
-``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             pass, 50,184 words, mean 200.058 ppm, latency 15
-=======================================================  =================================  =========================================================
+``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures
+``top_lane_long_run_ll_loss12``, ``_lr_``                12 dB, +200 ppm (slow)             pass
+=======================================================  =================================  ===========================
 
-Both long runs see 1,285 slips, each matched to a wrap, and 363 (LL) and 344
-(LR) errors, all beside slips.
+The two LR level lines fail the same way. With the gain group running, no
+settle window of any group passes the large-error bound in the adaptation
+step, and the lane fails at the acquisition limit. The windows hold 9 to 128
+large errors in 256 updates on ``top_lane_levels_lr_p8_loss12`` and 57 to 134
+under compression, where 4 are allowed.
 
-Three design faults show in these runs and are open:
-
-- On a silent line the decisions alternate between the inner levels, so every
-  word has P transitions and the density floor never holds the engine or the
-  clock recovery. On ``top_lane_relock_ll_p8_loss22`` the inner levels fall
-  from 15 to 5 over the silence in data mode and to 1 over the silence in the
-  adaptation step, and after the second relock that step ends at its timeout.
-  The long-reach line reaches data mode after both relocks. The bank swap on
-  the relock edge is taken whole.
-- With the reset settle fields a good window has at most 4 large errors in
-  256 updates. Under 10% front-end compression the lane makes 5 to 134 a
-  window, and no window of any group is good in 19,000 words of the
-  adaptation step, in both builds.
-- With the FFE and gain groups frozen on ``top_lane_frozen_scale_ll_p8_loss12``
-  the sampling phase wanders over the whole UI through the adaptation step,
-  59 to 107 of 256 updates a window are large errors and the frequency ends
-  at -347.4 ppm on a +100 ppm line. The long-reach line settles.
+The P = 128 relock lines fail on a silent line. The decisions alternate
+between the inner levels, so no word falls below the density floor, and the
+inner levels fall to 1 over the silence. A later relock then ends at the
+acquisition limit. With the groups held in data mode the levels
+keep their values, but the silence in the FFE step still takes the inner
+levels to 1, and the adaptation step after that relock ends at its timeout.
+The swap on the relock edge is taken whole in every relock line.
 
 The gain loop's data-mode rule is checked in the lane by
 ``top_seq_agc_data_mode_ll_p8``, and the false-null escape by the late-start
@@ -420,8 +461,8 @@ Gaps
 - The latency of the waveform start-ups is taken from the line data, not from a
   marker word, because the marker needs the reset levels and target.
 - A sub-ADC mismatch is run in one start-up only,
-  ``top_seq_enable_only_ll_p8_adc`` (P = 8, +100 ppm), which reaches data
-  mode after 16,542 words with no symbol error and the worst offset error at
-  1.37 quarter LSB.
+  ``top_seq_enable_only_ll_p8_adc`` (P = 8, +100 ppm), with no symbol error
+  and the worst offset error at 1.37 quarter LSB. The mismatch lines of the
+  enable-only matrix were not run.
 - The 20 MHz jitter runs and most acquisition starts were not rerun after the
   tracking kick (clock-recovery notes, Results).
