@@ -13,10 +13,9 @@ Sequencer
 ================================================  ==============================================================================================
 Case                                              Tests
 ================================================  ==============================================================================================
-unattended start-up, enable only                  ``top_seq_enable_only_ll_p8``, ``top_seq_enable_only_*`` (slow)
+unattended start-up, enable only                  ``top_seq_enable_only_ll_p8``, ``top_seq_enable_only_*`` and ``top_startup_enable_only_*`` (slow)
 start-up with programmed coefficients             ``seq_unit``, ``top_seq_startup_*``, ``top_seq_acquire_*`` (slow)
 disabled sequencer holds groups and gain loop     ``seq_unit``, ``top_adapt_trace_*_p8_held``, ``make formal-seq_progress``
-derived trim at every spacing, trim-manual        ``seq_unit``, ``make formal-seq_progress``
 progress within the acquisition limit             ``make formal-seq_progress``, its SVA in every sequencer and top test
 intermittent signal fails at the limit            ``seq_unit``, ``top_seq_intermittent_ll_p8``
 late transmitter, failure held, then data mode    ``seq_unit``, ``top_seq_late_transmitter_ll_p8``
@@ -25,12 +24,12 @@ signal rising on the failing edge                 ``seq_unit``
 same-edge restart, expiry, loss and timeout       ``seq_unit``
 step of a software-frozen group ends at once      ``seq_unit``, ``top_seq_startup_*``
 phase step ends on phase lock, timeout to search  ``seq_unit``, ``top_seq_startup_*``, ``top_seq_phase_retry_ll_p8``
-aid and second search, skipped on an open eye     ``seq_unit``, ``top_adapt_cold_*`` (slow)
+preset forced by software, swap at a preset load  ``top_seq_preset_force_*_p8``, ``top_seq_swap_at_preset_lr_p8``
 survey, lock on the line's point, kick            ``cdr_unit``, ``top_cdr_search_grid_*`` and ``top_seq_acquire_*`` (slow)
 bank swap and relock on one word, latency N       ``top_seq_swap_at_relock_*``
 every state visited, random start state           ``seq_unit``, ``seq_unit_random_init``
 preset scores over 32-slot windows at small P     ``seq_unit``, ``test_seq_model.py``
-unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``_lr_p8_loss22_p200`` (known failure)
+unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``top_startup_enable_only_lr_p8_loss12``, ``top_seq_enable_only_lr_p8_loss22_p200`` (known failure)
 sub-ADC freezes by state, ``adc_manual``          ``make formal-seq_progress``, ``top_seq_enable_only_ll_p8_adc``
 CORR write refused while the sequencer runs it    ``top_seq_agc_data_mode_ll_p8``
 ================================================  ==============================================================================================
@@ -100,9 +99,13 @@ tracking kick from a false null                   model test ``test_cdr_false_nu
 every control output known after reset            ``top_reset_known_*``, ``make gate``
 VGA step in data mode, no error                   ``top_lane_vga_step_*_p8_loss12``
 scale frozen, learned spacing                     ``top_lane_frozen_scale_*_p8_loss12``
-front-end offset and compression, level tables    ``top_lane_levels_*_p8_loss12`` (the compression lines fail, the LR ones known failures)
-relock on a lossy line                            ``top_lane_relock_*`` (known failures except ``top_lane_relock_lr_p8_loss22``)
+front-end offset and compression, level tables    ``top_lane_levels_*_p8_loss12`` (the two LR compression lines known failures)
+relock on a lossy line                            ``top_lane_relock_*`` (the P = 128 and held lines known failures)
 50,000 words at +200 ppm, slips matched to wraps  ``top_lane_long_run_*_loss12`` (slow)
+closed eye at 22 and 30 dB, enable only           ``top_startup_closed_eye_*`` (slow, the 30 dB LL lines known failures)
+loss of signal in data mode, relock, data mode    ``top_startup_loss_*_loss22_*`` (slow)
+200,000 words at 22 dB, cursor drift, slips       ``top_startup_long_run_*_loss22`` (slow)
+clock-recovery loop gain from a step response     ``top_startup_loop_gain_*`` (slow, known failures)
 ================================================  ==============================================================================================
 
 Not covered
@@ -112,11 +115,14 @@ Not covered
   testbench.
 - The SNR estimate is checked against the exact noise of the direct word
   source, not against the floating-point model on a waveform channel.
-- The unattended start-up reaches error-free data mode only on the 12 dB
-  channel, so its later steps are reached on few channels.
+- Of the enable-only matrix only the 12 and 22 dB lines at +-200 ppm were
+  run, one start phase each (verification notes, Unattended start-up).
+- The loop gain of the clock recovery is not measured, because the loop-gain
+  tests do not resolve it.
 - The latency after a start-up is checked with a marker only on the direct
   word source, and the waveform runs take it from the line data.
 - ``mon_datapath_reset_under_traffic`` is never hit, because the valid bit
   drops on the reset edge itself (verification notes, Coverage).
-- A relock on a lossy line never reaches data mode (verification notes, Lane
-  tests).
+- A relock at P = 128 reaches data mode again only in the loss-of-signal
+  tests. The ``top_lane_relock_*`` lines at P = 128 fail on the silent line
+  (verification notes, Lane tests).
