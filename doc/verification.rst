@@ -253,13 +253,18 @@ step, and the lane fails at the acquisition limit. The windows hold 9 to 128
 large errors in 256 updates on ``top_lane_levels_lr_p8_loss12`` and 57 to 134
 under compression, where 4 are allowed.
 
-The P = 128 relock lines fail on a silent line. The decisions alternate
-between the inner levels, so no word falls below the density floor, and the
-inner levels fall to 1 over the silence. A later relock then ends at the
-acquisition limit. With the groups held in data mode the levels
-keep their values, but the silence in the FFE step still takes the inner
-levels to 1, and the adaptation step after that relock ends at its timeout.
-The swap on the relock edge is taken whole in every relock line.
+The P = 128 relock cases and the held P = 8 cases leave the preset to the
+scan, which loads preset 0 for their designed taps. Its ties hold the first
+pre- and post-cursors at 0, so the adaptation step of the first start ends at
+its timeout and no silence is reached. The P = 8 relock lines force the
+preset of their line and pass, with the swap on the relock edge taken whole.
+
+The review-case lines ``top_lane_noise_burst_lr_loss22``,
+``top_lane_clip_alarm_lr_loss30``, ``top_lane_long_run_lr_flat_bw45`` and
+``top_seq_enable_only_lr_loss30_low_snr`` (slow) carry no mark but were not
+run on the final RTL. ``top_cdr_false_null_lr_loss22_p200`` (slow) is a known
+failure. After its 0.45 UI step the lane returns to its offset without the
+escape kick that the test measures.
 
 The gain loop's data-mode rule is checked in the lane by
 ``top_seq_agc_data_mode_ll_p8``, and the false-null escape by the late-start
