@@ -5,11 +5,16 @@ The lane's BER is counted over the last words of the run, after the engine
 settled. Both float lanes take the same ADC words at the amplitude and noise
 that the gain loop's VGA code left at the ADC, so the comparison holds when
 the gain loop ran. The first reference is the float model's joint design,
-with every tap free. The second holds the main cursor and the first
-pre-cursor tap at the values software programmed, as the engine does, and
-designs the other taps, the levels and the target in floating point at the
-lane's sampling phase. The SNR difference against each is found as in the
-long-reach accuracy check, from a sweep of the same reference.
+with every tap free. The second holds the first pre-cursor tap at its ratio
+to the main cursor, as the engine does, and designs the other taps, the
+levels and the target in floating point at the lane's sampling phase. The
+ratio is that of the taps software programmed or, where the sequencer ran,
+that of the preset it loaded last, as the model's replay of the trace gives
+it for the counted words. On preset 0 a running gain group also ties the
+first post-cursor tap (ratio 0) and holds the target at the preset's value,
+and the second reference then does the same. The SNR difference against
+each is found as in the long-reach accuracy check, from a sweep of the same
+reference.
 
 The split then places the lane's BER on the first reference's curve in
 steps: the held taps (second reference against the first), rounding of the
@@ -73,16 +78,18 @@ def sampling_phase(path, first_edge):
 
 
 def lane_values(path):
-    """The model's corrected words, active bank and level table of every word, in stream order.
+    """The model's corrected words, active bank, level table and preset of every word, in stream order.
 
     The FFE of a word is recorded at the edge that forms its sums and the
     table at the edge of its speculative compare and branch metrics, as the
-    model holds them before those edges.
+    model holds them before those edges. The preset is the sequencer's last
+    load, or None while the sequencer is disabled, with the engine's flag of
+    preset 0 with the gain group running.
     """
     lines = Path(path).read_text().splitlines()
     cfg = nrx_model.CONFIGS[check_trace.HEADER.match(lines[0].strip()).group(1)]
     lane = nrx_model.Lane(cfg)
-    x_words, banks, tables = [], [], []
+    x_words, banks, tables, presets = [], [], [], []
     for lineno, line in enumerate(lines[1:], start=2):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
@@ -94,19 +101,31 @@ def lane_values(path):
         if lane.dp_rst_n and lane.x_line[1].valid:
             x_words.append(lane.x_line[1].data.copy())
             banks.append(lane.fields.active.copy())
+            presets.append((lane.seq.preset_stat if lane.fields.seq_enable else None, lane.adapt.flat))
         if lane.dp_rst_n and lane.y_line[1].valid:
             tables.append((lane.table.level.copy(), lane.table.target))
         lane.step(inputs)
     count = min(len(x_words), len(tables))
     return (np.concatenate(x_words[:count]).astype(float), np.array(banks[:count]),
-            np.array([level for level, _ in tables[:count]]), np.array([target for _, target in tables[:count]]))
+            np.array([level for level, _ in tables[:count]]), np.array([target for _, target in tables[:count]]),
+            presets[:count])
 
 
-def held_values(prep):
-    """Main cursor and first pre-cursor tap as software programmed them, main cursor 1.0."""
-    coef = prep["coef"]
+def held_values(prep, preset, flat):
+    """Held taps relative to the main cursor and the held target (None where it is free).
+
+    The first pre-cursor takes the ratio of the preset, or of the software
+    taps, and preset 0 with the gain group running also ties the first
+    post-cursor and holds the target.
+    """
+    cfg = nrx_model.CONFIGS[prep["cfg"]]
+    coef = prep["coef"] if preset is None else nrx_model.preset_bank(cfg, preset)
     main = acc.PRE_TAPS
-    return {main: 1.0, main - 1: coef[main - 1] / coef[main]}
+    held = {main: 1.0, main - 1: float(coef[main - 1]) / float(coef[main])}
+    if flat:
+        held[main + 1] = float(coef[main + 1]) / float(coef[main])
+        return held, nrx_model.preset_target(cfg, 0) / float_model.A_ONE
+    return held, None
 
 
 def design_held_for(params, sigma, target, held, phase):
@@ -213,10 +232,20 @@ def main():
     sigma = params["result"]["noise_sigma_lsb"] * gain
     fixed_point = prep.get("fixed_point", False)
     target = prep.get("target_a")
-    held = held_values(prep)
+    x_lane, banks, lane_levels, lane_targets, presets = lane_values(trace)
+    if x_lane.size != x.size:
+        print(f"FAIL: the model replay gave {x_lane.size // acc.PAR} words, the trace {words}")
+        return 1
+    counted_presets = set(presets[first:])
+    if len(counted_presets) != 1:
+        print(f"FAIL: the preset changed in the counted words ({sorted(counted_presets, key=str)})")
+        return 1
+    preset, flat = counted_presets.pop()
+    held, held_target = held_values(prep, preset, flat)
+    held_a = target if held_target is None else held_target
     phase, phases = sampling_phase(trace, edges[first] - LATENCY)
     free = acc.design_for(scaled, sigma, target, fixed_point)
-    fixed = design_held_for(scaled, sigma, target, held, phase)
+    fixed = design_held_for(scaled, sigma, held_a, held, phase)
     free_ber = float_ber_of(acc.float_lane(x, free))
     held_ber = float_ber_of(acc.float_lane(x, fixed))
 
@@ -227,14 +256,17 @@ def main():
           f"symbol offsets of the counted words {moved}")
     print(f"float BER {free_ber:.3e} ({round(free_ber * bits)} bit errors in {bits} bits), "
           f"designed coefficients, every tap free")
+    source = "the software taps" if preset is None else f"preset {preset}"
+    if held_target is not None:
+        source += f", first post-cursor at {held[acc.PRE_TAPS + 1]:.3f} and a at {held_target:.3f}"
     print(f"float BER {held_ber:.3e} ({round(held_ber * bits)} bit errors in {bits} bits), "
           f"main cursor and first pre-cursor held at {held[acc.PRE_TAPS]:.3f} and "
-          f"{held[acc.PRE_TAPS - 1]:.3f} at code {phase} ({phases} codes in the counted words), "
+          f"{held[acc.PRE_TAPS - 1]:.3f} ({source}) at code {phase} ({phases} codes in the counted words), "
           f"taps {fixed.taps_q.tolist()}, a {fixed.a:.3f}, levels {np.round(fixed.levels, 2).tolist()}")
 
     free_points = sweep(scaled, snr_db, lambda s: acc.design_for(scaled, s, target, fixed_point),
                         args.sweep_symbols, args.seed)
-    held_points = sweep(scaled, snr_db, lambda s: design_held_for(scaled, s, target, held, phase),
+    held_points = sweep(scaled, snr_db, lambda s: design_held_for(scaled, s, held_a, held, phase),
                         args.sweep_symbols, args.seed, phase)
 
     status = 0
@@ -256,10 +288,6 @@ def main():
             status = 1
 
     # split of the difference on the curve of the free design
-    x_lane, banks, lane_levels, lane_targets = lane_values(trace)
-    if x_lane.size != x.size:
-        print(f"FAIL: the model replay gave {x_lane.size // acc.PAR} words, the trace {words}")
-        return 1
     quantized_ber = float_ber_of(acc.float_lane(x, rounded(fixed)))
     own_ber = float_ber_of(acc.float_lane_per_word(x_lane, banks, lane_levels, lane_targets))
     count = len(banks)
