@@ -1176,14 +1176,16 @@ task automatic test_seq_enable_only(longint seed);
     repeat (4) @(posedge clk);
     cdr_rewind();
     repeat (HISTORY + 2) @(posedge clk);
-    seq_wait_start_phase(phase16);
+    // A line without drift keeps the phase it was written with, so there is
+    // no start phase to wait for.
+    if (cdr_ppm != 0.0) seq_wait_start_phase(phase16);
     port_reset_release(reset_edge);
     offset = cdr_offset_now();
     $display("port reset released at edge %0d on stream word %0d: slot 0 %0.4f UI from its eye centre (start phase %0d/16 UI, %0.0f ppm)",
              port_release_edge, current_word, offset, phase16, cdr_ppm);
     offset = offset - real'(phase16) / 16.0;
     offset = offset - $floor(offset + 0.5);
-    if (offset > 1.0 / 32.0 || offset < -1.0 / 32.0) begin
+    if (cdr_ppm != 0.0 && (offset > 1.0 / 32.0 || offset < -1.0 / 32.0)) begin
       fail($sformatf("start phase %0.4f UI away from %0d/16 UI", offset, phase16));
     end
   end else begin
