@@ -471,10 +471,11 @@ endtask
 
 // COLD START UNDER THE SEQUENCER
 // From the reset coefficients, software does what it must for an unattended
-// start-up: the detect levels of the line, the engine's steps and settle
-// fields with the freezes cleared after the enable, and the enable. The
-// sequencer's timeouts and acquisition limit keep their reset values, and the
-// sequencer runs the gain loop, the search, the phase step and the groups.
+// start-up: the detect levels of the line, any engine fields of the case with
+// every freeze cleared after the enable, and the enable. The clock recovery's
+// gains and lock error, the sequencer's timeouts and acquisition limit keep
+// their reset values, and the sequencer runs the gain loop, the presets, the
+// search, the phase step and the groups, the gain group among them.
 // In data mode the line is checked as in the start-up tests, and the settled
 // flags are judged against the error rate over time by the trace check.
 task automatic test_adapt_cold(longint seed);
@@ -486,6 +487,15 @@ task automatic test_adapt_cold(longint seed);
 
   cdr_start(longint'(limit("cycle_budget", 60000.0)));
   budget = longint'(limit("lock_budget", 20000.0));
+  // cdr_start sizes the gains and lock error for the set-up file's levels,
+  // which the first preset load replaces, so the start goes back to the reset
+  // fields; the code stays held until the enable.
+  value = regs[find_reg(regs, "cdr.CTRL")].reset;
+  value[0] = 1'b1;
+  reg_write("cdr.CTRL", value);
+  reg_write("cdr.DENSITY", regs[find_reg(regs, "cdr.DENSITY")].reset);
+  $display("clock recovery at its reset gains and lock error (cdr.CTRL %h, cdr.DENSITY %h)",
+           value, regs[find_reg(regs, "cdr.DENSITY")].reset);
   value = '0;
   value[7:0] = 8'(int'(limit("detect_level", 8.0)));
   value[15:8] = 8'(int'(limit("loss_level", 4.0)));
@@ -497,7 +507,7 @@ task automatic test_adapt_cold(longint seed);
   seq_log = 1'b1;
   timed_write("seq.CTRL", 32'h1, enable_edge);
   reg_read("adapt.CTRL", value);
-  value[2:0] = 3'b000;
+  value[NRX_GROUPS-1:0] = '0;
   reg_write("adapt.CTRL", value);
   wait_state(NRX_SEQ_DATA, budget + 2000, data_edge);
   seq_log = 1'b0;
