@@ -7,6 +7,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+import yaml
+
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 import link_prep  # noqa: E402
@@ -14,6 +16,13 @@ import link_prep  # noqa: E402
 TARGET_WIDTH = 9
 ADAPT_MANUAL = 0x2  # seq.CTRL: the software freeze bits alone decide while the sequencer is disabled
 FREEZE_ALL = 0xF    # adapt.CTRL freeze bits of the four groups
+
+
+def target_limit_resets():
+    spec = yaml.safe_load((ROOT / "sw" / "nrx_regs.yaml").read_text())
+    block = next(block for block in spec["blocks"] if block["name"] == "adapt")
+    register = next(reg for reg in block["registers"] if reg["name"] == "TARGET_LIMITS")
+    return {field["name"]: int(field["reset"]) for field in register["fields"]}
 
 
 def main():
@@ -64,6 +73,16 @@ def main():
         lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl | FREEZE_ALL:08x}")
         lines.append(f"{addresses['seq.CTRL']:03x} {seq_ctrl:08x}")
 
+    # A designed target outside the reset target limits would be clamped by
+    # the first update, so the limits are widened just enough to hold it and
+    # to let a settle window pass with it (MAX one above).
+    limits = target_limit_resets()
+    low = min(limits["MIN"], prep["target"])
+    high = max(limits["MAX"], prep["target"] + 1)
+    if (low, high) != (limits["MIN"], limits["MAX"]):
+        lines.append(f"{addresses['adapt.TARGET_LIMITS']:03x} "
+                     f"{link_prep.to_field(low, TARGET_WIDTH) | link_prep.to_field(high, TARGET_WIDTH) << 16:08x}")
+
     # Extra writes of the case, then the interval and the engine control last
     for name, value in adapt.get("writes", []):
         lines.append(f"{addresses[name]:03x} {int(value, 0) if isinstance(value, str) else value:08x}")
@@ -79,7 +98,8 @@ def main():
         lines.append(f"{addresses['adapt.CTRL']:03x} {ctrl:08x}")
     setup.write_text("\n".join(lines) + "\n")
 
-    prep["adapt"] = {"ctrl": ctrl, "interval": interval, "start": start, "seq_ctrl": seq_ctrl}
+    prep["adapt"] = {"ctrl": ctrl, "interval": interval, "start": start, "seq_ctrl": seq_ctrl,
+                     "target_limits": [low, high]}
     prep["fixed_point"] = case.get("fixed_point", prep.get("fixed_point", False))
     (args.out / "prep.json").write_text(json.dumps(prep, indent=2) + "\n")
     print(json.dumps(prep["adapt"]))
