@@ -74,11 +74,13 @@ def main():
         lines.append(f"{addresses['seq.CTRL']:03x} {seq_ctrl:08x}")
 
     # A designed target outside the reset target limits would be clamped by
-    # the first update, so the limits are widened just enough to hold it and
-    # to let a settle window pass with it (MAX one above).
+    # the first update, so that side of the limits opens to the end of the
+    # field. A limit just past the design still clamps the target as it
+    # adapts around it, which the float references, with a free, do not.
     limits = target_limit_resets()
-    low = min(limits["MIN"], prep["target"])
-    high = max(limits["MAX"], prep["target"] + 1)
+    field_low, field_high = -(1 << (TARGET_WIDTH - 1)), (1 << (TARGET_WIDTH - 1)) - 1
+    low = field_low if prep["target"] < limits["MIN"] else limits["MIN"]
+    high = field_high if prep["target"] >= limits["MAX"] else limits["MAX"]
     if (low, high) != (limits["MIN"], limits["MAX"]):
         lines.append(f"{addresses['adapt.TARGET_LIMITS']:03x} "
                      f"{link_prep.to_field(low, TARGET_WIDTH) | link_prep.to_field(high, TARGET_WIDTH) << 16:08x}")
