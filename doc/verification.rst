@@ -72,16 +72,22 @@ Cold start
 
 The ``top_adapt_cold_*`` runs (slow) start the lane under the sequencer from
 the reset coefficients with the clock recovery and the gain loop running, at
-0 ppm and 30 dB SNR. Every rise of a settled flag is judged against the model's
-error rate, and the trace is compared on every edge.
+0 ppm and 30 dB SNR. The engine and the clock recovery keep their reset
+fields, so the gain group runs and the lock error is 6. Every rise of a
+settled flag is judged against the model's error rate, and the trace is
+compared on every edge. Only the first two rows below were run with this
+set-up; the others are of earlier trees and set-ups.
 
 ===============================================  ============================================================
 Run                                              Result
 ===============================================  ============================================================
-``top_adapt_cold_ll_flat``, ``_lr_flat``         no aid, data mode after 8,016 words, no error in 256,256
-                                                 symbols, latency N, bit-exact
-``top_adapt_cold_lr_loss12``                     data mode after 36,916 words, no error, latency 15,
-                                                 bit-exact
+``top_adapt_cold_ll_flat``, ``_lr_flat``         the scan chooses preset 1 and the FREQ step times out
+                                                 after about 20,000 words (seq.STATUS 17f04118), no data
+                                                 mode (failure). The case sizes the line for a gain-loop
+                                                 code of 20, which leaves a mean of 38 LSB at code 0
+                                                 against 56 to 64 on the flat lines preset 0 is scaled for
+``top_adapt_cold_lr_loss12``                     preset 1, data mode after 16,592 words, no error in
+                                                 256,128 symbols, latency 15, bit-exact
 ``top_adapt_cold_lr_loss22``                     data mode after 49,334 words, 2 errors in 256,256 symbols
                                                  (known failure)
 ``top_adapt_cold_ll_loss12``, ``_ll_loss22``     FFE step after the second search times out (known

@@ -132,7 +132,7 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | The same, adapted from the reset coefficients | within 0.3 dB | missed: 12 dB 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB no convergence (not rerun on the final tree); after a cold start under the sequencer at 22 and 30 dB no data mode at the BER run's SNR | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
 | Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 51,902 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
 | Engine cold start from the reset coefficients, unit testbench | none stated | 12 and 22 dB: no symbol error in the last 640,000 symbols (first pre-cursor tap programmed); 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
-| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: flat (both builds) and 12 dB LR data mode after 8,016 to 36,916 words, no symbol error, bit-exact; 22 dB LR 2 errors in 256,256 symbols; 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
+| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: 12 dB LR data mode after 16,592 words, no symbol error, bit-exact; flat (both builds) no data mode, the scan chooses preset 1 and the FREQ step times out; earlier set-up, not rerun: 22 dB LR 2 errors in 256,256 symbols, 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
 | Start-up with designed coefficients, +-200 ppm, four phases | data mode | ideal flat, 12 and 22 dB, both builds: clock acquired after 7,196 to 14,492 words, data mode 4 words later, latency N, bit-exact, errors only beside slips; flat with a 45 GHz limit 7,584 to 12,576 words; 30 dB fails | `top_seq_acquire_*` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
@@ -157,9 +157,15 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - `top_seq_enable_only_lr_p8_loss22_p200` fails, because the reset detect
   level is sized for words of 128 samples and the 8-sample words of P = 8 never
   reach it.
-- Cold starts under the sequencer fail at 30 dB and in the low-latency 12 and
-  22 dB lines, where the FFE step after the second search times out for a
-  cause not yet bisected.
+- Cold starts under the sequencer on the flat line fail in both builds. The
+  case sizes the line for a gain-loop code of 20, which leaves a mean of 38
+  LSB at the lowest code, against 56 to 64 on the flat lines preset 0 is
+  scaled for, and the scan chooses preset 1, on which the frequency search
+  times out. A low-latency start on the same line at the amplitude of 32 of
+  the start-up note's flat lines, with the gain loop off, reached data mode
+  on preset 0 with no symbol error.
+- Cold starts under the sequencer at 30 dB and in the low-latency 12 and
+  22 dB lines failed with the earlier set-up and have not been rerun.
 - The long-reach 22 dB cold start ends with 2 symbol errors in 256,256
   symbols, for a cause not yet bisected.
 - On a silent line the engine and the clock recovery keep moving and a relock
