@@ -62,7 +62,11 @@ Channel  Amplitude, SNR   RTL BER (errors)  Float BER         SNR difference  Ma
 
 The ``top_adapt_ber_lr_*`` runs (slow) let the engine adapt at code 0 and count
 the BER over the last 6,000 words. From the designed coefficients the lane
-stays within 0.18, 0.08 and 0.15 dB of the free design. From the reset
+stays within 0.18 and 0.08 dB of the free design at 12 and 22 dB. At 30 dB,
+with adapt.TARGET_LIMITS.MAX opened to 255 for the designed target of 127,
+it is 0.31 dB from the free design and 0.32 dB from the held reference: the
+lane's values averaged over the counted words lose 0.04 dB, and their wander
+from word to word 0.28 dB. From the reset
 coefficients at 12 dB it gives BER 2.18e-3 against 1.17e-4 (2.20 dB), of which
 1.58 dB is the first pre-cursor tap held at 0, and at 22 and 30 dB it does not
 converge. These runs were not repeated on the final tree.

@@ -128,7 +128,7 @@ Each figure comes from the make target beside it. "slow" marks a run of
 | Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR), not rerun since the tracking kick | `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words (the two starts rerun since the tracking kick, 8,560) | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
-| The same, adapted from the designed coefficients | within 0.3 dB | 0.18 / 0.08 / 0.15 dB | `top_adapt_ber_lr_loss*_design` (slow) |
+| The same, adapted from the designed coefficients | within 0.3 dB | 0.18 / 0.08 dB (not rerun on the present tree) / missed: 0.31 dB with the target limit open to 255 | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same, adapted from the reset coefficients | within 0.3 dB | missed: 12 dB 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB no convergence (not rerun on the final tree); after a cold start under the sequencer at 22 and 30 dB no data mode at the BER run's SNR | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
 | Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 51,902 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
 | Engine cold start from the reset coefficients, unit testbench | none stated | 12 and 22 dB: no symbol error in the last 640,000 symbols (first pre-cursor tap programmed); 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
