@@ -72,8 +72,13 @@ reference with the main cursor and first pre-cursor held, and its limit is
 - From the designed coefficients the 12 dB line is 0.17 dB from the free
   design and 0.18 dB from the held reference
   (``top_adapt_ber_lr_loss12_design``), and the 22 dB line 0.10 and 0.09 dB
-  (``top_adapt_ber_lr_loss22_design``). ``top_adapt_ber_lr_loss30_design``
-  passes.
+  (``top_adapt_ber_lr_loss22_design``). ``top_adapt_ber_lr_loss30_design``,
+  with ``adapt.TARGET_LIMITS.MAX`` opened to 255 for the designed target of
+  127, is 0.31 dB from the free design and 0.32 dB from the held reference,
+  over the limit. The lane's values averaged over the counted words lose
+  0.04 dB and their wander from word to word 0.28 dB, and the figure moves by
+  about 0.1 dB with the release timing. It passed at 0.15 dB before the
+  start-up redesign and is a regression.
 - ``top_adapt_ber_lr_loss12``, ``_loss22`` and ``_loss30`` start from the
   reset coefficients with the gain group frozen and the main cursor at 256, a
   harness older than the regulated scale. At 12 dB the lane gives BER 1.76e-3
@@ -92,15 +97,23 @@ Cold start
 
 The ``top_adapt_cold_*`` runs (slow) start the lane under the sequencer from
 the reset coefficients with the clock recovery and the gain loop running, at
-0 ppm and 30 dB SNR. Every rise of a settled flag is judged against the
-model's error rate, and the trace is compared on every edge.
+0 ppm and 30 dB SNR. The engine and the clock recovery keep their reset
+fields, so the gain group runs and the lock error is 6. Every rise of a
+settled flag is judged against the model's error rate, and the trace is
+compared on every edge.
 
 ==============================================================  ==========================================================
 Run                                                             Result
 ==============================================================  ==========================================================
-``top_adapt_cold_ll_flat``, ``_lr_flat``, ``_lr_loss12``         pass
-``top_adapt_cold_ll_loss22``, ``_lr_loss22``, ``_ll_loss30``,   fail in ADAPT on preset 0 (``seq.STATUS`` 07f06118),
-``_lr_loss30``                                                  known failures
+``top_adapt_cold_lr_loss12``                                    preset 1, data mode after 16,592 words, no error in
+                                                                256,128 symbols, latency 15, bit-exact
+``top_adapt_cold_ll_flat``, ``_lr_flat``                        the scan chooses preset 1 and the FREQ step times out
+                                                                (``seq.STATUS`` 17f04118), no data mode. They passed
+                                                                before the start-up redesign and are regressions. The
+                                                                case leaves a mean of 38 LSB at VGA code 0, below the
+                                                                amplitude preset 0 is scaled for
+``top_adapt_cold_ll_loss22``, ``_lr_loss22``, ``_ll_loss30``,   fail in ADAPT on preset 0 (``seq.STATUS`` 07f06118) with
+``_lr_loss30``                                                  the earlier set-up, known failures
 ``top_adapt_cold_ll_loss12``                                    known failure, figures in its mark in the test list
 ``top_adapt_ber_lr_cold_loss12``, ``_loss22``, ``_loss30``      known failures, figures in their marks in the test list
 ==============================================================  ==========================================================
