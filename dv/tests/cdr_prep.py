@@ -248,6 +248,7 @@ def main():
     limits["ppm"] = params["ppm"]
     limits["target"] = target
     limits["level_spacing"] = levels[2] - levels[1]
+    limits["design_spacing"] = adapt_model.SPACING
     if agc:
         # signal detect at half the mean magnitude at code 0, loss below a quarter
         limits["agc_code"] = agc["code"]
