@@ -90,6 +90,11 @@ longint cdr_window_errors = 0;
 longint cdr_bit_errors = 0;
 longint cdr_slip_histogram[2*CDR_SPAN];  // errors by slot offset from a slip
 int cdr_errors_shown = 0;
+bit cdr_list_away = 1'b0;  // list the errors away from slips
+int cdr_away_shown = 0;
+longint cdr_prev_word = -1;
+bit cdr_prev_boundary = 1'b0;
+logic [2*P-1:0] cdr_prev_data = '0;
 
 task automatic cdr_clear_counts();
   cdr_wraps = 0;
@@ -108,8 +113,20 @@ task automatic cdr_clear_counts();
   cdr_symbol_errors = 0;
   cdr_window_errors = 0;
   cdr_bit_errors = 0;
+  cdr_away_shown = 0;
   for (int i = 0; i < 2 * CDR_SPAN; i++) cdr_slip_histogram[i] = 0;
 endtask
+
+function automatic void cdr_show_away(longint word, int m, logic [NRX_CODE_W-1:0] code, logic [1:0] got);
+  real    u;
+  longint symbol;
+  int     level;
+  u = cdr_line(cdr_instant(word, m, code));
+  symbol = longint'($floor(u + 0.5));
+  level = 2 * int'(symbols.level(symbol)) - 3;
+  $display("symbol error away from slips: stream word %0d slot %0d (line symbol %0d), level %0d, phase %0.3f UI, code %0d, PCS %b, line %b",
+           word, m, symbol, level, u - real'(symbol), code, got, bits_of_gray(symbols.level(symbol)));
+endfunction
 
 // One PCS word against the line. The symbol a slot carries comes from its
 // sampling instant. The slips alone say which symbol follows the last one
@@ -225,8 +242,16 @@ task automatic cdr_check_pcs();
     end
   end
 
-  // Errors next to a slip, on both sides of slot 0
+  // Errors next to a slip, on both sides of slot 0, and the previous word's
+  // errors away from them listed with the line level and sampling phase
   if (counted) begin
+    for (int m = 0; m < P; m++) begin
+      if (cdr_list_away && cdr_prev_error_map[m] && !(cdr_prev_boundary && m < cdr_window)
+          && !(boundary && m >= P - cdr_window) && cdr_away_shown < 40) begin
+        cdr_away_shown++;
+        cdr_show_away(cdr_prev_word, m, cdr_word_code[cdr_prev_word%CDR_DEPTH], cdr_prev_data[2*m+:2]);
+      end
+    end
     for (int m = 0; m < P; m++) begin
       if (error_map[m] && boundary && m < cdr_window) cdr_window_errors++;
       if (cdr_prev_error_map[m] && boundary && m >= P - cdr_window) cdr_window_errors++;
@@ -237,6 +262,9 @@ task automatic cdr_check_pcs();
     end
   end
   cdr_prev_error_map = error_map;
+  cdr_prev_word = word;
+  cdr_prev_boundary = boundary;
+  cdr_prev_data = pcs_data;
   cdr_word_errors[word%CDR_DEPTH] = errors;
   cdr_last_word = word;
 endtask

@@ -384,11 +384,14 @@ endtask
 
 // LONG DATA-MODE RUN
 // The start-up runs with the groups the case freezes, and every group is
-// released in data mode and runs for run_words words. The main cursor and the
-// first pre-cursor tap are held by the engine, so they must keep their values
-// and the main cursor must stay the largest tap. The mean of the frequency
-// register must lie within max_freq_error_ppm of the line, and every slip must
-// match a wrap of the code with its repeated or dropped symbol.
+// released in data mode and runs for run_words words. The gain group adapts
+// the main cursor as the lane's digital gain, so the main cursor may move but
+// must stay the largest tap and on its own tap. The first pre-cursor follows
+// the chosen preset's ratio to the main cursor. While the gain group runs the
+// outer levels move by one common offset, so the outer span must stay 3D and
+// the mean level spacing D. The mean of the frequency register must lie
+// within max_freq_error_ppm of the line, and every slip must match a wrap of
+// the code with its repeated or dropped symbol.
 task automatic test_lane_long_run(longint seed);
   longint      enable_edge;
   longint      data_edge;
@@ -398,62 +401,123 @@ task automatic test_lane_long_run(longint seed);
   real         freq_sum;
   real         mean;
   real         share;
+  real         spacing_sum;
   int          lag;
   int          tap;
   int          main_tap;
   int          pre_tap;
+  int          main_low;
+  int          main_high;
+  int          preset;
+  int          tie_main;
+  int          tie_first;
+  int          tie_error;
+  int          spacing;
+  int          level[4];
+  int          span;
   int          largest;
   int          largest_index;
-  int          moved;
+  int          off_main;
+  int          off_tie;
+  int          off_span;
+  int          skewed;
   lane_start(enable_edge, data_edge);
   if (data_edge < 0) begin
     lane_stop();
     return;
   end
   run = longint'(limit("run_words", 50000.0));
+  spacing = int'(limit("design_spacing", 24.0));
+  reg_read("seq.STATUS", value);
+  preset = int'(value[29:28]);
+  tie_first = int'(nrx_preset_pkg::nrx_preset_tap(CFG, preset, CFG.pre_taps - 1));
+  tie_main = int'(nrx_preset_pkg::nrx_preset_tap(CFG, preset, CFG.pre_taps));
   lane_freeze('0);
   wait_words(8);
   read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps), 10, main_tap);
-  read_signed($sformatf("ffe.ACTIVE[%0d]", CFG.pre_taps - 1), 10, pre_tap);
+  main_low = main_tap;
+  main_high = main_tap;
   lane_report_taps("start of the long run");
+  $display("long run: preset %0d, first pre-cursor tied at %0d : %0d to the main cursor, D = %0d",
+           preset, tie_first, tie_main, spacing);
   cdr_clear_counts();
   cdr_strict_from = cdr_last_word;
   cdr_lag_clear();
   cdr_lag_on = 1'b1;
+  cdr_list_away = 1'b1;
   samples = 0;
   freq_sum = 0.0;
-  moved = 0;
+  spacing_sum = 0.0;
+  off_main = 0;
+  off_tie = 0;
+  off_span = 0;
+  skewed = 0;
   while (cdr_last_word < cdr_strict_from + run && cdr_monitor_on) begin
     wait_words(longint'(limit("sample_words", 256.0)));
     reg_read("cdr.FREQ", value);
     freq_sum += cdr_freq_ppm(value);
     samples++;
+
+    // main cursor largest and on its tap
     largest = -1024;
     largest_index = -1;
     for (int unsigned t = 0; t < CFG.taps; t++) begin
       read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
-      if ((t == CFG.pre_taps && tap != main_tap) || (t == CFG.pre_taps - 1 && tap != pre_tap)) begin
-        moved++;
-        if (moved <= 5) fail($sformatf("stream word %0d: held tap %0d moved to %0d", cdr_last_word, t, tap));
-      end
+      if (t == CFG.pre_taps) main_tap = tap;
+      if (t == CFG.pre_taps - 1) pre_tap = tap;
       if (tap > largest) begin
         largest = tap;
         largest_index = int'(t);
       end
     end
+    if (main_tap < main_low) main_low = main_tap;
+    if (main_tap > main_high) main_high = main_tap;
     if (largest_index != int'(CFG.pre_taps)) begin
-      moved++;
-      if (moved <= 5) begin
+      off_main++;
+      if (off_main <= 5) begin
         fail($sformatf("stream word %0d: the largest tap %0d is tap %0d, not the main cursor",
                        cdr_last_word, largest, largest_index));
+      end
+    end
+
+    // The tie steps 1/8 LSB a word and the main cursor 1/32, so the integer
+    // taps keep the preset's ratio within 2 LSB of the first pre-cursor.
+    tie_error = tie_first * main_tap - tie_main * pre_tap;
+    if (tie_error > 2 * tie_main || -tie_error > 2 * tie_main) begin
+      off_tie++;
+      if (off_tie <= 5) begin
+        fail($sformatf("stream word %0d: first pre-cursor %0d off the preset's ratio to the main cursor %0d",
+                       cdr_last_word, pre_tap, main_tap));
+      end
+    end
+
+    // The levels are read one at a time, and the common offset of the outer
+    // levels can cross an integer between the two reads, so a read span may
+    // lie 1 LSB either side of the exact 3D.
+    read_signed("levels.LEVEL[0]", 8, level[0]);
+    read_signed("levels.LEVEL[3]", 8, level[3]);
+    read_signed("levels.LEVEL[1]", 8, level[1]);
+    read_signed("levels.LEVEL[2]", 8, level[2]);
+    span = level[3] - level[0];
+    spacing_sum += real'(span) / 3.0;
+    if (span != 3 * spacing) skewed++;
+    if (span > 3 * spacing + 1 || span < 3 * spacing - 1) begin
+      off_span++;
+      if (off_span <= 5) begin
+        fail($sformatf("stream word %0d: levels %0d %0d %0d %0d, outer span %0d with the gain group running, 3D = %0d",
+                       cdr_last_word, level[0], level[1], level[2], level[3], span, 3 * spacing));
       end
     end
   end
   mean = samples > 0 ? freq_sum / real'(samples) : 0.0;
   cdr_report("long run");
   cdr_lag_best(lag, share);
-  $display("long run: %0d samples over %0d words, mean frequency %0.3f ppm for a line at %0.1f ppm, %0d samples with a held tap moved or the main cursor not the largest",
-           samples, run, mean, cdr_ppm, moved);
+  $display("long run: %0d samples over %0d words, mean frequency %0.3f ppm for a line at %0.1f ppm",
+           samples, run, mean, cdr_ppm);
+  $display("long run: main cursor %0d to %0d, mean level spacing %0.3f (D = %0d), %0d spans read 1 LSB off 3D",
+           main_low, main_high, samples > 0 ? spacing_sum / real'(samples) : 0.0, spacing, skewed);
+  $display("long run: %0d samples with the main cursor not the largest, %0d off the tie, %0d off the span",
+           off_main, off_tie, off_span);
   $display("long run: latency from the line %0d edges (N = %0d), %0.4f of the slots match at it", lag, N, share);
   lane_report_taps("end of the long run");
   if (lag != N) fail($sformatf("latency %0d edges from the line, expected N = %0d", lag, N));
@@ -465,6 +529,7 @@ task automatic test_lane_long_run(longint seed);
   expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0007, "after the long run");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the long run");
   seq_report_lane("after the long run");
+  cdr_list_away = 1'b0;
   lane_stop();
 endtask
 
