@@ -182,12 +182,19 @@ Test                                                     Line                   
 ``top_lane_relock_ll_p8_loss22``                         22 dB, relock                      known failure
 ``top_lane_relock_lr_loss22_p200``, ``_ll_loss22_m200``  22 dB, relock, P = 128 (slow)      known failures
 ``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures, kept for diagnosis
-``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass, 50,196 words, mean 200.118 ppm, latency 7
-``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             pass, 50,184 words, mean 200.058 ppm, latency 15
+``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass, 50,170 words, mean 199.959 ppm, latency 7
+``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             fails, 29 errors away from slips, mean 200.050 ppm
 =======================================================  =================================  =========================================================
 
-Both long runs see 1,285 slips, each matched to a wrap, and 363 (LL) and 344
-(LR) errors, all beside slips.
+The long-run case loads its design at the design spacing and reaches data
+mode after 13,590 words on both lines. Over the run the gain group holds the
+main cursor at 128 to 130, the largest tap, and the outer level span at 3D.
+The LL line slips 1,284 times and the LR line 1,286 times, each matched to a
+wrap. The LL line's 464 errors all lie beside slips. The LR line's trace
+matches the model, but 29 of its 443 errors lie away from slips, in stream
+words 20,433 to 24,751. Each is one level off (12 sent at +1, 10 at -1, 5
+at -3, 2 at +3), at a sampling phase 0.09 to 0.13 UI early. The fault is
+open.
 
 Three design faults show in these runs and are open:
 
