@@ -257,14 +257,17 @@ Test                                                     Line                   
 ``top_lane_relock_lr_p8_loss22``, ``_ll_``               22 dB, relock                      pass
 ``top_lane_relock_lr_loss22_p200``, ``_ll_loss22_m200``  22 dB, relock, P = 128 (slow)      known failures
 ``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures
-``top_lane_long_run_ll_loss12``, ``_lr_``                12 dB, +200 ppm (slow)             pass
-=======================================================  =================================  ===========================
-
-The two LR level lines fail the same way. With the gain group running, no
-settle window of any group passes the large-error bound in the adaptation
-step, and the lane fails at the acquisition limit. The windows hold 9 to 128
-large errors in 256 updates on ``top_lane_levels_lr_p8_loss12`` and 57 to 134
-under compression, where 4 are allowed.
+``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass
+``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             fails, regression
+=======================================================  =================================  ====================
+The long-run case loads its design at the design spacing and reaches data
+mode after 13,590 words on both lines. Over the run the gain group holds the
+main cursor at 128 to 130, the largest tap, and the mean level spacing at D.
+The LL line (50,170 words, mean 199.959 ppm, latency 7) slips 1,284 times and
+its 464 errors all lie beside slips. The LR line's trace matches the model,
+but 29 of its 443 errors lie away from slips, in stream words 20,433 to
+24,751, each one level off and at a sampling phase 0.09 to 0.13 UI early. It
+passed before the start-up redesign and is a regression not yet fixed.
 
 The P = 128 relock cases and the held P = 8 cases leave the preset to the
 scan, which loads preset 0 for their designed taps. Its ties hold the first
