@@ -259,7 +259,14 @@ Test                                                     Line                   
 ``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures
 ``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass
 ``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             fails, regression
-=======================================================  =================================  ====================
+=======================================================  =================================  ===========================
+
+The two LR level lines fail the same way. With the gain group running, no
+settle window of any group passes the large-error bound in the adaptation
+step, and the lane fails at the acquisition limit. The windows hold 9 to 128
+large errors in 256 updates on ``top_lane_levels_lr_p8_loss12`` and 57 to 134
+under compression, where 4 are allowed.
+
 The long-run case loads its design at the design spacing and reaches data
 mode after 13,590 words on both lines. Over the run the gain group holds the
 main cursor at 128 to 130, the largest tap, and the mean level spacing at D.
