@@ -77,20 +77,21 @@ module nrx_adapt_settle
   logic         [NRX_GROUPS-1:0]                 decisions_mixed;
   logic         [NRX_GROUPS-1:0]                 shares_even;
   logic         [    CountW-1:0]                 window_size;
-  logic         [    CountW-1:0]                 quarter_low;
-  logic         [    CountW-1:0]                 quarter_high;
-  logic         [    ShareW-1:0]                 share_low;
-  logic         [    ShareW-1:0]                 share_high;
+  logic         [    CountW-1:0]                 quarter_low_q;
+  logic         [    CountW-1:0]                 quarter_high_q;
+  logic         [    ShareW-1:0]                 share_low_q;
+  logic         [    ShareW-1:0]                 share_high_q;
   logic         [NRX_GROUPS-1:0][   StreakW-1:0] streak_q;
   logic         [NRX_GROUPS-1:0][   StreakW-1:0] streak_next;
   logic         [NRX_GROUPS-1:0]                 window_good;
-  logic         [    CountW-1:0]                 large_limit;
+  logic         [    CountW-1:0]                 large_limit_q;
+  logic                                          errors_off_q;
   logic         [NRX_GROUPS-1:0]                 window_end;
   logic         [NRX_GROUPS-1:0]                 still;
   logic         [      Taps-1:0][NRX_COEF_W-1:0] tap_ref_q;
   logic         [NRX_LEVELS-1:0][ NRX_LVL_W-1:0] level_ref_q;
   logic         [   NRX_A_W-1:0]                 target_ref_q;
-  logic         [    CountW-1:0]                 window_last;
+  logic         [    CountW-1:0]                 window_last_q;
 
   always_comb begin
     word_flags = '0;
@@ -99,30 +100,52 @@ module nrx_adapt_settle
     word_flags[FlagLevel+:NRX_LEVELS] = decided_i;
   end
 
+  // WINDOW BOUNDS
+  // Register the bounds derived from settle_window and settle_errors one edge
+  // ahead of their use, because the shifts from the register field and the
+  // compares behind them do not fit one cycle in the full build. A write of
+  // either field reaches the window count and the settle test one edge later.
+  always_comb begin
+    window_size = CountW'(1) << ctrl_i.settle_window;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_last_q  <= '0;
+      large_limit_q  <= '0;
+      errors_off_q   <= 1'b0;
+      quarter_low_q  <= '0;
+      quarter_high_q <= '0;
+      share_low_q    <= '0;
+      share_high_q   <= '0;
+    end else begin
+      window_last_q  <= window_size - CountW'(1);
+      large_limit_q  <= window_size >> ctrl_i.settle_errors;
+      errors_off_q   <= ctrl_i.settle_errors == '0;
+      quarter_low_q  <= window_size >> 2;
+      quarter_high_q <= window_size - (window_size >> 2);
+      share_low_q    <= (ShareW'(window_size) << 1) + ShareW'(window_size);
+      share_high_q   <= (ShareW'(window_size) << 3) - ShareW'(window_size);
+    end
+  end
+
   // LEVEL SHARES AND MOVES
   // A level's share of the decisions lies within 15% and 35% of the window
   // when 20 n is within 3 W and 7 W, which needs no divide.
   always_comb begin
-    window_size  = CountW'(1) << ctrl_i.settle_window;
-    window_last  = window_size - CountW'(1);
-    large_limit  = window_size >> ctrl_i.settle_errors;
-    quarter_low  = window_size >> 2;
-    quarter_high = window_size - quarter_low;
-    share_low    = (ShareW'(window_size) << 1) + ShareW'(window_size);
-    share_high   = (ShareW'(window_size) << 3) - ShareW'(window_size);
     for (int g = 0; g < NRX_GROUPS; g++) begin
       logic [CountW-1:0] outer;
-      window_end[g] = apply_i[g] && (count_q[g] >= window_last);
+      window_end[g] = apply_i[g] && (count_q[g] >= window_last_q);
       outer = flag_window_q[g][FlagLevel] + flag_window_q[g][FlagLevel+NRX_LEVELS-1];
-      decisions_mixed[g] = (outer >= quarter_low) && (outer <= quarter_high) &&
-          (flag_window_q[g][FlagFlip] >= quarter_low) &&
-          (flag_window_q[g][FlagFlip] <= quarter_high);
+      decisions_mixed[g] = (outer >= quarter_low_q) && (outer <= quarter_high_q) &&
+          (flag_window_q[g][FlagFlip] >= quarter_low_q) &&
+          (flag_window_q[g][FlagFlip] <= quarter_high_q);
       shares_even[g] = 1'b1;
       for (int m = 0; m < NRX_LEVELS; m++) begin
         logic [ShareW-1:0] share;
         share = (ShareW'(flag_window_q[g][FlagLevel+m]) << 4) +
             (ShareW'(flag_window_q[g][FlagLevel+m]) << 2);
-        if (share < share_low || share > share_high) begin
+        if (share < share_low_q || share > share_high_q) begin
           shares_even[g] = 1'b0;
         end
       end
@@ -194,8 +217,8 @@ module nrx_adapt_settle
   // windows in a row.
   always_comb begin
     for (int g = 0; g < NRX_GROUPS; g++) begin
-      window_good[g] = still[g] && ((ctrl_i.settle_errors == '0) ||
-                                    ((flag_window_q[g][FlagLarge] <= large_limit) &&
+      window_good[g] = still[g] && (errors_off_q ||
+                                    ((flag_window_q[g][FlagLarge] <= large_limit_q) &&
                                      levels_even && span_right && target_inside &&
                                      decisions_mixed[g] && shares_even[g]));
       if (!window_good[g]) begin

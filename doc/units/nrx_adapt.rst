@@ -105,6 +105,11 @@ Edge  Registered
 11    ``settled`` and the streak, when a window closed at 10
 ====  =========================================================================
 
+The window length and the bounds of the settle test are registered from
+``settle_window`` and ``settle_errors`` at every edge, whatever the word, so
+a write of either field at edge W is first used at W+2, by the window count
+and by the settle test alike.
+
 Slot and group
 --------------
 
@@ -356,9 +361,11 @@ An update flips when d1 >= 2 differs from d0 >= 2. Each group keeps one
 16-bit counter a flag (large error, flip and a decision on each level m).
 The window is 2^``settle_window`` applied updates. An applied update at edge E
 closes it when the 16-bit count before E is 2^``settle_window`` - 1 or more,
-and the count restarts. The window's counts including E are kept as W_large,
-W_flip and W_level(m), and W_outer = W_level(0) + W_level(3). At E+1, with
-W = 2^``settle_window`` and every field and ``run`` read before E+1:
+with ``settle_window`` read before E-1, and the count restarts. The window's
+counts including E are kept as W_large, W_flip and W_level(m), and W_outer =
+W_level(0) + W_level(3). At E+1, with W = 2^``settle_window`` and
+``settle_errors`` read before E, and every other field and ``run`` read before
+E+1:
 
 .. code-block:: text
 

@@ -234,6 +234,7 @@ class Adapt:
         self.level_acc = [v << ADAPT_FRAC for v in RESET_ACC_LEVELS]
         self.owns = [0] * GROUPS
         self.groups = [Group() for _ in range(GROUPS)]
+        self.bounds = None  # settle_window and settle_errors, registered one edge ahead
         self.tie = (0, 0)  # signs of the first pre- and post-cursor ties, registered one edge ahead
         self.bank_timer = 0
         self.burst = None  # (copied bank, taps in order, groups copied, slot presented, every tap)
@@ -298,6 +299,11 @@ class Adapt:
         cfg = self.cfg
         run = run_bits(ctrl, seq_freeze, dp_rst_n)
         levels = IDLE_LEVELS
+        # the window count and the settle test take settle_window and settle_errors as they were
+        # before the last edge; no window closes on the first edge after a port reset
+        held = self.bounds or (ctrl.settle_window, ctrl.settle_errors)
+        self.bounds = (ctrl.settle_window, ctrl.settle_errors)
+        settle_ctrl = replace(ctrl, settle_window=held[0], settle_errors=held[1])
         gear = self.groups[GROUP_FFE].gear
         self.flat = bool(run[GROUP_GAIN]) and preset == 0
         tie = self.tie
@@ -336,7 +342,7 @@ class Adapt:
             if group.closing:
                 present = self.integers(g)
                 still = all(abs(a - b) <= ctrl.settle_limit for a, b in zip(present, group.reference))
-                good = window_good(still, ctrl, group.window_large, group.window_decisions,
+                good = window_good(still, settle_ctrl, group.window_large, group.window_decisions,
                                    group.window_flips, table.level, table.target, run[GROUP_GAIN])
                 group.streak = min(group.streak + 1, STREAK_MAX) if good else 0
                 group.settled = int(good and group.streak >= ctrl.settle_count)
@@ -352,7 +358,7 @@ class Adapt:
                 group.large += word.large
                 group.flips += word.flip
                 group.decisions[word.d1] += 1
-                if group.count >= (1 << ctrl.settle_window) - 1:
+                if group.count >= (1 << settle_ctrl.settle_window) - 1:
                     group.closing = True
                     group.count = 0
                     group.window_large, group.window_flips = group.large, group.flips

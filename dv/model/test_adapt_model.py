@@ -167,11 +167,15 @@ def reference_engine(stim):
             return [acc["target"] >> 15]
         return [v >> 15 for v in acc["level"]]
 
+    def held(e):
+        # settle_window and settle_errors are registered one edge ahead of their use
+        return stim.ctrl[max(e - 1, 0)]
+
     def good_window(g, e, still, counts):
         ctrl = stim.ctrl[e]
-        if ctrl.settle_errors == 0:
+        if held(e).settle_errors == 0:
             return still
-        size = 1 << ctrl.settle_window
+        size = 1 << held(e).settle_window
         quarter = size >> 2
         levels = [int(v) for v in stim.tables[e].level]
         spacing = np.diff(levels)
@@ -181,7 +185,7 @@ def reference_engine(stim):
         shares = all(0.15 * size <= c <= 0.35 * size for c in counts["d"])
         span = abs(levels[3] - levels[0] - 72) <= 3 or not run[3][e]
         below = int(stim.tables[e].target) < ctrl.target_max
-        return (still and counts["large"] <= (size & 0xFFFF) >> ctrl.settle_errors and even and mixed
+        return (still and counts["large"] <= (size & 0xFFFF) >> held(e).settle_errors and even and mixed
                 and shares and span and below)
 
     def empty():
@@ -291,7 +295,7 @@ def reference_engine(stim):
                 opened["large"] += u["large"]
                 opened["flip"] += u["flip"]
                 opened["d"][u["d1"]] += 1
-                closing = number + 1 >= 1 << stim.ctrl[e].settle_window
+                closing = number + 1 >= 1 << held(e).settle_window
                 number = 0 if closing else number + 1
                 if closing:
                     counts[g] = [empty(), opened]
