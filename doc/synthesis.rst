@@ -82,7 +82,7 @@ Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +40.7      +21.3
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +118.7     +141.9
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
 Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
@@ -92,7 +92,8 @@ Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
 rows were run on the final RTL, and the other units, whose own files did not change
 in the last round, on the tree before it. The adaptation's worst path runs
-from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, and the MLSE's from
+from the wrapper's ``dp_rst_q`` to ``copy_q`` by endpoint timing and from
+``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by the layout estimate, and the MLSE's from
 ``alpha_q`` to ``forward_q`` of a window.
 
 Gate level
