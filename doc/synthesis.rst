@@ -55,14 +55,19 @@ Slacks are in ps. ``make elab`` passes on both build tops.
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
 ===========  =========================  =========  ==========  ========  ========  =============================================
 Long-reach   ``make synth-nrx_top_lr``  2,771,537  377,296     +122.9    +0.7      ``u_mlse.g_window[3].u_window.alpha_q`` to ``forward_q``
-Low-latency  ``make synth-nrx_top_ll``  688,743    96,677      +81.0     +61.9     ``u_adapt.u_error.symbol_s8_q`` to ``tap_delta_q``
+Low-latency  ``make synth-nrx_top_ll``  697,206    97,785      +114.8    +70.9     ``u_cdr.u_filter.prop_q`` to ``u_cdr.u_lock.total_q``
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
-Both builds were run on the final RTL except its last change, which forms
-the engine's two settle flags one edge earlier to take load off the decision
-register that leads the engine's edge-9 path (+17.0 to +31.7 ps in the
-engine alone). The worst path of the layout estimate
-runs from ``u_ffe.active_q`` to a slot's ``group_q`` in both. The clock
+The low-latency build was run on the final RTL. The long-reach build was run
+on it except its last two changes: the first forms the engine's two settle
+flags one edge earlier to take load off the decision register that leads the
+engine's edge-9 path (+17.0 to +31.7 ps in the engine alone), and the second
+registers the settle window's bounds one edge ahead of their use. Without
+the bounds the low-latency build missed the clock by 57.0 ps by endpoint
+timing from the ``settle_window`` field of the adapt control register to
+``u_adapt.u_settle.settled_q``, and that stage now has +249.4 ps. The worst
+path of the layout estimate runs from ``u_ffe.active_q`` to a slot's
+``group_q`` in both. The clock
 recovery's wrap is taken from the ends of the code range, which moved the
 long-reach path from ``u_cdr.phase_q`` to ``u_cdr.wrap_q`` from -2.6 ps to
 well inside the clock.
@@ -77,7 +82,7 @@ Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +40.7      +21.3
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +118.7     +141.9
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
 Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
@@ -87,7 +92,8 @@ Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
 rows were run on the final RTL, and the other units, whose own files did not change
 in the last round, on the tree before it. The adaptation's worst path runs
-from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, and the MLSE's from
+from the wrapper's ``dp_rst_q`` to ``copy_q`` by endpoint timing and from
+``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by the layout estimate, and the MLSE's from
 ``alpha_q`` to ``forward_q`` of a window.
 
 Gate level
