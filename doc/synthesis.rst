@@ -54,18 +54,17 @@ Slacks are in ps. ``make elab`` passes on both build tops.
 ===========  =========================  =========  ==========  ========  ========  =============================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
 ===========  =========================  =========  ==========  ========  ========  =============================================
-Long-reach   ``make synth-nrx_top_lr``  2,771,537  377,296     +122.9    +0.7      ``u_mlse.g_window[3].u_window.alpha_q`` to ``forward_q``
+Long-reach   ``make synth-nrx_top_lr``  2,775,251  378,029     +16.6     +16.4     ``u_rst_sync.sync_q[1]`` to ``u_adapt.copy_q``
 Low-latency  ``make synth-nrx_top_ll``  697,206    97,785      +114.8    +70.9     ``u_cdr.u_filter.prop_q`` to ``u_cdr.u_lock.total_q``
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
 The low-latency build was run on the final RTL. The long-reach build was run
-on it except its last two changes: the first forms the engine's two settle
-flags one edge earlier to take load off the decision register that leads the
-engine's edge-9 path (+17.0 to +31.7 ps in the engine alone), and the second
-registers the settle window's bounds one edge ahead of their use. Without
-the bounds the low-latency build missed the clock by 57.0 ps by endpoint
-timing from the ``settle_window`` field of the adapt control register to
-``u_adapt.u_settle.settled_q``, and that stage now has +249.4 ps. The worst
+on it except its last change, which registers the settle window's bounds one
+edge ahead of their use. Without the bounds the low-latency build missed the
+clock by 57.0 ps by endpoint timing from the ``settle_window`` field of the
+adapt control register to ``u_adapt.u_settle.settled_q``, and that stage now
+has +249.4 ps. The long-reach worst path ends at the engine's copy of the
+active bank, which a burst after a cut reads. The worst
 path of the layout estimate runs from ``u_ffe.active_q`` to a slot's
 ``group_q`` in both. The clock
 recovery's wrap is taken from the ends of the code range, which moved the

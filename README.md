@@ -127,86 +127,118 @@ make startup-model         # the floating-point start-up model, 75 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
+Figures marked "before the start-up redesign" were measured on the RTL
+before the regulated scale, the presets and the sequencer's new steps, and
+were not rerun. The slow lines of the redesign ran before its last two
+fixes (the gain loop held from the preset step, and a freeze during an engine
+burst), except the gain-loop lines. The CI lines ran on the final RTL.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
+| The same at P = 8 in CI | data mode | the 12 dB line in both builds (low-latency at +200 ppm, long-reach at 0 ppm), the flat line and the sub-ADC mismatch line pass, data mode after 16,542 to 21,454 words; the 22 dB long-reach line fails in signal detect | `make test TESTS='top_seq_enable_only_* top_startup_enable_only_*'` |
+| Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | pass: relock 4,106 edges after the silence starts, data mode again after 23,880 and 24,782 words | `top_startup_loss_*` (slow) |
+| Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
+| Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
+| Floating-point start-up model, 75 starts | data mode | 60 of 75: every start at 12, 22 (with and without mismatch) and 30 dB and on the 45 GHz flat line; the ideal flat line and the three phase-step rows fail | `make startup-model` |
 | Jitter, 0.5 UI pp at 1 MHz | BER at most twice jitter-free | ratio 1.33 (LL), 1.16 (LR) | `top_cdr_jitter_*_1mhz` (slow) |
-| Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR), not rerun since the tracking kick | `top_cdr_jitter_*_20mhz` (slow) |
-| Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words (the two starts rerun since the tracking kick, 8,560) | `top_cdr_acquire_*` (slow) |
+| Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR) before the start-up redesign | `top_cdr_jitter_*_20mhz` (slow) |
+| Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words before the start-up redesign; two starts rerun since, 8,560 and 6,192 words | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
-| The same, adapted from the designed coefficients | within 0.3 dB | 0.18 / 0.08 dB (not rerun on the present tree) / missed: 0.31 dB with the target limit open to 255 | `top_adapt_ber_lr_loss*_design` (slow) |
-| The same, adapted from the reset coefficients | within 0.3 dB | missed: 12 dB 2.20 dB against the free design, 0.74 dB against the design with the first pre-cursor held as the lane holds it; 22 and 30 dB no convergence (not rerun on the final tree); after a cold start under the sequencer at 22 and 30 dB no data mode at the BER run's SNR | `top_adapt_ber_lr_loss*`, `top_adapt_ber_lr_cold_loss*` (slow) |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode | missed: 12 dB data mode after 51,902 to 59,966 words, no error away from slips, latency N, bit-exact; flat data mode after 22,808 to 25,112 words but SER 3.8e-3 to 7.8e-3; 22 and 30 dB no data mode | `top_seq_enable_only_*` (slow), `top_seq_enable_only_ll_p8` |
-| Engine cold start from the reset coefficients, unit testbench | none stated | 12 and 22 dB: no symbol error in the last 640,000 symbols (first pre-cursor tap programmed); 30 dB: SER 0.37 | `make test TESTS='adapt_unit_converge*'` |
-| Cold start under the sequencer from the reset coefficients, 0 ppm | data mode | missed: 12 dB LR data mode after 16,592 words, no symbol error, bit-exact; flat (both builds) no data mode, the scan chooses preset 1 and the FREQ step times out; earlier set-up, not rerun: 22 dB LR 2 errors in 256,256 symbols, 12 and 22 dB LL and 30 dB no data mode | `top_adapt_cold_*` (slow) |
-| Start-up with designed coefficients, +-200 ppm, four phases | data mode | ideal flat, 12 and 22 dB, both builds: clock acquired after 7,196 to 14,492 words, data mode 4 words later, latency N, bit-exact, errors only beside slips; flat with a 45 GHz limit 7,584 to 12,576 words; 30 dB fails | `top_seq_acquire_*` (slow) |
+| The same, adapted from the designed coefficients | within 0.3 dB | 0.17 / 0.10 dB at 12 / 22 dB; missed at 30 dB: 0.31 dB with the target limit opened to 255 for the designed target (0.15 dB before the start-up redesign) | `top_adapt_ber_lr_loss*_design` (slow) |
+| The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
+| Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line, both builds: no data mode (the scan chooses preset 1 and the frequency step times out); 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
-| Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, with adaptation frozen, each group alone, all groups running and in start-up mode | `make test` |
-| Random starts, 40 seeds of each of 3 lines | every seed | 120 of 120 under the simulator; 120 of 120 under Verilator (the link line on an earlier tree) | `make test TEST_LIST=dv/tests_random_start.list TESTS='top_*'` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2 with every lemma, the MLSE tree tie lemma at sub-block 4), each task and depth listed in the verification notes (Formal proofs), 1,121 s wall at two jobs | `make formal-ci` |
-| Proofs, full set at P = 4 and 8 | proved | not run whole on the final RTL; the 111 MLSE tasks at sub-block 4 (P = 8) passed, the longest in 712 s | `make formal`, `make formal-mlse_viterbi` |
-| Mutants | 30, no survivor, at most two waived | 34 rows: 32 killed, 2 equivalent, none waived; the engine's 5 rows run after its settle logic moved to `nrx_adapt_settle.sv`, the others before | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | LR +122.9 ps, LL +81.0 ps; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
-| Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` on the final RTL, every control output known after reset from X, 400 PCS words bit-exact | `make gate CFG=NRX_CFG_LL_P8` |
-| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | final RTL: LR P = 8 160,102 nets routed, 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 51,645 nets routed, 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
-| Routed netlist against the RTL | equivalent | both builds proved on the final RTL, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.9% of lines (2,775 of 2,779), 99.5% of branches (3,200 of 3,216), 71 of 72 cover points (the miss listed with its reason); the P = 128 long-reach lines, too slow to build under Verilator, are measured through their P = 8 siblings | `make coverage` |
-| Floating-point start-up model, 75 starts | data mode | missed: 23 of 75 (12 dB 12 of 12, flat 45 GHz 10 of 12, 22 dB 1 of 12, ideal flat, 22 dB with mismatch and 30 dB none) | `make startup-model` |
-| CI on a clean clone with an empty HOME | aim of half an hour | 1,151 s on the 8-core build machine, apt and pip included: lint 11 runs, 244 tests passed with 8 known failures, 33 mutant rows (29 killed, 3 equivalent, 1 waived), elab 2 tops, 80 proof tasks passed, coverage of 191 Verilator runs | `.ci/run` (`make ci`) |
+| Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
+| Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the final RTL; 3 sub-block 4 MLSE tasks were not run | `make formal` |
+| Mutants | 30, no survivor, at most two waived | 34 rows: 32 killed, 2 equivalent, none waived | `make mutants-ci` (part of `make test`) |
+| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); the long-reach build was run before the last engine change, which registers the settle window's bounds; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` before the start-up redesign | `make gate CFG=NRX_CFG_LL_P8` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | before the start-up redesign: LR P = 8 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both builds proved before the start-up redesign, with the clock and reset glitch check off | `make pnr-equiv` |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | not measured on the final RTL; `make ci` runs it | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone one change before the final tree (the settle window's bounds registered): lint 12 runs, 265 tests passed with 8 known failures, 34 mutant rows (32 killed, 2 equivalent), elab 2 tops, the test list in 1,011 s on the shared machine; its proof and coverage half had not finished at landing | `.ci/run` (`make ci`) |
 
 ## Known issues
 
 Known-failing tests carry `xfail` with their figures in the test lists.
 
-- The unattended start-up misses on the flat, 22 dB and 30 dB lines, because
-  the clock recovery's frequency leaves the line during the FFE step.
-- `top_seq_enable_only_lr_p8_loss22_p200` fails, because the reset detect
-  level is sized for words of 128 samples and the 8-sample words of P = 8 never
-  reach it.
-- Cold starts under the sequencer on the flat line fail in both builds. The
-  case sizes the line for a gain-loop code of 20, which leaves a mean of 38
-  LSB at the lowest code, against 56 to 64 on the flat lines preset 0 is
-  scaled for, and the scan chooses preset 1, on which the frequency search
-  times out. A low-latency start on the same line at the amplitude of 32 of
-  the start-up note's flat lines, with the gain loop off, reached data mode
-  on preset 0 with no symbol error.
-- Cold starts under the sequencer at 30 dB and in the low-latency 12 and
-  22 dB lines failed with the earlier set-up and have not been rerun.
-- The long-reach 22 dB cold start ends with 2 symbol errors in 256,256
-  symbols, for a cause not yet bisected.
-- On a silent line the engine and the clock recovery keep moving and a relock
-  from the FFE step never reaches data mode, because the alternating inner
-  decisions pass the density floor.
-- The long-reach build loses SER under 10% front-end compression (4.0e-3 at
-  12 dB), for a cause not found, while the low-latency build does not.
-- The integral path still runs on untrusted words after phase lock, because
-  the start-up scheme's integral trust gate is not built.
-- The sub-ADC gain loop is left to software, because its absolute target moves
-  the lane's scale while the lane acquires (reasoned, not measured), so
-  `top_seq_enable_only_ll_p8_adc` fails.
+- The ideal flat line (no band limit) never reaches the phase lock, in the
+  floating-point model and in the RTL, because its rectangular pulse gives
+  the detector almost no slope. The flat line with the 45 GHz limit runs the
+  clock recovery at 0.08 times its design gain (floating-point model), and
+  `top_startup_loop_gain_*` do not resolve the gain at the top.
+- The low-latency build at 30 dB makes 3 to 7 symbol errors away from slips
+  after an enable-only start (`top_startup_closed_eye_ll_loss30_*`,
+  `top_seq_enable_only_ll_loss30_p200`). The long-reach build, which the BER
+  target binds, passes these lines.
+- The long-reach BER after an enable-only start is not measured, because at
+  the BER runs' SNR no group's settle window passes the settle rule's bound
+  on large errors. The review's fix (a bound set from the target BER and
+  failures counted beyond D/2) is not built.
+- `top_seq_agc_settle_lr_loss22` passed before the start-up redesign and now
+  acquires after 20,652 words, over its bound of 20,000, because its first
+  two frequency surveys find no grid point within the lock limit. It is a
+  regression that is not yet fixed.
+- `top_lane_long_run_lr_loss12` passed before the start-up redesign and now
+  makes 29 symbol errors away from slips in 50,240 words of data mode, each
+  one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
+  the model). It is a regression not yet fixed; the low-latency line passes.
+- Three lines of the adaptation list that passed before the start-up
+  redesign now fail and are regressions not yet fixed. The flat-line cold
+  starts (`top_adapt_cold_ll_flat`, `_lr_flat`) never reach data mode, because
+  their case leaves a mean of 38 LSB at the lowest VGA code, below the
+  amplitude preset 0 is scaled for, so the scan chooses preset 1 and the
+  frequency search times out. `top_adapt_ber_lr_loss30_design` misses by
+  0.01 dB (0.31 dB), mostly from the word-to-word wander of the adapted
+  values.
+- Unattended start-ups take 17,824 to 27,040 words to data mode at the top
+  (P = 128), within the 40,000-word bound but above the floating-point
+  model's 14,338.
+- `top_seq_enable_only_lr_p8_loss22_p200` fails in signal detect, because the
+  reset detect level is sized for words of 128 samples. At P = 8 the search
+  runs at 1/16 of the design loop gain, and the lock limit and phase
+  threshold keep their P = 128 values.
+- A run of one level over the preset scan leaves every window unscored and
+  keeps preset 0 (`top_seq_one_level_scan_lr_p8_loss22`), and a run of the
+  outer level in the gain step moves the VGA code
+  (`top_seq_one_level_gain_outer_ll_p8`). The review's fixes (a longer hold
+  for a preset without scored words, a return to the scan, low-density words
+  left out of the gain step) are not built.
+- Further review fixes are not built: loss-of-signal gating of the loops
+  before data mode, a VGA step up in data mode near the main-cursor limit,
+  and the 4,096-word bound of the gain step.
+- With the gain group running, `top_lane_levels_lr_p8_loss12` and
+  `top_lane_levels_compression_lr_p8_loss12` fail the adaptation step's
+  large-error test, and the P = 128 relock cases (`top_lane_relock_*`) leave
+  the preset to the scan, which chooses preset 0 for their designed taps.
+- After a 0.45 UI phase step in data mode at 22 dB the lane returns to its
+  offset with no escape kick (`top_cdr_false_null_lr_loss22_p200`), so the
+  test cannot measure the kick's size. The escape is covered by the late-start
+  wrap tests.
+- Start-up with designed coefficients at 30 dB slips over the hold (SER
+  2.9e-3 low-latency, and the long-reach frequency runs to 293.5 ppm).
+- The adapted-from-reset BER and convergence lines of the adaptation list
+  (`top_adapt_ber_lr_loss*`, `top_adapt_converge_*`) keep the gain group
+  frozen with a main cursor of 256 and fail (12 dB BER 1.98 dB from the free
+  design). The 22 and 30 dB cold starts under the sequencer failed in the
+  adaptation step on preset 0 with an earlier set-up and were not rerun with
+  the present one.
 - The skew loop converges slowly (sampling spread from 0.069 to 0.061 UI in
   the mismatch run), because of its small reset step.
-- The trim rule covers level spacings of 47 to 64 only, so on lossy lines the
-  loop gain is about a tenth of the design's.
-- Start-up with the designed coefficients fails at 30 dB, because the phase
-  spreads over the narrow eye.
-- The long-reach BER adapted from the reset coefficients misses by 2.20 dB at
-  12 dB, because the first pre-cursor tap stays at its reset value.
-- With the settle rule's error test on, a pattern with fewer than a quarter of
-  its decisions outer or changing polarity never settles, because the decision
-  test assumes scrambled data.
-- The start-up model misses on the ideal flat line, because a rectangular
-  pulse gives no timing information, and at 22 and 30 dB for causes not yet
-  found (clipping suspected at 30 dB).
+- The settle rule's level-share test assumes scrambled data, so a pattern
+  that uses the four levels unevenly never settles.
+- A bank burst that follows a cut burst rewrites every tap, so it overwrites
+  a shadow value that software wrote without a swap for a frozen group's tap.
 - The FFE synthesized alone misses by 425.1 ps by endpoint timing (layout
   estimate +4.5 ps), because synthesis shares one carry chain of each sample
-  among every product that reads it. It meets in both builds. Of the two
-  alternatives tried, Booth digits held in the active bank met (+85.6 ps) but
-  left the FFE no-mix proof undecided, and one sample copy a slot missed by
-  164.8 ps.
+  among every product that reads it. It meets in both builds. The engine's
+  worst unit path (start-up error to tap delta) moves by up to 135 ps between
+  synthesis runs.
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
 - Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 9.5 (LL) and 4.9 (LR),
@@ -218,9 +250,10 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - `agc_unit` seed 3 and `cdr_unit_random_init` fail under Verilator alone,
   because Verilator's random stream and random start also shape their
   testbenches.
+- Not run since the start-up redesign: the jitter runs other than 1 MHz, 14
+  of the 16 acquisition starts, the gate-level runs, the layout and the routed-netlist
+  equivalence, 3 sub-block 4 MLSE proof tasks, and 68 lines of the
+  enable-only matrix (flat, 0 ppm, the mismatch line and further phases).
 - Not run: the layout of the P = 128 builds, which are far past what the
-  router takes.
-- Not run: a sign-off DRC and LVS of the GDS, because the layout check reads
-  only the router's own reports.
-- Not run: the 20 MHz jitter runs since the tracking kick, which the
-  word-rate model shows does not fire at that jitter.
+  router takes, and a sign-off DRC and LVS of the GDS, because the layout
+  check reads only the router's own reports.
