@@ -153,8 +153,8 @@ burst), except the gain-loop lines. The CI lines ran on the final RTL.
 | Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line, both builds: no data mode (the scan chooses preset 1 and the frequency step times out); 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
-| Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the final RTL; 3 sub-block 4 MLSE tasks were not run | `make formal` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the redesigned RTL before its last fixes, and the step-limit, sequencer-progress and FFE no-mix tasks again after them (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
+| Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 34 rows: 32 killed, 2 equivalent, none waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); the long-reach build was run before the last engine change, which registers the settle window's bounds; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` before the start-up redesign | `make gate CFG=NRX_CFG_LL_P8` |
