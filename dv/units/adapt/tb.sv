@@ -223,6 +223,9 @@ module tb;
   logic   swap_taken;  // the engine's swap as the FFE took it at the last edge
   int     m_copy           [  Taps];
   int     m_count          [Groups];
+  int     m_held_window;  // settle_window before the last edge
+  int     m_held_errors;  // settle_errors before the last edge
+  bit     m_held_valid;
   int     m_large_count    [Groups];
   int     m_large_window   [Groups];
   int     m_flip_count     [Groups];
@@ -365,6 +368,7 @@ module tb;
   endfunction
 
   task automatic model_reset();
+    m_held_valid = 0;
     for (int g = 0; g < Groups; g++) begin
       m_owns[g] = 0;
       m_loaded[g] = 0;
@@ -711,6 +715,11 @@ module tb;
     end
 
     // SETTLE WINDOWS
+    // the engine registers its window bounds one edge ahead of their use
+    if (!m_held_valid) begin
+      m_held_window = int'(ctrl.settle_window);
+      m_held_errors = int'(ctrl.settle_errors);
+    end
     for (int g = 0; g < Groups; g++) still[g] = 1;
     for (int t = 0; t < Taps; t++) begin
       int move;
@@ -765,8 +774,8 @@ module tb;
           int outer;
           int lv[4];
           lv = h_table[at(e)].level;
-          size = 1 << int'(ctrl.settle_window);
-          limit = size >> int'(ctrl.settle_errors);
+          size = 1 << m_held_window;
+          limit = size >> m_held_errors;
           outer = m_decision_window[g][0] + m_decision_window[g][3];
           // outer decisions and polarity changes from a quarter to three quarters
           mixed = outer >= size / 4 && outer <= size - size / 4 &&
@@ -784,8 +793,8 @@ module tb;
           below = h_table[at(e)].target < signed_field(32'(ctrl.target_max), NRX_A_W);
           even = levels_even(lv);
           eye = m_large_window[g] <= limit && even && span && below;
-          good = still[g] && (ctrl.settle_errors == 0 || (eye && mixed && shares));
-          if (still[g] && ctrl.settle_errors != 0) begin
+          good = still[g] && (m_held_errors == 0 || (eye && mixed && shares));
+          if (still[g] && m_held_errors != 0) begin
             if (m_large_window[g] <= limit && !even) cov_uneven_fail++;
             if (m_large_window[g] <= limit && even && !span) cov_span_fail++;
             if (eye && !mixed) cov_decision_fail++;
@@ -795,7 +804,7 @@ module tb;
           m_streak[g] = good ? ((m_streak[g] < 15) ? m_streak[g] + 1 : 15) : 0;
           settled = good && (m_streak[g] >= int'(ctrl.settle_count));
           if (good && !settled) cov_streak_wait++;
-          if (good && ctrl.settle_errors != 0) cov_eye_pass++;
+          if (good && m_held_errors != 0) cov_eye_pass++;
           if (settled && !m_settled[g]) cov_settled_rise++;
           if (!settled && m_settled[g]) cov_settled_fall++;
           m_settled[g] = settled;
@@ -810,7 +819,7 @@ module tb;
           m_large_count[g] += int'(large_error);
           m_flip_count[g] += int'(flip);
           m_decision_count[g][d1]++;
-          if (m_count[g] >= (1 << int'(ctrl.settle_window)) - 1) begin
+          if (m_count[g] >= (1 << m_held_window) - 1) begin
             m_count[g] = 0;
             m_close[g] = 1;
             m_large_window[g] = m_large_count[g];
@@ -832,6 +841,10 @@ module tb;
         end
       end
     end
+
+    m_held_window = int'(ctrl.settle_window);
+    m_held_errors = int'(ctrl.settle_errors);
+    m_held_valid  = 1;
 
     for (int g = 0; g < Groups; g++) begin
       m_owns[g]   = run[g];
