@@ -161,7 +161,7 @@ burst), except the gain-loop lines. The CI lines ran on the final RTL.
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | before the start-up redesign: LR P = 8 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved before the start-up redesign, with the clock and reset glitch check off | `make pnr-equiv` |
 | Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | not measured on the final RTL; `make ci` runs it | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone one change before the final tree (the settle window's bounds registered): lint 12 runs, 265 tests passed with 8 known failures, 34 mutant rows (32 killed, 2 equivalent), elab 2 tops, the test list in 1,011 s on the shared machine; its proof and coverage half had not finished at landing | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone one change before the final tree (the settle window's bounds registered): lint 12 runs, 265 tests passed with 8 known failures, 34 mutant rows (32 killed, 2 equivalent), elab 2 tops, 82 proof tasks passed, the test list in 1,011 s on the shared machine; its coverage runs had not finished at landing | `.ci/run` (`make ci`) |
 
 ## Known issues
 
