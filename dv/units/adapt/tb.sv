@@ -1431,6 +1431,14 @@ module tb;
       end
       tick(1'b1);
     end
+
+    // The outer pair needs a saturated level beside a coupled update, which
+    // some random streams reach late, so the run goes on for up to as many
+    // cycles again until it has both.
+    if (cov_pair_move < 20 || cov_pair_held == 0) dp_rst_n = 1'b1;
+    for (int c = 0; c < cycles && (cov_pair_move < 20 || cov_pair_held == 0); c++) begin
+      tick(1'b1);
+    end
     for (int g = 0; g < Groups; g++) begin
       if (cov_load[g] < 3) fail($sformatf("group %0d loaded only %0d times", g, cov_load[g]));
       if (cov_apply[g] < 100)
