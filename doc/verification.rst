@@ -423,10 +423,9 @@ Mutants
 
 ``make mutants`` applies each one-line fault of the mutant table to a copy of
 the RTL and runs its test, and ``make test`` runs the rows marked for CI. The
-table holds 34 rows, 17 in control logic. ``make mutants-ci`` gives 32 killed
-and 2 proved equivalent, with no waiver. The rows of the adaptation engine
-were run again when its settle logic moved to a file of its own, and the
-others were not. The mutant notes give each row's analysis.
+table holds 33 rows, 16 in control logic. ``make mutants-ci`` on the final
+RTL gives 31 killed and 2 proved equivalent, with no waiver. Row 46 was taken
+out because the registered settle bounds rewrote its line. The mutant notes give each row's analysis.
 
 Verilator
 ---------

@@ -155,13 +155,13 @@ burst), except the gain-loop lines. The CI lines ran on the final RTL.
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the redesigned RTL before its last fixes, and the step-limit, sequencer-progress and FFE no-mix tasks again after them (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
-| Mutants | 30, no survivor, at most two waived | 34 rows: 32 killed, 2 equivalent, none waived | `make mutants-ci` (part of `make test`) |
+| Mutants | 30, no survivor, at most two waived | 33 rows: 31 killed, 2 equivalent, none waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); the long-reach build was run before the last engine change, which registers the settle window's bounds; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` before the start-up redesign | `make gate CFG=NRX_CFG_LL_P8` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | before the start-up redesign: LR P = 8 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved before the start-up redesign, with the clock and reset glitch check off | `make pnr-equiv` |
 | Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.9% of lines (2,989 of 2,992), 99.3% of branches (3,434 of 3,459), 70 of 71 cover points (the miss listed with its reason), on the RTL one change before the final tree | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone one change before the final tree (the settle window's bounds registered): lint 12 runs, 265 tests passed with 8 known failures, 34 mutant rows (32 killed, 2 equivalent), elab 2 tops, 82 proof tasks passed, the test list in 1,011 s on the shared machine; the coverage half failed on `adapt_unit_random` seeds 1 and 4 under Verilator, whose random stream reached the outer-pair case too late for the test's own reach check, which the test now runs on for | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone one change before the final tree (the settle window's bounds registered): lint 12 runs, 265 tests passed with 8 known failures, 34 mutant rows (32 killed, 2 equivalent; row 46 was then taken out with its line), elab 2 tops, 82 proof tasks passed, the test list in 1,011 s on the shared machine; the coverage half failed on `adapt_unit_random` seeds 1 and 4 under Verilator, whose random stream reached the outer-pair case too late for the test's own reach check, which the test now runs on for | `.ci/run` (`make ci`) |
 
 ## Known issues
 
