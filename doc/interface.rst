@@ -46,16 +46,17 @@ Resets
 ------
 
 The port reset ``rst_ni`` resets the whole lane and holds the datapath reset
-until edge R. The datapath reset is the field ``lane.CTRL.DP_RESET``,
-registered once more, so the datapath enters reset at edge W+1 of the write
-that sets it and leaves at W+1 of the write that clears it. It holds the
-pipeline, the clock-recovery loop, the calibration loops, the gain loop's
-statistics and signal detect, the sequencer (in ``IDLE``), the monitor's word
-pipeline and every adaptation group (frozen), while APB stays live. The
-codes, both banks, the levels, the target, the adaptation accumulators, the
-counters and the histogram keep their values. After the release the first
-valid PCS word carries the first valid ADC word registered after it, N edges
-later.
+until edge R. The datapath leaves the port reset at R+1, so the first ADC word
+taken is the one registered at R+2. The datapath reset is the field
+``lane.CTRL.DP_RESET``, registered once more, so the datapath enters reset at
+edge W+1 of the write that sets it and leaves at W+1 of the write that clears
+it. It holds the pipeline, the clock-recovery loop, the calibration loops, the
+gain loop's statistics and signal detect, the sequencer (in ``IDLE``), the
+monitor's word pipeline and every adaptation group (frozen), while APB stays
+live. The codes, both banks, the levels, the target, the adaptation
+accumulators, the counters and the histogram keep their values. After the
+release the first valid PCS word carries the first valid ADC word registered
+after it, N edges later.
 
 =======================================  ===========  ==============  ==================================
 Port                                     Reset value  Port reset      Datapath reset
