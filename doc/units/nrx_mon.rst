@@ -124,9 +124,9 @@ becomes i on ``access_i.clear`` or ``read_clear[c]`` and
 ``min(v + i, 0xFFFFFFFF)`` otherwise, and the snapshot becomes v on
 ``capture`` and holds otherwise. ``saturated[c]`` is set while the count is
 0xFFFFFFFF, and ``saturate_event`` is high for one cycle after an edge at which
-a counter reached it from below. The events on the datapath reset (clips,
-wrap, slip, flags) clear as soon as it asserts, while the bank swap, in the
-port reset domain, still counts.
+a counter reached it from below. Clips, slips and flags clear as soon as the
+datapath reset asserts (after edge R0), while a wrap registered at R0 and the
+bank swap still count.
 
 Histograms
 ----------
@@ -146,7 +146,8 @@ skipped, and a sample that writes at S is in the value read.
 
 ``hist_clear`` sampled at K writes 0 to bin b at K+1+b. ``hist_busy`` is high
 after K to after K+256, and a new clear restarts from bin 0. Samples whose
-write falls in K+1 to K+256 are dropped and APB reads in that span return 0.
+write falls in K+1 to K+256 are dropped, and reads whose RAM read falls in K+1
+to K+256 return 0.
 The port reset starts a clear, and the RAM is not reset otherwise.
 
 SNR sums
