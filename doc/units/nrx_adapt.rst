@@ -204,17 +204,17 @@ unless it was loaded at E-1. Preset 0 (p(-1) = 0) drives the first
 pre-cursor to 0. The two products are of 10-bit values and the rule has no
 divide.
 
-============  ========  ========
-Preset        p(-1)     p(0)
-============  ========  ========
-0, flat       0         96
-1, 12 dB      -15       224
-2, 22 dB      -52       321
-3, 30 dB      -103      464
-============  ========  ========
+============  ===========  ==========  ===========  ==========
+Preset        LR p(-1)     LR p(0)     LL p(-1)     LL p(0)
+============  ===========  ==========  ===========  ==========
+0, flat       0            96          0            96
+1, 12 dB      -15          224         -15          226
+2, 22 dB      -52          321         -54          329
+3, 30 dB      -103         464         -105         474
+============  ===========  ==========  ===========  ==========
 
-The values are those of the long-reach build. Every configuration takes its
-own from the generated preset package.
+Every configuration takes its values from the generated preset package. Those
+of the proof configurations are not specified.
 
 Preset 0
 --------
