@@ -433,6 +433,11 @@ programmed a = 1.0, so the rule is argued here, not shown.
 Results
 -------
 
+The unattended start-up is specified on the lines of the matrix below, at
+30 dB SNR: the ideal flat line, the flat line with the 45 GHz limit, and the
+12, 22 and 30 dB lines. A line between two preset channels is not covered
+(see What fails).
+
 ``make startup-model`` runs the matrix with two processes (``JOBS=3`` for
 three, ``ROWS=file`` to keep each run as a JSON line) and prints one table.
 Every line is run at -200, 0 and +200 ppm from start phases of 0, 0.25, 0.5
@@ -741,6 +746,12 @@ What fails
   data mode but slipped up to 78 times in 3,000 words and passed 4 of its
   12 starts. A decision-directed detector on the FFE output cannot hold this
   line, and we have no fix for it.
+- A flat raised-cosine line with a first post-cursor echo of 12% of the main
+  cursor, which lies between preset 0's channel and preset 1's, does not
+  reach data mode at 0 ppm in either build. The scan keeps preset 0, whose
+  ties hold the first post-cursor at 0 and the target at -5/128, so the echo
+  is never equalized. The lane fails in ``ADAPT`` on most seeds and in
+  ``FREQ`` on the others.
 - On the flat line with the 45 GHz limit the detector slope at the settled
   phase is 159 a word per code step, so the clock recovery runs at 0.08
   times its design gain there, far outside its margin of about 2 to 1. The

@@ -355,3 +355,8 @@ Known limits
 - The reset signal detect level is sized for P = 128. At P = 8 it is compared
   with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
   ``DETECT``.
+- The unattended start-up is specified only on the lines of the start-up
+  note's matrix (Start-up scheme, Results). A line between two preset
+  channels can fail. On a flat line with a first post-cursor echo of 12% of
+  the main cursor at 0 ppm the scan keeps preset 0, and the lane does not
+  reach data mode (Start-up scheme, What fails).
