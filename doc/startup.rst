@@ -410,7 +410,11 @@ same seed and length, for the two steps:
      - 0.54
 
 The data-mode bound is 40,000 words from the enable, and the acquisition
-bound (phase lock) is 20,000 words.
+bound (phase lock) is 20,000 words. Both hold for a sub-ADC mismatch of at
+most +-2 LSB offset, +-2% gain and +-0.02 UI skew. The offset and gain loops
+start with the gain step, and a larger mismatch is not yet corrected by the
+first survey. With gains of +-10% and offsets of +-4 LSB a few per cent of
+starts miss the 20,000 words.
 
 Settle rule
 -----------

@@ -147,6 +147,11 @@ gain, from drawn spreads of 1.34% and 2.32% against it.
 Known limits
 ------------
 
+- The lane's acquisition and data-mode bounds hold for a mismatch within
+  +-2 LSB offset, +-2% gain and +-0.02 UI skew (Start-up scheme, Sequencer).
+  The offset and gain loops start with the gain step, and a larger offset or
+  gain error is not yet corrected by the first survey of the frequency
+  search.
 - The skew loop converges slowly at its reset step. In the mismatch run of the
   lane the spread of the sampling instants fell only from 0.069 to 0.061 UI.
   That figure rests on the testbench front end, which moves a sub-ADC's
