@@ -254,7 +254,7 @@ Unattended start-up
      - high
      - The sequencer drives the gain loop's data-mode rule from the preset
        step to data mode (``agc_hold``), so after the gain step the VGA code
-       steps only down, on the clip alarm, as the start-up note holds it. A
+       steps only down, as the start-up note holds it. A
        disabled sequencer passes the software data mode. The update hold
        stays with data mode.
      - ``seq_unit``, model test ``test_seq_model.py``,

@@ -328,7 +328,8 @@ Sequencer
        the skew loop, the trust gate
      - settle rule; after 24,576 words failure
    * - Data
-     - every group, all loops, the VGA only on a clip alarm
+     - every group, all loops, the VGA only down, on a clip alarm or above
+       the target band
      - relock or restart
 
 The sub-ADC gain loop regulates each sub-ADC to the magnitude sum of
@@ -342,11 +343,14 @@ truncation biased the requests downwards, and over 200,000 words of data mode
 on the flat line the main cursor rose from 128 to 210 to make up for the
 falling common gain. The model takes a skew code step as 1/256 UI.
 
-After the gain step the VGA steps only when a 64-word window holds more than
-64 clipped samples (four times the clip limit). A VGA step inside the
-adaptation made the gain group hunt. The RTL applies this rule in data mode
-only and runs the gain loop by its normal rule from the gain step to the
-adaptation step (sequencer notes, Known limits). Its gain step ends on the
+After the gain step the VGA steps only down, when a 64-word window holds more
+than 64 clipped samples (four times the clip limit) or its mean magnitude is
+above the target band. A VGA step inside the adaptation made the gain group
+hunt, and steps down alone cannot hunt. The band rule brings the code back
+after an overshoot, which the clip alarm alone leaves at the alarm's level,
+well above the scale the taps and levels were learned at. The RTL applies
+this rule from the preset step on (sequencer notes, What each state drives).
+Its gain step ends on the
 first decided window that asks for no step the code can take, not on four
 unchanged windows (gain loop notes, Window and step).
 

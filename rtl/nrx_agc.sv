@@ -274,10 +274,12 @@ module nrx_agc
 
   // EDGE 12: DECISION
   // The clip count saturates far above any clip limit, so the saturated count
-  // compares as the full one. In data mode only the clip alarm steps the code,
-  // because every VGA step is a scale step that the adaptation must remove.
+  // compares as the full one. In data mode the code only steps down, on the
+  // clip alarm or above the band, because a step up and down again is two
+  // scale steps that the adaptation must remove.
   logic [    BandW-1:0] target_high;
   logic [    BandW-1:0] target_low;
+  logic                 high;
   logic                 over;
   logic [     SumW-1:0] excess_raw;
   logic [     SumW-1:0] excess_sum;
@@ -297,13 +299,13 @@ module nrx_agc
 
   assign target_high = (BandW'(ctrl_i.target) << 8) + (BandW'(ctrl_i.target) << 3);
   assign target_low = (BandW'(ctrl_i.target) << 8) - (BandW'(ctrl_i.target) << 3);
+  assign high = BandW'(amplitude_q) > target_high;
   assign over = clips_q > StatW'(ctrl_i.clip_limit);
   assign excess_raw = SumW'(excess_q) + SumW'(clips_q);
   assign excess_sum = (excess_raw > SumW'(ctrl_i.clip_limit)) ? excess_raw - SumW'(ctrl_i.clip_limit) : '0;
   assign persists = excess_sum > (SumW'(ctrl_i.clip_limit) << 1);
   assign clip_alarm = clips_q > (StatW'(ctrl_i.clip_limit) << 2);
-  assign step_down = data_mode_i ? clip_alarm :
-      ((over && persists) || (BandW'(amplitude_q) > target_high));
+  assign step_down = data_mode_i ? (clip_alarm || high) : ((over && persists) || high);
   assign clear = clips_q == '0;
   assign step_up = !data_mode_i && !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
@@ -372,7 +374,7 @@ module nrx_agc
   // in a row, so a high-crest signal cannot pull the code back into clipping
   // every second window. The step down waits for the excess over the limit to
   // build up, so a chance window near the clipping level does not walk the
-  // code down. Data mode steps on the clip alarm alone and keeps no excess.
+  // code down. Data mode keeps no excess.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clip_hold_q <= 1'b0;
@@ -457,13 +459,13 @@ module nrx_agc
       vga_q
   ));
 
-  data_mode_steps_on_alarm_a :
+  data_mode_steps_down_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !vga_manual && $past(
       !vga_manual && data_mode_i
   ) && (vga_q != $past(
       vga_q
   )) |-> $past(
-      clip_alarm
+      clip_alarm || high
   ) && (vga_q == $past(
       vga_q
   ) - NRX_VGA_W'(1)));

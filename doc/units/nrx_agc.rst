@@ -8,10 +8,12 @@ VGA code by at most one toward the amplitude target. A window over the clip
 limit holds the code from stepping up, and clipping that persists steps it
 down, so a high-crest signal settles at the highest code whose clipping stays
 within the limit instead of hunting around it. Under the data-mode rule the
-code steps only on the clip alarm, a window with more than four times the clip
-limit of clipped samples, and only down, because every VGA step is a scale
-step that the presets, the clock recovery and the adaptation must follow. The
-sequencer selects this rule from its preset step on (``agc_hold``), and
+code steps only down, on the clip alarm (a window with more than four times
+the clip limit of clipped samples) or on a window above the amplitude band,
+because every VGA step is a scale step that the presets, the clock recovery
+and the adaptation must follow. A step up is never taken there, so the code
+cannot hunt between two codes, but a code left high by an overshoot comes
+back into the band. The sequencer selects this rule from its preset step on (``agc_hold``), and
 software's data mode selects it while the sequencer is disabled. "Data mode"
 below means ``data_mode_i``. The CTLE code follows the VGA code through a
 table. Signal detect is decided word by word with two levels and two run
@@ -92,7 +94,7 @@ sampled there:
    sum      = max(0, excess + clips - clip_limit)
    persists = sum > 2 * clip_limit
    alarm    = clips > 4 * clip_limit
-   down     = data_mode ? alarm : high or (over and persists)
+   down     = data_mode ? high or alarm : high or (over and persists)
    up       = low and not over and not clip_hold and not data_mode
    settled' = not (down and code > 0) and not (up and code < 63)
 
@@ -112,8 +114,8 @@ of a window, in order:
 The settled flag clears at every edge where the loop does not run, so it
 only describes windows decided with the loop running. The sequencer ends its
 gain step on this flag. Before the enable a test or software can hold a manual
-data mode, in which only the clip alarm steps, and a window decided there
-would read settled at any amplitude and end the gain step at once.
+data mode, in which the code never steps up, and a window decided there would
+read settled at any amplitude below the band and end the gain step at once.
 
 The clip hold and its 3-bit count of clean windows, and the 9-bit clip
 excess, follow the first rule that applies at every edge:
@@ -134,12 +136,13 @@ and otherwise hold. The eighth decided window in a row without a clipped
 sample releases the hold, and a step clears the excess even at code 0 or 63.
 Outside data mode one window with more than three times ``clip_limit``
 clipped samples steps the code down at once, and windows closer to the limit
-step it once their excess sums past twice the limit. In data mode the
-amplitude band and the excess are ignored, so a weaker or stronger line
-leaves the code alone and a window that clips up to four times the limit
-does not move it. The band of target/32 is wider than one VGA step (0.25 dB),
-so a steady signal does not dither. The skipped window covers the loop delay
-only when ``window`` is at least 4.
+step it once their excess sums past twice the limit. In data mode the lower
+band edge and the excess are ignored, so a weaker line leaves the code alone
+and a window that clips up to four times the limit, within the band, does not
+move it. The band of target/32 either side of the target is wider than two VGA
+steps (0.25 dB each), so a steady signal does not dither. From above, in data
+mode, the code stops up to two codes higher than a start from below settles.
+The skipped window covers the loop delay only when ``window`` is at least 4.
 
 Codes
 -----
@@ -215,11 +218,12 @@ model that applies the code after three words at 0.25 dB a step:
   settled code), and the line 6 dB weaker (hold released, at least 10 codes
   up),
 - data mode at code 40 on a line 3 dB weaker (no move in 1,000 edges, the
-  last 500 of them with 32 clipped samples a window against a clip limit of
-  16), then a clipping burst (at least one step down and none up), then out
-  of data mode (the code climbs).
+  last 500 of them on a weaker line still with 32 clipped samples a window
+  against a clip limit of 16), then a clipping burst (at least one step down
+  and none up), then out of data mode (the code climbs).
 
 The run must also see a step down by the clip rule alone, at least 5 steps
 up blocked by the hold, in data mode with the loop running both a decided
-window over the clip alarm and one over the limit but not the alarm, and a
-window decided in data mode with the loop enabled and ``run_i`` low.
+window over the clip alarm and one over the limit but not the alarm, a step
+down in data mode above the band without the alarm, and a window decided in
+data mode with the loop enabled and ``run_i`` low.

@@ -203,8 +203,9 @@ group is released together at the start of ``ADAPT`` and keeps running in
 data mode.
 
 ``agc_hold`` drives the gain loop's ``data_mode_i``, so from ``PRESET`` on
-the VGA code steps only down and only on the clip alarm (gain loop notes,
-Window and step), as the start-up note holds it after the gain step. A VGA
+the VGA code steps only down, on the clip alarm or above the amplitude band
+(gain loop notes, Window and step), as the start-up note holds it after the
+gain step. A VGA
 step is a step of the signal scale, and with the full rule the code kept
 stepping between two codes through the scan and the search of the 22 dB lines. Only the
 gain step itself runs the full rule. A relock or a restart returns to
@@ -218,7 +219,7 @@ The update hold
 
 goes to the gain loop and to all three sub-ADC loops. It stays with data
 mode and does not follow ``agc_hold``. Under the data-mode rule a word below
-the density floor can move the VGA code only through the clip alarm, while
+the density floor can move the VGA code only down, while
 the same hold in ``PRESET`` to ``ADAPT`` would also stop the sub-ADC offset
 and gain loops on those words, which the start-ups were tuned without. The
 remaining case is listed under Known limits. ``cmd_o.data_step`` follows data

@@ -82,14 +82,15 @@ def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0, dat
     """Down and up requests of the registered window status.
 
     Outside data mode clipping steps down only once the excess summed over the
-    windows passes twice the limit. In data mode only the clip alarm, a window
-    with more than four times the limit, steps, and only down.
+    windows passes twice the limit. In data mode the code steps only down, on
+    the clip alarm (a window with more than four times the limit) or above the
+    band.
     """
-    if data_mode:
-        return clips > ALARM_LIMITS * clip_limit, False
     band = target * 8
     high = amplitude > target * 256 + band
     low = amplitude < target * 256 - band
+    if data_mode:
+        return clips > ALARM_LIMITS * clip_limit or high, False
     over = clips > clip_limit
     down = high or (over and clip_sum(excess, clips, clip_limit) > 2 * clip_limit)
     up = low and not over and not clip_hold

@@ -42,7 +42,7 @@ LOCK_ERROR = SPACING / 4
 AGC_TARGET = 28                # mean raw magnitude the gain loop settles at
 AGC_CLIP_LIMIT = 16
 AGC_WINDOW = 6
-AGC_ALARM = 4 * AGC_CLIP_LIMIT  # clipped samples in a window that let the VGA step in data mode
+AGC_ALARM = 4 * AGC_CLIP_LIMIT  # clipped samples in a window that let the VGA step down after the gain step
 AGC_SETTLED_WINDOWS = 4
 
 # FREQUENCY, PHASE AND LOOP FILTER
@@ -448,7 +448,8 @@ class StartupModel:
             data = state == DATA
             if data:
                 clipped += int(np.count_nonzero((raw == -128) | (raw == 127)))
-            agc_run = state == GAIN or (state > GAIN and agc.clips > AGC_ALARM)
+            agc_high = agc.amplitude > AGC_TARGET * 256 + AGC_TARGET * 8
+            agc_run = state == GAIN or (state > GAIN and (agc.clips > AGC_ALARM or agc_high))
             agc.edge(True, raw.astype(np.int64), agc_ctrl, agc_run, 0)
 
             # sub-ADC correction and loops

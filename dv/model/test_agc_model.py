@@ -89,11 +89,12 @@ def test_band_edges():
     assert a.window_status(1 << 20, 0, 0, 8) == (65535, 0)
     assert a.window_step(65535, 0, 200, 16) == (True, False)
     assert a.window_step(65535, 0, 255, 16) == (False, False)
-    # data mode: no band step either way, and only a window with more than
-    # four times the limit steps down, whatever the excess
-    assert a.window_step(5000, 0, 16, 16, data_mode=1) == (False, False)
+    # data mode: never up, down above the band or on a window with more than
+    # four times the limit, whatever the excess
+    assert a.window_step(4224, 0, 16, 16, data_mode=1) == (False, False)
+    assert a.window_step(4225, 0, 16, 16, data_mode=1) == (True, False)
     assert a.window_step(3000, 0, 16, 16, data_mode=1) == (False, False)
-    assert a.window_step(5000, 49, 16, 16, data_mode=1) == (False, False)
+    assert a.window_step(4000, 49, 16, 16, data_mode=1) == (False, False)
     assert a.window_step(3000, 64, 16, 16, 0, 500, data_mode=1) == (False, False)
     assert a.window_step(3000, 65, 16, 16, data_mode=1) == (True, False)
     assert a.window_step(5000, 65, 16, 16, 1, data_mode=1) == (True, False)
@@ -274,6 +275,25 @@ def test_run_low_holds_code_and_settled_flag():
     bench.run = 0
     bench.edge()
     assert bench.agc.settled_q == 0
+
+
+def test_data_mode_steps_down_above_the_band():
+    # Magnitude 40 against a target of 32 is above the band without a clipped
+    # sample: in data mode the code steps down every second window. Magnitude
+    # 20 is below the band and moves nothing.
+    bench = Bench(enable=1, vga_manual=0, window=1, target=32, clip_limit=16)
+    bench.agc.vga_q = 10
+    bench.data_mode = 1
+    for code in (9, 9, 8, 8):
+        for _ in range(2):
+            bench.edge(word(40))
+        bench.idle(11)
+        assert bench.agc.vga_q == code
+    for _ in range(4):
+        for _ in range(2):
+            bench.edge(word(20))
+        bench.idle(11)
+        assert bench.agc.vga_q == 8
 
 
 def test_gain_step_ignores_windows_before_the_run():

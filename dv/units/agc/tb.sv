@@ -119,6 +119,7 @@ module tb;
   int        hold_blocks = 0;  // decided windows whose step up the clip hold blocked
   int        data_alarms = 0;  // decided data-mode windows over four times the clip limit
   int        data_clips_kept = 0;  // decided data-mode windows over the limit, not the alarm
+  int        data_band_downs = 0;  // data-mode steps down above the band without the alarm
   int        idle_data_windows = 0;  // decided data-mode windows with the loop enabled, run low
 
   function automatic void ref_reset();
@@ -187,7 +188,8 @@ module tb;
   endfunction
 
   // Decision of edge 12 from the window result held before the edge. In data
-  // mode only the clip alarm, more than four times the limit, steps, and only down.
+  // mode the code steps only down, on the clip alarm (more than four times the
+  // limit) or above the band.
   function automatic void ref_decision(nrx_agc_ctrl_t c, bit data, output bit down, output bit up);
     longint high;
     longint low;
@@ -200,7 +202,7 @@ module tb;
     persists = excess_sum(c) > 2 * int'(c.clip_limit);
     alarm    = ref_clips > 4 * int'(c.clip_limit);
     if (data) begin
-      down = alarm;
+      down = alarm || ref_amplitude > high;
       up   = 0;
     end else begin
       down = (over && persists) || ref_amplitude > high;
@@ -245,6 +247,7 @@ module tb;
       if (ref_clips > 4 * int'(c.clip_limit)) data_alarms++;
       else data_clips_kept++;
     end
+    if (stepped && data && ref_clips <= 4 * int'(c.clip_limit)) data_band_downs++;
     if (decided && !ref_vga_manual(c) && !run_in && data) idle_data_windows++;
     if (!dp) begin
       ref_settled = 0;
@@ -705,7 +708,9 @@ module tb;
         // 3 dB without clipping and no code may move, nor with 32 clipped
         // samples a window against a limit of 16, then a clipping burst must
         // step the code down and never up. Out of data mode the loop climbs
-        // again.
+        // again. The line under the forced clips is weaker still, because
+        // their full-scale magnitudes would otherwise lift the window above
+        // the band, which steps the code down in data mode.
         if (cycle == LossyEnd) begin
           ctrl = loop_ctrl();
           ctrl.vga_manual = 1'b1;
@@ -720,6 +725,7 @@ module tb;
         if (cycle == LossyEnd + 600) begin
           ctrl.clip_limit = 8'd16;
           forced_clips = 2;
+          base_level = 4.0;
         end
         if (cycle == LossyEnd + 1100) begin
           ctrl.clip_limit = 8'd2;
@@ -826,6 +832,10 @@ module tb;
       $error("data mode: %0d windows over the clip alarm and %0d over the limit alone",
              data_alarms, data_clips_kept);
     end
+    if (data_band_downs == 0) begin
+      errors++;
+      $error("data mode: no step down above the band without the clip alarm");
+    end
     if (idle_data_windows == 0) begin
       errors++;
       $error("data mode: no window decided with the loop enabled and run low");
@@ -847,8 +857,8 @@ module tb;
         overshoot_code, weak_code);
     $display("  data mode: %0d moves on the weaker line, %0d steps down in the clipping burst, %0d steps up; out of data mode %0d steps up",
              data_quiet_moves, data_burst_downs, data_ups, free_ups);
-    $display("  data mode: %0d windows over the clip alarm, %0d over the limit alone, %0d with run low",
-             data_alarms, data_clips_kept, idle_data_windows);
+    $display("  data mode: %0d windows over the clip alarm, %0d over the limit alone, %0d with run low, %0d steps down above the band alone",
+             data_alarms, data_clips_kept, idle_data_windows, data_band_downs);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
     $finish;
