@@ -881,14 +881,22 @@ endtask
 // a window would clip a given number of samples, and the case's taps are
 // designed at the code where the model's gain loop settles on its target. The
 // gain step must end within one code of that settled code, since a window's
-// mean can clear the lower band edge one code early or late. In data mode the
-// VGA steps only on the clip alarm. Over vga_windows windows the code must not
-// move while the ADC words of the watch and of the window before it hold no
-// more clipped samples than the alarm needs, and never step up otherwise. Then
-// a manual code overshoot_codes above it clips the ADC, the loop takes over
-// from there, and after recover_words the clipped samples of a window must be
-// within the alarm, the code below the overshoot and not below the settled
-// code by more than one, and the lane still in data mode with no relock.
+// mean can clear the lower band edge one code early or late. The software
+// freezes of the acquisition are released in data mode, so every group then
+// runs as the sequencer runs it there, and the checks start settle_words
+// later, once the groups have moved from the designed taps to the chosen
+// preset's phase tie.
+//
+// In data mode the VGA steps only down, on the clip alarm or on a window above
+// the amplitude band. Over vga_windows windows the code must never step up,
+// and must not move while the ADC words of the watch and of the window before
+// it hold no more clipped samples than one alarm and a mean magnitude within
+// the target. Then a manual code overshoot_codes above it clips the ADC and the
+// loop takes over from there. The loop needs two windows a code, so after
+// recover_words the clipped samples must average within the limit over 8
+// windows, the code must be within the band's two codes above the settled
+// code and not below it by more than one, and the lane must still be in data
+// mode with no relock and decide its symbols within lock_ser.
 task automatic test_seq_agc_settle(longint seed);
   longint      enable_edge;
   longint      data_edge;
@@ -902,16 +910,26 @@ task automatic test_seq_agc_settle(longint seed);
   int          high_code;
   int          steps;
   int          overshoot;
+  int          target;
   int          clip_limit;
   int          clips;
   int          watch_clips;
+  longint      watch_magnitude;
+  longint      watch_samples;
+  real         watch_mean;
+  int          sample;
   longint      lead;
   logic [ 5:0] last;
   seq_acquire_start(enable_edge, data_edge);
   if (data_edge < 0) return;
+  reg_read("adapt.CTRL", value);
+  value[NRX_GROUPS-1:0] = '0;
+  reg_write("adapt.CTRL", value);
+  wait_words(longint'(limit("settle_words", 6000.0)));
   reg_read("agc.CTRL", ctrl);
   window = int'(ctrl[27:24]);
   reg_read("agc.GAIN", value);
+  target = int'(value[7:0]);
   clip_limit = int'(value[15:8]);
   windows = int'(limit("vga_windows", 16.0));
 
@@ -928,9 +946,11 @@ task automatic test_seq_agc_settle(longint seed);
                    expected_code));
   end
 
-  // Clipped samples on the ADC port from a window and the pipeline before the
-  // watch on, and the VGA code over the watch, edge by edge
+  // Clipped samples and magnitudes on the ADC port from a window and the
+  // pipeline before the watch on, and the VGA code over the watch, edge by edge
   watch_clips = 0;
+  watch_magnitude = 0;
+  watch_samples = 0;
   lead = (1 << window) + 16;
   clear_irq();
   for (longint e = 0; e < lead + (longint'(windows) << window); e++) begin
@@ -938,6 +958,9 @@ task automatic test_seq_agc_settle(longint seed);
     if (adc_valid) begin
       for (int k = 0; k < P; k++) begin
         if (adc_data[k] == 8'h80 || adc_data[k] == 8'h7f) watch_clips++;
+        sample = int'($signed(adc_data[k]));
+        watch_magnitude += longint'(sample < 0 ? -sample : sample);
+        watch_samples++;
       end
     end
     if (e < lead) continue;
@@ -954,12 +977,18 @@ task automatic test_seq_agc_settle(longint seed);
     if (int'(vga_code) < low_code) low_code = int'(vga_code);
     if (int'(vga_code) > high_code) high_code = int'(vga_code);
   end
+  watch_mean = real'(watch_magnitude) / real'(watch_samples > 0 ? watch_samples : 1);
   reg_read("agc.STATUS", value);
-  $display("VGA code %0d at the start of the watch, %0d to %0d over %0d windows, %0d steps, %0d clipped samples on the ADC port, last window %0d clipped samples, clip hold %0d",
-           settled_code, low_code, high_code, windows, steps, watch_clips, value[31:16],
-           value[2]);
-  if (watch_clips <= 4 * clip_limit && steps != 0) begin
-    fail($sformatf("VGA code moved %0d times in data mode (%0d to %0d from %0d) with %0d clipped samples, no more than the clip alarm's %0d",
+  $display("VGA code %0d at the start of the watch, %0d to %0d over %0d windows, %0d steps, %0d clipped samples and a mean magnitude of %0.2f on the ADC port, last window %0d clipped samples, clip hold %0d",
+           settled_code, low_code, high_code, windows, steps, watch_clips, watch_mean,
+           value[31:16], value[2]);
+  // A code settled from below sits under the target, so a mean above it means
+  // the line changed and the watch cannot tell a band step from a wrong move.
+  if (watch_mean > real'(target)) begin
+    fail($sformatf("mean magnitude %0.2f over the watch is above the target of %0d", watch_mean,
+                   target));
+  end else if (watch_clips <= 4 * clip_limit && steps != 0) begin
+    fail($sformatf("VGA code moved %0d times in data mode (%0d to %0d from %0d) with %0d clipped samples, no more than the clip alarm's %0d, and a mean magnitude within the target",
                    steps, low_code, high_code, settled_code, watch_clips, 4 * clip_limit));
   end
   if (high_code > settled_code) begin
@@ -981,13 +1010,10 @@ task automatic test_seq_agc_settle(longint seed);
   end
   ctrl[1] = 1'b0;
   reg_write("agc.CTRL", ctrl);
-  wait_words(longint'(limit("recover_words", 2000.0)));
-  // Then 8 windows. In data mode the loop steps down only on a window with
-  // more than four times the clip limit, so the code has come down from the
-  // overshoot, never below the settled code by more than one, and the
-  // clipped samples average within four times the limit. The code stays well
-  // above the settled code while the groups are frozen, so the symbol errors
-  // are not judged after the overshoot.
+  wait_words(longint'(limit("recover_words", 3000.0)));
+
+  // The band is 1/16 of the target wide, a little over two VGA steps, so from
+  // above the loop stops up to two codes higher than it settles from below.
   low_code = int'(vga_code);
   high_code = int'(vga_code);
   clips = 0;
@@ -1002,15 +1028,16 @@ task automatic test_seq_agc_settle(longint seed);
   end
   $display("after the overshoot: VGA code %0d to %0d over 8 windows, %0.1f clipped samples a window on average, clip hold %0d",
            low_code, high_code, real'(clips) / 8.0, value[2]);
-  if (clips > 32 * clip_limit) begin
+  if (clips > 8 * clip_limit) begin
     fail($sformatf("%0.1f clipped samples a window after the overshoot", real'(clips) / 8.0));
   end
-  if (low_code < settled_code - 1 || high_code >= overshoot) begin
+  if (low_code < settled_code - 1 || high_code > settled_code + 2) begin
     fail($sformatf("VGA code %0d to %0d after the overshoot from %0d, settled code %0d", low_code,
                    high_code, overshoot, settled_code));
   end
   expect_reg("seq.STATUS", 32'h0000_000F, 32'h0000_0007, "after the overshoot");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the overshoot");
+  seq_line_check(1000, "after the overshoot");
   cdr_monitor_on = 1'b0;
   adc_mode = 0;
 endtask
