@@ -228,13 +228,26 @@ Test                        Result
 ``_lr_loss30_m200``         search hands the -250 ppm neighbour, fails at the acquisition limit
 ==========================  ====================================================================
 
-The ``top_seq_agc_settle_*`` runs (slow) start the lane with the gain loop
-running from code 0, with the taps designed at the code where the model's gain
-loop settles. ``top_seq_agc_settle_ll_loss22`` acquires after 8,388 words and
-passes, with the VGA code at 7 throughout.
-``top_seq_agc_settle_lr_loss22`` acquires after 20,652 words, over its bound
-of 20,000 words. It has no mark, because it is a regression in the search to
-be fixed, not a known failure. The 30 dB lines fail with the 30 dB start-up.
+The ``top_seq_agc_settle_*`` runs (``make test TEST_LIST=dv/tests_slow.list
+TESTS='top_seq_agc_settle_*'``) start the lane with the gain loop running from
+code 0, with the taps designed at the code where the model's gain loop
+settles, and release the groups in data mode. An overshoot of 18 codes
+then clips 133 to 146 samples a window, and the loop brings the code back into
+the band.
+
+====================================  ==========================================================
+Test                                  Result
+====================================  ==========================================================
+``top_seq_agc_settle_ll_loss22``      passes: acquired after 8,388 words, VGA code 7, SER 7.8e-4
+                                      before the overshoot and 1.3e-4 after it (code 7 again)
+``top_seq_agc_settle_lr_loss22``      fails: acquired after 20,652 words (bound 20,000), SER
+                                      0.14 before the overshoot, 1.0e-4 after it (code 8)
+====================================  ==========================================================
+
+The long-reach line has no mark, because its acquisition is a regression in
+the search to be fixed, not a known failure. With the groups running its lane
+makes bursts of errors at VGA code 7 without any overshoot, so its check
+before the overshoot fails. The 30 dB lines fail with the 30 dB start-up.
 
 Lane tests
 ----------

@@ -316,8 +316,7 @@ synthesis alone, slow corner                                 ``make synth-unit U
                                                                                                              (``acq_timer_q``)
 22 dB start-up with the gain loop running, LL, LR (slow)     ``make test-list``                              VGA code 7 from the gain step to data
                                                              ``TEST_LIST=dv/tests_slow.list``                mode. LL passes (8,388 words), LR
-                                                             ``TESTS='top_seq_agc_settle_*_loss22'``         acquires after 20,652 words, over its
-                                                                                                             budget of 20,000 (Verification notes)
+                                                             ``TESTS='top_seq_agc_settle_*_loss22'``         fails (Verification notes)
 ===========================================================  ==============================================  ==========================================
 
 The testbench's reference follows these notes edge by edge, the scan included.

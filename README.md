@@ -183,7 +183,12 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - `top_seq_agc_settle_lr_loss22` passed before the start-up redesign and now
   acquires after 20,652 words, over its bound of 20,000, because its first
   two frequency surveys find no grid point within the lock limit. It is a
-  regression that is not yet fixed.
+  regression that is not yet fixed. With its groups running in data mode the
+  lane also makes bursts of symbol errors at VGA code 7 with no overshoot
+  (SER 0.14 over the 1,000 words before the overshoot, 250-word spans up to
+  0.62), so the check before the overshoot fails. After the overshoot of 18
+  codes the code is back at 8 and the SER is 1.0e-4. The cause of the bursts
+  is not yet known.
 - `top_lane_long_run_lr_loss12` passed before the start-up redesign and now
   makes 29 symbol errors away from slips in 50,240 words of data mode, each
   one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
