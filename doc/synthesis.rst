@@ -75,7 +75,7 @@ well inside the clock.
 Unit                Make target                          Endpoint   Estimate
 ==================  ===================================  =========  =========
 Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +240.5     +372.4
-Gain loop           ``make synth-unit UNIT=nrx_agc``     +414.4     +486.2
+Gain loop           ``make synth-unit UNIT=nrx_agc``     +454.1     +517.9
 FFE                 ``make synth-unit UNIT=nrx_ffe``     -425.1     +4.5
 Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
