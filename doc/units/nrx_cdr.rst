@@ -434,40 +434,65 @@ escape from a late start, 12 dB, +300 ppm                     ``make test TESTS=
 escape from a late start, 12 dB, +200 ppm                     ``make test TESTS='top_cdr_wrap_*_late40'``     first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
 sweep and trust gate, 12 dB, +200 and -200 ppm                ``make test TESTS='top_cdr_sweep_trust_*'``     limit 0: frequency held over 200 words, at least 59 (P = 128) and 5 (P = 8) failures in every word read; limit 255: frequency moves; sweep: 200 of 200 words step by +3, frequency held
 stay-put at a = 0.5, unclipped                                ``top_cdr_target_*_unclipped`` (slow)           LL no error, no wrap; LR 318 wraps, all errors beside slips
-acquisition, 16 phases at +-200 ppm                           ``top_cdr_acquire_*`` (slow)                    every start locked, both builds, worst 8,576 words (``_p200_0`` of both builds 8,560 on the present RTL)
+stay-put at a = 0.5, 25% of the samples clipped               ``top_cdr_target_ll``, ``_lr`` (slow)           fails (known issue) with the code over 47 (LL) and 45 steps (LR) against 16 and the frequency from -53 to +16 ppm against 10 ppm, SER 0.25, no symbol lost or repeated away from slips
+acquisition, 16 phases at +-200 ppm                           ``top_cdr_acquire_*`` (slow)                    every start locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, worst 8,576
 search grid point, ideal flat, +-200 ppm                      ``top_cdr_search_grid_*`` (slow)                line's point in both builds, 9,220 and 6,916 words
-jitter tracking                                               ``top_cdr_jitter_*`` (slow)                     table below
+jitter tracking                                               ``top_cdr_jitter_*`` (slow)                     20 MHz missed at the jitter-free BER of 1e-4, table below
 ============================================================  ==============================================  =======================================================================================================================================================================================
 
 The top-level runs set their own gains from the spacing of the levels they
 write, with a lock error of a quarter of that spacing, and compare every
-output with the model. Of the slow rows (``make test
-TEST_LIST=dv/tests_slow.list``), ``top_cdr_acquire_ll_p200_0`` and
-``top_cdr_jitter_ll_1mhz`` were rerun after the sweep, the trust gate and the
-kick bound of 1/8 were added and gave the figures below again. The others were
-run before that change.
+output with the model. The acquisition and jitter rows were run on the RTL
+whose retry kick moves the code one step plus the frequency for 32 edges
+(commit f3db1fc), and the clipped stay-put rows on the RTL just before it.
+The search-grid and unclipped stay-put rows were run before the sweep, the
+trust gate and the kick bound of 1/8 were added.
 
 The eye centre of the late-start runs comes from the channel model. The
-jitter runs track the 12 dB channel with trim 14, kp 2, ki 7 and lead 2
-and switch the jitter on at word 5,000. The tracking error is the component at
-the jitter frequency of each word's offset from its eye centre, divided by the
-jitter amplitude. The BER ratio compares the 8,860 jittered words with the
-4,000 words before, at 18.5 dB SNR (LL) and 17.5 dB (LR). The requirement
-(ratio at most 2) applies at 1 and 20 MHz, and the 0.3 and 4 MHz runs check
-the error against the loop model.
+jitter runs track the 12 dB channel from its designed coefficients with
+trim 14, kp 2, ki 7 and lead 2, and switch the jitter on at a known word. The
+tracking error is the component at the jitter frequency of each word's
+offset from its eye centre, divided by the jitter amplitude. The BER ratio
+compares the jittered words with the jitter-free words before them. On the
+judged lines every symbol error is one bit error, so the SER is twice the
+BER.
 
-=====================  ======================  ======================
-Jitter                 LL: error, BER ratio    LR: error, BER ratio
-=====================  ======================  ======================
-0.5 UI pp at 0.3 MHz   0.012, 1.05             0.011, 0.98
-0.5 UI pp at 1 MHz     0.148, 1.33             0.153, 1.16
-0.1 UI pp at 4 MHz     2.41, 9.49              2.33, 4.90
-0.1 UI pp at 20 MHz    1.005, 1.86             1.005, 1.51
-=====================  ======================  ======================
+The requirement (ratio at most 2) applies at 1 and 20 MHz. We specify it at a
+jitter-free pre-FEC BER of 1e-4 (SER 2e-4) on the 12 dB channel, which is the
+error rate of the long-reach BER target. The ``_prefec`` lines measure it
+there, at 19.4 dB SNR (LL) and 18.8 dB (LR) over 10,000 jitter-free and
+18,860 jittered words. The other lines run at 18.5 dB (LL) and 17.5 dB (LR)
+over 4,000 and 8,860 words, where the jitter-free BER is 2.3 and 6.2 times
+higher. They measure the tracking error at four frequencies, and their
+ratios do not judge the target, because the ratio grows as the jitter-free
+BER falls.
 
-The 1 MHz runs were repeated after the tracking kick was added and gave the
-same ratios. The 0.3, 4 and 20 MHz runs and the acquisition starts other than
-``top_cdr_acquire_*_p200_0`` were not rerun since.
+==============================  ==================================  ==================================
+Jitter (lines)                  LL: error, ratio, jitter-free BER   LR: error, ratio, jitter-free BER
+==============================  ==================================  ==================================
+0.5 UI pp at 1 MHz (prefec)     0.147, 0.64, 1.16e-4                0.147, 1.23, 1.04e-4
+0.1 UI pp at 20 MHz (prefec)    1.002, 2.15, 1.16e-4, missed        1.006, 2.71, 1.04e-4, missed
+0.5 UI pp at 0.3 MHz            0.012, 1.05, 2.28e-4                0.011, 0.98, 6.17e-4
+0.5 UI pp at 1 MHz              0.148, 1.33, 2.28e-4                0.153, 1.16, 6.17e-4
+0.1 UI pp at 4 MHz              2.41, 9.49, 2.28e-4                 1.89, 55.1, 6.17e-4
+0.1 UI pp at 20 MHz             1.005, 1.86, 2.28e-4                1.005, 1.51, 6.17e-4
+==============================  ==================================  ==================================
+
+The 20 MHz target is missed in both builds, and the two ``_20mhz_prefec``
+lines carry the miss as a known issue. The loop does not follow 20 MHz, so the
+whole 0.1 UI pp reaches the sampling instant. On this channel the code also
+rests at the wrap, and the jitter raises the wraps from 0.05 to 0.11 a word
+(LL) and from 0.01 to 0.09 (LR), so 754 of the 1,206 jittered errors (LL) and
+614 of the 1,355 (LR) lie within 4 slots of a slip. The code resting at the
+wrap also places 162 of the 298 jitter-free errors of the LL line beside
+slips, and the 1 MHz jitter carries the code off the wrap, which is why that
+ratio is below 1.
+
+At 4 MHz the loop amplifies the jitter, and in the long-reach line the
+phase-locked windows then fail often enough to fire the tracking kick. The
+code makes six moves of the kick's shape, 32 steps up in 32 words, from
+stream word 5,380 to 13,737, and each takes the instant half a UI toward the
+eye edge, so the ratio there is 55.1.
 
 Synthesis figures are in the synthesis notes.
 
