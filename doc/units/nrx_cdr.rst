@@ -434,7 +434,7 @@ escape from a late start, 12 dB, +300 ppm                     ``make test TESTS=
 escape from a late start, 12 dB, +200 ppm                     ``make test TESTS='top_cdr_wrap_*_late40'``     first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
 sweep and trust gate, 12 dB, +200 and -200 ppm                ``make test TESTS='top_cdr_sweep_trust_*'``     limit 0: frequency held over 200 words, at least 59 (P = 128) and 5 (P = 8) failures in every word read; limit 255: frequency moves; sweep: 200 of 200 words step by +3, frequency held
 stay-put at a = 0.5, unclipped                                ``top_cdr_target_*_unclipped`` (slow)           LL no error, no wrap; LR 318 wraps, all errors beside slips
-stay-put at a = 0.5, 25% of the samples clipped               ``top_cdr_target_ll``, ``_lr`` (slow)           fails (known issue) with the code over 47 (LL) and 45 steps (LR) against 16 and the frequency from -53 to +16 ppm against 10 ppm, SER 0.25, no symbol lost or repeated away from slips
+stay-put at a = 0.5, 25% of the samples clipped               ``top_cdr_target_ll``, ``_lr`` (slow)           fails (known issue) with the code over 47 (LL) and 45 steps (LR) against 16 and the frequency from -53 to +16 ppm against 10 ppm, at SER 0.25. Its 34 and 64 unflagged symbols are the code crossing the eye edge, and the decided stream keeps the lag of the slip flags
 acquisition, 16 phases at +-200 ppm                           ``top_cdr_acquire_*`` (slow)                    every start locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, worst 8,576
 search grid point, ideal flat, +-200 ppm                      ``top_cdr_search_grid_*`` (slow)                line's point in both builds, 9,220 and 6,916 words
 jitter tracking                                               ``top_cdr_jitter_*`` (slow)                     20 MHz missed at the jitter-free BER of 1e-4, table below
