@@ -483,10 +483,11 @@ lines carry the miss as a known issue. The loop does not follow 20 MHz, so the
 whole 0.1 UI pp reaches the sampling instant. On this channel the code also
 rests at the wrap, and the jitter raises the wraps from 0.05 to 0.11 a word
 (LL) and from 0.01 to 0.09 (LR), so 754 of the 1,206 jittered errors (LL) and
-614 of the 1,355 (LR) lie within 4 slots of a slip. The code resting at the
-wrap also places 162 of the 298 jitter-free errors of the LL line beside
-slips, and the 1 MHz jitter carries the code off the wrap, which is why that
-ratio is below 1.
+614 of the 1,355 (LR) lie within 4 slots of a slip. Counted away from slips,
+the ratios are 1.76 (LL) and 1.71 (LR). The code resting at the wrap also
+places 162 of the 298 jitter-free errors of the LL line beside slips, and the
+1 MHz jitter carries the code off the wrap, which is why that ratio is below
+1.
 
 At 4 MHz the loop amplifies the jitter, and in the long-reach line the
 phase-locked windows then fail often enough to fire the tracking kick. The
