@@ -103,8 +103,8 @@ module tb_kick;
   // STIMULUS
   localparam int Levels[4] = '{-90, -30, 30, 90};
 
-  int word_y  [MaxCycles] [Par];
-  int word_sym[MaxCycles] [Par];
+  int word_y  [MaxCycles][Par];
+  int word_sym[MaxCycles][Par];
 
   function automatic void build_words();
     for (int w = 0; w < cycles; w++) begin
@@ -161,12 +161,12 @@ module tb_kick;
 
   // RUN AND MEASUREMENT
   initial begin
-    int errors;
-    int code_before;
-    int step;
-    int moved;  // code steps over the window, unwrapped
-    int locked_at;
-    int locked_freq;
+    int  errors;
+    int  code_before;
+    int  step;
+    int  moved;  // code steps over the window, unwrapped
+    int  locked_at;
+    int  locked_freq;
     real against;
 
     if (!$value$plusargs("ppm=%d", ppm)) $fatal(1, "+ppm=<line offset> is required");
@@ -208,7 +208,7 @@ module tb_kick;
         moved += step;
       end
       if (stat.search_locked && locked_at < 0) begin
-        locked_at = g;
+        locked_at   = g;
         locked_freq = $signed(stat.freq);
       end
       @(negedge clk);
@@ -219,16 +219,18 @@ module tb_kick;
     against = real'(moved) - line_steps * real'(WindowBefore + WindowAfter);
     $display("retry kick at %0d ppm, P = %0d: line %0.4f steps a word, grid point %0d (%0d)", ppm,
              Par, line_steps, line_point, line_value);
-    $display("  window of edges %0d to %0d: code moved %0d steps, the line %0.2f, against the line %0.2f steps (%0.3f UI), expected %0.1f +- %0.1f",
-             kick_edge - WindowBefore + 1, kick_edge + WindowAfter, moved,
-             line_steps * real'(WindowBefore + WindowAfter), against, against / real'(CodeSpan),
-             KickExpected, KickTolerance);
+    $display(
+        "  window of edges %0d to %0d: code moved %0d steps, the line %0.2f, against the line %0.2f steps (%0.3f UI), expected %0.1f +- %0.1f",
+        kick_edge - WindowBefore + 1, kick_edge + WindowAfter, moved,
+        line_steps * real'(WindowBefore + WindowAfter), against, against / real'(CodeSpan),
+        KickExpected, KickTolerance);
     $display("  search locked at edge %0d on frequency %0d, expected edge %0d and %0d", locked_at,
              locked_freq, lock_edge, line_value);
     if (against > KickExpected + KickTolerance || against < KickExpected - KickTolerance) begin
       errors++;
-      $error("the retry kick moved the sampling instant %0.2f steps against the line, expected %0.1f +- %0.1f",
-             against, KickExpected, KickTolerance);
+      $error(
+          "the retry kick moved the sampling instant %0.2f steps against the line, expected %0.1f +- %0.1f",
+          against, KickExpected, KickTolerance);
     end
     if (locked_at != lock_edge || locked_freq != line_value) begin
       errors++;
