@@ -37,7 +37,6 @@ module nrx_cdr
   localparam int unsigned IntegW = FreqW + 2;  // beyond twice the frequency range
   localparam int unsigned FreqSumW = IntegW + 1;
   localparam int unsigned FailW = 24;  // search failure counts
-  localparam int unsigned KickStep = 4;  // code steps a word of a search kick
   localparam int unsigned SweepStep = NRX_CDR_SWEEP_STEP;
   localparam int unsigned StepMax = 4;  // code steps a word at most
 
@@ -187,7 +186,7 @@ module nrx_cdr
   logic signed [NRX_CODE_W-1:0] distance;
   logic signed [           3:0] manual_step;
   logic signed [           3:0] slew_step;  // manual step, or a kick's
-  logic        [    PhaseW-1:0] slew_freq;  // frequency of a tracking kick
+  logic        [    PhaseW-1:0] slew_freq;  // frequency of a kick
   logic        [    PhaseW-1:0] phase_loop;
   logic        [    PhaseW-1:0] phase_manual;
   logic        [NRX_CODE_W-1:0] code_loop;
@@ -225,20 +224,18 @@ module nrx_cdr
     phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
     code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
                             FracW);
-    // A sweep and a kick of the search are manual steps of +3 and +4 outside
-    // manual mode, and a tracking kick a step of +1 with the frequency added,
-    // so that the code moves by less than 4 steps. All share the manual sum,
+    // A sweep is a manual step of +3 outside manual mode. Both kicks step by
+    // +1 with the frequency added, which moves the code by less than 4 steps
+    // and half a UI against the line over 32 edges. All share the manual sum,
     // so that edge 10 selects from two results.
     if (ctrl_i.manual) begin
       slew_step = manual_step;
     end else if (ctrl_i.sweep) begin
       slew_step = 4'(SweepStep);
-    end else if (search_kick) begin
-      slew_step = 4'(KickStep);
     end else begin
       slew_step = 4'sd1;
     end
-    slew_freq = (!ctrl_i.manual && !ctrl_i.sweep && !search_kick) ? PhaseW'(freq_q) : '0;
+    slew_freq = (!ctrl_i.manual && !ctrl_i.sweep) ? PhaseW'(freq_q) : '0;
     phase_manual = phase_q + (PhaseW'(slew_step) << FracW) + PhaseW'(held_q) + slew_freq;
     code_manual = NRX_CODE_W'(phase_manual >> FracW);
     wrap_loop = code_wrap(code_loop, code_q);
@@ -391,9 +388,9 @@ module nrx_cdr
 
   kick_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dp_rst_ni && !ctrl_i.manual && !ctrl_i.sweep && search_kick |=> code_o == $past(
-      code_o
-  ) + NRX_CODE_W'(KickStep));
+      dp_rst_ni && !ctrl_i.manual && !ctrl_i.sweep && search_kick |=> (phase_q == $past(
+      phase_q + (PhaseW'(1) << FracW) + PhaseW'(held_q) + PhaseW'(freq_q)
+  )) && (held_q == '0));
 
   sweep_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

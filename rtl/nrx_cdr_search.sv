@@ -15,7 +15,7 @@ module nrx_cdr_search
     input  logic                       valid_i,       // word of the flags was valid
     input  logic          [   Par-1:0] fail_i,        // slicer-error flags, edge 9
     output logic                       load_o,        // load the frequency on this edge, registered
-    output logic                       kick_o,        // step the code by +4 on this edge
+    output logic                       kick_o,        // one step and the frequency on this edge
     output logic signed   [ FreqW-1:0] load_value_o,
     output logic                       locked_o,
     output logic          [ FailW-1:0] best_o,
@@ -24,7 +24,7 @@ module nrx_cdr_search
 );
 
   localparam int unsigned DwellW = 16;
-  localparam int unsigned KickEdges = 8;  // half a UI at 4 steps a word
+  localparam int unsigned KickEdges = 32;  // half a UI at one step a word
 
   typedef logic signed [FreqW-1:0] freq_t;
   typedef logic [FreqW-2:0] mag_t;
@@ -239,8 +239,8 @@ module nrx_cdr_search
   // PHASE KICK
   // A loop that rests at a false null of the detector half a UI from the eye
   // centre fails the repeated dwell. The first edges of the dwell after such a
-  // failure step the code by half a UI, which puts the loop back in reach of
-  // the true null.
+  // failure move the code by half a UI against the line, which puts the loop
+  // back in reach of the true null.
   assign kick_o = ctrl_i.search && active_q && approach_q && retry_q && !locked_q &&
       (dwell_q < DwellW'(KickEdges));
 

@@ -17,7 +17,7 @@ CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
 CDR_SWEEP_STEP = 3
 CDR_FAIL_MAX = (1 << 24) - 1
-KICK_EDGES = 8  # edges of the +4 kick, half a UI in all
+KICK_EDGES = 32  # edges of the retry kick, one step and the frequency each
 TRACK_KICK_EDGES = 32  # edges of the tracking kick, one step and the frequency each
 TRACK_KICK_SHIFT = 3  # a window fails more than one slot in 8 to kick
 PHASE_WINDOW_RESET = 8
@@ -169,8 +169,9 @@ class Search:
 
     @property
     def kick(self):
-        """The code steps by +4 on this edge 10: the first edges of the dwell
-        that repeats the best point after a failed approach dwell."""
+        """The code steps by one and the frequency on this edge 10: the first
+        edges of the dwell that repeats the best point after a failed approach
+        dwell."""
         return (self.active and self.approach and self.retry and not self.locked
                 and self.index < KICK_EDGES)
 
@@ -318,16 +319,14 @@ class Cdr:
                                                else (0, 0, 0, cfg.par, False))
         kick = ctrl.search and self.search.kick
         tracking_kick = self.phase_lock.kick > 0
-        if ctrl.manual or ctrl.sweep or kick:
+        if ctrl.manual or ctrl.sweep:
             if ctrl.manual:
                 step = clamp(((ctrl.manual_code - self.code + 32) & 63) - 32, CDR_MAX_STEP)
-            elif ctrl.sweep:
-                step = CDR_SWEEP_STEP
             else:
-                step = CDR_MAX_STEP
+                step = CDR_SWEEP_STEP
             total = self.theta + (step << CDR_FRAC) + self.direct
             direct = 0
-        elif tracking_kick:
+        elif kick or tracking_kick:
             # one step and the frequency, with the held direct term moved into the phase
             total = self.theta + (1 << CDR_FRAC) + self.direct + self.freq
             direct = 0

@@ -14,7 +14,7 @@ import channel  # noqa: E402
 import float_model
 from adc_model import adc_sums
 from agc_model import VGA_MAX, Agc, AgcCtrl
-from cdr_model import CDR_FREQ_MAX, KICK_EDGES, Search
+from cdr_model import CDR_FREQ_MAX, Search
 from pipeline import INVALID, Word
 
 # LANE SHAPE
@@ -60,6 +60,7 @@ PHASE_WINDOW = 256
 PHASE_THRESHOLD = 4.0          # net proportional movement in a window, code steps
 TRUST_FAILURES = PAR // 16     # the integral path skips a word with more slicer failures
 FALSE_NULL_FAILURES = PAR // 8  # mean failures a word in a locked window that kick half a UI
+ESCAPE_WORDS = 8               # the escape steps the code by +4 a word for these words
 
 # ADAPTATION
 TAP_STEP = 1 / 16
@@ -409,6 +410,7 @@ class StartupModel:
         direct = 0.0
         codes = [0] * LOOP_WORDS      # code applied to the words still in the loop
         kick = 0
+        retry_kick = False
         search = None
         search_bound = 0
         last_failures = PAR
@@ -500,6 +502,10 @@ class StartupModel:
                 theta += MAX_STEP
                 kick -= 1
                 step_code = math.floor(theta)
+            elif retry_kick:
+                # one step and the frequency, half a UI against the line over the search's kick
+                theta += 1 + freq
+                step_code = math.floor(theta)
             else:
                 theta += prop + freq
                 step_code = math.floor(theta + direct)
@@ -515,11 +521,10 @@ class StartupModel:
                     ctrl = type("Ctrl", (), {"search_dwell": SEARCH_DWELL, "search_step": SEARCH_STEP,
                                              "lock_limit": SEARCH_LIMIT})
                     value = search.edge(last_failures, ctrl, search_bound)
-                    if search.kick:
-                        kick = max(kick, 1)
                     if value is not None:
                         freq = value / 65536.0
                 search_bound = search.best + (search.best >> 1) + (SEARCH_DWELL >> 1)
+            retry_kick = search_on and search is not None and search.kick
             last_failures = failures
 
             # adaptation
@@ -654,7 +659,7 @@ class StartupModel:
                     quiet = abs(phase_sum) < PHASE_THRESHOLD
                     wrong_eye = phase_fail > FALSE_NULL_FAILURES * PHASE_WINDOW
                     if wrong_eye and kick == 0:
-                        kick = KICK_EDGES
+                        kick = ESCAPE_WORDS
                         kicks += 1
                     elif state == PHASE and quiet:
                         state, timer = ADAPT, 0

@@ -160,9 +160,10 @@ class SerialLoop:
         self.pending = [None if entering is None else entering[:3] + (dict(ctrl),),
                         None if word is None else word + (dict(ctrl),)]
 
-        # the repeated dwell on the best point starts with eight steps of +4
+        # the repeated dwell on the best point starts with 32 steps of one and
+        # the frequency
         kick = (ctrl["search"] and self.search_on and self.approach is not None and self.retry
-                and not self.locked and self.age < 8)
+                and not self.locked and self.age < 32)
         if ctrl["manual"]:
             diff = (ctrl["manual_code"] - self.code) % 64
             move = diff if diff < 32 else diff - 64
@@ -175,7 +176,7 @@ class SerialLoop:
             self.sweep_edges += 1
             self.sweep_held += self.held != 0
         elif kick:
-            new = self.theta + 4 * 65536 + self.held
+            new = self.theta + 65536 + self.held + self.freq
             direct = 0
         elif self.track_kick:
             new = self.theta + 65536 + self.held + self.freq
@@ -781,7 +782,8 @@ def test_cdr_search_takes_the_best_point():
     # the approach's dwell on the best point locks when its count is within
     # b + b/2 + dwell/2 of the survey's best count b: b = 2 x 4 = 8 gives a
     # bound of 8 + 4 + 2 = 14. A first failure repeats the dwell on the same
-    # point after a kick of +4 a word, a second one starts a new survey.
+    # point after a kick of one step and the frequency a word, a second one
+    # starts a new survey.
     for first, second, locks in ((7, None, True), (8, 7, True), (8, 8, False)):
         ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=dwell, lock_limit=10)
         cdr = m.Cdr(cfg, m.Timing())
@@ -794,13 +796,13 @@ def test_cdr_search_takes_the_best_point():
             assert cdr.search.locked
             continue
         assert not cdr.search.locked and cdr.search.approach and cdr.search.retry
-        # idle words: the code moves by exactly 4 on each kick edge, the
-        # frequency not added
+        # idle words: the phase moves by exactly one step and the point's
+        # frequency on each kick edge, the whole dwell being shorter than a kick
         for _ in range(dwell):
-            before = cdr.code
+            before = cdr.theta
             cdr.fail_count = second
             cdr.edge(idle, idle, None, ctrl, None)
-            assert (cdr.code - before) % 64 == 4
+            assert (cdr.theta - before) % PHASE_SPAN == (65536 + grid[2]) % PHASE_SPAN
         assert cdr.search.locked == locks and cdr.search.approach == locks
         cdr.edge(idle, idle, None, ctrl, None)
         assert cdr.freq == (grid[2] if locks else 0)

@@ -95,7 +95,7 @@ module tb;
   // once and lock after the kick
   localparam int ApproachDwells = RetryIndex + 2;
   localparam int RetryDwells = 3 * GridPoints + 2 * ApproachDwells;
-  localparam int KickEdges = 8;
+  localparam int KickEdges = 32;
   localparam int SweepBest = ManualEnd + 10;
   localparam int SweepTie = SweepBest + BestDwells * SearchDwell + 20;
   localparam int SweepRetry = SweepTie + TieDwells * SearchDwell + 20;
@@ -623,9 +623,9 @@ module tb;
         sweep_edges++;
         if (held != 0) sweep_held++;
       end else if (c.search && search_active && search_approach && search_retry &&
-                   !search_locked && dwell < 8) begin
-        add_a     = longint'(4) << Frac;
-        add_b     = held;
+                   !search_locked && dwell < KickEdges) begin
+        add_a     = (longint'(1) << Frac) + held;
+        add_b     = freq;
         held_next = 0;
         kick_edges++;
       end else if (track_kick_left > 0) begin
