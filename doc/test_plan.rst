@@ -26,6 +26,7 @@ step of a software-frozen group ends at once      ``seq_unit``, ``top_seq_startu
 phase step ends on phase lock, timeout to search  ``seq_unit``, ``top_seq_startup_*``, ``top_seq_phase_retry_ll_p8``
 preset forced by software, swap at a preset load  ``top_seq_preset_force_*_p8``, ``top_seq_swap_at_preset_lr_p8``
 survey, lock on the line's point, kick            ``cdr_unit``, ``top_cdr_search_grid_*`` and ``top_seq_acquire_*`` (slow)
+retry kick of half a UI against a +-200 ppm line  ``cdr_retry_kick_*``
 bank swap and relock on one word, latency N       ``top_seq_swap_at_relock_*``
 every state visited, random start state           ``seq_unit``, ``seq_unit_random_init``
 preset scores over 32-slot windows at small P     ``seq_unit``, ``test_seq_model.py``

@@ -123,7 +123,7 @@ frequency accumulator, h the direct term held in the code (0 after reset) and
    manual:          step = clamp(((manual_code - code + 32) mod 64) - 32, -4, +4)
                     a = step * 2^16,  b = h,      h' = 0
    sweep:           a = 3 * 2^16,     b = h,      h' = 0
-   search kick:     a = 4 * 2^16,     b = h,      h' = 0
+   search kick:     a = 2^16,         b = h + f,  h' = 0
    tracking kick:   a = 2^16,         b = h + f,  h' = 0
    else:            a = prop,         b = f,      h' = direct
    θ'    = (θ + a + b) mod 2^22
@@ -134,9 +134,10 @@ Manual mode moves the held direct term into θ, so the code steps by exactly
 ``step`` and takes the shorter way round (a distance of 32 goes down). The
 sweep does the same with a step of exactly +3 (``NRX_CDR_SWEEP_STEP``), which
 crosses a UI in 22 words and, against a line of up to 200 ppm (1.64 steps a
-word), in at most 47. Manual mode wins over the sweep, the sweep over both
-kicks, and the search kick over the tracking kick. A tracking kick moves the
-code by 1 + f steps, which is under 4. The code moves by at most
+word), in at most 47. Manual mode wins over the sweep and the sweep over both
+kicks. Either kick moves the code by 1 + f steps a word, which is under 4, and
+over 32 edges by 32 steps more than f alone would, which is half a UI against
+a line that f tracks. The code moves by at most
 32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16 a word at P = 128, and by
 less at smaller P, so the step limit of 4 codes holds by construction.
 
@@ -238,10 +239,12 @@ unsaturated sum c + (i >= half ? F : 0):
   retry clear, the present point returns to +0 and f loads 0,
 - otherwise the next point loads and f takes its value.
 
-The kick is on at edge 10 when the search is active, in an approach, with
-retry set, not locked and i < 8 (state before the edge). It takes the first
-min(D, 8) edges of the retry dwell, so with D >= 8 it moves the code by
-exactly 32 steps. A grid load on a kick edge still takes place.
+The kick is on when ``search`` is set at edge 10 and, before the edge, the
+search is active, in an approach, with retry set, not locked and i < 32. It
+takes the first min(D, 32) edges of the retry dwell, so with D >= 32 it moves
+the sampling instant half a UI against a line at the best point's frequency.
+Against a line half a grid step (25 ppm) from that point the kick is off by up
+to 0.10 UI at P = 128. A grid load on a kick edge still takes place.
 
 The search registers each load of f and its value at edge 10, so f takes a
 grid point, or 0 at a restart and at the start of a search, on the edge after
@@ -327,7 +330,8 @@ Resets
 phase-lock window and flag, R and every valid bit. The datapath reset register
 changes after an edge R0, so ``dp_rst_ni`` falls between R0 and R0 + 1. The
 pipeline valid bits, the previous-word valid bit and decision and
-``low_density`` are cleared asynchronously and read 0 at R0 + 1. The wrap
+``low_density`` are cleared asynchronously and read 0 at R0 + 1. The word's
+failure count is set to P asynchronously and reads P at R0 + 1. The wrap
 event, the search state and the phase-lock state clear at every edge with
 ``dp_rst_ni`` low. θ, f, h and the code hold, so the code does not step and
 no wrap is flagged. After the release the accumulator adds the frequency
