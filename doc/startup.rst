@@ -172,8 +172,10 @@ often ties (sequencer notes, Preset scan).
 With the chosen preset loaded the frequency search runs as today: a survey
 of the 50 ppm grid from -300 to +300 ppm with a 384-word dwell, failures
 counted in the second half of each dwell, the best point locked if its count
-is at most 1,536, and the approach with its half-UI retry. The proportional
-path runs during the search and the integral path is off.
+is at most 1,536, and the approach with its retry. The retry's kick moves the
+code by one step plus the frequency a word for 32 words, which is half a UI
+against the line. The proportional path runs during the search and the
+integral path is off.
 
 Phase reference
 ---------------
@@ -536,7 +538,7 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.08
+     - 0.03
    * - loss22
      - +200
      - 4 of 4
@@ -605,7 +607,7 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0 of 1
      - 6,018 to 6,018
      - 8,066 to 8,066
-     - 17 / 294,624
+     - 23 / 294,624
      - 274, 1
      - 0
      - 2.24
@@ -633,9 +635,8 @@ data mode with the first and last sub-block of every 256 words left out.
 limit passes, with no MLSE error and the code within 0.1 ppm of the line.
 Each of them reached the phase lock within 13,314 words and data mode within
 14,338 words, and no sample was clipped in data mode. The ideal flat line
-never reaches the phase lock, and the three step rows fail (see below). The
-whole matrix took 1,663 s on three processes of the shared machine (load 12
-to 35 on 8 cores), and one start took 52 s (median) of wall time there.
+never reaches the phase lock, and the three step rows fail (see below). One
+start took 9 s (median) of wall time on one process of the shared machine.
 
 The long runs hold every group running for 100,000 words of data mode on
 each line at +200 ppm. The ideal flat line never reached data mode and has
