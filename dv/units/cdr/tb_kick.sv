@@ -7,7 +7,6 @@ module tb_kick;
 
   localparam nrx_cfg_t CFG = NRX_CFG_LR;
   localparam int Par = CFG.par;
-  localparam int Frac = NRX_CDR_FRAC_W;
   localparam int CodeSpan = 1 << NRX_CODE_W;  // code steps in one UI
 
   // SEARCH SCHEDULE
