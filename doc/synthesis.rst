@@ -9,16 +9,24 @@ in the Tools note (Steps).
 Constraints
 -----------
 
-===============================================  ==========================
+===============================================  ================================
 Item                                             Value
-===============================================  ==========================
+===============================================  ================================
 clock ``clk`` on ``clk_i``                       2409 ps
+clock uncertainty, setup                         80 ps (30 ps jitter, 50 ps skew)
+clock uncertainty, hold                          50 ps (skew)
 input and output delay, maximum                  30% of the period (722.7 ps)
 input and output delay, minimum                  50 ps
 ``rst_ni``                                       false path
 recovery and removal at asynchronous reset pins  false path
 maximum transition                               320 ps
-===============================================  ==========================
+===============================================  ================================
+
+The word clock comes from the SerDes clock, so its period jitter counts
+against setup. Before the clock tree the skew is not known, so both checks
+also keep an allowance for it. The requirements give no figure for either,
+and the values are customary allowances. Jitter does not enter a hold check,
+because launch and capture come from the same edge.
 
 The two false paths are the only exceptions and hold for synthesis alone,
 because the port reset has no buffer tree before placement. The router's flow
@@ -128,8 +136,11 @@ and 0.68 million cells) are far beyond what the router takes, and the
 pipeline depth is the same at every P. Both layouts share one configuration
 (``pnr/config.mk``) and one constraint file (``pnr/nrx.sdc``), which has
 separate minimum and maximum delays on every port and times the reset from
-the clock tree on. ``pnr/check_layout.py`` fails on an unrouted net, a routing
-violation or a negative slack at either corner.
+the clock tree on. The clock is propagated after the clock tree, so the
+layout's uncertainty leaves out the skew allowance. It is 50 ps for setup
+(30 ps jitter and a margin of 20 ps) and 20 ps for hold (the margin).
+``pnr/check_layout.py`` fails on an unrouted net, a routing violation or a
+negative slack at either corner.
 
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold

@@ -2,6 +2,18 @@
 set clock_period 2409
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# CLOCK UNCERTAINTY
+# The clock is propagated after the clock tree is built, so the skew is timed
+# and the uncertainty keeps the word clock's period jitter of 30 ps and a
+# margin of 20 ps for extraction and the router's estimates. Jitter does not
+# enter a hold check, whose launch and capture come from one edge, so hold
+# keeps the margin alone. These are customary allowances, not figures of the
+# requirements.
+set clock_jitter 30
+set timing_margin 20
+set_clock_uncertainty -setup [expr {$clock_jitter + $timing_margin}] [get_clocks clk]
+set_clock_uncertainty -hold $timing_margin [get_clocks clk]
+
 # PORT BUDGET
 # Inputs and outputs take 30% of the period at most and 50 ps at least, as in
 # synthesis. Every port is driven and loaded like a neighbouring block's.

@@ -2,6 +2,18 @@
 set clock_period 2409
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# CLOCK UNCERTAINTY
+# The word clock comes from the SerDes clock, so setup keeps room for a
+# period jitter of 30 ps, about 1.2% of the period, and for a skew allowance
+# of 50 ps until the clock tree is built. Jitter does not enter a hold check,
+# whose launch and capture come from one edge, so hold keeps the skew
+# allowance alone. These are customary allowances, not figures of the
+# requirements.
+set clock_jitter 30
+set skew_allowance 50
+set_clock_uncertainty -setup [expr {$clock_jitter + $skew_allowance}] [get_clocks clk]
+set_clock_uncertainty -hold $skew_allowance [get_clocks clk]
+
 # PORT BUDGET
 # Inputs and outputs take 30% of the period at most and 50 ps at least.
 set max_port_delay [expr {0.30 * $clock_period}]
