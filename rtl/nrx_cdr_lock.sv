@@ -52,12 +52,25 @@ module nrx_cdr_lock
   sum_t                   sum_next;
   fail_sum_t              fail_sum_next;
   logic                   live_next;
+  logic      [   TermW:0] low_sum;
+  logic      [CountW-1:0] high_next;
 
+  // The sum is added in two parts split at the term's width. The upper part
+  // can only move by one, so the carry of the lower add and the term's sign
+  // choose among the steps of the register, which keeps the carry chain short.
   always_comb begin
     clear = ctrl_i.search || ctrl_i.manual || ctrl_i.freeze || ctrl_i.sweep;
     kicking = (kick_q != '0);
     window_end = (count_q == CountW'((32'd1 << ctrl_i.phase_window) - 1));
-    sum_next = sum_q + SumW'(prop_i);
+    low_sum = {1'b0, sum_q[TermW-1:0]} + {1'b0, prop_i};
+    if (low_sum[TermW] && !prop_i[TermW-1]) begin
+      high_next = sum_q[SumW-1:TermW] + 1'b1;
+    end else if (!low_sum[TermW] && prop_i[TermW-1]) begin
+      high_next = sum_q[SumW-1:TermW] - 1'b1;
+    end else begin
+      high_next = sum_q[SumW-1:TermW];
+    end
+    sum_next = {high_next, low_sum[TermW-1:0]};
     fail_sum_next = fail_sum_q + FailSumW'(fail_i);
     live_next = live_q && live_i;
   end
