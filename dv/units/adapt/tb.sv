@@ -2060,6 +2060,89 @@ module tb;
              freezes, dropped_last, later_swaps, cov_swap_dropped, cov_burst_full);
   endtask
 
+  // CUT AND THE BANK TIMER
+  // With bank_interval 0 and both tap groups live, I = T and every burst
+  // writes all T taps. One group stops in the cycle of write k, for every k,
+  // so the burst that started at B is cut at E = B+k+1. A cut neither clears
+  // nor holds the timer, and no burst starts at E, so by the unit note's
+  // timer rule the next burst starts at max(B+T, E+1), writes all T taps
+  // from tap 0 and swaps T edges later. The sets cut a burst that follows
+  // another whole one and a burst of every tap after a cut, and stop the
+  // FFE or the gain group, from the register field on even k and from the
+  // sequencer on odd k.
+  task automatic run_cut_timer();
+    int cuts;
+    int late_starts;
+    int wrong_swaps;
+
+    cuts = 0;
+    late_starts = 0;
+    wrong_swaps = 0;
+    ctrl.step = {4'd3, 4'd3, 4'd3, 4'd3};
+    ctrl.bank_interval = 16'd0;
+    for (int set = 0; set < 4; set++) begin
+      int stopped;
+      stopped = (set % 2 == 0) ? Ffe : Gain;
+      for (int k = 0; k < Taps; k++) begin
+        int waited;
+        int start_edge;
+        int cut_edge;
+        int expect_start;
+        int expect_swap;
+        int seen_start;
+        int seen_swap;
+        int first_tap;
+
+        // write k of a burst of both tap groups, of every tap for the later sets
+        ctrl.freeze = '0;
+        seq_freeze  = '0;
+        waited = 0;
+        do begin
+          tick(1'b0);
+          waited++;
+        end while (!(bank_adapt.write === 1'b1 && int'(bank_adapt.tap) == k && m_burst_ffe &&
+                     m_burst_gain && m_burst_full == (set >= 2)) && waited < 400);
+        if (waited >= 400) begin
+          fail($sformatf("set %0d: write %0d of a burst of both groups never presented", set, k));
+          continue;
+        end
+        start_edge = cycle - k;
+        cut_edge = start_edge + k + 1;
+        expect_start = (start_edge + Taps > cut_edge + 1) ? start_edge + Taps : cut_edge + 1;
+        expect_swap = expect_start + Taps;
+        if (k % 2 == 0) ctrl.freeze[stopped] = 1'b1;
+        else seq_freeze[stopped] = 1'b1;
+        cuts++;
+
+        seen_start = -1;
+        seen_swap = -1;
+        first_tap = -1;
+        while (cycle < expect_swap + 2 * Taps && (seen_start < 0 || seen_swap < 0)) begin
+          tick(1'b0);
+          if (seen_start < 0 && bank_adapt.write === 1'b1 && cycle >= cut_edge) begin
+            seen_start = cycle;
+            first_tap = int'(bank_adapt.tap);
+          end
+          if (seen_swap < 0 && swap_taken === 1'b1) seen_swap = cycle;
+        end
+        if (seen_start != expect_start || first_tap != 0) begin
+          late_starts++;
+          fail($sformatf(
+               "set %0d, cut at write %0d: burst B %0d cut at %0d, next burst starts at %0d from tap %0d, expected %0d from tap 0",
+               set, k, start_edge, cut_edge, seen_start, first_tap, expect_start));
+        end
+        if (seen_swap != expect_swap) begin
+          wrong_swaps++;
+          fail($sformatf("set %0d, cut at write %0d: swap taken at %0d, expected %0d", set, k,
+                         seen_swap, expect_swap));
+        end
+      end
+    end
+    if (cuts != 4 * Taps) fail($sformatf("%0d cuts, expected %0d", cuts, 4 * Taps));
+    $display("tb adapt cut_timer: %0d cuts, %0d next bursts off the timer rule, %0d swaps off it",
+             cuts, late_starts, wrong_swaps);
+  endtask
+
   // MAIN
   initial begin
     string mode;
@@ -2200,6 +2283,9 @@ module tb;
     end else if (mode == "freeze_burst") begin
       wait_cycles(20, 1'b0);
       run_freeze_burst();
+    end else if (mode == "cut_timer") begin
+      wait_cycles(20, 1'b0);
+      run_cut_timer();
     end else begin
       fail($sformatf("unknown mode %s", mode));
     end
