@@ -418,6 +418,7 @@ module nrx_adapt
   logic                                burst_cut;
   logic                                burst_end;
   logic                                start;
+  logic                                burst_start;  // a burst starts at this edge
   logic                                burst_q;
   logic                                last;
   index_t                              index_q;
@@ -437,6 +438,9 @@ module nrx_adapt
     end
     interval = (ctrl_i.bank_interval > longest) ? ctrl_i.bank_interval : longest;
     start = (live_groups != '0) && (timer_q >= interval - CountW'(1));
+    // A cut edge can meet the interval of the groups left live, but no burst
+    // starts there, so the timer counts on through it.
+    burst_start = start && !burst_end;
 
     if (restore_q) begin
       first_index = '0;
@@ -464,7 +468,7 @@ module nrx_adapt
       restore_q      <= 1'b0;
       index_q        <= '0;
     end else begin
-      if (!bank_run || bank_load || start) begin
+      if (!bank_run || bank_load || burst_start) begin
         timer_q <= '0;
       end else if ((live_groups != '0) && (timer_q != '1)) begin
         timer_q <= timer_q + CountW'(1);

@@ -317,7 +317,8 @@ or all T taps after a cut (below). With M the longest burst the live groups
 can have (T-2 for the FFE group alone, 3 for the gain group alone, T for
 both, and T while a cut is pending or a burst of all T taps runs) and
 I = max(``bank_interval``, M), it starts at edge B when a tap group is live
-and the timer before B is I-1 or more. A change of preset inside a burst
+and the timer before B is I-1 or more. No burst starts at an edge at which a
+burst is cut or a tap group loads. A change of preset inside a burst
 therefore never starts the next burst before it ends. At B the engine copies
 the integer parts of the C(t) of the groups live at B as they stood before
 B, and the values on ``active_i`` before B for the other taps. After edge B+i
@@ -335,7 +336,8 @@ of the last write, therefore gives no swap either. From the cut until a burst
 ends with its swap, a cut is pending, and every burst that starts then
 writes all T taps, those of the groups not live at its start with their
 active values, so a swap never activates a tap that a cut burst left in the
-shadow bank. Such a burst also overwrites a shadow value that APB wrote
+shadow bank. A burst that starts on the edge of that swap still writes all
+T taps. A burst of all T taps also overwrites a shadow value that APB wrote
 without a swap. With the gain group frozen the bursts are those of the FFE
 group alone, and the main cursor and the first pre-cursor keep their values.
 
@@ -430,6 +432,7 @@ Check                                                          Make target      
 =============================================================  ====================================================  ======================================================
 reference model on every cycle, random stimulus, every branch  ``make test TESTS='adapt_unit_random*'``              pass at LR P = 8, LL P = 8 and 4, P = 128
 freeze on each write of a burst, no swap, whole active banks   ``make test TESTS='adapt_unit_freeze_burst*'``        pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
+cut at each write, interval 0, next burst by the timer rule     ``make test TESTS='adapt_unit_cut_timer*'``           pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
 register block emulated: refusals, swaps, unfreezes            ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen

@@ -397,12 +397,13 @@ class Adapt:
             longest = cfg.taps
         interval = max(ctrl.bank_interval, longest)
         start = bool(groups) and self.bank_timer >= interval - 1
-        if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or start:
+        cut = self.burst is not None and any(not run[g] for g in self.burst[2])
+        ended = not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or cut
+        # no burst starts at a cut, and the timer counts on through it
+        if not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or (start and not ended):
             self.bank_timer = 0
         elif groups:
             self.bank_timer = min(self.bank_timer + 1, BANK_TIMER_MAX)
-        cut = self.burst is not None and any(not run[g] for g in self.burst[2])
-        ended = not bank_run or load[GROUP_FFE] or load[GROUP_GAIN] or cut
         full = self.restore
         if self.burst is not None:
             if ended:

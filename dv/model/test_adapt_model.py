@@ -316,7 +316,7 @@ def reference_engine(stim):
         if ended and e > 1 and expected[e - 1]["bank"].swap:
             # the swap of the cycle before is dropped
             expected[e - 1]["bank"] = replace(expected[e - 1]["bank"], swap=0)
-        if not bank_run or loads & {0, 3} or began:
+        if not bank_run or loads & {0, 3} or (began and not ended):
             timer = 0
         elif groups:
             timer = min(timer + 1, 65535)
@@ -627,6 +627,34 @@ def test_interval_below_the_tap_count_is_the_tap_count():
     writes = sorted(e for e in seen if seen[e]["bank"].write)
     assert writes[:8] == list(range(9, 17))
     assert [seen[e]["bank"].swap for e in writes[:8]] == [0, 0, 0, 1] * 2
+
+
+def test_cut_leaves_the_bank_timer_counting():
+    # With bank_interval 0 and both tap groups live, I = T and the bursts run
+    # back to back. A cut at E of the burst started at B neither clears the
+    # timer nor starts a burst, so the next one starts at max(B+T, E+1) and
+    # writes every tap.
+    cfg = m.CONFIGS["NRX_CFG_LR_P8"]
+    taps = cfg.taps
+    first = 23  # the third burst of both groups, loaded at 5
+    for frozen in (0b0111, 0b1110):
+        for k in range(taps):
+            cut = first + k + 1
+            stim = Stimulus(cfg, 70, seed=12)
+            stim.preset = [1] * 71
+            for e in range(1, stim.edges + 1):
+                stim.ctrl[e] = ad.AdaptCtrl(freeze=frozen if e >= cut else 0b0110,
+                                            step=(2, 8, 8, 2), bank_interval=0)
+            seen, _ = compare(stim)
+            writes = sorted(e for e in seen if seen[e]["bank"].write)
+            # the cut burst starts at the swap edge of the one before
+            assert seen[first - 1]["bank"].swap and seen[first - 1]["bank"].tap == taps - 1
+            assert [seen[e]["bank"].tap for e in range(first, cut)] == list(range(k + 1))
+            start = max(first + taps, cut + 1)
+            after = [e for e in writes if e >= cut]
+            assert after[:taps] == list(range(start, start + taps)), (frozen, k, after[:taps])
+            assert [seen[e]["bank"].tap for e in after[:taps]] == list(range(taps))
+            assert [seen[e]["bank"].swap for e in after[:taps]] == [0] * (taps - 1) + [1]
 
 
 def bank_after(stim, seen):

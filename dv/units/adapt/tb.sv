@@ -707,7 +707,7 @@ module tb;
       end else if (m_burst >= 0) begin
         m_burst = burst_last() ? -1 : burst_next();
       end
-      if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || start) begin
+      if (!(run[Ffe] || run[Gain]) || load[Ffe] || load[Gain] || (start && !ended)) begin
         m_timer = 0;
       end else if ((live[Ffe] || live[Gain]) && m_timer < 65535) begin
         m_timer++;
