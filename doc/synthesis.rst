@@ -58,13 +58,18 @@ Long-reach   ``make synth-nrx_top_lr``  2,775,251  378,029     +16.6     +16.4  
 Low-latency  ``make synth-nrx_top_ll``  697,206    97,785      +114.8    +70.9     ``u_cdr.u_filter.prop_q`` to ``u_cdr.u_lock.total_q``
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
-The low-latency build was run on the final RTL. The long-reach build was run
-on it except its last change, which registers the settle window's bounds one
-edge ahead of their use. Without the bounds the low-latency build missed the
-clock by 57.0 ps by endpoint timing from the ``settle_window`` field of the
-adapt control register to ``u_adapt.u_settle.settled_q``, and that stage now
-has +249.4 ps. The long-reach worst path ends at the engine's copy of the
-active bank, which a burst after a cut reads. The worst
+Both builds were run before the engine's last two changes, which clear its
+bank timer only when a burst starts and compare the timer ahead of the live
+groups. The long-reach build was also run before the change that registers
+the settle window's bounds one edge ahead of their use. Without the bounds
+the low-latency build missed the clock by 57.0 ps by endpoint timing from the
+``settle_window`` field of the adapt control register to
+``u_adapt.u_settle.settled_q``, and that stage now has +249.4 ps. The long-reach worst path ends at the engine's copy of the
+active bank, which a burst after a cut reads. The datapath reset reached it
+through the live groups, the interval formed from them and the timer's
+comparison. The timer is now compared from registers alone, and the live
+groups pick one result, so the copy's stage has +1005.8 ps in the unit run
+(``make synth-unit UNIT=nrx_adapt``). The worst
 path of the layout estimate runs from ``u_ffe.active_q`` to a slot's
 ``group_q`` in both. The clock
 recovery's wrap is taken from the ends of the code range, which moved the
@@ -81,7 +86,7 @@ Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +118.7     +141.9
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +69.3      +139.2
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
 Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
@@ -91,9 +96,10 @@ Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
 rows were run on the final RTL, and the other units, whose own files did not change
 in the last round, on the tree before it. The adaptation's worst path runs
-from the wrapper's ``dp_rst_q`` to ``copy_q`` by endpoint timing and from
-``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by the layout estimate, and the MLSE's from
-``alpha_q`` to ``forward_q`` of a window.
+from one bit of the top level's accumulator to another by both endpoint
+timing and the layout estimate, through the level's sum, its overflow and
+the hold of the outer pair, and the MLSE's from ``alpha_q`` to ``forward_q``
+of a window.
 
 Gate level
 ----------

@@ -404,10 +404,16 @@ module nrx_adapt
   // active values, and no swap activates a tap of the cut burst.
   localparam int unsigned Adapted = Taps - 2;
   localparam int unsigned FirstAdapted = (Pre == 1) ? 2 : 0;
+  localparam int unsigned LongestFfe = (Adapted < Taps) ? Adapted : Taps;
+  localparam int unsigned LongestGain = (Taps > 3) ? 3 : Taps;
 
-  logic   [CountW-1:0]                 interval;
-  logic   [CountW-1:0]                 longest;  // longest burst of the live groups
   logic   [CountW-1:0]                 timer_q;
+  logic                                wide;  // a cut is pending or a burst of every tap runs
+  logic                                reach_bank;
+  logic                                reach_all;
+  logic                                ready_ffe;
+  logic                                ready_gain;
+  logic                                ready_both;
   logic   [       1:0]                 live_groups;  // {gain, FFE} loaded and running
   logic   [       1:0]                 burst_groups_q;  // groups copied from their accumulators
   logic                                burst_post_q;  // the first post-cursor is the gain group's
@@ -432,12 +438,23 @@ module nrx_adapt
     bank_load = load[GroupFfe] || load[GroupGain];
     burst_cut = (burst_groups_q[0] && !run[GroupFfe]) || (burst_groups_q[1] && !run[GroupGain]);
     burst_end = !bank_run || bank_load || burst_cut;
-    longest = (live_groups[0] ? CountW'(Adapted) : '0) + (live_groups[1] ? CountW'(3) : '0);
-    if (longest > CountW'(Taps) || restore_q || (burst_q && burst_full_q)) begin
-      longest = CountW'(Taps);
-    end
-    interval = (ctrl_i.bank_interval > longest) ? ctrl_i.bank_interval : longest;
-    start = (live_groups != '0) && (timer_q >= interval - CountW'(1));
+
+    // The timer is compared from registers alone with the interval of each
+    // set of live groups, and the live groups then pick one result. They
+    // decode the datapath reset and the freezes, and arrive too late to
+    // form the interval ahead of the comparison.
+    wide = restore_q || (burst_q && burst_full_q);
+    reach_bank = ({1'b0, timer_q} + (CountW + 1)'(1)) >= {1'b0, ctrl_i.bank_interval};
+    reach_all = timer_q >= CountW'(Taps - 1);
+    ready_ffe = reach_bank && (wide ? reach_all : (timer_q >= CountW'(LongestFfe - 1)));
+    ready_gain = reach_bank && (wide ? reach_all : (timer_q >= CountW'(LongestGain - 1)));
+    ready_both = reach_bank && reach_all;
+    case (live_groups)
+      2'b01:   start = ready_ffe;
+      2'b10:   start = ready_gain;
+      2'b11:   start = ready_both;
+      default: start = 1'b0;
+    endcase
     // A cut edge can meet the interval of the groups left live, but no burst
     // starts there, so the timer counts on through it.
     burst_start = start && !burst_end;

@@ -437,17 +437,26 @@ register block emulated: refusals, swaps, unfreezes            ``make test TESTS
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
-synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +40.7 ps endpoint, +21.3 ps estimate, 21,649 cells
+synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +69.3 ps endpoint, +139.2 ps estimate, 21,790 cells
 =============================================================  ====================================================  ======================================================
 
 The synthesis row's worst path, by both endpoint timing and the layout
-estimate, runs from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, through
-the start-up error into a tap's signed step. The first post-cursor's
-accumulator forms the sum with its FFE step and the sum with its tie side by
-side, and F selects between them after saturation. F is decoded from the
-datapath reset and the freezes, and when it chose the step ahead of the adder
-the run failed by 72.4 ps on that path. The harness registers every input of
-the engine, ``data_step_i`` included.
+estimate, runs from ``level_acc_q`` to ``level_acc_q`` through the top
+level's sum, its overflow and the hold of the outer pair. The run places the
+level sums as ripple adders, because the slack allows it. Two decodes of the
+datapath reset and the freezes enter late on purpose:
+
+- The first post-cursor's accumulator forms the sum with its FFE step and
+  the sum with its tie side by side, and F selects between them after
+  saturation. When F chose the step ahead of the adder, the run failed by
+  72.4 ps from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``.
+- The bank timer is compared from registers alone with the interval of each
+  set of live groups, and the live groups pick one result. When they formed
+  the interval ahead of the comparison, the path from the harness's
+  ``dp_rst_q`` to ``copy_q`` was the worst at +118.7 ps, and the copy's stage
+  now has +1005.8 ps.
+
+The harness registers every input of the engine, ``data_step_i`` included.
 
 The converge lines run the engine with ``nrx_ffe``, ``nrx_levels`` and
 ``nrx_dfe_la`` at P = 128 on the symbol-spaced pulse of the lane's channel
