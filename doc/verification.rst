@@ -423,9 +423,11 @@ Mutants
 
 ``make mutants`` applies each one-line fault of the mutant table to a copy of
 the RTL and runs its test, and ``make test`` runs the rows marked for CI. The
-table holds 33 rows, 16 in control logic. ``make mutants-ci`` on the final
-RTL gives 31 killed and 2 proved equivalent, with no waiver. Row 46 was taken
-out because the registered settle bounds rewrote its line. The mutant notes give each row's analysis.
+table holds 35 rows, 17 in control logic: 31 killed, 3 proved equivalent and
+1 waived (row 31), with no survivor. The rows of the engine were last run on
+the present RTL and the others before the settle logic moved to its own
+file, which left their files as they were. The mutant notes give each row's
+analysis and the run.
 
 Verilator
 ---------
