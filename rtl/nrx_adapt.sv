@@ -404,8 +404,7 @@ module nrx_adapt
   // active values, and no swap activates a tap of the cut burst.
   localparam int unsigned Adapted = Taps - 2;
   localparam int unsigned FirstAdapted = (Pre == 1) ? 2 : 0;
-  localparam int unsigned LongestFfe = (Adapted < Taps) ? Adapted : Taps;
-  localparam int unsigned LongestGain = (Taps > 3) ? 3 : Taps;
+  localparam int unsigned GainBurst = 3;  // longest burst of the gain group alone
 
   logic   [CountW-1:0]                 timer_q;
   logic                                wide;  // a cut is pending or a burst of every tap runs
@@ -446,8 +445,8 @@ module nrx_adapt
     wide = restore_q || (burst_q && burst_full_q);
     reach_bank = ({1'b0, timer_q} + (CountW + 1)'(1)) >= {1'b0, ctrl_i.bank_interval};
     reach_all = timer_q >= CountW'(Taps - 1);
-    ready_ffe = reach_bank && (wide ? reach_all : (timer_q >= CountW'(LongestFfe - 1)));
-    ready_gain = reach_bank && (wide ? reach_all : (timer_q >= CountW'(LongestGain - 1)));
+    ready_ffe = reach_bank && (wide ? reach_all : (timer_q >= CountW'(Adapted - 1)));
+    ready_gain = reach_bank && (wide ? reach_all : (timer_q >= CountW'(GainBurst - 1)));
     ready_both = reach_bank && reach_all;
     case (live_groups)
       2'b01:   start = ready_ffe;
