@@ -58,9 +58,9 @@ Long-reach   ``make synth-nrx_top_lr``  2,775,251  378,029     +16.6     +16.4  
 Low-latency  ``make synth-nrx_top_ll``  697,206    97,785      +114.8    +70.9     ``u_cdr.u_filter.prop_q`` to ``u_cdr.u_lock.total_q``
 ===========  =========================  =========  ==========  ========  ========  =============================================
 
-Both builds were run before the engine's last two changes, which clear its
-bank timer only when a burst starts and compare the timer ahead of the live
-groups. The long-reach build was also run before the change that registers
+Both builds were run before the engine's last three changes, which clear
+its bank timer only when a burst starts, compare the timer ahead of the live
+groups and split the level sums. The long-reach build was also run before the change that registers
 the settle window's bounds one edge ahead of their use. Without the bounds
 the low-latency build missed the clock by 57.0 ps by endpoint timing from the
 ``settle_window`` field of the adapt control register to
@@ -68,7 +68,7 @@ the low-latency build missed the clock by 57.0 ps by endpoint timing from the
 active bank, which a burst after a cut reads. The datapath reset reached it
 through the live groups, the interval formed from them and the timer's
 comparison. The timer is now compared from registers alone, and the live
-groups pick one result, so the copy's stage has +1005.8 ps in the unit run
+groups pick one result, so the copy's stage has +835.7 ps in the unit run
 (``make synth-unit UNIT=nrx_adapt``). The worst
 path of the layout estimate runs from ``u_ffe.active_q`` to a slot's
 ``group_q`` in both. The clock
@@ -86,7 +86,7 @@ Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +69.3      +139.2
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +50.0      +69.6
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
 Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
@@ -96,10 +96,9 @@ Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
 rows were run on the final RTL, and the other units, whose own files did not change
 in the last round, on the tree before it. The adaptation's worst path runs
-from one bit of the top level's accumulator to another by both endpoint
-timing and the layout estimate, through the level's sum, its overflow and
-the hold of the outer pair, and the MLSE's from ``alpha_q`` to ``forward_q``
-of a window.
+from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by both endpoint timing
+and the layout estimate, and the MLSE's from ``alpha_q`` to ``forward_q`` of
+a window.
 
 Gate level
 ----------
@@ -165,9 +164,9 @@ Known issues
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
   stage, the MLSE window, the engine's start-up error) moves by 100 ps or
-  more between runs after small changes elsewhere. The engine's estimate on
-  ``u_error.tap_delta_q`` went from +156.1 to +21.3 ps when only
-  ``nrx_adapt`` and its harness changed.
+  more between runs after small changes elsewhere. The engine's endpoint
+  timing on ``u_error.tap_delta_q`` went from +226.1 to +50.0 ps when only
+  the bank timer and the level sums of ``nrx_adapt`` changed.
 - Only the proof configurations are laid out. The P = 128 builds are not.
 - The macro has one typical Liberty view, read at both corners.
 - Metal 5 is blocked along the macro's edges, because the kit's abstract puts

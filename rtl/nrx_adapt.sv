@@ -324,6 +324,14 @@ module nrx_adapt
   // LEVEL ACCUMULATORS
   // A coupled outer update moves both outer levels or neither, so that their
   // span stays exact when one of them would saturate.
+  //
+  // Each sum is split below the step's sign bit. The upper part and its
+  // overflow are formed for both carries from the registers, and the carry of
+  // the lower part picks one, so the outer pair's hold waits on a short carry
+  // rather than on the whole sum.
+  localparam int unsigned LevelLowW = Frac + 2;
+  localparam int unsigned LevelHighW = LevelAccW - LevelLowW + 1;  // with the sum's extra bit
+
   level_acc_t [NRX_LEVELS-1:0] level_acc_q;
   level_acc_t [NRX_LEVELS-1:0] level_acc_d;
   logic       [NRX_LEVELS-1:0] level_over;
@@ -331,13 +339,25 @@ module nrx_adapt
 
   always_comb begin
     for (int m = 0; m < NRX_LEVELS; m++) begin
-      logic signed [LevelAccW:0] sum;
-      sum = (LevelAccW + 1)'(level_acc_q[m]) + (LevelAccW + 1)'($signed(level_delta[m]));
-      level_over[m] = (sum[LevelAccW] != sum[LevelAccW-1]);
+      logic        [   LevelLowW:0] low;  // lower sum and its carry
+      logic signed [LevelHighW-1:0] high_base;
+      logic signed [LevelHighW-1:0] high_carry;
+      logic signed [LevelHighW-1:0] high;
+      logic                         over_base;
+      logic                         over_carry;
+
+      low = {1'b0, level_acc_q[m][LevelLowW-1:0]} + {1'b0, level_delta[m][LevelLowW-1:0]};
+      high_base = LevelHighW'($signed(level_acc_q[m][LevelAccW-1:LevelLowW])) -
+          LevelHighW'(level_delta[m][LevelLowW]);
+      high_carry = high_base + LevelHighW'(1);
+      over_base = high_base[LevelHighW-1] != high_base[LevelHighW-2];
+      over_carry = high_carry[LevelHighW-1] != high_carry[LevelHighW-2];
+      high = low[LevelLowW] ? high_carry : high_base;
+      level_over[m] = low[LevelLowW] ? over_carry : over_base;
       if (level_over[m]) begin
-        level_acc_d[m] = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
+        level_acc_d[m] = {high[LevelHighW-1], {(LevelAccW - 1) {!high[LevelHighW-1]}}};
       end else begin
-        level_acc_d[m] = sum[LevelAccW-1:0];
+        level_acc_d[m] = {high[LevelHighW-2:0], low[LevelLowW-1:0]};
       end
     end
     pair_held = word_couple && !word_blind && (level_over[0] || level_over[NRX_LEVELS-1]);

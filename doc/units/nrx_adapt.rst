@@ -437,24 +437,28 @@ register block emulated: refusals, swaps, unfreezes            ``make test TESTS
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
-synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +69.3 ps endpoint, +139.2 ps estimate, 21,790 cells
+synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +50.0 ps endpoint, +69.6 ps estimate, 21,797 cells
 =============================================================  ====================================================  ======================================================
 
 The synthesis row's worst path, by both endpoint timing and the layout
-estimate, runs from ``level_acc_q`` to ``level_acc_q`` through the top
-level's sum, its overflow and the hold of the outer pair. The run places the
-level sums as ripple adders, because the slack allows it. Two decodes of the
-datapath reset and the freezes enter late on purpose:
+estimate, runs from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, through
+the start-up error into a tap's signed step. Three structures keep late or
+long logic off the register inputs:
 
 - The first post-cursor's accumulator forms the sum with its FFE step and
   the sum with its tie side by side, and F selects between them after
-  saturation. When F chose the step ahead of the adder, the run failed by
-  72.4 ps from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``.
+  saturation. F is decoded from the datapath reset and the freezes, and when
+  it chose the step ahead of the adder the run failed by 72.4 ps on the
+  path above.
 - The bank timer is compared from registers alone with the interval of each
-  set of live groups, and the live groups pick one result. When they formed
-  the interval ahead of the comparison, the path from the harness's
-  ``dp_rst_q`` to ``copy_q`` was the worst at +118.7 ps, and the copy's stage
-  now has +1005.8 ps.
+  set of live groups, and the live groups, decoded the same way, pick one
+  result. When they formed the interval ahead of the comparison, the path
+  from the harness's ``dp_rst_q`` to ``copy_q`` was the worst at +118.7 ps.
+  The copy's stage now has +835.7 ps.
+- A level sum is split below the step's sign bit, and the upper part and
+  its overflow are formed for both carries of the lower part. The hold of
+  the outer pair then waits on a 17-bit carry instead of the whole 23-bit
+  sum. The stage had +69.3 ps as a whole sum and has +548.3 ps split.
 
 The harness registers every input of the engine, ``data_step_i`` included.
 
