@@ -260,5 +260,6 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - Mutant row 31 (the reset value of the engine's tap reference copy) is
   waived as unobservable, but a change of `preset_i` to 0 while the gain
   group runs, before the FFE group has ever loaded, reads the first
-  post-cursor's reset copy at a window end. No test covers that case (mutant
-  notes).
+  post-cursor's reset copy at a window end, and a probe saw the planted
+  engine clear `settled` there. No test in the list covers that case
+  (mutant notes).
