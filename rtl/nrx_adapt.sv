@@ -324,6 +324,14 @@ module nrx_adapt
   // LEVEL ACCUMULATORS
   // A coupled outer update moves both outer levels or neither, so that their
   // span stays exact when one of them would saturate.
+  //
+  // Each sum is split below the step's sign bit. The upper part and its
+  // overflow are formed for both carries from the registers, and the carry of
+  // the lower part picks one, so the outer pair's hold waits on a short carry
+  // rather than on the whole sum.
+  localparam int unsigned LevelLowW = Frac + 2;
+  localparam int unsigned LevelHighW = LevelAccW - LevelLowW + 1;  // with the sum's extra bit
+
   level_acc_t [NRX_LEVELS-1:0] level_acc_q;
   level_acc_t [NRX_LEVELS-1:0] level_acc_d;
   logic       [NRX_LEVELS-1:0] level_over;
@@ -331,13 +339,25 @@ module nrx_adapt
 
   always_comb begin
     for (int m = 0; m < NRX_LEVELS; m++) begin
-      logic signed [LevelAccW:0] sum;
-      sum = (LevelAccW + 1)'(level_acc_q[m]) + (LevelAccW + 1)'($signed(level_delta[m]));
-      level_over[m] = (sum[LevelAccW] != sum[LevelAccW-1]);
+      logic        [   LevelLowW:0] low;  // lower sum and its carry
+      logic signed [LevelHighW-1:0] high_base;
+      logic signed [LevelHighW-1:0] high_carry;
+      logic signed [LevelHighW-1:0] high;
+      logic                         over_base;
+      logic                         over_carry;
+
+      low = {1'b0, level_acc_q[m][LevelLowW-1:0]} + {1'b0, level_delta[m][LevelLowW-1:0]};
+      high_base = LevelHighW'($signed(level_acc_q[m][LevelAccW-1:LevelLowW])) -
+          LevelHighW'(level_delta[m][LevelLowW]);
+      high_carry = high_base + LevelHighW'(1);
+      over_base = high_base[LevelHighW-1] != high_base[LevelHighW-2];
+      over_carry = high_carry[LevelHighW-1] != high_carry[LevelHighW-2];
+      high = low[LevelLowW] ? high_carry : high_base;
+      level_over[m] = low[LevelLowW] ? over_carry : over_base;
       if (level_over[m]) begin
-        level_acc_d[m] = {sum[LevelAccW], {(LevelAccW - 1) {!sum[LevelAccW]}}};
+        level_acc_d[m] = {high[LevelHighW-1], {(LevelAccW - 1) {!high[LevelHighW-1]}}};
       end else begin
-        level_acc_d[m] = sum[LevelAccW-1:0];
+        level_acc_d[m] = {high[LevelHighW-2:0], low[LevelLowW-1:0]};
       end
     end
     pair_held = word_couple && !word_blind && (level_over[0] || level_over[NRX_LEVELS-1]);
@@ -404,10 +424,15 @@ module nrx_adapt
   // active values, and no swap activates a tap of the cut burst.
   localparam int unsigned Adapted = Taps - 2;
   localparam int unsigned FirstAdapted = (Pre == 1) ? 2 : 0;
+  localparam int unsigned GainBurst = 3;  // longest burst of the gain group alone
 
-  logic   [CountW-1:0]                 interval;
-  logic   [CountW-1:0]                 longest;  // longest burst of the live groups
   logic   [CountW-1:0]                 timer_q;
+  logic                                wide;  // a cut is pending or a burst of every tap runs
+  logic                                reach_bank;
+  logic                                reach_all;
+  logic                                ready_ffe;
+  logic                                ready_gain;
+  logic                                ready_both;
   logic   [       1:0]                 live_groups;  // {gain, FFE} loaded and running
   logic   [       1:0]                 burst_groups_q;  // groups copied from their accumulators
   logic                                burst_post_q;  // the first post-cursor is the gain group's
@@ -418,6 +443,7 @@ module nrx_adapt
   logic                                burst_cut;
   logic                                burst_end;
   logic                                start;
+  logic                                burst_start;  // a burst starts at this edge
   logic                                burst_q;
   logic                                last;
   index_t                              index_q;
@@ -431,12 +457,26 @@ module nrx_adapt
     bank_load = load[GroupFfe] || load[GroupGain];
     burst_cut = (burst_groups_q[0] && !run[GroupFfe]) || (burst_groups_q[1] && !run[GroupGain]);
     burst_end = !bank_run || bank_load || burst_cut;
-    longest = (live_groups[0] ? CountW'(Adapted) : '0) + (live_groups[1] ? CountW'(3) : '0);
-    if (longest > CountW'(Taps) || restore_q || (burst_q && burst_full_q)) begin
-      longest = CountW'(Taps);
-    end
-    interval = (ctrl_i.bank_interval > longest) ? ctrl_i.bank_interval : longest;
-    start = (live_groups != '0) && (timer_q >= interval - CountW'(1));
+
+    // The timer is compared from registers alone with the interval of each
+    // set of live groups, and the live groups then pick one result. They
+    // decode the datapath reset and the freezes, and arrive too late to
+    // form the interval ahead of the comparison.
+    wide = restore_q || (burst_q && burst_full_q);
+    reach_bank = ({1'b0, timer_q} + (CountW + 1)'(1)) >= {1'b0, ctrl_i.bank_interval};
+    reach_all = timer_q >= CountW'(Taps - 1);
+    ready_ffe = reach_bank && (wide ? reach_all : (timer_q >= CountW'(Adapted - 1)));
+    ready_gain = reach_bank && (wide ? reach_all : (timer_q >= CountW'(GainBurst - 1)));
+    ready_both = reach_bank && reach_all;
+    case (live_groups)
+      2'b01:   start = ready_ffe;
+      2'b10:   start = ready_gain;
+      2'b11:   start = ready_both;
+      default: start = 1'b0;
+    endcase
+    // A cut edge can meet the interval of the groups left live, but no burst
+    // starts there, so the timer counts on through it.
+    burst_start = start && !burst_end;
 
     if (restore_q) begin
       first_index = '0;
@@ -464,7 +504,7 @@ module nrx_adapt
       restore_q      <= 1'b0;
       index_q        <= '0;
     end else begin
-      if (!bank_run || bank_load || start) begin
+      if (!bank_run || bank_load || burst_start) begin
         timer_q <= '0;
       end else if ((live_groups != '0) && (timer_q != '1)) begin
         timer_q <= timer_q + CountW'(1);

@@ -317,7 +317,8 @@ or all T taps after a cut (below). With M the longest burst the live groups
 can have (T-2 for the FFE group alone, 3 for the gain group alone, T for
 both, and T while a cut is pending or a burst of all T taps runs) and
 I = max(``bank_interval``, M), it starts at edge B when a tap group is live
-and the timer before B is I-1 or more. A change of preset inside a burst
+and the timer before B is I-1 or more. No burst starts at an edge at which a
+burst is cut or a tap group loads. A change of preset inside a burst
 therefore never starts the next burst before it ends. At B the engine copies
 the integer parts of the C(t) of the groups live at B as they stood before
 B, and the values on ``active_i`` before B for the other taps. After edge B+i
@@ -335,7 +336,8 @@ of the last write, therefore gives no swap either. From the cut until a burst
 ends with its swap, a cut is pending, and every burst that starts then
 writes all T taps, those of the groups not live at its start with their
 active values, so a swap never activates a tap that a cut burst left in the
-shadow bank. Such a burst also overwrites a shadow value that APB wrote
+shadow bank. A burst that starts on the edge of that swap still writes all
+T taps. A burst of all T taps also overwrites a shadow value that APB wrote
 without a swap. With the gain group frozen the bursts are those of the FFE
 group alone, and the main cursor and the first pre-cursor keep their values.
 
@@ -430,21 +432,35 @@ Check                                                          Make target      
 =============================================================  ====================================================  ======================================================
 reference model on every cycle, random stimulus, every branch  ``make test TESTS='adapt_unit_random*'``              pass at LR P = 8, LL P = 8 and 4, P = 128
 freeze on each write of a burst, no swap, whole active banks   ``make test TESTS='adapt_unit_freeze_burst*'``        pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
+cut at each write, interval 0, next burst by the timer rule     ``make test TESTS='adapt_unit_cut_timer*'``           pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
 register block emulated: refusals, swaps, unfreezes            ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen
 FFE no-mix with the engine as writer                           ``make formal-ffe_no_mix``                            proved
-synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +40.7 ps endpoint, +21.3 ps estimate, 21,649 cells
+synthesis alone, LR, P = 128, slow corner                      ``make synth-unit UNIT=nrx_adapt``                    meets: +50.0 ps endpoint, +69.6 ps estimate, 21,797 cells
 =============================================================  ====================================================  ======================================================
 
 The synthesis row's worst path, by both endpoint timing and the layout
 estimate, runs from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q``, through
-the start-up error into a tap's signed step. The first post-cursor's
-accumulator forms the sum with its FFE step and the sum with its tie side by
-side, and F selects between them after saturation. F is decoded from the
-datapath reset and the freezes, and when it chose the step ahead of the adder
-the run failed by 72.4 ps on that path. The harness registers every input of
-the engine, ``data_step_i`` included.
+the start-up error into a tap's signed step. Three structures keep late or
+long logic off the register inputs:
+
+- The first post-cursor's accumulator forms the sum with its FFE step and
+  the sum with its tie side by side, and F selects between them after
+  saturation. F is decoded from the datapath reset and the freezes, and when
+  it chose the step ahead of the adder the run failed by 72.4 ps on the
+  path above.
+- The bank timer is compared from registers alone with the interval of each
+  set of live groups, and the live groups, decoded the same way, pick one
+  result. When they formed the interval ahead of the comparison, the path
+  from the harness's ``dp_rst_q`` to ``copy_q`` was the worst at +118.7 ps.
+  The copy's stage now has +835.7 ps.
+- A level sum is split below the step's sign bit, and the upper part and
+  its overflow are formed for both carries of the lower part. The hold of
+  the outer pair then waits on a 17-bit carry instead of the whole 23-bit
+  sum. The stage had +69.3 ps as a whole sum and has +548.3 ps split.
+
+The harness registers every input of the engine, ``data_step_i`` included.
 
 The converge lines run the engine with ``nrx_ffe``, ``nrx_levels`` and
 ``nrx_dfe_la`` at P = 128 on the symbol-spaced pulse of the lane's channel
