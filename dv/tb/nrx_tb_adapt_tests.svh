@@ -371,6 +371,110 @@ task automatic test_adapt_swap_same_edge(longint seed);
   adapt_stream_stop(words);
 endtask
 
+// BANK TIMER AFTER A CUT
+// With a bank interval of 0 and every group released at W, both tap groups
+// load at W+5 and bursts of all T taps start at W+5+jT, each swapping at its
+// start plus T. For every k from 1 to T-1 the FFE group is frozen by a write
+// completing at B+k-1, which cuts the burst that starts at B at B+k. The
+// timer goes on counting from B, so the next burst (all T taps, a cut being
+// pending) starts at B+T and swaps at B+2T. A swap at S sets the SWAP status
+// at S+1, so the testbench sees the interrupt at S+2. lane.SWAP_COUNT, read
+// to clear at B+2T and read again at B+2T+2, must hold that swap alone. The
+// cut at B+T meets the start of the next burst and is left out.
+task automatic test_adapt_bank_cut(longint seed);
+  localparam longint T = longint'(ADAPT_TAPS);
+  localparam logic [31:0] IRQ_SWAP = 32'h2;
+  longint      words;
+  longint      release_edge;
+  longint      burst_edge;
+  longint      done;
+  longint      seen;
+  longint      expected;
+  longint      before_swap;
+  longint      after_swap;
+  logic [31:0] frozen;
+  logic [31:0] released;
+  logic [31:0] value;
+  int          wrong;
+  bit          err;
+
+  adapt_stream_start(seed, 20000, words);
+  reg_write("seq.CTRL", SEQ_ADAPT_MANUAL);
+  reg_write("adapt.INTERVAL", 32'h0);
+  reg_write("lane.IRQ_ENABLE", IRQ_SWAP);
+  frozen = adapt_ctrl(3'b111, 8, 8, 8, 10, 1) | 32'((1 << NRX_GROUPS) - 1);
+  released = frozen & ~32'((1 << NRX_GROUPS) - 1);
+  wrong = 0;
+
+  for (longint k = 1; k < T; k++) begin
+    reg_write("adapt.CTRL", frozen);
+    wait_words(2 * T + 8);
+    reg_write("lane.IRQ_STATUS", IRQ_SWAP);
+
+    // first swap after the release
+    timed_write("adapt.CTRL", released, release_edge);
+    expected = release_edge + 5 + 2 * T + 2;
+    seen = -1;
+    while (edge_count <= expected + T) begin
+      @(posedge clk);
+      if (irq === 1'b1) begin
+        seen = edge_count;
+        break;
+      end
+    end
+    if (seen != expected) begin
+      fail($sformatf("k = %0d: first swap after the release seen at edge %0d, expected %0d",
+                     k, seen, expected));
+      wrong++;
+      continue;
+    end
+
+    // cut the fourth burst at B+k
+    burst_edge = release_edge + 5 + 4 * T;
+    wait_edge(burst_edge + k - 3);
+    timed_write("adapt.CTRL", released | 32'h1, done);
+    if (done != burst_edge + k - 1) begin
+      $fatal(1, "the freeze completed at edge %0d, not at %0d", done, burst_edge + k - 1);
+    end
+    reg_write("lane.IRQ_STATUS", IRQ_SWAP);
+
+    // the next swap, on the interrupt and in the counter
+    expected = burst_edge + 2 * T + 2;
+    fork
+      begin
+        seen = -1;
+        while (edge_count <= expected + T) begin
+          @(posedge clk);
+          if (irq === 1'b1) begin
+            seen = edge_count;
+            break;
+          end
+        end
+      end
+      begin
+        wait_edge(expected - 4);
+        apb_transfer(1'b0, reg_addr("lane.SWAP_COUNT")[11:0], 32'h0, 4'h0, value, err, done);
+        before_swap = longint'(value);
+        if (err) fail("a read of lane.SWAP_COUNT ended with PSLVERR");
+        apb_transfer(1'b0, reg_addr("lane.SWAP_COUNT")[11:0], 32'h0, 4'h0, value, err, done);
+        after_swap = longint'(value);
+        if (err) fail("a read of lane.SWAP_COUNT ended with PSLVERR");
+      end
+    join
+    $display("k = %0d: burst at edge %0d cut at %0d, next swap seen at %0d (expected %0d), lane.SWAP_COUNT %0d then %0d",
+             k, burst_edge, burst_edge + k, seen, expected, before_swap, after_swap);
+    if (seen != expected || after_swap != 1) begin
+      fail($sformatf(
+           "k = %0d: the burst cut at B+%0d swapped next at B+%0d, expected B+%0d (lane.SWAP_COUNT %0d from B+%0d to B+%0d)",
+           k, k, seen - 2 - burst_edge, 2 * T, after_swap, 2 * T, 2 * T + 2));
+      wrong++;
+    end
+  end
+  reg_write("adapt.CTRL", frozen);
+  $display("bank timer after a cut: %0d of %0d cut positions off the rule", wrong, T - 1);
+  adapt_stream_stop(words);
+endtask
+
 // CONVERGENCE FROM THE RESET COEFFICIENTS
 // Software does what the sequencer does: the gain loop runs first, then the
 // groups are released in the sequencer's order, each once the one before has
@@ -542,6 +646,7 @@ task automatic run_adapt_test(string test, longint seed);
     "adapt_cold": test_adapt_cold(seed);
     "adapt_owned": test_adapt_owned(seed);
     "adapt_swap_same_edge": test_adapt_swap_same_edge(seed);
+    "adapt_bank_cut": test_adapt_bank_cut(seed);
     "adapt_converge": test_adapt_converge(seed);
     default: $fatal(1, "unknown test %s", test);
   endcase
