@@ -704,6 +704,143 @@ task automatic test_cdr_acquire(longint seed);
            cdr_ppm, first_start, first_start + start_count - 1, starts, worst, budget);
 endtask
 
+// RETRY KICK AGAINST THE LINE
+// The search runs with the detector gated, so the code moves by the frequency
+// and by the kick alone. The grid step is the line's frequency, or its half
+// where that does not fit the 16-bit step, and the dwell takes every point off
+// the line through whole UI. The search therefore sits on the line's point
+// where the first point, at a held code, left it, and manual mode moves the
+// code within that point so that this is the eye centre. The survey then
+// chooses the line's point. A lock error of 0, written once the approach has
+// begun, fails the approach's dwell there, so the search kicks and dwells on
+// the point once more. The phase register is read in the middle of both
+// dwells, and between the reads the instant must move against the line by
+// half a UI. The grid value is the line's frequency rounded to 2^-16 of a
+// step, which moves the instant by less than 0.01 step over the span, so the
+// tolerance of 1/16 step stays far below the 0.8 step that 8 words of a
+// 200 ppm line give at P = 8.
+task automatic test_cdr_retry_kick(longint seed);
+  longint      dwell;
+  longint      step;
+  longint      parts;
+  longint      points;
+  longint      line_value;
+  longint      best_index;
+  longint      search_edge;
+  longint      first_edge;
+  longint      second_edge;
+  longint      first_unwrapped;
+  longint      second_unwrapped;
+  longint      wraps;
+  longint      big_steps;
+  int          shift;
+  real         centre;
+  real         drift;
+  real         turns;
+  real         measured;
+  real         moved;
+  real         tolerance;
+  logic [31:0] value;
+  logic [31:0] first_phase;
+  logic [31:0] second_phase;
+  logic [ 5:0] code_before;
+  bit          err;
+
+  cdr_start(longint'(limit("cycle_budget", 4000.0)));
+  dwell = longint'(limit("search_dwell", 625.0));
+  drift = real'(P) * POINTS_PER_UI * cdr_ppm * 1.0e-6;  // code steps a word against a held code
+  line_value = longint'($signed(cdr_freq_value(cdr_ppm)[23:0]));
+  step = line_value < 0 ? -line_value : line_value;
+  parts = 1;
+  while (step / parts > 65535 || step % parts != 0) parts++;
+  step = step / parts;
+  turns = real'(dwell) * drift / real'(parts) / POINTS_PER_UI;
+  if (turns - $floor(turns + 0.5) > 1.0e-6 || $floor(turns + 0.5) - turns > 1.0e-6) begin
+    $fatal(1, "a dwell of %0d words moves a grid step by %0.4f UI, not a whole number", dwell, turns);
+  end
+  points = longint'($floor(300.0e-6 * P * POINTS_PER_UI * 65536.0)) / step;
+  best_index = line_value > 0 ? parts : points + parts;
+  tolerance = limit("kick_tolerance_steps", 0.0625);
+  reg_write("cdr.SEARCH", {16'(dwell), 16'(step)});
+  reg_write("cdr.LOCK", 32'h0000_FFFF);
+
+  // search from near the eye centre with the detector gated
+  cdr_rewind();
+  timed_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0) | 32'h2, search_edge);
+  $display("search from stream word %0d at eye offset %0.3f UI, grid step %0d to +-%0d, dwell %0d words",
+           current_word, cdr_offset_now(), step, points * step, dwell);
+
+  // The first point holds the code, and its last held word is registered
+  // about dwell + 3 + D edges after the search starts (D the front-end delay).
+  wait_edge(search_edge + dwell / 2);
+  centre = cdr_offset_now() + drift / POINTS_PER_UI * real'(search_edge + dwell + 3 + D - edge_count);
+  shift = -int'($floor(centre * POINTS_PER_UI + 0.5));
+  shift = ((shift % 64) + 64 + 32) % 64 - 32;
+  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b1, 6'(int'(interp_code) + shift)) | 32'h2);
+  wait_words(16);
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0) | 32'h2);
+  $display("code moved by %0d steps in the first point, whose end was to fall %0.3f UI from the eye centre",
+           shift, centre - $floor(centre + 0.5));
+
+  // the approach's dwell on the line's point fails
+  wait_edge(search_edge + (2 * points + 1) * dwell + dwell / 2);
+  reg_write("cdr.DENSITY", cdr_density(8'd0));
+  wait_edge(search_edge + (2 * points + 1 + best_index) * dwell + dwell / 2);
+  apb_transfer(1'b0, reg_addr("cdr.PHASE")[11:0], 32'h0, 4'h0, first_phase, err, first_edge);
+  first_unwrapped = phase_now;
+  if (err) fail("the read of cdr.PHASE ended with PSLVERR");
+  reg_read("cdr.FREQ", value);
+  if (longint'($signed(value[23:0])) != line_value) begin
+    fail($sformatf("the approach dwells at frequency %0d, not on the line's point %0d",
+                   $signed(value[23:0]), line_value));
+    return;
+  end
+  reg_read("cdr.SEARCH_BEST", value);
+  $display("approach on the line's point %0d, survey's best count %0d", line_value, value[23:0]);
+
+  // every code change within the step limit through the kick
+  big_steps = 0;
+  code_before = interp_code;
+  while (edge_count < search_edge + (2 * points + 2 + best_index) * dwell + dwell / 2) begin
+    @(posedge clk);
+    if ($signed(6'(interp_code - code_before)) > 4 || $signed(6'(interp_code - code_before)) < -4) begin
+      big_steps++;
+    end
+    code_before = interp_code;
+  end
+  apb_transfer(1'b0, reg_addr("cdr.PHASE")[11:0], 32'h0, 4'h0, second_phase, err, second_edge);
+  second_unwrapped = phase_now;
+  if (err) fail("the read of cdr.PHASE ended with PSLVERR");
+  reg_read("cdr.STATUS", value);
+  if (value[9]) fail("the search locked on the approach instead of kicking");
+  reg_read("cdr.FREQ", value);
+  if (longint'($signed(value[23:0])) != line_value) begin
+    fail("the search left the line's point before the retry dwell ended");
+  end
+
+  // movement of the instant against the line between the reads
+  measured = real'(longint'(second_phase[21:0]) - longint'(first_phase[21:0])) / 65536.0;
+  wraps = longint'($floor((real'(second_unwrapped - first_unwrapped) - measured) / 64.0 + 0.5));
+  measured += 64.0 * real'(wraps);
+  moved = measured * (1.0 + cdr_ppm * 1.0e-6) + real'(second_edge - first_edge) * drift;
+  $display(
+      "retry kick at %0.0f ppm: phase read at edges %0d and %0d, code moved %0.4f steps, the line %0.4f, the instant %0.4f steps against the line (expected 32 within %0.4f)",
+      cdr_ppm, first_edge, second_edge, measured, real'(second_edge - first_edge) * drift, moved,
+      tolerance);
+  if (big_steps != 0) fail($sformatf("%0d code changes above 4 steps a word", big_steps));
+  if (moved > 32.0 + tolerance || moved < 32.0 - tolerance) begin
+    fail($sformatf("the retry kick moved the instant %0.3f steps (%0.3f UI) against the line, not 32",
+                   moved, moved / POINTS_PER_UI));
+  end
+
+  // the retry dwell fails too and the search starts again
+  wait_edge(search_edge + (2 * points + 3 + best_index) * dwell + dwell / 2);
+  reg_read("cdr.FREQ", value);
+  if (value[23:0] != 24'h0) fail("the search did not start again after the failed retry dwell");
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
 // BEST GRID POINT
 // Software runs the frequency search alone on the line, with the code held at
 // its start until the search sets the frequency, a lock error of a quarter of

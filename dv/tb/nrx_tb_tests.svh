@@ -551,6 +551,7 @@ task automatic run_cdr_test(string test, longint seed);
   case (test)
     "cdr_acquire": test_cdr_acquire(seed);
     "cdr_search_grid": test_cdr_search_grid(seed);
+    "cdr_retry_kick": test_cdr_retry_kick(seed);
     "cdr_wrap": test_cdr_wrap(seed);
     "cdr_one_level": test_cdr_one_level(seed);
     "cdr_target": test_cdr_target(seed);
