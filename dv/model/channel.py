@@ -85,6 +85,19 @@ def precode(gray):
 
 # PULSE RESPONSE
 
+def raised_cosine(rolloff, span_ui=32):
+    """Raised-cosine symbol response over +-span_ui UI, 1 at the cursor and 0 at
+    every other whole UI."""
+    t = np.arange(-span_ui * POINTS_PER_UI, span_ui * POINTS_PER_UI + 1) / POINTS_PER_UI
+    denominator = 1.0 - (2.0 * rolloff * t) ** 2
+    edge = np.abs(denominator) < 1e-9
+    safe = np.where(edge, 1.0, denominator)
+    pulse = np.sinc(t) * np.cos(np.pi * rolloff * t) / safe
+    if rolloff > 0:
+        pulse = np.where(edge, np.pi / 4 * np.sinc(1.0 / (2.0 * rolloff)), pulse)
+    return pulse, span_ui * POINTS_PER_UI
+
+
 def pulse_response(params):
     loss = params["loss_db"]
     bw = params["bw_ghz"]
@@ -93,7 +106,9 @@ def pulse_response(params):
     n = span_ui * POINTS_PER_UI
     f = np.abs(np.fft.fftfreq(n, d=1.0 / fs))
 
-    if loss == 0 and bw is None:
+    if params.get("pulse") == "raised_cosine":
+        pulse, cursor = raised_cosine(params["rolloff"])
+    elif loss == 0 and bw is None:
         pulse = np.ones(POINTS_PER_UI)
         cursor = POINTS_PER_UI // 2
     else:
@@ -252,6 +267,8 @@ def build_params(args):
         bw = 45.0
     if bw is not None and bw <= 0:
         bw = None
+    if args.pulse == "raised-cosine" and args.loss_db != 0:
+        sys.exit("a raised-cosine pulse takes no insertion loss")
     params = {
         "format_version": FORMAT_VERSION,
         "baud": BAUD,
@@ -274,6 +291,10 @@ def build_params(args):
         "sj_freq_hz": args.sj_freq,
         "ppm": args.ppm,
     }
+    if args.pulse == "raised-cosine":
+        params["pulse"] = "raised_cosine"
+        params["rolloff"] = args.rolloff
+        params["bw_ghz"] = None
     return params
 
 
@@ -310,6 +331,9 @@ def main():
     parser.add_argument("--bw-ghz", type=float, default=None,
                         help="bandwidth limit corner; 45 for a lossy channel, 0 for none")
     parser.add_argument("--bw-order", type=int, default=2)
+    parser.add_argument("--pulse", choices=["loss", "raised-cosine"], default="loss",
+                        help="the pulse of the insertion loss, or a raised-cosine symbol response")
+    parser.add_argument("--rolloff", type=float, default=0.5, help="roll-off of the raised cosine")
     parser.add_argument("--reflection", action="append", default=[],
                         help="DELAY_UI:AMPLITUDE, up to two")
     parser.add_argument("--snr-db", type=float, default=None)

@@ -76,6 +76,21 @@ def test_loss_at_nyquist():
         assert abs(measured - loss) < 0.2, (loss, measured)
 
 
+def test_raised_cosine_echo():
+    params = {"loss_db": 0.0, "bw_ghz": None, "pulse": "raised_cosine", "rolloff": 0.5,
+              "reflections": [[1.0, 0.05]]}
+    pulse, cursor = channel.pulse_response(params)
+    taps = channel.cursor_taps(pulse, cursor, pre=3, post=8)
+    assert np.allclose(taps, [0.0, 0.0, 0.0, 1.0, 0.05] + [0.0] * 7, atol=1e-9), taps
+
+    # half a UI after the cursor, the pulse and its echo at half a UI before theirs
+    def shape(t):
+        return np.sinc(t) * np.cos(np.pi * 0.5 * t) / (1.0 - t * t)
+
+    half = pulse[cursor + channel.POINTS_PER_UI // 2]
+    assert abs(half - 1.05 * shape(0.5)) < 1e-9, half
+
+
 def test_flat_ser_against_theory():
     with tempfile.TemporaryDirectory() as folder:
         out = Path(folder) / "noisy"

@@ -35,6 +35,9 @@ def channel_params(arguments, par, words):
     parser.add_argument("--bw-ghz", type=float, default=None)
     parser.add_argument("--snr-db", type=float, default=None)
     parser.add_argument("--ppm", type=float, default=0.0)
+    parser.add_argument("--pulse", choices=["loss", "raised-cosine"], default="loss")
+    parser.add_argument("--rolloff", type=float, default=0.5)
+    parser.add_argument("--reflection", action="append", default=[])
     options = parser.parse_args(arguments)
     bw = options.bw_ghz
     if bw is None and options.loss_db != 0:
@@ -47,9 +50,11 @@ def channel_params(arguments, par, words):
         "par": par, "words": words, "block_words": 64, "source": options.source,
         "precode": False, "seeds": dict(channel.SEEDS), "amplitude_lsb": options.amplitude,
         "loss_db": options.loss_db, "skin_fraction": 0.4, "bw_ghz": bw, "bw_order": 2,
-        "reflections": [], "snr_db": options.snr_db, "sj_ui_pp": 0.0, "sj_freq_hz": 0.0,
-        "ppm": options.ppm,
+        "reflections": [[float(value) for value in item.split(":")] for item in options.reflection],
+        "snr_db": options.snr_db, "sj_ui_pp": 0.0, "sj_freq_hz": 0.0, "ppm": options.ppm,
     }
+    if options.pulse == "raised-cosine":
+        params.update({"pulse": "raised_cosine", "rolloff": options.rolloff, "bw_ghz": None})
     return channel.finish_params(params)
 
 

@@ -120,10 +120,16 @@ def reset_eye_opening(channel_args):
     parser = argparse.ArgumentParser()
     parser.add_argument("--loss-db", type=float, default=0.0)
     parser.add_argument("--bw-ghz", type=float, default=None)
+    parser.add_argument("--pulse", default="loss")
+    parser.add_argument("--rolloff", type=float, default=0.5)
+    parser.add_argument("--reflection", action="append", default=[])
     options, _ = parser.parse_known_args(channel_args)
     bw = options.bw_ghz if options.bw_ghz is not None else (45.0 if options.loss_db else None)
     params = {"loss_db": options.loss_db, "bw_ghz": bw, "skin_fraction": 0.4, "bw_order": 2,
-              "reflections": []}
+              "reflections": [[float(value) for value in item.split(":")]
+                              for item in options.reflection]}
+    if options.pulse == "raised-cosine":
+        params.update({"pulse": "raised_cosine", "rolloff": options.rolloff})
     pulse, cursor = channel.pulse_response(params)
     best = -math.inf
     for phase in range(channel.POINTS_PER_UI):
