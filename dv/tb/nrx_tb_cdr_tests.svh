@@ -704,39 +704,89 @@ task automatic test_cdr_acquire(longint seed);
            cdr_ppm, first_start, first_start + start_count - 1, starts, worst, budget);
 endtask
 
-// RETRY KICK AGAINST THE LINE
+// GATED SEARCH
 // The search runs with the detector gated, so the code moves by the frequency
 // and by the kick alone. The grid step is the line's frequency, or its half
 // where that does not fit the 16-bit step, and the dwell takes every point off
 // the line through whole UI. The search therefore sits on the line's point
 // where the first point, at a held code, left it, and manual mode moves the
 // code within that point so that this is the eye centre. The survey then
-// chooses the line's point. A lock error of 0, written once the approach has
-// begun, fails the approach's dwell there, so the search kicks and dwells on
-// the point once more. The phase register is read in the middle of both
-// dwells, and between the reads the instant must move against the line by
-// half a UI. The grid value is the line's frequency rounded to 2^-16 of a
-// step, which moves the instant by less than 0.01 step over the span, so the
-// tolerance of 1/16 step stays far below the 0.8 step that 8 words of a
-// 200 ppm line give at P = 8.
+// chooses the line's point, and the approach reaches it after 2n + 1 + j
+// dwells for a point of index j in the grid of 2n + 1 points.
+longint gated_dwell = 0;
+longint gated_edge = 0;  // edge of the write that starts the search
+longint gated_line_value = 0;
+longint gated_best_index = 0;
+longint gated_points = 0;  // n, the points of one sign
+real    gated_drift = 0.0;  // code steps a word of the line against a held code
+
+task automatic cdr_gated_search();
+  longint step;
+  longint parts;
+  real    turns;
+  real    centre;
+  int     shift;
+
+  gated_dwell = longint'(limit("search_dwell", 625.0));
+  gated_drift = real'(P) * POINTS_PER_UI * cdr_ppm * 1.0e-6;
+  gated_line_value = longint'($signed(cdr_freq_value(cdr_ppm)[23:0]));
+  step = gated_line_value < 0 ? -gated_line_value : gated_line_value;
+  parts = 1;
+  while (step / parts > 65535 || step % parts != 0) parts++;
+  step = step / parts;
+  turns = real'(gated_dwell) * gated_drift / real'(parts) / POINTS_PER_UI;
+  if (turns - $floor(turns + 0.5) > 1.0e-6 || $floor(turns + 0.5) - turns > 1.0e-6) begin
+    $fatal(1, "a dwell of %0d words moves a grid step by %0.4f UI, not a whole number", gated_dwell,
+           turns);
+  end
+  gated_points = longint'($floor(300.0e-6 * P * POINTS_PER_UI * 65536.0)) / step;
+  gated_best_index = gated_line_value > 0 ? parts : gated_points + parts;
+  reg_write("cdr.SEARCH", {16'(gated_dwell), 16'(step)});
+  reg_write("cdr.LOCK", 32'h0000_FFFF);
+
+  cdr_rewind();
+  timed_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0) | 32'h2, gated_edge);
+  $display("search from stream word %0d at eye offset %0.3f UI, grid step %0d to +-%0d, dwell %0d words",
+           current_word, cdr_offset_now(), step, gated_points * step, gated_dwell);
+
+  // The first point holds the code, and its last held word is registered
+  // about dwell + 3 + D edges after the search starts (D the front-end delay).
+  wait_edge(gated_edge + gated_dwell / 2);
+  centre = cdr_offset_now() +
+      gated_drift / POINTS_PER_UI * real'(gated_edge + gated_dwell + 3 + D - edge_count);
+  shift = -int'($floor(centre * POINTS_PER_UI + 0.5));
+  shift = ((shift % 64) + 64 + 32) % 64 - 32;
+  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b1, 6'(int'(interp_code) + shift)) | 32'h2);
+  wait_words(16);
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0) | 32'h2);
+  $display("code moved by %0d steps in the first point, whose end was to fall %0.3f UI from the eye centre",
+           shift, centre - $floor(centre + 0.5));
+endtask
+
+// Edge in the given dwell of the approach's dwell on the line's point, 0 for
+// its first edge
+function automatic longint gated_approach_edge(longint offset);
+  return gated_edge + (2 * gated_points + 1 + gated_best_index) * gated_dwell + offset;
+endfunction
+
+// RETRY KICK AGAINST THE LINE
+// The gated search, with a lock error of 0 written once the approach has
+// begun, so that the approach's dwell on the line's point fails and the search
+// kicks and dwells there once more. The kick takes at most the first 32 edges
+// of the retry dwell. The phase register is read 24 edges before that dwell
+// and 56 edges into it, and between the reads the instant must move against
+// the line by half a UI. The grid point is the line's offset in code steps a
+// word, which is 1 + ppm times the rate that holds the instant on the line, so
+// over the 80 edges it moves the instant by 0.03 step at P = 128. The
+// tolerance of 1/16 step covers that and stays far below the 0.8 step that
+// 8 words of a 200 ppm line give at P = 8.
 task automatic test_cdr_retry_kick(longint seed);
-  longint      dwell;
-  longint      step;
-  longint      parts;
-  longint      points;
-  longint      line_value;
-  longint      best_index;
-  longint      search_edge;
   longint      first_edge;
   longint      second_edge;
   longint      first_unwrapped;
   longint      second_unwrapped;
   longint      wraps;
   longint      big_steps;
-  int          shift;
-  real         centre;
-  real         drift;
-  real         turns;
   real         measured;
   real         moved;
   real         tolerance;
@@ -747,61 +797,30 @@ task automatic test_cdr_retry_kick(longint seed);
   bit          err;
 
   cdr_start(longint'(limit("cycle_budget", 4000.0)));
-  dwell = longint'(limit("search_dwell", 625.0));
-  drift = real'(P) * POINTS_PER_UI * cdr_ppm * 1.0e-6;  // code steps a word against a held code
-  line_value = longint'($signed(cdr_freq_value(cdr_ppm)[23:0]));
-  step = line_value < 0 ? -line_value : line_value;
-  parts = 1;
-  while (step / parts > 65535 || step % parts != 0) parts++;
-  step = step / parts;
-  turns = real'(dwell) * drift / real'(parts) / POINTS_PER_UI;
-  if (turns - $floor(turns + 0.5) > 1.0e-6 || $floor(turns + 0.5) - turns > 1.0e-6) begin
-    $fatal(1, "a dwell of %0d words moves a grid step by %0.4f UI, not a whole number", dwell, turns);
-  end
-  points = longint'($floor(300.0e-6 * P * POINTS_PER_UI * 65536.0)) / step;
-  best_index = line_value > 0 ? parts : points + parts;
   tolerance = limit("kick_tolerance_steps", 0.0625);
-  reg_write("cdr.SEARCH", {16'(dwell), 16'(step)});
-  reg_write("cdr.LOCK", 32'h0000_FFFF);
-
-  // search from near the eye centre with the detector gated
-  cdr_rewind();
-  timed_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0) | 32'h2, search_edge);
-  $display("search from stream word %0d at eye offset %0.3f UI, grid step %0d to +-%0d, dwell %0d words",
-           current_word, cdr_offset_now(), step, points * step, dwell);
-
-  // The first point holds the code, and its last held word is registered
-  // about dwell + 3 + D edges after the search starts (D the front-end delay).
-  wait_edge(search_edge + dwell / 2);
-  centre = cdr_offset_now() + drift / POINTS_PER_UI * real'(search_edge + dwell + 3 + D - edge_count);
-  shift = -int'($floor(centre * POINTS_PER_UI + 0.5));
-  shift = ((shift % 64) + 64 + 32) % 64 - 32;
-  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b1, 6'(int'(interp_code) + shift)) | 32'h2);
-  wait_words(16);
-  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0) | 32'h2);
-  $display("code moved by %0d steps in the first point, whose end was to fall %0.3f UI from the eye centre",
-           shift, centre - $floor(centre + 0.5));
+  cdr_gated_search();
 
   // the approach's dwell on the line's point fails
-  wait_edge(search_edge + (2 * points + 1) * dwell + dwell / 2);
+  wait_edge(gated_edge + (2 * gated_points + 1) * gated_dwell + gated_dwell / 2);
   reg_write("cdr.DENSITY", cdr_density(8'd0));
-  wait_edge(search_edge + (2 * points + 1 + best_index) * dwell + dwell / 2);
+  wait_edge(gated_approach_edge(gated_dwell - 26));
   apb_transfer(1'b0, reg_addr("cdr.PHASE")[11:0], 32'h0, 4'h0, first_phase, err, first_edge);
   first_unwrapped = phase_now;
   if (err) fail("the read of cdr.PHASE ended with PSLVERR");
   reg_read("cdr.FREQ", value);
-  if (longint'($signed(value[23:0])) != line_value) begin
+  if (longint'($signed(value[23:0])) != gated_line_value) begin
     fail($sformatf("the approach dwells at frequency %0d, not on the line's point %0d",
-                   $signed(value[23:0]), line_value));
+                   $signed(value[23:0]), gated_line_value));
     return;
   end
   reg_read("cdr.SEARCH_BEST", value);
-  $display("approach on the line's point %0d, survey's best count %0d", line_value, value[23:0]);
+  $display("approach on the line's point %0d, survey's best count %0d", gated_line_value,
+           value[23:0]);
 
   // every code change within the step limit through the kick
   big_steps = 0;
   code_before = interp_code;
-  while (edge_count < search_edge + (2 * points + 2 + best_index) * dwell + dwell / 2) begin
+  while (edge_count < gated_approach_edge(gated_dwell + 54)) begin
     @(posedge clk);
     if ($signed(6'(interp_code - code_before)) > 4 || $signed(6'(interp_code - code_before)) < -4) begin
       big_steps++;
@@ -814,7 +833,7 @@ task automatic test_cdr_retry_kick(longint seed);
   reg_read("cdr.STATUS", value);
   if (value[9]) fail("the search locked on the approach instead of kicking");
   reg_read("cdr.FREQ", value);
-  if (longint'($signed(value[23:0])) != line_value) begin
+  if (longint'($signed(value[23:0])) != gated_line_value) begin
     fail("the search left the line's point before the retry dwell ended");
   end
 
@@ -822,11 +841,11 @@ task automatic test_cdr_retry_kick(longint seed);
   measured = real'(longint'(second_phase[21:0]) - longint'(first_phase[21:0])) / 65536.0;
   wraps = longint'($floor((real'(second_unwrapped - first_unwrapped) - measured) / 64.0 + 0.5));
   measured += 64.0 * real'(wraps);
-  moved = measured * (1.0 + cdr_ppm * 1.0e-6) + real'(second_edge - first_edge) * drift;
+  moved = measured * (1.0 + cdr_ppm * 1.0e-6) + real'(second_edge - first_edge) * gated_drift;
   $display(
       "retry kick at %0.0f ppm: phase read at edges %0d and %0d, code moved %0.4f steps, the line %0.4f, the instant %0.4f steps against the line (expected 32 within %0.4f)",
-      cdr_ppm, first_edge, second_edge, measured, real'(second_edge - first_edge) * drift, moved,
-      tolerance);
+      cdr_ppm, first_edge, second_edge, measured, real'(second_edge - first_edge) * gated_drift,
+      moved, tolerance);
   if (big_steps != 0) fail($sformatf("%0d code changes above 4 steps a word", big_steps));
   if (moved > 32.0 + tolerance || moved < 32.0 - tolerance) begin
     fail($sformatf("the retry kick moved the instant %0.3f steps (%0.3f UI) against the line, not 32",
@@ -834,9 +853,136 @@ task automatic test_cdr_retry_kick(longint seed);
   end
 
   // the retry dwell fails too and the search starts again
-  wait_edge(search_edge + (2 * points + 3 + best_index) * dwell + dwell / 2);
+  wait_edge(gated_approach_edge(2 * gated_dwell + gated_dwell / 2));
   reg_read("cdr.FREQ", value);
   if (value[23:0] != 24'h0) fail("the search did not start again after the failed retry dwell");
+  cdr_monitor_on = 1'b0;
+  adc_mode = 0;
+endtask
+
+// ACQUISITION FROM THE FALSE NULL
+// The gated search, and from the start of the approach's dwell on the line's
+// point manual mode puts the instant false_null_ui from the eye centre. The
+// loop is then closed with the search still on, so the approach's dwell
+// counts from the detector's false null and must fail, and the retry kick must
+// take the loop to the eye centre, so that the search locks at the end of the
+// retry dwell. After the search locks, the loop tracks with the integral path
+// as the sequencer would run it. Lock is the first word from which every block
+// of 16 PCS words has a symbol error rate below lock_ser for hold_words words,
+// within lock_budget words of the search's start, and the following data must
+// have no symbol error away from slips.
+task automatic test_cdr_false_null_acquire(longint seed);
+  longint      budget;
+  longint      hold;
+  longint      start_word;
+  longint      release_word;
+  longint      switch_word;
+  longint      clean_since;
+  longint      block_errors;
+  longint      next_word;
+  longint      kick_edge;
+  longint      switch_edge;
+  real         lock_ser;
+  real         target;
+  real         offset;
+  real         kick_offset;
+  int          shift;
+  bit          locked;
+  logic [31:0] status;
+
+  cdr_start(longint'(limit("cycle_budget", 4000.0)));
+  budget = longint'(limit("lock_budget", 20000.0));
+  hold = longint'(limit("hold_words", 1000.0));
+  lock_ser = limit("lock_ser", 1.0e-3);
+  target = limit("false_null_ui", 0.5);
+  cdr_gated_search();
+  start_word = cdr_last_word;
+
+  // The instant to the false null, then the loop closed. The frequency holds
+  // the instant on the line until manual mode takes the code, which it holds
+  // for the 10 edges up to the release while the line drifts.
+  wait_edge(gated_approach_edge(16));
+  offset = cdr_offset_now() + gated_drift / POINTS_PER_UI * 10.0;
+  shift = int'($floor((target - offset) * POINTS_PER_UI + 0.5));
+  shift = ((shift % 64) + 64 + 32) % 64 - 32;
+  reg_write("cdr.CTRL", cdr_ctrl(1'b1, 1'b1, 1'b0, 1'b1, 6'(int'(interp_code) + shift)));
+  repeat (8) @(posedge clk);
+  reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b1, 1'b0, 1'b1, 6'd0));
+  wait_words(D + 2);
+  release_word = current_word;
+  $display("approach on the line's point: loop closed at stream word %0d, eye offset %0.3f UI",
+           release_word, cdr_offset_now());
+
+  // where the loop rests before the kick, which starts with the retry dwell
+  kick_edge = gated_approach_edge(gated_dwell + 1);
+  wait_edge(kick_edge - 8);
+  kick_offset = cdr_offset_now();
+  $display("eye offset %0.3f UI at the end of the approach's dwell", kick_offset);
+
+  // the search, then tracking with the integral path
+  switch_word = -1;
+  clean_since = -1;
+  block_errors = 0;
+  next_word = cdr_last_word + 1;
+  locked = 1'b0;
+  while (!locked && cdr_monitor_on) begin
+    repeat (8) @(posedge clk);
+    if (switch_word < 0) begin
+      reg_read("cdr.STATUS", status);
+      if (status[9]) begin
+        switch_edge = edge_count;
+        reg_write("cdr.CTRL", cdr_ctrl(1'b0, 1'b0, 1'b1, 1'b0, 6'd0));
+        switch_word = current_word;
+        $display("search locked, read at edge %0d, %0d edges after the start of the retry dwell, tracking from stream word %0d at eye offset %0.3f UI",
+                 switch_edge, switch_edge - kick_edge, switch_word, cdr_offset_now());
+      end
+    end
+    while (next_word <= cdr_last_word) begin
+      block_errors += cdr_word_errors[next_word%CDR_DEPTH];
+      if ((next_word - start_word) % 16 == 15) begin
+        if (real'(block_errors) >= lock_ser * 16.0 * P) clean_since = -1;
+        else if (clean_since < 0) clean_since = next_word - 15;
+        block_errors = 0;
+      end
+      if (clean_since >= 0 && switch_word >= 0 && next_word - clean_since >= hold &&
+          next_word - switch_word >= hold / 2) begin
+        locked = 1'b1;
+        break;
+      end
+      next_word++;
+    end
+    if (!locked && cdr_last_word - start_word > budget + hold) break;
+  end
+  if (!locked) begin
+    reg_read("cdr.FREQ", status);
+    fail($sformatf(
+         "no lock within %0d words of the search's start at %0.0f ppm (search %s, frequency %0.1f ppm, eye offset %0.3f UI, %0.3f before the kick)",
+         budget, cdr_ppm, switch_word >= 0 ? "locked" : "never locked", cdr_freq_ppm(status),
+         cdr_offset_now(), kick_offset));
+    cdr_monitor_on = 1'b0;
+    adc_mode = 0;
+    return;
+  end
+  $display("false null at %0.0f ppm: lock after %0d words of the search's start (bound %0d), search locked after %0d",
+           cdr_ppm, clean_since - start_word, budget, switch_word - start_word);
+  if (switch_edge < gated_approach_edge(gated_dwell + 40)) begin
+    fail($sformatf("the approach's dwell locked from %0.3f UI, so no retry was tested", kick_offset));
+  end else if (switch_edge > gated_approach_edge(2 * gated_dwell + 40)) begin
+    fail($sformatf("the retry dwell after the kick did not lock, the search locked %0d edges after the kick",
+                   switch_edge - kick_edge));
+  end
+  if (clean_since - start_word > budget) begin
+    fail($sformatf("lock after %0d words, above %0d", clean_since - start_word, budget));
+  end
+
+  // the data that follows
+  cdr_clear_counts();
+  cdr_strict_from = cdr_last_word;
+  cdr_strict = 1'b1;
+  cdr_wait_word(cdr_strict_from + longint'(limit("data_words", 2000.0)));
+  cdr_strict = 1'b0;
+  cdr_report("after lock");
+  cdr_check_tracking();
   cdr_monitor_on = 1'b0;
   adc_mode = 0;
 endtask

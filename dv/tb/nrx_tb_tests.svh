@@ -552,6 +552,7 @@ task automatic run_cdr_test(string test, longint seed);
     "cdr_acquire": test_cdr_acquire(seed);
     "cdr_search_grid": test_cdr_search_grid(seed);
     "cdr_retry_kick": test_cdr_retry_kick(seed);
+    "cdr_false_null_acquire": test_cdr_false_null_acquire(seed);
     "cdr_wrap": test_cdr_wrap(seed);
     "cdr_one_level": test_cdr_one_level(seed);
     "cdr_target": test_cdr_target(seed);
