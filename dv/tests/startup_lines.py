@@ -43,6 +43,9 @@ LINES = {
                         "agc": GAIN_LOOP, "limits": MISMATCH},
     "loss30": {"channel": ["--loss-db", "30", "--source", "random", "--snr-db", "30"],
                "agc": GAIN_LOOP},
+    # raised cosine with a first post-cursor echo, levels +-30 and +-90, noise of 1 LSB
+    "rc_echo": {"channel": ["--pulse", "raised-cosine", "--rolloff", "0.5", "--reflection", "1:0.05",
+                            "--source", "random", "--amplitude", "30", "--snr-db", "36.5321"]},
 }
 
 # BOUNDS OF THE START-UP NOTE
