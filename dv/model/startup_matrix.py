@@ -83,7 +83,7 @@ def jobs(quick):
     lines = ("flat", "flat_bw45", "loss12", "loss22", "loss30")
     long_words = LONG_WORDS // 10 if quick else LONG_WORDS
     listed = [("long", name, 200.0, 0.25, 41, False, long_words, 0.0) for name in lines]
-    for name in lines:
+    for name in lines + ("flat_bw45_19lsb", "flat_bw45_12lsb"):
         for ppm in PPMS:
             for index, phase in enumerate(PHASES):
                 listed.append(("start", name, ppm, phase, 1 + index, False, DATA_WORDS, 0.0))
@@ -124,7 +124,7 @@ def main():
     parser = argparse.ArgumentParser(description="Start-up matrix of the floating-point lane")
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--quick", action="store_true", help="long runs of a tenth the length")
-    parser.add_argument("--only", default="", help="run the jobs of this kind only")
+    parser.add_argument("--only", default="", help="run the jobs of these kinds only (comma-separated)")
     parser.add_argument("--rows", help="write each finished run to this file as a JSON line")
     parser.add_argument("--table", help="print the table of a rows file and stop")
     args = parser.parse_args()
@@ -135,7 +135,8 @@ def main():
         rows.sort(key=lambda row: order.index(row["kind"]))
         table(rows)
         return 0
-    listed = [job for job in jobs(args.quick) if not args.only or job[0] == args.only]
+    kinds = args.only.split(",") if args.only else None
+    listed = [job for job in jobs(args.quick) if kinds is None or job[0] in kinds]
     began = time.time()
     rows = []
     with Pool(min(args.processes, 3)) as pool:

@@ -1,7 +1,7 @@
 import json
 import math
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from functools import lru_cache
 from pathlib import Path
 
@@ -44,6 +44,13 @@ AGC_CLIP_LIMIT = 16
 AGC_WINDOW = 6
 AGC_ALARM = 4 * AGC_CLIP_LIMIT  # clipped samples in a window that let the VGA step in data mode
 AGC_SETTLED_WINDOWS = 4
+
+# PRESET SCALE
+RECIPROCAL_SHIFT = 16
+RECIPROCAL_INDEX_W = 8         # mean magnitude in half LSB, held at 255
+RECIPROCAL_FLOOR = 16          # half LSB, the reciprocal is held below it
+RECIPROCAL_W = 13
+SCALE_W = 16
 
 # FREQUENCY, PHASE AND LOOP FILTER
 SEARCH_STEP = 26844            # 50 ppm in 2^-16 code steps a word
@@ -132,8 +139,18 @@ def case_line(name):
     return Line(name, params["loss_db"], params["bw_ghz"], amplitude, params["snr_db"], code)
 
 
+# Flat lines of a lower amplitude, by their unit symbol in LSB at VGA code 0
+SCALED = {
+    "flat_bw45_19lsb": ("flat_bw45", 19.0),
+    "flat_bw45_12lsb": ("flat_bw45", 12.0),
+}
+
+
 class _Lines(dict):
     def __missing__(self, name):
+        if name in SCALED:
+            base, amplitude = SCALED[name]
+            return replace(case_line(base), name=name, amplitude=amplitude)
         return case_line(name)
 
 
@@ -259,6 +276,43 @@ def build_presets(names=("flat_bw45", "loss12", "loss22", "loss30"), taps=TAPS, 
     return np.array(rows), np.array(targets)
 
 
+@lru_cache(maxsize=None)
+def preset_amplitudes(names=("flat_bw45", "loss12", "loss22", "loss30")):
+    """Mean ADC magnitude that each preset's own line leaves after the gain step."""
+    return np.array([mean_magnitude(LINES[name]) * vga_gain(settled_code(LINES[name]))
+                     for name in names])
+
+
+def preset_scales(mains, names=("flat_bw45", "loss12", "loss22", "loss30")):
+    """Each preset's main cursor times its design amplitude in half LSB."""
+    return [int(np.floor(main * 2 * design + 0.5)) for main, design in zip(mains, preset_amplitudes(names))]
+
+
+def reciprocal_table():
+    """2^RECIPROCAL_SHIFT over a mean magnitude in half LSB, rounded, held from the floor down."""
+    return [((1 << RECIPROCAL_SHIFT) + max(m, RECIPROCAL_FLOOR) // 2) // max(m, RECIPROCAL_FLOOR)
+            for m in range(1 << RECIPROCAL_INDEX_W)]
+
+
+RECIPROCALS = None
+
+
+def scaled_main(scale, amplitude):
+    """Main cursor of a preset of the given scale loaded after a window of the given amplitude.
+
+    The main cursor is the lane's digital gain, so it follows the preset's
+    design amplitude over the mean magnitude the gain loop last measured
+    (8 fraction bits), which puts the eye on the grid levels whatever
+    amplitude the gain step ended at. The mean is taken in half LSB.
+    """
+    global RECIPROCALS
+    if RECIPROCALS is None:
+        RECIPROCALS = reciprocal_table()
+    index = min(int(amplitude) >> 7, (1 << RECIPROCAL_INDEX_W) - 1)
+    value = (scale * RECIPROCALS[index] + (1 << (RECIPROCAL_SHIFT - 1))) >> RECIPROCAL_SHIFT
+    return min(value, TAP_MAX)
+
+
 def _targets():
     return build_presets()[1]
 
@@ -322,6 +376,7 @@ class Options:
     presets: tuple = ("flat_bw45", "loss12", "loss22", "loss30")
     phase_reference: str = "ratio"  # ratio (tied to the main cursor), free, or held
     flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
+    preset_scale: bool = True  # a loaded preset's main cursor follows the measured amplitude
     trust_gate: bool = True
     phase_step: float = 0.0    # line phase step (UI) PHASE_STEP_DELAY words after data mode
     record: bool = False
@@ -373,6 +428,8 @@ class StartupModel:
         self.noise = np.random.default_rng(options.seed + 7919)
         self.mismatch = options.mismatch or Mismatch()
         self.presets, self.targets = build_presets(options.presets) if presets is None else presets
+        self.scales = (preset_scales(self.presets[:, MAIN], options.presets)
+                       if presets is None else None)
         self.rate = 1.0 + options.ppm * 1e-6
         self.origin = self.sampler.lead + 64 + options.start_phase
         self.step, self.step_word = options.phase_step, -1
@@ -438,6 +495,12 @@ class StartupModel:
         trace = {"state": [], "freq": [], "code": [], "main": [], "first": [], "spacing": [],
                  "failures": [], "vga": [], "taps": [], "a": []} if opt.record else None
         detector_sum = []
+
+        def load(index):
+            loaded = self.presets[index].astype(float).copy()
+            if opt.preset_scale:
+                loaded[MAIN] = scaled_main(self.scales[index], agc.amplitude)
+            return loaded
 
         for n in range(opt.words):
             code = codes[0]
@@ -619,7 +682,7 @@ class StartupModel:
                 if agc_quiet >= AGC_SETTLED_WINDOWS << AGC_WINDOW or timer >= AGC_TIMEOUT:
                     state, timer = PRESET, 0
                     preset_index, preset_score = 0, None
-                    taps = self.presets[0].astype(float).copy()
+                    taps = load(0)
                     a = self.targets[0]
             elif state == PRESET:
                 if timer > PRESET_SKIP:
@@ -632,13 +695,13 @@ class StartupModel:
                     timer = 0
                     if preset_index == len(self.presets):
                         state = FREQ
-                        taps = self.presets[preset_best].astype(float).copy()
+                        taps = load(preset_best)
                         a = self.targets[preset_best]
                         ratio = self.presets[preset_best][[FIRST_PRE, MAIN, FIRST_POST]]
                         theta = float(new_code)
                         search = None
                     else:
-                        taps = self.presets[preset_index].astype(float).copy()
+                        taps = load(preset_index)
                         a = self.targets[preset_index]
             elif state == FREQ:
                 if search is not None and search.locked:

@@ -94,6 +94,32 @@ def test_flat_start_reaches_data_mode_error_free():
     assert abs(result.taps[model.FIRST_POST] - presets[0][model.FIRST_POST]) <= 0.5
 
 
+def test_scaled_preset_puts_low_flat_lines_on_the_grid():
+    # The inner level of the scaled preset 0, from the line's own eye at its
+    # best phase, against the grid's 12, with the gain loop's mean as measured.
+    presets, _ = model.build_presets()
+    scale = model.preset_scales(presets[:, model.MAIN])[0]
+    for name in ("flat_bw45", "flat_bw45_19lsb", "flat_bw45_12lsb"):
+        line = model.LINES[name]
+        code = model.settled_code(line)
+        mean = model.mean_magnitude(line) * model.vga_gain(code)
+        main = model.scaled_main(scale, int(mean * 256))
+        pulse, cursor = model.line_pulse(line)
+        _, phase, _, _ = model.preset_design(model.LINES["flat_bw45"])
+        response, peak = model.symbol_response(pulse, cursor, phase)
+        inner = line.amplitude * model.vga_gain(code) * response[peak] * main / model.COEF_UNIT
+        assert abs(inner - model.SPACING / 2) < model.LOCK_ERROR / 4, (name, code, mean, main, inner)
+
+
+def test_low_flat_line_reaches_data_mode():
+    options = model.Options(ppm=-200.0, start_phase=0.25, seed=2, data_words=512,
+                            words=model.DATA_BOUND + 600)
+    result = model.StartupModel(model.LINES["flat_bw45_19lsb"], options).run()
+    assert result.state == "DATA" and 0 < result.data_word <= model.DATA_BOUND, result.state
+    assert result.preset == 0 and result.vga == 0
+    assert result.mlse_errors == 0 and result.errors == 0
+
+
 def test_loss30_start_error_free_without_clipping():
     ppm = -200.0
     options = model.Options(ppm=ppm, start_phase=0.25, seed=3, data_words=2048,
