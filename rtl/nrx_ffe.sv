@@ -69,7 +69,8 @@ module nrx_ffe
 
   // BANKS
   // A preset load sets both banks at one edge and overrides a write or a swap
-  // of the same edge.
+  // of the same edge. The main cursor of the load comes with the command,
+  // because the sequencer scales it to the line.
   bank_t shadow_d;
   bank_t shadow_q;
   bank_t active_q;
@@ -83,6 +84,7 @@ module nrx_ffe
         preset_taps = preset_bank(p);
       end
     end
+    preset_taps[Pre] = preset_i.main;
   end
 
   always_comb begin
@@ -234,13 +236,20 @@ module nrx_ffe
   ))
   else $error("nrx_ffe: shadow bank changed without an accepted write or a preset load");
 
+  function automatic bank_t loaded_bank(int unsigned preset, nrx_coef_t main);
+    bank_t bank;
+    bank = preset_bank(preset);
+    bank[Pre] = main;
+    return bank;
+  endfunction
+
   preset_loads_both_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_i.load |=> active_q == preset_bank(
-      int'($past(preset_i.index))
-  ) && shadow_q == preset_bank(
-      int'($past(preset_i.index))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_i.load |=> active_q == loaded_bank(
+      int'($past(preset_i.index)), $past(preset_i.main)
+  ) && shadow_q == loaded_bank(
+      int'($past(preset_i.index)), $past(preset_i.main)
   ))
-  else $error("nrx_ffe: preset load did not set both banks to the preset");
+  else $error("nrx_ffe: preset load did not set both banks to the preset and its main cursor");
 
   one_writer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(apb_write_ok && adapt_write_ok))

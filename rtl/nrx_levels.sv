@@ -78,7 +78,11 @@ module nrx_levels
   );
 
   // PRESET TARGET
+  // The main cursor of a load is the FFE's alone.
   nrx_target_t preset_target;
+  logic        unused_main;
+
+  assign unused_main = ^preset_i.main;
 
   always_comb begin
     preset_target = '0;

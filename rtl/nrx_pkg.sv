@@ -439,6 +439,7 @@ package nrx_pkg;
   typedef struct packed {
     logic                    load;   // strobe: both banks and the target take preset index
     logic [NRX_PRESET_W-1:0] index;
+    nrx_coef_t               main;   // main cursor of the load, scaled to the line
   } nrx_preset_cmd_t;
 
   typedef struct packed {

@@ -86,6 +86,50 @@ package nrx_preset_pkg;
   };
   localparam nrx_target_t NRX_PRESET_TARGETS_4_1[NRX_PRESETS] = '{-5, -44, 50, 61};
 
+  // SCALE
+  // A preset's scale is its main cursor times its design amplitude in half
+  // LSB. Entry m of the reciprocal table is 2^16 / m for a mean magnitude m
+  // in half LSB, and the entries below 16 are that of 16.
+  localparam int unsigned NRX_RECIPROCAL_SHIFT = 16;
+  localparam int unsigned NRX_RECIPROCAL_W = 13;
+  localparam int unsigned NRX_SCALE_W = 16;
+  localparam logic [NRX_RECIPROCAL_W-1:0] NRX_RECIPROCAL[256] = '{
+      4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096,
+      4096, 4096, 4096, 4096, 4096, 3855, 3641, 3449, 3277, 3121, 2979, 2849,
+      2731, 2621, 2521, 2427, 2341, 2260, 2185, 2114, 2048, 1986, 1928, 1872,
+      1820, 1771, 1725, 1680, 1638, 1598, 1560, 1524, 1489, 1456, 1425, 1394,
+      1365, 1337, 1311, 1285, 1260, 1237, 1214, 1192, 1170, 1150, 1130, 1111,
+      1092, 1074, 1057, 1040, 1024, 1008, 993, 978, 964, 950, 936, 923,
+      910, 898, 886, 874, 862, 851, 840, 830, 819, 809, 799, 790,
+      780, 771, 762, 753, 745, 736, 728, 720, 712, 705, 697, 690,
+      683, 676, 669, 662, 655, 649, 643, 636, 630, 624, 618, 612,
+      607, 601, 596, 590, 585, 580, 575, 570, 565, 560, 555, 551,
+      546, 542, 537, 533, 529, 524, 520, 516, 512, 508, 504, 500,
+      496, 493, 489, 485, 482, 478, 475, 471, 468, 465, 462, 458,
+      455, 452, 449, 446, 443, 440, 437, 434, 431, 428, 426, 423,
+      420, 417, 415, 412, 410, 407, 405, 402, 400, 397, 395, 392,
+      390, 388, 386, 383, 381, 379, 377, 374, 372, 370, 368, 366,
+      364, 362, 360, 358, 356, 354, 352, 350, 349, 347, 345, 343,
+      341, 340, 338, 336, 334, 333, 331, 329, 328, 326, 324, 323,
+      321, 320, 318, 317, 315, 314, 312, 311, 309, 308, 306, 305,
+      303, 302, 301, 299, 298, 297, 295, 294, 293, 291, 290, 289,
+      287, 286, 285, 284, 282, 281, 280, 279, 278, 277, 275, 274,
+      273, 272, 271, 270, 269, 267, 266, 265, 264, 263, 262, 261,
+      260, 259, 258, 257
+  };
+  localparam logic [NRX_SCALE_W-1:0] NRX_PRESET_SCALES_24_3[NRX_PRESETS] = '{
+      10681, 12259, 17586, 25431
+  };
+  localparam logic [NRX_SCALE_W-1:0] NRX_PRESET_SCALES_12_3[NRX_PRESETS] = '{
+      10681, 12368, 18024, 25979
+  };
+  localparam logic [NRX_SCALE_W-1:0] NRX_PRESET_SCALES_6_1[NRX_PRESETS] = '{
+      10681, 12587, 18353, 26253
+  };
+  localparam logic [NRX_SCALE_W-1:0] NRX_PRESET_SCALES_4_1[NRX_PRESETS] = '{
+      10681, 13244, 18079, 26527
+  };
+
   // LOOKUP
   // A shape without a table, a preset or a tap out of range reads 0.
   function automatic nrx_coef_t nrx_preset_tap(nrx_cfg_t cfg, int unsigned preset,
@@ -130,6 +174,29 @@ package nrx_preset_pkg;
     end else if ((cfg.taps == 4) && (cfg.pre_taps == 1)) begin
       if (preset < NRX_PRESETS) begin
         value = NRX_PRESET_TARGETS_4_1[preset];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [NRX_SCALE_W-1:0] nrx_preset_scale(nrx_cfg_t cfg, int unsigned preset);
+    logic [NRX_SCALE_W-1:0] value;
+    value = '0;
+    if ((cfg.taps == 24) && (cfg.pre_taps == 3)) begin
+      if (preset < NRX_PRESETS) begin
+        value = NRX_PRESET_SCALES_24_3[preset];
+      end
+    end else if ((cfg.taps == 12) && (cfg.pre_taps == 3)) begin
+      if (preset < NRX_PRESETS) begin
+        value = NRX_PRESET_SCALES_12_3[preset];
+      end
+    end else if ((cfg.taps == 6) && (cfg.pre_taps == 1)) begin
+      if (preset < NRX_PRESETS) begin
+        value = NRX_PRESET_SCALES_6_1[preset];
+      end
+    end else if ((cfg.taps == 4) && (cfg.pre_taps == 1)) begin
+      if (preset < NRX_PRESETS) begin
+        value = NRX_PRESET_SCALES_4_1[preset];
       end
     end
     return value;

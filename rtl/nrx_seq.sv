@@ -1,6 +1,7 @@
 // Start-up and relock sequencer with a preset scan and a bounded acquisition.
 module nrx_seq
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 #(
     parameter nrx_cfg_t CFG = NRX_CFG_LR
 ) (
@@ -457,6 +458,51 @@ module nrx_seq
     end
   end
 
+  // PRESET SCALE
+  // A preset's main cursor is the lane's digital gain, and the presets were
+  // designed at the amplitude their own lines leave after the gain step. A
+  // load therefore scales it by the preset's design amplitude over the mean
+  // magnitude of the gain loop's last window, which puts the eye on the grid
+  // levels from the first word. The reciprocal of the mean comes from a table
+  // and the main cursor of every preset is registered, so a load only selects
+  // one. Both follow the gain loop's window two edges late.
+  localparam int unsigned ScaleIndexW = 8;
+  localparam int unsigned ProductW = NRX_SCALE_W + NRX_RECIPROCAL_W;
+  localparam int unsigned ScaledW = ProductW - NRX_RECIPROCAL_SHIFT;
+  localparam logic [ScaledW-1:0] MainTop = ScaledW'((1 << (NRX_COEF_W - 1)) - 1);
+  localparam logic [ProductW-1:0] ProductHalf = ProductW'(1) << (NRX_RECIPROCAL_SHIFT - 1);
+
+  logic [     ScaleIndexW-1:0]                 scale_index;
+  logic [NRX_RECIPROCAL_W-1:0]                 reciprocal_q;
+  logic [     NRX_PRESETS-1:0][NRX_COEF_W-1:0] main_d;
+  logic [     NRX_PRESETS-1:0][NRX_COEF_W-1:0] main_q;
+
+  // The mean is taken in half LSB, and a mean of 128 LSB or more reads as the top entry.
+  assign scale_index = (agc_stat_i.amplitude[15] == 1'b1) ? '1 :
+      agc_stat_i.amplitude[7+:ScaleIndexW];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
+      logic [ScaledW-1:0] scaled;
+      scaled = ScaledW'((ProductW'(nrx_preset_scale(CFG, p)) * ProductW'(reciprocal_q) + ProductHalf) >>
+                        NRX_RECIPROCAL_SHIFT);
+      main_d[p] = (scaled > MainTop) ? NRX_COEF_W'(MainTop) : NRX_COEF_W'(scaled);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reciprocal_q <= '0;
+      main_q       <= '0;
+    end else if (!dp_rst_ni) begin
+      reciprocal_q <= '0;
+      main_q       <= '0;
+    end else begin
+      reciprocal_q <= NRX_RECIPROCAL[scale_index];
+      main_q       <= main_d;
+    end
+  end
+
   // PRESET LOADS
   // Presets 0 to 3 are loaded at the start of each 64-cycle slice of the scan,
   // and the best or the forced preset on the edge that leaves for FREQ. Every
@@ -477,6 +523,7 @@ module nrx_seq
         preset_d.index = step_timer_d[WordW+:NRX_PRESET_W];
       end
     end
+    preset_d.main = preset_d.load ? main_q[preset_d.index] : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -596,10 +643,10 @@ module nrx_seq
     end
   end
 
-  // Only the flags, the locks and the failure count are read from the status bundles.
+  // The status bundles give only the flags, the locks, the failures and the amplitude.
   logic unused_inputs;
 
-  assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude,
+  assign unused_inputs = ^{agc_stat_i.vga_code, agc_stat_i.ctle_code, agc_stat_i.amplitude[6:0],
                            agc_stat_i.clips, agc_stat_i.clip_hold, cdr_stat_i.code,
                            cdr_stat_i.phase, cdr_stat_i.freq, cdr_stat_i.wrap,
                            cdr_stat_i.low_density, cdr_stat_i.search_best,

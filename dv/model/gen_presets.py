@@ -49,6 +49,17 @@ def read_package(path=OUTPUT):
     return {shape: (entry["TAPS"], entry["TARGETS"]) for shape, entry in tables.items()}
 
 
+def read_scales(path=OUTPUT):
+    """Scale of every preset for each (taps, pre_taps), and the reciprocal table, from the package."""
+    text = Path(path).read_text()
+    scales = {}
+    for taps, pre_taps, body in re.findall(
+            r"NRX_PRESET_SCALES_(\d+)_(\d+)\[NRX_PRESETS\]\s*=\s*'\{(.*?)\};", text, re.S):
+        scales[(int(taps), int(pre_taps))] = [int(v) for v in re.findall(r"\d+", body)]
+    body = re.search(r"NRX_RECIPROCAL\[\d+\]\s*=\s*'\{(.*?)\};", text, re.S).group(1)
+    return scales, [int(v) for v in re.findall(r"\d+", body)]
+
+
 def render(shapes, presets):
     import startup_model
 
@@ -72,6 +83,27 @@ def render(shapes, presets):
         values = ", ".join(str(int(round(a * (1 << 7)))) for a in targets)
         out.append(f"  localparam nrx_target_t {table_name('TARGETS', taps, pre_taps)}[NRX_PRESETS] = '{{{values}}};")
         out.append("")
+
+    out.append("  // SCALE")
+    out.append("  // A preset's scale is its main cursor times its design amplitude in half")
+    out.append(f"  // LSB. Entry m of the reciprocal table is 2^{startup_model.RECIPROCAL_SHIFT} / m for a mean magnitude m")
+    out.append(f"  // in half LSB, and the entries below {startup_model.RECIPROCAL_FLOOR} are that of {startup_model.RECIPROCAL_FLOOR}.")
+    out.append(f"  localparam int unsigned NRX_RECIPROCAL_SHIFT = {startup_model.RECIPROCAL_SHIFT};")
+    out.append(f"  localparam int unsigned NRX_RECIPROCAL_W = {startup_model.RECIPROCAL_W};")
+    out.append(f"  localparam int unsigned NRX_SCALE_W = {startup_model.SCALE_W};")
+    reciprocal = startup_model.reciprocal_table()
+    out.append(f"  localparam logic [NRX_RECIPROCAL_W-1:0] NRX_RECIPROCAL[{len(reciprocal)}] = '{{")
+    rows = [", ".join(str(v) for v in reciprocal[i:i + 12]) for i in range(0, len(reciprocal), 12)]
+    out.append(",\n".join(f"      {row}" for row in rows))
+    out.append("  };")
+    for taps, pre_taps in shapes:
+        rows, _ = startup_model.build_presets(taps=taps, pre_taps=pre_taps)
+        scales = startup_model.preset_scales(rows[:, pre_taps])
+        values = ", ".join(str(v) for v in scales)
+        out.append(f"  localparam logic [NRX_SCALE_W-1:0] {table_name('SCALES', taps, pre_taps)}[NRX_PRESETS] = '{{")
+        out.append(f"      {values}")
+        out.append("  };")
+    out.append("")
 
     out.append("  // LOOKUP")
     out.append("  // A shape without a table, a preset or a tap out of range reads 0.")
@@ -97,6 +129,19 @@ def render(shapes, presets):
         out.append(f"    {keyword} ((cfg.taps == {taps}) && (cfg.pre_taps == {pre_taps})) begin")
         out.append("      if (preset < NRX_PRESETS) begin")
         out.append(f"        value = {table_name('TARGETS', taps, pre_taps)}[preset];")
+        out.append("      end")
+    out.append("    end")
+    out.append("    return value;")
+    out.append("  endfunction")
+    out.append("")
+    out.append("  function automatic logic [NRX_SCALE_W-1:0] nrx_preset_scale(nrx_cfg_t cfg, int unsigned preset);")
+    out.append("    logic [NRX_SCALE_W-1:0] value;")
+    out.append("    value = '0;")
+    for index, (taps, pre_taps) in enumerate(shapes):
+        keyword = "if" if index == 0 else "end else if"
+        out.append(f"    {keyword} ((cfg.taps == {taps}) && (cfg.pre_taps == {pre_taps})) begin")
+        out.append("      if (preset < NRX_PRESETS) begin")
+        out.append(f"        value = {table_name('SCALES', taps, pre_taps)}[preset];")
         out.append("      end")
     out.append("    end")
     out.append("    return value;")

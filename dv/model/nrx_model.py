@@ -13,7 +13,7 @@ from adapt_model import GROUP_GAIN, GROUPS, IDLE_BANK, IDLE_LEVELS, Adapt, Adapt
 from agc_model import Agc, AgcCtrl
 from mon_model import (BIT_ERR, CLIP, COUNT_MAX, EYE, FLAG, SLIP, SWAP, SYM_ERR,  # noqa: F401
                        WORD_ERR, WRAP, Access, Mon, MonCtrl)
-from gen_presets import read_package
+from gen_presets import read_package, read_scales
 from seq_model import STEPS as SEQ_STEPS
 from seq_model import Seq, SeqInputs
 
@@ -45,6 +45,8 @@ BUILD_LL = 1
 
 RESET_LEVELS = (-36, -12, 12, 36)
 PRESETS = read_package()  # (taps, pre_taps): (tap rows, targets x128) of every preset
+PRESET_SCALES, RECIPROCALS = read_scales()
+RECIPROCAL_SHIFT = 16
 GRAY_BITS = np.array([0b00, 0b01, 0b11, 0b10], dtype=np.int64)
 
 
@@ -935,7 +937,8 @@ class Lane:
         self.registers = Registers(self)
         self.cycle = 0
         self.agc = Agc(cfg)
-        self.seq = Seq(GROUPS, cfg.par)
+        self.seq = Seq(GROUPS, cfg.par, (PRESET_SCALES[(cfg.taps, cfg.pre_taps)], RECIPROCALS,
+                                         RECIPROCAL_SHIFT))
         self.mon = Mon(cfg)
         self.irq = Irq()
         self.adapt = Adapt(cfg)
@@ -993,9 +996,10 @@ class Lane:
         for name, value in kwargs.items():
             setattr(self.access, name, value)
 
-    def bank_edge(self, due, bank, owns, owns_before, preset):
+    def bank_edge(self, due, bank, owns, owns_before, preset, preset_main=None):
         """Shadow-bank writes and the swap at this edge, from APB and the engine,
-        and the sequencer's preset load, which sets both banks over them."""
+        and the sequencer's preset load, which sets both banks over them with
+        the main cursor of the load."""
         f = self.fields
         cfg = self.cfg
         owned = owns[0] or owns[GROUP_GAIN]
@@ -1008,6 +1012,7 @@ class Lane:
             f.shadow[bank.tap] = bank.value
         if preset is not None:
             f.shadow = preset_bank(cfg, preset)
+            f.shadow[cfg.pre_taps] = preset_main
             f.active = f.shadow.copy()
             self.mon.present("swap", 1)
         elif bank.swap or any(kind == "swap" for kind, _ in due):
@@ -1130,6 +1135,7 @@ class Lane:
         self.data_mode = cmd.data_mode if cmd else f.data_mode
         hold = self.seq.update_hold(enable, self.cdr.low_density)
         preset = self.seq.preset_load(enable)
+        preset_main = self.seq.preset_main(enable)
         agc_ctrl = f.agc
         mon_ctrl = f.mon
         if enable or self.seq.state:
@@ -1141,9 +1147,11 @@ class Lane:
                 software_freeze=f.adapt_ctrl & (1 << GROUPS) - 1,
                 timeout=f.seq_timeouts, acq_limit=f.word("seq.ACQ_LIMIT"),
                 preset_force=f.seq_preset_force, preset=f.seq_preset,
-                word_failures=self.cdr.fail_count, low_density=self.cdr.low_density)
+                word_failures=self.cdr.fail_count, low_density=self.cdr.low_density,
+                amplitude=self.agc.amplitude)
         else:
-            seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect, low_density=self.cdr.low_density)
+            seq_inputs = SeqInputs(signal_detect=self.agc.signal_detect, low_density=self.cdr.low_density,
+                                   amplitude=self.agc.amplitude)
         mon_inputs = (self.y_line[1], self.table, self.dec_line[0], self.pcs, self.cdr.slip[0])
         self.irq_sources = (
             tuple(self.mon.presented[c] for c in (CLIP, SWAP, WRAP, SLIP)),
@@ -1196,7 +1204,7 @@ class Lane:
         for kind, action in due:
             if kind == "field":
                 action(f)
-        self.bank_edge(due, bank, owns, owns_before, preset)
+        self.bank_edge(due, bank, owns, owns_before, preset, preset_main)
         self.levels_edge(adapt_levels, preset)
 
         # register write of this edge, after the datapath reset register has

@@ -22,6 +22,20 @@ LOAD_DELAY = 8  # cycles from a load command to the failure count of the first w
 SCAN_WORDS = PRESETS * PRESET_WORDS
 SCAN_LAST = SCAN_WORDS + LOAD_DELAY - 1
 
+# PRESET SCALE
+COEF_MAX = (1 << 9) - 1
+SCALE_INDEX_MAX = (1 << 8) - 1  # mean magnitude in half LSB
+
+
+def scaled_main(scale, reciprocal, shift):
+    """Main cursor of a preset of the given scale, for a registered reciprocal."""
+    return min((scale * reciprocal + (1 << (shift - 1))) >> shift, COEF_MAX)
+
+
+def scale_index(amplitude):
+    """Reciprocal table entry of a window amplitude with 8 fraction bits."""
+    return min(amplitude >> 7, SCALE_INDEX_MAX)
+
 
 @dataclass(frozen=True)
 class SeqCmd:
@@ -72,13 +86,17 @@ class SeqInputs:
     preset: int = 0
     word_failures: int = 0    # slots of the clock recovery's last word that failed the lock test
     low_density: int = 0      # the clock recovery's density flag, one word ahead of word_failures
+    amplitude: int = 0        # the gain loop's last window amplitude, 8 fraction bits
 
 
 class Seq:
     """nrx_seq: start-up, preset scan, relock and failure."""
 
-    def __init__(self, groups=3, par=128):
+    def __init__(self, groups=3, par=128, scales=None):
+        """scales is (preset scales, reciprocal table, shift) of the preset package,
+        None for a sequencer whose loads are checked by index alone (main cursor 0)."""
         self.groups = groups
+        self.scales = scales
         self.score_words = max(1, SCORE_SLOTS // par)
         self.all_frozen = (1 << groups) - 1
         self.port_reset()
@@ -104,6 +122,9 @@ class Seq:
         self.best_score = 0
         self.best = 0
         self.load = None  # preset index of the load command, None for none
+        self.load_main = 0  # main cursor of the load command
+        self.reciprocal = 0
+        self.mains = [0] * PRESETS  # scaled main cursor of every preset
 
     @property
     def failed(self):
@@ -115,6 +136,19 @@ class Seq:
     def preset_load(self, enable):
         """Preset index loaded at the next edge, or None."""
         return self.load if enable else None
+
+    def preset_main(self, enable):
+        """Main cursor of the load at the next edge, or None."""
+        return self.load_main if enable and self.load is not None else None
+
+    def scale_edge(self, amplitude):
+        """The reciprocal and main cursor registers, which follow the gain loop's window."""
+        mains = self.mains
+        if self.scales is not None:
+            scales, reciprocals, shift = self.scales
+            self.mains = [scaled_main(scale, self.reciprocal, shift) for scale in scales]
+            self.reciprocal = reciprocals[scale_index(amplitude)]
+        return mains
 
     def disabled_freeze(self, adapt_manual):
         """The adaptation freezes of a disabled sequencer: all set unless
@@ -227,6 +261,7 @@ class Seq:
             self.datapath_reset()
             return
         low_word, self.low_word = self.low_word, int(bool(inputs.low_density))
+        mains = self.scale_edge(inputs.amplitude)
         if not inputs.enable and self.state == IDLE:
             # the first rule holds the state, so only the timers and rearm move
             self.step_timer = 0
@@ -234,6 +269,7 @@ class Seq:
             self.rearm = int(not inputs.signal_detect)
             self.fail_event = self.relock = self.data_event = 0
             self.load = None
+            self.load_main = 0
             return
         state = self.state
         nxt, clear, relock, cause = self.next_state(inputs)
@@ -261,6 +297,8 @@ class Seq:
             elif (nxt == PRESET and not inputs.preset_force and self.step_timer < SCAN_WORDS
                   and self.step_timer % PRESET_WORDS == 0):
                 self.load = self.step_timer // PRESET_WORDS
+        self.load_main = 0
         if self.load is not None:
             self.preset_stat = self.load
+            self.load_main = mains[self.load]
         self.state = nxt

@@ -34,7 +34,8 @@ module nrx_ffe_no_mix_check
   // REFERENCE BANKS
   // Kept from the requests alone, by the rules of the unit notes.
   // APB writes go by the ownership one edge old, adaptation writes need it
-  // before both edges, and a preset load sets both banks over them.
+  // before both edges, and a preset load sets both banks over them with the
+  // main cursor of its command.
   function automatic bank_t preset_of(int unsigned preset);
     bank_t bank;
     for (int unsigned t = 0; t < Taps; t++) begin
@@ -65,6 +66,7 @@ module nrx_ffe_no_mix_check
     end
     if (preset_i.load) begin
       ref_shadow_d = preset_of(int'(preset_i.index));
+      ref_shadow_d[Pre] = preset_i.main;
       ref_active_d = ref_shadow_d;
     end
   end

@@ -27,12 +27,13 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I rtl pkg/nrx_pkg.sv rtl/nrx_seq.sv nrx_seq_progress_check.sv nrx_seq_progress_fv.sv --top nrx_seq_progress_fv
+read_slang -DFORMAL -DSYNTHESIS -I rtl pkg/nrx_pkg.sv pkg/nrx_preset_pkg.sv rtl/nrx_seq.sv nrx_seq_progress_check.sv nrx_seq_progress_fv.sv --top nrx_seq_progress_fv
 prep -top nrx_seq_progress_fv
 async2sync
 
 [files]
 pkg/nrx_pkg.sv ../../../rtl/nrx_pkg.sv
+pkg/nrx_preset_pkg.sv ../../../rtl/nrx_preset_pkg.sv
 rtl/nrx_seq.sv ../../../rtl/nrx_seq.sv
 nrx_seq_progress_check.sv
 nrx_seq_progress_fv.sv

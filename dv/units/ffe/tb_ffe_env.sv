@@ -217,7 +217,7 @@ module tb_ffe_env
     // A preset load sets both banks over the writes and the swap of its edge.
     if (preset.load) begin
       for (int t = 0; t < Taps; t++) begin
-        shadow_m[t] = nrx_preset_tap(CFG, int'(preset.index), t);
+        shadow_m[t] = (t == Pre) ? preset.main : nrx_preset_tap(CFG, int'(preset.index), t);
       end
       active_m = shadow_m;
       swapped_m = 1'b1;
@@ -334,6 +334,7 @@ module tb_ffe_env
 
       preset.load  = ($urandom_range(29) == 0);
       preset.index = NRX_PRESET_W'($urandom_range(NRX_PRESETS - 1));
+      preset.main  = nrx_coef_t'($urandom);
 
       model_edge(port_reset_now);
 

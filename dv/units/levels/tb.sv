@@ -176,6 +176,7 @@ module tb;
       adapt.target_value = random_target();
       preset.load = ($urandom_range(19) == 0);
       preset.index = NRX_PRESET_W'($urandom);
+      preset.main = nrx_coef_t'($urandom);
 
       // MODEL EDGE
       next = history[0];

@@ -3,6 +3,7 @@
 
 module tb;
   import nrx_pkg::*;
+  import nrx_preset_pkg::*;
 
   localparam nrx_cfg_t CFG = NRX_CFG_LR_P8;
   localparam int RandomCycles = 60000;
@@ -86,6 +87,9 @@ module tb;
   bit            ref_load;  // preset load command of the current cycle
   int            ref_load_index;
   int            ref_preset;  // index of the last load
+  longint        ref_reciprocal;  // 2^16 over the mean in half LSB, two edges behind the window
+  longint        ref_main[NRX_PRESETS];  // scaled main cursor of every preset
+  longint        ref_load_main;
   nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
 
   function automatic void ref_reset(bit port);
@@ -106,6 +110,9 @@ module tb;
     ref_best = 0;
     ref_load = 0;
     ref_load_index = 0;
+    ref_load_main = 0;
+    ref_reciprocal = 0;
+    foreach (ref_main[p]) ref_main[p] = 0;
     if (port) begin
       ref_preset = 0;
       ref_drive = '0;
@@ -149,7 +156,24 @@ module tb;
     end
   endfunction
 
+  // The main cursor of a load is the preset's scale over twice the mean
+  // magnitude of the gain loop's window, the mean taken in half LSB from 8
+  // up to 127.5 LSB, rounded and held at the top tap value.
+  function automatic void mains_edge(output longint previous[NRX_PRESETS]);
+    longint half;
+    previous = ref_main;
+    foreach (ref_main[p]) begin
+      ref_main[p] = (longint'(nrx_preset_scale(CFG, p)) * ref_reciprocal + 32768) / 65536;
+      if (ref_main[p] > 511) ref_main[p] = 511;
+    end
+    half = longint'(agc_stat.amplitude) / 128;
+    if (half > 255) half = 255;
+    if (half < 16) half = 16;
+    ref_reciprocal = (65536 + half / 2) / half;
+  endfunction
+
   function automatic void ref_edge(bit rst, bit dp);
+    longint mains[NRX_PRESETS];
     int next;
     bit fail, relock, clear_acq, enter, done;
     int cause, timeout;
@@ -164,6 +188,7 @@ module tb;
       load_drive();
       return;
     end
+    mains_edge(mains);
     low_word = ref_low_word;
     ref_low_word = low_density;
     sd = agc_stat.signal_detect;
@@ -246,7 +271,10 @@ module tb;
       ref_load = 1;
       ref_load_index = int'(ref_step_timer) / PresetWords;
     end
-    if (ref_load) ref_preset = ref_load_index;
+    if (ref_load) begin
+      ref_preset = ref_load_index;
+      ref_load_main = mains[ref_load_index];
+    end
     ref_state = next;
     load_drive();
   endfunction
@@ -288,6 +316,7 @@ module tb;
     c.manual = 0;
     m.preset.load = ref_load;
     m.preset.index = ref_load ? NRX_PRESET_W'(ref_load_index) : '0;
+    m.preset.main = ref_load ? NRX_COEF_W'(ref_load_main) : '0;
     // Sub-ADC loops: offset and gain from AGC on, skew from ADAPT on
     if (!ctrl.adc_manual) begin
       case (ref_state)
@@ -341,6 +370,7 @@ module tb;
   int errors = 0;
   int checks = 0;
   int loads = 0;
+  int scaled_loads = 0;  // loads whose main cursor is neither 0 nor held at the top
   int visits[9];
 
   task automatic compare();
@@ -394,11 +424,24 @@ module tb;
     end
     visits[ref_state]++;
     if (cmd.preset.load) loads++;
+    if (cmd.preset.load && cmd.preset.main > 0 && cmd.preset.main < 511) scaled_loads++;
   endtask
 
   // One edge: inputs set before the call are taken at the edge, and the state
   // after it is compared with the reference.
+  // The gain loop's window moves the amplitude now and then, over the floor,
+  // the lines the gain loop regulates, and the top of the table.
+  int amplitude_changes = 0;
+
   task automatic tick();
+    if ($urandom_range(63) == 0) begin
+      amplitude_changes++;
+      case ($urandom_range(3))
+        0: agc_stat.amplitude = 16'($urandom_range(2047));
+        1: agc_stat.amplitude = 16'($urandom_range(65535));
+        default: agc_stat.amplitude = 16'($urandom_range(20 * 256, 70 * 256));
+      endcase
+    end
     @(negedge clk);
     cycle++;
     compare();
@@ -927,8 +970,11 @@ module tb;
       fail_check(visits[s] > 0, $sformatf("state %0d never visited", s));
     end
     fail_check(scans == 12, "not every scan ran");
+    fail_check(amplitude_changes > 0 && scaled_loads > 0, "no load scaled inside the tap range");
     $display("seq tb: %0d edges checked, %0d errors, %0d failures, %0d relocks, %0d preset loads",
              checks, errors, fail_events, relocks, loads);
+    $display("  %0d amplitude changes, %0d loads scaled inside the tap range", amplitude_changes,
+             scaled_loads);
     $display("  visits by state: %p", visits);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
