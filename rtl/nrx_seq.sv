@@ -463,14 +463,17 @@ module nrx_seq
   // designed at the amplitude their own lines leave after the gain step. A
   // load therefore scales it by the preset's design amplitude over the mean
   // magnitude of the gain loop's last window, which puts the eye on the grid
-  // levels from the first word. The reciprocal of the mean comes from a table
-  // and the main cursor of every preset is registered, so a load only selects
-  // one. Both follow the gain loop's window two edges late.
+  // levels from the first word. A result within an eighth of the table's main
+  // cursor keeps the table's, so the window's noise never moves the taps of a
+  // line at its preset's own amplitude. The reciprocal of the mean comes from
+  // a table and the main cursor of every preset is registered, so a load only
+  // selects one. Both follow the gain loop's window two edges late.
   localparam int unsigned ScaleIndexW = 8;
   localparam int unsigned ProductW = NRX_SCALE_W + NRX_RECIPROCAL_W;
   localparam int unsigned ScaledW = ProductW - NRX_RECIPROCAL_SHIFT;
   localparam logic [ScaledW-1:0] MainTop = ScaledW'((1 << (NRX_COEF_W - 1)) - 1);
   localparam logic [ProductW-1:0] ProductHalf = ProductW'(1) << (NRX_RECIPROCAL_SHIFT - 1);
+  localparam int unsigned ScaleBand = 3;  // the table's main cursor over 8
 
   logic [     ScaleIndexW-1:0]                 scale_index;
   logic [NRX_RECIPROCAL_W-1:0]                 reciprocal_q;
@@ -483,10 +486,19 @@ module nrx_seq
 
   always_comb begin
     for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
-      logic [ScaledW-1:0] scaled;
+      logic [ ScaledW-1:0] scaled;
+      logic [ ScaledW-1:0] table_main;
+      logic [NRX_COEF_W-1:0] held;
       scaled = ScaledW'((ProductW'(nrx_preset_scale(CFG, p)) * ProductW'(reciprocal_q) + ProductHalf) >>
                         NRX_RECIPROCAL_SHIFT);
-      main_d[p] = (scaled > MainTop) ? NRX_COEF_W'(MainTop) : NRX_COEF_W'(scaled);
+      held = (scaled > MainTop) ? NRX_COEF_W'(MainTop) : NRX_COEF_W'(scaled);
+      table_main = ScaledW'(nrx_preset_tap(CFG, p, CFG.pre_taps));
+      if ((ScaledW'(held) + (table_main >> ScaleBand) >= table_main) &&
+          (ScaledW'(held) <= table_main + (table_main >> ScaleBand))) begin
+        main_d[p] = NRX_COEF_W'(table_main);
+      end else begin
+        main_d[p] = held;
+      end
     end
   end
 

@@ -938,7 +938,8 @@ class Lane:
         self.cycle = 0
         self.agc = Agc(cfg)
         self.seq = Seq(GROUPS, cfg.par, (PRESET_SCALES[(cfg.taps, cfg.pre_taps)], RECIPROCALS,
-                                         RECIPROCAL_SHIFT))
+                                         RECIPROCAL_SHIFT,
+                                         [int(preset_bank(cfg, p)[cfg.pre_taps]) for p in range(4)]))
         self.mon = Mon(cfg)
         self.irq = Irq()
         self.adapt = Adapt(cfg)

@@ -27,9 +27,14 @@ COEF_MAX = (1 << 9) - 1
 SCALE_INDEX_MAX = (1 << 8) - 1  # mean magnitude in half LSB
 
 
-def scaled_main(scale, reciprocal, shift):
-    """Main cursor of a preset of the given scale, for a registered reciprocal."""
-    return min((scale * reciprocal + (1 << (shift - 1))) >> shift, COEF_MAX)
+SCALE_BAND_SHIFT = 3
+
+
+def scaled_main(scale, reciprocal, shift, main):
+    """Main cursor of a preset of the given scale and table main cursor, for a
+    registered reciprocal. A result within main >> 3 of the table's keeps it."""
+    value = min((scale * reciprocal + (1 << (shift - 1))) >> shift, COEF_MAX)
+    return main if abs(value - main) <= main >> SCALE_BAND_SHIFT else value
 
 
 def scale_index(amplitude):
@@ -93,7 +98,7 @@ class Seq:
     """nrx_seq: start-up, preset scan, relock and failure."""
 
     def __init__(self, groups=3, par=128, scales=None):
-        """scales is (preset scales, reciprocal table, shift) of the preset package,
+        """scales is (preset scales, reciprocal table, shift, table main cursors) of the preset package,
         None for a sequencer whose loads are checked by index alone (main cursor 0)."""
         self.groups = groups
         self.scales = scales
@@ -145,8 +150,9 @@ class Seq:
         """The reciprocal and main cursor registers, which follow the gain loop's window."""
         mains = self.mains
         if self.scales is not None:
-            scales, reciprocals, shift = self.scales
-            self.mains = [scaled_main(scale, self.reciprocal, shift) for scale in scales]
+            scales, reciprocals, shift, tables = self.scales
+            self.mains = [scaled_main(scale, self.reciprocal, shift, main)
+                          for scale, main in zip(scales, tables)]
             self.reciprocal = reciprocals[scale_index(amplitude)]
         return mains
 

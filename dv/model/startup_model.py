@@ -51,6 +51,7 @@ RECIPROCAL_INDEX_W = 8         # mean magnitude in half LSB, held at 255
 RECIPROCAL_FLOOR = 16          # half LSB, the reciprocal is held below it
 RECIPROCAL_W = 13
 SCALE_W = 16
+SCALE_BAND_SHIFT = 3           # a scaled main cursor within main >> 3 of the table's keeps it
 
 # FREQUENCY, PHASE AND LOOP FILTER
 SEARCH_STEP = 26844            # 50 ppm in 2^-16 code steps a word
@@ -297,20 +298,24 @@ def reciprocal_table():
 RECIPROCALS = None
 
 
-def scaled_main(scale, amplitude):
-    """Main cursor of a preset of the given scale loaded after a window of the given amplitude.
+def scaled_main(scale, amplitude, main):
+    """Main cursor of a preset loaded after a window of the given amplitude.
 
     The main cursor is the lane's digital gain, so it follows the preset's
     design amplitude over the mean magnitude the gain loop last measured
     (8 fraction bits), which puts the eye on the grid levels whatever
-    amplitude the gain step ended at. The mean is taken in half LSB.
+    amplitude the gain step ended at. The mean is taken in half LSB. A result
+    within an eighth of the table's main cursor keeps the table's, because
+    that error leaves the outer levels inside the lock error and the window
+    mean is noisy at small P.
     """
     global RECIPROCALS
     if RECIPROCALS is None:
         RECIPROCALS = reciprocal_table()
     index = min(int(amplitude) >> 7, (1 << RECIPROCAL_INDEX_W) - 1)
     value = (scale * RECIPROCALS[index] + (1 << (RECIPROCAL_SHIFT - 1))) >> RECIPROCAL_SHIFT
-    return min(value, TAP_MAX)
+    value = min(value, TAP_MAX)
+    return main if abs(value - main) <= main >> SCALE_BAND_SHIFT else value
 
 
 def _targets():
@@ -499,7 +504,7 @@ class StartupModel:
         def load(index):
             loaded = self.presets[index].astype(float).copy()
             if opt.preset_scale:
-                loaded[MAIN] = scaled_main(self.scales[index], agc.amplitude)
+                loaded[MAIN] = scaled_main(self.scales[index], agc.amplitude, int(loaded[MAIN]))
             return loaded
 
         for n in range(opt.words):

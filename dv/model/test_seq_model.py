@@ -51,12 +51,13 @@ def test_walk_to_data_mode_with_a_forced_preset():
 def test_loaded_main_cursor_follows_the_window_amplitude():
     # The package's scale over twice the mean in half LSB, against the quotient
     # taken in floating point, with the window two edges ahead of the load.
-    from gen_presets import read_scales
+    from gen_presets import read_package, read_scales
     scales, reciprocals = read_scales()
     table = scales[(24, 3)]
+    tables = [row[3] for row in read_package()[(24, 3)][0]]
     for mean in (8.0, 20.0, 27.4, 33.0, 55.6, 64.0, 100.0):
         bench = Bench(signal_detect=1, agc_settled=1, timeout=T, amplitude=int(mean * 256))
-        bench.seq.scales = (table, reciprocals, 16)
+        bench.seq.scales = (table, reciprocals, 16, tables)
         mains = []
         while bench.seq.state != s.FREQ:
             bench.edge()
@@ -65,9 +66,13 @@ def test_loaded_main_cursor_follows_the_window_amplitude():
                 mains.append((bench.seq.preset_load(1), main))
         assert [index for index, _ in mains] == [0, 1, 2, 3, 0], mains
         for index, main in mains:
-            exact = min(table[index] / (2 * mean), 511)
-            # the mean is cut to half LSB, which raises the main cursor by one step of the cut
-            assert exact - 1 <= main <= 1 + exact * (1 + 1 / (2 * max(mean, 8) - 1)), (mean, index, main, exact)
+            exact = min(table[index] / (2 * max(mean, 8)), 511)
+            band = tables[index] / 8
+            if abs(exact - tables[index]) < band - 3:
+                assert main == tables[index], (mean, index, main, exact)
+            elif abs(exact - tables[index]) > band + 3:
+                # the mean is cut to half LSB, which raises the main cursor by one step of the cut
+                assert exact - 1 <= main <= 1 + exact * (1 + 1 / (2 * max(mean, 8) - 1)), (mean, index, main, exact)
 
 
 def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0, par=128):

@@ -103,7 +103,7 @@ def test_scaled_preset_puts_low_flat_lines_on_the_grid():
         line = model.LINES[name]
         code = model.settled_code(line)
         mean = model.mean_magnitude(line) * model.vga_gain(code)
-        main = model.scaled_main(scale, int(mean * 256))
+        main = model.scaled_main(scale, int(mean * 256), int(presets[0][model.MAIN]))
         pulse, cursor = model.line_pulse(line)
         _, phase, _, _ = model.preset_design(model.LINES["flat_bw45"])
         response, peak = model.symbol_response(pulse, cursor, phase)

@@ -158,13 +158,24 @@ module tb;
 
   // The main cursor of a load is the preset's scale over twice the mean
   // magnitude of the gain loop's window, the mean taken in half LSB from 8
-  // up to 127.5 LSB, rounded and held at the top tap value.
+  // up to 127.5 LSB, rounded and held at the top tap value. Within an eighth
+  // of the table's main cursor it is the table's.
+  int scaled_mains = 0;  // main cursors formed outside the band
+  int band_mains = 0;  // main cursors kept at the table's
+
   function automatic void mains_edge(output longint previous[NRX_PRESETS]);
-    longint half;
+    longint half, table_main;
     previous = ref_main;
     foreach (ref_main[p]) begin
       ref_main[p] = (longint'(nrx_preset_scale(CFG, p)) * ref_reciprocal + 32768) / 65536;
       if (ref_main[p] > 511) ref_main[p] = 511;
+      table_main = longint'(nrx_preset_tap(CFG, p, CFG.pre_taps));
+      if (ref_main[p] >= table_main - table_main / 8 && ref_main[p] <= table_main + table_main / 8) begin
+        ref_main[p] = table_main;
+        band_mains++;
+      end else begin
+        scaled_mains++;
+      end
     end
     half = longint'(agc_stat.amplitude) / 128;
     if (half > 255) half = 255;
@@ -971,10 +982,11 @@ module tb;
     end
     fail_check(scans == 12, "not every scan ran");
     fail_check(amplitude_changes > 0 && scaled_loads > 0, "no load scaled inside the tap range");
+    fail_check(scaled_mains > 0 && band_mains > 0, "the band or the scaling never applied");
     $display("seq tb: %0d edges checked, %0d errors, %0d failures, %0d relocks, %0d preset loads",
              checks, errors, fail_events, relocks, loads);
-    $display("  %0d amplitude changes, %0d loads scaled inside the tap range", amplitude_changes,
-             scaled_loads);
+    $display("  %0d amplitude changes, %0d loads scaled inside the tap range, %0d / %0d main cursors kept / scaled",
+             amplitude_changes, scaled_loads, band_mains, scaled_mains);
     $display("  visits by state: %p", visits);
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
