@@ -465,39 +465,52 @@ module nrx_seq
   // magnitude of the gain loop's last window, which puts the eye on the grid
   // levels from the first word. A result within an eighth of the table's main
   // cursor keeps the table's, so the window's noise never moves the taps of a
-  // line at its preset's own amplitude. The reciprocal of the mean comes from
-  // a table and the main cursor of every preset is registered, so a load only
-  // selects one. Both follow the gain loop's window two edges late.
+  // line at its preset's own amplitude. Every preset's main cursor is
+  // registered, so a load only selects one. The multiply is split into two
+  // registered partial products, because a whole one does not fit the cycle,
+  // and the main cursors follow the gain loop's window four edges late.
   localparam int unsigned ScaleIndexW = 8;
+  localparam int unsigned ScaleBand = 3;  // the table's main cursor over 8
+  localparam int unsigned LowerW = NRX_RECIPROCAL_W / 2;  // reciprocal bits of the lower part
   localparam int unsigned ProductW = NRX_SCALE_W + NRX_RECIPROCAL_W;
   localparam int unsigned ScaledW = ProductW - NRX_RECIPROCAL_SHIFT;
   localparam logic [ScaledW-1:0] MainTop = ScaledW'((1 << (NRX_COEF_W - 1)) - 1);
   localparam logic [ProductW-1:0] ProductHalf = ProductW'(1) << (NRX_RECIPROCAL_SHIFT - 1);
-  localparam int unsigned ScaleBand = 3;  // the table's main cursor over 8
 
   logic [     ScaleIndexW-1:0]                 scale_index;
   logic [NRX_RECIPROCAL_W-1:0]                 reciprocal_q;
+  logic [     NRX_PRESETS-1:0][  ProductW-1:0] upper_q;  // scale times the upper bits
+  logic [     NRX_PRESETS-1:0][  ProductW-1:0] lower_q;  // scale times the lower bits
+  logic [     NRX_PRESETS-1:0][NRX_COEF_W-1:0] scaled_d;
+  logic [     NRX_PRESETS-1:0][NRX_COEF_W-1:0] scaled_q;
   logic [     NRX_PRESETS-1:0][NRX_COEF_W-1:0] main_d;
   logic [     NRX_PRESETS-1:0][NRX_COEF_W-1:0] main_q;
 
-  // The mean is taken in half LSB, and a mean of 128 LSB or more reads as the top entry.
+  // A mean of 128 LSB or more reads as the top entry.
   assign scale_index = (agc_stat_i.amplitude[15] == 1'b1) ? '1 :
       agc_stat_i.amplitude[7+:ScaleIndexW];
 
+  // ROUNDING AND SATURATION
   always_comb begin
     for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
-      logic [ ScaledW-1:0] scaled;
-      logic [ ScaledW-1:0] table_main;
-      logic [NRX_COEF_W-1:0] held;
-      scaled = ScaledW'((ProductW'(nrx_preset_scale(CFG, p)) * ProductW'(reciprocal_q) + ProductHalf) >>
-                        NRX_RECIPROCAL_SHIFT);
-      held = (scaled > MainTop) ? NRX_COEF_W'(MainTop) : NRX_COEF_W'(scaled);
-      table_main = ScaledW'(nrx_preset_tap(CFG, p, CFG.pre_taps));
-      if ((ScaledW'(held) + (table_main >> ScaleBand) >= table_main) &&
-          (ScaledW'(held) <= table_main + (table_main >> ScaleBand))) begin
+      logic [ScaledW-1:0] scaled;
+      scaled = ScaledW'(((upper_q[p] << LowerW) + lower_q[p] + ProductHalf) >> NRX_RECIPROCAL_SHIFT);
+      scaled_d[p] = (scaled > MainTop) ? NRX_COEF_W'(MainTop) : NRX_COEF_W'(scaled);
+    end
+  end
+
+  // BAND AROUND THE TABLE
+  always_comb begin
+    for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
+      logic [NRX_COEF_W:0] table_main;
+      logic [NRX_COEF_W:0] scaled;
+      table_main = (NRX_COEF_W + 1)'(nrx_preset_tap(CFG, p, CFG.pre_taps));
+      scaled = (NRX_COEF_W + 1)'(scaled_q[p]);
+      if ((scaled + (table_main >> ScaleBand) >= table_main) &&
+          (scaled <= table_main + (table_main >> ScaleBand))) begin
         main_d[p] = NRX_COEF_W'(table_main);
       end else begin
-        main_d[p] = held;
+        main_d[p] = scaled_q[p];
       end
     end
   end
@@ -505,13 +518,25 @@ module nrx_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reciprocal_q <= '0;
+      upper_q      <= '0;
+      lower_q      <= '0;
+      scaled_q     <= '0;
       main_q       <= '0;
     end else if (!dp_rst_ni) begin
       reciprocal_q <= '0;
+      upper_q      <= '0;
+      lower_q      <= '0;
+      scaled_q     <= '0;
       main_q       <= '0;
     end else begin
       reciprocal_q <= NRX_RECIPROCAL[scale_index];
-      main_q       <= main_d;
+      for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
+        upper_q[p] <= ProductW'(nrx_preset_scale(CFG, p)) *
+            ProductW'(reciprocal_q[NRX_RECIPROCAL_W-1:LowerW]);
+        lower_q[p] <= ProductW'(nrx_preset_scale(CFG, p)) * ProductW'(reciprocal_q[LowerW-1:0]);
+      end
+      scaled_q <= scaled_d;
+      main_q   <= main_d;
     end
   end
 

@@ -32,13 +32,13 @@ Port                    Dir  Type                    Description
 ``manual_data_mode_i``  in   logic                   data mode field, used while disabled
 ``adapt_freeze_i``      in   ``NRX_GROUPS`` bits     software freeze of each group
 ``adc_freeze_i``        in   3 bits                  software freeze of each sub-ADC loop (offset, gain, skew)
-``agc_stat_i``          in   ``nrx_agc_stat_t``      signal detect and the gain loop's settled flag
+``agc_stat_i``          in   ``nrx_agc_stat_t``      signal detect, the gain loop's settled flag and window amplitude
 ``cdr_stat_i``          in   ``nrx_cdr_stat_t``      ``search_locked``, ``phase_locked``, ``word_failures``
 ``adapt_stat_i``        in   ``nrx_adapt_stat_t``    ``settled`` of each group
 ``low_density_i``       in   logic                   low-density flag at the clock recovery's edge 9
 ``cdr_ctrl_o``          out  ``nrx_cdr_ctrl_t``      clock-recovery control in use
 ``cmd_o``               out  ``nrx_seq_cmd_t``       data mode, gain loop run and hold, freezes, sub-ADC freezes,
-                                                     preset load, update hold
+                                                     preset load with its main cursor, update hold
 ``stat_o``              out  ``nrx_seq_stat_t``      state, timers, failure, preset of the last load, registered
 ======================  ===  ======================  ==============================================================
 
@@ -135,8 +135,8 @@ after the load that shaped it:
 Edge   Event
 =====  ==========================================================================
 L      ``cmd_o.preset`` registered (step timer 64p after L)
-L+1    both FFE banks, the target and the grid levels (-36, -12, 12, 36) take
-       preset p, edge 3 of the first word on them
+L+1    both FFE banks (main cursor from the load), the target and the grid
+       levels (-36, -12, 12, 36) take preset p, edge 3 of the first word on them
 L+3    the level tables hold the new target
 L+8    edge 10 of that word, ``word_failures`` registered
 =====  ==========================================================================
@@ -179,6 +179,29 @@ the next visit of ``PRESET`` starts again from preset 0.
 Every adaptation group is frozen by the sequencer from ``DETECT`` to
 ``PHASE``, so a load never meets a running engine, and the engine loads its
 accumulators from the preset when ``ADAPT`` releases it.
+
+Preset scale
+------------
+
+Every load carries the main cursor of its preset scaled to the line, by the
+rule of the start-up note (Preset scale). Four registers follow the gain
+loop's window amplitude ``agc_stat_i.amplitude`` (8 fraction bits) on every
+edge, in the datapath reset included, and both resets clear them:
+
+.. code-block:: text
+
+   m            = amplitude[15] ? 255 : amplitude[14:7]          mean in half LSB
+   reciprocal'  = NRX_RECIPROCAL[m]                               2^16 / max(m, 16), rounded
+   product'[p]  = scale(p) * reciprocal                          every preset p
+   scaled'[p]   = min((product[p] + 2^15) >> 16, 511)
+   main'[p]     = (abs(scaled[p] - t(p)) <= t(p) >> 3) ? t(p) : scaled[p]
+   load.main    = main[load.index]
+
+``scale(p)`` is ``nrx_preset_scale(CFG, p)`` and ``t(p)`` the table's main
+cursor ``nrx_preset_tap(CFG, p, CFG.pre_taps)``, both of the generated preset
+package. A window amplitude that the sequencer samples at edge W is in the
+main cursor of a load registered from W+4 on. The main cursor of a command
+without a load is 0, and a disabled sequencer loads nothing.
 
 What each state drives
 ----------------------
@@ -306,7 +329,8 @@ Results
 ===========================================================  ==============================================  ==========================================
 Check                                                        Make target                                     Result
 ===========================================================  ==============================================  ==========================================
-unit testbench, seeds 1 to 3 and a random start              ``make test TESTS='seq_unit*'``                 every edge equals the reference
+unit testbench, seeds 1 to 3 and a random start              ``make test TESTS='seq_unit*'``                 every edge equals the reference, main
+                                                                                                             cursor of every load included
 progress bound, disabled commands, loads while frozen,       ``make formal-seq_progress``                    proved, k-induction depth 12, covers
 sub-ADC freeze rule                                                                                          reached
 each forced preset at the top, P = 8, both builds            ``make test TESTS='top_seq_preset_force*'``     both banks and the target equal the
@@ -338,7 +362,11 @@ the failing edge, restart with expiry, loss of signal with a timeout, a phase
 lock that fails twice at a timeout of 40 (41 edges a visit, no failure, no
 load), loss of signal in the scan, and ``adapt_manual`` and ``adc_manual`` in
 both modes, followed by 60,000 random edges with random failure counts that
-visit every state. The proof takes the progress bound for the new steps with
+visit every state. Throughout, the window amplitude moves about every 64
+edges, below the floor, over the whole range or over 20 to 70 LSB, and the
+reference takes the quotient of the scale and the mean itself and applies
+the band. The run
+fails unless some load carried a main cursor inside the tap range. The proof takes the progress bound for the new steps with
 every input free, the failure count included.
 
 Known limits

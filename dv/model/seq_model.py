@@ -30,10 +30,13 @@ SCALE_INDEX_MAX = (1 << 8) - 1  # mean magnitude in half LSB
 SCALE_BAND_SHIFT = 3
 
 
-def scaled_main(scale, reciprocal, shift, main):
-    """Main cursor of a preset of the given scale and table main cursor, for a
-    registered reciprocal. A result within main >> 3 of the table's keeps it."""
-    value = min((scale * reciprocal + (1 << (shift - 1))) >> shift, COEF_MAX)
+def scaled_main(product, shift):
+    """Main cursor of a registered product of a preset's scale and the reciprocal."""
+    return min((product + (1 << (shift - 1))) >> shift, COEF_MAX)
+
+
+def banded_main(value, main):
+    """A scaled main cursor within main >> 3 of the table's main cursor keeps the table's."""
     return main if abs(value - main) <= main >> SCALE_BAND_SHIFT else value
 
 
@@ -129,7 +132,9 @@ class Seq:
         self.load = None  # preset index of the load command, None for none
         self.load_main = 0  # main cursor of the load command
         self.reciprocal = 0
-        self.mains = [0] * PRESETS  # scaled main cursor of every preset
+        self.products = [0] * PRESETS  # scale times reciprocal of every preset
+        self.scaled = [0] * PRESETS  # scaled main cursor of every preset
+        self.mains = [0] * PRESETS  # the same, or the table's within the band
 
     @property
     def failed(self):
@@ -151,8 +156,9 @@ class Seq:
         mains = self.mains
         if self.scales is not None:
             scales, reciprocals, shift, tables = self.scales
-            self.mains = [scaled_main(scale, self.reciprocal, shift, main)
-                          for scale, main in zip(scales, tables)]
+            self.mains = [banded_main(value, main) for value, main in zip(self.scaled, tables)]
+            self.scaled = [scaled_main(product, shift) for product in self.products]
+            self.products = [scale * self.reciprocal for scale in scales]
             self.reciprocal = reciprocals[scale_index(amplitude)]
         return mains
 

@@ -50,7 +50,7 @@ def test_walk_to_data_mode_with_a_forced_preset():
 
 def test_loaded_main_cursor_follows_the_window_amplitude():
     # The package's scale over twice the mean in half LSB, against the quotient
-    # taken in floating point, with the window two edges ahead of the load.
+    # taken in floating point, with the window four edges ahead of the load.
     from gen_presets import read_package, read_scales
     scales, reciprocals = read_scales()
     table = scales[(24, 3)]
@@ -58,6 +58,8 @@ def test_loaded_main_cursor_follows_the_window_amplitude():
     for mean in (8.0, 20.0, 27.4, 33.0, 55.6, 64.0, 100.0):
         bench = Bench(signal_detect=1, agc_settled=1, timeout=T, amplitude=int(mean * 256))
         bench.seq.scales = (table, reciprocals, 16, tables)
+        for _ in range(4):
+            bench.edge(enable=0)  # the registers follow the window while disabled
         mains = []
         while bench.seq.state != s.FREQ:
             bench.edge()

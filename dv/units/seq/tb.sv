@@ -87,8 +87,10 @@ module tb;
   bit            ref_load;  // preset load command of the current cycle
   int            ref_load_index;
   int            ref_preset;  // index of the last load
-  longint        ref_reciprocal;  // 2^16 over the mean in half LSB, two edges behind the window
-  longint        ref_main[NRX_PRESETS];  // scaled main cursor of every preset
+  longint        ref_reciprocal;  // 2^16 over the mean in half LSB, one edge behind the window
+  longint        ref_product[NRX_PRESETS];  // scale times reciprocal of every preset
+  longint        ref_scaled[NRX_PRESETS];  // scaled main cursor of every preset
+  longint        ref_main[NRX_PRESETS];  // the same, or the table's within the band
   longint        ref_load_main;
   nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
 
@@ -113,6 +115,8 @@ module tb;
     ref_load_main = 0;
     ref_reciprocal = 0;
     foreach (ref_main[p]) ref_main[p] = 0;
+    foreach (ref_scaled[p]) ref_scaled[p] = 0;
+    foreach (ref_product[p]) ref_product[p] = 0;
     if (port) begin
       ref_preset = 0;
       ref_drive = '0;
@@ -167,15 +171,18 @@ module tb;
     longint half, table_main;
     previous = ref_main;
     foreach (ref_main[p]) begin
-      ref_main[p] = (longint'(nrx_preset_scale(CFG, p)) * ref_reciprocal + 32768) / 65536;
-      if (ref_main[p] > 511) ref_main[p] = 511;
       table_main = longint'(nrx_preset_tap(CFG, p, CFG.pre_taps));
-      if (ref_main[p] >= table_main - table_main / 8 && ref_main[p] <= table_main + table_main / 8) begin
+      if (ref_scaled[p] >= table_main - table_main / 8 &&
+          ref_scaled[p] <= table_main + table_main / 8) begin
         ref_main[p] = table_main;
         band_mains++;
       end else begin
+        ref_main[p] = ref_scaled[p];
         scaled_mains++;
       end
+      ref_scaled[p] = (ref_product[p] + 32768) / 65536;
+      if (ref_scaled[p] > 511) ref_scaled[p] = 511;
+      ref_product[p] = longint'(nrx_preset_scale(CFG, p)) * ref_reciprocal;
     end
     half = longint'(agc_stat.amplitude) / 128;
     if (half > 255) half = 255;
