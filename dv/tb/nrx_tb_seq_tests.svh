@@ -1305,13 +1305,21 @@ endtask
 // With PRESET_FORCE set the preset step loads the chosen preset at the edge
 // into FREQ and scans nothing. Each preset in turn: both banks must then hold
 // its taps and the target its value, from the preset package, and the status
-// must show it. Every group is frozen by software, so nothing moves the taps
-// after the load, and a restart starts the next preset.
+// must show it. The main cursor is the preset's scale over twice the mean
+// magnitude in half LSB. The gain loop's amplitude, read after the load, moves
+// by up to a tenth between windows of the direct word source at P = 8, so
+// the main cursor is checked here to be the table's or within 12% of the
+// scaled value, and exactly by the trace.
+// Every group is frozen by software, so nothing moves the taps after the
+// load, and a restart starts the next preset.
 task automatic test_seq_preset_force(longint seed);
   longint      enable_edge;
   longint      freq_edge;
   logic [31:0] value;
   int          field;
+  int          expected;
+  int          main_field;
+  real         main;
   src_state = 31'(seed * 7919 + 1);
   port_reset(4);
   src_start(SRC_PRBS);
@@ -1328,14 +1336,28 @@ task automatic test_seq_preset_force(longint seed);
       fail($sformatf("preset %0d: FREQ never reached", p));
       return;
     end
+    reg_read("agc.AMPLITUDE", value);
+    main = real'(nrx_preset_pkg::nrx_preset_scale(CFG, p)) * 128.0 /
+        ((value[15:0] < 16'd2048) ? 2048.0 : real'(value[15:0]));
+    if (main > 511.0) main = 511.0;
     for (int unsigned t = 0; t < CFG.taps; t++) begin
+      expected = int'(nrx_preset_pkg::nrx_preset_tap(CFG, p, t));
       read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, field);
-      if (field != int'(nrx_preset_pkg::nrx_preset_tap(CFG, p, t))) begin
+      if (t == CFG.pre_taps) begin
+        // the table's within the band, else the scaled value
+        if (field != expected && (real'(field) < main * 0.88 - 1.0 || real'(field) > main * 1.12 + 1.0))
+        begin
+          fail($sformatf("preset %0d: main cursor %0d, neither the table's %0d nor near %0.1f at %0.2f LSB",
+                         p, field, expected, main, real'(value[15:0]) / 256.0));
+        end
+        expected   = field;
+        main_field = field;
+      end else if (field != expected) begin
         fail($sformatf("preset %0d: active tap %0d is %0d, the preset's %0d", p, t, field,
-                       nrx_preset_pkg::nrx_preset_tap(CFG, p, t)));
+                       expected));
       end
       read_signed($sformatf("ffe.SHADOW[%0d]", t), 10, field);
-      if (field != int'(nrx_preset_pkg::nrx_preset_tap(CFG, p, t))) begin
+      if (field != expected) begin
         fail($sformatf("preset %0d: shadow tap %0d is %0d", p, t, field));
       end
     end
@@ -1345,7 +1367,8 @@ task automatic test_seq_preset_force(longint seed);
                      nrx_preset_pkg::nrx_preset_target(CFG, p)));
     end
     expect_reg("seq.STATUS", 32'h3000_0000, 32'(p) << 28, $sformatf("preset %0d forced", p));
-    $display("preset %0d loaded, FREQ read at edge %0d", p, freq_edge);
+    $display("preset %0d loaded with main cursor %0d at amplitude %0.2f, FREQ read at edge %0d", p,
+             main_field, real'(value[15:0]) / 256.0, freq_edge);
   end
   manual_data_tail();
 endtask

@@ -728,13 +728,15 @@ endtask
 // PRESET LOAD AND APB SWAP ON ONE EDGE
 // On the direct word source, with clean words at the reset levels times two,
 // so that preset 0 slices them exactly. In the scan the load of preset 1 is
-// found by reading the main cursor, and the load of preset 2 is expected
+// found by reading a tap that preset 0 holds at another value (the main
+// cursor is scaled to the line at each load), and the load of preset 2 is expected
 // SCHEME_PRESET_WORDS edges later. A bank that no preset holds is written to
 // the shadow bank, and an APB swap is timed to act on the expected load of
 // preset 2, offset by seed mod 4 minus 2 edges, so that the seeds cover the
 // two edges the read leaves open and one on either side. After the edge the
 // outcome of Requests that meet must hold (the preset load is taken whole
-// in both banks, target and levels), the scan must end on preset 0 and the
+// in both banks, target and levels, the main cursor equal in both banks and
+// not the written one), the scan must end on preset 0 and the
 // lane must reach data mode with the marker latency N.
 task automatic test_startup_swap_at_preset(longint seed);
   longint      enable_edge;
@@ -749,11 +751,17 @@ task automatic test_startup_swap_at_preset(longint seed);
   int          tap;
   int          want;
   int          main_tap = scheme_main_tap();
+  int          probe_tap;
+  int          active_main;
   int          state;
   longint      data_edge;
   scheme_read_presets();
-  if (scheme_preset_taps[1][main_tap] == scheme_preset_taps[0][main_tap]) begin
-    $fatal(1, "presets 0 and 1 share their main cursor, so the load of preset 1 cannot be seen");
+  probe_tap = -1;
+  for (int t = CFG.taps - 1; t >= 0; t--) begin
+    if (t != main_tap && scheme_preset_taps[1][t] != scheme_preset_taps[0][t]) probe_tap = t;
+  end
+  if (probe_tap < 0) begin
+    $fatal(1, "presets 0 and 1 differ only in the main cursor, so the load of preset 1 cannot be seen");
   end
   src_state = 31'(seed * 7919 + 1);
   src_amp = 32;
@@ -775,24 +783,24 @@ task automatic test_startup_swap_at_preset(longint seed);
     return;
   end
 
-  // the load of preset 1, from the main cursor of the active bank
+  // the load of preset 1, from a tap of the active bank
   seen = -1;
   previous = '0;
   while (seen < 0 && edge_count < preset_edge + 4 * SCHEME_PRESET_WORDS) begin
-    apb_transfer(1'b0, reg_addr($sformatf("ffe.ACTIVE[%0d]", main_tap))[11:0], 32'h0, 4'h0, value,
+    apb_transfer(1'b0, reg_addr($sformatf("ffe.ACTIVE[%0d]", probe_tap))[11:0], 32'h0, 4'h0, value,
                  err, done);
-    if (sext(value, 10) == scheme_preset_taps[1][main_tap]) seen = done;
+    if (sext(value, 10) == scheme_preset_taps[1][probe_tap]) seen = done;
     else previous = value;
   end
   if (seen < 0) begin
-    fail("the main cursor of preset 1 was never read in the scan");
+    fail($sformatf("tap %0d of preset 1 was never read in the scan", probe_tap));
     manual_data_tail();
     return;
   end
   // read at W, so the load acted at W-2 or W-1
   expected = seen - 2 + SCHEME_PRESET_WORDS;
-  $display("preset 1 read at edge %0d (main cursor %0d before), preset 2 expected at edge %0d or %0d",
-           seen, sext(previous, 10), expected, expected + 1);
+  $display("preset 1 read at edge %0d (tap %0d %0d before), preset 2 expected at edge %0d or %0d",
+           seen, probe_tap, sext(previous, 10), expected, expected + 1);
 
   // a bank that no preset holds
   for (int unsigned t = 0; t < CFG.taps; t++) begin
@@ -809,7 +817,14 @@ task automatic test_startup_swap_at_preset(longint seed);
   // both banks, the target and the levels hold preset 2, read after the later
   // of the two edges the load can take
   wait_edge(expected + 2);
+  read_signed($sformatf("ffe.ACTIVE[%0d]", main_tap), 10, active_main);
+  read_signed($sformatf("ffe.SHADOW[%0d]", main_tap), 10, tap);
+  if (tap != active_main || active_main == 200) begin
+    fail($sformatf("main cursor reads %0d active and %0d shadow after the swap met the load of preset 2",
+                   active_main, tap));
+  end
   for (int unsigned t = main_tap - 1; t <= main_tap + 2; t++) begin
+    if (t == main_tap) continue;
     want = scheme_preset_taps[2][t];
     read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
     if (tap != want) fail($sformatf("ACTIVE[%0d] reads %0d after the swap met the load, preset 2 holds %0d", t, tap, want));

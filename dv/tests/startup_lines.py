@@ -28,6 +28,13 @@ MATRIX_LIST = ROOT / "dv" / "tests" / "slow_startup_matrix.list"
 # amplitude of the other start-up cases, 8 clipped samples in a 64-word window
 # at VGA code 20.
 FLAT = ["--source", "random", "--amplitude", "32", "--snr-db", "30"]
+# The flat line at unit symbols of 19 and 12 LSB has a mean magnitude of about
+# 38 and 24 LSB at VGA code 0 near the eye centre, so it leaves the gain step
+# at code 0 and at the gain loop's target, below the line preset 0 was built
+# from.
+LOW = {name: ["--loss-db", "0", "--bw-ghz", "45", "--source", "random", "--amplitude", amplitude,
+              "--snr-db", "30"] for name, amplitude in (("flat_bw45_19lsb", "19"),
+                                                          ("flat_bw45_12lsb", "12"))}
 GAIN_LOOP = {"code": 20, "clips": 8, "window": 6}
 MISMATCH = {"adc_offset_lsb": 2.0, "adc_gain_span": 0.02, "adc_skew_ui": 0.02,
             "skew_code_ui": 1.0 / 256}
@@ -35,6 +42,8 @@ MISMATCH = {"adc_offset_lsb": 2.0, "adc_gain_span": 0.02, "adc_skew_ui": 0.02,
 LINES = {
     "flat": {"channel": ["--loss-db", "0"] + FLAT},
     "flat_bw45": {"channel": ["--loss-db", "0", "--bw-ghz", "45"] + FLAT},
+    "flat_bw45_19lsb": {"channel": LOW["flat_bw45_19lsb"]},
+    "flat_bw45_12lsb": {"channel": LOW["flat_bw45_12lsb"]},
     "loss12": {"channel": ["--loss-db", "12", "--source", "random", "--snr-db", "30"],
                "agc": GAIN_LOOP},
     "loss22": {"channel": ["--loss-db", "22", "--source", "random", "--snr-db", "30"],
@@ -70,11 +79,30 @@ MATRIX = (
     ("flat",            128, OFFSETS),
     ("flat_bw45",       128, (-200, 200)),
     ("flat_bw45",       8,   (0,)),
+    ("flat_bw45_19lsb", 128, OFFSETS),
+    ("flat_bw45_19lsb", 8,   (0,)),
+    ("flat_bw45_12lsb", 128, OFFSETS),
+    ("flat_bw45_12lsb", 8,   (0,)),
     ("loss12",          128, OFFSETS),
     ("loss22",          128, OFFSETS),
     ("loss22_mismatch", 128, OFFSETS),
     ("loss30",          128, OFFSETS),
 )
+
+
+# Known failures of the matrix with their figures, by line, build, offset and
+# phase. At P = 8 the start phase does not change the run.
+XFAIL = {}
+for _phase in PHASES:
+    for _build in ("lr_p8", "ll_p8"):
+        XFAIL[("flat_bw45_12lsb", _build, 0, _phase)] = (
+            "signal detect never rises at VGA code 0 (agc.AMPLITUDE 24.48 LSB), because the reset "
+            "detect level is sized for words of 128 samples, and DETECT ends at its timeout: FAIL at "
+            "edge 16,403, seq.STATUS 07f01118")
+    XFAIL[("flat_bw45_19lsb", "ll_p8", 0, _phase)] = (
+        "data mode after 16,926 words with no symbol error, but the mean of cdr.FREQ over data mode "
+        "is -1.119 ppm against the bound of 1 ppm: the search locks at -99.9 ppm and at P = 8 the "
+        "integral path runs at a sixteenth of its design gain")
 
 
 def offset_name(ppm):
@@ -92,8 +120,9 @@ def matrix_rows():
                     yield line, build, ppm, phase
 
 
-def test_line(name, build, test, line, ppm, phase, timeout, extra=""):
+def test_line(name, build, test, line, ppm, phase, timeout, extra="", xfail=""):
     cache = " --cache {dir}/../../wave_cache" if not build.endswith("_p8") else ""
+    known = f" \\\n  \"xfail={xfail}\"" if xfail else ""
     return (
         f"{name}  rtl/nrx_common.f,dv/tb/nrx_tb.f  tb_{build}  1  +test={test} "
         f"+start_phase={phase} \\\n"
@@ -101,7 +130,7 @@ def test_line(name, build, test, line, ppm, phase, timeout, extra=""):
         f"  +trace={{dir}}/trace.txt timeout={timeout} \\\n"
         f"  \"pre=python3 {{root}}/dv/tests/startup_lines.py prep --line {line} "
         f"--cfg {CONFIG[build]} --ppm {ppm} --out {{dir}}{cache}{extra}\" \\\n"
-        "  \"check=python3 {root}/dv/model/check_trace.py {dir}/trace.txt\"\n")
+        f"  \"check=python3 {{root}}/dv/model/check_trace.py {{dir}}/trace.txt\"{known}\n")
 
 
 def matrix_text():
@@ -109,7 +138,8 @@ def matrix_text():
     for line, build, ppm, phase in matrix_rows():
         name = f"top_startup_enable_only_{build}_{line}_{offset_name(ppm)}_ph{phase}"
         timeout = 900 if build.endswith("_p8") else 7200
-        text.append(test_line(name, build, "startup_enable_only", line, ppm, phase, timeout))
+        text.append(test_line(name, build, "startup_enable_only", line, ppm, phase, timeout,
+                              xfail=XFAIL.get((line, build, ppm, phase), "")))
     return "".join(text)
 
 
