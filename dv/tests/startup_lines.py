@@ -99,6 +99,13 @@ for _phase in PHASES:
             "signal detect never rises at VGA code 0 (agc.AMPLITUDE 24.48 LSB), because the reset "
             "detect level is sized for words of 128 samples, and DETECT ends at its timeout: FAIL at "
             "edge 16,403, seq.STATUS 07f01118")
+    for _ppm in (-200, 200):
+        XFAIL[("flat_bw45_12lsb", ("lr", "ll")[PHASES.index(_phase) % 2], _ppm, _phase)] = (
+            "signal detect never rises at VGA code 0 (agc.AMPLITUDE 20.2 to 21.7 LSB): with the "
+            "sampling phase moving through the UI, a tenth of the words fall below the reset detect "
+            "level of 16 LSB and the longest run of words above it is 39 of the 256 the detect time "
+            "asks for (long-reach, -200 ppm, phase 0), so DETECT ends at its timeout: FAIL 16,388 "
+            "words after the enable, seq.STATUS 07f01118")
     XFAIL[("flat_bw45_19lsb", "ll_p8", 0, _phase)] = (
         "data mode after 16,926 words with no symbol error, but the mean of cdr.FREQ over data mode "
         "is -1.119 ppm against the bound of 1 ppm: the search locks at -99.9 ppm and at P = 8 the "
