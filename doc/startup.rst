@@ -21,8 +21,10 @@ Signal scale
 
 The scale has one owner in every mode. While the gain group runs, the main
 cursor is the lane's digital gain and the levels cannot change their common
-scale. While the gain group is frozen, as when software writes the taps, the
-levels carry the scale as they do today.
+scale. Before the adaptation step every group is frozen, and the sequencer's
+preset load sets the main cursor from the gain loop's mean magnitude (see
+Preset scale). While the gain group is frozen by software, as when software
+writes the taps, the levels carry the scale as they do today.
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +116,10 @@ gain. The ADC's quantization noise grows against the line noise by about
 0.3 dB at 30 dB (by the noise powers at the two codes).
 
 The presets are scaled at the code where the gain loop stops stepping up
-from code 0, found from the line's mean magnitude.
+from code 0, found from the line's mean magnitude. Because the gain loop
+cannot lower the gain below code 0, a flat line leaves the gain step at any
+mean magnitude from the target of 28 up to the 56 to 64 of the flat lines, so
+every load scales the main cursor to the line (see Preset scale).
 
 Presets and frequency acquisition
 ---------------------------------
@@ -174,6 +179,40 @@ of the 50 ppm grid from -300 to +300 ppm with a 384-word dwell, failures
 counted in the second half of each dwell, the best point locked if its count
 is at most 1,536, and the approach with its half-UI retry. The proportional
 path runs during the search and the integral path is off.
+
+Preset scale
+~~~~~~~~~~~~
+
+The taps of a preset give the spacing D only on a line of its own amplitude,
+and the gain group that owns the scale is frozen until the adaptation step.
+Every load of the sequencer therefore sets the main cursor to the table's
+main cursor times the preset's design amplitude over the mean magnitude of
+the gain loop's last window. The design amplitude is the mean magnitude that
+the preset's own line leaves after the gain step, 55.6 LSB for preset 0 and
+27.4 LSB for presets 1 to 3. In integers the rule is
+
+.. code-block:: text
+
+   v    = min((s(p) * r(m) + 2^15) >> 16, 511)
+   main = (abs(v - table main cursor) <= table main cursor >> 3) ? table main cursor : v
+   s(p) = round(table main cursor * 2 * design amplitude)     constant per preset and tap shape
+   r(m) = round(2^16 / max(m, 16))                             table of 256 entries
+   m    = min(window mean in half LSB, cut, 255)
+
+so it needs a table, one multiply and no divide. A result within an eighth
+of the table's main cursor is replaced by the table's. An amplitude error
+that small leaves the outer levels within 4.5 LSB of the grid, inside the
+lock error, and the band keeps the noise of the window mean (512 samples at
+P = 8) from moving the taps of a line at its own preset's amplitude.
+
+Preset 0 is a main cursor alone, so all of it is scaled. The gain loop
+regulates the lossy lines near the design amplitude of presets 1 to 3, so on
+their own lines these presets keep the table's taps. Only the main cursor
+is scaled, and the first pre-cursor's tie keeps the table's ratio. The flat
+line with the 45 GHz limit loads preset 0 with the table's main cursor of 96
+at a unit symbol of 32 LSB, near 162 at 19 LSB (mean 33 LSB at code 0,
+averaged over the phase) and near 194 at 12 LSB (mean 28 LSB after the gain
+loop raised it to code 10).
 
 Phase reference
 ---------------
@@ -314,7 +353,8 @@ Sequencer
        and gain loops
      - VGA code unchanged for 4 windows, or 8,192 words
    * - Presets
-     - code turned by +3 a word, presets 0 to 3 for 64 words each
+     - code turned by +3 a word, presets 0 to 3 for 64 words each, each
+       main cursor scaled at its load
      - after preset 3, with the best preset loaded
    * - Frequency
      - search, proportional path
@@ -419,6 +459,9 @@ MLSE makes no symbol error in data mode away from the slips, and the lane's
 code follows the line within 1 ppm (the slope of the code over data mode).
 Slips and half-UI kicks are listed. The 22 dB line is run again with sub-ADC
 mismatch drawn uniformly within +-2 LSB offset, +-2% gain and +-0.02 UI skew.
+The flat line with the 45 GHz limit is also run at unit symbols of 19 and
+12 LSB (``flat_bw45_19lsb`` and ``flat_bw45_12lsb``), which leave the gain
+step at a mean magnitude of 33 LSB at code 0 and of about 28 LSB at code 10.
 The step rows put a 0.45 UI step into the line 1,024 words into data mode,
 so that tracking starts that far off the eye centre.
 
@@ -477,17 +520,71 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45
      - +0
      - 4 of 4
-     - 5,634 to 9,858
-     - 6,658 to 10,882
+     - 5,634 to 10,242
+     - 6,658 to 11,266
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.04
+     - 0.03
    * - flat_bw45
      - +200
      - 4 of 4
      - 9,090 to 13,314
      - 10,114 to 14,338
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
+     - 0.05
+   * - flat_bw45_19lsb
+     - -200
+     - 4 of 4
+     - 7,170 to 15,618
+     - 9,218 to 17,666
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
+     - 0.06
+   * - flat_bw45_19lsb
+     - +0
+     - 4 of 4
+     - 5,634 to 10,508
+     - 6,658 to 11,532
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
+     - 0.01
+   * - flat_bw45_19lsb
+     - +200
+     - 4 of 4
+     - 9,090 to 13,314
+     - 10,114 to 14,338
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
+     - 0.04
+   * - flat_bw45_12lsb
+     - -200
+     - 4 of 4
+     - 8,332 to 9,548
+     - 10,380 to 11,276
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
+     - 0.06
+   * - flat_bw45_12lsb
+     - +0
+     - 4 of 4
+     - 6,540 to 12,556
+     - 7,564 to 13,580
+     - 0 / 1,440,384
+     - 0, 0
+     - 0
+     - 0.02
+   * - flat_bw45_12lsb
+     - +200
+     - 4 of 4
+     - 11,148 to 17,025
+     - 12,172 to 18,049
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -628,14 +725,25 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0
      - 1.93
 
-60 of the 75 starts pass the whole rule. Every start on the 12, 22 and
+84 of the 99 starts pass the whole rule. Every start on the 12, 22 and
 30 dB lines, with and without mismatch, and on the flat line with the 45 GHz
-limit passes, with no MLSE error and the code within 0.1 ppm of the line.
-Each of them reached the phase lock within 13,314 words and data mode within
-14,338 words, and no sample was clipped in data mode. The ideal flat line
-never reaches the phase lock, and the three step rows fail (see below). The
-whole matrix took 1,663 s on three processes of the shared machine (load 12
-to 35 on 8 cores), and one start took 52 s (median) of wall time there.
+limit at all three amplitudes passes, with no MLSE error and the code within
+0.1 ppm of the line. Each of them reached the phase lock within 17,025 words
+and data mode within 18,049 words, and no sample was clipped in data mode.
+The ideal flat line never reaches the phase lock, and the three step rows
+fail (see below). The starts, mismatch and step rows (``--only
+start,mismatch,step`` of the matrix script) took 493 s on two processes of
+the shared machine, and one start took 9 s (median) of wall time there.
+
+The earlier lines load the table's main cursor of their chosen preset,
+because their amplitude lies within the band of an eighth. Their figures are
+those of the model before the preset scale except on the flat line with the
+45 GHz limit, where the start at 0 ppm from 0.5 UI reached data mode one
+dwell later (11,266 against 10,882 words) and the worst code offset at
++200 ppm is 0.05 against 0.04 ppm. There the scan's presets 1 to 3 are
+scaled, and the words they shaped are still in the loop when the search
+starts. The long runs below are of the model before the preset scale and
+were not run again.
 
 The long runs hold every group running for 100,000 words of data mode on
 each line at +200 ppm. The ideal flat line never reached data mode and has

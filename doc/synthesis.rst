@@ -76,21 +76,22 @@ Unit                Make target                          Endpoint   Estimate
 ==================  ===================================  =========  =========
 Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +240.5     +372.4
 Gain loop           ``make synth-unit UNIT=nrx_agc``     +414.4     +486.2
-FFE                 ``make synth-unit UNIT=nrx_ffe``     -425.1     +4.5
-Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
+FFE                 ``make synth-unit UNIT=nrx_ffe``     -416.6     +5.0
+Level tables        ``make synth-unit UNIT=nrx_levels``  +638.4     +674.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
 Adaptation          ``make synth-unit UNIT=nrx_adapt``   +118.7     +141.9
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +335.8     +362.1
 Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 ==================  ===================================  =========  =========
 
-The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
-rows were run on the final RTL, and the other units, whose own files did not change
-in the last round, on the tree before it. The adaptation's worst path runs
+The FFE, level-table and sequencer rows were run on the final RTL, with the
+preset scale in the sequencer. The clock recovery, gain loop, MLSE,
+adaptation and register block rows were run on the tree before it, and the
+other units, whose own files did not change in the last rounds, earlier. The adaptation's worst path runs
 from the wrapper's ``dp_rst_q`` to ``copy_q`` by endpoint timing and from
 ``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by the layout estimate, and the MLSE's from
 ``alpha_q`` to ``forward_q`` of a window.

@@ -30,6 +30,8 @@ bank swap and relock on one word, latency N       ``top_seq_swap_at_relock_*``
 every state visited, random start state           ``seq_unit``, ``seq_unit_random_init``
 preset scores over 32-slot windows at small P     ``seq_unit``, ``test_seq_model.py``
 unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``top_startup_enable_only_lr_p8_loss12``, ``top_seq_enable_only_lr_p8_loss22_p200`` (known failure)
+flat line below preset 0's amplitude              ``top_startup_enable_only_lr_p8_flat_bw45_19lsb``, ``top_startup_enable_only_*_flat_bw45_*lsb_*`` (slow)
+main cursor of a load scaled to the line          ``seq_unit``, ``test_seq_model.py``, ``top_seq_preset_force_*_p8``
 sub-ADC freezes by state, ``adc_manual``          ``make formal-seq_progress``, ``top_seq_enable_only_ll_p8_adc``
 CORR write refused while the sequencer runs it    ``top_seq_agc_data_mode_ll_p8``
 ================================================  ==============================================================================================
@@ -115,8 +117,10 @@ Not covered
   testbench.
 - The SNR estimate is checked against the exact noise of the direct word
   source, not against the floating-point model on a waveform channel.
-- Of the enable-only matrix only the 12 and 22 dB lines at +-200 ppm were
-  run, one start phase each (verification notes, Unattended start-up).
+- Of the enable-only matrix only the flat lines at 19 and 12 LSB were run
+  whole, and of the other lines one start phase of each build for the 45 GHz
+  flat line at +-200 ppm, the 12 and 22 dB lines at +-200 ppm and the 30 dB
+  line at 0 ppm (verification notes, Unattended start-up).
 - The loop gain of the clock recovery is not measured, because the loop-gain
   tests do not resolve it.
 - The latency after a start-up is checked with a marker only on the direct

@@ -143,20 +143,40 @@ P = 128 runs are in the slow list.
 
 The ``top_startup_enable_only_*`` matrix covers LL and LR on the flat, 45 GHz
 flat, 12, 22 and 30 dB lines at 0 and +-200 ppm, with a sub-ADC mismatch at
-22 dB and two start phases a build. Eight of its 76 lines were run, one start
-phase for each build, channel and offset below, and all eight pass:
+22 dB and two start phases a build. It also holds the 45 GHz flat line at
+unit symbols of 19 and 12 LSB, whose mean magnitude at VGA code 0 (about 38
+and 24 LSB near the eye centre) lies below that of the line preset 0 was
+built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
+sequencer scales the main cursor of every preset load to the line (start-up
+note, Preset scale). On the final RTL we ran every line of the two new lines
+at P = 128 and P = 8 and one start phase of each build for the 45 GHz flat,
+12, 22 and 30 dB lines:
 
-=======  ==============  ==========================
-Channel  Offset          Data mode after (words)
-=======  ==============  ==========================
-12 dB    +200, -200 ppm  17,824 to 20,128
-22 dB    +200, -200 ppm  18,592 to 23,968
-=======  ==============  ==========================
+=================================  ==============  ======================  ===========================================
+Channel                            Offset          Data mode after         Result
+                                                   (words)
+=================================  ==============  ======================  ===========================================
+45 GHz flat, 19 LSB, P = 128       +200, 0, -200   16,542 to 24,990        all 12 pass, no symbol error, mean
+                                                                           frequency within 0.04 ppm, main cursor 164
+                                                                           or 165
+45 GHz flat, 12 LSB, P = 128       0               16,030 to 16,798        all 4 pass, VGA code 5, main cursor 226
+45 GHz flat, 12 LSB, P = 128       +200, -200      none                    known failures, signal detect never rises
+45 GHz flat, 19 LSB, P = 8         0               16,926 to 17,310        LR passes, LL misses the frequency bound
+                                                                           (-1.119 ppm, known failure)
+45 GHz flat, 12 LSB, P = 8         0               none                    known failures, signal detect never rises
+45 GHz flat, 32 LSB, P = 128       +200, -200      one start each build    both pass
+45 GHz flat, 32 LSB, P = 8         0               16,926 to 17,310        both builds miss the frequency bound
+                                                                           (+2.185, -1.030 ppm), regressions
+12, 22 dB                          +200, -200      one start each build    all four pass
+30 dB                              0               one start each build    both pass
+=================================  ==============  ======================  ===========================================
 
-In every passing line the latency is N, the mean frequency is within 0.11 ppm
-of the line, and every error lies within 4 slots of a slip (23 to 101 a hold).
-The other 68 lines (flat, 45 GHz flat, 0 ppm, mismatch, 30 dB and the other
-start phases) were not run.
+Before the preset scale the long-reach 19 LSB line at 0 ppm kept preset 1
+and failed in FREQ at edge 20,517 (``seq.STATUS`` 17f04118), and its P = 8
+lines failed in ADAPT. At P = 8 the start phase does not change the run, so
+the four phases of a P = 8 line give one result. The other lines of the
+matrix (the ideal flat line, the mismatch line and further phases and
+offsets) were not run.
 
 The older ``top_seq_enable_only_*`` lines run the same start at P = 128 on
 the line model at +-200 ppm:
@@ -176,16 +196,17 @@ ideal flat              known failures, no phase lock, because the rectangular p
 
 The P = 8 start-ups run in CI:
 
-===============================================  ================================================
-Test                                             Result
-===============================================  ================================================
-``top_seq_enable_only_ll_p8`` (direct source)    pass
-``top_seq_enable_only_ll_p8_loss12_p200``        data mode after 21,454 words, no symbol error
-``top_startup_enable_only_lr_p8_loss12``         data mode after 16,842 words
-``top_seq_enable_only_ll_p8_adc``                data mode after 16,542 words
-``top_seq_enable_only_lr_p8_loss22_p200``        known failure, the signal detect level is sized
-                                                 for P = 128
-===============================================  ================================================
+=================================================  ===============================================
+Test                                               Result
+=================================================  ===============================================
+``top_seq_enable_only_ll_p8`` (direct source)      pass
+``top_seq_enable_only_ll_p8_loss12_p200``          data mode after 21,454 words, no symbol error
+``top_startup_enable_only_lr_p8_loss12``           data mode after 16,842 words
+``top_startup_enable_only_lr_p8_flat_bw45_19lsb``  data mode after 17,310 words, no symbol error
+``top_seq_enable_only_ll_p8_adc``                  data mode after 16,542 words
+``top_seq_enable_only_lr_p8_loss22_p200``          known failure, the signal detect level is sized
+                                                   for P = 128
+=================================================  ===============================================
 
 The frequency clamp and the reset search grid are set from ppm for the
 configuration's P, so the P = 8 lines search the same 50 ppm grid.

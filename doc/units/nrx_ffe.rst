@@ -8,7 +8,7 @@ from the configuration (24 and 3 in LR, 12 and 3 in LL). The active bank feeds
 every multiplier, the shadow bank takes writes from the registers or the
 adaptation engine, and a swap copies the shadow bank into the active bank in
 one edge. A preset load of the sequencer sets both banks to one preset of the
-preset package at one edge.
+preset package at one edge, with the main cursor that the load carries.
 
 Ports
 -----
@@ -78,7 +78,9 @@ An APB write completing at W is acted on at E = W+1.
   ``stat_o.swapped`` pulses once, in the cycle after every edge that loaded
   the active bank.
 - A preset load (``preset_i.load``) sets both banks to preset ``index`` at E,
-  tap t taking ``nrx_preset_tap(CFG, index, t)``. It overrides a write and a
+  tap t taking ``nrx_preset_tap(CFG, index, t)`` and the main cursor (tap
+  ``pre_taps``) taking ``preset_i.main``, which the sequencer scales to the
+  line (sequencer notes, Preset scale). It overrides a write and a
   swap of the same edge, which are lost, and counts as a swap for
   ``stat_o.swapped``. The sequencer loads only while every adaptation group is
   frozen.
@@ -114,7 +116,8 @@ Results
 ``NRX_CFG_LR_P8`` against a direct convolution with its own bank model, on
 every output word and both banks every cycle, under invalid gaps, writes from
 both sources with ownership changes, swaps from either and both sources on one
-edge, preset loads of every preset (some on the edge of a write or a swap),
+edge, preset loads of every preset with a random main cursor (some on the
+edge of a write or a swap),
 saturation and both resets. It fails if a counted case was never reached.
 
 ``make formal-ffe_no_mix`` proves at ``NRX_CFG_LL_P8``, with free words,

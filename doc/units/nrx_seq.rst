@@ -335,7 +335,7 @@ progress bound, disabled commands, loads while frozen,       ``make formal-seq_p
 sub-ADC freeze rule                                                                                          reached
 each forced preset at the top, P = 8, both builds            ``make test TESTS='top_seq_preset_force*'``     both banks and the target equal the
                                                                                                              package, trace equals the model
-synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 423.9 ps
+synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 335.8 ps
                                                                                                              (``acq_timer_q``)
 22 dB start-up with the gain loop running, LL, LR (slow)     ``make test-list``                              VGA code 7 from the gain step to data
                                                              ``TEST_LIST=dv/tests_slow.list``                mode. LL passes (8,388 words), LR

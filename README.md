@@ -39,7 +39,8 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   2,048 low words. From the preset step on the code steps only down, on a
   clip-rate alarm.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
-  boundary, loaded from a constant preset table on the sequencer's command.
+  boundary, loaded from a constant preset table on the sequencer's command,
+  with the main cursor scaled to the gain loop's mean magnitude at the load.
 - Regulated scale: the main cursor adapts as the lane's digital gain in a gain
   group with its own freeze and drives the mean level spacing to the design
   value of 24 on every channel. The first pre-cursor is tied to the main
@@ -110,7 +111,7 @@ make coverage              # line, branch and cover-point coverage of the CI lis
 make gate CFG=NRX_CFG_LL_P8   # gate-level runs of a proof configuration
 make pnr                   # both builds laid out at a proof configuration
 make pnr-equiv             # the routed netlists against the RTL
-make startup-model         # the floating-point start-up model, 75 starts and the long runs
+make startup-model         # the floating-point start-up model, 99 starts and the long runs
 ```
 
 | Folder | Contents |
@@ -156,7 +157,7 @@ burst), except the gain-loop lines. The CI lines ran on the final RTL.
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the redesigned RTL before its last fixes, and the step-limit, sequencer-progress and FFE no-mix tasks again after them (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 33 rows: 31 killed, 2 equivalent, none waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); the long-reach build was run before the last engine change, which registers the settle window's bounds; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); the long-reach build was run before the last engine change, which registers the settle window's bounds, and neither build after the preset scale in the sequencer; every unit alone meets except the FFE (-416.6 ps, layout estimate +5.0 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` before the start-up redesign | `make gate CFG=NRX_CFG_LL_P8` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | before the start-up redesign: LR P = 8 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved before the start-up redesign, with the clock and reset glitch check off | `make pnr-equiv` |
@@ -189,13 +190,26 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
   the model). It is a regression not yet fixed; the low-latency line passes.
 - Three lines of the adaptation list that passed before the start-up
-  redesign now fail and are regressions not yet fixed. The flat-line cold
-  starts (`top_adapt_cold_ll_flat`, `_lr_flat`) never reach data mode, because
-  their case leaves a mean of 38 LSB at the lowest VGA code, below the
-  amplitude preset 0 is scaled for, so the scan chooses preset 1 and the
-  frequency search times out. `top_adapt_ber_lr_loss30_design` misses by
-  0.01 dB (0.31 dB), mostly from the word-to-word wander of the adapted
-  values.
+  redesign failed after it and are regressions not yet fixed. The flat-line
+  cold starts (`top_adapt_cold_ll_flat`, `_lr_flat`) never reached data mode,
+  because their case leaves a mean of 38 LSB at the lowest VGA code, below
+  the amplitude preset 0 is built for, so the scan chose preset 1 and the
+  frequency search timed out. The sequencer now scales the main cursor of
+  every preset load to the line, which brings the enable-only starts on such
+  lines to data mode, but these two lines were not run again with it.
+  `top_adapt_ber_lr_loss30_design` misses by 0.01 dB (0.31 dB), mostly from
+  the word-to-word wander of the adapted values.
+- At P = 8 the mean of `cdr.FREQ` over the hold of an enable-only start on a
+  flat line passes or misses its bound of 1 ppm by chance, because the search
+  locks 100 to 150 ppm off a line at 0 ppm and the integral path, at a
+  sixteenth of its design gain, is still pulling in. Before the preset scale
+  the two P = 8 lines of the flat line with the 45 GHz limit in the slow
+  matrix passed (-0.64 ppm LR, +0.47 ppm LL), while the same RTL on that line
+  at 30, 31 and 33 LSB missed in 2 of 6 runs (up to 1.48 ppm). With the
+  scale they end at +2.19 and -1.03 ppm, because the scan's scaled presets
+  change the first edges of the search. They are regressions not yet fixed.
+  The low-latency 19 LSB line fails the same way (xfail), and the 12 LSB
+  lines at P = 8 never raise signal detect (xfail).
 - Unattended start-ups take 17,824 to 27,040 words to data mode at the top
   (P = 128), within the 40,000-word bound but above the floating-point
   model's 14,338.
@@ -234,8 +248,8 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   that uses the four levels unevenly never settles.
 - A bank burst that follows a cut burst rewrites every tap, so it overwrites
   a shadow value that software wrote without a swap for a frozen group's tap.
-- The FFE synthesized alone misses by 425.1 ps by endpoint timing (layout
-  estimate +4.5 ps), because synthesis shares one carry chain of each sample
+- The FFE synthesized alone misses by 416.6 ps by endpoint timing (layout
+  estimate +5.0 ps), because synthesis shares one carry chain of each sample
   among every product that reads it. It meets in both builds. The engine's
   worst unit path (start-up error to tap delta) moves by up to 135 ps between
   synthesis runs.
@@ -252,8 +266,9 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   testbenches.
 - Not run since the start-up redesign: the jitter runs other than 1 MHz, 14
   of the 16 acquisition starts, the gate-level runs, the layout and the routed-netlist
-  equivalence, 3 sub-block 4 MLSE proof tasks, and 68 lines of the
-  enable-only matrix (flat, 0 ppm, the mismatch line and further phases).
+  equivalence, 3 sub-block 4 MLSE proof tasks, and the lines of the
+  enable-only matrix that the verification notes (Unattended start-up) do not
+  list as run.
 - Not run: the layout of the P = 128 builds, which are far past what the
   router takes, and a sign-off DRC and LVS of the GDS, because the layout
   check reads only the router's own reports.
