@@ -89,13 +89,13 @@ package nrx_preset_pkg;
   // SCALE
   // A preset's scale is its main cursor times its design amplitude in half
   // LSB. Entry m of the reciprocal table is 2^16 / m for a mean magnitude m
-  // in half LSB, and the entries below 16 are that of 16.
+  // in half LSB, and the entries below 16 are 0, which keeps the table's main cursor.
   localparam int unsigned NRX_RECIPROCAL_SHIFT = 16;
   localparam int unsigned NRX_RECIPROCAL_W = 13;
   localparam int unsigned NRX_SCALE_W = 16;
   localparam logic [NRX_RECIPROCAL_W-1:0] NRX_RECIPROCAL[256] = '{
-      4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096,
-      4096, 4096, 4096, 4096, 4096, 3855, 3641, 3449, 3277, 3121, 2979, 2849,
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+      0, 0, 0, 0, 4096, 3855, 3641, 3449, 3277, 3121, 2979, 2849,
       2731, 2621, 2521, 2427, 2341, 2260, 2185, 2114, 2048, 1986, 1928, 1872,
       1820, 1771, 1725, 1680, 1638, 1598, 1560, 1524, 1489, 1456, 1425, 1394,
       1365, 1337, 1311, 1285, 1260, 1237, 1214, 1192, 1170, 1150, 1130, 1111,

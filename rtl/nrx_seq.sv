@@ -465,7 +465,9 @@ module nrx_seq
   // magnitude of the gain loop's last window, which puts the eye on the grid
   // levels from the first word. A result within an eighth of the table's main
   // cursor keeps the table's, so the window's noise never moves the taps of a
-  // line at its preset's own amplitude. Every preset's main cursor is
+  // line at its preset's own amplitude. So does a mean below 8 LSB, whose
+  // reciprocal is 0, because it is no measurement of a detected line (the
+  // datapath reset clears the mean until the first window). Every preset's main cursor is
   // registered, so a load only selects one. The multiply is split into two
   // registered partial products, because a whole one does not fit the cycle,
   // and the main cursors follow the gain loop's window four edges late.
@@ -506,8 +508,8 @@ module nrx_seq
       logic [NRX_COEF_W:0] scaled;
       table_main = (NRX_COEF_W + 1)'(nrx_preset_tap(CFG, p, CFG.pre_taps));
       scaled = (NRX_COEF_W + 1)'(scaled_q[p]);
-      if ((scaled + (table_main >> ScaleBand) >= table_main) &&
-          (scaled <= table_main + (table_main >> ScaleBand))) begin
+      if ((scaled == '0) || ((scaled + (table_main >> ScaleBand) >= table_main) &&
+                             (scaled <= table_main + (table_main >> ScaleBand)))) begin
         main_d[p] = NRX_COEF_W'(table_main);
       end else begin
         main_d[p] = scaled_q[p];

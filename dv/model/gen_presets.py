@@ -87,7 +87,7 @@ def render(shapes, presets):
     out.append("  // SCALE")
     out.append("  // A preset's scale is its main cursor times its design amplitude in half")
     out.append(f"  // LSB. Entry m of the reciprocal table is 2^{startup_model.RECIPROCAL_SHIFT} / m for a mean magnitude m")
-    out.append(f"  // in half LSB, and the entries below {startup_model.RECIPROCAL_FLOOR} are that of {startup_model.RECIPROCAL_FLOOR}.")
+    out.append(f"  // in half LSB, and the entries below {startup_model.RECIPROCAL_FLOOR} are 0, which keeps the table's main cursor.")
     out.append(f"  localparam int unsigned NRX_RECIPROCAL_SHIFT = {startup_model.RECIPROCAL_SHIFT};")
     out.append(f"  localparam int unsigned NRX_RECIPROCAL_W = {startup_model.RECIPROCAL_W};")
     out.append(f"  localparam int unsigned NRX_SCALE_W = {startup_model.SCALE_W};")

@@ -36,8 +36,9 @@ def scaled_main(product, shift):
 
 
 def banded_main(value, main):
-    """A scaled main cursor within main >> 3 of the table's main cursor keeps the table's."""
-    return main if abs(value - main) <= main >> SCALE_BAND_SHIFT else value
+    """A scaled main cursor within main >> 3 of the table's main cursor, or 0 for a
+    window mean below the floor, keeps the table's."""
+    return main if value == 0 or abs(value - main) <= main >> SCALE_BAND_SHIFT else value
 
 
 def scale_index(amplitude):

@@ -48,7 +48,7 @@ AGC_SETTLED_WINDOWS = 4
 # PRESET SCALE
 RECIPROCAL_SHIFT = 16
 RECIPROCAL_INDEX_W = 8         # mean magnitude in half LSB, held at 255
-RECIPROCAL_FLOOR = 16          # half LSB, the reciprocal is held below it
+RECIPROCAL_FLOOR = 16          # half LSB, the reciprocal is 0 below it
 RECIPROCAL_W = 13
 SCALE_W = 16
 SCALE_BAND_SHIFT = 3           # a scaled main cursor within main >> 3 of the table's keeps it
@@ -290,8 +290,8 @@ def preset_scales(mains, names=("flat_bw45", "loss12", "loss22", "loss30")):
 
 
 def reciprocal_table():
-    """2^RECIPROCAL_SHIFT over a mean magnitude in half LSB, rounded, held from the floor down."""
-    return [((1 << RECIPROCAL_SHIFT) + max(m, RECIPROCAL_FLOOR) // 2) // max(m, RECIPROCAL_FLOOR)
+    """2^RECIPROCAL_SHIFT over a mean magnitude in half LSB, rounded, and 0 below the floor."""
+    return [((1 << RECIPROCAL_SHIFT) + m // 2) // m if m >= RECIPROCAL_FLOOR else 0
             for m in range(1 << RECIPROCAL_INDEX_W)]
 
 
@@ -307,7 +307,8 @@ def scaled_main(scale, amplitude, main):
     amplitude the gain step ended at. The mean is taken in half LSB. A result
     within an eighth of the table's main cursor keeps the table's, because
     that error leaves the outer levels inside the lock error and the window
-    mean is noisy at small P.
+    mean is noisy at small P. A mean below the floor, as before the first
+    window, gives 0 and keeps the table's as well.
     """
     global RECIPROCALS
     if RECIPROCALS is None:
@@ -315,7 +316,7 @@ def scaled_main(scale, amplitude, main):
     index = min(int(amplitude) >> 7, (1 << RECIPROCAL_INDEX_W) - 1)
     value = (scale * RECIPROCALS[index] + (1 << (RECIPROCAL_SHIFT - 1))) >> RECIPROCAL_SHIFT
     value = min(value, TAP_MAX)
-    return main if abs(value - main) <= main >> SCALE_BAND_SHIFT else value
+    return main if value == 0 or abs(value - main) <= main >> SCALE_BAND_SHIFT else value
 
 
 def _targets():

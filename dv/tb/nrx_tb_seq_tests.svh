@@ -1337,8 +1337,8 @@ task automatic test_seq_preset_force(longint seed);
       return;
     end
     reg_read("agc.AMPLITUDE", value);
-    main = real'(nrx_preset_pkg::nrx_preset_scale(CFG, p)) * 128.0 /
-        ((value[15:0] < 16'd2048) ? 2048.0 : real'(value[15:0]));
+    main = (value[15:0] < 16'd2048) ? 0.0 :
+        real'(nrx_preset_pkg::nrx_preset_scale(CFG, p)) * 128.0 / real'(value[15:0]);
     if (main > 511.0) main = 511.0;
     for (int unsigned t = 0; t < CFG.taps; t++) begin
       expected = int'(nrx_preset_pkg::nrx_preset_tap(CFG, p, t));

@@ -163,7 +163,7 @@ module tb;
   // The main cursor of a load is the preset's scale over twice the mean
   // magnitude of the gain loop's window, the mean taken in half LSB from 8
   // up to 127.5 LSB, rounded and held at the top tap value. Within an eighth
-  // of the table's main cursor it is the table's.
+  // of the table's main cursor, or for a mean below 8 LSB, it is the table's.
   int scaled_mains = 0;  // main cursors formed outside the band
   int band_mains = 0;  // main cursors kept at the table's
 
@@ -172,8 +172,8 @@ module tb;
     previous = ref_main;
     foreach (ref_main[p]) begin
       table_main = longint'(nrx_preset_tap(CFG, p, CFG.pre_taps));
-      if (ref_scaled[p] >= table_main - table_main / 8 &&
-          ref_scaled[p] <= table_main + table_main / 8) begin
+      if (ref_scaled[p] == 0 || (ref_scaled[p] >= table_main - table_main / 8 &&
+                                 ref_scaled[p] <= table_main + table_main / 8)) begin
         ref_main[p] = table_main;
         band_mains++;
       end else begin
@@ -186,8 +186,7 @@ module tb;
     end
     half = longint'(agc_stat.amplitude) / 128;
     if (half > 255) half = 255;
-    if (half < 16) half = 16;
-    ref_reciprocal = (65536 + half / 2) / half;
+    ref_reciprocal = (half < 16) ? 0 : (65536 + half / 2) / half;
   endfunction
 
   function automatic void ref_edge(bit rst, bit dp);
