@@ -194,16 +194,19 @@ the preset's own line leaves after the gain step, 55.6 LSB for preset 0 and
 .. code-block:: text
 
    v    = min((s(p) * r(m) + 2^15) >> 16, 511)
-   main = (abs(v - table main cursor) <= table main cursor >> 3) ? table main cursor : v
+   main = (v = 0 or abs(v - table main cursor) <= table main cursor >> 3) ? table main cursor : v
    s(p) = round(table main cursor * 2 * design amplitude)     constant per preset and tap shape
-   r(m) = round(2^16 / max(m, 16))                             table of 256 entries
+   r(m) = (m < 16) ? 0 : round(2^16 / m)                       table of 256 entries
    m    = min(window mean in half LSB, cut, 255)
 
 so it needs a table, one multiply and no divide. A result within an eighth
 of the table's main cursor is replaced by the table's. An amplitude error
 that small leaves the outer levels within 4.5 LSB of the grid, inside the
 lock error, and the band keeps the noise of the window mean (512 samples at
-P = 8) from moving the taps of a line at its own preset's amplitude.
+P = 8) from moving the taps of a line at its own preset's amplitude. A mean
+below 8 LSB keeps the table's main cursor too, because it is no measurement
+of a detected line. The datapath reset clears the mean until the gain loop's
+first window.
 
 Preset 0 is a main cursor alone, so all of it is scaled. The gain loop
 regulates the lossy lines near the design amplitude of presets 1 to 3, so on

@@ -84,7 +84,7 @@ Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
 Adaptation          ``make synth-unit UNIT=nrx_adapt``   +118.7     +141.9
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +335.8     +362.1
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +270.3     +305.4
 Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 ==================  ===================================  =========  =========
 

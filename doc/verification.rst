@@ -148,9 +148,11 @@ unit symbols of 19 and 12 LSB, whose mean magnitude at VGA code 0 (about 38
 and 24 LSB near the eye centre) lies below that of the line preset 0 was
 built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
 sequencer scales the main cursor of every preset load to the line (start-up
-note, Preset scale). On the final RTL we ran every line of the two new lines
-at P = 128 and P = 8 and one start phase of each build for the 45 GHz flat,
-12, 22 and 30 dB lines:
+note, Preset scale). We ran every line of the two new lines at P = 128 and
+P = 8 and one start phase of each build for the 45 GHz flat, 12, 22 and
+30 dB lines on the RTL one change before the final one, which adds the floor
+of the window mean. Five of them ran again on the final RTL and reached data
+mode after the same number of words:
 
 =================================  ==============  ======================  ===========================================
 Channel                            Offset          Data mode after         Result

@@ -191,10 +191,10 @@ edge, in the datapath reset included, and both resets clear them:
 .. code-block:: text
 
    m            = amplitude[15] ? 255 : amplitude[14:7]          mean in half LSB
-   reciprocal'  = NRX_RECIPROCAL[m]                               2^16 / max(m, 16), rounded
+   reciprocal'  = NRX_RECIPROCAL[m]                               2^16 / m rounded, 0 below 16
    product'[p]  = scale(p) * reciprocal                          every preset p
    scaled'[p]   = min((product[p] + 2^15) >> 16, 511)
-   main'[p]     = (abs(scaled[p] - t(p)) <= t(p) >> 3) ? t(p) : scaled[p]
+   main'[p]     = (scaled[p] = 0 or abs(scaled[p] - t(p)) <= t(p) >> 3) ? t(p) : scaled[p]
    load.main    = main[load.index]
 
 ``scale(p)`` is ``nrx_preset_scale(CFG, p)`` and ``t(p)`` the table's main
@@ -335,7 +335,7 @@ progress bound, disabled commands, loads while frozen,       ``make formal-seq_p
 sub-ADC freeze rule                                                                                          reached
 each forced preset at the top, P = 8, both builds            ``make test TESTS='top_seq_preset_force*'``     both banks and the target equal the
                                                                                                              package, trace equals the model
-synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 335.8 ps
+synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 270.3 ps
                                                                                                              (``acq_timer_q``)
 22 dB start-up with the gain loop running, LL, LR (slow)     ``make test-list``                              VGA code 7 from the gain step to data
                                                              ``TEST_LIST=dv/tests_slow.list``                mode. LL passes (8,388 words), LR
