@@ -380,6 +380,12 @@ Known limits
   limit in one window still steps the VGA code down from ``PRESET`` to
   ``ADAPT``, one code every two windows, because the update hold applies in
   data mode only. No test covers this case.
+- A load within four edges of the gain loop's first window after a datapath
+  reset takes the table's main cursor, because the window mean is still 0.
+  The gain step of the flat-line cold starts of the adaptation list
+  (``top_adapt_cold_*_flat``, detect time 64) ends that early, so preset 0
+  is scored unscaled there, and the low-latency line then chooses preset 1.
+  With the reset detect time the first window is in long before the scan.
 - The reset signal detect level is sized for P = 128. At P = 8 it is compared
   with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
   ``DETECT``.

@@ -189,17 +189,18 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   makes 29 symbol errors away from slips in 50,240 words of data mode, each
   one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
   the model). It is a regression not yet fixed; the low-latency line passes.
-- Three lines of the adaptation list that passed before the start-up
-  redesign now fail and are regressions not yet fixed. The flat-line cold
-  starts (`top_adapt_cold_ll_flat`, `_lr_flat`) leave a mean of 38 LSB at the
-  lowest VGA code, below the amplitude preset 0 is built for. The sequencer
-  now scales the main cursor of every preset load to the gain loop's window
-  mean, which brings the enable-only starts on such lines to data mode, but
-  these cases reset the datapath and set a detect time of 64 words, so the
-  gain step ends before the gain loop's first window. Preset 0 is then loaded
-  with the table's main cursor, the scan chooses preset 1 and the frequency
-  search times out (`seq.STATUS` 17f04118, low-latency line on the final RTL,
-  long-reach line one change before it). `top_adapt_ber_lr_loss30_design`
+- Two lines of the adaptation list that passed before the start-up redesign
+  now fail and are regressions not yet fixed. The low-latency flat-line cold
+  start (`top_adapt_cold_ll_flat`) leaves a mean of 38 LSB at the lowest VGA
+  code, below the amplitude preset 0 is built for. Its set-up resets the
+  datapath and sets a detect time of 64 words, so the gain step ends before
+  the gain loop's first window and preset 0 is scored with the table's main
+  cursor. The scan chooses preset 1 and the frequency search times out
+  (`seq.STATUS` 17f04118 on the final RTL). The long-reach line
+  (`top_adapt_cold_lr_flat`) scores preset 0 unscaled as well, but its scan
+  keeps preset 0, which is loaded scaled (main cursor 140) on the edge into
+  FREQ, and it now reaches data mode after 15,954 words with no symbol
+  error. `top_adapt_ber_lr_loss30_design`
   misses by 0.01 dB (0.31 dB), mostly from the word-to-word wander of the
   adapted values.
 - At P = 8 the mean of `cdr.FREQ` over the hold of an enable-only start on a
