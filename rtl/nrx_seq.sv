@@ -462,15 +462,14 @@ module nrx_seq
   // A preset's main cursor is the lane's digital gain, and the presets were
   // designed at the amplitude their own lines leave after the gain step. A
   // load therefore scales it by the preset's design amplitude over the mean
-  // magnitude of the gain loop's last window, which puts the eye on the grid
+  // magnitude of the gain loop's last window, so the eye meets the grid
   // levels from the first word. A result within an eighth of the table's main
   // cursor keeps the table's, so the window's noise never moves the taps of a
-  // line at its preset's own amplitude. So does a mean below 8 LSB, whose
-  // reciprocal is 0, because it is no measurement of a detected line (the
-  // datapath reset clears the mean until the first window). Every preset's main cursor is
-  // registered, so a load only selects one. The multiply is split into two
-  // registered partial products, because a whole one does not fit the cycle,
-  // and the main cursors follow the gain loop's window four edges late.
+  // line at its preset's own amplitude. A mean below 8 LSB has a reciprocal
+  // of 0 and keeps the table's too, because the datapath reset clears the
+  // mean until the first window. The multiply is split into two registered
+  // partial products to fit the cycle, and every preset's main cursor is
+  // registered, four edges behind the window, so a load only selects one.
   localparam int unsigned ScaleIndexW = 8;
   localparam int unsigned ScaleBand = 3;  // the table's main cursor over 8
   localparam int unsigned LowerW = NRX_RECIPROCAL_W / 2;  // reciprocal bits of the lower part
@@ -496,7 +495,8 @@ module nrx_seq
   always_comb begin
     for (int unsigned p = 0; p < NRX_PRESETS; p++) begin
       logic [ScaledW-1:0] scaled;
-      scaled = ScaledW'(((upper_q[p] << LowerW) + lower_q[p] + ProductHalf) >> NRX_RECIPROCAL_SHIFT);
+      scaled = ScaledW'(((upper_q[p] << LowerW) + lower_q[p] + ProductHalf) >>
+                        NRX_RECIPROCAL_SHIFT);
       scaled_d[p] = (scaled > MainTop) ? NRX_COEF_W'(MainTop) : NRX_COEF_W'(scaled);
     end
   end
