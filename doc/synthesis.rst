@@ -89,15 +89,15 @@ Unit                Make target                          Endpoint   Estimate
 ==================  ===================================  =========  =========
 Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +240.5     +372.4
 Gain loop           ``make synth-unit UNIT=nrx_agc``     +454.1     +517.9
-FFE                 ``make synth-unit UNIT=nrx_ffe``     -425.1     +4.5
-Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
+FFE                 ``make synth-unit UNIT=nrx_ffe``     -416.6     +5.0
+Level tables        ``make synth-unit UNIT=nrx_levels``  +638.4     +674.0
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
 MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
 Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
 Adaptation          ``make synth-unit UNIT=nrx_adapt``   +50.0      +69.6
 Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +270.3     +305.4
 Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
 ==================  ===================================  =========  =========
 
