@@ -576,3 +576,62 @@ dielectric loss fitted to the loss at Nyquist, whose MMSE taps at 12, 22 and
        settled range, which gives 19,072 words. Not built. The gain step's
        timeout resets to 8,192 words and the VGA code to 0.
      - ``make formal-seq_progress``, ``top_seq_acquire_*`` (slow)
+
+Review of the built design
+--------------------------
+
+These cases were worked through the RTL and its notes after the start-up
+revision was built. Each fix is built, and each covering test failed on the
+RTL before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The frequency search's retry kick moves the code 32 steps in 8 words
+       with the frequency left out, so against a line at +200 ppm it moves
+       the sampling instant 0.70 UI and at -200 ppm 0.30 UI. From the false
+       null the retry dwell then fails, and a start on a raised-cosine line
+       with a small echo at +200 ppm never leaves ``FREQ``.
+     - high
+     - The retry kick moves the code one step plus the frequency a word for
+       32 words, as the tracking kick does, which is half a UI against the
+       line at any frequency and at most 3.46 steps a word (clock recovery
+       notes, Frequency search).
+     - ``cdr_retry_kick_*``, ``top_cdr_retry_kick_*_p8_*``,
+       ``make formal-cdr_step``, ``top_cdr_retry_kick_*`` and
+       ``top_cdr_false_null_acquire_*`` (slow)
+   * - With ``adapt.INTERVAL.BANK`` below the burst length, a burst cut by a
+       freeze meets the shorter interval of the groups left live at the cut
+       edge. No burst starts there, but the bank timer clears, so the next
+       burst and its swap come up to three edges late and the swap count
+       misses a swap.
+     - medium
+     - The timer clears only on an edge at which a burst really starts
+       (engine notes, Bank writes and swap).
+     - ``adapt_unit`` (every cut position at BANK 0),
+       ``top_adapt_bank_cut_*_p8``
+   * - A flat line whose mean magnitude at VGA code 0 is 38 LSB (or 24 LSB,
+       raised to 28 by the gain loop) keeps preset 0, whose main cursor was
+       scaled for 56 to 64 LSB. The levels sit near 7 and 21 against the grid
+       references 12 and 36, no survey comes under the lock limit and the
+       lane fails in ``FREQ`` on every seed.
+     - high
+     - Every preset load scales the main cursor by the preset's design
+       amplitude over the gain loop's window mean, through a reciprocal
+       table and one multiply (Start-up scheme, Preset scale).
+     - ``top_startup_enable_only_lr_p8_flat_bw45_19lsb``,
+       ``top_startup_enable_only_*_flat_bw45_19lsb_*`` and ``_12lsb_*``
+       (slow), start-up model lines of both amplitudes
+   * - After a VGA overshoot of 18 codes in data mode the clip alarm brings
+       the code down only to its own level, about 15 codes above the
+       settled code, and the lane decides symbols at SER 0.34 there while it
+       stays in data mode.
+     - high
+     - In data mode the gain loop also steps the code down on a window above
+       the amplitude band, and still never up (gain loop notes).
+     - ``top_seq_agc_settle_*_loss22`` (slow), ``agc_unit``
