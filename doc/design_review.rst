@@ -613,7 +613,7 @@ RTL before it.
      - medium
      - The timer clears only on an edge at which a burst really starts
        (engine notes, Bank writes and swap).
-     - ``adapt_unit`` (every cut position at BANK 0),
+     - ``adapt_unit_cut_timer``, ``adapt_unit_cut_timer_ll``,
        ``top_adapt_bank_cut_*_p8``
    * - A flat line whose mean magnitude at VGA code 0 is 38 LSB (or 24 LSB,
        raised to 28 by the gain loop) keeps preset 0, whose main cursor was
