@@ -67,6 +67,7 @@ APB swap on and beside the engine's swap edge     ``adapt_unit_directed*``, ``to
 saturation, cut bursts, settle, low-density hold  ``adapt_unit_random*``
 freeze on each write of a burst, whole banks      ``adapt_unit_freeze_burst*``, ``model_test_adapt_model``
 cut at each write, next burst by the timer rule   ``adapt_unit_cut_timer*``, ``model_test_adapt_model``
+settle reads a reset copy on preset 0             ``adapt_unit_reset_ref``
 convergence from the reset coefficients           ``adapt_unit_converge*``, ``top_adapt_converge_*`` (22 and 30 dB slow)
 long-reach BER with adapted coefficients          ``top_adapt_ber_lr_*`` (slow)
 start-up mode, gear and settle rule at the top    ``adapt_unit_random*``, ``top_adapt_trace_*_blind``, ``top_adapt_trace_*_gear_settle``

@@ -433,6 +433,7 @@ Check                                                          Make target      
 reference model on every cycle, random stimulus, every branch  ``make test TESTS='adapt_unit_random*'``              pass at LR P = 8, LL P = 8 and 4, P = 128
 freeze on each write of a burst, no swap, whole active banks   ``make test TESTS='adapt_unit_freeze_burst*'``        pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
 cut at each write, interval 0, next burst by the timer rule     ``make test TESTS='adapt_unit_cut_timer*'``           pass at LR P = 8 (preset 0) and LL P = 8 (preset 1)
+preset 0 on a settled gain group, FFE group never loaded       ``make test TESTS='adapt_unit_reset_ref'``            pass at LR P = 8, settled held at the window end
 register block emulated: refusals, swaps, unfreezes            ``make test TESTS='adapt_unit_directed*'``            pass, no written value more than 1 LSB off
 closed loop from the reset coefficients                        ``make test TESTS='adapt_unit_converge*'``            table below
 closed loop from the design at 22 and 30 dB                    ``make test TESTS='adapt_unit_track*'``               pass, last window no worse than frozen

@@ -278,6 +278,9 @@ module tb;
   int     cov_share_fail;
   int     cov_span_fail;
   int     cov_eye_pass;
+  int     flat_gain_closes;  // gain window ends under preset 0
+  bit     flat_gain_first;  // settled after the first of them
+  int     flat_gain_post_ref;  // post-cursor reference read at the first of them
 
   function automatic int at(int edge_number);
     return ((edge_number % Hist) + Hist) % Hist;
@@ -808,6 +811,13 @@ module tb;
           if (settled && !m_settled[g]) cov_settled_rise++;
           if (!settled && m_settled[g]) cov_settled_fall++;
           m_settled[g] = settled;
+          if (g == Gain && m_flat) begin
+            if (flat_gain_closes == 0) begin
+              flat_gain_first = settled;
+              flat_gain_post_ref = m_tap_ref[Pre+1];
+            end
+            flat_gain_closes++;
+          end
           for (int t = 0; t < Taps; t++) begin
             if (group_of_tap(t) == g) m_tap_ref[t] = int'(floor_int(m_tap[t]));
           end
@@ -2143,11 +2153,75 @@ module tb;
              cuts, late_starts, wrong_swaps);
   endtask
 
+  // RESET REFERENCE COPY
+  // The FFE group stays frozen from the port reset, so its taps keep the
+  // reset value of their reference copy. The gain group loads on preset 1
+  // and settles, then preset 0 gives it the first post-cursor, and its next
+  // window end reads that tap's reset copy. The words carry no error, so the
+  // main cursor holds and only the phase ties move the taps.
+  task automatic run_reset_ref();
+    int waited;
+    int switch_edge;
+    int held_edges;
+
+    preset = NRX_PRESET_W'(1);
+    for (int t = 0; t < NRX_MAX_TAPS; t++) begin
+      rand_active[t] = (t < Taps) ? nrx_preset_tap(CFG, 1, t) : '0;
+    end
+    for (int m = 0; m < 4; m++) rand_table.level[m] = NRX_LVL_W'((2 * m - 3) * Spacing / 2);
+    for (int m = 0; m < 3; m++) rand_table.threshold[m] = NRX_LVL_W'((m - 1) * Spacing);
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) rand_table.reference[i][j] = '0;
+    end
+    rand_table.target = '0;
+    rand_y.valid = 1'b1;
+    rand_y.sample = '0;
+    rand_dec.valid = 1'b1;
+    rand_dec.flag = '0;
+    for (int k = 0; k < P; k++) rand_dec.symbol[k] = NRX_SYM_W'(k % 4);
+    ctrl.step = {4'd8, 4'd8, 4'd8, 4'd8};
+    ctrl.settle_window = 4'd2;
+    ctrl.settle_limit = 4'd1;
+    ctrl.settle_count = 4'd1;
+    ctrl.settle_errors = 4'd0;
+
+    // gain group alone on preset 1
+    ctrl.freeze = 4'b0111;
+    waited = 0;
+    while (!(m_loaded[Gain] && m_settled[Gain]) && waited < 2000) begin
+      tick(1'b0);
+      waited++;
+    end
+    if (waited >= 2000) fail("the gain group did not settle on preset 1");
+
+    // preset 0 with no movement allowed
+    preset = '0;
+    ctrl.settle_limit = 4'd0;
+    switch_edge = cycle;
+    held_edges = 0;
+    waited = 0;
+    while (flat_gain_closes == 0 && waited < 200) begin
+      tick(1'b0);
+      if (m_settled[Gain] && stat.settled[Gain] === 1'b1) held_edges++;
+      waited++;
+    end
+    wait_cycles(40, 1'b0);
+
+    if (cov_load[Ffe] != 0) fail("the FFE group loaded, so no reset copy is read");
+    if (flat_gain_closes == 0) fail("no window end of the gain group on preset 0");
+    if (flat_gain_post_ref != 0)
+      fail($sformatf("post-cursor reference %0d at the first window end", flat_gain_post_ref));
+    if (!flat_gain_first) fail("the model clears the gain group's settled flag on preset 0");
+    $display(
+        "tb adapt reset_ref: preset 0 from cycle %0d, %0d gain window ends on it, settled %0d after the first, held on %0d edges up to it",
+        switch_edge, flat_gain_closes, flat_gain_first, held_edges);
+  endtask
+
   // MAIN
   initial begin
     string mode;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
-    closed_loop = (mode != "random");
+    closed_loop = (mode != "random" && mode != "reset_ref");
     errors = 0;
     cycle = 0;
     checks = 0;
@@ -2208,6 +2282,9 @@ module tb;
     cov_uneven_fail = 0;
     cov_decision_fail = 0;
     cov_eye_pass = 0;
+    flat_gain_closes = 0;
+    flat_gain_first = 0;
+    flat_gain_post_ref = 0;
     for (int e = 0; e < Hist; e++) begin
       h_x[e].valid = 0;
       h_dec[e].valid = 0;
@@ -2268,7 +2345,7 @@ module tb;
     dfe_ctrl = '0;
     random_table();
 
-    port_reset(!closed_loop);
+    port_reset(mode == "random");
     if (mode == "random") begin
       run_random(60000);
     end else if (mode == "converge") begin
@@ -2286,6 +2363,9 @@ module tb;
     end else if (mode == "cut_timer") begin
       wait_cycles(20, 1'b0);
       run_cut_timer();
+    end else if (mode == "reset_ref") begin
+      wait_cycles(20, 1'b0);
+      run_reset_ref();
     end else begin
       fail($sformatf("unknown mode %s", mode));
     end
