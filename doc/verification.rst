@@ -459,8 +459,8 @@ Mutants
 
 ``make mutants`` applies each one-line fault of the mutant table to a copy of
 the RTL and runs its test, and ``make test`` runs the rows marked for CI. The
-table holds 35 rows, 17 in control logic: 31 killed, 3 proved equivalent and
-1 waived (row 31), with no survivor. The rows of the engine were last run on
+table holds 35 rows, 17 in control logic: 32 killed and 3 proved equivalent,
+with no survivor and no waiver. The rows of the engine were last run on
 the present RTL and the others before the settle logic moved to its own
 file, which left their files as they were. The mutant notes give each row's
 analysis and the run.

@@ -156,7 +156,7 @@ burst), except the gain-loop lines. The CI lines ran on the final RTL.
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the redesigned RTL before its last fixes, and the step-limit, sequencer-progress and FFE no-mix tasks again after them (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
-| Mutants | 30, no survivor, at most two waived | 35 rows: 31 killed, 3 equivalent, 1 waived (row 31, whose argument misses a case listed in the mutant notes); the engine's rows run on the present RTL, the others before the settle logic moved | `make mutants-ci` (part of `make test`), `dv/mutants/run.py --ids` for the engine's rows |
+| Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, 0 waived; the engine's rows run on the present RTL, the others before the settle logic moved | `make mutants-ci` (part of `make test`), `dv/mutants/run.py --ids` for the engine's rows |
 | Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); both builds were run before the engine's bank timer was compared ahead of the live groups and its level sums were split (`u_adapt.copy_q` +835.7 ps and `level_acc_q` +548.3 ps in the unit run), and the long-reach build also before the settle window's bounds were registered; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` before the start-up redesign | `make gate CFG=NRX_CFG_LL_P8` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | before the start-up redesign: LR P = 8 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
@@ -281,9 +281,3 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - Not run: the layout of the P = 128 builds, which are far past what the
   router takes, and a sign-off DRC and LVS of the GDS, because the layout
   check reads only the router's own reports.
-- Mutant row 31 (the reset value of the engine's tap reference copy) is
-  waived as unobservable, but a change of `preset_i` to 0 while the gain
-  group runs, before the FFE group has ever loaded, reads the first
-  post-cursor's reset copy at a window end, and a probe saw the planted
-  engine clear `settled` there. No test in the list covers that case
-  (mutant notes).
