@@ -57,51 +57,41 @@ simulation model is kept with the testbenches.
 Results
 -------
 
-Slacks are in ps. ``make elab`` passes on both build tops.
+Slacks are in ps and include the clock uncertainty. ``make elab`` passes on
+both build tops.
 
-===========  =========================  =========  ==========  ========  ========  =============================================
+===========  =========================  =========  ==========  ========  ========  ===============================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
-===========  =========================  =========  ==========  ========  ========  =============================================
-Long-reach   ``make synth-nrx_top_lr``  2,775,251  378,029     +16.6     +16.4     ``u_rst_sync.sync_q[1]`` to ``u_adapt.copy_q``
-Low-latency  ``make synth-nrx_top_ll``  697,206    97,785      +114.8    +70.9     ``u_cdr.u_filter.prop_q`` to ``u_cdr.u_lock.total_q``
-===========  =========================  =========  ==========  ========  ========  =============================================
+===========  =========================  =========  ==========  ========  ========  ===============================================================
+Long-reach   ``make synth-nrx_top_lr``  2,782,233  378,834     +43.3     +36.0     ``u_seq.drive_q`` to ``u_cdr.u_filter.direct_q``
+Low-latency  ``make synth-nrx_top_ll``  694,489    97,538      -1.9      +14.8     ``u_adc_if.x_sample_q`` to ``u_ffe.g_slot[126].u_slot.group_q``
+===========  =========================  =========  ==========  ========  ========  ===============================================================
 
-The low-latency build was run on the final RTL. The long-reach build was run
-on it except its last change, which registers the settle window's bounds one
-edge ahead of their use. Without the bounds the low-latency build missed the
-clock by 57.0 ps by endpoint timing from the ``settle_window`` field of the
-adapt control register to ``u_adapt.u_settle.settled_q``, and that stage now
-has +249.4 ps. The long-reach worst path ends at the engine's copy of the
-active bank, which a burst after a cut reads. The worst
-path of the layout estimate runs from ``u_ffe.active_q`` to a slot's
-``group_q`` in both. The clock
-recovery's wrap is taken from the ends of the code range, which moved the
-long-reach path from ``u_cdr.phase_q`` to ``u_cdr.wrap_q`` from -2.6 ps to
-well inside the clock.
+Both builds were run on the present RTL. The low-latency build misses by
+endpoint timing (Known issues). The worst path of the layout estimate runs
+from ``u_ffe.active_q`` to a slot's ``group_q`` in both.
 
-==================  ===================================  =========  =========
-Unit                Make target                          Endpoint   Estimate
-==================  ===================================  =========  =========
-Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +240.5     +372.4
-Gain loop           ``make synth-unit UNIT=nrx_agc``     +414.4     +486.2
-FFE                 ``make synth-unit UNIT=nrx_ffe``     -425.1     +4.5
-Level tables        ``make synth-unit UNIT=nrx_levels``  +501.1     +534.0
-Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +311.4     +218.8
-MLSE                ``make synth-unit UNIT=nrx_mlse``    +69.4      +4.9
-Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +245.6     +53.9
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +118.7     +141.9
-Demap               ``make synth-unit UNIT=nrx_demap``   +1897.8    +1777.2
-Monitor             ``make synth-unit UNIT=nrx_mon``     +368.0     +355.3
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +423.9     +439.1
-Register block      ``make synth-unit UNIT=nrx_regs``    +638.5     +450.2
-==================  ===================================  =========  =========
+==================  ===================================  ========  ========
+Unit                Make target                          Endpoint  Estimate
+==================  ===================================  ========  ========
+Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +158.7    +187.5
+Gain loop           ``make synth-unit UNIT=nrx_agc``     +609.8    +644.5
+FFE                 ``make synth-unit UNIT=nrx_ffe``     -430.6    +9.8
+Level tables        ``make synth-unit UNIT=nrx_levels``  +31.5     +78.6
+Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +244.7    +43.3
+MLSE                ``make synth-unit UNIT=nrx_mlse``    -11.1     +8.0
+Clock recovery      ``make synth-unit UNIT=nrx_cdr``     -26.6     +54.6
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +43.4     +79.1
+Demap               ``make synth-unit UNIT=nrx_demap``   +1817.8   +1697.2
+Monitor             ``make synth-unit UNIT=nrx_mon``     +65.4     +305.2
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +442.5    +449.8
+Register block      ``make synth-unit UNIT=nrx_regs``    +512.6    +328.7
+==================  ===================================  ========  ========
 
-The clock recovery, sequencer, gain loop, MLSE, adaptation and register block
-rows were run on the final RTL, and the other units, whose own files did not change
-in the last round, on the tree before it. The adaptation's worst path runs
-from the wrapper's ``dp_rst_q`` to ``copy_q`` by endpoint timing and from
-``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by the layout estimate, and the MLSE's from
-``alpha_q`` to ``forward_q`` of a window.
+Every unit was run on the present RTL. The clock recovery's worst path runs
+from the harness's control register to ``u_filter.direct_q``, the MLSE's from
+``alpha_q`` to ``forward_q`` of a window, and the adaptation's from
+``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by endpoint timing.
 
 Gate level
 ----------
@@ -111,29 +101,29 @@ configuration (``NRX_CFG_LL_P8`` by default) and simulates the netlist from an
 unknown start. Two tests run on it. The reset check requires every control
 output to be known after the port reset (PCS valid, the codes, PREADY,
 PSLVERR, the interrupt and the slip). The flat link test compares its trace
-with the bit-accurate model (400 PCS words). Both pass at ``NRX_CFG_LL_P8`` on the final RTL.
-The table gives the netlist that ``make gate`` synthesizes at each
-configuration it takes. The gate-level runs are not part of CI.
+with the bit-accurate model (400 PCS words). The gate-level runs are not part
+of CI.
 
-=================  =======  ========
-Configuration      Cells    Endpoint
-=================  =======  ========
-``NRX_CFG_LL_P8``  59,516   +49.0
-``NRX_CFG_LR_P8``  134,669  +90.7
-``NRX_CFG_LL_P4``  43,142   +151.7
-=================  =======  ========
+=================  =======  ========  ========  =========================
+Configuration      Cells    Endpoint  Estimate  Reset check and link test
+=================  =======  ========  ========  =========================
+``NRX_CFG_LL_P8``  65,081   +89.3     +7.6      pass
+``NRX_CFG_LR_P8``  140,762  +25.8     +30.5     pass
+``NRX_CFG_LL_P4``  48,552   +90.5     +92.8     pass
+=================  =======  ========  ========  =========================
 
-Two faults planted in copies of the netlist were both caught. The same reset
-check runs on the RTL in CI (``top_reset_known_*``).
+All three configurations were run on the present RTL. Before the start-up
+redesign, two faults planted in copies of the netlist were both caught. The
+same reset check runs on the RTL in CI (``top_reset_known_*``).
 
 Layout
 ------
 
 ``make pnr`` lays out each build whole at its smallest proof configuration
-(``nrx_layout_lr`` at ``NRX_CFG_LR_P8``, 136,054 cells, and ``nrx_layout_ll``
-at ``NRX_CFG_LL_P4``, 44,048 cells, on the final RTL) and runs to GDS. The shipped builds (2.77
-and 0.68 million cells) are far beyond what the router takes, and the
-pipeline depth is the same at every P. Both layouts share one configuration
+(``nrx_layout_lr`` at ``NRX_CFG_LR_P8`` and ``nrx_layout_ll`` at
+``NRX_CFG_LL_P4``) and runs to GDS. The shipped builds (2.78 and 0.70
+million cells) are far beyond what the router takes, and the pipeline depth
+is the same at every P. Both layouts share one configuration
 (``pnr/config.mk``) and one constraint file (``pnr/nrx.sdc``), which has
 separate minimum and maximum delays on every port and times the reset from
 the clock tree on. The clock is propagated after the clock tree, so the
@@ -145,34 +135,46 @@ negative slack at either corner.
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold
 =================  ======  ==================  ===  ======  =====
-``nrx_layout_lr``  slow    160,102 of 160,102  0    +140.9  +45.4
-``nrx_layout_lr``  fast                             +593.7  +18.0
-``nrx_layout_ll``  slow    51,645 of 51,645    0    +362.8  +53.4
-``nrx_layout_ll``  fast                             +677.0  +16.4
+``nrx_layout_lr``  slow    167,454 of 167,454  0    +127.1  +33.5
+``nrx_layout_lr``  fast                             +546.2  +6.6
+``nrx_layout_ll``  slow    57,263 of 57,263    0    +444.0  +40.9
+``nrx_layout_ll``  fast                             +693.8  +8.0
 =================  ======  ==================  ===  ======  =====
 
-Both reached GDS from the final RTL. Neither run is part of CI.
+Both layouts reached GDS from the present RTL, from netlists of 140,762
+(``nrx_layout_lr``) and 48,552 cells (``nrx_layout_ll``). Neither run is part
+of CI.
 
 Equivalence
 -----------
 
-``make pnr-equiv`` proves each routed netlist equivalent to its RTL, and both
-pass on the final RTL. The check of clock and reset nets for glitches is turned off, because
-the last stage of the reset synchronizer has no partner of its own with the
-registers free in the routed netlist.
+``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
+passed on the present RTL, within ``make pnr``, which runs the proof after
+each layout. The check of clock and reset nets for glitches is turned off,
+because the last stage of the reset synchronizer has no partner of its own
+with the registers free in the routed netlist.
 
 Known issues
 ------------
 
-- The FFE alone misses by endpoint timing, from ``g_copy[9].sample_q`` to
-  ``g_slot[18].u_slot.group_q``. The same RTL meets in both builds (FFE notes,
+- The low-latency build misses by 1.9 ps by endpoint timing from the
+  look-ahead samples (``u_adc_if.x_sample_q``) to the group sums of the last
+  slots. Each sample passes the next word's valid gate and then loads the
+  selects of the products of three slots. The layout estimate meets. Zeroing
+  the look-ahead taps' coefficients instead met the path, but the FFE no-mix
+  proof then no longer decided within its bound, so it was not kept.
+- The FFE alone misses by endpoint timing (-430.6 ps), from a sample copy to
+  a slot's ``group_q``. The same RTL meets in the long-reach build (FFE notes,
   Known limits).
+- The clock recovery and the MLSE alone miss by endpoint timing (-26.6 and
+  -11.1 ps). Their stages meet in the long-reach build (``u_cdr.u_filter.direct_q``
+  +43.3 ps, the MLSE's ``forward_q`` +201.4 ps).
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
   stage, the MLSE window, the engine's start-up error) moves by 100 ps or
-  more between runs after small changes elsewhere. The engine's estimate on
-  ``u_error.tap_delta_q`` went from +156.1 to +21.3 ps when only
-  ``nrx_adapt`` and its harness changed.
+  more between runs after small changes elsewhere. The low-latency path from
+  the look-ahead samples went from +32.7 to -1.9 ps when only the clock
+  recovery's lock window changed.
 - Only the proof configurations are laid out. The P = 128 builds are not.
 - The macro has one typical Liberty view, read at both corners.
 - Metal 5 is blocked along the macro's edges, because the kit's abstract puts
