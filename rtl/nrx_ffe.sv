@@ -140,8 +140,10 @@ module nrx_ffe
   assign stored_d = {x_i.sample, history};
 
   // LOOK-AHEAD (EDGE 4)
-  // The next word is read straight from the input register.
-  assign ahead = x_i.valid ? x_i.sample[Pre-1:0] : '0;
+  // The next word is read straight from the input register. Its valid zeroes
+  // the coefficients of the taps that read it rather than its samples, which
+  // gives the same products and keeps the gate off the samples' wide load.
+  assign ahead = x_i.sample[Pre-1:0];
 
   logic [Par-1:0][Taps-1:0][NRX_X_W-1:0] slot_window;  // window of slot k
 
@@ -189,12 +191,24 @@ module nrx_ffe
   logic [Par-1:0][NRX_Y_W-1:0] y_sample;
 
   for (genvar k = 0; k < Par; k++) begin : g_slot
+    bank_t coef;
+
+    // tap t reads x(k + pre - t), which lies in the next word from P on
+    always_comb begin
+      coef = active_q;
+      for (int t = 0; t < Taps; t++) begin
+        if ((k + int'(Pre) - t >= int'(Par)) && !x_i.valid) begin
+          coef[t] = '0;
+        end
+      end
+    end
+
     nrx_ffe_slot #(
         .CFG(CFG)
     ) u_slot (
         .clk_i   (clk_i),
         .window_i(slot_window[k]),
-        .coef_i  (active_q),
+        .coef_i  (coef),
         .y_o     (y_sample[k])
     );
   end

@@ -14,8 +14,8 @@ module nrx_ffe_slot
   localparam int unsigned ProductW = NRX_X_W + NRX_COEF_W;
 
   // Groups of three taps give the three pre-cursor taps of both builds a group
-  // of their own, so the look-ahead samples, which arrive late behind the next
-  // word's valid gate, feed a tree of three products only.
+  // of their own, so the look-ahead samples, which arrive late from the input
+  // register, feed a tree of three products only.
   localparam int unsigned GroupTaps = 3;
   localparam int unsigned Groups = (Taps + GroupTaps - 1) / GroupTaps;
   localparam int unsigned GroupW = ProductW + $clog2(GroupTaps);

@@ -58,7 +58,10 @@ and carry the ``keep`` attribute, because synthesis would join them otherwise.
 
 ``y_o.valid`` of word n is ``x_i.valid`` of word n three edges later. The
 samples of an invalid word count as zeros for its neighbours, and so does the
-history of the first word after a datapath reset.
+history of the first word after a datapath reset. For the look-ahead, the
+coefficients of the taps that read the next word are set to zero instead of
+its samples. The products are the same, and the valid gate stays off the
+samples, each of which loads the products of several slots.
 
 Banks
 -----
