@@ -84,13 +84,18 @@ module nrx_ffe_no_mix_check
   // WORDS
   // cur_q is the word after its edge 3. Only a valid word is checked, so cur_q
   // is kept as it came. Of its neighbours only the samples within reach of the
-  // taps are kept, as zeros when the neighbour is not valid.
+  // taps are kept. The previous word's are zeros when it is not valid. The
+  // next word's are taken as they come, and the taps that reach them count
+  // for zero when it is not valid, in the form the design uses, so that the
+  // solver sees each product as one term.
   word_t cur_q;
   tail_t prev_q;
   logic  cur_valid_q;
   head_t next_word;
+  logic  next_valid;
 
-  assign next_word = x_valid_i ? x_sample_i[Pre-1:0] : '0;
+  assign next_word  = x_sample_i[Pre-1:0];
+  assign next_valid = x_valid_i;
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
@@ -116,7 +121,8 @@ module nrx_ffe_no_mix_check
     return cur[index];
   endfunction
 
-  function automatic out_t convolve(tail_t prev, word_t cur, head_t next, bank_t bank);
+  function automatic out_t convolve(tail_t prev, word_t cur, head_t next, logic next_valid,
+                                    bank_t bank);
     out_t result;
     for (int k = 0; k < Par; k++) begin
       logic signed [SumW-1:0] acc;
@@ -124,7 +130,9 @@ module nrx_ffe_no_mix_check
       acc = 0;
       for (int t = 0; t < Taps; t++) begin
         logic signed [NRX_COEF_W+NRX_X_W-1:0] product;
-        product = $signed(bank[t]) * stream(prev, cur, next, k + Pre - t);
+        logic signed [        NRX_COEF_W-1:0] coef;
+        coef = (k + int'(Pre) - t >= int'(Par) && !next_valid) ? '0 : bank[t];
+        product = coef * stream(prev, cur, next, k + Pre - t);
         acc = acc + SumW'(product);
       end
       shifted = (acc + 128) >>> 8;
@@ -156,7 +164,7 @@ module nrx_ffe_no_mix_check
   logic expected_valid_q;
   logic expected_valid_qq;
 
-  assign expected_d = convolve(prev_q, cur_q, next_word, word_bank);
+  assign expected_d = convolve(prev_q, cur_q, next_word, next_valid, word_bank);
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
