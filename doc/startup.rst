@@ -412,12 +412,17 @@ on the flat line the main cursor rose from 128 to 210 to make up for the
 falling common gain. The model takes a skew code step as 1/256 UI.
 
 After the gain step the VGA steps only down, when a 64-word window holds more
-than 64 clipped samples (four times the clip limit) or its mean magnitude is
-above the target band. A VGA step inside the adaptation made the gain group
-hunt, and steps down alone cannot hunt. The band rule brings the code back
-after an overshoot, which the clip alarm alone leaves at the alarm's level,
-well above the scale the taps and levels were learned at. The RTL applies
-this rule from the preset step on (sequencer notes, What each state drives).
+than 64 clipped samples (four times the clip limit), and in data mode also
+when its mean magnitude is above the target band. A VGA step inside the
+adaptation made the gain group hunt, and steps down alone cannot hunt. The
+band rule brings the code back after an overshoot in data mode, which the
+clip alarm alone leaves at the alarm's level, well above the scale the taps
+and levels were learned at. Before data mode the sampling phase still turns,
+and on the 12 LSB flat line the window mean followed it above the band and
+walked the code down from 19 to 6 by the band rule, so that the start at
+0 ppm from 0.5 UI failed. The RTL applies the clip alarm from the preset step
+on and the band from data mode on (sequencer notes, What each state
+drives).
 Its gain step ends on the
 first decided window that asks for no step the code can take, not on four
 unchanged windows (gain loop notes, Window and step).

@@ -12,6 +12,7 @@ module nrx_agc
     input logic run_i,
     input logic hold_i,
     input logic data_mode_i,
+    input logic band_down_i,  // lane in data mode, so a window above the band steps down
     input nrx_agc_ctrl_t ctrl_i,
     output logic [NRX_VGA_W-1:0] vga_code_o,
     output logic [NRX_CTLE_W-1:0] ctle_code_o,
@@ -274,9 +275,12 @@ module nrx_agc
 
   // EDGE 12: DECISION
   // The clip count saturates far above any clip limit, so the saturated count
-  // compares as the full one. In data mode the code only steps down, on the
-  // clip alarm or above the band, because a step up and down again is two
-  // scale steps that the adaptation must remove.
+  // compares as the full one. Under the data-mode rule the code only steps
+  // down, because a step up and down again is two scale steps that the
+  // adaptation must remove. From the preset step on it steps on the clip
+  // alarm, and in data mode also above the band. Before data mode the
+  // sampling phase still turns, and on a flat line the window mean follows
+  // it above the band, so the band would walk the code down there.
   logic [    BandW-1:0] target_high;
   logic [    BandW-1:0] target_low;
   logic                 high;
@@ -305,7 +309,8 @@ module nrx_agc
   assign excess_sum = (excess_raw > SumW'(ctrl_i.clip_limit)) ? excess_raw - SumW'(ctrl_i.clip_limit) : '0;
   assign persists = excess_sum > (SumW'(ctrl_i.clip_limit) << 1);
   assign clip_alarm = clips_q > (StatW'(ctrl_i.clip_limit) << 2);
-  assign step_down = data_mode_i ? (clip_alarm || high) : ((over && persists) || high);
+  assign step_down = data_mode_i ? (clip_alarm || (band_down_i && high)) :
+      ((over && persists) || high);
   assign clear = clips_q == '0;
   assign step_up = !data_mode_i && !over && !clip_hold_q && (BandW'(amplitude_q) < target_low);
   assign decide = dp_rst_ni && result_q && !skip_q;
@@ -465,7 +470,7 @@ module nrx_agc
   ) && (vga_q != $past(
       vga_q
   )) |-> $past(
-      clip_alarm || high
+      clip_alarm || (band_down_i && high)
   ) && (vga_q == $past(
       vga_q
   ) - NRX_VGA_W'(1)));

@@ -458,7 +458,7 @@ package nrx_pkg;
     logic                     data_mode;
     logic                     data_step;    // the FFE group takes its data-mode step
     logic                     agc_run;
-    logic                     agc_hold;     // the VGA steps only down, on the clip alarm or band
+    logic                     agc_hold;     // the VGA steps only down, on the clip alarm
     logic [NRX_GROUPS-1:0]    adapt_freeze;
     logic                     update_hold;  // gain and sub-ADC updates held on this word
     logic [NRX_ADC_LOOPS-1:0] adc_freeze;   // sub-ADC loop freezes in use, by nrx_adc_loop_e

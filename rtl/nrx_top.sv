@@ -180,6 +180,7 @@ module nrx_top
       .run_i      (seq_cmd.agc_run),
       .hold_i     (seq_cmd.update_hold),
       .data_mode_i(seq_cmd.agc_hold),
+      .band_down_i(seq_cmd.data_mode),
       .ctrl_i     (agc_ctrl),
       .vga_code_o (vga_code_o),
       .ctle_code_o(ctle_code_o),

@@ -14,6 +14,7 @@ module nrx_syn_agc
     input logic run_i,
     input logic hold_i,
     input logic data_mode_i,
+    input logic band_down_i,
     input nrx_agc_ctrl_t ctrl_i,
     output logic [NRX_VGA_W-1:0] vga_code_o,
     output logic [NRX_CTLE_W-1:0] ctle_code_o,
@@ -28,6 +29,7 @@ module nrx_syn_agc
   logic run_q;
   logic hold_q;
   logic data_mode_q;
+  logic band_down_q;
   nrx_agc_ctrl_t ctrl_q;
 
   always_ff @(posedge clk_i) begin
@@ -37,6 +39,7 @@ module nrx_syn_agc
     run_q <= run_i;
     hold_q <= hold_i;
     data_mode_q <= data_mode_i;
+    band_down_q <= band_down_i;
     ctrl_q <= ctrl_i;
   end
 
@@ -56,6 +59,7 @@ module nrx_syn_agc
       .run_i(run_q),
       .hold_i(hold_q),
       .data_mode_i(data_mode_q),
+      .band_down_i(band_down_q),
       .ctrl_i(ctrl_q),
       .vga_code_o(unit_vga),
       .ctle_code_o(unit_ctle),

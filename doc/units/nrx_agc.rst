@@ -9,12 +9,17 @@ limit holds the code from stepping up, and clipping that persists steps it
 down, so a high-crest signal settles at the highest code whose clipping stays
 within the limit instead of hunting around it. Under the data-mode rule the
 code steps only down, on the clip alarm (a window with more than four times
-the clip limit of clipped samples) or on a window above the amplitude band,
-because every VGA step is a scale step that the presets, the clock recovery
-and the adaptation must follow. A step up is never taken there, so the code
-cannot hunt between two codes, but a code left high by an overshoot comes
-back into the band. The sequencer selects this rule from its preset step on (``agc_hold``), and
-software's data mode selects it while the sequencer is disabled. "Data mode"
+the clip limit of clipped samples), and in the lane's data mode also on a
+window above the amplitude band, because every VGA step is a scale step that
+the presets, the clock recovery and the adaptation must follow. A step up is
+never taken there, so the code cannot hunt between two codes, but a code left
+high by an overshoot in data mode comes back into the band. The sequencer
+selects this rule from its preset step on (``agc_hold``), and software's data
+mode selects it while the sequencer is disabled. The band step waits for data
+mode (``band_down_i``), because before the phase lock the sampling phase
+still turns, and on a flat line the window mean follows it above the band, so
+the band would walk the code down while the presets and the search rely on
+its scale. "Data mode"
 below means ``data_mode_i``. The CTLE code follows the VGA code through a
 table. Signal detect is decided word by word with two levels and two run
 lengths.
@@ -32,6 +37,7 @@ Port               Dir  Type                 Description
 ``run_i``          in   logic                the loop may step the VGA code (sequencer)
 ``hold_i``         in   logic                the word at edge 10 is left out of the window (sequencer)
 ``data_mode_i``    in   logic                data-mode rule, sampled at edge 12 (sequencer's ``agc_hold``)
+``band_down_i``    in   logic                the rule also steps down above the band, sampled at edge 12 (sequencer's ``data_mode``)
 ``ctrl_i``         in   ``nrx_agc_ctrl_t``   register fields
 ``vga_code_o``     out  6 bits               VGA code
 ``ctle_code_o``    out  4 bits               CTLE code
@@ -81,8 +87,8 @@ smaller ``window`` written mid-window ends it at once. At edge 11:
    amplitude = min(65535, floor(Asum_total * 2^8 / 2^(window + log2(P))))   8 fraction bits
    clips     = min(Csum_total, 65535)
 
-At edge 12, with ``target``, ``clip_limit``, ``run_i`` and ``data_mode_i``
-sampled there:
+At edge 12, with ``target``, ``clip_limit``, ``run_i``, ``data_mode_i`` and
+``band_down_i`` sampled there:
 
 .. code-block:: text
 
@@ -94,7 +100,7 @@ sampled there:
    sum      = max(0, excess + clips - clip_limit)
    persists = sum > 2 * clip_limit
    alarm    = clips > 4 * clip_limit
-   down     = data_mode ? high or alarm : high or (over and persists)
+   down     = data_mode ? (band_down and high) or alarm : high or (over and persists)
    up       = low and not over and not clip_hold and not data_mode
    settled' = not (down and code > 0) and not (up and code < 63)
 

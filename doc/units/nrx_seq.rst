@@ -226,7 +226,8 @@ group is released together at the start of ``ADAPT`` and keeps running in
 data mode.
 
 ``agc_hold`` drives the gain loop's ``data_mode_i``, so from ``PRESET`` on
-the VGA code steps only down, on the clip alarm or above the amplitude band
+the VGA code steps only down, on the clip alarm, and ``data_mode`` drives its
+``band_down_i``, so in ``DATA`` it also steps down above the amplitude band
 (gain loop notes, Window and step), as the start-up note holds it after the
 gain step. A VGA
 step is a step of the signal scale, and with the full rule the code kept

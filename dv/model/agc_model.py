@@ -78,19 +78,23 @@ def clip_sum(excess, clips, clip_limit):
     return max(0, excess + clips - clip_limit)
 
 
-def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0, data_mode=0):
+def window_step(amplitude, clips, target, clip_limit, clip_hold=0, excess=0, data_mode=0,
+                band_down=None):
     """Down and up requests of the registered window status.
 
-    Outside data mode clipping steps down only once the excess summed over the
-    windows passes twice the limit. In data mode the code steps only down, on
-    the clip alarm (a window with more than four times the limit) or above the
-    band.
+    Outside the data-mode rule clipping steps down only once the excess summed
+    over the windows passes twice the limit. Under the data-mode rule (from
+    the preset step on) the code steps only down, on the clip alarm (a window
+    with more than four times the limit), and in the lane's data mode
+    (band_down, which defaults to the rule itself) also above the band.
     """
     band = target * 8
     high = amplitude > target * 256 + band
     low = amplitude < target * 256 - band
+    if band_down is None:
+        band_down = data_mode
     if data_mode:
-        return clips > ALARM_LIMITS * clip_limit or high, False
+        return clips > ALARM_LIMITS * clip_limit or (bool(band_down) and high), False
     over = clips > clip_limit
     down = high or (over and clip_sum(excess, clips, clip_limit) > 2 * clip_limit)
     up = low and not over and not clip_hold
@@ -141,7 +145,7 @@ class Agc:
         return 1 if ctrl.vga_manual_eff else self.settled_q
 
     # CLOCK EDGE
-    def edge(self, dp_active, word, ctrl, run, hold, data_mode=0):
+    def edge(self, dp_active, word, ctrl, run, hold, data_mode=0, band_down=None):
         """One edge. word is the raw ADC word at the lane input or None when not valid."""
         if not dp_active:
             if ctrl.vga_manual_eff:
@@ -155,7 +159,7 @@ class Agc:
         clip_hold, clean, excess = self.clip_hold, self.clean, self.excess
         if self.decide:
             down, up = window_step(self.amplitude, self.clips, ctrl.target, ctrl.clip_limit,
-                                   self.clip_hold, self.excess, data_mode)
+                                   self.clip_hold, self.excess, data_mode, band_down)
             if self.skip:
                 self.skip = 0
             else:

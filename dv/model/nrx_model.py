@@ -1190,7 +1190,7 @@ class Lane:
         if port_active:
             word = inputs.adc_data if inputs.adc_valid else None
             self.agc.edge(dp_active, word, agc_ctrl, self.seq.agc_run(enable, f.seq_adapt_manual), hold,
-                          self.seq.agc_hold(enable, f.data_mode))
+                          self.seq.agc_hold(enable, f.data_mode), self.data_mode)
             self.seq.edge(dp_active, seq_inputs)
             self.cdr_drive = self.cdr_drive_next(f)
         else:

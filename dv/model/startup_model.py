@@ -520,7 +520,7 @@ class StartupModel:
             if data:
                 clipped += int(np.count_nonzero((raw == -128) | (raw == 127)))
             agc_high = agc.amplitude > AGC_TARGET * 256 + AGC_TARGET * 8
-            agc_run = state == GAIN or (state > GAIN and (agc.clips > AGC_ALARM or agc_high))
+            agc_run = state == GAIN or (state > GAIN and agc.clips > AGC_ALARM) or (data and agc_high)
             agc.edge(True, raw.astype(np.int64), agc_ctrl, agc_run, 0)
 
             # sub-ADC correction and loops

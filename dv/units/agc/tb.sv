@@ -78,6 +78,7 @@ module tb;
       .run_i      (run),
       .hold_i     (hold),
       .data_mode_i(data_mode),
+      .band_down_i(data_mode),
       .ctrl_i     (ctrl),
       .vga_code_o (vga_code),
       .ctle_code_o(ctle_code),
