@@ -103,8 +103,11 @@ module nrx_cdr_filter
 
   // SUM, GATING AND GAINS (EDGE 9)
   logic signed [SumW-1:0] detector_sum;
-  terms_t                 fast_terms;
-  terms_t                 slow_terms;
+  // Both settings are kept apart, because synthesis otherwise shares one
+  // shifter between them behind a select of the gains, and the mode bit then
+  // runs through the shifter and misses the clock.
+  (* keep *)terms_t                 fast_terms;
+  (* keep *)terms_t                 slow_terms;
   terms_t                 chosen;
   term_t                  prop;
   term_t                  direct;
