@@ -150,9 +150,11 @@ built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
 sequencer scales the main cursor of every preset load to the line (start-up
 note, Preset scale). We ran every line of the two new lines at P = 128 and
 P = 8 and one start phase of each build for the 45 GHz flat, 12, 22 and
-30 dB lines on the RTL one change before the final one, which adds the floor
-of the window mean. Five of them ran again on the final RTL and reached data
-mode after the same number of words:
+30 dB lines on the preset scale's RTL one change before its floor of the
+window mean, and five of them again with the floor, which reached data mode
+after the same number of words. These runs were made before the preset scale
+was merged with the retry kick, the bank timer and the data-mode band rule of
+the gain loop, and were not repeated on the merged RTL:
 
 =================================  ==============  ======================  ===========================================
 Channel                            Offset          Data mode after         Result
@@ -475,8 +477,8 @@ lines fail under Verilator alone and are marked so: seed 3 of ``agc_unit``,
 whose random stream gives a lossy line just over the testbench's clip limit,
 and ``cdr_unit_random_init``, whose random start state also sets the
 testbench. The random-start list passes 120 of 120 seeds
-under the simulator. Under Verilator its two P = 8 lines pass on the final RTL,
-and the link line passed on an earlier tree.
+under the simulator. Under Verilator its two P = 8 lines and the link line
+passed on earlier trees.
 
 Coverage
 --------
