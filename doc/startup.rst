@@ -417,12 +417,18 @@ when its mean magnitude is above the target band. A VGA step inside the
 adaptation made the gain group hunt, and steps down alone cannot hunt. The
 band rule brings the code back after an overshoot in data mode, which the
 clip alarm alone leaves at the alarm's level, well above the scale the taps
-and levels were learned at. Before data mode the sampling phase still turns,
-and on the 12 LSB flat line the window mean followed it above the band and
-walked the code down from 19 to 6 by the band rule, so that the start at
-0 ppm from 0.5 UI failed. The RTL applies the clip alarm from the preset step
-on and the band from data mode on (sequencer notes, What each state
-drives).
+and levels were learned at. The RTL applies the clip alarm from the preset
+step on and the band from data mode on (sequencer notes, What each state
+drives). Before data mode the sampling phase still turns, so the band would
+judge a window mean taken off the eye centre. On the 12 LSB flat line the
+gain step can end at a code set at a phase off the eye centre (code 19 at
+0 ppm from 0.5 UI, where the line needs about 6). With the band from the
+preset step on, that start walked down to code 6 before the search and
+failed, and the start at +200 ppm from 0.5 UI locked only after 26,636
+words. With the band from data mode on, all 24 starts of the 12 and 19 LSB
+lines reach data mode, and the 12 LSB starts end at codes 5 and 6. The start
+at 0 ppm from 0.5 UI makes 134 symbol errors (75 after the MLSE) while the
+code walks down in data mode faster than the gain group follows.
 Its gain step ends on the
 first decided window that asks for no step the code can take, not on four
 unchanged windows (gain loop notes, Window and step).

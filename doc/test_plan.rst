@@ -50,7 +50,7 @@ clipping after overshoot, no relock              ``agc_unit``, ``top_seq_agc_ove
 step down by the clip excess alone               ``agc_unit``
 clip hold on a lossy line, no limit cycle        ``agc_unit``, ``top_seq_agc_settle_*`` (slow)
 sub-ADC gains follow sub-ADC 0, which holds      ``adc_if_unit``, ``top_adc_gain_equalize_ll_p8``, model test ``test_adc_loops.py``
-data mode: only down, on alarm or band           ``agc_unit``, ``top_seq_agc_data_mode_ll_p8``, ``top_adc_gain_equalize_ll_p8``
+data mode: only down, on alarm and (DATA) band   ``agc_unit``, ``top_seq_agc_data_mode_ll_p8``, ``top_adc_gain_equalize_ll_p8``
 ===============================================  ==================================================================================
 
 Adaptation
