@@ -427,8 +427,11 @@ preset step on, that start walked down to code 6 before the search and
 failed, and the start at +200 ppm from 0.5 UI locked only after 26,636
 words. With the band from data mode on, all 24 starts of the 12 and 19 LSB
 lines reach data mode, and the 12 LSB starts end at codes 5 and 6. The start
-at 0 ppm from 0.5 UI makes 134 symbol errors (75 after the MLSE) while the
-code walks down in data mode faster than the gain group follows.
+at 0 ppm from 0.5 UI fails in data mode. Its code walks down from 19 faster
+than the gain group follows, the lane slips 927 times with 7 tracking kicks,
+its code runs 12.3 ppm off the line, and the MLSE makes 75 errors in 229,152
+symbols. We have no fix for it yet. The RTL lines of the 12 LSB line at
+0 ppm end the gain step at code 5 and pass.
 Its gain step ends on the
 first decided window that asks for no step the code can take, not on four
 unchanged windows (gain loop notes, Window and step).
@@ -625,13 +628,13 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0.06
    * - flat_bw45_12lsb
      - +0
-     - 4 of 4
+     - 3 of 4
      - 6,540 to 12,556
      - 7,564 to 13,580
-     - 0 / 1,440,384
-     - 0, 0
+     - 75 / 1,309,440
+     - 927, 7
      - 0
-     - 0.02
+     - 12.29
    * - flat_bw45_12lsb
      - +200
      - 4 of 4
@@ -777,15 +780,23 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0
      - 1.93
 
-84 of the 99 starts pass the whole rule. Every start on the 12, 22 and
-30 dB lines, with and without mismatch, and on the flat line with the 45 GHz
-limit at all three amplitudes passes, with no MLSE error and the code within
-0.1 ppm of the line. Each of them reached the phase lock within 17,025 words
-and data mode within 18,049 words, and no sample was clipped in data mode.
-The ideal flat line never reaches the phase lock, and the three step rows
-fail (see below). The starts, mismatch and step rows (``--only
-start,mismatch,step`` of the matrix script) took 493 s on two processes of
-the shared machine, and one start took 9 s (median) of wall time there.
+The table is of the model before the retry kick and the band step of the
+gain loop were merged, except the rows of the 19 and 12 LSB lines, which are
+of the committed model. On the committed model we ran the 84 starts of the
+flat line with the 45 GHz limit at its three amplitudes, the 12, 22 and 30 dB
+lines and the mismatch line again. 83 of them pass the whole rule, with no
+MLSE error and the code within 0.1 ppm of the line, the phase lock within
+17,025 words and data mode within 18,049 words, and no sample clipped in data
+mode. The one failure is the 12 LSB start at 0 ppm from 0.5 UI (see ADC
+range). The lock and data-mode words of the earlier lines moved by up to
+5,376 words against the model with the band step from the preset step on,
+because the VGA code no longer steps down between the preset step and data
+mode. The ideal flat line never reaches the phase
+lock, and the three step rows fail (see below), both in the run of the table
+and on the model before the band step moved to data mode. The starts,
+mismatch and step rows (``--only start,mismatch,step`` of the matrix script)
+took 493 s on two processes of the shared machine, and one start took 9 s
+(median) of wall time there.
 
 The earlier lines load the table's main cursor of their chosen preset,
 because their amplitude lies within the band of an eighth. Their figures are
