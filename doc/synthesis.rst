@@ -60,38 +60,44 @@ Results
 Slacks are in ps and include the clock uncertainty. ``make elab`` passes on
 both build tops.
 
-===========  =========================  =========  ==========  ========  ========  ===============================================================
+===========  =========================  =========  ==========  ========  ========  ================================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
-===========  =========================  =========  ==========  ========  ========  ===============================================================
-Long-reach   ``make synth-nrx_top_lr``  2,782,233  378,834     +43.3     +36.0     ``u_seq.drive_q`` to ``u_cdr.u_filter.direct_q``
-Low-latency  ``make synth-nrx_top_ll``  694,489    97,538      -1.9      +14.8     ``u_adc_if.x_sample_q`` to ``u_ffe.g_slot[126].u_slot.group_q``
-===========  =========================  =========  ==========  ========  ========  ===============================================================
+===========  =========================  =========  ==========  ========  ========  ================================================================
+Long-reach   ``make synth-nrx_top_lr``  2,782,967  378,898     +4.6      +44.5     ``u_adc_if.u_offset.value_q`` to ``u_adc_if.copy_bias_q``
+Low-latency  ``make synth-nrx_top_ll``  696,938    97,820      +111.3    +0.7      ``u_adapt.u_error.pair_s8_q`` to ``u_adapt.u_error.tap_delta_q``
+===========  =========================  =========  ==========  ========  ========  ================================================================
 
-Both builds were run on the present RTL. The low-latency build misses by
-endpoint timing (Known issues). The worst path of the layout estimate runs
-from ``u_ffe.active_q`` to a slot's ``group_q`` in both.
+Both builds were run on the final RTL of this release. The low-latency build
+ran before its last change, which keeps the loop filter's fast and slow
+settings apart, and the long-reach build with it. Without that change the
+long-reach build missed by 34.7 ps by endpoint timing, from the sequencer's
+drive register to ``u_cdr.u_filter.direct_q``, because synthesis shared one
+shifter between both settings behind a select of their gains. With it
+``direct_q`` has +61.7 ps. The worst path of the low-latency layout estimate
+runs from ``u_ffe.active_q`` to a slot's ``group_q``.
 
 ==================  ===================================  ========  ========
 Unit                Make target                          Endpoint  Estimate
 ==================  ===================================  ========  ========
 Sub-ADC correction  ``make synth-unit UNIT=nrx_adc_if``  +158.7    +187.5
-Gain loop           ``make synth-unit UNIT=nrx_agc``     +609.8    +644.5
-FFE                 ``make synth-unit UNIT=nrx_ffe``     -430.6    +9.8
-Level tables        ``make synth-unit UNIT=nrx_levels``  +31.5     +78.6
+Gain loop           ``make synth-unit UNIT=nrx_agc``     +609.4    +663.5
+FFE                 ``make synth-unit UNIT=nrx_ffe``     -428.6    +5.5
+Level tables        ``make synth-unit UNIT=nrx_levels``  +558.2    +588.9
 Look-ahead DFE      ``make synth-unit UNIT=nrx_dfe_la``  +244.7    +43.3
 MLSE                ``make synth-unit UNIT=nrx_mlse``    -11.1     +8.0
-Clock recovery      ``make synth-unit UNIT=nrx_cdr``     -26.6     +54.6
-Adaptation          ``make synth-unit UNIT=nrx_adapt``   +43.4     +79.1
+Clock recovery      ``make synth-unit UNIT=nrx_cdr``     +186.6    +31.3
+Adaptation          ``make synth-unit UNIT=nrx_adapt``   +73.0     +100.8
 Demap               ``make synth-unit UNIT=nrx_demap``   +1817.8   +1697.2
 Monitor             ``make synth-unit UNIT=nrx_mon``     +65.4     +305.2
-Sequencer           ``make synth-unit UNIT=nrx_seq``     +442.5    +449.8
-Register block      ``make synth-unit UNIT=nrx_regs``    +512.6    +328.7
+Sequencer           ``make synth-unit UNIT=nrx_seq``     +339.6    +369.9
+Register block      ``make synth-unit UNIT=nrx_regs``    +905.9    +777.3
 ==================  ===================================  ========  ========
 
-Every unit was run on the present RTL. The clock recovery's worst path runs
-from the harness's control register to ``u_filter.direct_q``, the MLSE's from
-``alpha_q`` to ``forward_q`` of a window, and the adaptation's from
-``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by endpoint timing.
+The units were run on the final RTL, except the MLSE, which was run on the
+RTL before the last merge, whose MLSE files are the same. The adaptation's
+worst path runs from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by
+both endpoint timing and the layout estimate, and the MLSE's from
+``alpha_q`` to ``forward_q`` of a window.
 
 Gate level
 ----------
@@ -107,14 +113,15 @@ of CI.
 =================  =======  ========  ========  =========================
 Configuration      Cells    Endpoint  Estimate  Reset check and link test
 =================  =======  ========  ========  =========================
-``NRX_CFG_LL_P8``  65,081   +89.3     +7.6      pass
-``NRX_CFG_LR_P8``  140,762  +25.8     +30.5     pass
-``NRX_CFG_LL_P4``  48,552   +90.5     +92.8     pass
+``NRX_CFG_LL_P8``  66,477   +57.0     +13.6     pass
+``NRX_CFG_LR_P8``  141,643  +31.6     +11.7     pass
+``NRX_CFG_LL_P4``  49,891   +17.2     +111.5    pass
 =================  =======  ========  ========  =========================
 
-All three configurations were run on the present RTL. Before the start-up
-redesign, two faults planted in copies of the netlist were both caught. The
-same reset check runs on the RTL in CI (``top_reset_known_*``).
+All three configurations were run on the final RTL before the loop filter's
+last change. Before the start-up redesign, two faults planted in copies of
+the netlist were both caught. The same reset check runs on the RTL in CI
+(``top_reset_known_*``).
 
 Layout
 ------
@@ -135,46 +142,41 @@ negative slack at either corner.
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold
 =================  ======  ==================  ===  ======  =====
-``nrx_layout_lr``  slow    167,454 of 167,454  0    +127.1  +33.5
-``nrx_layout_lr``  fast                             +546.2  +6.6
-``nrx_layout_ll``  slow    57,263 of 57,263    0    +444.0  +40.9
-``nrx_layout_ll``  fast                             +693.8  +8.0
+``nrx_layout_lr``  slow    170,248 of 170,248  0    +189.8  +33.5
+``nrx_layout_lr``  fast                             +565.4  +5.4
+``nrx_layout_ll``  slow    58,679 of 58,679    0    +336.3  +38.9
+``nrx_layout_ll``  fast                             +696.9  +7.5
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from the present RTL, from netlists of 140,762
-(``nrx_layout_lr``) and 48,552 cells (``nrx_layout_ll``). Neither run is part
-of CI.
+Both layouts reached GDS from the final RTL before the loop filter's last
+change, from netlists of 141,643 (``nrx_layout_lr``) and 49,891 cells
+(``nrx_layout_ll``), in 10 minutes for both on two cores. Neither run is
+part of CI.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on the present RTL, within ``make pnr``, which runs the proof after
-each layout. The check of clock and reset nets for glitches is turned off,
-because the last stage of the reset synchronizer has no partner of its own
-with the registers free in the routed netlist.
+passed on the final RTL before the loop filter's last change, in ``make pnr``
+and again on their own. The check of clock and reset nets for glitches is
+turned off, because the last stage of the reset synchronizer has no partner
+of its own with the registers free in the routed netlist.
 
 Known issues
 ------------
 
-- The low-latency build misses by 1.9 ps by endpoint timing from the
-  look-ahead samples (``u_adc_if.x_sample_q``) to the group sums of the last
-  slots. Each sample passes the next word's valid gate and then loads the
-  selects of the products of three slots. The layout estimate meets. Zeroing
-  the look-ahead taps' coefficients instead met the path, but the FFE no-mix
-  proof then no longer decided within its bound, so it was not kept.
-- The FFE alone misses by endpoint timing (-430.6 ps), from a sample copy to
-  a slot's ``group_q``. The same RTL meets in the long-reach build (FFE notes,
-  Known limits).
-- The clock recovery and the MLSE alone miss by endpoint timing (-26.6 and
-  -11.1 ps). Their stages meet in the long-reach build (``u_cdr.u_filter.direct_q``
-  +43.3 ps, the MLSE's ``forward_q`` +201.4 ps).
+- The FFE alone misses by endpoint timing (-428.6 ps), from a sample copy to
+  a slot's ``group_q``. The same RTL meets in both builds (FFE notes, Known
+  limits).
+- The MLSE alone misses by 11.1 ps by endpoint timing, from ``alpha_q`` to
+  ``forward_q`` of a window. That stage meets in the long-reach build.
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
   stage, the MLSE window, the engine's start-up error) moves by 100 ps or
-  more between runs after small changes elsewhere. The low-latency path from
-  the look-ahead samples went from +32.7 to -1.9 ps when only the clock
-  recovery's lock window changed.
+  more between runs after small changes elsewhere. The low-latency layout
+  estimate has 0.7 ps left on the FFE tap sums.
+- The layouts, their proofs and the gate-level runs were not repeated after
+  the loop filter's last change, which changes no function.
 - Only the proof configurations are laid out. The P = 128 builds are not.
 - The macro has one typical Liberty view, read at both corners.
 - Metal 5 is blocked along the macro's edges, because the kit's abstract puts
