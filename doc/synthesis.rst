@@ -60,21 +60,22 @@ Results
 Slacks are in ps and include the clock uncertainty. ``make elab`` passes on
 both build tops.
 
-===========  =========================  =========  ==========  ========  ========  ================================================================
+===========  =========================  =========  ==========  ========  ========  ==========================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
-===========  =========================  =========  ==========  ========  ========  ================================================================
+===========  =========================  =========  ==========  ========  ========  ==========================================================
 Long-reach   ``make synth-nrx_top_lr``  2,782,967  378,898     +4.6      +44.5     ``u_adc_if.u_offset.value_q`` to ``u_adc_if.copy_bias_q``
-Low-latency  ``make synth-nrx_top_ll``  696,938    97,820      +111.3    +0.7      ``u_adapt.u_error.pair_s8_q`` to ``u_adapt.u_error.tap_delta_q``
-===========  =========================  =========  ==========  ========  ========  ================================================================
+Low-latency  ``make synth-nrx_top_ll``  698,001    98,136      -127.3    +105.9    ``u_rst_sync.sync_q`` to ``u_adapt.u_settle.flag_count_q``
+===========  =========================  =========  ==========  ========  ========  ==========================================================
 
-Both builds were run on the final RTL of this release. The low-latency build
-ran before its last change, which keeps the loop filter's fast and slow
-settings apart, and the long-reach build with it. Without that change the
-long-reach build missed by 34.7 ps by endpoint timing, from the sequencer's
-drive register to ``u_cdr.u_filter.direct_q``, because synthesis shared one
-shifter between both settings behind a select of their gains. With it
-``direct_q`` has +61.7 ps. The worst path of the low-latency layout estimate
-runs from ``u_ffe.active_q`` to a slot's ``group_q``.
+The low-latency build was run on the final RTL and misses by endpoint
+timing (Known issues). The long-reach build was run on the RTL before the
+gain loop's last change, which steps the VGA code down above the amplitude
+band only in data mode, and with the loop filter's fast and slow settings
+kept apart. Without them kept apart the long-reach build missed by 34.7 ps,
+from the sequencer's drive register to ``u_cdr.u_filter.direct_q``, because
+synthesis shared one shifter between both settings behind a select of their
+gains. With them ``direct_q`` has +61.7 ps. The worst path of the long-reach
+layout estimate runs from ``u_ffe.active_q`` to a slot's ``group_q``.
 
 ==================  ===================================  ========  ========
 Unit                Make target                          Endpoint  Estimate
@@ -93,11 +94,12 @@ Sequencer           ``make synth-unit UNIT=nrx_seq``     +339.6    +369.9
 Register block      ``make synth-unit UNIT=nrx_regs``    +905.9    +777.3
 ==================  ===================================  ========  ========
 
-The units were run on the final RTL, except the MLSE, which was run on the
-RTL before the last merge, whose MLSE files are the same. The adaptation's
-worst path runs from ``u_error.pair_s8_q`` to ``u_error.tap_delta_q`` by
-both endpoint timing and the layout estimate, and the MLSE's from
-``alpha_q`` to ``forward_q`` of a window.
+The units were run on the RTL before the gain loop's last change, with the
+loop filter's settings kept apart, so the gain loop's row does not include
+the data-mode band rule. The MLSE was run one merge earlier, on the same
+MLSE files. The adaptation's worst path runs from ``u_error.pair_s8_q`` to
+``u_error.tap_delta_q`` by both endpoint timing and the layout estimate, and
+the MLSE's from ``alpha_q`` to ``forward_q`` of a window.
 
 Gate level
 ----------
@@ -118,10 +120,10 @@ Configuration      Cells    Endpoint  Estimate  Reset check and link test
 ``NRX_CFG_LL_P4``  49,891   +17.2     +111.5    pass
 =================  =======  ========  ========  =========================
 
-All three configurations were run on the final RTL before the loop filter's
-last change. Before the start-up redesign, two faults planted in copies of
-the netlist were both caught. The same reset check runs on the RTL in CI
-(``top_reset_known_*``).
+All three configurations were run on the RTL before the final two changes (the
+gain loop's data-mode band rule and the loop filter's kept settings). Before
+the start-up redesign, two faults planted in copies of the netlist were both
+caught. The same reset check runs on the RTL in CI (``top_reset_known_*``).
 
 Layout
 ------
@@ -148,23 +150,36 @@ Layout             Corner  Nets routed         DRC  Setup   Hold
 ``nrx_layout_ll``  fast                             +696.9  +7.5
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from the final RTL before the loop filter's last
-change, from netlists of 141,643 (``nrx_layout_lr``) and 49,891 cells
-(``nrx_layout_ll``), in 10 minutes for both on two cores. Neither run is
-part of CI.
+Both layouts reached GDS from the RTL before the final two changes (the gain
+loop's data-mode band rule and the loop filter's kept settings), from netlists
+of 141,643 (``nrx_layout_lr``) and 49,891 cells (``nrx_layout_ll``), in 10
+minutes for both on two cores. Neither run is part of CI.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on the final RTL before the loop filter's last change, in ``make pnr``
-and again on their own. The check of clock and reset nets for glitches is
-turned off, because the last stage of the reset synchronizer has no partner
-of its own with the registers free in the routed netlist.
+passed on the RTL before the final two changes (the gain loop's data-mode band
+rule and the loop filter's kept settings), in ``make pnr`` and again on their
+own. The check of clock and reset nets for glitches is turned off, because the
+last stage of the reset synchronizer has no partner of its own with the
+registers free in the routed netlist.
 
 Known issues
 ------------
 
+- The low-latency build misses by 127.3 ps by endpoint timing on the final
+  RTL, from the reset synchronizer's last stage to the engine's settle flag
+  counts (``u_adapt.u_settle.flag_count_q``, 42 endpoints). The datapath
+  reset drives 6,486 loads there before any buffer and reaches the counts'
+  clears through the engine's run, load and apply enables. The layout
+  estimate, which takes wide nets as buffered, meets with +105.9 ps. The
+  same stage had +391.0 ps before the final two changes, so the miss follows
+  how synthesis shapes the reset net. It is not mended.
+- The long-reach build was not run on the final RTL, because its run was
+  stopped to leave the shared machine's memory to the CI run. The layouts,
+  their proofs and the gate-level runs were run before the final two
+  changes.
 - The FFE alone misses by endpoint timing (-428.6 ps), from a sample copy to
   a slot's ``group_q``. The same RTL meets in both builds (FFE notes, Known
   limits).
@@ -172,11 +187,8 @@ Known issues
   ``forward_q`` of a window. That stage meets in the long-reach build.
 - Synthesis spends the slack left over on area, so the endpoint timing of a
   stage with many nets of 10 or more loads (the FFE tap sums, the frequency
-  stage, the MLSE window, the engine's start-up error) moves by 100 ps or
-  more between runs after small changes elsewhere. The low-latency layout
-  estimate has 0.7 ps left on the FFE tap sums.
-- The layouts, their proofs and the gate-level runs were not repeated after
-  the loop filter's last change, which changes no function.
+  stage, the MLSE window, the engine's start-up error, the datapath reset's
+  loads) moves by 100 ps or more between runs after small changes elsewhere.
 - Only the proof configurations are laid out. The P = 128 builds are not.
 - The macro has one typical Liberty view, read at both corners.
 - Metal 5 is blocked along the macro's edges, because the kit's abstract puts
