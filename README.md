@@ -129,41 +129,45 @@ make startup-model         # the floating-point start-up model, 99 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
-Figures marked "before the start-up redesign" were measured on the RTL
-before the regulated scale, the presets and the sequencer's new steps, and
-were not rerun. The slow lines of the redesign ran before its last two
-fixes (the gain loop held from the preset step, and a freeze during an engine
-burst), except the gain-loop lines. The CI lines ran on the final RTL.
+The CI lines and the proofs in CI ran on the final RTL. Synthesis, layout,
+equivalence, the gate-level runs and the slow lines ran on the RTL named in
+each row. "Before the
+start-up redesign" marks figures of the RTL before the regulated scale, the
+presets and the sequencer's new steps, which were not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
-| The same at P = 8 in CI | data mode | the 12 dB line in both builds (low-latency at +200 ppm, long-reach at 0 ppm), the flat line and the sub-ADC mismatch line pass, data mode after 16,542 to 21,454 words; the 22 dB long-reach line fails in signal detect | `make test TESTS='top_seq_enable_only_* top_startup_enable_only_*'` |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock. On the final RTL 6 lines passed again: the 45 GHz flat line at +200 ppm, the 12 dB line at -200 ppm, the 22 dB line at +200 ppm, the 30 dB line at 0 ppm and the 19 LSB line at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
+| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error; 12 LSB: the 4 starts at 0 ppm pass after 16,030 to 16,798 words, the 8 at +-200 ppm never raise signal detect (listed); run on the preset scale's RTL before the merge, and of them the two 12 LSB lines at 0 ppm from 0.5 and 0.25 UI again on the final RTL, which pass after 16,798 and 16,030 words | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
+| The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line and the sub-ADC mismatch line pass; the 22 dB long-reach line fails in signal detect | `make test TESTS='top_seq_enable_only_* top_startup_enable_only_*'` |
+| Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
+| Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
 | Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | pass: relock 4,106 edges after the silence starts, data mode again after 23,880 and 24,782 words | `top_startup_loss_*` (slow) |
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
-| Floating-point start-up model, 75 starts | data mode | 60 of 75: every start at 12, 22 (with and without mismatch) and 30 dB and on the 45 GHz flat line; the ideal flat line and the three phase-step rows fail | `make startup-model` |
-| Jitter, 0.5 UI pp at 1 MHz | BER at most twice jitter-free | ratio 1.33 (LL), 1.16 (LR) | `top_cdr_jitter_*_1mhz` (slow) |
-| Jitter, 0.1 UI pp at 20 MHz | BER at most twice jitter-free | ratio 1.86 (LL), 1.51 (LR) before the start-up redesign | `top_cdr_jitter_*_20mhz` (slow) |
-| Acquisition, 16 phases at +-200 ppm | within 20,000 words | every start locked, both builds, worst 8,576 words before the start-up redesign; two starts rerun since, 8,560 and 6,192 words | `top_cdr_acquire_*` (slow) |
+| Floating-point start-up model, 99 starts | data mode | on the committed model 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in data mode (listed); the ideal flat line and the three phase-step rows fail (run before the last change) | `make startup-model` |
+| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 0.64 (LL), 1.23 (LR); 1.33 and 1.16 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
+| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
+| Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, worst 8,576 words, on the retry kick's RTL | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.17 / 0.10 dB at 12 / 22 dB; missed at 30 dB: 0.31 dB with the target limit opened to 255 for the designed target (0.15 dB before the start-up redesign) | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
-| Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line, both builds: no data mode (the scan chooses preset 1 and the frequency step times out); 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow) |
+| Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line long-reach: data mode after 15,954 words, no symbol error (preset scale's RTL); flat line low-latency: no data mode (listed); 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow) |
+| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | low-latency: passes, the code back at the settled code 7 and SER 1.3e-4 in the 128,256 symbols judged from 3,000 words after the overshoot, every error beside a slip; long-reach: the same part passes (code back at 8, SER 1.0e-4), but the line fails on its acquisition bound and before the overshoot (listed) | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the redesigned RTL before its last fixes, and the step-limit, sequencer-progress and FFE no-mix tasks again after them (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
-| Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, 0 waived; the engine's rows run on the present RTL, the others before the settle logic moved | `make mutants-ci` (part of `make test`), `dv/mutants/run.py --ids` for the engine's rows |
-| Timing at the ASAP7 slow corner, 415.04 MHz | no negative slack | long-reach +16.6 ps (layout estimate +16.4 ps); low-latency +114.8 ps (layout estimate +70.9 ps); both builds were run before the engine's bank timer was compared ahead of the live groups and its level sums were split (`u_adapt.copy_q` +835.7 ps and `level_acc_q` +548.3 ps in the unit run), and the long-reach build also before the settle window's bounds were registered; every unit alone meets except the FFE (-425.1 ps, layout estimate +4.5 ps), which is listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
-| Gate level, proof configurations | reset check and link test pass on the netlist | pass at `NRX_CFG_LL_P8` before the start-up redesign | `make gate CFG=NRX_CFG_LL_P8` |
-| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | before the start-up redesign: LR P = 8 0 DRC, setup +140.9 / +593.7 ps, hold +45.4 / +18.0 ps (slow / fast); LL P = 4 0 DRC, setup +362.8 / +677.0 ps, hold +53.4 / +16.4 ps; both to GDS | `make pnr` |
-| Routed netlist against the RTL | equivalent | both builds proved before the start-up redesign, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.9% of lines (2,989 of 2,992), 99.3% of branches (3,434 of 3,459), 70 of 71 cover points (the miss listed with its reason), on the RTL one change before the final tree | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone one change before the final tree (the settle window's bounds registered): lint 12 runs, 265 tests passed with 8 known failures, 34 mutant rows (32 killed, 2 equivalent; row 46 was then taken out with its line), elab 2 tops, 82 proof tasks passed, the test list in 1,011 s on the shared machine; the coverage half failed on `adapt_unit_random` seeds 1 and 4 under Verilator, whose random stream reached the outer-pair case too late for the test's own reach check, which the test now runs on for | `.ci/run` (`make ci`) |
+| Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
+| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | missed on the final RTL: low-latency -127.3 ps by endpoint timing (layout estimate +105.9 ps), listed; one change before (without the gain loop's band input and the loop filter's keep) it met by +111.3 ps (estimate +0.7 ps); long-reach +4.6 ps (estimate +44.5 ps) on the RTL without the band input, not run on the final RTL; every unit alone meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | all three configurations pass both tests, on the RTL before the band input and the loop filter's keep | `make gate CFG=...` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on the RTL before the band input and the loop filter's keep: LR P = 8 170,248 nets routed, 0 DRC, setup +189.8 / +565.4 ps, hold +33.5 / +5.4 ps (slow / fast); LL P = 4 58,679 nets, 0 DRC, setup +336.3 / +696.9 ps, hold +38.9 / +7.5 ps; both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both builds proved on the RTL before the band input and the loop filter's keep, with the clock and reset glitch check off | `make pnr-equiv` |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,088 of 3,094), 99.1% of branches (3,535 of 3,566), 70 of 71 cover points (the miss listed with its reason), on the final RTL; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone of the final RTL with an empty HOME: lint 13 runs, 277 tests passed with 8 known failures, 35 mutant rows (32 killed, 3 equivalent), elab, 82 proof tasks passed, in 24.5 minutes; its coverage half lost one Verilator build to the machine running out of memory beside a synthesis run, and `make coverage` run again alone in that clone passed (224 runs) | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -185,12 +189,13 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - `top_seq_agc_settle_lr_loss22` passed before the start-up redesign and now
   acquires after 20,652 words, over its bound of 20,000, because its first
   two frequency surveys find no grid point within the lock limit. It is a
-  regression that is not yet fixed. With its groups running in data mode the
-  lane also makes bursts of symbol errors at VGA code 7 with no overshoot
-  (SER 0.14 over the 1,000 words before the overshoot, 250-word spans up to
-  0.62), so the check before the overshoot fails. After the overshoot of 18
-  codes the code is back at 8 and the SER is 1.0e-4. The cause of the bursts
-  is not yet known.
+  regression that is not yet fixed, and the mended retry kick did not change
+  it. With its groups running in data mode the lane also makes bursts of
+  symbol errors at VGA code 7 with no overshoot (SER 0.14 over the 1,000 words
+  before the overshoot, 250-word spans up to 0.62), so the check before the
+  overshoot fails. After the overshoot of 18 codes the code is back at 8 and
+  the SER is 1.0e-4, every error beside a slip. The cause of the bursts is
+  not yet known.
 - `top_lane_long_run_lr_loss12` passed before the start-up redesign and now
   makes 29 symbol errors away from slips in 50,240 words of data mode, each
   one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
@@ -202,7 +207,7 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   datapath and sets a detect time of 64 words, so the gain step ends before
   the gain loop's first window and preset 0 is scored with the table's main
   cursor. The scan chooses preset 1 and the frequency search times out
-  (`seq.STATUS` 17f04118 on the final RTL). The long-reach line
+  (`seq.STATUS` 17f04118 on the preset scale's RTL). The long-reach line
   (`top_adapt_cold_lr_flat`) scores preset 0 unscaled as well, but its scan
   keeps preset 0, which is loaded scaled (main cursor 140) on the edge into
   FREQ, and it now reaches data mode after 15,954 words with no symbol
@@ -258,15 +263,55 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   that uses the four levels unevenly never settles.
 - A bank burst that follows a cut burst rewrites every tap, so it overwrites
   a shadow value that software wrote without a swap for a frozen group's tap.
-- The FFE synthesized alone misses by 416.6 ps by endpoint timing (layout
-  estimate +5.0 ps), because synthesis shares one carry chain of each sample
-  among every product that reads it. It meets in both builds. The engine's
-  worst unit path (start-up error to tap delta) moves by up to 135 ps between
-  synthesis runs.
+- On the final RTL the low-latency build misses the clock by 127.3 ps by
+  endpoint timing (layout estimate +105.9 ps) at 42 endpoints, the settle
+  flag counts of the engine (`u_adapt.u_settle.flag_count_q`). Their clears
+  and enables decode the datapath reset register, which drives 6,486 loads
+  unbuffered before placement. The same stage had +391.0 ps in the run one
+  change before, and neither change touches it. It is not fixed in this
+  release. The long-reach build was not synthesized on the final RTL.
+- With the clock uncertainty the FFE synthesized alone misses by 428.6 ps by
+  endpoint timing (layout estimate +5.5 ps), because synthesis shares one
+  carry chain of each sample among every product that reads it, and the MLSE
+  alone by 11.1 ps (estimate +8.0 ps, `alpha_q` to `forward_q` of a window).
+  Both stages meet in the builds. Synthesis moves the slack of a stage with
+  wide fan-out by 100 ps or more between runs, so the long-reach build's
+  +4.6 ps is a thin margin.
+- In the floating-point start-up model the 12 LSB flat line started at 0 ppm
+  from 0.5 UI ends the gain step at VGA code 19, a code set at a phase off
+  the eye centre, and in data mode the band step walks it down faster than
+  the gain group follows: the lane slips 927 times with 7 tracking kicks and
+  the MLSE makes 75 errors in 229,152 symbols. The RTL lines of that line at
+  0 ppm end the gain step at code 5 and pass. Without the band step the model
+  passes this start, and the overshoot check fails.
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
-- Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 9.5 (LL) and 4.9 (LR),
-  because the loop peaks near its crossover.
+- Jitter of 0.1 UI pp at 20 MHz misses the target at the jitter-free pre-FEC
+  BER of 1e-4, with ratios of 2.15 (LL) and 2.71 (LR)
+  (`top_cdr_jitter_*_20mhz_prefec`, xfail). Most of the added errors lie beside
+  the extra wraps the jitter causes; counted away from slips the ratios are
+  1.76 and 1.71.
+- Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 9.5 (LL) and 55.1 (LR),
+  because the loop peaks near its crossover. In the long-reach line the
+  tracking kick fires six times and takes the sampling instant to the eye
+  edge. The line judges no ratio and passes on its error bound.
+- `top_cdr_target_ll` and `top_cdr_target_lr` (slow, xfail) fail. With 25% of
+  the ADC samples clipped the decisions miss 16% of the symbols even at the
+  eye centre, and the loop driven by them wanders over 47 and 45 code steps
+  (16 allowed), with the frequency from -53 to +16 ppm (10 ppm allowed), at
+  SER 0.25. The 34 and 64 symbols the test counts as lost or repeated with no
+  slip are crossings of the eye edge: an alignment of the decided stream with
+  the sent one finds no symbol lost or repeated away from the flagged slips.
+  The unclipped lines pass.
+- The retry kick is half a UI exactly against a line at the frequency of the
+  search's grid point and with a dwell of at least 32 words. Against a line
+  25 ppm off that point it is up to 0.10 UI off (P = 128), and a dwell below
+  32 words cuts it short.
+- The unattended start-up on the 12 LSB flat line (mean 24 LSB at VGA code 0)
+  at +-200 ppm, and on every 12 LSB line at P = 8, never raises signal detect
+  at the reset detect level, before the scale matters (xfail). The 19 LSB line
+  at P = 8 in the low-latency build reaches data mode but misses the
+  frequency bound (-1.119 ppm, xfail).
 - When the eye centre sits at code 0 every wrap is a slip, because the code
   dithers across the wrap.
 - Counter and sum saturation are tested only by preloading, because 2^32
@@ -274,11 +319,12 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - `agc_unit` seed 3 and `cdr_unit_random_init` fail under Verilator alone,
   because Verilator's random stream and random start also shape their
   testbenches.
-- Not run since the start-up redesign: the jitter runs other than 1 MHz, 14
-  of the 16 acquisition starts, the gate-level runs, the layout and the routed-netlist
-  equivalence, 3 sub-block 4 MLSE proof tasks, and the lines of the
-  enable-only matrix that the verification notes (Unattended start-up) do not
-  list as run.
+- Not run on the final RTL: the slow lines, which ran on the RTL their rows
+  name (the acquisition, jitter and false-null lines on the retry kick's RTL,
+  the new flat lines on the preset scale's RTL, the overshoot lines on the
+  final RTL), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
+  the lines of the enable-only matrix that the verification notes (Unattended
+  start-up) do not list as run.
 - Not run: the layout of the P = 128 builds, which are far past what the
   router takes, and a sign-off DRC and LVS of the GDS, because the layout
   check reads only the router's own reports.
