@@ -60,6 +60,21 @@ def read_scales(path=OUTPUT):
     return scales, [int(v) for v in re.findall(r"\d+", body)]
 
 
+def preset_lookup(shapes, value_type, name, table):
+    """Lines of a function that reads one value a preset from the table of the build's shape."""
+    lines = [f"  function automatic {value_type} {name}(nrx_cfg_t cfg, int unsigned preset);",
+             f"    {value_type} value;",
+             "    value = '0;"]
+    for index, (taps, pre_taps) in enumerate(shapes):
+        keyword = "if" if index == 0 else "end else if"
+        lines.append(f"    {keyword} ((cfg.taps == {taps}) && (cfg.pre_taps == {pre_taps})) begin")
+        lines.append("      if (preset < NRX_PRESETS) begin")
+        lines.append(f"        value = {table_name(table, taps, pre_taps)}[preset];")
+        lines.append("      end")
+    lines += ["    end", "    return value;", "  endfunction", ""]
+    return lines
+
+
 def render(shapes, presets):
     import startup_model
 
@@ -121,32 +136,8 @@ def render(shapes, presets):
     out.append("    return value;")
     out.append("  endfunction")
     out.append("")
-    out.append("  function automatic nrx_target_t nrx_preset_target(nrx_cfg_t cfg, int unsigned preset);")
-    out.append("    nrx_target_t value;")
-    out.append("    value = '0;")
-    for index, (taps, pre_taps) in enumerate(shapes):
-        keyword = "if" if index == 0 else "end else if"
-        out.append(f"    {keyword} ((cfg.taps == {taps}) && (cfg.pre_taps == {pre_taps})) begin")
-        out.append("      if (preset < NRX_PRESETS) begin")
-        out.append(f"        value = {table_name('TARGETS', taps, pre_taps)}[preset];")
-        out.append("      end")
-    out.append("    end")
-    out.append("    return value;")
-    out.append("  endfunction")
-    out.append("")
-    out.append("  function automatic logic [NRX_SCALE_W-1:0] nrx_preset_scale(nrx_cfg_t cfg, int unsigned preset);")
-    out.append("    logic [NRX_SCALE_W-1:0] value;")
-    out.append("    value = '0;")
-    for index, (taps, pre_taps) in enumerate(shapes):
-        keyword = "if" if index == 0 else "end else if"
-        out.append(f"    {keyword} ((cfg.taps == {taps}) && (cfg.pre_taps == {pre_taps})) begin")
-        out.append("      if (preset < NRX_PRESETS) begin")
-        out.append(f"        value = {table_name('SCALES', taps, pre_taps)}[preset];")
-        out.append("      end")
-    out.append("    end")
-    out.append("    return value;")
-    out.append("  endfunction")
-    out.append("")
+    out += preset_lookup(shapes, "nrx_target_t", "nrx_preset_target", "TARGETS")
+    out += preset_lookup(shapes, "logic [NRX_SCALE_W-1:0]", "nrx_preset_scale", "SCALES")
     out.append("endpackage")
     return "\n".join(out) + "\n"
 
