@@ -157,15 +157,19 @@ test-verilator:
 # into $(COVERAGE_DIR) and fails below the target, on an unparsed line or a
 # missing file, and on a cover point missed without a listed reason. It runs
 # even when a test has failed, and the target fails in either case.
+# The engine's unit testbench compiles in about 6 GB a build, and CI runs the
+# proofs beside the coverage runs, so the builds share a budget of memory.
 COVERAGE_DIR    := $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
+COVERAGE_MEMORY ?= 12
 
 coverage:
 	@mkdir -p $(COVERAGE_DIR)/tests
 	@rm -f $(COVERAGE_DIR)/tests/times.csv $(COVERAGE_DIR)/tests/*/seed*/coverage.dat
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --sim $(VERILATOR_RUN) \
-	  --flavour verilator --shared-builds --sim-option=$(COVERAGE_RUN_OPTION) \
+	  --flavour verilator --shared-builds --build-memory $(COVERAGE_MEMORY) \
+	  --sim-option=$(COVERAGE_RUN_OPTION) \
 	  --sim-option=-f --sim-option=$(CURDIR)/dv/coverage/files.f \
 	  --out $(COVERAGE_DIR)/tests --jobs $(JOBS) --filter "$(TESTS)" \
 	  --times $(COVERAGE_DIR)/tests/times.csv || status=1; \

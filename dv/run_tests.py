@@ -19,8 +19,9 @@ from pathlib import Path
 
 DEFAULT_TIMEOUT_S = 600
 DEFAULT_BUILD_TIMEOUT_S = 3600
+DEFAULT_BUILD_MEMORY_GB = 3.0
 OPTION_KEYS = {"pre", "check", "timeout", "random_init", "xfail", "xfail_verilator",
-               "skip_verilator"}
+               "skip_verilator", "build_memory"}
 
 # Wrapper exit codes
 EXIT_PASS = 0
@@ -48,6 +49,7 @@ class Test:
     xfail: str = ""
     xfail_verilator: str = ""
     skip_verilator: str = ""
+    build_memory: float = DEFAULT_BUILD_MEMORY_GB  # peak GB of a shared build, for --build-memory
     where: str = ""
     command: str = ""  # a shell command run from the root in place of a simulation
 
@@ -60,6 +62,8 @@ class Build:
     reason: str = ""
     seconds: float = 0.0
     cpu: float = 0.0
+    memory: float = 0.0  # GB reserved against --build-memory
+    peak: float = 0.0  # GB of the largest process the build ran
     log: Path = None
 
 
@@ -147,6 +151,11 @@ def parse_list(path):
                         value = int(value)
                     except ValueError:
                         raise ListError(f"{where}: bad timeout '{value}'") from None
+                elif key == "build_memory":
+                    try:
+                        value = float(value)
+                    except ValueError:
+                        raise ListError(f"{where}: bad build_memory '{value}'") from None
                 setattr(test, key, value)
             else:
                 raise ListError(f"{where}: cannot parse '{word}'")
@@ -169,28 +178,32 @@ def expand(text, values):
 
 
 def wait_with_usage(process, deadline):
-    """Wait for the process; return its exit code (None past the deadline) and processor seconds.
+    """Wait for the process; return its exit code (None past the deadline), processor
+    seconds and the resident size in GB of the largest process among it and its descendants.
 
     The usage of a reaped child includes every descendant it waited for, so the
-    seconds cover the wrapper and the simulator or script it started.
+    figures cover the wrapper and the simulator, compiler or script it started.
     """
+    code = None
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid:
-            process.returncode = os.waitstatus_to_exitcode(status)
-            return process.returncode, usage.ru_utime + usage.ru_stime
+            code = process.returncode = os.waitstatus_to_exitcode(status)
+            break
         if time.monotonic() >= deadline:
             os.killpg(process.pid, signal.SIGKILL)
             _, _, usage = os.wait4(process.pid, 0)
             process.returncode = -signal.SIGKILL
-            return None, usage.ru_utime + usage.ru_stime
+            break
         time.sleep(0.02)
+    return code, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 2**20
 
 
-def run_command(command, cwd, log, deadline, root, shell=False, usage=None, step=""):
+def run_command(command, cwd, log, deadline, root, shell=False, usage=None, step="", peak=None):
     """Run one command into the log; return its exit code or None on time-out.
 
-    With a usage dict, the processor seconds are added to usage[step].
+    With a usage dict, the processor seconds are added to usage[step]. With a
+    peak dict, peak["memory"] takes the largest resident size in GB.
     """
     remaining = deadline - time.monotonic()
     if remaining <= 0:
@@ -202,9 +215,11 @@ def run_command(command, cwd, log, deadline, root, shell=False, usage=None, step
         stream.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT,
                                    shell=shell, env=environment, start_new_session=True)
-        code, seconds = wait_with_usage(process, deadline)
+        code, seconds, memory = wait_with_usage(process, deadline)
     if usage is not None:
         usage[step] = usage.get(step, 0.0) + seconds
+    if peak is not None:
+        peak["memory"] = max(peak.get("memory", 0.0), memory)
     return code
 
 
@@ -308,10 +323,12 @@ def build_one(build, args, root, threads):
     for define in test.defines:
         command += ["--define", expand(define, {"root": root})]
     usage = {}
+    peak = {}
     code = run_command(command, build.folder, build.log, start + args.build_timeout, root,
-                       usage=usage, step="build")
+                       usage=usage, step="build", peak=peak)
     build.seconds = time.monotonic() - start
     build.cpu = usage.get("build", 0.0)
+    build.peak = peak.get("memory", 0.0)
     if code is None:
         build.outcome, build.reason = "timeout", f"build passed the {args.build_timeout} s limit"
     elif code == EXIT_PASS:
@@ -402,22 +419,57 @@ def known_issue(test, flavour):
     return ""
 
 
+class MemoryBudget:
+    """Admit builds while the GB they reserve stay within the budget.
+
+    A build larger than the whole budget still runs, alone. Without a budget
+    every build is admitted at once.
+    """
+
+    def __init__(self, total):
+        self.total = total
+        self.reserved = 0.0
+        self.condition = threading.Condition()
+
+    def run(self, need, function, *arguments):
+        if self.total is None:
+            return function(*arguments)
+        with self.condition:
+            while self.reserved > 0 and self.reserved + need > self.total:
+                self.condition.wait()
+            self.reserved += need
+        try:
+            return function(*arguments)
+        finally:
+            with self.condition:
+                self.reserved -= need
+                self.condition.notify_all()
+
+
 def build_all(tests, args, root):
-    """Build every distinct model once; return the build of each test by name."""
+    """Build every distinct model once; return the build of each test by name.
+
+    The largest builds start first, because they take the longest as well.
+    """
     builds = {}
     for test in tests:
         key = build_key(test, root)
         if key not in builds:
             builds[key] = Build(folder=args.out / "builds" / key, tests=[])
         builds[key].tests.append(test)
+        builds[key].memory = max(builds[key].memory, test.build_memory)
+    order = sorted(builds.values(), key=lambda build: -build.memory)
     threads = max(1, args.jobs // max(1, len(builds)))
+    budget = MemoryBudget(args.build_memory)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(build_one, build, args, root, threads) for build in builds.values()]
+        futures = [pool.submit(budget.run, build.memory, build_one, build, args, root, threads)
+                   for build in order]
         for future in concurrent.futures.as_completed(futures):
             build = future.result()
             names = ", ".join(test.name for test in build.tests)
             if build.outcome == "pass":
-                print(f"BUILT  {build.folder.name} ({build.seconds:.1f} s) for {names}", flush=True)
+                print(f"BUILT  {build.folder.name} ({build.seconds:.1f} s, {build.peak:.1f} GB) "
+                      f"for {names}", flush=True)
             else:
                 print(f"NOBLD  {build.folder.name}: {build.reason} (log: {build.log}) for {names}",
                       flush=True)
@@ -552,6 +604,9 @@ def main():
                         help="build each distinct model once with the wrapper's --build-only")
     parser.add_argument("--build-timeout", type=int, default=DEFAULT_BUILD_TIMEOUT_S,
                         help="wall-clock limit of one shared build in seconds")
+    parser.add_argument("--build-memory", type=float, default=None, metavar="GB",
+                        help="run shared builds together only while the build_memory of their "
+                             f"lines (default {DEFAULT_BUILD_MEMORY_GB:g} GB) sums to at most GB")
     parser.add_argument("--no-skip", action="store_true",
                         help="run the lines marked skip_<flavour> as well")
     parser.add_argument("--times", type=Path, default=None,
