@@ -161,7 +161,7 @@ test-verilator:
 # proofs beside the coverage runs, so the builds share a budget of memory.
 COVERAGE_DIR    := $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
-COVERAGE_MEMORY ?= 12
+COVERAGE_MEMORY ?= 14
 
 coverage:
 	@mkdir -p $(COVERAGE_DIR)/tests
