@@ -880,12 +880,14 @@ endtask
 // limit and window from code 0. The line amplitude is set by the code at which
 // a window would clip a given number of samples, and the case's taps are
 // designed at the code where the model's gain loop settles on its target. The
-// gain step must end within one code of that settled code, since a window's
-// mean can clear the lower band edge one code early or late. The software
-// freezes of the acquisition are released in data mode, so every group then
-// runs as the sequencer runs it there, and the checks start settle_words
-// later, once the groups have moved from the designed taps to the chosen
-// preset's phase tie.
+// case loads them with the levels at the design spacing, because the gain group
+// keeps the outer span it is released with and the loop gains and the failure
+// bound are set for that spacing. The gain step must end within one code of
+// that settled code, since a window's mean can clear the lower band edge one
+// code early or late. The software freezes of the acquisition are released in
+// data mode, so every group then runs as the sequencer runs it there, and the
+// checks start settle_words later, once the groups have moved from the designed
+// taps to the chosen preset's phase tie.
 //
 // In data mode the VGA steps only down, on the clip alarm or on a window above
 // the amplitude band. Over vga_windows windows the code must never step up,
