@@ -256,23 +256,46 @@ Test                        Result
 The ``top_seq_agc_settle_*`` runs (``make test TEST_LIST=dv/tests_slow.list
 TESTS='top_seq_agc_settle_*'``) start the lane with the gain loop running from
 code 0, with the taps designed at the code where the model's gain loop
-settles, and release the groups in data mode. An overshoot of 18 codes
-then clips 133 to 146 samples a window, and the loop brings the code back into
-the band.
+settles and loaded with the levels at the design spacing of 24, and release
+the groups in data mode. An overshoot of 18 codes then clips 122 to 148
+samples a window, and the loop brings the code back into the band. Both 22 dB
+lines pass on the final RTL:
 
 ====================================  ==========================================================
 Test                                  Result
 ====================================  ==========================================================
-``top_seq_agc_settle_ll_loss22``      passes: acquired after 8,388 words, VGA code 7, SER 7.8e-4
-                                      before the overshoot and 1.3e-4 after it (code 7 again)
-``top_seq_agc_settle_lr_loss22``      fails: acquired after 20,652 words (bound 20,000), SER
-                                      0.14 before the overshoot, 1.0e-4 after it (code 8)
+``top_seq_agc_settle_ll_loss22``      passes: acquired after 8,388 words, VGA code 7, SER 1.25e-4
+                                      before the overshoot and 1.25e-4 after it (code 7 again),
+                                      every error beside a slip
+``top_seq_agc_settle_lr_loss22``      passes: acquired after 10,668 words, VGA code 7, SER 4.5e-4
+                                      before the overshoot and 1.1e-4 after it (code 7 again)
 ====================================  ==========================================================
 
-The long-reach line has no mark, because its acquisition is a regression in
-the search to be fixed, not a known failure. With the groups running its lane
-makes bursts of errors at VGA code 7 without any overshoot, so its check
-before the overshoot fails. The 30 dB lines fail with the 30 dB start-up.
+The cases used to load their designs at the spacing that a main cursor of 256
+gives on the line, 18 LSB, and on that set-up the long-reach line failed its
+acquisition bound and its check before the overshoot. The running gain group
+keeps the outer span it is loaded with, so the lane stayed at D = 18, and the
+testbench set the loop gains and the lock error for that spacing. Its gain
+rule saturates the trim at 15 there, which leaves the proportional path at
+0.58 of its design gain, and the lock error fell to 4 LSB. We replayed the
+trace of that run through the bit-accurate model:
+
+- In the first two surveys the loop rested on the line's grid point 0.45 and
+  0.21 UI from the phase at which the third survey locked, with 12,386 and
+  12,463 failures counted (about half the slots), and no neighbour pulled
+  in. The third survey locked at 288 failures, so the phase step ended after
+  20,652 words.
+- In data mode the tracking kick moved the code half a UI six times before
+  the overshoot. The failures had risen from 1.5 to between 15 and 35 a word
+  at the right phase while the FFE group's gear dithered the taps, and each
+  kick left 300 to 900 words at about 65 failures a word before the loop
+  walked back. These were the bursts of SER 0.14.
+
+At the design spacing the first survey locks on the line's point with 109
+failures (2,497 and 1,661 at its neighbours), and two kicks come before the
+overshoot, the second as the gear ends. The 30 dB lines fail as before at
+either spacing, in ``FREQ`` at the acquisition limit
+(``seq.STATUS`` 37f04218).
 
 Lane tests
 ----------

@@ -156,7 +156,7 @@ presets and the sequencer's new steps, which were not rerun.
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.17 / 0.10 dB at 12 / 22 dB; missed at 30 dB: 0.31 dB with the target limit opened to 255 for the designed target (0.15 dB before the start-up redesign) | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
 | Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line long-reach: data mode after 15,954 words, no symbol error (preset scale's RTL); flat line low-latency: no data mode (listed); 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow) |
-| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | low-latency: passes, the code back at the settled code 7 and SER 1.3e-4 in the 128,256 symbols judged from 3,000 words after the overshoot, every error beside a slip; long-reach: the same part passes (code back at 8, SER 1.0e-4), but the line fails on its acquisition bound and before the overshoot (listed) | `top_seq_agc_settle_*_loss22` (slow) |
+| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the final RTL: the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
@@ -186,16 +186,15 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   the BER runs' SNR no group's settle window passes the settle rule's bound
   on large errors. The review's fix (a bound set from the target BER and
   failures counted beyond D/2) is not built.
-- `top_seq_agc_settle_lr_loss22` passed before the start-up redesign and now
-  acquires after 20,652 words, over its bound of 20,000, because its first
-  two frequency surveys find no grid point within the lock limit. It is a
-  regression that is not yet fixed, and the mended retry kick did not change
-  it. With its groups running in data mode the lane also makes bursts of
-  symbol errors at VGA code 7 with no overshoot (SER 0.14 over the 1,000 words
-  before the overshoot, 250-word spans up to 0.62), so the check before the
-  overshoot fails. After the overshoot of 18 codes the code is back at 8 and
-  the SER is 1.0e-4, every error beside a slip. The cause of the bursts is
-  not yet known.
+- When software releases the groups in data mode, the FFE group's gear
+  starts again, and its 2,048 updates of 1/4 LSB last about 6,100 words,
+  because the group takes one turn in three. Over that time the tail taps of
+  the 22 dB long-reach line dither by up to 9 LSB against designed values of
+  -3 to 0, and the tracking kick moved the code half a UI twice before the
+  overshoot of `top_seq_agc_settle_lr_loss22`, the second as the gear ended.
+  The line passes, because its check starts about 900 words after that kick,
+  but with a margin of about 2 to 1 on its SER (4.5e-4). The gear in data
+  mode is the documented rule, and no change is built.
 - `top_lane_long_run_lr_loss12` passed before the start-up redesign and now
   makes 29 symbol errors away from slips in 50,240 words of data mode, each
   one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
