@@ -402,6 +402,10 @@ task automatic test_lane_long_run(longint seed);
   real         mean;
   real         share;
   real         spacing_sum;
+  real         phase;
+  real         phase_sum;
+  real         phase_low;
+  real         phase_high;
   int          lag;
   int          tap;
   int          main_tap;
@@ -440,6 +444,10 @@ task automatic test_lane_long_run(longint seed);
   lane_report_taps("start of the long run");
   $display("long run: preset %0d, first pre-cursor tied at %0d : %0d to the main cursor, D = %0d",
            preset, tie_first, tie_main, spacing);
+  if (limit("scan_preset", -1.0) >= 0.0 && preset != int'(limit("scan_preset", 0.0))) begin
+    fail($sformatf("the scan chose preset %0d, not the line's preset %0d", preset,
+                   int'(limit("scan_preset", 0.0))));
+  end
   cdr_clear_counts();
   cdr_strict_from = cdr_last_word;
   cdr_lag_clear();
@@ -452,11 +460,21 @@ task automatic test_lane_long_run(longint seed);
   off_tie = 0;
   off_span = 0;
   skewed = 0;
+  phase_sum = 0.0;
+  phase_low = 1.0;
+  phase_high = -1.0;
   while (cdr_last_word < cdr_strict_from + run && cdr_monitor_on) begin
     wait_words(longint'(limit("sample_words", 256.0)));
     reg_read("cdr.FREQ", value);
     freq_sum += cdr_freq_ppm(value);
     samples++;
+
+    // sampling phase of the word's middle slot against the eye centre
+    phase = cdr_line(cdr_instant(current_word, P / 2, code_history[D]));
+    phase -= $floor(phase + 0.5);
+    phase_sum += phase;
+    if (phase < phase_low) phase_low = phase;
+    if (phase > phase_high) phase_high = phase;
 
     // main cursor largest and on its tap
     largest = -1024;
@@ -518,6 +536,8 @@ task automatic test_lane_long_run(longint seed);
            main_low, main_high, samples > 0 ? spacing_sum / real'(samples) : 0.0, spacing, skewed);
   $display("long run: %0d samples with the main cursor not the largest, %0d off the tie, %0d off the span",
            off_main, off_tie, off_span);
+  $display("long run: sampling phase of the middle slot %0.3f UI on average, %0.3f to %0.3f UI",
+           samples > 0 ? phase_sum / real'(samples) : 0.0, phase_low, phase_high);
   $display("long run: latency from the line %0d edges (N = %0d), %0.4f of the slots match at it", lag, N, share);
   lane_report_taps("end of the long run");
   if (lag != N) fail($sformatf("latency %0d edges from the line, expected N = %0d", lag, N));
