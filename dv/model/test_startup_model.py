@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -109,6 +110,20 @@ def test_scaled_preset_puts_low_flat_lines_on_the_grid():
         response, peak = model.symbol_response(pulse, cursor, phase)
         inner = line.amplitude * model.vga_gain(code) * response[peak] * main / model.COEF_UNIT
         assert abs(inner - model.SPACING / 2) < model.LOCK_ERROR / 4, (name, code, mean, main, inner)
+
+
+def test_scan_chooses_the_12_db_preset_on_a_strong_line():
+    # The 12 dB line of the long-run case (unit symbol 24 LSB) leaves the gain
+    # step at code 0 with a mean near 46 LSB, far above the design amplitude of
+    # presets 1 to 3. Unscaled, preset 1 scores worse than preset 0, whose ties
+    # then hold the lane early, so the scan relies on the scaled loads.
+    line = replace(model.LINES["loss12"], name="loss12_24lsb", amplitude=24.0)
+    assert 44.0 < model.mean_magnitude(line) < 49.0
+    for phase in (0.0, 0.25, 0.5, 0.75):
+        options = model.Options(ppm=200.0, start_phase=phase, seed=41, words=900)
+        result = model.StartupModel(line, options).run()
+        assert result.state == "FREQ" and result.vga == 0, (phase, result.state, result.vga)
+        assert result.preset == 1, (phase, result.preset)
 
 
 def test_low_flat_line_reaches_data_mode():
