@@ -905,6 +905,16 @@ What fails
 - At 30 dB the adaptation part of the adapted lane's loss is 0.54 dB in the
   long run, the largest of the lossy lines, although the data-mode step of
   1/64 halved it.
+- The preset scale sets only the main cursor, which is right for lines near
+  a preset's design amplitude but not far above it. On the 12 dB line at a
+  unit symbol of 24 LSB, which the gain step leaves at code 0 with a mean of
+  46 LSB, the scan chooses preset 1 and loads it with a main cursor of 132
+  and the table's other taps, which were built for 224. In one start of the
+  model outside the matrix (+200 ppm, 0.75 UI) the search never locked and
+  the lane failed after 20,738 words. With every tap of preset 1 scaled by
+  the same factor the start reached data mode after 10,114 words with no
+  MLSE error. Before the scale the scan kept preset 0 on this line, whose
+  ties held the lane 0.12 UI early. We have no fix built for it.
 - The step rows do not measure the recovery cleanly. After the 0.45 UI step
   the false-null escape kicked once at 12 and 22 dB and seven times at
   30 dB, and data mode went on, but the symbol check counts every word with

@@ -296,7 +296,7 @@ Test                                                     Line                   
 ``top_lane_relock_lr_loss22_p200``, ``_ll_loss22_m200``  22 dB, relock, P = 128 (slow)      known failures
 ``top_lane_relock_held_lr_p8_loss22``, ``_ll_``          22 dB, relock, groups held (slow)  known failures
 ``top_lane_long_run_ll_loss12``                          12 dB, +200 ppm (slow)             pass
-``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             fails, regression
+``top_lane_long_run_lr_loss12``                          12 dB, +200 ppm (slow)             pass
 =======================================================  =================================  ===========================
 
 The two LR level lines fail the same way. With the gain group running, no
@@ -305,14 +305,39 @@ step, and the lane fails at the acquisition limit. The windows hold 9 to 128
 large errors in 256 updates on ``top_lane_levels_lr_p8_loss12`` and 57 to 134
 under compression, where 4 are allowed.
 
-The long-run case loads its design at the design spacing and reaches data
-mode after 13,590 words on both lines. Over the run the gain group holds the
-main cursor at 128 to 130, the largest tap, and the mean level spacing at D.
-The LL line (50,170 words, mean 199.959 ppm, latency 7) slips 1,284 times and
-its 464 errors all lie beside slips. The LR line's trace matches the model,
-but 29 of its 443 errors lie away from slips, in stream words 20,433 to
-24,751, each one level off and at a sampling phase 0.09 to 0.13 UI early. It
-passed before the start-up redesign and is a regression not yet fixed.
+The long-run case loads its design at the design spacing after the preset
+step and reaches data mode after 13,590 words on both lines. Its line has a
+unit symbol of 24 LSB, so the gain step ends at code 0 with a mean magnitude
+near 46 LSB, well above the 27.4 LSB that presets 1 to 3 are built for. The
+scan must still choose preset 1 (``scan_preset``), because the first
+pre-cursor's tie to the chosen preset sets the sampling phase. The test also
+reports the sampling phase of each word's middle slot against the line's
+centre, read every 256 words. Both lines passed on the final RTL, with
+latency 15 (LR) and 7 (LL) from the line:
+
+====  ======  ===================  ========================  ===================================
+Line  Words   Mean cdr.FREQ (ppm)  Errors, all beside slips  Sampling phase, mean and range (UI)
+====  ======  ===================  ========================  ===================================
+LR    50,240  200.065              358, 1,286 slips          -0.058 (-0.090 to -0.035)
+LL    50,170  200.041              370, 1,284 slips          -0.059 (-0.090 to -0.029)
+====  ======  ===================  ========================  ===================================
+
+The main cursor stays at 129 to 133 and is the largest tap, and the mean
+level spacing is D. The lane samples near the best phase of the 12 dB line,
+where the line's MMSE first pre-cursor has preset 1's ratio to the main
+cursor (start-up note, Phase reference).
+
+The LR line failed on the RTL before the preset scale, with 29 symbol errors
+away from slips in stream words 20,433 to 24,751, each one level off. With
+the table's main cursor of 224, preset 1 put this line's levels far outside
+the grid and scored more slicer failures than preset 0, so the scan kept
+preset 0. Its ties held the first pre- and post-cursors at 0 and the target
+at the loaded 51/128, which is not this line's equalizer at any phase, and
+the lane sampled 0.116 UI early on average (0.087 to 0.140 UI). We ran that
+RTL again with the present testbench, and it fails on the scan's choice and
+on the errors. The scaled load puts preset 1's main cursor at 132 on this
+line, and the scan now chooses it. ``test_startup_model.py`` checks the same
+choice in the start-up model at four start phases.
 
 The P = 128 relock cases and the held P = 8 cases leave the preset to the
 scan, which loads preset 0 for their designed taps. Its ties hold the first

@@ -196,10 +196,16 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   overshoot fails. After the overshoot of 18 codes the code is back at 8 and
   the SER is 1.0e-4, every error beside a slip. The cause of the bursts is
   not yet known.
-- `top_lane_long_run_lr_loss12` passed before the start-up redesign and now
-  makes 29 symbol errors away from slips in 50,240 words of data mode, each
-  one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
-  the model). It is a regression not yet fixed; the low-latency line passes.
+- The preset scale sets only the main cursor, so on a line far above a
+  preset's design amplitude the other taps stay too large. The 12 dB line at
+  a unit symbol of 24 LSB (mean 46 LSB at VGA code 0) loads preset 1 with a
+  main cursor of 132 and pre- and post-cursors built for 224. In one run of
+  the start-up model from the enable at +200 ppm and 0.75 UI, outside its
+  matrix, the frequency search never locked and the lane failed after
+  20,738 words. With every tap of preset 1 scaled by the same factor the run
+  reached data mode after 10,114 words with no MLSE error. The RTL was not
+  run on this start. The lane test of that line (`top_lane_long_run_*_loss12`)
+  loads its own taps after the scan and passes.
 - Two lines of the adaptation list that passed before the start-up redesign
   now fail and are regressions not yet fixed. The low-latency flat-line cold
   start (`top_adapt_cold_ll_flat`) leaves a mean of 38 LSB at the lowest VGA
