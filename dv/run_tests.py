@@ -19,7 +19,7 @@ from pathlib import Path
 
 DEFAULT_TIMEOUT_S = 600
 DEFAULT_BUILD_TIMEOUT_S = 3600
-DEFAULT_BUILD_MEMORY_GB = 3.0
+DEFAULT_BUILD_MEMORY_GB = 4.0
 OPTION_KEYS = {"pre", "check", "timeout", "random_init", "xfail", "xfail_verilator",
                "skip_verilator", "build_memory"}
 
