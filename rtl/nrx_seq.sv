@@ -180,10 +180,21 @@ module nrx_seq
 
   // STEP END CONDITIONS
   // Adaptation ends when every group has settled or is frozen by software.
+  // The gain step ends on the fourth edge in a row that samples the settled
+  // flag. The gain loop registers a window's amplitude one edge before its
+  // flag, so the load of preset 0 on that edge is the first that is scaled by
+  // the window that settled the loop. After a datapath reset the mean is 0
+  // until that window, and an earlier load kept the table's main cursor.
+  localparam int unsigned ScaleDelay = 4;
+  localparam int unsigned SettledW = $clog2(ScaleDelay);
+
   logic [NRX_GROUPS-1:0] group_done;
+  logic [  SettledW-1:0] settled_run_q;  // earlier edges of AGC in a row with the flag set
+  logic                  agc_done;
 
   assign group_done = adapt_stat_i.settled | adapt_freeze_i;
   assign scan_done  = ctrl_i.preset_force || (step_timer_q == StepW'(ScanLast));
+  assign agc_done   = agc_stat_i.settled && (settled_run_q == SettledW'(ScaleDelay - 1));
 
   always_comb begin
     step_done = 1'b0;
@@ -194,7 +205,7 @@ module nrx_seq
         step_next = NRX_SEQ_AGC;
       end
       NRX_SEQ_AGC: begin
-        step_done = agc_stat_i.settled;
+        step_done = agc_done;
         step_next = NRX_SEQ_PRESET;
       end
       NRX_SEQ_PRESET: begin
@@ -339,6 +350,17 @@ module nrx_seq
       fail_event_q <= fail;
       relock_q     <= relock;
       data_event_q <= (state_d == NRX_SEQ_DATA) && (state_q != NRX_SEQ_DATA);
+    end
+  end
+
+  // SETTLED RUN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_run_q <= '0;
+    end else if (!dp_rst_ni || (state_q != NRX_SEQ_AGC) || !agc_stat_i.settled) begin
+      settled_run_q <= '0;
+    end else if (!agc_done) begin
+      settled_run_q <= settled_run_q + SettledW'(1);
     end
   end
 

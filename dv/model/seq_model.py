@@ -22,6 +22,9 @@ LOAD_DELAY = 8  # cycles from a load command to the failure count of the first w
 SCAN_WORDS = PRESETS * PRESET_WORDS
 SCAN_LAST = SCAN_WORDS + LOAD_DELAY - 1
 
+# GAIN STEP
+SCALE_DELAY = 4  # edges that sample the settled flag in a row before the gain step ends
+
 # PRESET SCALE
 COEF_MAX = (1 << 9) - 1
 SCALE_INDEX_MAX = (1 << 8) - 1  # mean magnitude in half LSB
@@ -124,6 +127,7 @@ class Seq:
         self.fail_event = 0
         self.relock = 0
         self.data_event = 0
+        self.settled_run = 0  # earlier edges of AGC in a row with the gain loop settled
         self.low = 0
         self.low_word = 0  # density flag of the word of the failure count
         self.run = 0  # dense words of the preset in a row, up to score_words
@@ -201,7 +205,8 @@ class Seq:
         if state == DETECT:
             return inputs.signal_detect
         if state == AGC:
-            return inputs.agc_settled
+            # the window that settled the gain loop is in the scaled main cursors from here
+            return bool(inputs.agc_settled) and self.settled_run == SCALE_DELAY - 1
         if state == PRESET:
             return inputs.preset_force or self.step_timer == SCAN_LAST
         if state == FREQ:
@@ -281,6 +286,7 @@ class Seq:
             self.acq_timer = 0
             self.rearm = int(not inputs.signal_detect)
             self.fail_event = self.relock = self.data_event = 0
+            self.settled_run = 0
             self.load = None
             self.load_main = 0
             return
@@ -288,6 +294,10 @@ class Seq:
         nxt, clear, relock, cause = self.next_state(inputs)
         entered = nxt != state or relock or clear
         self.score(inputs.word_failures, low_word)
+        if state == AGC and inputs.agc_settled:
+            self.settled_run = min(self.settled_run + 1, SCALE_DELAY - 1)
+        else:
+            self.settled_run = 0
 
         if clear or nxt in (IDLE, DATA) or (state == FAIL and nxt != FAIL):
             self.acq_timer = 0

@@ -13,6 +13,7 @@ module tb;
   localparam int LoadDelay = 8;  // a load seen at step timer c shapes the count seen at c + 8
   localparam int ScanLast = NRX_PRESETS * PresetWords + LoadDelay - 1;
   localparam int ScoreWords = (CFG.par >= 32) ? 1 : 32 / CFG.par;  // words of a scored window
+  localparam int ScaleDelay = 4;  // edges that sample the settled flag before the gain step ends
   localparam logic [NRX_GROUPS-1:0] AllGroups = '1;
 
   // DESIGN
@@ -78,6 +79,7 @@ module tb;
   bit            ref_fail_event;
   bit            ref_relock;
   bit            ref_data_event;
+  int            ref_settled_run;  // earlier edges of AGC in a row with the gain loop settled
   int            ref_low;  // fewest failures of the preset being scored
   bit            ref_low_word;  // the word of the failure count was below the density floor
   int            ref_run;  // dense words of the preset in a row
@@ -104,6 +106,7 @@ module tb;
     ref_fail_event = 0;
     ref_relock = 0;
     ref_data_event = 0;
+    ref_settled_run = 0;
     ref_low = 0;
     ref_low_word = 0;
     ref_run = 0;
@@ -217,7 +220,7 @@ module tb;
     timeout = acquiring(ref_state) ? int'(ctrl.timeout[ref_state-1]) : 0;
     case (ref_state)
       S_DETECT: done = sd;
-      S_AGC: done = agc_stat.settled;
+      S_AGC: done = agc_stat.settled && ref_settled_run == ScaleDelay - 1;
       S_PRESET: done = ctrl.preset_force || ref_step_timer == ScanLast;
       S_FREQ: done = cdr_stat.search_locked;
       S_PHASE: done = cdr_stat.phase_locked;
@@ -262,6 +265,11 @@ module tb;
       cause = 1;
     end
     ref_score(int'(cdr_stat.word_failures), low_word);
+    if (ref_state == S_AGC && agc_stat.settled) begin
+      if (ref_settled_run < ScaleDelay - 1) ref_settled_run++;
+    end else begin
+      ref_settled_run = 0;
+    end
     enter = (next != ref_state) || (ctrl.enable && ctrl.restart);
     if (next == S_IDLE || next == S_DATA) clear_acq = 1;
     // Timers
@@ -449,9 +457,10 @@ module tb;
   // The gain loop's window moves the amplitude now and then, over the floor,
   // the lines the gain loop regulates, and the top of the table.
   int amplitude_changes = 0;
+  bit amplitude_moves = 1'b1;
 
   task automatic tick();
-    if ($urandom_range(63) == 0) begin
+    if (amplitude_moves && $urandom_range(63) == 0) begin
       amplitude_changes++;
       case ($urandom_range(3))
         0: agc_stat.amplitude = 16'($urandom_range(2047));
@@ -764,6 +773,56 @@ module tb;
     fail_check(stat.state == NRX_SEQ_PRESET && cycle == entered + 41 && !stat.fail_event,
                $sformatf("AGC timeout: PRESET after %0d edges, expected 41", cycle - entered));
 
+    // FIRST WINDOW AFTER A DATAPATH RESET
+    // The gain loop's mean is 0 from the reset to its first window. A flat
+    // line at code 0 settles on that window, whose amplitude comes one edge
+    // ahead of the flag, so the gain step ends ScaleDelay edges into the flag
+    // and preset 0 is loaded with the main cursor of that mean, by the rule of
+    // the notes, and not with the table's.
+    begin
+      int  mean_half;
+      int  expected_main;
+      int  table_main;
+      int  flagged;
+      int  preset0_main;
+      longint reciprocal;
+      amplitude_moves = 1'b0;
+      setup_timers(5000, 400, 30);
+      quiet_inputs();
+      dp_rst_n = 1'b0;
+      tick();
+      dp_rst_n = 1'b1;
+      agc_stat.signal_detect = 1'b1;
+      start = cycle;
+      while (stat.state != NRX_SEQ_AGC && cycle < start + 100) tick();
+      repeat (6) tick();
+      mean_half = 76;  // 38 LSB
+      agc_stat.amplitude = 16'(mean_half * 128);
+      tick();
+      agc_stat.settled = 1'b1;
+      flagged = 0;
+      preset0_main = -1;
+      while (stat.state == NRX_SEQ_AGC && flagged < 20) begin
+        tick();
+        flagged++;
+        if (cmd.preset.load && cmd.preset.index == '0) preset0_main = int'(cmd.preset.main);
+      end
+      reciprocal = (65536 + mean_half / 2) / mean_half;
+      expected_main = int'((longint'(nrx_preset_scale(CFG, 0)) * reciprocal + 32768) / 65536);
+      table_main = int'(nrx_preset_tap(CFG, 0, CFG.pre_taps));
+      fail_check(flagged == ScaleDelay && stat.state == NRX_SEQ_PRESET, $sformatf(
+                 "first window: the gain step lasted %0d edges with the flag set, expected %0d",
+                 flagged, ScaleDelay));
+      fail_check(expected_main > table_main + table_main / 8, $sformatf(
+                 "first window: a mean of %0d half LSB gives %0d, inside the band of %0d",
+                 mean_half, expected_main, table_main));
+      fail_check(preset0_main == expected_main, $sformatf(
+                 "first window: preset 0 loaded with main cursor %0d, expected %0d (table %0d)",
+                 preset0_main, expected_main, table_main));
+      agc_stat.settled = 1'b0;
+      amplitude_moves = 1'b1;
+    end
+
     // LATE TRANSMITTER
     // The signal stays off past the limit, then comes on, and the lane reaches
     // data mode without a reset or a restart.
@@ -900,8 +959,7 @@ module tb;
     fail_check(stat.state == NRX_SEQ_AGC, "loss and timeout: AGC expected");
     agc_stat.settled = 1'b1;
     ctrl.preset_force = 1'b1;
-    tick();
-    tick();
+    repeat (ScaleDelay + 1) tick();
     agc_stat.settled = 1'b0;
     fail_check(stat.state == NRX_SEQ_FREQ, "loss and timeout: FREQ expected");
     repeat (50) tick();
