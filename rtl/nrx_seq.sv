@@ -180,21 +180,17 @@ module nrx_seq
 
   // STEP END CONDITIONS
   // Adaptation ends when every group has settled or is frozen by software.
-  // The gain step ends on the fourth edge in a row that samples the settled
-  // flag. The gain loop registers a window's amplitude one edge before its
-  // flag, so the load of preset 0 on that edge is the first that is scaled by
-  // the window that settled the loop. After a datapath reset the mean is 0
-  // until that window, and an earlier load kept the table's main cursor.
-  localparam int unsigned ScaleDelay = 4;
-  localparam int unsigned SettledW = $clog2(ScaleDelay);
-
+  // The gain step also waits until the scaled main cursors hold a window
+  // mean (scale_ready). After a datapath reset the mean is 0 until the gain
+  // loop's first window, and a line that settles on that window would
+  // otherwise load preset 0 with the table's main cursor.
   logic [NRX_GROUPS-1:0] group_done;
-  logic [  SettledW-1:0] settled_run_q;  // earlier edges of AGC in a row with the flag set
+  logic                  scale_ready;
   logic                  agc_done;
 
   assign group_done = adapt_stat_i.settled | adapt_freeze_i;
   assign scan_done  = ctrl_i.preset_force || (step_timer_q == StepW'(ScanLast));
-  assign agc_done   = agc_stat_i.settled && (settled_run_q == SettledW'(ScaleDelay - 1));
+  assign agc_done   = agc_stat_i.settled && scale_ready;
 
   always_comb begin
     step_done = 1'b0;
@@ -353,17 +349,6 @@ module nrx_seq
     end
   end
 
-  // SETTLED RUN
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settled_run_q <= '0;
-    end else if (!dp_rst_ni || (state_q != NRX_SEQ_AGC) || !agc_stat_i.settled) begin
-      settled_run_q <= '0;
-    end else if (!agc_done) begin
-      settled_run_q <= settled_run_q + SettledW'(1);
-    end
-  end
-
   // PRESET SCORES
   // A preset scores the fewest failures of any one of its scored windows,
   // saturated at the top of the count, and the best score so far is replaced
@@ -512,6 +497,28 @@ module nrx_seq
   // A mean of 128 LSB or more reads as the top entry.
   assign scale_index = (agc_stat_i.amplitude[15] == 1'b1) ? '1 :
       agc_stat_i.amplitude[7+:ScaleIndexW];
+
+  // SCALE READY
+  // A load selects a main cursor formed from the amplitude sampled ScaleDelay
+  // edges before it, so the main cursors hold a window mean once that many
+  // edges in a row have sampled one. The amplitude is 0 only from a reset to
+  // the gain loop's first window.
+  localparam int unsigned ScaleDelay = 4;
+  localparam int unsigned MeanAgeW = $clog2(ScaleDelay + 1);
+
+  logic [MeanAgeW-1:0] mean_age_q;  // edges in a row that sampled a window mean, up to ScaleDelay
+
+  assign scale_ready = mean_age_q == MeanAgeW'(ScaleDelay);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mean_age_q <= '0;
+    end else if (!dp_rst_ni || (agc_stat_i.amplitude == '0)) begin
+      mean_age_q <= '0;
+    end else if (!scale_ready) begin
+      mean_age_q <= mean_age_q + MeanAgeW'(1);
+    end
+  end
 
   // ROUNDING AND SATURATION
   always_comb begin

@@ -22,15 +22,13 @@ LOAD_DELAY = 8  # cycles from a load command to the failure count of the first w
 SCAN_WORDS = PRESETS * PRESET_WORDS
 SCAN_LAST = SCAN_WORDS + LOAD_DELAY - 1
 
-# GAIN STEP
-SCALE_DELAY = 4  # edges that sample the settled flag in a row before the gain step ends
-
 # PRESET SCALE
 COEF_MAX = (1 << 9) - 1
 SCALE_INDEX_MAX = (1 << 8) - 1  # mean magnitude in half LSB
 
 
 SCALE_BAND_SHIFT = 3
+SCALE_DELAY = 4  # edges from a sampled window amplitude to a load that carries it
 
 
 def scaled_main(product, shift):
@@ -127,7 +125,6 @@ class Seq:
         self.fail_event = 0
         self.relock = 0
         self.data_event = 0
-        self.settled_run = 0  # earlier edges of AGC in a row with the gain loop settled
         self.low = 0
         self.low_word = 0  # density flag of the word of the failure count
         self.run = 0  # dense words of the preset in a row, up to score_words
@@ -140,6 +137,8 @@ class Seq:
         self.products = [0] * PRESETS  # scale times reciprocal of every preset
         self.scaled = [0] * PRESETS  # scaled main cursor of every preset
         self.mains = [0] * PRESETS  # the same, or the table's within the band
+        self.mean_age = 0  # edges in a row that sampled a window mean, up to SCALE_DELAY
+        self.scale_ready = False  # the main cursors hold a window mean at this edge
 
     @property
     def failed(self):
@@ -205,8 +204,7 @@ class Seq:
         if state == DETECT:
             return inputs.signal_detect
         if state == AGC:
-            # the window that settled the gain loop is in the scaled main cursors from here
-            return bool(inputs.agc_settled) and self.settled_run == SCALE_DELAY - 1
+            return bool(inputs.agc_settled) and self.scale_ready
         if state == PRESET:
             return inputs.preset_force or self.step_timer == SCAN_LAST
         if state == FREQ:
@@ -280,13 +278,14 @@ class Seq:
             return
         low_word, self.low_word = self.low_word, int(bool(inputs.low_density))
         mains = self.scale_edge(inputs.amplitude)
+        self.scale_ready = self.mean_age == SCALE_DELAY
+        self.mean_age = min(self.mean_age + 1, SCALE_DELAY) if inputs.amplitude else 0
         if not inputs.enable and self.state == IDLE:
             # the first rule holds the state, so only the timers and rearm move
             self.step_timer = 0
             self.acq_timer = 0
             self.rearm = int(not inputs.signal_detect)
             self.fail_event = self.relock = self.data_event = 0
-            self.settled_run = 0
             self.load = None
             self.load_main = 0
             return
@@ -294,10 +293,6 @@ class Seq:
         nxt, clear, relock, cause = self.next_state(inputs)
         entered = nxt != state or relock or clear
         self.score(inputs.word_failures, low_word)
-        if state == AGC and inputs.agc_settled:
-            self.settled_run = min(self.settled_run + 1, SCALE_DELAY - 1)
-        else:
-            self.settled_run = 0
 
         if clear or nxt in (IDLE, DATA) or (state == FAIL and nxt != FAIL):
             self.acq_timer = 0

@@ -7,14 +7,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import seq_model as s  # noqa: E402
 
 T = (9, 9, 300, 9, 9, 9)  # step timeouts that none of the walks below reach
-AGC_EDGES = s.SCALE_DELAY  # edges of AGC with the gain loop settled from its entry
 
 
 class Bench:
     def __init__(self, groups=3, par=128, **fields):
         self.seq = s.Seq(groups, par)
+        fields.setdefault("amplitude", 28 * 256)
         self.inputs = s.SeqInputs(enable=1, **fields)
         self.states = []
+        # the gain loop's windows are in before the enable, as in a lane out of reset
+        for _ in range(s.SCALE_DELAY):
+            self.seq.edge(True, replace(self.inputs, enable=0))
 
     def edge(self, dp_active=True, **changes):
         inputs = replace(self.inputs, **changes)
@@ -34,17 +37,16 @@ def test_disabled_stays_idle_and_drives_nothing():
 
 
 def test_walk_to_data_mode_with_a_forced_preset():
-    # every condition holds from the start, so each step but AGC lasts one
-    # edge, and a forced preset ends PRESET at once with a load of that preset
+    # every condition holds from the start, so each step lasts one edge, and a
+    # forced preset ends PRESET at once with a load of that preset
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
                   adapt_settled=0b111, timeout=T, preset_force=1, preset=2)
     loads = []
-    for _ in range(7 + AGC_EDGES):
+    for _ in range(8):
         bench.edge()
         loads.append(bench.seq.preset_load(1))
-    assert bench.states == [s.DETECT] + [s.AGC] * AGC_EDGES + [s.PRESET, s.FREQ, s.PHASE, s.ADAPT,
-                                                                s.DATA, s.DATA]
-    assert loads == [None] * (AGC_EDGES + 2) + [2, None, None, None, None]
+    assert bench.states == [s.DETECT, s.AGC, s.PRESET, s.FREQ, s.PHASE, s.ADAPT, s.DATA, s.DATA]
+    assert loads == [None, None, None, 2, None, None, None, None]
     assert bench.seq.preset_stat == 2
     assert bench.seq.acq_timer == 0 and bench.seq.data_event == 0
     assert bench.seq.command(1).data_mode == 1
@@ -82,14 +84,15 @@ def test_loaded_main_cursor_follows_the_window_amplitude():
 def test_first_window_after_a_datapath_reset_scales_preset_0():
     # After a datapath reset the gain loop's mean is 0 until its first window.
     # A flat line at code 0 settles on that window, whose amplitude comes one
-    # edge before the settled flag, and preset 0 must be loaded with the main
-    # cursor of that mean, not with the table's.
+    # edge before the settled flag, so the gain step waits until the mean is
+    # in the main cursors, and preset 0 is loaded with the main cursor of that
+    # mean, not with the table's.
     from gen_presets import read_package, read_scales
     scales, reciprocals = read_scales()
     table = scales[(12, 3)]
     tables = [row[3] for row in read_package()[(12, 3)][0]]
     mean = 38.0
-    bench = Bench(par=8, signal_detect=1, timeout=T)
+    bench = Bench(par=8, signal_detect=1, timeout=T, amplitude=0)
     bench.seq.scales = (table, reciprocals, 16, tables)
     bench.edge(dp_active=False)
     bench.edge()
@@ -97,8 +100,8 @@ def test_first_window_after_a_datapath_reset_scales_preset_0():
     assert bench.seq.state == s.AGC
     for _ in range(5):
         bench.edge()
-    bench.edge(amplitude=int(mean * 256))
     bench.inputs.amplitude = int(mean * 256)
+    bench.edge()
     settled_edges = 0
     while bench.seq.state == s.AGC:
         bench.edge(agc_settled=1)
@@ -108,6 +111,13 @@ def test_first_window_after_a_datapath_reset_scales_preset_0():
     exact = table[0] / (2 * mean)
     main = bench.seq.preset_main(1)
     assert main != tables[0] and abs(main - exact) <= 1, (main, exact, tables[0])
+
+    # with the mean in, the gain step ends on the first edge of the flag
+    bench.edge(signal_detect=0)
+    bench.edge()
+    assert bench.seq.state == s.AGC
+    bench.edge(agc_settled=1)
+    assert bench.seq.state == s.PRESET
 
 
 def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0, par=128):
@@ -122,8 +132,9 @@ def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0, par=128):
     at its edge 9, one cycle before its count.
     """
     bench = Bench(groups=groups, par=par, signal_detect=1, agc_settled=1, timeout=T)
-    for _ in range(2 + AGC_EDGES):
-        bench.edge()
+    bench.edge()
+    bench.edge()
+    bench.edge()
     assert bench.seq.state == s.PRESET and bench.seq.step_timer == 0
     seen, low = {}, {}
     for p in range(4):
@@ -243,13 +254,13 @@ def test_scan_sums_windows_of_32_slots_at_small_p():
 
 def test_scan_is_left_on_relock_and_restarted_from_preset_0():
     bench = Bench(signal_detect=1, agc_settled=1, timeout=T)
-    for _ in range(2 + AGC_EDGES + 100):
+    for _ in range(3 + 100):
         bench.edge(word_failures=7)
     assert bench.seq.state == s.PRESET and bench.seq.preset_stat == 1
     bench.edge(signal_detect=0)
     assert bench.seq.state == s.DETECT and bench.seq.preset_load(1) is None
-    for _ in range(1 + AGC_EDGES):
-        bench.edge()
+    bench.edge()
+    bench.edge()
     assert bench.seq.state == s.PRESET and bench.seq.preset_load(1) == 0
 
 
@@ -268,7 +279,7 @@ def test_agc_timeout_goes_on_to_the_presets():
 
 def test_preset_timeout_fails_the_scan():
     bench = Bench(signal_detect=1, agc_settled=1, timeout=(9, 9, 100, 9, 9, 9))
-    for _ in range(2 + AGC_EDGES + 101):
+    for _ in range(3 + 101):
         bench.edge()
     assert bench.seq.state == s.FAIL and bench.seq.fail_state == s.PRESET
     assert bench.seq.fail_cause == s.FAIL_STEP
@@ -280,7 +291,7 @@ def test_phase_ends_on_the_lock_and_its_timeout_returns_to_freq():
     # timeout wins
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, timeout=(9, 9, 9, 9, 4, 9),
                   preset_force=1)
-    for _ in range(4 + AGC_EDGES):
+    for _ in range(5):
         bench.edge()
     assert bench.states[-1] == s.PHASE
     timer = bench.seq.acq_timer
@@ -304,7 +315,7 @@ def test_adapt_ends_when_every_group_settled_or_frozen():
         every = (1 << groups) - 1
         bench = Bench(groups=groups, signal_detect=1, agc_settled=1, search_locked=1,
                       phase_locked=1, timeout=(9, 9, 300, 9, 9, 0), preset_force=1)
-        for _ in range(5 + AGC_EDGES):
+        for _ in range(6):
             bench.edge()
         assert bench.seq.state == s.ADAPT
         for settled in range(every):
@@ -315,7 +326,7 @@ def test_adapt_ends_when_every_group_settled_or_frozen():
     # with every group frozen by software the step takes one edge
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1, timeout=T,
                   preset_force=1, software_freeze=0b111)
-    for _ in range(6 + AGC_EDGES):
+    for _ in range(7):
         bench.edge()
     assert bench.states[-2:] == [s.ADAPT, s.DATA]
 
@@ -323,7 +334,7 @@ def test_adapt_ends_when_every_group_settled_or_frozen():
 def test_adapt_timeout_fails():
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
                   timeout=(9, 9, 9, 9, 9, 6), preset_force=1)
-    for _ in range(5 + AGC_EDGES):
+    for _ in range(6):
         bench.edge()
     assert bench.seq.state == s.ADAPT
     for _ in range(6):
@@ -371,9 +382,9 @@ def test_disabled_agc_hold_follows_software_data_mode():
 
 
 def walk_to_freq(**fields):
-    """A bench whose FREQ step has just been entered, with the search never locked."""
+    """A bench whose FREQ step is entered at its fourth edge, with the search never locked."""
     bench = Bench(signal_detect=1, agc_settled=1, preset_force=1, **fields)
-    for _ in range(3 + AGC_EDGES):
+    for _ in range(4):
         bench.edge()
     assert bench.seq.state == s.FREQ and bench.seq.step_timer == 0
     return bench
@@ -408,8 +419,7 @@ def test_timeout_zero_turns_the_step_timeout_off():
     for _ in range(300):
         bench.edge()
     assert bench.seq.state == s.AGC
-    for _ in range(AGC_EDGES):
-        bench.edge(agc_settled=1)
+    bench.edge(agc_settled=1)
     bench.edge(preset_force=1)
     for _ in range(300):
         bench.edge()
@@ -475,7 +485,7 @@ def test_failure_is_held_and_left_by_a_new_signal_detect():
     assert bench.seq.state == s.FAIL
     for _ in range(3):
         bench.edge()
-    assert bench.seq.state == s.FAIL and bench.seq.acq_timer == 4 + AGC_EDGES
+    assert bench.seq.state == s.FAIL and bench.seq.acq_timer == 5
     bench.edge(signal_detect=0)
     bench.edge(signal_detect=0)
     assert bench.seq.state == s.FAIL
@@ -509,8 +519,8 @@ def test_loss_of_signal_alone_never_leaves_fail():
 
 def test_data_mode_relock_gets_the_whole_limit():
     bench = Bench(signal_detect=1, agc_settled=1, search_locked=1, phase_locked=1,
-                  adapt_settled=0b111, timeout=T, acq_limit=6 + AGC_EDGES, preset_force=1)
-    for _ in range(6 + AGC_EDGES):
+                  adapt_settled=0b111, timeout=T, acq_limit=9, preset_force=1)
+    for _ in range(9):
         bench.edge()
     assert bench.seq.state == s.DATA and bench.seq.acq_timer == 0
     bench.edge(signal_detect=0)
@@ -559,7 +569,8 @@ def test_bounded_progress_under_random_inputs():
                                  adapt_settled=rng.getrandbits(3), software_freeze=rng.getrandbits(3),
                                  timeout=timeout, acq_limit=limit,
                                  preset_force=rng.getrandbits(1), preset=rng.getrandbits(2),
-                                 word_failures=rng.randint(0, 128))
+                                 word_failures=rng.randint(0, 128),
+                                 amplitude=rng.choice((0, rng.randint(1, 65535))))
             before = seq.state
             seq.edge(True, inputs)
             if seq.state in s.ACQUIRING and before not in s.ACQUIRING:

@@ -13,7 +13,7 @@ module tb;
   localparam int LoadDelay = 8;  // a load seen at step timer c shapes the count seen at c + 8
   localparam int ScanLast = NRX_PRESETS * PresetWords + LoadDelay - 1;
   localparam int ScoreWords = (CFG.par >= 32) ? 1 : 32 / CFG.par;  // words of a scored window
-  localparam int ScaleDelay = 4;  // edges that sample the settled flag before the gain step ends
+  localparam int ScaleDelay = 4;  // edges from a sampled window amplitude to a load that carries it
   localparam logic [NRX_GROUPS-1:0] AllGroups = '1;
 
   // DESIGN
@@ -79,7 +79,6 @@ module tb;
   bit            ref_fail_event;
   bit            ref_relock;
   bit            ref_data_event;
-  int            ref_settled_run;  // earlier edges of AGC in a row with the gain loop settled
   int            ref_low;  // fewest failures of the preset being scored
   bit            ref_low_word;  // the word of the failure count was below the density floor
   int            ref_run;  // dense words of the preset in a row
@@ -94,6 +93,7 @@ module tb;
   longint        ref_scaled[NRX_PRESETS];  // scaled main cursor of every preset
   longint        ref_main[NRX_PRESETS];  // the same, or the table's within the band
   longint        ref_load_main;
+  int            ref_mean_age;  // edges in a row that sampled a window mean, up to ScaleDelay
   nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
 
   function automatic void ref_reset(bit port);
@@ -106,7 +106,6 @@ module tb;
     ref_fail_event = 0;
     ref_relock = 0;
     ref_data_event = 0;
-    ref_settled_run = 0;
     ref_low = 0;
     ref_low_word = 0;
     ref_run = 0;
@@ -117,6 +116,7 @@ module tb;
     ref_load_index = 0;
     ref_load_main = 0;
     ref_reciprocal = 0;
+    ref_mean_age = 0;
     foreach (ref_main[p]) ref_main[p] = 0;
     foreach (ref_scaled[p]) ref_scaled[p] = 0;
     foreach (ref_product[p]) ref_product[p] = 0;
@@ -199,6 +199,7 @@ module tb;
     int cause, timeout;
     bit sd;
     bit low_word;
+    bit scale_ready;
     if (!rst) begin
       ref_reset(1);
       return;
@@ -209,6 +210,9 @@ module tb;
       return;
     end
     mains_edge(mains);
+    scale_ready = (ref_mean_age == ScaleDelay);
+    if (agc_stat.amplitude == 0) ref_mean_age = 0;
+    else if (ref_mean_age < ScaleDelay) ref_mean_age++;
     low_word = ref_low_word;
     ref_low_word = low_density;
     sd = agc_stat.signal_detect;
@@ -220,7 +224,7 @@ module tb;
     timeout = acquiring(ref_state) ? int'(ctrl.timeout[ref_state-1]) : 0;
     case (ref_state)
       S_DETECT: done = sd;
-      S_AGC: done = agc_stat.settled && ref_settled_run == ScaleDelay - 1;
+      S_AGC: done = agc_stat.settled && scale_ready;
       S_PRESET: done = ctrl.preset_force || ref_step_timer == ScanLast;
       S_FREQ: done = cdr_stat.search_locked;
       S_PHASE: done = cdr_stat.phase_locked;
@@ -265,11 +269,6 @@ module tb;
       cause = 1;
     end
     ref_score(int'(cdr_stat.word_failures), low_word);
-    if (ref_state == S_AGC && agc_stat.settled) begin
-      if (ref_settled_run < ScaleDelay - 1) ref_settled_run++;
-    end else begin
-      ref_settled_run = 0;
-    end
     enter = (next != ref_state) || (ctrl.enable && ctrl.restart);
     if (next == S_IDLE || next == S_DATA) clear_acq = 1;
     // Timers
@@ -486,6 +485,7 @@ module tb;
   // STIMULUS HELPERS
   function automatic void quiet_inputs();
     agc_stat = '0;
+    agc_stat.amplitude = 16'(28 * 256);  // a window mean of a line the gain loop regulates
     cdr_stat = '0;
     adapt_stat = '0;
     adapt_freeze = '0;
@@ -776,19 +776,21 @@ module tb;
     // FIRST WINDOW AFTER A DATAPATH RESET
     // The gain loop's mean is 0 from the reset to its first window. A flat
     // line at code 0 settles on that window, whose amplitude comes one edge
-    // ahead of the flag, so the gain step ends ScaleDelay edges into the flag
-    // and preset 0 is loaded with the main cursor of that mean, by the rule of
-    // the notes, and not with the table's.
+    // ahead of the flag, so the gain step lasts ScaleDelay edges of the flag
+    // and preset 0 is loaded with the main cursor of that mean by the rule of
+    // the notes, not with the table's. With the mean in, a relock ends the
+    // gain step on the first edge of the flag.
     begin
-      int  mean_half;
-      int  expected_main;
-      int  table_main;
-      int  flagged;
-      int  preset0_main;
+      int     mean_half;
+      int     expected_main;
+      int     table_main;
+      int     flagged;
+      int     preset0_main;
       longint reciprocal;
       amplitude_moves = 1'b0;
       setup_timers(5000, 400, 30);
       quiet_inputs();
+      agc_stat.amplitude = '0;
       dp_rst_n = 1'b0;
       tick();
       dp_rst_n = 1'b1;
@@ -819,6 +821,13 @@ module tb;
       fail_check(preset0_main == expected_main, $sformatf(
                  "first window: preset 0 loaded with main cursor %0d, expected %0d (table %0d)",
                  preset0_main, expected_main, table_main));
+      agc_stat.signal_detect = 1'b0;
+      tick();
+      agc_stat.signal_detect = 1'b1;
+      tick();
+      tick();
+      fail_check(stat.state == NRX_SEQ_PRESET && cmd.preset.load && cmd.preset.index == '0,
+                 "first window: with the mean in, the relock's gain step must end at once");
       agc_stat.settled = 1'b0;
       amplitude_moves = 1'b1;
     end
@@ -959,7 +968,8 @@ module tb;
     fail_check(stat.state == NRX_SEQ_AGC, "loss and timeout: AGC expected");
     agc_stat.settled = 1'b1;
     ctrl.preset_force = 1'b1;
-    repeat (ScaleDelay + 1) tick();
+    tick();
+    tick();
     agc_stat.settled = 1'b0;
     fail_check(stat.state == NRX_SEQ_FREQ, "loss and timeout: FREQ expected");
     repeat (50) tick();
