@@ -231,7 +231,10 @@ lock error, and the band keeps the noise of the window mean (512 samples at
 P = 8) from moving the taps of a line at its own preset's amplitude. A mean
 below 8 LSB keeps the table's main cursor too, because it is no measurement
 of a detected line. The datapath reset clears the mean until the gain loop's
-first window.
+first window. The model's gain step lasts at least four windows, so its first
+load always has a window mean. The RTL can end the gain step on the first
+window, and it then waits until that window's mean is in the scaled main
+cursors (sequencer notes, Preset scale).
 
 Preset 0 is a main cursor alone, so all of it is scaled. The gain loop
 regulates the lossy lines near the design amplitude of presets 1 to 3, so on
@@ -434,7 +437,8 @@ symbols. We have no fix for it yet. The RTL lines of the 12 LSB line at
 0 ppm end the gain step at code 5 and pass.
 Its gain step ends on the
 first decided window that asks for no step the code can take, not on four
-unchanged windows (gain loop notes, Window and step).
+unchanged windows (gain loop notes, Window and step). After a datapath reset
+it also waits until the first window's mean has reached the preset scale.
 
 The tap step is 1/4 LSB a word for the first 2,048 words after the release,
 1/16 LSB after it in the adaptation step and 1/64 LSB in data mode. The

@@ -33,6 +33,7 @@ preset scores over 32-slot windows at small P     ``seq_unit``, ``test_seq_model
 unattended start-up, P = 8, lossy lines           ``top_seq_enable_only_ll_p8_loss12_p200``, ``top_startup_enable_only_lr_p8_loss12``, ``top_seq_enable_only_lr_p8_loss22_p200`` (known failure)
 flat line below preset 0's amplitude              ``top_startup_enable_only_lr_p8_flat_bw45_19lsb``, ``top_startup_enable_only_*_flat_bw45_*lsb_*`` (slow)
 main cursor of a load scaled to the line          ``seq_unit``, ``test_seq_model.py``, ``top_seq_preset_force_*_p8``
+first window after a datapath reset scales        ``seq_unit``, ``test_seq_model.py``, ``top_adapt_cold_ll_p8_flat``, ``top_adapt_cold_*_flat`` (slow)
 sub-ADC freezes by state, ``adc_manual``          ``make formal-seq_progress``, ``top_seq_enable_only_ll_p8_adc``
 CORR write refused while the sequencer runs it    ``top_seq_agc_data_mode_ll_p8``
 ================================================  ==============================================================================================

@@ -95,23 +95,26 @@ reference with the main cursor and first pre-cursor held, and its limit is
 Cold start
 ----------
 
-The ``top_adapt_cold_*`` runs (slow) start the lane under the sequencer from
-the reset coefficients with the clock recovery and the gain loop running, at
-0 ppm and 30 dB SNR. The engine and the clock recovery keep their reset
-fields, so the gain group runs and the lock error is 6. Every rise of a
-settled flag is judged against the model's error rate, and the trace is
-compared on every edge.
+The ``top_adapt_cold_*`` runs (slow, except the P = 8 line) start the lane
+under the sequencer from the reset coefficients with the clock recovery and
+the gain loop running, at 0 ppm and 30 dB SNR. The engine and the clock
+recovery keep their reset fields, so the gain group runs and the lock error
+is 6. Every rise of a settled flag is judged against the model's error rate,
+and the trace is compared on every edge.
 
 ==============================================================  ==========================================================
 Run                                                             Result
 ==============================================================  ==========================================================
 ``top_adapt_cold_lr_loss12``                                    preset 1, data mode after 16,592 words, no error in
                                                                 256,128 symbols, latency 15, bit-exact
-``top_adapt_cold_ll_flat``, ``_lr_flat``                        the scan chooses preset 1 and the FREQ step times out
-                                                                (``seq.STATUS`` 17f04118), no data mode. They passed
-                                                                before the start-up redesign and are regressions. The
-                                                                case leaves a mean of 38 LSB at VGA code 0, below the
-                                                                amplitude preset 0 is scaled for
+``top_adapt_cold_ll_flat``, ``_lr_flat``                        preset 0, data mode after 15,956 words (LL) and 18,260
+                                                                words (LR), no error in 256,128 symbols. The case
+                                                                resets the datapath, sets a detect time of 64 words
+                                                                and leaves a mean of 38 LSB at VGA code 0, so the gain
+                                                                loop settles on its first window and preset 0 is
+                                                                scaled by that window (sequencer notes, Preset scale)
+``top_adapt_cold_ll_p8_flat`` (CI)                              the same case at P = 8: preset 0, data mode after
+                                                                19,668 words, no error in 16,008 symbols
 ``top_adapt_cold_ll_loss22``, ``_lr_loss22``, ``_ll_loss30``,   fail in ADAPT on preset 0 (``seq.STATUS`` 07f06118) with
 ``_lr_loss30``                                                  the earlier set-up, known failures
 ``top_adapt_cold_ll_loss12``                                    known failure, figures in its mark in the test list

@@ -53,7 +53,8 @@ State       Code  Ends when                                                     
 ==========  ====  ================================================================  ==========
 ``IDLE``    0     first edge with ``enable`` high                                   ``DETECT``
 ``DETECT``  1     ``signal_detect``                                                 ``AGC``
-``AGC``     2     ``agc_stat_i.settled``, or the step's timeout                     ``PRESET``
+``AGC``     2     ``agc_stat_i.settled`` with the scale ready (Preset scale),
+                  or the step's timeout                                             ``PRESET``
 ``PRESET``  3     the last scored word of preset 3, or at once with
                   ``preset_force``                                                  ``FREQ``
 ``FREQ``    4     ``search_locked``                                                 ``PHASE``
@@ -203,6 +204,25 @@ package. A window amplitude that the sequencer samples at edge W is in the
 main cursor of a load registered from W+4 on. The main cursor of a command
 without a load is 0, and a disabled sequencer loads nothing.
 
+The amplitude is 0 only from a reset to the gain loop's first window. A
+count of the edges in a row that sampled a mean other than 0 tells when the
+main cursors hold a window mean, and ``AGC`` ends on the settled flag only
+then:
+
+.. code-block:: text
+
+   mean_age' = (amplitude = 0) ? 0 : min(mean_age + 1, 4)       both resets clear it
+   ready     = (mean_age = 4)
+
+The gain loop registers a window's amplitude one edge before that window's
+settled flag. A line that settles on the first window after a datapath
+reset therefore stays in ``AGC`` until the fourth edge that samples the
+flag, and preset 0 is loaded with the mean of that window instead of the
+table's main cursor. The flat-line cold starts of the adaptation list
+(``top_adapt_cold_*_flat``, detect time 64 words after a datapath reset) end
+the gain step this way. With the reset detect time the first window is in
+long before the gain step, and ``ready`` changes nothing.
+
 What each state drives
 ----------------------
 
@@ -337,7 +357,7 @@ progress bound, disabled commands, loads while frozen,       ``make formal-seq_p
 sub-ADC freeze rule                                                                                          reached
 each forced preset at the top, P = 8, both builds            ``make test TESTS='top_seq_preset_force*'``     both banks and the target equal the
                                                                                                              package, trace equals the model
-synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 270.3 ps
+synthesis alone, slow corner                                 ``make synth-unit UNIT=nrx_seq``                meets, worst slack 164.2 ps
                                                                                                              (``acq_timer_q``)
 22 dB start-up with the gain loop running, LL, LR (slow)     ``make test-list``                              VGA code 7 from the gain step to data
                                                              ``TEST_LIST=dv/tests_slow.list``                mode. LL passes (8,388 words), LR
@@ -356,7 +376,11 @@ counts in the first and last scored windows, and a clean window broken by a
 low-density word. Further sections cover each
 forced preset (``PRESET`` of one edge, one load), every group and each single
 group frozen by software, an ``AGC`` timeout (``PRESET`` 41 edges after
-``AGC`` at a timeout of 40), a late transmitter (failure at ``acq_limit`` + 1,
+``AGC`` at a timeout of 40), the first window after a datapath reset (a mean
+of 38 LSB one edge ahead of the settled flag, four edges with the flag and
+preset 0 loaded with 140, not the table's 96, checked against the rule
+computed in the testbench, then a relock whose gain step ends on the flag's
+first edge), a late transmitter (failure at ``acq_limit`` + 1,
 data mode after the signal returns), a signal relocking every 37 words
 (failure exactly at the limit), expiry with loss of signal, a signal rising on
 the failing edge, restart with expiry, loss of signal with a timeout, a phase
@@ -381,12 +405,11 @@ Known limits
   limit in one window still steps the VGA code down from ``PRESET`` to
   ``ADAPT``, one code every two windows, because the update hold applies in
   data mode only. No test covers this case.
-- A load within four edges of the gain loop's first window after a datapath
-  reset takes the table's main cursor, because the window mean is still 0.
-  The gain step of the flat-line cold starts of the adaptation list
-  (``top_adapt_cold_*_flat``, detect time 64) ends that early, so preset 0
-  is scored unscaled there, and the low-latency line then chooses preset 1.
-  With the reset detect time the first window is in long before the scan.
+- A gain step that ends on its timeout before the gain loop's first window
+  after a datapath reset loads the table's main cursors, because the window
+  mean is still 0. The reset timeout of 8,192 words is far beyond the first
+  window. No test covers a timeout that short with a line below preset 0's
+  amplitude.
 - The reset signal detect level is sized for P = 128. At P = 8 it is compared
   with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
   ``DETECT``.

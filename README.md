@@ -155,7 +155,7 @@ presets and the sequencer's new steps, which were not rerun.
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.17 / 0.10 dB at 12 / 22 dB; missed at 30 dB: 0.31 dB with the target limit opened to 255 for the designed target (0.15 dB before the start-up redesign) | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
-| Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line long-reach: data mode after 15,954 words, no symbol error (preset scale's RTL); flat line low-latency: no data mode (listed); 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow) |
+| Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line: preset 0, data mode after 15,956 words (low-latency) and 18,260 words (long-reach), no symbol error in 256,128 symbols, and at P = 8 (low-latency) after 19,668 words, on the RTL whose gain step waits for the preset scale; 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow), `make test TESTS=top_adapt_cold_ll_p8_flat` |
 | ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | low-latency: passes, the code back at the settled code 7 and SER 1.3e-4 in the 128,256 symbols judged from 3,000 words after the overshoot, every error beside a slip; long-reach: the same part passes (code back at 8, SER 1.0e-4), but the line fails on its acquisition bound and before the overshoot (listed) | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
@@ -200,20 +200,9 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   makes 29 symbol errors away from slips in 50,240 words of data mode, each
   one level off at a sampling phase 0.09 to 0.13 UI early (the trace matches
   the model). It is a regression not yet fixed; the low-latency line passes.
-- Two lines of the adaptation list that passed before the start-up redesign
-  now fail and are regressions not yet fixed. The low-latency flat-line cold
-  start (`top_adapt_cold_ll_flat`) leaves a mean of 38 LSB at the lowest VGA
-  code, below the amplitude preset 0 is built for. Its set-up resets the
-  datapath and sets a detect time of 64 words, so the gain step ends before
-  the gain loop's first window and preset 0 is scored with the table's main
-  cursor. The scan chooses preset 1 and the frequency search times out
-  (`seq.STATUS` 17f04118 on the preset scale's RTL). The long-reach line
-  (`top_adapt_cold_lr_flat`) scores preset 0 unscaled as well, but its scan
-  keeps preset 0, which is loaded scaled (main cursor 140) on the edge into
-  FREQ, and it now reaches data mode after 15,954 words with no symbol
-  error. `top_adapt_ber_lr_loss30_design`
-  misses by 0.01 dB (0.31 dB), mostly from the word-to-word wander of the
-  adapted values.
+- `top_adapt_ber_lr_loss30_design` passed before the start-up redesign and
+  now misses by 0.01 dB (0.31 dB), mostly from the word-to-word wander of the
+  adapted values. It is a regression not yet fixed.
 - At P = 8 the mean of `cdr.FREQ` over the hold of an enable-only start on a
   flat line passes or misses its bound of 1 ppm by chance, because the search
   locks 100 to 150 ppm off a line at 0 ppm and the integral path, at a
