@@ -409,7 +409,9 @@ Known limits
   after a datapath reset loads the table's main cursors, because the window
   mean is still 0. The reset timeout of 8,192 words is far beyond the first
   window. No test covers a timeout that short with a line below preset 0's
-  amplitude.
+  amplitude. A window mean of exactly 0 also reads as no window, so a line
+  that detects at a detect level of 0 and leaves a mean of 0 holds the gain
+  step to its timeout.
 - The reset signal detect level is sized for P = 128. At P = 8 it is compared
   with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
   ``DETECT``.
