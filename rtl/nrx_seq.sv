@@ -180,10 +180,17 @@ module nrx_seq
 
   // STEP END CONDITIONS
   // Adaptation ends when every group has settled or is frozen by software.
+  // The gain step also waits until the scaled main cursors hold a window
+  // mean (scale_ready). After a datapath reset the mean is 0 until the gain
+  // loop's first window, and a line that settles on that window would
+  // otherwise load preset 0 with the table's main cursor.
   logic [NRX_GROUPS-1:0] group_done;
+  logic                  scale_ready;
+  logic                  agc_done;
 
   assign group_done = adapt_stat_i.settled | adapt_freeze_i;
   assign scan_done  = ctrl_i.preset_force || (step_timer_q == StepW'(ScanLast));
+  assign agc_done   = agc_stat_i.settled && scale_ready;
 
   always_comb begin
     step_done = 1'b0;
@@ -194,7 +201,7 @@ module nrx_seq
         step_next = NRX_SEQ_AGC;
       end
       NRX_SEQ_AGC: begin
-        step_done = agc_stat_i.settled;
+        step_done = agc_done;
         step_next = NRX_SEQ_PRESET;
       end
       NRX_SEQ_PRESET: begin
@@ -490,6 +497,28 @@ module nrx_seq
   // A mean of 128 LSB or more reads as the top entry.
   assign scale_index = (agc_stat_i.amplitude[15] == 1'b1) ? '1 :
       agc_stat_i.amplitude[7+:ScaleIndexW];
+
+  // SCALE READY
+  // A load selects a main cursor formed from the amplitude sampled ScaleDelay
+  // edges before it, so the main cursors hold a window mean once that many
+  // edges in a row have sampled one. The amplitude is 0 only from a reset to
+  // the gain loop's first window.
+  localparam int unsigned ScaleDelay = 4;
+  localparam int unsigned MeanAgeW = $clog2(ScaleDelay + 1);
+
+  logic [MeanAgeW-1:0] mean_age_q;  // edges in a row that sampled a window mean, up to ScaleDelay
+
+  assign scale_ready = mean_age_q == MeanAgeW'(ScaleDelay);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mean_age_q <= '0;
+    end else if (!dp_rst_ni || (agc_stat_i.amplitude == '0)) begin
+      mean_age_q <= '0;
+    end else if (!scale_ready) begin
+      mean_age_q <= mean_age_q + MeanAgeW'(1);
+    end
+  end
 
   // ROUNDING AND SATURATION
   always_comb begin

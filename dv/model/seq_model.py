@@ -28,6 +28,7 @@ SCALE_INDEX_MAX = (1 << 8) - 1  # mean magnitude in half LSB
 
 
 SCALE_BAND_SHIFT = 3
+SCALE_DELAY = 4  # edges from a sampled window amplitude to a load that carries it
 
 
 def scaled_main(product, shift):
@@ -136,6 +137,8 @@ class Seq:
         self.products = [0] * PRESETS  # scale times reciprocal of every preset
         self.scaled = [0] * PRESETS  # scaled main cursor of every preset
         self.mains = [0] * PRESETS  # the same, or the table's within the band
+        self.mean_age = 0  # edges in a row that sampled a window mean, up to SCALE_DELAY
+        self.scale_ready = False  # the main cursors hold a window mean at this edge
 
     @property
     def failed(self):
@@ -201,7 +204,7 @@ class Seq:
         if state == DETECT:
             return inputs.signal_detect
         if state == AGC:
-            return inputs.agc_settled
+            return bool(inputs.agc_settled) and self.scale_ready
         if state == PRESET:
             return inputs.preset_force or self.step_timer == SCAN_LAST
         if state == FREQ:
@@ -275,6 +278,8 @@ class Seq:
             return
         low_word, self.low_word = self.low_word, int(bool(inputs.low_density))
         mains = self.scale_edge(inputs.amplitude)
+        self.scale_ready = self.mean_age == SCALE_DELAY
+        self.mean_age = min(self.mean_age + 1, SCALE_DELAY) if inputs.amplitude else 0
         if not inputs.enable and self.state == IDLE:
             # the first rule holds the state, so only the timers and rearm move
             self.step_timer = 0

@@ -12,8 +12,12 @@ T = (9, 9, 300, 9, 9, 9)  # step timeouts that none of the walks below reach
 class Bench:
     def __init__(self, groups=3, par=128, **fields):
         self.seq = s.Seq(groups, par)
+        fields.setdefault("amplitude", 28 * 256)
         self.inputs = s.SeqInputs(enable=1, **fields)
         self.states = []
+        # the gain loop's windows are in before the enable, as in a lane out of reset
+        for _ in range(s.SCALE_DELAY):
+            self.seq.edge(True, replace(self.inputs, enable=0))
 
     def edge(self, dp_active=True, **changes):
         inputs = replace(self.inputs, **changes)
@@ -75,6 +79,45 @@ def test_loaded_main_cursor_follows_the_window_amplitude():
             elif abs(exact - tables[index]) > band + 3:
                 # the mean is cut to half LSB, which raises the main cursor by one step of the cut
                 assert exact - 1 <= main <= 1 + exact * (1 + 1 / (2 * max(mean, 8) - 1)), (mean, index, main, exact)
+
+
+def test_first_window_after_a_datapath_reset_scales_preset_0():
+    # After a datapath reset the gain loop's mean is 0 until its first window.
+    # A flat line at code 0 settles on that window, whose amplitude comes one
+    # edge before the settled flag, so the gain step waits until the mean is
+    # in the main cursors, and preset 0 is loaded with the main cursor of that
+    # mean, not with the table's.
+    from gen_presets import read_package, read_scales
+    scales, reciprocals = read_scales()
+    table = scales[(12, 3)]
+    tables = [row[3] for row in read_package()[(12, 3)][0]]
+    mean = 38.0
+    bench = Bench(par=8, signal_detect=1, timeout=T, amplitude=0)
+    bench.seq.scales = (table, reciprocals, 16, tables)
+    bench.edge(dp_active=False)
+    bench.edge()
+    bench.edge()
+    assert bench.seq.state == s.AGC
+    for _ in range(5):
+        bench.edge()
+    bench.inputs.amplitude = int(mean * 256)
+    bench.edge()
+    settled_edges = 0
+    while bench.seq.state == s.AGC:
+        bench.edge(agc_settled=1)
+        settled_edges += 1
+    assert settled_edges == s.SCALE_DELAY
+    assert bench.seq.preset_load(1) == 0
+    exact = table[0] / (2 * mean)
+    main = bench.seq.preset_main(1)
+    assert main != tables[0] and abs(main - exact) <= 1, (main, exact, tables[0])
+
+    # with the mean in, the gain step ends on the first edge of the flag
+    bench.edge(signal_detect=0)
+    bench.edge()
+    assert bench.seq.state == s.AGC
+    bench.edge(agc_settled=1)
+    assert bench.seq.state == s.PRESET
 
 
 def scan_bench(failures_of, groups=3, low_of=lambda p, k: 0, par=128):
@@ -526,7 +569,8 @@ def test_bounded_progress_under_random_inputs():
                                  adapt_settled=rng.getrandbits(3), software_freeze=rng.getrandbits(3),
                                  timeout=timeout, acq_limit=limit,
                                  preset_force=rng.getrandbits(1), preset=rng.getrandbits(2),
-                                 word_failures=rng.randint(0, 128))
+                                 word_failures=rng.randint(0, 128),
+                                 amplitude=rng.choice((0, rng.randint(1, 65535))))
             before = seq.state
             seq.edge(True, inputs)
             if seq.state in s.ACQUIRING and before not in s.ACQUIRING:

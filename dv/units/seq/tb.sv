@@ -13,6 +13,7 @@ module tb;
   localparam int LoadDelay = 8;  // a load seen at step timer c shapes the count seen at c + 8
   localparam int ScanLast = NRX_PRESETS * PresetWords + LoadDelay - 1;
   localparam int ScoreWords = (CFG.par >= 32) ? 1 : 32 / CFG.par;  // words of a scored window
+  localparam int ScaleDelay = 4;  // edges from a sampled window amplitude to a load that carries it
   localparam logic [NRX_GROUPS-1:0] AllGroups = '1;
 
   // DESIGN
@@ -92,6 +93,7 @@ module tb;
   longint        ref_scaled[NRX_PRESETS];  // scaled main cursor of every preset
   longint        ref_main[NRX_PRESETS];  // the same, or the table's within the band
   longint        ref_load_main;
+  int            ref_mean_age;  // edges in a row that sampled a window mean, up to ScaleDelay
   nrx_cdr_ctrl_t ref_drive;  // the registered clock-recovery fields
 
   function automatic void ref_reset(bit port);
@@ -114,6 +116,7 @@ module tb;
     ref_load_index = 0;
     ref_load_main = 0;
     ref_reciprocal = 0;
+    ref_mean_age = 0;
     foreach (ref_main[p]) ref_main[p] = 0;
     foreach (ref_scaled[p]) ref_scaled[p] = 0;
     foreach (ref_product[p]) ref_product[p] = 0;
@@ -196,6 +199,7 @@ module tb;
     int cause, timeout;
     bit sd;
     bit low_word;
+    bit scale_ready;
     if (!rst) begin
       ref_reset(1);
       return;
@@ -206,6 +210,9 @@ module tb;
       return;
     end
     mains_edge(mains);
+    scale_ready = (ref_mean_age == ScaleDelay);
+    if (agc_stat.amplitude == 0) ref_mean_age = 0;
+    else if (ref_mean_age < ScaleDelay) ref_mean_age++;
     low_word = ref_low_word;
     ref_low_word = low_density;
     sd = agc_stat.signal_detect;
@@ -217,7 +224,7 @@ module tb;
     timeout = acquiring(ref_state) ? int'(ctrl.timeout[ref_state-1]) : 0;
     case (ref_state)
       S_DETECT: done = sd;
-      S_AGC: done = agc_stat.settled;
+      S_AGC: done = agc_stat.settled && scale_ready;
       S_PRESET: done = ctrl.preset_force || ref_step_timer == ScanLast;
       S_FREQ: done = cdr_stat.search_locked;
       S_PHASE: done = cdr_stat.phase_locked;
@@ -449,9 +456,10 @@ module tb;
   // The gain loop's window moves the amplitude now and then, over the floor,
   // the lines the gain loop regulates, and the top of the table.
   int amplitude_changes = 0;
+  bit amplitude_moves = 1'b1;
 
   task automatic tick();
-    if ($urandom_range(63) == 0) begin
+    if (amplitude_moves && $urandom_range(63) == 0) begin
       amplitude_changes++;
       case ($urandom_range(3))
         0: agc_stat.amplitude = 16'($urandom_range(2047));
@@ -477,6 +485,7 @@ module tb;
   // STIMULUS HELPERS
   function automatic void quiet_inputs();
     agc_stat = '0;
+    agc_stat.amplitude = 16'(28 * 256);  // a window mean of a line the gain loop regulates
     cdr_stat = '0;
     adapt_stat = '0;
     adapt_freeze = '0;
@@ -763,6 +772,65 @@ module tb;
     end
     fail_check(stat.state == NRX_SEQ_PRESET && cycle == entered + 41 && !stat.fail_event,
                $sformatf("AGC timeout: PRESET after %0d edges, expected 41", cycle - entered));
+
+    // FIRST WINDOW AFTER A DATAPATH RESET
+    // The gain loop's mean is 0 from the reset to its first window. A flat
+    // line at code 0 settles on that window, whose amplitude comes one edge
+    // ahead of the flag, so the gain step lasts ScaleDelay edges of the flag
+    // and preset 0 is loaded with the main cursor of that mean by the rule of
+    // the notes, not with the table's. With the mean in, a relock ends the
+    // gain step on the first edge of the flag.
+    begin
+      int     mean_half;
+      int     expected_main;
+      int     table_main;
+      int     flagged;
+      int     preset0_main;
+      longint reciprocal;
+      amplitude_moves = 1'b0;
+      setup_timers(5000, 400, 30);
+      quiet_inputs();
+      agc_stat.amplitude = '0;
+      dp_rst_n = 1'b0;
+      tick();
+      dp_rst_n = 1'b1;
+      agc_stat.signal_detect = 1'b1;
+      start = cycle;
+      while (stat.state != NRX_SEQ_AGC && cycle < start + 100) tick();
+      repeat (6) tick();
+      mean_half = 76;  // 38 LSB
+      agc_stat.amplitude = 16'(mean_half * 128);
+      tick();
+      agc_stat.settled = 1'b1;
+      flagged = 0;
+      preset0_main = -1;
+      while (stat.state == NRX_SEQ_AGC && flagged < 20) begin
+        tick();
+        flagged++;
+        if (cmd.preset.load && cmd.preset.index == '0) preset0_main = int'(cmd.preset.main);
+      end
+      reciprocal = (65536 + mean_half / 2) / mean_half;
+      expected_main = int'((longint'(nrx_preset_scale(CFG, 0)) * reciprocal + 32768) / 65536);
+      table_main = int'(nrx_preset_tap(CFG, 0, CFG.pre_taps));
+      fail_check(flagged == ScaleDelay && stat.state == NRX_SEQ_PRESET, $sformatf(
+                 "first window: the gain step lasted %0d edges with the flag set, expected %0d",
+                 flagged, ScaleDelay));
+      fail_check(expected_main > table_main + table_main / 8, $sformatf(
+                 "first window: a mean of %0d half LSB gives %0d, inside the band of %0d",
+                 mean_half, expected_main, table_main));
+      fail_check(preset0_main == expected_main, $sformatf(
+                 "first window: preset 0 loaded with main cursor %0d, expected %0d (table %0d)",
+                 preset0_main, expected_main, table_main));
+      agc_stat.signal_detect = 1'b0;
+      tick();
+      agc_stat.signal_detect = 1'b1;
+      tick();
+      tick();
+      fail_check(stat.state == NRX_SEQ_PRESET && cmd.preset.load && cmd.preset.index == '0,
+                 "first window: with the mean in, the relock's gain step must end at once");
+      agc_stat.settled = 1'b0;
+      amplitude_moves = 1'b1;
+    end
 
     // LATE TRANSMITTER
     // The signal stays off past the limit, then comes on, and the lane reaches
