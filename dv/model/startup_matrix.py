@@ -23,21 +23,24 @@ def start(job):
     except Exception as error:  # a crashed run is listed as failing, never left out
         kind, name, ppm, phase = job[:4]
         return {"kind": kind, "line": name, "ppm": ppm, "phase": phase, "state": "CRASH " + repr(error),
-                "lock": -1, "data": -1, "preset": -1, "errors": 0, "counted": 0, "mlse_errors": 0,
-                "mlse_counted": 0, "clipped": 0, "slips": 0, "kicks": 0, "freq_ppm": float("nan"),
-                "code_ppm": float("nan"), "main": float("nan"), "seconds": 0.0}
+                "detect": -1, "lock": -1, "data": -1, "preset": -1, "errors": 0, "counted": 0,
+                "mlse_errors": 0, "mlse_counted": 0, "clipped": 0, "slips": 0, "kicks": 0,
+                "freq_ppm": float("nan"), "code_ppm": float("nan"), "main": float("nan"), "seconds": 0.0}
 
 
 def run_job(job):
-    kind, name, ppm, phase, seed, mismatch, data_words, step = job
+    kind, name, ppm, phase, seed, mismatch, data_words, step = job[:8]
+    rule = job[8] if len(job) > 8 else "hold"
     began = time.time()
     options = model.Options(ppm=ppm, start_phase=phase, seed=seed, data_words=data_words,
                             words=model.DATA_BOUND + data_words + 2000, phase_step=step,
+                            detect_rule=rule,
                             mismatch=model.Mismatch.drawn(seed) if mismatch else None)
     lane = model.StartupModel(model.LINES[name], options)
     result = lane.run()
     row = {"kind": kind, "line": name, "ppm": ppm, "phase": phase, "mismatch": mismatch,
-           "state": result.state, "lock": result.lock_word, "data": result.data_word,
+           "state": result.state, "detect": result.detect_word, "lock": result.lock_word,
+           "data": result.data_word,
            "preset": result.preset, "errors": result.errors, "counted": result.counted,
            "mlse_errors": result.mlse_errors, "mlse_counted": result.mlse_counted,
            "clipped": result.clipped, "slips": result.slips, "kicks": result.kicks,
@@ -96,12 +99,13 @@ def jobs(quick):
 
 
 def table(rows):
-    head = ("kind", "line", "ppm", "phase", "state", "lock", "data", "preset", "slips", "kicks",
-            "dfe err", "mlse err/count", "clipped", "freq ppm", "code ppm", "main", "pass")
+    head = ("kind", "line", "ppm", "phase", "state", "detect", "lock", "data", "preset", "slips",
+            "kicks", "dfe err", "mlse err/count", "clipped", "freq ppm", "code ppm", "main", "pass")
     print(" | ".join(head))
     for row in rows:
         print(" | ".join([row["kind"], row["line"], f"{row['ppm']:+.0f}", f"{row['phase']:.2f}",
-                          row["state"], str(row["lock"]), str(row["data"]), str(row["preset"]),
+                          row["state"], str(row.get("detect", -1)), str(row["lock"]),
+                          str(row["data"]), str(row["preset"]),
                           str(row["slips"]), str(row["kicks"]), str(row["errors"]),
                           f"{row['mlse_errors']}/{row['mlse_counted']}", str(row["clipped"]),
                           f"{row['freq_ppm']:+.2f}", f"{row['code_ppm']:+.2f}",
@@ -125,6 +129,9 @@ def main():
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--quick", action="store_true", help="long runs of a tenth the length")
     parser.add_argument("--only", default="", help="run the jobs of these kinds only (comma-separated)")
+    parser.add_argument("--lines", default="", help="run the jobs of these lines only (comma-separated)")
+    parser.add_argument("--detect-rule", choices=("hold", "break"), default="hold",
+                        help="signal detect rule: a word between the levels holds or breaks the run")
     parser.add_argument("--rows", help="write each finished run to this file as a JSON line")
     parser.add_argument("--table", help="print the table of a rows file and stop")
     args = parser.parse_args()
@@ -136,7 +143,9 @@ def main():
         table(rows)
         return 0
     kinds = args.only.split(",") if args.only else None
-    listed = [job for job in jobs(args.quick) if kinds is None or job[0] in kinds]
+    names = args.lines.split(",") if args.lines else None
+    listed = [job + (args.detect_rule,) for job in jobs(args.quick)
+              if (kinds is None or job[0] in kinds) and (names is None or job[1] in names)]
     began = time.time()
     rows = []
     with Pool(min(args.processes, 3)) as pool:

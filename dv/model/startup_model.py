@@ -85,7 +85,10 @@ SETTLE_FAILURES = PAR // 64    # mean slicer failures a word
 SETTLE_SHARE = (0.15, 0.35)    # share of decisions on every level
 SETTLE_SPACING = SPACING / 8   # mean learned spacing within this of the design
 SETTLE_MAIN = 2.0              # main cursor movement over the window, LSB
+DETECT_LEVEL = 16              # LSB of mean raw magnitude a word
+LOSS_LEVEL = 8
 DETECT_WORDS = 256
+DETECT_TIMEOUT = 16384
 AGC_TIMEOUT = 8192
 FREQ_TIMEOUT = 52 * SEARCH_DWELL  # two surveys and their approaches, ended at a dwell's end
 PHASE_TIMEOUT = 4096
@@ -324,6 +327,25 @@ def _targets():
     return build_presets()[1]
 
 
+# SIGNAL DETECT
+def detect_run(run, mean, rule="hold"):
+    """High run after a word of the given mean raw magnitude, and whether it detects.
+
+    A word at or above the detect level extends the run. Under the hold rule a
+    word between the levels leaves it as it is and only a word below the loss
+    level restarts it, because with the sampling phase still turning a weak
+    flat line gives a few words between the levels in every UI it slides
+    through. The break rule restarts the run on every word below the detect
+    level.
+    """
+    high = mean >= DETECT_LEVEL
+    if high:
+        run += 1
+    elif rule == "break" or mean < LOSS_LEVEL:
+        run = 0
+    return run, high and run >= DETECT_WORDS
+
+
 # DETECTION
 # A map of the previous decision to the next is held as four base-4 digits
 _DIGITS = (np.arange(256)[:, None] >> (2 * np.arange(4))[None, :]) & 3
@@ -385,6 +407,7 @@ class Options:
     flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
     preset_scale: bool = True  # a loaded preset's main cursor follows the measured amplitude
     trust_gate: bool = True
+    detect_rule: str = "hold"  # hold (a word between the levels keeps the high run) or break
     phase_step: float = 0.0    # line phase step (UI) PHASE_STEP_DELAY words after data mode
     record: bool = False
 
@@ -416,6 +439,7 @@ class Result:
     mlse_counted: int = 0
     sampling_phase: float = float("nan")
     code_ppm: float = float("nan")
+    detect_word: int = -1
 
 
 class StartupModel:
@@ -479,6 +503,8 @@ class StartupModel:
         last_failures = PAR
 
         state, timer = DETECT, 0
+        high_run, detected = 0, False
+        detect_word = -1
         agc_quiet, agc_vga = 0, -1
         preset_index, preset_best, preset_score, preset_low = 0, 0, None, None
         phase_sum, phase_fail, phase_count = 0.0, 0, 0
@@ -522,6 +548,10 @@ class StartupModel:
             agc_high = agc.amplitude > AGC_TARGET * 256 + AGC_TARGET * 8
             agc_run = state == GAIN or (state > GAIN and agc.clips > AGC_ALARM) or (data and agc_high)
             agc.edge(True, raw.astype(np.int64), agc_ctrl, agc_run, 0)
+            # signal detect is registered, so the sequencer sees it a word later
+            signal_detect = detected
+            high_run, detect = detect_run(high_run, float(np.abs(raw).mean()), opt.detect_rule)
+            detected = detected or detect
 
             # sub-ADC correction and loops
             x = (raw - np.tile(off_est, PAR // SUB_ADCS)) * np.tile(gain_est, PAR // SUB_ADCS)
@@ -686,8 +716,11 @@ class StartupModel:
 
             # sequencer
             timer += 1
-            if state == DETECT and timer >= DETECT_WORDS:
+            if state == DETECT and signal_detect:
                 state, timer = GAIN, 0
+                detect_word = n
+            elif state == DETECT and timer >= DETECT_TIMEOUT:
+                state, timer = FAIL, 0
             elif state == GAIN:
                 agc_quiet = agc_quiet + 1 if vga == agc_vga else 0
                 agc_vga = vga
@@ -753,7 +786,7 @@ class StartupModel:
 
         result = Result(state=STATES[state], data_word=data_word, lock_word=lock_word,
                         preset=preset_best, words=n + 1, errors=errors, counted=counted,
-                        slips=slips, kicks=kicks, clipped=clipped)
+                        slips=slips, kicks=kicks, clipped=clipped, detect_word=detect_word)
         if freq_count:
             result.freq_ppm_mean = -freq_sum / freq_count / CODES_PER_WORD_PPM
         result.mlse_errors, result.mlse_counted = mlse_errors, mlse_counted
