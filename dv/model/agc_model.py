@@ -206,7 +206,11 @@ class Agc:
             par = self.cfg.par
             high_word = a_word >= ctrl.detect_level * par
             low_word = a_word < ctrl.loss_level * par
-            self.high_run = min(self.high_run + 1, HIGH_RUN_MAX) if high_word else 0
+            # a word between the levels keeps the high run
+            if high_word:
+                self.high_run = min(self.high_run + 1, HIGH_RUN_MAX)
+            elif low_word:
+                self.high_run = 0
             self.low_run = min(self.low_run + 1, LOW_RUN_MAX) if low_word else 0
             loss = low_word and self.low_run > max(ctrl.loss_time, LOSS_FLOOR)
             detect = high_word and self.high_run >= ctrl.detect_time

@@ -347,7 +347,7 @@ def test_signal_detect_run_lengths():
         bench.edge(word(16))
     bench.idle(9)
     assert [row[3] for row in bench.trace] == [0] * 11 + [1]
-    # a word between the levels breaks the run but keeps signal detect
+    # a word between the levels breaks the low run and keeps signal detect
     bench.edge(word(10))
     # loss needs a run longer than max(loss time, 2048) = 2048
     for _ in range(2048):
@@ -358,16 +358,36 @@ def test_signal_detect_run_lengths():
     bench.idle(8)
     assert bench.agc.signal_detect == 1
     bench.edge()
-    assert bench.agc.signal_detect == 0
+    assert bench.agc.signal_detect == 0 and bench.agc.high_run == 0
 
 
-def test_signal_detect_needs_a_fresh_run():
-    bench = Bench(detect_time=2)
-    for samples in (word(16), word(8), word(16), word(8), word(16), word(16)):
+def test_signal_detect_run_held_between_the_levels():
+    # word(8) gives A = 64, neither high nor low, and leaves the high run as it is
+    bench = Bench(detect_time=3)
+    for samples in (word(16), word(8), word(8), word(16), word(8), word(16)):
         bench.edge(samples)
     bench.idle(9)
     detects = [row[3] for row in bench.trace]
     assert detects.index(1) == 5 + 9
+    assert bench.agc.high_run == 3
+
+
+def test_signal_detect_run_restarts_on_a_low_word():
+    # word(7) gives A = 56 < 64
+    bench = Bench(detect_time=3)
+    for samples in (word(16), word(16), word(7), word(16), word(8), word(16), word(16)):
+        bench.edge(samples)
+    bench.idle(9)
+    detects = [row[3] for row in bench.trace]
+    assert detects.index(1) == 6 + 9
+
+
+def test_signal_detect_between_words_alone_never_detect():
+    bench = Bench(detect_time=1)
+    for _ in range(300):
+        bench.edge(word(12))
+    bench.idle(9)
+    assert bench.agc.signal_detect == 0 and bench.agc.high_run == 0 and bench.agc.low_run == 0
 
 
 def test_hold_leaves_words_out_of_the_window():
