@@ -233,7 +233,7 @@ module nrx_agc
       low_run_q       <= '0;
       signal_detect_q <= 1'b0;
     end else if (word_s9.valid) begin
-      high_run_q <= high_word ? high_run_next : '0;
+      high_run_q <= high_word ? high_run_next : (low_word ? '0 : high_run_q);
       low_run_q  <= low_word ? low_run_next : '0;
       if (loss) begin
         signal_detect_q <= 1'b0;

@@ -45,6 +45,12 @@ module tb;
   localparam int ClipEnd = 20000;
   localparam int InnerEnd = 26000;
   localparam int DetectEnd = 34000;
+  // Second loss and a return whose words alternate with words between the
+  // levels, with one low word early on, in cycles from InnerEnd
+  localparam int QuietAt = 4400;
+  localparam int PatternAt = 6600;
+  localparam int PatternWords = 600;
+  localparam int PatternRestart = 60;
   localparam int LossySettleEnd = DetectEnd + 80 * LossyWords;
   localparam int LossyOvershootEnd = LossySettleEnd + 55 * LossyWords;
   localparam int LossyEnd = LossyOvershootEnd + 50 * LossyWords;
@@ -323,7 +329,8 @@ module tb;
         int loss_words;
         high_word = w9.amp >= int'(c.detect_level) * Par;
         low_word = w9.amp < int'(c.loss_level) * Par;
-        ref_high_run = high_word ? ((ref_high_run == 65535) ? 65535 : ref_high_run + 1) : 0;
+        if (high_word) ref_high_run = (ref_high_run == 65535) ? 65535 : ref_high_run + 1;
+        else if (low_word) ref_high_run = 0;
         ref_low_run = low_word ? ((ref_low_run == 131071) ? 131071 : ref_low_run + 1) : 0;
         loss_words = (c.loss_time > 2048) ? int'(c.loss_time) : 2048;
         loss = low_word && (ref_low_run > loss_words);
@@ -349,7 +356,9 @@ module tb;
   int code_history[$];  // VGA code on the port, one entry per edge
   real base_level = 10.0;
   real noise = 1.0;
-  int symbol_mode = 0;  // 0 random PAM4, 1 one inner level, 2 silent, 3 PAM4 through the pulse
+  // 0 random PAM4, 1 one inner level, 2 silent, 3 PAM4 through the pulse, 4 between the
+  // detect levels, 5 quiet (0)
+  int symbol_mode = 0;
   int forced_clips = 0;  // samples of every word driven to +127
   int line_history[PulseTaps];  // newest symbol first
   bit word_hold[$];  // hold wanted for the word registered at each edge
@@ -374,6 +383,8 @@ module tb;
     int applied;
     real gain;
     int symbols[Par];
+    int between;
+    between = (int'(ctrl.detect_level) + int'(ctrl.loss_level)) / 2;
     applied = (code_history.size() > AfeDelay) ? code_history[code_history.size()-1-AfeDelay] : 0;
     gain = vga_gain(applied);
     for (int k = 0; k < Par; k++) symbols[k] = 2 * (k % 4) - 3;
@@ -395,6 +406,9 @@ module tb;
       level = level * base_level * gain;
       if (symbol_mode != 2) level += noise * (real'($urandom_range(200)) / 100.0 - 1.0);
       word.sample[k] = 8'(clamp_sample(level));
+      // Modes 4 and 5 still draw the noise, so the later sections keep their streams
+      if (symbol_mode == 4) word.sample[k] = 8'((k % 2 != 0) ? -between : between);
+      if (symbol_mode == 5) word.sample[k] = 8'd0;
       if (k < forced_clips) word.sample[k] = 8'sd127;
     end
     return word;
@@ -514,6 +528,11 @@ module tb;
   int silent_start = -1;
   int detect_edge = -1;
   int return_start = -1;
+  int pattern_start = -1;
+  int pattern_high = 0;  // high words driven since the last low word
+  int pattern_expected = -1;
+  int pattern_detect_edge = -1;
+  bit pattern_sd_low = 0;
   int last_vga = 0;
   int lossy_first_hold = -1;
   int lossy_late_moves = 0;
@@ -572,6 +591,9 @@ module tb;
         loss_edge = cycle;
       if (cycle >= InnerEnd && return_start >= 0 && detect_edge < 0 && stat.signal_detect)
         detect_edge = cycle;
+      if (cycle == InnerEnd + PatternAt) pattern_sd_low = !stat.signal_detect;
+      if (pattern_start >= 0 && pattern_detect_edge < 0 && stat.signal_detect)
+        pattern_detect_edge = cycle;
       if (cycle >= DetectEnd + 200) begin
         if (!stat.signal_detect) sd_dropped_in_lossy = 1;
         if (lossy_first_hold < 0 && stat.clip_hold) lossy_first_hold = cycle;
@@ -677,6 +699,18 @@ module tb;
         if (cycle == InnerEnd + 4000) begin
           symbol_mode  = 0;
           return_start = cycle;
+        end
+        if (cycle == InnerEnd + QuietAt) symbol_mode = 5;
+        if (cycle == InnerEnd + PatternAt) pattern_start = cycle;
+        if (pattern_start >= 0 && cycle < pattern_start + PatternWords) begin
+          int index;
+          index = cycle - pattern_start;
+          symbol_mode = (index == PatternRestart) ? 5 : (index % 3 == 2) ? 4 : 0;
+          if (symbol_mode == 5) pattern_high = 0;
+          if (symbol_mode == 0) pattern_high++;
+          if (symbol_mode == 0 && pattern_high == int'(ctrl.detect_time)) pattern_expected = cycle + 10;
+        end else if (pattern_start >= 0) begin
+          symbol_mode = 0;
         end
         run = 1'b0;
         adc = front_end_word();
@@ -790,6 +824,12 @@ module tb;
       $error("signal detect seen after edge %0d, expected %0d", detect_edge,
              return_start + 10 + 299);
     end
+    // A word between the levels keeps the high run and a low word restarts it
+    if (!pattern_sd_low || pattern_expected < 0 || pattern_detect_edge != pattern_expected) begin
+      errors++;
+      $error("return between the levels: signal detect low before %0d, seen after edge %0d, expected %0d",
+             pattern_sd_low, pattern_detect_edge, pattern_expected);
+    end
 
     // At base level 4 the clipping starts near code 47 and the target needs
     // code 66, so the loop must hold just below the clipping code.
@@ -852,6 +892,8 @@ module tb;
              loop_steps_up, clip_steps_down, clip_recovered_at);
     $display("  inner level: %0d code moves held, %0d free; loss after %0d silent edges",
              inner_code_moves_held, inner_code_moves_free, loss_edge - silent_start);
+    $display("  return between the levels: signal detect %0d edges after its start",
+             pattern_detect_edge - pattern_start);
     $display(
         "  lossy line: code %0d, clip hold from cycle %0d, %0d steps up blocked, %0d moves in the last 30 windows; overshoot: %0d steps down to code %0d; weaker line: code %0d",
         lossy_code, lossy_first_hold, hold_blocks, lossy_late_moves, overshoot_steps_down,
