@@ -172,16 +172,36 @@ Signal detect
 
    high_word = A >= detect_level * P
    low_word  = A <  loss_level * P
-   high_run' = high_word ? min(high_run + 1, 65535)  : 0
+   high_run' = high_word ? min(high_run + 1, 65535)  : low_word ? 0 : high_run
    low_run'  = low_word  ? min(low_run + 1, 131071)  : 0
    loss      = low_word and low_run' > max(loss_time, 2048)
    detect    = high_word and high_run' >= detect_time          0 acts as 1
    sd'       = loss ? 0 : detect ? 1 : sd
 
-A word between the levels breaks both runs, and loss wins on a word that meets
-both. The fixed bound of 2,048 keeps a 2,000-word run of one inner level from
-dropping signal detect whatever the registers hold. Signal detect does not
-depend on ``hold_i``, ``run_i`` or ``enable``.
+The levels form a hysteresis. A word between them leaves the high run as it
+is and breaks the low run, so signal detect needs ``detect_time`` words at or
+above the detect level with no word below the loss level among them, and loss
+needs a run of words below the loss level alone. Loss wins on a word that
+meets both. The fixed bound of 2,048 keeps a 2,000-word run of one inner level
+from dropping signal detect whatever the registers hold. Signal detect does
+not depend on ``hold_i``, ``run_i`` or ``enable``.
+
+The high run is held rather than broken because a weak line gives words
+between the levels in normal operation. Before the clock recovery runs the
+sampling phase moves through the UI at up to 200 ppm, and near the eye's edge
+the word mean of the flat line with the 45 GHz limit at a unit symbol of
+12 LSB falls below the reset detect level, for about a tenth of the words at
+P = 128. At P = 8 a word of inner levels alone has a mean of 12 LSB on the
+same line. Under a rule that broke the run on such
+words the run never reached the reset detect time of 256.
+
+Gaussian noise with a mean magnitude of 12 LSB, 4 below the reset detect
+level, never asserts signal detect (100,000 words at P = 8 and 20,000 at
+P = 128 in the model tests). Noise within about 2 LSB of the detect level is
+a different matter at P = 128. Its word mean rarely reaches the level, but it
+never falls below the loss level either, so the run grows slowly and can
+complete after some thousand words. The effective detect level for a steady
+input is therefore up to about 2 LSB below the field.
 
 Reset
 -----
@@ -217,6 +237,9 @@ model that applies the code after three words at 0.25 dB a step:
   without it (the code moves),
 - silence with a loss time of 100 (loss exactly on the 2,049th word) and the
   signal's return (detect exactly at the detect time),
+- a second loss and a return in which every third word lies between the
+  levels and the 61st word is below the loss level (detect exactly with the
+  high word that completes the detect time after that word),
 - a 22 dB lossy line where clipping starts near code 47: no step up after the
   first window over the limit, end at code 42 to 50 with the hold set, at most
   one move and settled on 80% of the edges of the last 30 windows,

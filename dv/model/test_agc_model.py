@@ -390,6 +390,20 @@ def test_signal_detect_between_words_alone_never_detect():
     assert bench.agc.signal_detect == 0 and bench.agc.high_run == 0 and bench.agc.low_run == 0
 
 
+def test_signal_detect_rejects_noise_below_the_level():
+    # Gaussian noise with a mean magnitude of 12 LSB, 4 below the detect level
+    rng = np.random.default_rng(3)
+    sigma = 12 / np.sqrt(2 / np.pi)
+    for name, words in (("NRX_CFG_LL_P8", 100000), ("NRX_CFG_LR", 20000)):
+        cfg = m.CONFIGS[name]
+        agc = a.Agc(cfg)
+        ctrl = a.AgcCtrl()
+        noise = np.clip(np.floor(rng.normal(0, sigma, (words, cfg.par)) + 0.5), -128, 127)
+        for samples in noise.astype(np.int64):
+            agc.edge(True, samples, ctrl, 0, 0)
+            assert agc.signal_detect == 0
+
+
 def test_hold_leaves_words_out_of_the_window():
     bench = Bench(window=1, target=64)
     bench.edge(word(64))
