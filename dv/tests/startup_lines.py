@@ -69,9 +69,8 @@ BOUNDS = {"data_bound": 40000, "lock_bound": 20000, "freq_tol_ppm": 1.0, "hold_w
 # each build takes two of the four phases of a line and offset. At P = 8 the
 # 50 ppm grid register is 800 ppm apart and the loop's gain a word is a
 # sixteenth, so only a line at 0 ppm keeps the note's scaling there. The
-# lossy lines stay at P = 128: 22 and 30 dB need the 24-tap presets, and at
-# P = 8 the words of the 12 dB line fall below the reset detect level from two
-# of the four start phases.
+# lossy lines stay at P = 128, because 22 and 30 dB need the 24-tap presets.
+# The 12 dB line runs at P = 8 in the CI list.
 OFFSETS = (-200, 0, 200)
 PHASES = (0, 4, 8, 12)
 BUILDS = {128: ("lr", "ll"), 8: ("lr_p8", "ll_p8")}
@@ -97,18 +96,6 @@ MATRIX = (
 # phase. At P = 8 the start phase does not change the run.
 XFAIL = {}
 for _phase in PHASES:
-    for _build in ("lr_p8", "ll_p8"):
-        XFAIL[("flat_bw45_12lsb", _build, 0, _phase)] = (
-            "signal detect never rises at VGA code 0 (agc.AMPLITUDE 24.48 LSB), because the reset "
-            "detect level is sized for words of 128 samples, and DETECT ends at its timeout: FAIL at "
-            "edge 16,403, seq.STATUS 07f01118")
-    for _ppm in (-200, 200):
-        XFAIL[("flat_bw45_12lsb", ("lr", "ll")[PHASES.index(_phase) % 2], _ppm, _phase)] = (
-            "signal detect never rises at VGA code 0 (agc.AMPLITUDE 20.2 to 21.7 LSB): with the "
-            "sampling phase moving through the UI, a tenth of the words fall below the reset detect "
-            "level of 16 LSB and the longest run of words above it is 39 of the 256 the detect time "
-            "asks for (long-reach, -200 ppm, phase 0), so DETECT ends at its timeout: FAIL 16,388 "
-            "words after the enable, seq.STATUS 07f01118")
     XFAIL[("flat_bw45_19lsb", "ll_p8", 0, _phase)] = (
         "data mode after 16,926 words with no symbol error, but the mean of cdr.FREQ over data mode "
         "is -1.119 ppm against the bound of 1 ppm: the search locks at -99.9 ppm and at P = 8 the "
