@@ -635,3 +635,17 @@ RTL before it.
      - In data mode the gain loop also steps the code down on a window above
        the amplitude band, and still never up (gain loop notes).
      - ``top_seq_agc_settle_*_loss22`` (slow), ``agc_unit``
+   * - On the flat line with the 45 GHz limit at a unit symbol of 12 LSB,
+       signal detect never rises at +-200 ppm, nor at any offset at P = 8,
+       and the 22 dB line at P = 8 never raises it either. Every word below
+       the detect level restarts the count, and with the sampling phase
+       moving through the UI before the clock recovery runs, or with words of
+       8 samples, the count never reaches the detect time of 256.
+     - high
+     - A word between the loss and the detect level holds the count, and only
+       a word below the loss level restarts it (gain loop notes, Signal
+       detect).
+     - ``agc_unit``, ``make test-model``,
+       ``top_seq_enable_only_lr_p8_loss22_p200``,
+       ``top_startup_enable_only_*_flat_bw45_12lsb_*`` (slow), start-up
+       model lines of the 12 LSB line

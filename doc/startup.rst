@@ -375,7 +375,8 @@ Sequencer
      - Ends
    * - Detect
      - nothing
-     - 256 words
+     - signal detect: 256 words with a mean magnitude of at least 16 LSB and
+       none below 8 LSB among them, words between the levels held
    * - Gain
      - VGA (window of 64 words, target 28, clip limit 16), sub-ADC offset
        and gain loops
@@ -427,10 +428,12 @@ preset step on, that start walked down to code 6 before the search and
 failed, and the start at +200 ppm from 0.5 UI locked only after 26,636
 words. With the band from data mode on, all 24 starts of the 12 and 19 LSB
 lines reach data mode, and the 12 LSB starts end at codes 5 and 6. The start
-at 0 ppm from 0.5 UI fails in data mode. Its code walks down from 19 faster
-than the gain group follows, the lane slips 927 times with 7 tracking kicks,
-its code runs 12.3 ppm off the line, and the MLSE makes 75 errors in 229,152
-symbols. We have no fix for it yet. The RTL lines of the 12 LSB line at
+at 0 ppm from 0.5 UI fails. Its sampling phase sits near the eye's edge, so
+signal detect rises only after 535 words, the gain step ends at code 19, the
+scan chooses preset 1 and the search fails at its timeout, 23,372 words
+after the enable. While the model waited a fixed 256 words in ``DETECT``,
+the same start kept preset 0 and failed in data mode, its code walking down
+from 19 faster than the gain group followed. We have no fix for it yet. The RTL lines of the 12 LSB line at
 0 ppm end the gain step at code 5 and pass.
 Its gain step ends on the
 first decided window that asks for no step the code can take, not on four
@@ -518,7 +521,11 @@ The flat line with the 45 GHz limit is also run at unit symbols of 19 and
 12 LSB (``flat_bw45_19lsb`` and ``flat_bw45_12lsb``), which leave the gain
 step at a mean magnitude of 33 LSB at code 0 and of about 28 LSB at code 10.
 The step rows put a 0.45 UI step into the line 1,024 words into data mode,
-so that tracking starts that far off the eye centre.
+so that tracking starts that far off the eye centre. The model decides signal
+detect on the raw words with the gain loop's rule (gain loop notes, Signal
+detect), and ``DETECT`` ends on it one word later, as in the lane, or fails
+after 16,384 words. ``--detect-rule break`` runs the rule before the
+hysteresis, in which every word below the detect level restarts the count.
 
 The figures below are of the run on the committed model. The line is the
 case's channel at 30 dB SNR, and the errors are counted from 26 words after
@@ -620,8 +627,8 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45_12lsb
      - -200
      - 4 of 4
-     - 8,332 to 9,548
-     - 10,380 to 11,276
+     - 9,228 to 11,724
+     - 10,508 to 13,772
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -629,21 +636,21 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45_12lsb
      - +0
      - 3 of 4
-     - 6,540 to 12,556
-     - 7,564 to 13,580
-     - 75 / 1,309,440
-     - 927, 7
+     - 6,540 to 6,796, never from 0.5 UI
+     - 7,564 to 7,820, never from 0.5 UI
+     - 0 / 1,080,288
+     - 0, 0
      - 0
-     - 12.29
+     - 0.02
    * - flat_bw45_12lsb
      - +200
      - 4 of 4
-     - 11,148 to 17,025
-     - 12,172 to 18,049
+     - 10,892 to 18,188
+     - 11,916 to 20,236
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.04
+     - 0.03
    * - loss12
      - -200
      - 4 of 4
@@ -782,21 +789,31 @@ data mode with the first and last sub-block of every 256 words left out.
 
 The table is of the model before the retry kick and the band step of the
 gain loop were merged, except the rows of the 19 and 12 LSB lines, which are
-of the committed model. On the committed model we ran the 84 starts of the
-flat line with the 45 GHz limit at its three amplitudes, the 12, 22 and 30 dB
-lines and the mismatch line again. 83 of them pass the whole rule, with no
-MLSE error and the code within 0.1 ppm of the line, the phase lock within
-17,025 words and data mode within 18,049 words, and no sample clipped in data
-mode. The one failure is the 12 LSB start at 0 ppm from 0.5 UI (see ADC
-range). The lock and data-mode words of the earlier lines moved by up to
-5,376 words against the model with the band step from the preset step on,
-because the VGA code no longer steps down between the preset step and data
-mode. The ideal flat line never reaches the phase
-lock, and the three step rows fail (see below), both in the run of the table
-and on the model before the band step moved to data mode. The starts,
-mismatch and step rows (``--only start,mismatch,step`` of the matrix script)
-took 493 s on two processes of the shared machine, and one start took 9 s
-(median) of wall time there.
+of the committed model. On it we ran the starts, mismatch and step rows
+(``--only start,mismatch,step`` of the matrix script). 83 of the 84 starts of
+the flat line with the 45 GHz limit at its three amplitudes, the 12, 22 and
+30 dB lines and the mismatch line pass the whole rule, with no MLSE error and
+the code within 0.1 ppm of the line, the phase lock within 18,188 words and
+data mode within 20,236 words, and no sample clipped in data mode. The one
+failure is the 12 LSB start at 0 ppm from 0.5 UI (see ADC range).
+
+Signal detect ends ``DETECT`` after 256 words on every start of the flat
+line with the 45 GHz limit at 32 and 19 LSB, so those runs are those of the
+model that waited a fixed 256 words, and the 19 LSB rows came out the same.
+The 22 and 30 dB lines and the mismatch line detect after 256 to 261 words,
+because up to 5 of their first words lie between the levels, and the 12 LSB
+line at +-200 ppm after 282 to 295 words. Under the rule before the
+hysteresis (``--detect-rule break``) the 8 starts of the 12 LSB line at
++-200 ppm and its start at 0 ppm from 0.5 UI never raise signal detect and
+fail in ``DETECT`` after 16,384 words, as the RTL lines did, while its other
+three starts at 0 ppm pass with the figures above (``--only start --lines
+flat_bw45_12lsb --detect-rule break``, 732 s).
+
+The ideal flat line never reaches the phase lock. The 12 and 22 dB step rows
+fail, and the 30 dB step row passes the rule with 1,156 of its words counted
+as slips, so it shows no more than its earlier failure (see What fails). The
+starts, mismatch and step rows took 2,399 s on two processes of the shared
+machine, and one start took 52 s (median) of wall time there.
 
 The earlier lines load the table's main cursor of their chosen preset,
 because their amplitude lies within the band of an eighth. Their figures are

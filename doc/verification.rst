@@ -154,7 +154,9 @@ P = 8 and one start phase of each build for the 45 GHz flat, 12, 22 and
 window mean, and five of them again with the floor, which reached data mode
 after the same number of words. These runs were made before the preset scale
 was merged with the retry kick, the bank timer and the data-mode band rule of
-the gain loop, and were not repeated on the merged RTL:
+the gain loop, and were not repeated on the merged RTL. The exception is the
+12 LSB line, whose 20 lines we ran on the RTL with the signal detect
+hysteresis (gain loop notes, Signal detect):
 
 =================================  ==============  ======================  ===========================================
 Channel                            Offset          Data mode after         Result
@@ -164,10 +166,10 @@ Channel                            Offset          Data mode after         Resul
                                                                            frequency within 0.04 ppm, main cursor 164
                                                                            or 165
 45 GHz flat, 12 LSB, P = 128       0               16,030 to 16,798        all 4 pass, VGA code 5, main cursor 226
-45 GHz flat, 12 LSB, P = 128       +200, -200      none                    known failures, signal detect never rises
+45 GHz flat, 12 LSB, P = 128       +200, -200      19,038 to 26,590        all 8 pass, no symbol error, VGA code 6
 45 GHz flat, 19 LSB, P = 8         0               16,926 to 17,310        LR passes, LL misses the frequency bound
                                                                            (-1.119 ppm, known failure)
-45 GHz flat, 12 LSB, P = 8         0               none                    known failures, signal detect never rises
+45 GHz flat, 12 LSB, P = 8         0               19,422 to 20,190        both pass, no symbol error
 45 GHz flat, 32 LSB, P = 128       +200, -200      one start each build    both pass
 45 GHz flat, 32 LSB, P = 8         0               16,926 to 17,310        both builds miss the frequency bound
                                                                            (+2.185, -1.030 ppm), regressions
@@ -208,8 +210,8 @@ Test                                               Result
 ``top_startup_enable_only_lr_p8_loss12``           data mode after 16,842 words
 ``top_startup_enable_only_lr_p8_flat_bw45_19lsb``  data mode after 17,310 words, no symbol error
 ``top_seq_enable_only_ll_p8_adc``                  data mode after 16,542 words
-``top_seq_enable_only_lr_p8_loss22_p200``          known failure, the signal detect level is sized
-                                                   for P = 128
+``top_seq_enable_only_lr_p8_loss22_p200``          data mode after 20,062 words, 2 symbol errors
+                                                   beside slips (signal detect hysteresis RTL)
 =================================================  ===============================================
 
 The frequency clamp and the reset search grid are set from ppm for the

@@ -197,7 +197,7 @@ words the run never reached the reset detect time of 256.
 
 Gaussian noise with a mean magnitude of 12 LSB, 4 below the reset detect
 level, never asserts signal detect (100,000 words at P = 8 and 20,000 at
-P = 128 in the model tests). Noise within about 2 LSB of the detect level is
+P = 128, ``make test-model``). Noise within about 2 LSB of the detect level is
 a different matter at P = 128. Its word mean rarely reaches the level, but it
 never falls below the loss level either, so the run grows slowly and can
 complete after some thousand words. The effective detect level for a steady

@@ -387,9 +387,6 @@ Known limits
   (``top_adapt_cold_*_flat``, detect time 64) ends that early, so preset 0
   is scored unscaled there, and the low-latency line then chooses preset 1.
   With the reset detect time the first window is in long before the scan.
-- The reset signal detect level is sized for P = 128. At P = 8 it is compared
-  with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
-  ``DETECT``.
 - The unattended start-up is specified only on the lines of the start-up
   note's matrix (Start-up scheme, Results). A line between two preset
   channels can fail. On a flat line with a first post-cursor echo of 12% of

@@ -141,14 +141,14 @@ presets and the sequencer's new steps, which were not rerun.
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
 | Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock. On the final RTL 6 lines passed again: the 45 GHz flat line at +200 ppm, the 12 dB line at -200 ppm, the 22 dB line at +200 ppm, the 30 dB line at 0 ppm and the 19 LSB line at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
-| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error; 12 LSB: the 4 starts at 0 ppm pass after 16,030 to 16,798 words, the 8 at +-200 ppm never raise signal detect (listed); run on the preset scale's RTL before the merge, and of them the two 12 LSB lines at 0 ppm from 0.5 and 0.25 UI again on the final RTL, which pass after 16,798 and 16,030 words | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
-| The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line and the sub-ADC mismatch line pass; the 22 dB long-reach line fails in signal detect | `make test TESTS='top_seq_enable_only_* top_startup_enable_only_*'` |
+| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8 data mode after 19,422 (LL) and 20,190 (LR) words, frequency mean -0.146 and +0.452 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
+| The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
 | Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
 | Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | pass: relock 4,106 edges after the silence starts, data mode again after 23,880 and 24,782 words | `top_startup_loss_*` (slow) |
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
-| Floating-point start-up model, 99 starts | data mode | on the committed model 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in data mode (listed); the ideal flat line and the three phase-step rows fail (run before the last change) | `make startup-model` |
+| Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
 | Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 0.64 (LL), 1.23 (LR); 1.33 and 1.16 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
 | Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, worst 8,576 words, on the retry kick's RTL | `top_cdr_acquire_*` (slow) |
@@ -223,15 +223,10 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   at 30, 31 and 33 LSB missed in 2 of 6 runs (up to 1.48 ppm). With the
   scale they end at +2.19 and -1.03 ppm, because the scan's scaled presets
   change the first edges of the search. They are regressions not yet fixed.
-  The low-latency 19 LSB line fails the same way (xfail), and the 12 LSB
-  lines at P = 8 never raise signal detect (xfail).
+  The low-latency 19 LSB line fails the same way (xfail).
 - Unattended start-ups take 17,824 to 27,040 words to data mode at the top
   (P = 128), within the 40,000-word bound but above the floating-point
   model's 14,338.
-- `top_seq_enable_only_lr_p8_loss22_p200` fails in signal detect, because the
-  reset detect level is sized for words of 128 samples. At P = 8 the search
-  runs at 1/16 of the design loop gain, and the lock limit and phase
-  threshold keep their P = 128 values.
 - A run of one level over the preset scan leaves every window unscored and
   keeps preset 0 (`top_seq_one_level_scan_lr_p8_loss22`), and a run of the
   outer level in the gain step moves the VGA code
@@ -278,12 +273,16 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   wide fan-out by 100 ps or more between runs, so the long-reach build's
   +4.6 ps is a thin margin.
 - In the floating-point start-up model the 12 LSB flat line started at 0 ppm
-  from 0.5 UI ends the gain step at VGA code 19, a code set at a phase off
-  the eye centre, and in data mode the band step walks it down faster than
-  the gain group follows: the lane slips 927 times with 7 tracking kicks and
-  the MLSE makes 75 errors in 229,152 symbols. The RTL lines of that line at
-  0 ppm end the gain step at code 5 and pass. Without the band step the model
-  passes this start, and the overshoot check fails.
+  from 0.5 UI samples near the eye's edge. Signal detect rises after 535
+  words, the gain step ends at VGA code 19, the scan chooses preset 1 and the
+  search fails at its timeout. While the model waited a fixed 256 words for
+  signal detect, the same start failed in data mode instead, where the band
+  step walked the code down faster than the gain group followed. The RTL
+  lines of that line at 0 ppm end the gain step at code 5 and pass.
+- Signal detect holds its high run over words between the loss and the
+  detect level, so steady noise whose word mean lies within about 2 LSB
+  below the detect level can assert it after some thousand words at
+  P = 128. Noise 4 LSB below it never did (`make test-model`).
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
 - Jitter of 0.1 UI pp at 20 MHz misses the target at the jitter-free pre-FEC
@@ -307,11 +306,8 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   search's grid point and with a dwell of at least 32 words. Against a line
   25 ppm off that point it is up to 0.10 UI off (P = 128), and a dwell below
   32 words cuts it short.
-- The unattended start-up on the 12 LSB flat line (mean 24 LSB at VGA code 0)
-  at +-200 ppm, and on every 12 LSB line at P = 8, never raises signal detect
-  at the reset detect level, before the scale matters (xfail). The 19 LSB line
-  at P = 8 in the low-latency build reaches data mode but misses the
-  frequency bound (-1.119 ppm, xfail).
+- The 19 LSB line at P = 8 in the low-latency build reaches data mode but
+  misses the frequency bound (-1.119 ppm, xfail).
 - When the eye centre sits at code 0 every wrap is a slip, because the code
   dithers across the wrap.
 - Counter and sum saturation are tested only by preloading, because 2^32
