@@ -192,8 +192,8 @@ sampling phase moves through the UI at up to 200 ppm, and near the eye's edge
 the word mean of the flat line with the 45 GHz limit at a unit symbol of
 12 LSB falls below the reset detect level, for about a tenth of the words at
 P = 128. At P = 8 a word of inner levels alone has a mean of 12 LSB on the
-same line. Under a rule that broke the run on such
-words the run never reached the reset detect time of 256.
+same line. Under a rule that broke the run on such words the run never
+reached the reset detect time of 256.
 
 Gaussian noise with a mean magnitude of 12 LSB, 4 below the reset detect
 level, never asserts signal detect (100,000 words at P = 8 and 20,000 at
