@@ -120,6 +120,26 @@ def test_low_flat_line_reaches_data_mode():
     assert result.mlse_errors == 0 and result.errors == 0
 
 
+def test_detect_run_holds_between_the_levels():
+    means = [20.0, 12.0, 20.0, 7.0, 20.0, 12.0, 20.0]
+    for rule, runs in (("hold", [1, 1, 2, 0, 1, 1, 2]), ("break", [1, 0, 1, 0, 1, 0, 1])):
+        run, seen = 0, []
+        for mean in means:
+            run, _ = model.detect_run(run, mean, rule)
+            seen.append(run)
+        assert seen == runs, (rule, seen)
+
+
+def test_weak_flat_line_detects_with_a_drifting_phase():
+    # the 12 LSB line at +200 ppm before the clock recovery runs
+    line = model.LINES["flat_bw45_12lsb"]
+    words = {}
+    for rule in ("hold", "break"):
+        options = model.Options(ppm=200.0, start_phase=0.0, seed=1, words=800, detect_rule=rule)
+        words[rule] = model.StartupModel(line, options).run().detect_word
+    assert 256 <= words["hold"] < 400 and words["break"] == -1, words
+
+
 def test_loss30_start_error_free_without_clipping():
     ppm = -200.0
     options = model.Options(ppm=ppm, start_phase=0.25, seed=3, data_words=2048,
