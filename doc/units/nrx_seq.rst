@@ -412,9 +412,6 @@ Known limits
   amplitude. A window mean of exactly 0 also reads as no window, so a line
   that detects at a detect level of 0 and leaves a mean of 0 holds the gain
   step to its timeout.
-- The reset signal detect level is sized for P = 128. At P = 8 it is compared
-  with 8-sample words, so the enable-only 22 dB line at P = 8 fails in
-  ``DETECT``.
 - The unattended start-up is specified only on the lines of the start-up
   note's matrix (Start-up scheme, Results). A line between two preset
   channels can fail. On a flat line with a first post-cursor echo of 12% of
