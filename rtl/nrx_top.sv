@@ -65,6 +65,22 @@ module nrx_top
 
   assign dp_rst_n = dp_rst_q & rst_sync_n;
 
+  // The engine decodes its run enables from a copy of its own, because the
+  // shared datapath reset has thousands of loads and its delay left the
+  // settle counts short of the cycle. The copy is cleared by the synchronized
+  // reset, which holds every register of the engine too, so it equals
+  // dp_rst_n on every edge and needs no AND. Keep it, or synthesis merges it
+  // back into dp_rst_q.
+  (* keep *)logic adapt_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      adapt_rst_q <= 1'b0;
+    end else begin
+      adapt_rst_q <= !dp_reset_req;
+    end
+  end
+
   // REGISTERS
   nrx_adcif_ctrl_t                   adcif_ctrl;
   nrx_adcif_stat_t                   adcif_stat;
@@ -281,7 +297,7 @@ module nrx_top
   ) u_adapt (
       .clk_i        (clk_i),
       .rst_ni       (rst_sync_n),
-      .dp_rst_ni    (dp_rst_n),
+      .dp_rst_ni    (adapt_rst_q),
       .x_i          (x_word),
       .y_i          (y_word),
       .dec_i        (tentative),
@@ -417,6 +433,9 @@ module nrx_top
 
   datapath_reset_release_a :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) rst_sync_n && !dp_reset_req |=> dp_rst_n);
+
+  adapt_reset_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) adapt_rst_q == dp_rst_n);
 `endif
 
 endmodule
