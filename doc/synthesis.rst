@@ -63,19 +63,29 @@ both build tops.
 ===========  =========================  =========  ==========  ========  ========  ==========================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
 ===========  =========================  =========  ==========  ========  ========  ==========================================================
-Long-reach   ``make synth-nrx_top_lr``  2,782,967  378,898     +4.6      +44.5     ``u_adc_if.u_offset.value_q`` to ``u_adc_if.copy_bias_q``
-Low-latency  ``make synth-nrx_top_ll``  698,001    98,136      -127.3    +105.9    ``u_rst_sync.sync_q`` to ``u_adapt.u_settle.flag_count_q``
+Long-reach   ``make synth-nrx_top_lr``  2,783,430  379,047     +64.4     +48.0     ``u_adapt.target_acc_q`` to ``u_adapt.target_acc_q``
+Low-latency  ``make synth-nrx_top_ll``  699,067    98,043      +36.1     +73.0     ``u_cdr.u_detector.rows8_q`` to ``u_cdr.u_filter.direct_q``
 ===========  =========================  =========  ==========  ========  ========  ==========================================================
 
-The low-latency build was run on the final RTL and misses by endpoint
-timing (Known issues). The long-reach build was run on the RTL before the
-gain loop's last change, which steps the VGA code down above the amplitude
-band only in data mode, and with the loop filter's fast and slow settings
-kept apart. Without them kept apart the long-reach build missed by 34.7 ps,
-from the sequencer's drive register to ``u_cdr.u_filter.direct_q``, because
-synthesis shared one shifter between both settings behind a select of their
-gains. With them ``direct_q`` has +61.7 ps. The worst path of the long-reach
-layout estimate runs from ``u_ffe.active_q`` to a slot's ``group_q``.
+Both builds were run on the final RTL (commit f3fac05) with eight threads.
+The long-reach run took 17 minutes and 9.6 GB of memory, and the
+low-latency run under 2 minutes and 3.0 GB. The worst paths of the layout
+estimate run from ``u_ffe.active_q`` to a slot's ``group_q`` (low-latency)
+and to ``apb_rsp_o`` (long-reach).
+
+The adaptation engine decodes its run, load and apply enables from a copy of
+the datapath reset register of its own, which synthesis is told to keep. The
+shared datapath reset drives thousands of loads before any buffer, and
+decoded from it the settle flag counts (``u_adapt.u_settle.flag_count_q``)
+missed the cycle in the low-latency build. With the copy they have
++772.8 ps there and +1047.6 ps in the long-reach build. The copy is cleared
+by the synchronized reset, so it equals the lane's datapath reset on every
+edge, and an assertion of the top checks this in simulation.
+
+The loop filter's fast and slow settings are also kept apart, because
+synthesis otherwise shares one shifter between them behind a select of
+their gains, and ``u_cdr.u_filter.direct_q`` then missed in the long-reach
+build.
 
 ==================  ===================================  ========  ========
 Unit                Make target                          Endpoint  Estimate
@@ -120,10 +130,11 @@ Configuration      Cells    Endpoint  Estimate  Reset check and link test
 ``NRX_CFG_LL_P4``  49,891   +17.2     +111.5    pass
 =================  =======  ========  ========  =========================
 
-All three configurations were run on the RTL before the final two changes (the
-gain loop's data-mode band rule and the loop filter's kept settings). Before
-the start-up redesign, two faults planted in copies of the netlist were both
-caught. The same reset check runs on the RTL in CI (``top_reset_known_*``).
+All three configurations were run on the RTL before the final three changes
+(the gain loop's data-mode band rule, the loop filter's kept settings and the
+engine's copy of the datapath reset). Before the start-up redesign, two faults
+planted in copies of the netlist were both caught. The same reset check runs
+on the RTL in CI (``top_reset_known_*``).
 
 Layout
 ------
@@ -150,36 +161,33 @@ Layout             Corner  Nets routed         DRC  Setup   Hold
 ``nrx_layout_ll``  fast                             +696.9  +7.5
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from the RTL before the final two changes (the gain
-loop's data-mode band rule and the loop filter's kept settings), from netlists
-of 141,643 (``nrx_layout_lr``) and 49,891 cells (``nrx_layout_ll``), in 10
-minutes for both on two cores. Neither run is part of CI.
+Both layouts reached GDS from the RTL before the final three changes (the gain
+loop's data-mode band rule, the loop filter's kept settings and the engine's
+copy of the datapath reset), from netlists of 141,643 (``nrx_layout_lr``) and
+49,891 cells (``nrx_layout_ll``), in 10 minutes for both on two cores. Neither
+run is part of CI.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on the RTL before the final two changes (the gain loop's data-mode band
-rule and the loop filter's kept settings), in ``make pnr`` and again on their
-own. The check of clock and reset nets for glitches is turned off, because the
-last stage of the reset synchronizer has no partner of its own with the
-registers free in the routed netlist.
+passed on the RTL before the final three changes (the gain loop's data-mode
+band rule, the loop filter's kept settings and the engine's copy of the
+datapath reset), in ``make pnr`` and again on their own. The check of clock
+and reset nets for glitches is turned off, because the last stage of the reset
+synchronizer has no partner of its own with the registers free in the routed
+netlist.
 
 Known issues
 ------------
 
-- The low-latency build misses by 127.3 ps by endpoint timing on the final
-  RTL, from the reset synchronizer's last stage to the engine's settle flag
-  counts (``u_adapt.u_settle.flag_count_q``, 42 endpoints). The datapath
-  reset drives 6,486 loads there before any buffer and reaches the counts'
-  clears through the engine's run, load and apply enables. The layout
-  estimate, which takes wide nets as buffered, meets with +105.9 ps. The
-  same stage had +391.0 ps before the final two changes, so the miss follows
-  how synthesis shapes the reset net. It is not mended.
-- The long-reach build was not run on the final RTL, because its run was
-  stopped to leave the shared machine's memory to the CI run. The layouts,
-  their proofs and the gate-level runs were run before the final two
-  changes.
+- The layouts, their equivalence proofs and the gate-level runs were made
+  before the final three changes. The engine's reset copy adds a second
+  register of the same function beside the datapath reset register, and no
+  routed netlist with it has been checked against the RTL.
+- The low-latency build meets by 36.1 ps at ``u_cdr.u_filter.direct_q``,
+  and several stages of both builds have less than 100 ps, which is within
+  the movement between runs noted below.
 - The FFE alone misses by endpoint timing (-428.6 ps), from a sample copy to
   a slot's ``group_q``. The same RTL meets in both builds (FFE notes, Known
   limits).

@@ -129,9 +129,13 @@ make startup-model         # the floating-point start-up model, 99 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
-The CI lines and the proofs in CI ran on the final RTL. Synthesis, layout,
-equivalence, the gate-level runs and the slow lines ran on the RTL named in
-each row. "Before the
+The CI lines and the proofs in CI ran on the final RTL, except its last
+change (commit f3fac05), which gives the adaptation engine its own copy of the
+datapath reset register in the lane's top. On that commit lint, `make elab`,
+both synthesis builds, the engine's unit tests, the top latency and bank-cut
+lines, the CI proof tasks that read the top, the engine or the sequencer, and
+the CI mutant rows were run again. Layout, equivalence, the gate-level runs
+and the slow lines ran on the RTL named in each row. "Before the
 start-up redesign" marks figures of the RTL before the regulated scale, the
 presets and the sequencer's new steps, which were not rerun.
 
@@ -162,10 +166,10 @@ presets and the sequencer's new steps, which were not rerun.
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | missed on the final RTL: low-latency -127.3 ps by endpoint timing (layout estimate +105.9 ps), listed; one change before (without the gain loop's band input and the loop filter's keep) it met by +111.3 ps (estimate +0.7 ps); long-reach +4.6 ps (estimate +44.5 ps) on the RTL without the band input, not run on the final RTL; every unit alone meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
-| Gate level, proof configurations | reset check and link test pass on the netlist | all three configurations pass both tests, on the RTL before the band input and the loop filter's keep | `make gate CFG=...` |
-| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on the RTL before the band input and the loop filter's keep: LR P = 8 170,248 nets routed, 0 DRC, setup +189.8 / +565.4 ps, hold +33.5 / +5.4 ps (slow / fast); LL P = 4 58,679 nets, 0 DRC, setup +336.3 / +696.9 ps, hold +38.9 / +7.5 ps; both to GDS | `make pnr` |
-| Routed netlist against the RTL | equivalent | both builds proved on the RTL before the band input and the loop filter's keep, with the clock and reset glitch check off | `make pnr-equiv` |
+| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on the final RTL (commit f3fac05): long-reach +64.4 ps by endpoint timing (layout estimate +48.0 ps), low-latency +36.1 ps (estimate +73.0 ps); every unit alone meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | all three configurations pass both tests, on the RTL before the band input, the loop filter's keep and the engine's reset copy | `make gate CFG=...` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on the RTL before the band input, the loop filter's keep and the engine's reset copy: LR P = 8 170,248 nets routed, 0 DRC, setup +189.8 / +565.4 ps, hold +33.5 / +5.4 ps (slow / fast); LL P = 4 58,679 nets, 0 DRC, setup +336.3 / +696.9 ps, hold +38.9 / +7.5 ps; both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both builds proved on the RTL before the band input, the loop filter's keep and the engine's reset copy, with the clock and reset glitch check off | `make pnr-equiv` |
 | Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,088 of 3,094), 99.1% of branches (3,535 of 3,566), 70 of 71 cover points (the miss listed with its reason), on the final RTL; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
 | CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone of the final RTL with an empty HOME: lint 13 runs, 277 tests passed with 8 known failures, 35 mutant rows (32 killed, 3 equivalent), elab, 82 proof tasks passed, in 24.5 minutes; its coverage half lost one Verilator build to the machine running out of memory beside a synthesis run, and `make coverage` run again alone in that clone passed (224 runs) | `.ci/run` (`make ci`) |
 
@@ -263,20 +267,13 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   that uses the four levels unevenly never settles.
 - A bank burst that follows a cut burst rewrites every tap, so it overwrites
   a shadow value that software wrote without a swap for a frozen group's tap.
-- On the final RTL the low-latency build misses the clock by 127.3 ps by
-  endpoint timing (layout estimate +105.9 ps) at 42 endpoints, the settle
-  flag counts of the engine (`u_adapt.u_settle.flag_count_q`). Their clears
-  and enables decode the datapath reset register, which drives 6,486 loads
-  unbuffered before placement. The same stage had +391.0 ps in the run one
-  change before, and neither change touches it. It is not fixed in this
-  release. The long-reach build was not synthesized on the final RTL.
 - With the clock uncertainty the FFE synthesized alone misses by 428.6 ps by
   endpoint timing (layout estimate +5.5 ps), because synthesis shares one
   carry chain of each sample among every product that reads it, and the MLSE
   alone by 11.1 ps (estimate +8.0 ps, `alpha_q` to `forward_q` of a window).
   Both stages meet in the builds. Synthesis moves the slack of a stage with
-  wide fan-out by 100 ps or more between runs, so the long-reach build's
-  +4.6 ps is a thin margin.
+  wide fan-out by 100 ps or more between runs, so the low-latency build's
+  +36.1 ps (`u_cdr.u_filter.direct_q`) is a thin margin.
 - In the floating-point start-up model the 12 LSB flat line started at 0 ppm
   from 0.5 UI ends the gain step at VGA code 19, a code set at a phase off
   the eye centre, and in data mode the band step walks it down faster than
@@ -322,7 +319,9 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - Not run on the final RTL: the slow lines, which ran on the RTL their rows
   name (the acquisition, jitter and false-null lines on the retry kick's RTL,
   the new flat lines on the preset scale's RTL, the overshoot lines on the
-  final RTL), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
+  final RTL), the gate-level runs, the layouts and their equivalence proofs
+  (before the band input, the loop filter's keep and the engine's reset
+  copy), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
   the lines of the enable-only matrix that the verification notes (Unattended
   start-up) do not list as run.
 - Not run: the layout of the P = 128 builds, which are far past what the
