@@ -129,13 +129,13 @@ make startup-model         # the floating-point start-up model, 99 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
-The CI lines and the proofs in CI ran on the final RTL, except its last
-change (commit f3fac05), which gives the adaptation engine its own copy of the
-datapath reset register in the lane's top. On that commit lint, `make elab`,
-both synthesis builds, the engine's unit tests, the top latency and bank-cut
-lines, the CI proof tasks that read the top, the engine or the sequencer, and
-the CI mutant rows were run again. Layout, equivalence, the gate-level runs
-and the slow lines ran on the RTL named in each row. "Before the
+The CI lines, the CI mutant rows, lint, `make elab` and synthesis ran on the
+final RTL (commit f3fac05). The proofs in CI, the coverage and the CI run on a
+clean clone ran one change earlier, before the adaptation engine got its own
+copy of the datapath reset register in the lane's top. Of the proofs in CI,
+the tasks that read the top, the engine or the sequencer were run again on the
+final RTL. Layout, equivalence, the gate-level runs and the slow lines ran on
+the RTL named in each row. "Before the
 start-up redesign" marks figures of the RTL before the regulated scale, the
 presets and the sequencer's new steps, which were not rerun.
 
@@ -144,8 +144,8 @@ presets and the sequencer's new steps, which were not rerun.
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock. On the final RTL 6 lines passed again: the 45 GHz flat line at +200 ppm, the 12 dB line at -200 ppm, the 22 dB line at +200 ppm, the 30 dB line at 0 ppm and the 19 LSB line at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
-| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error; 12 LSB: the 4 starts at 0 ppm pass after 16,030 to 16,798 words, the 8 at +-200 ppm never raise signal detect (listed); run on the preset scale's RTL before the merge, and of them the two 12 LSB lines at 0 ppm from 0.5 and 0.25 UI again on the final RTL, which pass after 16,798 and 16,030 words | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock. On the RTL before the engine's reset copy 6 lines passed again: the 45 GHz flat line at +200 ppm, the 12 dB line at -200 ppm, the 22 dB line at +200 ppm, the 30 dB line at 0 ppm and the 19 LSB line at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
+| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error; 12 LSB: the 4 starts at 0 ppm pass after 16,030 to 16,798 words, the 8 at +-200 ppm never raise signal detect (listed); run on the preset scale's RTL before the merge, and of them the two 12 LSB lines at 0 ppm from 0.5 and 0.25 UI again on the RTL before the engine's reset copy, which pass after 16,798 and 16,030 words | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line and the sub-ADC mismatch line pass; the 22 dB long-reach line fails in signal detect | `make test TESTS='top_seq_enable_only_* top_startup_enable_only_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
 | Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
@@ -163,15 +163,15 @@ presets and the sequencer's new steps, which were not rerun.
 | ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | low-latency: passes, the code back at the settled code 7 and SER 1.3e-4 in the 128,256 symbols judged from 3,000 words after the overshoot, every error beside a slip; long-reach: the same part passes (code back at 8, SER 1.0e-4), but the line fails on its acquisition bound and before the overshoot (listed) | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the final RTL in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the RTL before the engine's reset copy in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on the final RTL (commit f3fac05): long-reach +64.4 ps by endpoint timing (layout estimate +48.0 ps), low-latency +36.1 ps (estimate +73.0 ps); every unit alone meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | all three configurations pass both tests, on the RTL before the band input, the loop filter's keep and the engine's reset copy | `make gate CFG=...` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on the RTL before the band input, the loop filter's keep and the engine's reset copy: LR P = 8 170,248 nets routed, 0 DRC, setup +189.8 / +565.4 ps, hold +33.5 / +5.4 ps (slow / fast); LL P = 4 58,679 nets, 0 DRC, setup +336.3 / +696.9 ps, hold +38.9 / +7.5 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved on the RTL before the band input, the loop filter's keep and the engine's reset copy, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,088 of 3,094), 99.1% of branches (3,535 of 3,566), 70 of 71 cover points (the miss listed with its reason), on the final RTL; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone of the final RTL with an empty HOME: lint 13 runs, 277 tests passed with 8 known failures, 35 mutant rows (32 killed, 3 equivalent), elab, 82 proof tasks passed, in 24.5 minutes; its coverage half lost one Verilator build to the machine running out of memory beside a synthesis run, and `make coverage` run again alone in that clone passed (224 runs) | `.ci/run` (`make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,088 of 3,094), 99.1% of branches (3,535 of 3,566), 70 of 71 cover points (the miss listed with its reason), on the RTL before the engine's reset copy; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone of the RTL before the engine's reset copy, with an empty HOME: lint 13 runs, 277 tests passed with 8 known failures, 35 mutant rows (32 killed, 3 equivalent), elab, 82 proof tasks passed, in 24.5 minutes; its coverage half lost one Verilator build to the machine running out of memory beside a synthesis run, and `make coverage` run again alone in that clone passed (224 runs) | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -319,7 +319,7 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - Not run on the final RTL: the slow lines, which ran on the RTL their rows
   name (the acquisition, jitter and false-null lines on the retry kick's RTL,
   the new flat lines on the preset scale's RTL, the overshoot lines on the
-  final RTL), the gate-level runs, the layouts and their equivalence proofs
+  RTL before the engine's reset copy), the gate-level runs, the layouts and their equivalence proofs
   (before the band input, the loop filter's keep and the engine's reset
   copy), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
   the lines of the enable-only matrix that the verification notes (Unattended
