@@ -213,15 +213,20 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   now misses by 0.01 dB (0.31 dB), mostly from the word-to-word wander of the
   adapted values. It is a regression not yet fixed.
 - At P = 8 the mean of `cdr.FREQ` over the hold of an enable-only start on a
-  flat line passes or misses its bound of 1 ppm by chance, because the search
-  locks 100 to 150 ppm off a line at 0 ppm and the integral path, at a
-  sixteenth of its design gain, is still pulling in. Before the preset scale
-  the two P = 8 lines of the flat line with the 45 GHz limit in the slow
-  matrix passed (-0.64 ppm LR, +0.47 ppm LL), while the same RTL on that line
-  at 30, 31 and 33 LSB missed in 2 of 6 runs (up to 1.48 ppm). With the
-  scale they end at +2.19 and -1.03 ppm, because the scan's scaled presets
-  change the first edges of the search. They are regressions not yet fixed.
-  The low-latency 19 LSB line fails the same way (xfail).
+  flat line passes or misses its bound of 1 ppm by chance. The detector sums
+  the P slots of a word, so at P = 8 the reset gains give a sixteenth of the
+  design's proportional gain with the design's ratio of integral to
+  proportional, and the loop is about four times less damped than designed.
+  The search then hands over 100 to 150 ppm off a line at 0 ppm, and the
+  frequency still rings over the hold. Before the preset scale the two P = 8
+  lines of the flat line with the 45 GHz limit in the slow matrix passed
+  (-0.64 ppm LR, +0.47 ppm LL); with the scale they end at +2.19 and
+  -1.03 ppm, because the scaled presets change the first edges of the search.
+  They are regressions not yet fixed, and the low-latency 19 LSB line fails
+  the same way (xfail). Raising the proportional and direct terms by 128 / P
+  (the integral term left as it is) was tried. It brought all 16 P = 8 flat
+  lines of the matrix within 0.31 ppm, but `top_lane_levels_ll_p8_loss12`
+  then made 2 symbol errors away from slips, so it is not built.
 - Unattended start-ups take 17,824 to 27,040 words to data mode at the top
   (P = 128), within the 40,000-word bound but above the floating-point
   model's 14,338.
