@@ -36,9 +36,9 @@ two builds from one top module, `nrx_top`, and one configuration struct.
 - Gain loop with amplitude and clip-rate statistics, a VGA code stepped by one
   toward a mean magnitude of 28 LSB, a clip hold, a CTLE code from a table,
   manual overrides, signal detect with hysteresis between its two levels, and
-  loss of signal only after more than 2,048 low words. From the preset step on the code steps only down, on a
-  clip-rate alarm, and in data mode also on an amplitude above the target
-  band.
+  loss of signal only after more than 2,048 low words. From the preset step on
+  the code steps only down, on a clip-rate alarm, and in data mode also on an
+  amplitude above the target band.
 - 128-way FFE with 10-bit coefficients and two banks swapped at a word
   boundary, loaded from a constant preset table on the sequencer's command,
   with the main cursor scaled to the gain loop's mean magnitude at the load.
