@@ -5,195 +5,91 @@ module tb;
 
   localparam int Cases = 11;
 
+  // CASES
+  // Negate and Constant are cut to the case's Terms and SumW bits. A case
+  // with no draws runs every input.
+  typedef struct packed {
+    int unsigned terms;
+    int unsigned factor_w;
+    int unsigned multiplicand_w;
+    bit          multiplicand_signed;
+    logic [31:0] negate;
+    bit          use_addend;
+    int unsigned sum_w;
+    logic [31:0] constant;
+    bit          digit_input;
+    bit          constant_in_addend;
+    int unsigned draws;
+  } case_t;
+
+  localparam case_t Table[Cases] = '{
+      // terms, factor, multiplicand, signed, negate, addend, sum, constant, digits, folded, draws
+
+      // One signed product, even and odd factor widths
+      '{1, 4, 5, 1, 'b0, 0, 9, 0, 0, 0, 0},
+      '{1, 5, 4, 1, 'b0, 0, 10, 37, 0, 0, 0},
+      // Two terms, one subtracted, unsigned multiplicands and an addend
+      '{2, 3, 3, 0, 'b10, 1, 6, 5, 0, 0, 0},
+      // Rows wider than the sum: results modulo 2^SumW
+      '{3, 2, 3, 1, 'b101, 0, 4, 0, 0, 0, 0},
+      // The sub-ADC correction: sample times four times the gain, and a bias
+      '{1, 8, 12, 0, 'b0, 1, 21, 0, 0, 0, 200000},
+      // The sub-ADC bias: the negated offset times the gain, and the rounding half
+      '{1, 8, 10, 0, 'b1, 0, 21, 1024, 0, 0, 50000},
+      // A group of 17 detector products, as in the clock recovery
+      '{17, 9, 10, 1, 'b0, 0, 24, 0, 0, 0, 50000},
+      // The sub-ADC correction with the gain digits registered: four times the
+      // sample, the digits of the gain and a bias
+      '{1, 11, 10, 1, 'b0, 1, 21, 0, 1, 0, 200000},
+      // Recoded digits, every input of two small terms
+      '{2, 5, 3, 1, 'b01, 0, 9, 0, 1, 0, 0},
+      // The sub-ADC correction as built: the sample's digits, four times the gain
+      // and a bias that holds the constant row
+      '{1, 8, 12, 0, 'b0, 1, 21, 0, 1, 1, 200000},
+      // Folded constant, every input of two small terms
+      '{2, 3, 3, 1, 'b10, 1, 7, 100, 0, 1, 0}
+  };
+
+  localparam string Names[Cases] = '{
+      "signed 4x5",
+      "signed 5x4 and constant",
+      "two terms, unsigned, addend",
+      "three terms, narrow sum",
+      "sub-ADC correction",
+      "sub-ADC bias",
+      "detector group",
+      "correction from gain digits",
+      "two terms from digits",
+      "correction with folded constant",
+      "two terms, folded constant"
+  };
+
   logic             start;
   logic [Cases-1:0] done;
   int               errors[Cases];
   int               checks[Cases];
 
-  // EXHAUSTIVE CASES
-  // One signed product, even and odd factor widths
-  tb_csa_case #(
-      .Terms        (1),
-      .FactorW      (4),
-      .MultiplicandW(5),
-      .SumW         (9),
-      .Name         ("signed 4x5")
-  ) u_signed (
-      .start_i (start),
-      .done_o  (done[0]),
-      .errors_o(errors[0]),
-      .checks_o(checks[0])
-  );
-
-  tb_csa_case #(
-      .Terms        (1),
-      .FactorW      (5),
-      .MultiplicandW(4),
-      .SumW         (10),
-      .Constant     (10'd37),
-      .Name         ("signed 5x4 and constant")
-  ) u_odd (
-      .start_i (start),
-      .done_o  (done[1]),
-      .errors_o(errors[1]),
-      .checks_o(checks[1])
-  );
-
-  // Two terms, one subtracted, unsigned multiplicands and an addend
-  tb_csa_case #(
-      .Terms             (2),
-      .FactorW           (3),
-      .MultiplicandW     (3),
-      .MultiplicandSigned(1'b0),
-      .Negate            (2'b10),
-      .UseAddend         (1'b1),
-      .SumW              (6),
-      .Constant          (6'd5),
-      .Name              ("two terms, unsigned, addend")
-  ) u_mixed (
-      .start_i (start),
-      .done_o  (done[2]),
-      .errors_o(errors[2]),
-      .checks_o(checks[2])
-  );
-
-  // Rows wider than the sum: results modulo 2^SumW
-  tb_csa_case #(
-      .Terms        (3),
-      .FactorW      (2),
-      .MultiplicandW(3),
-      .Negate       (3'b101),
-      .SumW         (4),
-      .Name         ("three terms, narrow sum")
-  ) u_narrow (
-      .start_i (start),
-      .done_o  (done[3]),
-      .errors_o(errors[3]),
-      .checks_o(checks[3])
-  );
-
-  // FULL-SIZE CASES, RANDOM
-  // The sub-ADC correction: sample times four times the gain, and a bias
-  tb_csa_case #(
-      .Terms             (1),
-      .FactorW           (8),
-      .MultiplicandW     (12),
-      .MultiplicandSigned(1'b0),
-      .UseAddend         (1'b1),
-      .SumW              (21),
-      .Draws             (200000),
-      .Name              ("sub-ADC correction")
-  ) u_correction (
-      .start_i (start),
-      .done_o  (done[4]),
-      .errors_o(errors[4]),
-      .checks_o(checks[4])
-  );
-
-  // The sub-ADC bias: the negated offset times the gain, and the rounding half
-  tb_csa_case #(
-      .Terms             (1),
-      .FactorW           (8),
-      .MultiplicandW     (10),
-      .MultiplicandSigned(1'b0),
-      .Negate            (1'b1),
-      .SumW              (21),
-      .Constant          (21'd1024),
-      .Draws             (50000),
-      .Name              ("sub-ADC bias")
-  ) u_bias (
-      .start_i (start),
-      .done_o  (done[5]),
-      .errors_o(errors[5]),
-      .checks_o(checks[5])
-  );
-
-  // A group of 17 detector products, as in the clock recovery
-  tb_csa_case #(
-      .Terms        (17),
-      .FactorW      (9),
-      .MultiplicandW(10),
-      .SumW         (24),
-      .Draws        (50000),
-      .Name         ("detector group")
-  ) u_group (
-      .start_i (start),
-      .done_o  (done[6]),
-      .errors_o(errors[6]),
-      .checks_o(checks[6])
-  );
-
-  // The sub-ADC correction with the gain digits registered: four times the
-  // sample, the digits of the gain and a bias
-  tb_csa_case #(
-      .Terms        (1),
-      .FactorW      (11),
-      .MultiplicandW(10),
-      .UseAddend    (1'b1),
-      .SumW         (21),
-      .DigitInput   (1'b1),
-      .Draws        (200000),
-      .Name         ("correction from gain digits")
-  ) u_digits (
-      .start_i (start),
-      .done_o  (done[7]),
-      .errors_o(errors[7]),
-      .checks_o(checks[7])
-  );
-
-  // Recoded digits, every input of two small terms
-  tb_csa_case #(
-      .Terms        (2),
-      .FactorW      (5),
-      .MultiplicandW(3),
-      .Negate       (2'b01),
-      .SumW         (9),
-      .DigitInput   (1'b1),
-      .Name         ("two terms from digits")
-  ) u_small_digits (
-      .start_i (start),
-      .done_o  (done[8]),
-      .errors_o(errors[8]),
-      .checks_o(checks[8])
-  );
-
-  // The sub-ADC correction as built: the sample's digits, four times the gain
-  // and a bias that holds the constant row
-  tb_csa_case #(
-      .Terms             (1),
-      .FactorW           (8),
-      .MultiplicandW     (12),
-      .MultiplicandSigned(1'b0),
-      .UseAddend         (1'b1),
-      .SumW              (21),
-      .DigitInput        (1'b1),
-      .ConstantInAddend  (1'b1),
-      .Draws             (200000),
-      .Name              ("correction with folded constant")
-  ) u_folded (
-      .start_i (start),
-      .done_o  (done[9]),
-      .errors_o(errors[9]),
-      .checks_o(checks[9])
-  );
-
-  // Folded constant, every input of two small terms
-  tb_csa_case #(
-      .Terms           (2),
-      .FactorW         (3),
-      .MultiplicandW   (3),
-      .Negate          (2'b10),
-      .UseAddend       (1'b1),
-      .SumW            (7),
-      .Constant        (7'd100),
-      .ConstantInAddend(1'b1),
-      .Name            ("two terms, folded constant")
-  ) u_small_folded (
-      .start_i (start),
-      .done_o  (done[10]),
-      .errors_o(errors[10]),
-      .checks_o(checks[10])
-  );
+  for (genvar c = 0; c < Cases; c++) begin : g_case
+    tb_csa_case #(
+        .Terms             (Table[c].terms),
+        .FactorW           (Table[c].factor_w),
+        .MultiplicandW     (Table[c].multiplicand_w),
+        .MultiplicandSigned(Table[c].multiplicand_signed),
+        .Negate            (Table[c].negate[Table[c].terms-1:0]),
+        .UseAddend         (Table[c].use_addend),
+        .SumW              (Table[c].sum_w),
+        .Constant          (Table[c].constant[Table[c].sum_w-1:0]),
+        .DigitInput        (Table[c].digit_input),
+        .ConstantInAddend  (Table[c].constant_in_addend),
+        .Draws             (Table[c].draws),
+        .Name              (Names[c])
+    ) u_case (
+        .start_i (start),
+        .done_o  (done[c]),
+        .errors_o(errors[c]),
+        .checks_o(checks[c])
+    );
+  end
 
   initial begin
     int total_errors;
