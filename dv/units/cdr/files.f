@@ -1,4 +1,5 @@
 +incdir+${NRX_ROOT}/rtl
++incdir+${NRX_ROOT}/dv/units/cdr
 ${NRX_ROOT}/rtl/nrx_pkg.sv
 ${NRX_ROOT}/rtl/nrx_csa_pkg.sv
 ${NRX_ROOT}/rtl/nrx_csa_digits.sv

@@ -1,12 +1,2 @@
-+incdir+${NRX_ROOT}/rtl
-${NRX_ROOT}/rtl/nrx_pkg.sv
-${NRX_ROOT}/rtl/nrx_csa_pkg.sv
-${NRX_ROOT}/rtl/nrx_csa_digits.sv
-${NRX_ROOT}/rtl/nrx_csa_reduce.sv
-${NRX_ROOT}/rtl/nrx_csa_sum.sv
-${NRX_ROOT}/rtl/nrx_cdr_detector.sv
-${NRX_ROOT}/rtl/nrx_cdr_filter.sv
-${NRX_ROOT}/rtl/nrx_cdr_search.sv
-${NRX_ROOT}/rtl/nrx_cdr_lock.sv
-${NRX_ROOT}/rtl/nrx_cdr.sv
+-F ${NRX_ROOT}/dv/units/cdr/files.f
 ${NRX_ROOT}/dv/units/cdr/tb_kick.sv
