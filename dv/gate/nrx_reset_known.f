@@ -1,1 +1,2 @@
++incdir+../tb
 nrx_reset_known_tb.sv
