@@ -649,3 +649,13 @@ RTL before it.
        ``top_seq_enable_only_lr_p8_loss22_p200``,
        ``top_startup_enable_only_*_flat_bw45_12lsb_*`` (slow), start-up
        model lines of the 12 LSB line
+   * - After a datapath reset with a short detect time, a line that settles
+       on the gain loop's first window ends the gain step before the scaled
+       main cursors hold that window's mean, so preset 0 is scored and loaded
+       with the table's main cursor. On the low-latency flat-line cold start
+       the scan then chooses preset 1 and the lane fails in ``FREQ``.
+     - high
+     - The gain step ends on the settled flag only after four edges in a row
+       have sampled a window mean (sequencer notes, Preset scale).
+     - ``seq_unit``, ``top_adapt_cold_ll_p8_flat``,
+       ``top_adapt_cold_ll_flat`` (slow)
