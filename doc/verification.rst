@@ -69,16 +69,35 @@ the floating-point design with every tap free and against a floating-point
 reference with the main cursor and first pre-cursor held, and its limit is
 0.3 dB.
 
-- From the designed coefficients the 12 dB line is 0.17 dB from the free
-  design and 0.18 dB from the held reference
-  (``top_adapt_ber_lr_loss12_design``), and the 22 dB line 0.10 and 0.09 dB
-  (``top_adapt_ber_lr_loss22_design``). ``top_adapt_ber_lr_loss30_design``,
-  with ``adapt.TARGET_LIMITS.MAX`` opened to 255 for the designed target of
-  127, is 0.31 dB from the free design and 0.32 dB from the held reference,
-  over the limit. The lane's values averaged over the counted words lose
-  0.04 dB and their wander from word to word 0.28 dB, and the figure moves by
-  about 0.1 dB with the release timing. It passed at 0.15 dB before the
-  start-up redesign and is a regression.
+- From the designed coefficients the engine adapts at the design's
+  data-mode steps (taps 1/64 LSB, levels 1/32 LSB, target 1/2048 LSB) with
+  the gain group frozen. On the final RTL the 12 dB line is 0.10 dB from the
+  free design and 0.10 dB from the held reference
+  (``top_adapt_ber_lr_loss12_design``), the 22 dB line 0.09 and 0.08 dB
+  (``top_adapt_ber_lr_loss22_design``) and the 30 dB line 0.22 and 0.23 dB
+  (``top_adapt_ber_lr_loss30_design``). The 30 dB line opens
+  ``adapt.TARGET_LIMITS.MAX`` to 255 for the designed target of 127.
+- These cases used to adapt the levels and the target at 1/16 LSB, and at
+  30 dB that step set missed at 0.31 dB. We found no change of the engine's
+  rules for this set-up. The 30 dB figure follows the release timing, which
+  we moved by 2 to 6 edges with extra register writes before the release.
+  The older steps gave 0.31, 0.19, 0.06 and 0.25 dB on the final RTL and
+  0.15, 0.15, 0.35 and 0.09 dB on the RTL before the start-up redesign, so
+  the older RTL missed at one timing too. The redesign's two extra set-up
+  writes (``adapt.TARGET_LIMITS`` and ``adapt.START``) had moved the stream
+  and the release, and the FFE group settled at edge 307 instead of 295.
+  The design's steps gave 0.22, 0.10, -0.06 and -0.09 dB at the
+  same four timings. A level step of 1/32 LSB with the target left at 1/16
+  LSB gives the same 196 bit errors as the design's steps at the listed
+  timing, so the level step accounts for the gain.
+- At the listed timing the split of ``adapt_ber.py`` still puts 0.25 dB on
+  the wander of the lane's values. Run through the float lane with the other
+  values at their averages, the levels' own values cost 0.15 dB and the
+  taps' 0.04 dB. The levels' integer parts toggle by one LSB (0.37 to
+  0.49 LSB rms), while their averages carry a fraction that the level
+  registers cannot hold. The programmed values, held for the whole run in
+  the float lane, give -0.02 dB, so adaptation from the designed
+  coefficients costs this line about 0.24 dB.
 - ``top_adapt_ber_lr_loss12``, ``_loss22`` and ``_loss30`` start from the
   reset coefficients with the gain group frozen and the main cursor at 256, a
   harness older than the regulated scale. At 12 dB the lane gives BER 1.76e-3

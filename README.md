@@ -153,7 +153,7 @@ presets and the sequencer's new steps, which were not rerun.
 | Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, worst 8,576 words, on the retry kick's RTL | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
-| The same, adapted from the designed coefficients | within 0.3 dB | 0.17 / 0.10 dB at 12 / 22 dB; missed at 30 dB: 0.31 dB with the target limit opened to 255 for the designed target (0.15 dB before the start-up redesign) | `top_adapt_ber_lr_loss*_design` (slow) |
+| The same, adapted from the designed coefficients | within 0.3 dB | 0.10 / 0.09 / 0.22 dB at the design's data-mode steps, on the final RTL | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
 | Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line: preset 0, data mode after 15,956 words (low-latency) and 18,260 words (long-reach), no symbol error in 256,128 symbols, and at P = 8 (low-latency) after 19,668 words, on the RTL whose gain step waits for the preset scale; 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow), `make test TESTS=top_adapt_cold_ll_p8_flat` |
 | ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the final RTL: the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
@@ -205,9 +205,11 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   reached data mode after 10,114 words with no MLSE error. The RTL was not
   run on this start. The lane test of that line (`top_lane_long_run_*_loss12`)
   loads its own taps after the scan and passes.
-- `top_adapt_ber_lr_loss30_design` passed before the start-up redesign and
-  now misses by 0.01 dB (0.31 dB), mostly from the word-to-word wander of the
-  adapted values. It is a regression not yet fixed.
+- The 30 dB BER line from the designed coefficients depends on when the
+  groups are released relative to the engine's slot and turn counters. Over
+  four release timings it gave -0.09 to 0.22 dB at the design's steps, so
+  its margin to the 0.3 dB bound is small (verification notes, Long-reach
+  accuracy).
 - At P = 8 the mean of `cdr.FREQ` over the hold of an enable-only start on a
   flat line passes or misses its bound of 1 ppm by chance, because the search
   locks 100 to 150 ppm off a line at 0 ppm and the integral path, at a
