@@ -60,25 +60,26 @@ Results
 Slacks are in ps and include the clock uncertainty. ``make elab`` passes on
 both build tops.
 
-===========  =========================  =========  ==========  ========  ========  ==========================================================
+===========  =========================  =========  ==========  ========  ========  ==============================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
-===========  =========================  =========  ==========  ========  ========  ==========================================================
-Long-reach   ``make synth-nrx_top_lr``  2,783,430  379,047     +64.4     +48.0     ``u_adapt.target_acc_q`` to ``u_adapt.target_acc_q``
-Low-latency  ``make synth-nrx_top_ll``  699,067    98,043      +36.1     +73.0     ``u_cdr.u_detector.rows8_q`` to ``u_cdr.u_filter.direct_q``
-===========  =========================  =========  ==========  ========  ========  ==========================================================
+===========  =========================  =========  ==========  ========  ========  ==============================================================
+Long-reach   ``make synth-nrx_top_lr``  2,786,437  379,079     +23.0     +61.0     ``u_adc_if.x_valid_q`` to ``u_ffe.g_slot[126].u_slot.group_q``
+Low-latency  ``make synth-nrx_top_ll``  697,134    97,937      +42.8     +90.4     ``u_dfe_la.symbol_q`` to ``u_cdr.u_detector.rows8_q``
+===========  =========================  =========  ==========  ========  ========  ==============================================================
 
-Both builds were run on the final RTL (commit f3fac05) with eight threads.
-The long-reach run took 17 minutes and 9.6 GB of memory, and the
-low-latency run under 2 minutes and 3.0 GB. The worst paths of the layout
-estimate run from ``u_ffe.active_q`` to a slot's ``group_q`` (low-latency)
-and to ``apb_rsp_o`` (long-reach).
+Both builds were run on commit e901077 with eight threads, on a machine
+shared with other jobs. The long-reach run took 14 minutes and 9.7 GB of
+memory, and the low-latency run 4 minutes and 2.7 GB. The worst path of the
+layout estimate runs from ``u_cdr.u_detector.rows8_q`` to
+``u_cdr.u_filter.direct_q`` in the long-reach build and from
+``u_ffe.active_q`` to a slot's ``group_q`` in the low-latency build.
 
 The adaptation engine decodes its run, load and apply enables from a copy of
 the datapath reset register of its own, which synthesis is told to keep. The
 shared datapath reset drives thousands of loads before any buffer, and
 decoded from it the settle flag counts (``u_adapt.u_settle.flag_count_q``)
 missed the cycle in the low-latency build. With the copy they have
-+772.8 ps there and +1047.6 ps in the long-reach build. The copy is cleared
++566.8 ps there and +1046.6 ps in the long-reach build. The copy is cleared
 by the synchronized reset, so it equals the lane's datapath reset on every
 edge, and an assertion of the top checks this in simulation.
 
@@ -122,19 +123,25 @@ PSLVERR, the interrupt and the slip). The flat link test compares its trace
 with the bit-accurate model (400 PCS words). The gate-level runs are not part
 of CI.
 
-=================  =======  ========  ========  =========================
-Configuration      Cells    Endpoint  Estimate  Reset check and link test
-=================  =======  ========  ========  =========================
-``NRX_CFG_LL_P8``  66,477   +57.0     +13.6     pass
-``NRX_CFG_LR_P8``  141,643  +31.6     +11.7     pass
-``NRX_CFG_LL_P4``  49,891   +17.2     +111.5    pass
-=================  =======  ========  ========  =========================
+=================  =======  ========  ========  ====================================
+Configuration      Cells    Endpoint  Estimate  Result
+=================  =======  ========  ========  ====================================
+``NRX_CFG_LL_P8``  66,664   -67.2     +4.4      fails in synthesis (negative slack)
+``NRX_CFG_LR_P8``  141,885  +3.3      +9.8      both tests pass
+``NRX_CFG_LL_P4``  50,438   +33.5     +91.1     both tests pass
+=================  =======  ========  ========  ====================================
 
-All three configurations were run on the RTL before the final three changes
-(the gain loop's data-mode band rule, the loop filter's kept settings and the
-engine's copy of the datapath reset). Before the start-up redesign, two faults
-planted in copies of the netlist were both caught. The same reset check runs
-on the RTL in CI (``top_reset_known_*``).
+All three configurations were run on commit e901077. The run at
+``NRX_CFG_LL_P8`` stops in synthesis, because the loop filter misses the
+cycle from ``u_cdr.u_detector.rows8_q`` to ``u_cdr.u_filter.direct_q``
+(-67.2 ps) and ``prop_q`` (-56.1 ps) by endpoint timing. Synthesis still
+writes that netlist, and both tests pass on it when ``make gate`` is run
+again with the synthesis step left out (``make -o synth-gate gate
+CFG=NRX_CFG_LL_P8``). That run shows the netlist works at zero delay and does
+not make up for the missed timing. In every passing link test the 400 PCS
+words match the model with no symbol error. Before the start-up redesign, two
+faults planted in copies of the netlist were both caught. The same reset check
+runs on the RTL in CI (``top_reset_known_*``).
 
 Layout
 ------
@@ -155,38 +162,43 @@ negative slack at either corner.
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold
 =================  ======  ==================  ===  ======  =====
-``nrx_layout_lr``  slow    170,248 of 170,248  0    +189.8  +33.5
-``nrx_layout_lr``  fast                             +565.4  +5.4
-``nrx_layout_ll``  slow    58,679 of 58,679    0    +336.3  +38.9
-``nrx_layout_ll``  fast                             +696.9  +7.5
+``nrx_layout_lr``  slow    169,678 of 169,678  0    +216.1  +33.9
+``nrx_layout_lr``  fast                             +643.8  +5.6
+``nrx_layout_ll``  slow    59,615 of 59,615    0    +406.7  +38.6
+``nrx_layout_ll``  fast                             +677.8  +6.8
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from the RTL before the final three changes (the gain
-loop's data-mode band rule, the loop filter's kept settings and the engine's
-copy of the datapath reset), from netlists of 141,643 (``nrx_layout_lr``) and
-49,891 cells (``nrx_layout_ll``), in 10 minutes for both on two cores. Neither
-run is part of CI.
+Both layouts reached GDS from commit e901077 and passed the layout check. The
+netlists hold 141,885 cells (``nrx_layout_lr``, +3.3 ps by endpoint timing)
+and 50,438 cells (``nrx_layout_ll``, +33.5 ps), and the placed designs cover
+21,720 and 8,223 um2 at 42% utilization. ``make pnr`` took 24 minutes for both,
+their equivalence proofs included, with the default three cores and 3.7 GB of
+memory. Neither run is part of CI.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on the RTL before the final three changes (the gain loop's data-mode
-band rule, the loop filter's kept settings and the engine's copy of the
-datapath reset), in ``make pnr`` and again on their own. The check of clock
-and reset nets for glitches is turned off, because the last stage of the reset
-synchronizer has no partner of its own with the registers free in the routed
-netlist.
+passed on commit e901077, in ``make pnr`` and again on their own (3 minutes
+for both). The proofs include the engine's copy of the datapath reset
+register. The check of clock and reset nets for glitches is turned off,
+because the last stage of the reset synchronizer has no partner of its own
+with the registers free in the routed netlist.
 
 Known issues
 ------------
 
-- The layouts, their equivalence proofs and the gate-level runs were made
-  before the final three changes. The engine's reset copy adds a second
-  register of the same function beside the datapath reset register, and no
-  routed netlist with it has been checked against the RTL.
-- The low-latency build meets by 36.1 ps at ``u_cdr.u_filter.direct_q``,
-  and several stages of both builds have less than 100 ps, which is within
+- ``make gate CFG=NRX_CFG_LL_P8`` fails, because the loop filter's
+  ``direct_q`` and ``prop_q`` miss the cycle by up to 67.2 ps by endpoint
+  timing in that configuration (see Gate level). ``direct_q`` meets in the
+  long-reach and low-latency builds (+116.6 and +114.4 ps) and in the other
+  two proof configurations. The RTL has not been changed for it.
+- At P = 8 synthesis warns that it has joined one or two bits of the loop
+  filter's kept fast and slow terms into one net. The warning was given in
+  both P = 8 configurations and in no other build.
+- The long-reach build meets by 23.0 ps at a slot's ``group_q`` in the FFE
+  and the low-latency build by 42.8 ps at ``u_cdr.u_detector.rows8_q``.
+  The layout top ``nrx_layout_lr`` meets by 3.3 ps. These margins are within
   the movement between runs noted below.
 - The FFE alone misses by endpoint timing (-428.6 ps), from a sample copy to
   a slot's ``group_q``. The same RTL meets in both builds (FFE notes, Known

@@ -129,13 +129,13 @@ make startup-model         # the floating-point start-up model, 99 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
-The CI lines, the CI mutant rows, lint, `make elab` and synthesis ran on the
-final RTL (commit f3fac05). The proofs in CI, the coverage and the CI run on a
-clean clone ran one change earlier, before the adaptation engine got its own
+The CI lines, the CI mutant rows, lint and `make elab` ran on commit f3fac05,
+and synthesis, layout, equivalence and the gate-level runs on commit e901077.
+The proofs in CI, the coverage and the CI run on a clean clone ran one change
+earlier than f3fac05, before the adaptation engine got its own
 copy of the datapath reset register in the lane's top. Of the proofs in CI,
 the tasks that read the top, the engine or the sequencer were run again on the
-final RTL. Layout, equivalence, the gate-level runs and the slow lines ran on
-the RTL named in each row. "Before the
+final RTL. The slow lines ran on the RTL named in each row. "Before the
 start-up redesign" marks figures of the RTL before the regulated scale, the
 presets and the sequencer's new steps, which were not rerun.
 
@@ -166,10 +166,10 @@ presets and the sequencer's new steps, which were not rerun.
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the RTL before the engine's reset copy in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on the final RTL (commit f3fac05): long-reach +64.4 ps by endpoint timing (layout estimate +48.0 ps), low-latency +36.1 ps (estimate +73.0 ps); every unit alone meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
-| Gate level, proof configurations | reset check and link test pass on the netlist | all three configurations pass both tests, on the RTL before the band input, the loop filter's keep and the engine's reset copy | `make gate CFG=...` |
-| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on the RTL before the band input, the loop filter's keep and the engine's reset copy: LR P = 8 170,248 nets routed, 0 DRC, setup +189.8 / +565.4 ps, hold +33.5 / +5.4 ps (slow / fast); LL P = 4 58,679 nets, 0 DRC, setup +336.3 / +696.9 ps, hold +38.9 / +7.5 ps; both to GDS | `make pnr` |
-| Routed netlist against the RTL | equivalent | both builds proved on the RTL before the band input, the loop filter's keep and the engine's reset copy, with the clock and reset glitch check off | `make pnr-equiv` |
+| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on commit e901077: long-reach +23.0 ps by endpoint timing (layout estimate +61.0 ps), low-latency +42.8 ps (estimate +90.4 ps); missed at the proof configuration `NRX_CFG_LL_P8` (-67.2 ps, loop filter, listed); every unit alone, run on earlier RTL, meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | on commit e901077: `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests; `NRX_CFG_LL_P8` fails in synthesis on its negative slack (listed), and both tests pass on its netlist run without the synthesis step | `make gate CFG=...` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit e901077: LR P = 8 169,678 nets routed, 0 DRC, setup +216.1 / +643.8 ps, hold +33.9 / +5.6 ps (slow / fast); LL P = 4 59,615 nets, 0 DRC, setup +406.7 / +677.8 ps, hold +38.6 / +6.8 ps; both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both builds proved on commit e901077, with the clock and reset glitch check off | `make pnr-equiv` |
 | Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,088 of 3,094), 99.1% of branches (3,535 of 3,566), 70 of 71 cover points (the miss listed with its reason), on the RTL before the engine's reset copy; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
 | CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone of the RTL before the engine's reset copy, with an empty HOME: lint 13 runs, 277 tests passed with 8 known failures, 35 mutant rows (32 killed, 3 equivalent), elab, 82 proof tasks passed, in 24.5 minutes; its coverage half lost one Verilator build to the machine running out of memory beside a synthesis run, and `make coverage` run again alone in that clone passed (224 runs) | `.ci/run` (`make ci`) |
 
@@ -266,8 +266,14 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   carry chain of each sample among every product that reads it, and the MLSE
   alone by 11.1 ps (estimate +8.0 ps, `alpha_q` to `forward_q` of a window).
   Both stages meet in the builds. Synthesis moves the slack of a stage with
-  wide fan-out by 100 ps or more between runs, so the low-latency build's
-  +36.1 ps (`u_cdr.u_filter.direct_q`) is a thin margin.
+  wide fan-out by 100 ps or more between runs, so the long-reach build's
+  +23.0 ps (a slot's `group_q` in the FFE) and the low-latency build's
+  +42.8 ps (`u_cdr.u_detector.rows8_q`) are thin margins.
+- At the proof configuration `NRX_CFG_LL_P8` the loop filter misses the cycle
+  by 67.2 ps by endpoint timing (`u_cdr.u_detector.rows8_q` to
+  `u_cdr.u_filter.direct_q`, and `prop_q` by 56.1 ps), so `make gate
+  CFG=NRX_CFG_LL_P8` fails in synthesis. The long-reach layout top meets the
+  same path by 3.3 ps. The RTL has not been changed for it.
 - In the floating-point start-up model the 12 LSB flat line started at 0 ppm
   from 0.5 UI samples near the eye's edge. Signal detect rises after 535
   words, the gain step ends at VGA code 19, the scan chooses preset 1 and the
@@ -314,9 +320,7 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - Not run on the final RTL: the slow lines, which ran on the RTL their rows
   name (the acquisition, jitter and false-null lines on the retry kick's RTL,
   the new flat lines on the preset scale's RTL, the overshoot lines on the
-  RTL before the engine's reset copy), the gate-level runs, the layouts and their equivalence proofs
-  (before the band input, the loop filter's keep and the engine's reset
-  copy), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
+  RTL before the engine's reset copy), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
   the lines of the enable-only matrix that the verification notes (Unattended
   start-up) do not list as run.
 - Not run: the layout of the P = 128 builds, which are far past what the
