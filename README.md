@@ -275,7 +275,11 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   by 67.2 ps by endpoint timing (`u_cdr.u_detector.rows8_q` to
   `u_cdr.u_filter.direct_q`, and `prop_q` by 56.1 ps), so `make gate
   CFG=NRX_CFG_LL_P8` fails in synthesis. The long-reach layout top meets the
-  same path by 3.3 ps. The RTL has not been changed for it.
+  same path by 3.3 ps. The run passed before the loop filter's fast and slow
+  settings were kept apart for the long-reach build, and at P = 8 synthesis
+  still merges one or two bits of the kept terms. It is a regression of the
+  gate-level run that is not yet fixed, and its netlist passes both tests
+  when run without the synthesis step.
 - In the floating-point start-up model the 12 LSB flat line started at 0 ppm
   from 0.5 UI samples near the eye's edge. Signal detect rises after 535
   words, the gain step ends at VGA code 19, the scan chooses preset 1 and the
