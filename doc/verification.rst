@@ -151,13 +151,46 @@ unit symbols of 19 and 12 LSB, whose mean magnitude at VGA code 0 (about 38
 and 24 LSB near the eye centre) lies below that of the line preset 0 was
 built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
 sequencer scales the main cursor of every preset load to the line (start-up
-note, Preset scale). We ran every line of the two new lines at P = 128 and
-P = 8 and one start phase of each build for the 45 GHz flat, 12, 22 and
-30 dB lines on the preset scale's RTL one change before its floor of the
-window mean, and five of them again with the floor, which reached data mode
-after the same number of words. These runs were made before the preset scale
-was merged with the retry kick, the bank timer and the data-mode band rule of
-the gain loop, and were not repeated on the merged RTL. The exception is the
+note, Preset scale).
+
+We ran the 32 lines of the 12 dB, 22 dB and 45 GHz flat lines at P = 128 on
+the release RTL (commit e901077), with ``make test
+TEST_LIST=dv/tests_slow.list TESTS=<name>``. Every line that reached data
+mode has latency N, no slip mismatch, a trace equal to the model's and every
+symbol error within 4 slots of a slip. At 0 ppm the two start phases of a
+build give the same run.
+
+==============  ==============  ===================  ==========================================
+Channel         Offset          Data mode after      Result
+                                (words)
+==============  ==============  ===================  ==========================================
+12 dB           +200, -200      17,056 to 20,128     all 8 pass, phase lock after 7,832 to
+                                                     10,136 words, 21 to 38 symbol errors in
+                                                     388,608 symbols, mean frequency within
+                                                     0.07 ppm
+12 dB           0               23,838 (LR)          LR passes with no symbol error, mean
+                                                     frequency +0.08 ppm. LL fails in FREQ at
+                                                     edge 20,517 with preset 1 (known failure)
+22 dB           +200, -200      18,592 to 23,968     all 8 pass, phase lock after 8,600 to
+                                                     11,032 words, 34 to 63 symbol errors,
+                                                     mean frequency within 0.19 ppm
+22 dB           0               18,334 and 22,942    all 4 pass, no symbol error, mean
+                                                     frequency within 0.13 ppm
+45 GHz flat     +200, -200      17,694 to 24,992     all 8 pass, no symbol error, mean
+                                                     frequency within 0.04 ppm
+==============  ==============  ===================  ==========================================
+
+The low-latency 12 dB line at 0 ppm fails the same way on the RTL before the
+signal detect hysteresis, the gain step's wait and the engine's reset copy
+(commit eab41cc), and on the RTL that first listed it at P = 128 it did not
+reach data mode within 40,000 words. No earlier pass of the line is recorded,
+so it carries ``xfail`` with its figures.
+
+The runs below were made on the preset scale's RTL one change before its
+floor of the window mean, and five of them again with the floor, which
+reached data mode after the same number of words. They came before the
+preset scale was merged with the retry kick, the bank timer and the data-mode
+band rule of the gain loop, and were not repeated. The exception is the
 12 LSB line, whose 20 lines we ran on the RTL with the signal detect
 hysteresis (gain loop notes, Signal detect):
 
@@ -173,10 +206,8 @@ Channel                            Offset          Data mode after         Resul
 45 GHz flat, 19 LSB, P = 8         0               16,926 to 17,310        LR passes, LL misses the frequency bound
                                                                            (-1.119 ppm, known failure)
 45 GHz flat, 12 LSB, P = 8         0               19,422 to 20,190        both pass, no symbol error
-45 GHz flat, 32 LSB, P = 128       +200, -200      one start each build    both pass
 45 GHz flat, 32 LSB, P = 8         0               16,926 to 17,310        both builds miss the frequency bound
                                                                            (+2.185, -1.030 ppm), regressions
-12, 22 dB                          +200, -200      one start each build    all four pass
 30 dB                              0               one start each build    both pass
 =================================  ==============  ======================  ===========================================
 
@@ -184,8 +215,8 @@ Before the preset scale the long-reach 19 LSB line at 0 ppm kept preset 1
 and failed in FREQ at edge 20,517 (``seq.STATUS`` 17f04118), and its P = 8
 lines failed in ADAPT. At P = 8 the start phase does not change the run, so
 the four phases of a P = 8 line give one result. The other lines of the
-matrix (the ideal flat line, the mismatch line and further phases and
-offsets) were not run.
+matrix (the ideal flat line, the mismatch line and the further 30 dB lines)
+were not run.
 
 The older ``top_seq_enable_only_*`` lines run the same start at P = 128 on
 the line model at +-200 ppm:
@@ -221,19 +252,22 @@ The frequency clamp and the reset search grid are set from ppm for the
 configuration's P, so the P = 8 lines search the same 50 ppm grid.
 
 The ``top_startup_*`` runs below (slow) stress the same start on the line
-model at P = 128:
+model at P = 128. The closed-eye and loss lines ran on the release RTL
+(commit e901077), and the long-run and loop-gain lines were not rerun on it:
 
 ==================================================  ==========================================================================
 Test                                                Result
 ==================================================  ==========================================================================
-``top_startup_closed_eye_*_loss22_*`` (4 lines)     pass, phase lock after 8,600 to 10,904 words, data mode after 19,422 to
-                                                    27,040
-``top_startup_closed_eye_lr_loss30_p200``,          pass, phase lock after 12,824 and 8,920 words
-``_lr_loss30_m200``
-``top_startup_closed_eye_ll_loss30_p200``,          known failures, 7 and 6 symbol errors away from slips
-``_ll_loss30_m200``
-``top_startup_loss_lr_loss22_p200``,                pass, relock 4,106 edges after the silence, data mode again after 23,880
-``_ll_loss22_m200``                                 and 24,782 words, the swap on the relock edge taken whole
+``top_startup_closed_eye_*_loss22_*`` (4 lines)     pass, phase lock after 8,600 to 10,904 words, data mode after 18,656 to
+                                                    22,432, mean frequency within 0.05 ppm
+``top_startup_closed_eye_lr_loss30_p200``,          pass, phase lock after 11,224 and 8,920 words, data mode after 21,216 and
+``_lr_loss30_m200``                                 19,680
+``top_startup_closed_eye_ll_loss30_p200``,          known failures, 14 and 3 symbol errors away from slips (86 and 97 in
+``_ll_loss30_m200``                                 all)
+``top_startup_loss_lr_loss22_p200``,                pass, each of the three silences relocks 4,106 edges after it starts,
+``_ll_loss22_m200``                                 data mode again after 17,852 to 22,322 words (first start 27,934 LR and
+                                                    18,656 LL), errors only beside slips, mean frequency within 0.36 ppm,
+                                                    the swap on the relock edge taken whole
 ``top_startup_long_run_lr_loss22``                  pass, 200,124 words, c(-1)/c(0) drift 0.00018, main cursor the largest
                                                     tap throughout, frequency within 0.11 ppm, 5,123 slips all matched
 ``top_startup_long_run_ll_loss22``                  not run
@@ -264,7 +298,7 @@ code 0, with the taps designed at the code where the model's gain loop
 settles and loaded with the levels at the design spacing of 24, and release
 the groups in data mode. An overshoot of 18 codes then clips 122 to 148
 samples a window, and the loop brings the code back into the band. Both 22 dB
-lines pass on the final RTL:
+lines pass on the release RTL (commit e901077):
 
 ====================================  ==========================================================
 Test                                  Result

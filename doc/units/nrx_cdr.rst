@@ -446,9 +446,11 @@ jitter tracking                                               ``top_cdr_jitter_*
 
 The top-level runs set their own gains from the spacing of the levels they
 write, with a lock error of a quarter of that spacing, and compare every
-output with the model. The acquisition and jitter rows were run on the RTL
-whose retry kick moves the code one step plus the frequency for 32 edges
-(commit f3db1fc), and the clipped stay-put rows on the RTL just before it.
+output with the model. The acquisition row was run again on the release
+RTL (commit e901077) and gave the same figures. The jitter rows
+were run on the RTL whose retry kick moves the code one step plus the
+frequency for 32 edges (commit f3db1fc), and the clipped stay-put rows on the
+RTL just before it.
 The search-grid and unclipped stay-put rows were run before the sweep, the
 trust gate and the kick bound of 1/8 were added.
 

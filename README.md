@@ -134,7 +134,10 @@ final RTL (commit f3fac05). The proofs in CI, the coverage and the CI run on a
 clean clone ran one change earlier, before the adaptation engine got its own
 copy of the datapath reset register in the lane's top. Of the proofs in CI,
 the tasks that read the top, the engine or the sequencer were run again on the
-final RTL. Layout, equivalence, the gate-level runs and the slow lines ran on
+final RTL. The release RTL (commit e901077) adds the signal detect
+hysteresis and the gain step's wait for the preset scale, and the slow
+start-up, loss-of-signal, acquisition and gain-loop lines were run again on
+it. Layout, equivalence, the gate-level runs and the other slow lines ran on
 the RTL named in each row. "Before the
 start-up redesign" marks figures of the RTL before the regulated scale, the
 presets and the sequencer's new steps, which were not rerun.
@@ -144,23 +147,23 @@ presets and the sequencer's new steps, which were not rerun.
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | 12 and 22 dB: every line run passes, data mode after 17,824 to 27,040 words, frequency mean within 0.11 ppm, errors only beside slips; 30 dB long-reach: passes at both offsets; 30 dB low-latency: 3 to 7 symbol errors away from slips in about 3,000 words of data mode; ideal flat line: no phase lock. On the final RTL 6 lines passed again: the 45 GHz flat line at +200 ppm, the 12 dB line at -200 ppm, the 22 dB line at +200 ppm, the 30 dB line at 0 ppm and the 19 LSB line at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the release RTL (commit e901077) all 24 lines of the 12 dB, 22 dB and 45 GHz flat lines at +-200 ppm pass in both builds: data mode after 17,056 to 24,992 words, frequency mean within 0.19 ppm, latency N, bit-exact, the 12 and 22 dB errors all within 4 slots of a slip and no error on the flat line. At 0 ppm the 22 dB lines and the long-reach 12 dB lines pass with no symbol error, and the low-latency 12 dB lines fail in FREQ (known issue). The closed-eye starts pass at 22 dB in both builds (data mode after 18,656 to 22,432 words) and at 30 dB in the long-reach build, and the low-latency 30 dB ones make 14 and 3 symbol errors away from slips (known failures). On earlier RTL the ideal flat line got no phase lock, and on the final RTL the 30 dB line at 0 ppm and the 19 LSB line at both offsets passed | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
 | The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8 data mode after 19,422 (LL) and 20,190 (LR) words, frequency mean -0.146 and +0.452 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
 | Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
-| Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | pass: relock 4,106 edges after the silence starts, data mode again after 23,880 and 24,782 words | `top_startup_loss_*` (slow) |
+| Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | both builds pass on the release RTL (commit e901077): every one of the three silences (in data mode, in adaptation, in data mode with a swap) relocks 4,106 edges after it starts, data mode again after 17,852 to 22,322 words, errors only beside slips, frequency mean within 0.36 ppm | `top_startup_loss_*` (slow) |
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
 | Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
 | Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 0.64 (LL), 1.23 (LR); 1.33 and 1.16 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
 | Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
-| Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, worst 8,576 words, on the retry kick's RTL | `top_cdr_acquire_*` (slow) |
+| Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on the release RTL (commit e901077) | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.17 / 0.10 dB at 12 / 22 dB; missed at 30 dB: 0.31 dB with the target limit opened to 255 for the designed target (0.15 dB before the start-up redesign) | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
 | Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line: preset 0, data mode after 15,956 words (low-latency) and 18,260 words (long-reach), no symbol error in 256,128 symbols, and at P = 8 (low-latency) after 19,668 words, on the RTL whose gain step waits for the preset scale; 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow), `make test TESTS=top_adapt_cold_ll_p8_flat` |
-| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the final RTL: the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
+| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the release RTL (commit e901077): the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the RTL before the engine's reset copy in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
@@ -182,10 +185,19 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   the detector almost no slope. The flat line with the 45 GHz limit runs the
   clock recovery at 0.08 times its design gain (floating-point model), and
   `top_startup_loop_gain_*` do not resolve the gain at the top.
-- The low-latency build at 30 dB makes 3 to 7 symbol errors away from slips
-  after an enable-only start (`top_startup_closed_eye_ll_loss30_*`,
-  `top_seq_enable_only_ll_loss30_p200`). The long-reach build, which the BER
-  target binds, passes these lines.
+- The low-latency build at 30 dB makes 3 to 14 symbol errors away from slips
+  after an enable-only start (`top_startup_closed_eye_ll_loss30_*` on the
+  release RTL, `top_seq_enable_only_ll_loss30_p200` on earlier RTL). The
+  long-reach build, which the BER target binds, passes these lines.
+- The low-latency build fails the enable-only start on the 12 dB line at
+  0 ppm (`top_startup_enable_only_ll_loss12_0_*`). The scan keeps preset 1,
+  the search never hands the phase step a point, and the lane fails in FREQ
+  at the acquisition limit with the frequency at the +300 ppm clamp. The
+  long-reach build passes the same line, and both builds pass it at
+  +-200 ppm. The RTL before the signal detect hysteresis, the gain step's
+  wait and the engine's reset copy fails the same way, and the RTL on which
+  the line was first listed at P = 128 did not reach data mode within
+  40,000 words, so the failure is not a regression of the release RTL.
 - The long-reach BER after an enable-only start is not measured, because at
   the BER runs' SNR no group's settle window passes the settle rule's bound
   on large errors. The review's fix (a bound set from the target BER and
@@ -227,9 +239,9 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   (the integral term left as it is) was tried. It brought all 16 P = 8 flat
   lines of the matrix within 0.31 ppm, but `top_lane_levels_ll_p8_loss12`
   then made 2 symbol errors away from slips, so it is not built.
-- Unattended start-ups take 17,824 to 27,040 words to data mode at the top
-  (P = 128), within the 40,000-word bound but above the floating-point
-  model's 14,338.
+- Unattended start-ups take 17,056 to 27,934 words to data mode at the top
+  (P = 128) on the release RTL, within the 40,000-word bound but above the
+  floating-point model's 14,338.
 - A run of one level over the preset scan leaves every window unscored and
   keeps preset 0 (`top_seq_one_level_scan_lr_p8_loss22`), and a run of the
   outer level in the gain step moves the VGA code
