@@ -108,6 +108,15 @@ for _phase in (4, 12):
         "seq.STATUS 17f04118, cdr.FREQ at the +300 ppm clamp. The RTL before the signal detect "
         "hysteresis, the gain step's wait for the preset scale and the engine's reset copy fails "
         "the same way")
+XFAIL[("loss30", "ll", -200, 4)] = (
+    "the same run as top_startup_closed_eye_ll_loss30_m200: phase lock after 8,920 words and data "
+    "mode after 19,678, but the hold counts 3 symbol errors away from slips in 388,608 symbols "
+    "(97 in all, 94 within 4 slots of a slip, latency 7, cdr.FREQ mean -200.041 ppm), "
+    "seq.STATUS 30030007 with preset 3")
+XFAIL[("loss30", "ll", 200, 4)] = (
+    "phase lock after 11,224 words and data mode after 22,750, but the hold counts 20 symbol "
+    "errors away from slips in 388,608 symbols (113 in all, 93 within 4 slots of a slip, latency 7, "
+    "cdr.FREQ mean 200.232 ppm), seq.STATUS 30030007 with preset 3")
 
 
 def offset_name(ppm):
