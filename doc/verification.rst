@@ -155,10 +155,11 @@ note, Preset scale).
 
 We ran the 32 lines of the 12 dB, 22 dB and 45 GHz flat lines at P = 128 on
 the release RTL (commit e901077), with ``make test
-TEST_LIST=dv/tests_slow.list TESTS=<name>``. Every line that reached data
-mode has latency N, no slip mismatch, a trace equal to the model's and every
-symbol error within 4 slots of a slip. At 0 ppm the two start phases of a
-build give the same run.
+TEST_LIST=dv/tests_slow.list TESTS=<name>``, and one start phase of each
+build and offset of the 30 dB line. Every line that reached data mode has
+latency N, no slip mismatch and a trace equal to the model's, and every
+symbol error lies within 4 slots of a slip except on the low-latency 30 dB
+line. At 0 ppm the two start phases of a build give the same run.
 
 ==============  ==============  ===================  ==========================================
 Channel         Offset          Data mode after      Result
@@ -178,13 +179,30 @@ Channel         Offset          Data mode after      Result
                                                      frequency within 0.13 ppm
 45 GHz flat     +200, -200      17,694 to 24,992     all 8 pass, no symbol error, mean
                                                      frequency within 0.04 ppm
+30 dB           +200, -200      18,912 to 22,750     LR passes, 56 and 72 symbol errors, mean
+                                                     frequency within 0.15 ppm. LL makes 20
+                                                     and 3 errors away from slips (known
+                                                     failures)
+30 dB           0               17,376 (LR)          LR passes with no symbol error. LL fails
+                                                     in FREQ at edge 21,733 with preset 3
+                                                     (regression)
 ==============  ==============  ===================  ==========================================
 
 The low-latency 12 dB line at 0 ppm fails the same way on the RTL before the
 signal detect hysteresis, the gain step's wait and the engine's reset copy
-(commit eab41cc), and on the RTL that first listed it at P = 128 it did not
-reach data mode within 40,000 words. No earlier pass of the line is recorded,
+(commit eab41cc), and on the RTL that first listed it at P = 128 (commit
+66dbf63) it did not reach data mode within 40,000 words. No earlier pass of the line is recorded,
 so it carries ``xfail`` with its figures.
+
+The low-latency 30 dB line at 0 ppm reaches data mode after 17,760 words
+with no symbol error on the preset scale's branch (commits 99ca8bf and
+f1f449c). On the release RTL the scan keeps preset 3 and the lane fails in
+FREQ at the acquisition limit (``seq.STATUS`` 37f04118). It fails the same
+way at the branch's merge with the retry kick, the bank timer and the band
+rule (commit 9c4fb68) and on every later RTL we ran (e1fb2ce, 8f7b9f8,
+c4d4227, eab41cc). It is a regression, not yet fixed, and carries no mark. The low-latency 30 dB
+lines at +-200 ppm had not been run before. They fail as the closed-eye
+lines do and carry ``xfail`` with their figures.
 
 The runs below were made on the preset scale's RTL one change before its
 floor of the window mean, and five of them again with the floor, which
@@ -208,15 +226,14 @@ Channel                            Offset          Data mode after         Resul
 45 GHz flat, 12 LSB, P = 8         0               19,422 to 20,190        both pass, no symbol error
 45 GHz flat, 32 LSB, P = 8         0               16,926 to 17,310        both builds miss the frequency bound
                                                                            (+2.185, -1.030 ppm), regressions
-30 dB                              0               one start each build    both pass
 =================================  ==============  ======================  ===========================================
 
 Before the preset scale the long-reach 19 LSB line at 0 ppm kept preset 1
 and failed in FREQ at edge 20,517 (``seq.STATUS`` 17f04118), and its P = 8
 lines failed in ADAPT. At P = 8 the start phase does not change the run, so
 the four phases of a P = 8 line give one result. The other lines of the
-matrix (the ideal flat line, the mismatch line and the further 30 dB lines)
-were not run.
+matrix (the ideal flat line, the mismatch line and the second start phase of
+the 30 dB line at +-200 ppm) were not run.
 
 The older ``top_seq_enable_only_*`` lines run the same start at P = 128 on
 the line model at +-200 ppm:

@@ -135,10 +135,10 @@ clean clone ran one change earlier, before the adaptation engine got its own
 copy of the datapath reset register in the lane's top. Of the proofs in CI,
 the tasks that read the top, the engine or the sequencer were run again on the
 final RTL. The release RTL (commit e901077) adds the signal detect
-hysteresis and the gain step's wait for the preset scale, and the slow
-start-up, loss-of-signal, acquisition and gain-loop lines were run again on
-it. Layout, equivalence, the gate-level runs and the other slow lines ran on
-the RTL named in each row. "Before the
+hysteresis and the gain step's wait for the preset scale to it, and the
+slow lines of the rows that name it were run again on it. Layout,
+equivalence, the gate-level runs and the other slow lines ran on the RTL
+named in each row. "Before the
 start-up redesign" marks figures of the RTL before the regulated scale, the
 presets and the sequencer's new steps, which were not rerun.
 
@@ -147,7 +147,7 @@ presets and the sequencer's new steps, which were not rerun.
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the release RTL (commit e901077) all 24 lines of the 12 dB, 22 dB and 45 GHz flat lines at +-200 ppm pass in both builds: data mode after 17,056 to 24,992 words, frequency mean within 0.19 ppm, latency N, bit-exact, the 12 and 22 dB errors all within 4 slots of a slip and no error on the flat line. At 0 ppm the 22 dB lines and the long-reach 12 dB lines pass with no symbol error, and the low-latency 12 dB lines fail in FREQ (known issue). The closed-eye starts pass at 22 dB in both builds (data mode after 18,656 to 22,432 words) and at 30 dB in the long-reach build, and the low-latency 30 dB ones make 14 and 3 symbol errors away from slips (known failures). On earlier RTL the ideal flat line got no phase lock, and on the final RTL the 30 dB line at 0 ppm and the 19 LSB line at both offsets passed | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the release RTL (commit e901077) all 24 lines of the 12 dB, 22 dB and 45 GHz flat lines at +-200 ppm pass in both builds: data mode after 17,056 to 24,992 words, frequency mean within 0.19 ppm, latency N, bit-exact, the 12 and 22 dB errors all within 4 slots of a slip and no error on the flat line. At 0 ppm the 22 dB lines and the long-reach 12 dB lines pass with no symbol error, and the low-latency 12 dB lines fail in FREQ (known issue). The closed-eye starts pass at 22 dB in both builds (data mode after 18,656 to 22,432 words) and at 30 dB in the long-reach build, and the low-latency 30 dB ones make 14 and 3 symbol errors away from slips (known failures). The 30 dB line passes in the long-reach build at 0 and +-200 ppm, and in the low-latency build it makes 20 and 3 symbol errors away from slips at +-200 ppm (known failures) and fails in FREQ at 0 ppm, a regression (known issues). On earlier RTL the ideal flat line got no phase lock, and on the final RTL the 19 LSB line passed at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
 | The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8 data mode after 19,422 (LL) and 20,190 (LR) words, frequency mean -0.146 and +0.452 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
@@ -185,10 +185,19 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   the detector almost no slope. The flat line with the 45 GHz limit runs the
   clock recovery at 0.08 times its design gain (floating-point model), and
   `top_startup_loop_gain_*` do not resolve the gain at the top.
-- The low-latency build at 30 dB makes 3 to 14 symbol errors away from slips
-  after an enable-only start (`top_startup_closed_eye_ll_loss30_*` on the
-  release RTL, `top_seq_enable_only_ll_loss30_p200` on earlier RTL). The
-  long-reach build, which the BER target binds, passes these lines.
+- The low-latency build at 30 dB makes 3 to 20 symbol errors away from slips
+  after an enable-only start at +-200 ppm (`top_startup_closed_eye_ll_loss30_*`
+  and `top_startup_enable_only_ll_loss30_*200_ph4` on the release RTL,
+  `top_seq_enable_only_ll_loss30_p200` on earlier RTL). The long-reach build,
+  which the BER target binds, passes these lines.
+- `top_startup_enable_only_ll_loss30_0_ph4` passed on the preset scale's RTL
+  before its merge (data mode after 17,760 words, no symbol error) and now
+  fails. The scan keeps preset 3, the search never hands the phase step a
+  point, and the lane fails in FREQ at edge 21,733 (`seq.STATUS` 37f04118).
+  The preset scale's branch passes it up to its last commit (f1f449c), and
+  its merge with the retry kick, the bank timer and the gain loop's band
+  rule (commit 9c4fb68) fails it the same way, as does every later RTL
+  run. It is a regression not yet fixed. The long-reach line passes.
 - The low-latency build fails the enable-only start on the 12 dB line at
   0 ppm (`top_startup_enable_only_ll_loss12_0_*`). The scan keeps preset 1,
   the search never hands the phase step a point, and the lane fails in FREQ
