@@ -71,8 +71,9 @@ reference with the main cursor and first pre-cursor held, and its limit is
 
 - From the designed coefficients the engine adapts at the design's
   data-mode steps (taps 1/64 LSB, levels 1/32 LSB, target 1/2048 LSB) with
-  the gain group frozen. On the final RTL the 12 dB line is 0.10 dB from the
-  free design and 0.10 dB from the held reference
+  the gain group frozen. On the RTL before the signal detect hysteresis and
+  the engine's reset copy the 12 dB line is 0.10 dB from the free design
+  and 0.10 dB from the held reference
   (``top_adapt_ber_lr_loss12_design``), the 22 dB line 0.09 and 0.08 dB
   (``top_adapt_ber_lr_loss22_design``) and the 30 dB line 0.22 and 0.23 dB
   (``top_adapt_ber_lr_loss30_design``). The 30 dB line opens
@@ -81,7 +82,7 @@ reference with the main cursor and first pre-cursor held, and its limit is
   30 dB that step set missed at 0.31 dB. We found no change of the engine's
   rules for this set-up. The 30 dB figure follows the release timing, which
   we moved by 2 to 6 edges with extra register writes before the release.
-  The older steps gave 0.31, 0.19, 0.06 and 0.25 dB on the final RTL and
+  The older steps gave 0.31, 0.19, 0.06 and 0.25 dB on that RTL and
   0.15, 0.15, 0.35 and 0.09 dB on the RTL before the start-up redesign, so
   the older RTL missed at one timing too. The redesign's two extra set-up
   writes (``adapt.TARGET_LIMITS`` and ``adapt.START``) had moved the stream
@@ -410,7 +411,7 @@ near 46 LSB, well above the 27.4 LSB that presets 1 to 3 are built for. The
 scan must still choose preset 1 (``scan_preset``), because the first
 pre-cursor's tie to the chosen preset sets the sampling phase. The test also
 reports the sampling phase of each word's middle slot against the line's
-centre, read every 256 words. Both lines passed on the final RTL, with
+centre, read every 256 words. Both lines passed on commit eab41cc, with
 latency 15 (LR) and 7 (LL) from the line:
 
 ====  ======  ===================  ========================  ===================================
@@ -446,7 +447,7 @@ preset of their line and pass, with the swap on the relock edge taken whole.
 The review-case lines ``top_lane_noise_burst_lr_loss22``,
 ``top_lane_clip_alarm_lr_loss30``, ``top_lane_long_run_lr_flat_bw45`` and
 ``top_seq_enable_only_lr_loss30_low_snr`` (slow) carry no mark but were not
-run on the final RTL. ``top_cdr_false_null_lr_loss22_p200`` (slow) is a known
+run on the release RTL. ``top_cdr_false_null_lr_loss22_p200`` (slow) is a known
 failure. After its 0.45 UI step the lane returns to its offset without the
 escape kick that the test measures.
 

@@ -155,7 +155,7 @@ rerun.
 | Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on the release RTL (commit e901077) | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
-| The same, adapted from the designed coefficients | within 0.3 dB | 0.10 / 0.09 / 0.22 dB at the design's data-mode steps, on the final RTL | `top_adapt_ber_lr_loss*_design` (slow) |
+| The same, adapted from the designed coefficients | within 0.3 dB | 0.10 / 0.09 / 0.22 dB at the design's data-mode steps, on the RTL before the signal detect hysteresis and the engine's reset copy | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
 | Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line: preset 0, data mode after 15,956 words (low-latency) and 18,260 words (long-reach), no symbol error in 256,128 symbols, and at P = 8 (low-latency) after 19,668 words, on the RTL whose gain step waits for the preset scale; 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow), `make test TESTS=top_adapt_cold_ll_p8_flat` |
 | ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the release RTL (commit e901077): the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
@@ -339,12 +339,12 @@ Known-failing tests carry `xfail` with their figures in the test lists.
 - `agc_unit` seed 3 and `cdr_unit_random_init` fail under Verilator alone,
   because Verilator's random stream and random start also shape their
   testbenches.
-- Not run on the final RTL: the slow lines, which ran on the RTL their rows
-  name (the acquisition, jitter and false-null lines on the retry kick's RTL,
-  the new flat lines on the preset scale's RTL, the overshoot lines on the
-  RTL before the engine's reset copy), `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, and
-  the lines of the enable-only matrix that the verification notes (Unattended
-  start-up) do not list as run.
+- Not run on the release RTL: the slow lines whose rows name an earlier RTL
+  (the jitter and false-null lines on the retry kick's RTL, the 19 LSB flat
+  lines on the preset scale's RTL, the long runs and the BER lines),
+  `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, the unit
+  synthesis runs, and the lines of the enable-only matrix that the
+  verification notes (Unattended start-up) do not list as run.
 - Not run: the layout of the P = 128 builds, which are far past what the
   router takes, and a sign-off DRC and LVS of the GDS, because the layout
   check reads only the router's own reports.
