@@ -161,15 +161,15 @@ rerun.
 | ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the release RTL (commit e901077): the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
-| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed on the RTL before the engine's reset copy in 756 s (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
+| Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed in 502 s in the CI run on a clean clone (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
 | Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on commit e901077: long-reach +23.0 ps by endpoint timing (layout estimate +61.0 ps), low-latency +42.8 ps (estimate +90.4 ps); missed at the proof configuration `NRX_CFG_LL_P8` (-67.2 ps, loop filter, listed); every unit alone, run on earlier RTL, meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
 | Gate level, proof configurations | reset check and link test pass on the netlist | on commit e901077: `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests; `NRX_CFG_LL_P8` fails in synthesis on its negative slack (listed), and both tests pass on its netlist run without the synthesis step | `make gate CFG=...` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit e901077: LR P = 8 169,678 nets routed, 0 DRC, setup +216.1 / +643.8 ps, hold +33.9 / +5.6 ps (slow / fast); LL P = 4 59,615 nets, 0 DRC, setup +406.7 / +677.8 ps, hold +38.6 / +6.8 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved on commit e901077, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,088 of 3,094), 99.1% of branches (3,535 of 3,566), 70 of 71 cover points (the miss listed with its reason), on the RTL before the engine's reset copy; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone of the RTL before the engine's reset copy, with an empty HOME: lint 13 runs, 277 tests passed with 8 known failures, 35 mutant rows (32 killed, 3 equivalent), elab, 82 proof tasks passed, in 24.5 minutes; its coverage half lost one Verilator build to the machine running out of memory beside a synthesis run, and `make coverage` run again alone in that clone passed (224 runs) | `.ci/run` (`make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,100 of 3,106), 99.1% of branches (3,549 of 3,580), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 52.5 minutes: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks, and the coverage runs within their 14 GB build budget (engine builds peaked at 5.8 GB). The machine ran other simulations beside it for its first half | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -307,6 +307,10 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   detect level, so steady noise whose word mean lies within about 2 LSB
   below the detect level can assert it after some thousand words at
   P = 128. Noise 4 LSB below it never did (`make test-model`).
+- CI takes about 52 minutes against the aim of half an hour. Its coverage
+  half builds every testbench again under Verilator, and the three engine
+  builds take 6 to 12 minutes each and share a 14 GB budget, so they no
+  longer run all at once beside the proofs.
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
 - Jitter of 0.1 UI pp at 20 MHz misses the target at the jitter-free pre-FEC
