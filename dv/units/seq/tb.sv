@@ -170,6 +170,17 @@ module tb;
   int scaled_mains = 0;  // main cursors formed outside the band
   int band_mains = 0;  // main cursors kept at the table's
 
+  // Reciprocal of a window mean in half LSB, 0 below the floor of 8 LSB
+  function automatic longint reciprocal_of(longint half);
+    return (half < 16) ? 0 : (65536 + half / 2) / half;
+  endfunction
+
+  // Scaled main cursor of a product, rounded and saturated
+  function automatic longint scaled_of(longint product);
+    longint scaled = (product + 32768) / 65536;
+    return (scaled > 511) ? 511 : scaled;
+  endfunction
+
   function automatic void mains_edge(output longint previous[NRX_PRESETS]);
     longint half, table_main;
     previous = ref_main;
@@ -183,13 +194,12 @@ module tb;
         ref_main[p] = ref_scaled[p];
         scaled_mains++;
       end
-      ref_scaled[p] = (ref_product[p] + 32768) / 65536;
-      if (ref_scaled[p] > 511) ref_scaled[p] = 511;
+      ref_scaled[p] = scaled_of(ref_product[p]);
       ref_product[p] = longint'(nrx_preset_scale(CFG, p)) * ref_reciprocal;
     end
     half = longint'(agc_stat.amplitude) / 128;
     if (half > 255) half = 255;
-    ref_reciprocal = (half < 16) ? 0 : (65536 + half / 2) / half;
+    ref_reciprocal = reciprocal_of(half);
   endfunction
 
   function automatic void ref_edge(bit rst, bit dp);
@@ -786,7 +796,6 @@ module tb;
       int     table_main;
       int     flagged;
       int     preset0_main;
-      longint reciprocal;
       amplitude_moves = 1'b0;
       setup_timers(5000, 400, 30);
       quiet_inputs();
@@ -809,8 +818,7 @@ module tb;
         flagged++;
         if (cmd.preset.load && cmd.preset.index == '0) preset0_main = int'(cmd.preset.main);
       end
-      reciprocal = (65536 + mean_half / 2) / mean_half;
-      expected_main = int'((longint'(nrx_preset_scale(CFG, 0)) * reciprocal + 32768) / 65536);
+      expected_main = int'(scaled_of(longint'(nrx_preset_scale(CFG, 0)) * reciprocal_of(mean_half)));
       table_main = int'(nrx_preset_tap(CFG, 0, CFG.pre_taps));
       fail_check(flagged == ScaleDelay && stat.state == NRX_SEQ_PRESET, $sformatf(
                  "first window: the gain step lasted %0d edges with the flag set, expected %0d",
