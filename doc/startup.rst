@@ -137,21 +137,26 @@ runs the frequency search with it. The long-reach build has these presets:
    * - Preset
      - Taps 0 to 23 (register values, tap 3 is the main cursor)
      - Target a (x128)
+     - Scale s(p)
    * - 0, flat
      - 0, 0, 0, 96, then 20 zeros
      - -5
+     - 10,681
    * - 1, 12 dB
      - 0, 1, -15, 224, -6, -32, -5, -4, -3, -2, -1, -1, -1, -1, -1, -1, -1,
        0, 0, 0, 0, 0, 0, 0
      - 47
+     - 12,259
    * - 2, 22 dB
      - -1, 8, -52, 321, -41, -93, 15, -10, -2, -3, -2, -2, -1, -1, -1, -1,
        -1, -1, -1, -1, -1, -1, 0, -1
      - 76
+     - 17,586
    * - 3, 30 dB
      - -4, 22, -103, 464, -119, -171, 72, -31, 5, -6, -1, -2, -1, -1, -1, -1,
        -1, -1, -1, -1, 0, -1, 1, -2
      - 92
+     - 25,431
 
 The presets of the low-latency build have 12 taps:
 
@@ -161,18 +166,23 @@ The presets of the low-latency build have 12 taps:
    * - Preset
      - Taps 0 to 11 (register values, tap 3 is the main cursor)
      - Target a (x128)
+     - Scale s(p)
    * - 0, flat
      - 0, 0, 0, 96, then 8 zeros
      - -5
+     - 10,681
    * - 1, 12 dB
      - 0, 1, -15, 226, -33, -22, -5, -4, -2, -2, -1, -2
      - 32
+     - 12,368
    * - 2, 22 dB
      - -1, 9, -54, 329, -91, -58, 6, -8, -2, -3, -1, -4
      - 58
+     - 18,024
    * - 3, 30 dB
      - -4, 22, -105, 474, -169, -125, 54, -25, 4, -6, 2, -7
      - 80
+     - 25,979
 
 Each preset is the MMSE FFE to the 1+aD target of its channel (the channel of
 the unattended start-up case, and for preset 0 that of the acquisition case
@@ -214,7 +224,9 @@ Every load of the sequencer therefore sets the main cursor to the table's
 main cursor times the preset's design amplitude over the mean magnitude of
 the gain loop's last window. The design amplitude is the mean magnitude that
 the preset's own line leaves after the gain step, 55.6 LSB for preset 0 and
-27.4 LSB for presets 1 to 3. In integers the rule is
+27.4 LSB for presets 1 to 3. These amplitudes are rounded and do not
+reproduce s(p) exactly. The scales in the two preset tables above are exact,
+and they are the values the lane uses. In integers the rule is
 
 .. code-block:: text
 
@@ -222,7 +234,7 @@ the preset's own line leaves after the gain step, 55.6 LSB for preset 0 and
    main = (v = 0 or abs(v - table main cursor) <= table main cursor >> 3) ? table main cursor : v
    s(p) = round(table main cursor * 2 * design amplitude)     constant per preset and tap shape
    r(m) = (m < 16) ? 0 : round(2^16 / m)                       table of 256 entries
-   m    = min(window mean in half LSB, cut, 255)
+   m    = floor(window mean in half LSB), at most 255
 
 so it needs a table, one multiply and no divide. A result within an eighth
 of the table's main cursor is replaced by the table's. An amplitude error
