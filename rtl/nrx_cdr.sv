@@ -22,7 +22,11 @@ module nrx_cdr
   localparam int unsigned P = CFG.par;
   localparam int unsigned Group = (P < 4) ? P : 4;
   localparam int unsigned Groups = P / Group;
-  localparam int unsigned Rows8 = (Groups > 1) ? 3 * Groups / 2 : 2;  // rows registered at edge 8
+  // Each two groups are joined at edge 8 only where edge 9 reduces many rows
+  // (P = 128: 64 rows in 10 adder levels, 48 in 9 when joined). At P = 8
+  // edge 9 reduces four rows and has the room that edge 8 lacks.
+  localparam bit JoinGroups = Groups >= 16;
+  localparam int unsigned Rows8 = JoinGroups ? 3 * Groups / 2 : 2 * Groups;  // rows registered at edge 8
   localparam int unsigned ScaledW = NRX_THR_W + 5;  // reference times 16 + trim
   localparam int unsigned WeightW = NRX_Y_W + 1;
   localparam int unsigned SumW = WeightW + ScaledW + $clog2(P);

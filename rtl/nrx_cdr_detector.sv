@@ -32,10 +32,11 @@ module nrx_cdr_detector
   localparam int unsigned WeightW = NRX_Y_W + 1;
   localparam int unsigned Digits = (WeightW + 1) / 2;  // radix-4 digits of a weight
   localparam int unsigned TermW = WeightW + ScaledW;
+  localparam bit JoinGroups = (Groups > 1) && (Rows == 3 * Groups / 2);  // the caller's choice
 
   if (SumW != TermW + $clog2(
           P
-      ) || Rows != ((Groups > 1) ? 3 * Groups / 2 : 2) || CountW != $clog2(
+      ) || !(Rows inside {2 * Groups, 3 * Groups / 2}) || CountW != $clog2(
           P + 1
       )) begin : g_width_check
     $error("nrx_cdr_detector: widths do not match the configuration");
@@ -242,9 +243,9 @@ module nrx_cdr_detector
     end
   end
 
-  // Each two groups meet in one row of full adders, which moves an adder level
-  // from edge 9 to edge 8.
-  if (Groups > 1) begin : g_join
+  // Each two groups meet in one row of full adders where the caller asks for
+  // it, which moves an adder level from edge 9 to edge 8.
+  if (JoinGroups) begin : g_join
     for (genvar h = 0; h < Groups / 2; h++) begin : g_pair
       assign rows8[3*h] = group_pair[2*h].sum ^ group_pair[2*h].carry ^ group_pair[2*h+1].sum;
       assign rows8[3*h+1] = ((group_pair[2*h].sum & group_pair[2*h].carry) |
@@ -252,9 +253,11 @@ module nrx_cdr_detector
                              (group_pair[2*h].carry & group_pair[2*h+1].sum)) << 1;
       assign rows8[3*h+2] = group_pair[2*h+1].carry;
     end
-  end else begin : g_single
-    assign rows8[0] = group_pair[0].sum;
-    assign rows8[1] = group_pair[0].carry;
+  end else begin : g_apart
+    for (genvar g = 0; g < Groups; g++) begin : g_group_rows
+      assign rows8[2*g]   = group_pair[g].sum;
+      assign rows8[2*g+1] = group_pair[g].carry;
+    end
   end
 
   always_ff @(posedge clk_i) begin
