@@ -138,10 +138,14 @@ cycle from ``u_cdr.u_detector.rows8_q`` to ``u_cdr.u_filter.direct_q``
 writes that netlist, and both tests pass on it when ``make gate`` is run
 again with the synthesis step left out (``make -o synth-gate gate
 CFG=NRX_CFG_LL_P8``). That run shows the netlist works at zero delay and does
-not make up for the missed timing. In every passing link test the 400 PCS
-words match the model with no symbol error. Before the start-up redesign, two
-faults planted in copies of the netlist were both caught. The same reset check
-runs on the RTL in CI (``top_reset_known_*``).
+not make up for the missed timing. The carry-propagate add of that stage was
+a ripple chain of full adders in that netlist. The filter now forms the add as
+a prefix tree, and at P = 8 the detector registers the sum and carry rows of
+both groups apart, so the table above is to be rerun on the present RTL. In
+every passing link test the 400 PCS words match the model with no symbol
+error. Before the start-up redesign, two faults planted in copies of the
+netlist were both caught. The same reset check runs on the RTL in CI
+(``top_reset_known_*``).
 
 Layout
 ------
@@ -188,14 +192,11 @@ with the registers free in the routed netlist.
 Known issues
 ------------
 
-- ``make gate CFG=NRX_CFG_LL_P8`` fails, because the loop filter's
-  ``direct_q`` and ``prop_q`` miss the cycle by up to 67.2 ps by endpoint
-  timing in that configuration (see Gate level). ``direct_q`` meets in the
-  long-reach and low-latency builds (+116.6 and +114.4 ps) and in the other
-  two proof configurations. The RTL has not been changed for it.
-- At P = 8 synthesis warns that it has joined one or two bits of the loop
-  filter's kept fast and slow terms into one net. The warning was given in
-  both P = 8 configurations and in no other build.
+- In the three proof configurations synthesis warns that it has joined one
+  or two bits of the loop filter's kept fast and slow terms into one net. The
+  joined bits are the sign bits of the proportional and integral terms, which
+  equal the sign of the detector sum in both settings, so the nets are equal
+  by design. The low-latency build gave no such warning.
 - The long-reach build meets by 23.0 ps at a slot's ``group_q`` in the FFE
   and the low-latency build by 42.8 ps at ``u_cdr.u_detector.rows8_q``.
   The layout top ``nrx_layout_lr`` meets by 3.3 ps. These margins are within
