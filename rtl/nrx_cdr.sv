@@ -39,6 +39,11 @@ module nrx_cdr
   localparam int unsigned FailW = 24;  // search failure counts
   localparam int unsigned SweepStep = NRX_CDR_SWEEP_STEP;
   localparam int unsigned StepMax = 4;  // code steps a word at most
+  // The detector sums P slots, so a small word scales every gain by P / 128.
+  // Lifting the proportional term by the square root of 128 / P (4 at P = 8)
+  // restores the design's damping. The direct term is not lifted, because it
+  // passes the noise of a short word straight to the code.
+  localparam int unsigned PropLift = $clog2(128 / P) / 2;
 
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
@@ -79,11 +84,12 @@ module nrx_cdr
   logic   live_s9_q;
 
   nrx_cdr_filter #(
-      .SumW  (SumW),
-      .Rows  (Rows8),
-      .CountW(CountW),
-      .TermW (TermMaxW),
-      .IntegW(IntegW)
+      .SumW    (SumW),
+      .Rows    (Rows8),
+      .CountW  (CountW),
+      .TermW   (TermMaxW),
+      .IntegW  (IntegW),
+      .PropLift(PropLift)
   ) u_filter (
       .clk_i        (clk_i),
       .dp_rst_ni    (dp_rst_ni),

@@ -2,11 +2,12 @@
 module nrx_cdr_filter
   import nrx_pkg::*;
 #(
-    parameter int unsigned SumW   = 31,
-    parameter int unsigned Rows   = 96,
-    parameter int unsigned CountW = 8,
-    parameter int unsigned TermW  = 16,  // proportional and direct terms, saturated
-    parameter int unsigned IntegW = 21   // integral term, beyond twice the frequency range
+    parameter int unsigned SumW     = 31,
+    parameter int unsigned Rows     = 96,
+    parameter int unsigned CountW   = 8,
+    parameter int unsigned TermW    = 16,  // proportional and direct terms, saturated
+    parameter int unsigned IntegW   = 21,  // integral term, beyond twice the frequency range
+    parameter int unsigned PropLift = 0    // proportional shift taken down by this
 ) (
     input  logic                                 clk_i,
     input  logic                                 dp_rst_ni,
@@ -65,8 +66,8 @@ module nrx_cdr_filter
     term_t                prop_shifted;
     term_t                direct_shifted;
 
-    prop_shift = 5'(kp) + 5'(ShiftOffset);
-    direct_shift = prop_shift - 5'(lead);
+    prop_shift = 5'(kp) + 5'(ShiftOffset - PropLift);
+    direct_shift = 5'(kp) + 5'(ShiftOffset) - 5'(lead);
     integ_shift = 5'(ki) + 5'(ShiftOffset);
     prop_shifted = term_t'(sum >>> prop_shift);
     direct_shifted = term_t'(sum >>> direct_shift);

@@ -113,11 +113,16 @@ def cdr_detector(y, dec, reference, scaled, last, lock_error):
                                                                     int(q[-1]))
 
 
-def loop_terms(detector, ctrl):
+def prop_lift(par):
+    """Proportional shift taken down at small P, half of log2(128 / P)."""
+    return (128 // par).bit_length() - 1 >> 1
+
+
+def loop_terms(detector, ctrl, par=128):
     """Proportional, direct and integral terms of a gated detector sum."""
-    shift = ctrl.kp + CDR_SHIFT_BASE
+    shift = ctrl.kp + CDR_SHIFT_BASE - prop_lift(par)
     prop = saturate(detector >> shift, CDR_TERM_W)
-    direct = saturate(detector >> (shift - ctrl.lead), CDR_TERM_W) if ctrl.lead else 0
+    direct = saturate(detector >> (ctrl.kp + CDR_SHIFT_BASE - ctrl.lead), CDR_TERM_W) if ctrl.lead else 0
     integ = 0
     if ctrl.integral_en and not ctrl.search:
         shift = ctrl.ki + CDR_SHIFT_BASE
@@ -381,7 +386,7 @@ class Cdr:
         total, moves, errors = self.detect.data if valid else (0, 0, 0)
         low = moves < ctrl.density_floor
         gated = not valid or low or ctrl.freeze or ctrl.manual or ctrl.sweep
-        terms = loop_terms(0 if gated else total, ctrl)
+        terms = loop_terms(0 if gated else total, ctrl, cfg.par)
         self.terms = Word(valid, terms + (errors if valid else cfg.par, not gated))
         rule = self.timing.cdr_low_density
         if rule == "valid":

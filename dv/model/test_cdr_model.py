@@ -1,3 +1,4 @@
+import math
 import sys
 from dataclasses import replace
 from pathlib import Path
@@ -149,7 +150,9 @@ class SerialLoop:
             total, moves, errors, gate = oldest
             live = not (moves < gate["floor"] or gate["freeze"] or gate["manual"] or gate["sweep"])
             signal = total if live else 0
-            prop = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4)))
+            # the proportional shift drops by half of log2(128 / P)
+            lift = int(round(math.log2(128 / self.par))) // 2
+            prop = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4 - lift)))
             if gate["direct"]:
                 direct = max(-32768, min(32767, floor_div(signal, gate["kp"] + 4 - gate["direct"])))
             if gate["integral"] and not gate["search"]:

@@ -16,6 +16,7 @@ module tb;
   localparam int TermMax = 32767;  // proportional and direct terms saturate to 16 bits
   localparam int TermMin = -32768;
   localparam int TrimOffset = 4;  // every shift is the field plus 4
+  localparam int PropLift = $clog2(128 / Par) / 2;  // taken off the proportional shift
   localparam int PhaseMod = 64 << Frac;
   localparam int Cycles = 24000;
   localparam int WatchdogCycles = Cycles + 1000;
@@ -765,7 +766,7 @@ module tb;
         kp = c.fast ? int'(c.kp_fast) : int'(c.kp_slow);
         ki = c.fast ? int'(c.ki_fast) : int'(c.ki_slow);
         lead = c.fast ? int'(c.lead_fast) : int'(c.lead_slow);
-        ref_prop[w9] = saturate(shift_floor(gated, kp + TrimOffset));
+        ref_prop[w9] = saturate(shift_floor(gated, kp + TrimOffset - PropLift));
         ref_direct[w9] = (lead == 0) ? 0 : saturate(shift_floor(gated, kp + TrimOffset - lead));
         ref_integ[w9] = (c.integral_en && !c.search) ? int'(shift_round(gated, ki + TrimOffset)) : 0;
         ref_valid9[w9] = ref_valid8[w9];
