@@ -241,17 +241,22 @@ Channel                            Offset          Data mode after         Resul
                                                                            or 165
 45 GHz flat, 12 LSB, P = 128       0               16,030 to 16,798        all 4 pass, VGA code 5, main cursor 226
 45 GHz flat, 12 LSB, P = 128       +200, -200      19,038 to 26,590        all 8 pass, no symbol error, VGA code 6
-45 GHz flat, 19 LSB, P = 8         0               16,926 to 17,310        LR passes, LL misses the frequency bound
-                                                                           (-1.119 ppm, known failure)
-45 GHz flat, 12 LSB, P = 8         0               19,422 to 20,190        both pass, no symbol error
-45 GHz flat, 32 LSB, P = 8         0               16,926 to 17,310        both builds miss the frequency bound
-                                                                           (+2.185, -1.030 ppm), regressions
+45 GHz flat, 19 LSB, P = 8         0               13,854 (LL), 16,158     both pass, no symbol error, mean
+                                                   (LR)                    frequency -0.062 (LL) and +0.146 ppm (LR)
+45 GHz flat, 12 LSB, P = 8         0               11,358 (LL), 15,966     both pass, no symbol error, mean
+                                                   (LR)                    frequency -0.698 (LL) and +0.316 ppm (LR)
+45 GHz flat, 32 LSB, P = 8         0               16,158                  both pass, no symbol error, mean
+                                                                           frequency 0.000 (LL) and +0.003 ppm (LR)
 =================================  ==============  ======================  ===========================================
 
 Before the preset scale the long-reach 19 LSB line at 0 ppm kept preset 1
 and failed in FREQ at edge 20,517 (``seq.STATUS`` 17f04118), and its P = 8
-lines failed in ADAPT. At P = 8 the start phase does not change the run, so
-the four phases of a P = 8 line give one result. The other lines of the
+lines failed in ADAPT. The 24 P = 8 lines were run again on the RTL whose
+proportional shift is lifted at small P (clock recovery notes, Small words)
+with ``make test TEST_LIST=dv/tests_slow.list TESTS='top_startup_enable_only_*_p8_flat_bw45*'``.
+The search now hands the phase step -0.1 to -0.4 ppm. At P = 8 the start
+phase does not change the run, so the four phases of a P = 8 line give one
+result. The other lines of the
 matrix (the ideal flat line, the mismatch line and the second start phase of
 the 30 dB line at +-200 ppm) were not run.
 

@@ -99,14 +99,16 @@ Loop filter
 
 Both accumulators hold code steps with 16 fraction bits. The gains are
 (16 + gain_trim) x 2^-(shift + 4), the factor 16 + gain_trim being in S
-already.
+already. The proportional shift is taken down by the lift L, which is 0 at
+P = 128 and 2 at P = 8 (Loop gains, Small words).
 
 .. code-block:: text
 
    kp, ki, lead = fast ? (kp_fast, ki_fast, lead_fast) : (kp_slow, ki_slow, lead_slow)
    FREQ_MAX     = floor(P * 300e-6 * 64 * 2^16)           300 ppm, 161061 at P = 128
    sat16(x)     = clamp(x, -32768, +32767)
-   prop         = sat16(Sg >>> (kp + 4))
+   L            = floor(log2(128 / P) / 2)
+   prop         = sat16(Sg >>> (kp + 4 - L))
    direct       = (lead = 0) ? 0 : sat16(Sg >>> (kp + 4 - lead))
    integ        = (integral_en and not search) ? (Sg + 2^(ki+3)) >>> (ki + 4) : 0
 
@@ -423,6 +425,56 @@ With the gain group frozen and the levels carrying a different spacing s, the
 loop gain scales by (s / 24)^2, which software can correct with the trim and
 the shifts.
 
+Small words
+~~~~~~~~~~~
+
+The detector sums the P slots of a word, so at P = 8 every gain of a given
+setting is a sixteenth of its value at P = 128. With the proportional and
+integral gains both that low the loop is about four times less damped than
+designed (the damping goes with the proportional gain over the square root of
+the integral gain). The search hands over 100 to 150 ppm off a flat line, and
+the frequency then rang over the whole data-mode hold. The proportional shift
+is therefore lifted by L = floor(log2(128 / P) / 2), which raises the
+proportional gain by 4 at P = 8 and restores the design's damping. The reset
+shifts are the same in every configuration, so at P = 8 they give a quarter
+of the design's proportional gain and a sixteenth of its integral and direct
+gains.
+
+The direct term is not lifted. It passes each word's detector noise straight
+into the code, and at P = 8 a word carries four times the relative noise of a
+P = 128 word. With both terms lifted by 4 the low-latency 12 dB lane line
+(``top_lane_levels_ll_p8_loss12``) made 3 symbol errors away from slips and
+6 slips in its hold, and with both lifted by 16 it made 2 such errors. With
+the proportional term alone lifted it passes.
+
+The lift was chosen with a word-rate floating-point loop at P = 8
+(``make cdr-damping``), a sinusoidal detector whose slope falls from
+0.37 to 0.14 of the design's over the first 4,000 words after the handover
+(the flat line) or stays at 0.92 (12 dB), started 100 to 150 ppm off:
+
+==================  =====  ====================  ========================
+Case                Lift   Worst mean, ppm       Spread of the instant, UI
+==================  =====  ====================  ========================
+flat                1      96.8 (no pull-in)     0.334
+flat                4      0.167                 0.0020
+flat                16     0.072                 0.0017
+flat, noisy         4      0.445                 0.0053
+12 dB               1      0.873                 0.0124
+12 dB               4      0.390                 0.0071
+12 dB               16     0.192                 0.0132
+==================  =====  ====================  ========================
+
+The model does not pull in without the lift on the flat line, where the RTL
+does, so its early slope is lower than the RTL's. It shows the direct term's
+lift only as a small rise of the spread (0.0071 to 0.0074 UI at 12 dB), and
+the choice to leave the direct term comes from the RTL lane run.
+
+With the lift the 24 P = 8 lines of the flat line in the slow start-up
+matrix pass (verification notes, Unattended start-up). The phase lock can
+take longer, because the larger proportional term moves more within a
+window. In ``top_seq_swap_at_preset_lr_p8`` PHASE lasted about 512 words (seed 1)
+and 1,536 words (seed 3), where it lasted about 256 before.
+
 Results
 -------
 
@@ -524,9 +576,9 @@ Known limits
   Unattended start-up).
 - The search bound of 1.5 b and the phase-lock threshold were checked only
   with the detector curve of an open eye.
-- The detector sums P slots, so at P = 8 the reset gains give 1/16 of the
-  design's loop gain, and the reset ``lock_limit`` and ``phase_threshold``
-  are those of P = 128. The search then tells the grid points apart only
-  loosely. On the 12 dB line at +200 ppm it handed the phase step the point
+- The detector sums P slots, so at P = 8 the reset gains give a quarter of
+  the design's proportional gain and 1/16 of its integral and direct gains,
+  and the reset ``lock_limit`` and ``phase_threshold`` are those of
+  P = 128. The search then tells the grid points apart only loosely. On the 12 dB line at +200 ppm it handed the phase step the point
   at +300 ppm, and the integral path took the frequency to 197 ppm
   (``make test TESTS=top_seq_enable_only_ll_p8_loss12_p200``).

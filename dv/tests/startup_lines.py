@@ -95,11 +95,6 @@ MATRIX = (
 # Known failures of the matrix with their figures, by line, build, offset and
 # phase. At P = 8 the start phase does not change the run.
 XFAIL = {}
-for _phase in PHASES:
-    XFAIL[("flat_bw45_19lsb", "ll_p8", 0, _phase)] = (
-        "data mode after 16,926 words with no symbol error, but the mean of cdr.FREQ over data mode "
-        "is -1.119 ppm against the bound of 1 ppm: the search locks at -99.9 ppm and at P = 8 the "
-        "integral path runs at a sixteenth of its design gain")
 for _phase in (4, 12):
     XFAIL[("loss12", "ll", 0, _phase)] = (
         "the gain step ends at VGA code 0 (agc.AMPLITUDE 26.45 LSB), the scan keeps preset 1 with "

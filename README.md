@@ -143,7 +143,7 @@ rerun.
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
 | Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the release RTL (commit e901077) all 24 lines of the 12 dB, 22 dB and 45 GHz flat lines at +-200 ppm pass in both builds: data mode after 17,056 to 24,992 words, frequency mean within 0.19 ppm, latency N, bit-exact, the 12 and 22 dB errors all within 4 slots of a slip and no error on the flat line. At 0 ppm the 22 dB lines and the long-reach 12 dB lines pass with no symbol error, and the low-latency 12 dB lines fail in FREQ (known issue). The closed-eye starts pass at 22 dB in both builds (data mode after 18,656 to 22,432 words) and at 30 dB in the long-reach build, and the low-latency 30 dB ones make 14 and 3 symbol errors away from slips (known failures). The 30 dB line passes in the long-reach build at 0 and +-200 ppm, and in the low-latency build it makes 20 and 3 symbol errors away from slips at +-200 ppm (known failures) and fails in FREQ at 0 ppm, a regression (known issues). On earlier RTL the ideal flat line got no phase lock, and on the final RTL the 19 LSB line passed at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
-| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8 data mode after 19,422 (LL) and 20,190 (LR) words, frequency mean -0.146 and +0.452 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
+| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8, on the RTL with the proportional lift, the 24 lines of the 32, 19 and 12 LSB flat lines pass in both builds, data mode after 11,358 to 16,158 words, no symbol error, frequency mean within 0.70 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*`, `top_startup_enable_only_*_p8_flat_bw45*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
 | Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
@@ -230,21 +230,6 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   four release timings it gave -0.09 to 0.22 dB at the design's steps, so
   its margin to the 0.3 dB bound is small (verification notes, Long-reach
   accuracy).
-- At P = 8 the mean of `cdr.FREQ` over the hold of an enable-only start on a
-  flat line passes or misses its bound of 1 ppm by chance. The detector sums
-  the P slots of a word, so at P = 8 the reset gains give a sixteenth of the
-  design's proportional gain with the design's ratio of integral to
-  proportional, and the loop is about four times less damped than designed.
-  The search then hands over 100 to 150 ppm off a line at 0 ppm, and the
-  frequency still rings over the hold. Before the preset scale the two P = 8
-  lines of the flat line with the 45 GHz limit in the slow matrix passed
-  (-0.64 ppm LR, +0.47 ppm LL); with the scale they end at +2.19 and
-  -1.03 ppm, because the scaled presets change the first edges of the search.
-  They are regressions not yet fixed, and the low-latency 19 LSB line fails
-  the same way (xfail). Raising the proportional and direct terms by 128 / P
-  (the integral term left as it is) was tried. It brought all 16 P = 8 flat
-  lines of the matrix within 0.31 ppm, but `top_lane_levels_ll_p8_loss12`
-  then made 2 symbol errors away from slips, so it is not built.
 - Unattended start-ups take 17,056 to 27,934 words to data mode at the top
   (P = 128) on the release RTL, within the 40,000-word bound but above the
   floating-point model's 14,338.
@@ -334,8 +319,6 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   search's grid point and with a dwell of at least 32 words. Against a line
   25 ppm off that point it is up to 0.10 UI off (P = 128), and a dwell below
   32 words cuts it short.
-- The 19 LSB line at P = 8 in the low-latency build reaches data mode but
-  misses the frequency bound (-1.119 ppm, xfail).
 - When the eye centre sits at code 0 every wrap is a slip, because the code
   dithers across the wrap.
 - Counter and sum saturation are tested only by preloading, because 2^32
