@@ -39,9 +39,13 @@ module nrx_cdr
   localparam int unsigned FailW = 24;  // search failure counts
   localparam int unsigned SweepStep = NRX_CDR_SWEEP_STEP;
   localparam int unsigned StepMax = 4;  // code steps a word at most
+  localparam int unsigned WrapHold = 1;  // steps past the wrap before the code wraps back
+  localparam int signed FreqRest = nrx_cdr_ppm(P, NRX_CDR_REST_PPM);
+  localparam int unsigned HeldW = PhaseW;  // direct term and hold offset, modulo the phase
 
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
+  typedef logic signed [HeldW-1:0] held_t;
 
   // DETECTOR (EDGES 6 TO 8)
   logic [ Rows8-1:0][SumW-1:0] rows8;
@@ -164,6 +168,9 @@ module nrx_cdr
   // path behind the phase sum.
   localparam logic [NRX_CODE_W-1:0] CodeLow = NRX_CODE_W'(StepMax - 1);
   localparam logic [NRX_CODE_W-1:0] CodeHigh = NRX_CODE_W'((1 << NRX_CODE_W) - StepMax);
+  localparam logic [NRX_CODE_W-1:0] CodeTop = NRX_CODE_W'((1 << NRX_CODE_W) - 1);
+  localparam logic [NRX_CODE_W-1:0] CodeHold = NRX_CODE_W'((1 << NRX_CODE_W) - WrapHold);
+  localparam logic [NRX_CODE_W-1:0] CodeRelease = NRX_CODE_W'(WrapHold - 1);
 
   function automatic nrx_wrap_t code_wrap(logic [NRX_CODE_W-1:0] code_new,
                                           logic [NRX_CODE_W-1:0] code_old);
@@ -180,7 +187,7 @@ module nrx_cdr
 
   logic        [    PhaseW-1:0] phase_q;
   logic        [NRX_CODE_W-1:0] code_q;
-  term_t                        held_q;  // direct term within the code
+  held_t                        held_q;  // direct term and hold offset within the code
   logic signed [     FreqW-1:0] freq_q;
   logic        [NRX_CODE_W-1:0] code_distance;
   logic signed [NRX_CODE_W-1:0] distance;
@@ -194,7 +201,15 @@ module nrx_cdr
   logic        [NRX_CODE_W-1:0] code_hold;
   nrx_wrap_t                    wrap_loop;
   nrx_wrap_t                    wrap_manual;
-  term_t                        held_next;
+  logic        [NRX_CODE_W-1:0] code_raw;
+  logic signed [NRX_CODE_W-1:0] raw_distance;
+  logic signed [NRX_CODE_W-1:0] target_distance;
+  logic signed [NRX_CODE_W-1:0] loop_step;
+  logic signed [NRX_CODE_W-1:0] hold_offset;
+  logic                         resting;
+  logic                         hold_low;
+  logic                         hold_high;
+  held_t                        held_next;
   logic        [    PhaseW-1:0] phase_next;
   logic        [NRX_CODE_W-1:0] code_next;
   logic                         untrusted;  // integral term of a word with too many failures
@@ -222,8 +237,39 @@ module nrx_cdr
     // it from its state. In manual mode the direct term moves into the phase,
     // so the code steps by the manual step alone.
     phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
-    code_loop = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
-                            FracW);
+    code_raw = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
+                           FracW);
+    raw_distance = $signed(NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) +
+                                         PhaseW'(direct_q) - (PhaseW'(code_q) << FracW)) >> FracW));
+
+    // WRAP HYSTERESIS
+    // A resting code beside the wrap holds at its side while the loop's code
+    // is less than WrapHold steps over it, so that dither at the wrap does not
+    // slip on every word. The move toward the loop's code is limited to
+    // StepMax, and the offset from it stays in the held term, so the code
+    // remains the integer part of the phase and the held term. The hold is off
+    // from NRX_CDR_REST_PPM up, because against a moving line each hold pushes
+    // the integral path and moves where the frequency settles.
+    resting = (freq_q < FreqW'(FreqRest)) && (freq_q > -FreqW'(FreqRest));
+    hold_low = resting && (code_q <= CodeLow) && (code_raw >= CodeHold);
+    hold_high = resting && (code_q >= CodeHigh) && (code_raw <= CodeRelease);
+    if (hold_low) begin
+      target_distance = -$signed(code_q);
+    end else if (hold_high) begin
+      target_distance = $signed(CodeTop - code_q);
+    end else begin
+      target_distance = raw_distance;
+    end
+    if (target_distance > $signed(NRX_CODE_W'(StepMax))) begin
+      loop_step = NRX_CODE_W'(StepMax);
+    end else if (target_distance < -$signed(NRX_CODE_W'(StepMax))) begin
+      loop_step = -NRX_CODE_W'(StepMax);
+    end else begin
+      loop_step = target_distance;
+    end
+    code_loop   = code_q + $unsigned(loop_step);
+    hold_offset = loop_step - raw_distance;
+
     // A sweep is a manual step of +3 outside manual mode. Both kicks step by
     // +1 with the frequency added, which moves the code by less than 4 steps
     // and half a UI against the line over 32 edges. All share the manual sum,
@@ -259,7 +305,7 @@ module nrx_cdr
     end else begin
       phase_next = phase_loop;
       code_next  = code_loop;
-      held_next  = direct_q;
+      held_next  = HeldW'(direct_q) + (HeldW'(hold_offset) <<< FracW);
       wrap_next  = wrap_loop;
     end
 

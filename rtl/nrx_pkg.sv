@@ -269,6 +269,7 @@ package nrx_pkg;
   localparam int unsigned NRX_CDR_REG_W = 24;  // phase, frequency and search step fields
   localparam int unsigned NRX_CDR_SWEEP_STEP = 3;  // code steps a word in sweep mode
   localparam int unsigned NRX_CDR_RANGE_PPM = 300;  // frequency clamp
+  localparam int unsigned NRX_CDR_REST_PPM = 10;  // below it a code at the wrap holds there
   localparam int unsigned NRX_CDR_GRID_PPM = 50;  // reset spacing of the search grid
 
   // A line offset in ppm as a frequency in code steps a word. The steps a word

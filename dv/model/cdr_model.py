@@ -15,6 +15,8 @@ CDR_PROP_MAX = (1 << (CDR_TERM_W - 1)) - 1
 CDR_TRIM_BASE = 16
 CDR_SHIFT_BASE = 4  # every shift counts the trim base
 CDR_MAX_STEP = 4
+CDR_WRAP_HOLD = 1  # steps past the wrap before the code wraps back
+CDR_REST_PPM = 10  # below this frequency a code at the wrap holds there
 CDR_SWEEP_STEP = 3
 CDR_FAIL_MAX = (1 << 24) - 1
 KICK_EDGES = 32  # edges of the retry kick, one step and the frequency each
@@ -123,6 +125,20 @@ def loop_terms(detector, ctrl):
         shift = ctrl.ki + CDR_SHIFT_BASE
         integ = detector + (1 << (shift - 1)) >> shift
     return prop, direct, integ
+
+
+def wrap_hold(code, raw, resting=True):
+    """Offset from the loop's code raw to the next code. A resting code beside
+    the wrap holds there while raw is less than CDR_WRAP_HOLD steps over it,
+    and the code moves by at most CDR_MAX_STEP."""
+    if resting and code <= CDR_MAX_STEP - 1 and raw >= 64 - CDR_WRAP_HOLD:
+        target = -code
+    elif resting and code >= 64 - CDR_MAX_STEP and raw <= CDR_WRAP_HOLD - 1:
+        target = 63 - code
+    else:
+        target = ((raw - code + 32) & 63) - 32
+    step = clamp(target, CDR_MAX_STEP)
+    return ((step - (raw - code) + 32) & 63) - 32
 
 
 @dataclass
@@ -267,6 +283,7 @@ class Cdr:
         self.cfg = cfg
         self.timing = timing
         self.freq_max = cdr_ppm(cfg.par, CDR_RANGE_PPM)
+        self.freq_rest = cdr_ppm(cfg.par, CDR_REST_PPM)
         self.port_reset()
 
     def port_reset(self):
@@ -317,6 +334,7 @@ class Cdr:
         # edge 10: phase, code, wrap, search, phase lock and frequency
         prop, direct, integ, failures, live = (self.terms.data if self.terms.valid
                                                else (0, 0, 0, cfg.par, False))
+        span = (1 << CDR_PHASE_W) - 1
         kick = ctrl.search and self.search.kick
         tracking_kick = self.phase_lock.kick > 0
         if ctrl.manual or ctrl.sweep:
@@ -332,7 +350,8 @@ class Cdr:
             direct = 0
         else:
             total = self.theta + prop + self.freq
-        span = (1 << CDR_PHASE_W) - 1
+            raw = ((total + direct) & span) >> CDR_FRAC
+            direct += wrap_hold(self.code, raw, abs(self.freq) < self.freq_rest) << CDR_FRAC
         code = ((total + direct) & span) >> CDR_FRAC
         moved = (code - self.code) & 63
         if 1 <= moved <= CDR_MAX_STEP and code < self.code:

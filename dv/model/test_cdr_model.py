@@ -8,6 +8,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import check_trace  # noqa: E402
 import nrx_model as m  # noqa: E402
+from cdr_model import wrap_hold  # noqa: E402
 
 LEVELS = [-96, -32, 32, 96]
 
@@ -184,6 +185,20 @@ class SerialLoop:
             self.kick_edges += 1
         else:
             new = self.theta + prop + self.freq
+            # a resting code beside the wrap stays on its side until the loop's
+            # code is a whole step over it, and every code moves by 4 at most
+            loop_code = (new + direct) % PHASE_SPAN // 65536
+            aim = loop_code
+            rest = int(self.par * 10e-6 * 64 * 65536)
+            resting = -rest < self.freq < rest
+            if resting and self.code <= 3 and loop_code == 63:
+                aim = 0
+            elif resting and self.code >= 60 and loop_code == 0:
+                aim = 63
+            move = (aim - self.code) % 64
+            move = max(-4, min(4, move if move < 32 else move - 64))
+            offset = ((self.code + move - loop_code) % 64 + 32) % 64 - 32
+            direct += offset * 65536
         code = (new + direct) % PHASE_SPAN // 65536
         wrap = None
         if self.code >= 60 and code <= 3 and (code - self.code) % 64 <= 4:
@@ -613,24 +628,67 @@ def test_integral_term_rounds_half_up():
 
 
 def test_wrap_from_the_code_with_the_direct_term():
-    # the direct term alone carries the code over 63, and its removal borrows it back
+    # the direct term alone takes the loop's code over 63, and the code holds at 63
     cfg = m.CONFIGS["NRX_CFG_LL_P8"]
     ctrl = placed_ctrl(cfg)
     cdr = m.Cdr(cfg, m.Timing())
-    cdr.theta, cdr.code = (1 << 22) - 1000, 63
+    start = (1 << 22) - 1000
+    cdr.theta, cdr.code = start, 63
     cdr.terms = m.Word(True, (0, 20000, 0, 0, True))
     idle = m.Word(False)
     cdr.edge(idle, idle, None, ctrl, None)
-    assert cdr.theta == (1 << 22) - 1000 and cdr.code == 0 and cdr.wrap == (1, 1)
+    assert cdr.theta == start and cdr.code == 63 and cdr.wrap == (0, 0)
+    assert cdr.direct == 20000 - 65536
+    # a loop a whole step over the wrap carries, and a return of one step holds at 0
+    cdr.theta = 69000
     cdr.edge(idle, idle, None, ctrl, None)
-    assert cdr.code == 63 and cdr.wrap == (1, 0)
+    assert cdr.code == 1 and cdr.wrap == (1, 1) and cdr.direct == 0
+    cdr.theta = start
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.code == 0 and cdr.wrap == (0, 0) and cdr.direct == 65536
+    cdr.theta = (1 << 22) - 71000
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.code == 62 and cdr.wrap == (1, 0) and cdr.direct == 0
+    # a code that moves with the frequency does not hold
+    cdr.theta, cdr.code, cdr.direct, cdr.freq = 1000, 0, 0, -2000
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.code == 63 and cdr.wrap == (1, 0) and cdr.direct == 0
     # manual mode moves the held term into the phase, so the code steps by exactly the step
+    cdr.freq = 0
+    cdr.theta, cdr.code, cdr.direct = start, 63, 0
     cdr.terms = m.Word(True, (0, 20000, 0, 0, True))
     cdr.edge(idle, idle, None, ctrl, None)
     manual = replace(ctrl, manual=1, manual_code=3)
     cdr.edge(idle, idle, None, manual, None)
-    assert cdr.code == 3 and cdr.direct == 0 and cdr.theta == ((1 << 22) - 1000 + 20000 + 3 * 65536) % (1 << 22)
-    assert cdr.wrap == (0, 0)
+    assert cdr.code == 3 and cdr.direct == 0
+    assert cdr.theta == (start + 20000 - 65536 + 4 * 65536) % (1 << 22)
+    assert cdr.wrap == (1, 1)
+
+
+def test_wrap_hold_release_moves_four_steps():
+    # a held code whose loop code falls far below the wrap moves 4 steps, and
+    # the rest of the move stays in the held term until the code reaches it
+    cfg = m.CONFIGS["NRX_CFG_LL_P8"]
+    ctrl = placed_ctrl(cfg)
+    cdr = m.Cdr(cfg, m.Timing())
+    idle = m.Word(False)
+    cdr.theta, cdr.code, cdr.direct = (1 << 22) - 30000, 0, 65536
+    cdr.freq = -3 * 65536 - 40000
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.code == 60 and cdr.wrap == (1, 0)
+    assert (cdr.theta + cdr.direct) % (1 << 22) >> 16 == 60
+    cdr.freq = 0
+    cdr.edge(idle, idle, None, ctrl, None)
+    assert cdr.code == 59 and cdr.direct == 0 and cdr.wrap == (0, 0)
+    for raw in range(64):
+        for code in range(64):
+            offset = wrap_hold(code, raw)
+            step = ((raw + offset - code) % 64 + 32) % 64 - 32
+            assert abs(step) <= 4, (code, raw)
+            distance = ((raw - code) % 64 + 32) % 64 - 32
+            held = code <= 3 and raw == 63 or code >= 60 and raw == 0
+            if not held and abs(distance) <= 4:
+                assert offset == 0, (code, raw)
 
 
 def test_gain_trim_scales_the_table_at_edge_7():

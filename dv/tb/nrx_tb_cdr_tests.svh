@@ -1356,6 +1356,9 @@ task automatic test_cdr_jitter(longint seed);
   if (limit("judge_ber", 1.0) != 0.0) begin
     if (clean_errors < longint'(limit("min_errors", 100.0))) begin
       fail($sformatf("%0d jitter-free bit errors are too few to judge the ratio", clean_errors));
+    end else if (clean_ber < limit("level_ber_min", 0.0) || clean_ber > limit("level_ber_max", 1.0)) begin
+      fail($sformatf("jitter-free BER %e outside the specified level, %e to %e", clean_ber, limit(
+           "level_ber_min", 0.0), limit("level_ber_max", 1.0)));
     end else if (jitter_ber > 2.0 * clean_ber) begin
       fail($sformatf("BER with jitter %e is above twice the jitter-free %e", jitter_ber, clean_ber));
     end

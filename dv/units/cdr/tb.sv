@@ -13,6 +13,7 @@ module tb;
   localparam int Par = CFG.par;
   localparam int Frac = NRX_CDR_FRAC_W;
   localparam int FreqMax = int'((longint'(Par) * 300 * 64 * 65536) / 1000000);  // 300 ppm
+  localparam int FreqRest = int'((longint'(Par) * 10 * 64 * 65536) / 1000000);  // 10 ppm
   localparam int TermMax = 32767;  // proportional and direct terms saturate to 16 bits
   localparam int TermMin = -32768;
   localparam int TrimOffset = 4;  // every shift is the field plus 4
@@ -431,6 +432,18 @@ module tb;
     return int'(value);
   endfunction
 
+  // Offset from the loop's code to the next code, with the wrap hysteresis of
+  // one step for a resting code and the move limited to 4 steps
+  function automatic int wrap_hold(int code, int raw, bit resting);
+    int target;
+    int step;
+    if (resting && code <= 3 && raw >= 63) target = -code;
+    else if (resting && code >= 60 && raw <= 0) target = 63 - code;
+    else target = ((raw - code + 32) % 64 + 64) % 64 - 32;
+    step = clamp(target, 4);
+    return ((step - (raw - code) + 32) % 64 + 64) % 64 - 32;
+  endfunction
+
   function automatic longint shift_floor(longint value, int shift);
     return value >>> shift;
   endfunction
@@ -605,9 +618,11 @@ module tb;
         held_next = 0;
         track_kick_edges++;
       end else begin
+        int raw;
         add_a     = prop;
         add_b     = freq;
-        held_next = direct;
+        raw       = int'((((theta + add_a + add_b + direct) % PhaseMod + PhaseMod) % PhaseMod) >> Frac);
+        held_next = direct + wrap_hold(code_ref, raw, freq > -FreqRest && freq < FreqRest) * (1 << Frac);
       end
       code_next = int'((((theta + add_a + add_b + held_next) % PhaseMod + PhaseMod) % PhaseMod) >> Frac);
       theta = ((theta + add_a + add_b) % PhaseMod + PhaseMod) % PhaseMod;
