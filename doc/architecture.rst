@@ -130,15 +130,23 @@ front-end delay ``afe_delay`` of the configuration (0 to 3, 3 in the shipped
 builds). The loop from the ADC input register to a new code takes 9 edges, so
 with D = 3 a correction reaches the ADC 12 words later, the limit.
 
-The code is the integer part of the phase accumulator modulo 64. A carry (63
-to 0) samples one symbol twice (a repeat), and a borrow (0 to 63) never
-samples one (a drop). A slower transmitter gives repeats and a faster one
-drops. The wrap runs down a delay line of 1+D+N edges, so the slip indication
-and its direction appear on the PCS word whose slot 0 is the first symbol
-sampled with the new code. No other event moves the slot alignment. The
-expected error burst of a slip is the last 4 slots of the word in front of it
-and the first 4 of the slip word, and outside it the PCS stream carries the
-transmitted symbols.
+The code is the integer part of the phase accumulator and the held term,
+modulo 64. While the loop tracks with a frequency under 10 ppm, the code has a
+hysteresis of one step at the wrap. A code from 0 to 3 goes no lower than 0
+while the loop's own code (the phase sum with the new direct term) reads 63,
+and a code from 60 to 63 goes no higher than 63 while it reads 0. The code
+then moves toward the loop's code by at most 4 steps a word, and the
+difference goes into the held term, so the code stays the integer part of the
+accumulator and the held term. A line whose eye centre rests at the wrap
+therefore slips only when the loop moves a whole step past it, not on every
+dither of the direct term. A carry (63 to 0) samples one symbol twice (a
+repeat), and a borrow (0 to 63) never samples one (a drop). A slower
+transmitter gives repeats and a faster one drops. The wrap runs down a delay
+line of 1+D+N edges, so the slip indication and its direction appear on the
+PCS word whose slot 0 is the first symbol sampled with the new code. No other
+event moves the slot alignment. The expected error burst of a slip is the last
+4 slots of the word in front of it and the first 4 of the slip word, and
+outside it the PCS stream carries the transmitted symbols.
 
 Resets and ownership
 --------------------

@@ -605,6 +605,18 @@ RTL before it.
      - ``cdr_retry_kick_*``, ``top_cdr_retry_kick_*_p8_*``,
        ``make formal-cdr_step``, ``top_cdr_retry_kick_*`` and
        ``top_cdr_false_null_acquire_*`` (slow)
+   * - On the 12 dB line with designed coefficients the code rests at the
+       wrap, and the direct term dithers it across 63 and 0. At the
+       jitter-free pre-FEC BER of 1e-4, 0.1 UI pp of jitter at 20 MHz raised
+       the wraps from 452 to 2,090 (LL) and from 92 to 1,700 (LR), each with
+       its error burst, so the BER ratio was 2.15 and 2.71 against 2.
+     - high
+     - While the frequency is under 10 ppm, a code beside the wrap holds at
+       its side until the loop's code is a whole step over it, and the code
+       moves by at most 4 steps toward the loop's code, with the difference
+       kept in the held term (architecture, Clock recovery and slips).
+     - ``top_cdr_jitter_*_20mhz_prefec`` (slow), ``cdr_unit*``,
+       ``make formal-cdr_step``
    * - With ``adapt.INTERVAL.BANK`` below the burst length, a burst cut by a
        freeze meets the shorter interval of the groups left live at the cut
        edge. No burst starts there, but the bank timer clears, so the next

@@ -655,5 +655,6 @@ Gaps
   ``top_seq_enable_only_ll_p8_adc`` (P = 8, +100 ppm), with no symbol error
   and the worst offset error at 1.37 quarter LSB. The mismatch lines of the
   enable-only matrix were not run.
-- The 20 MHz jitter runs and most acquisition starts were not rerun after the
-  tracking kick (clock-recovery notes, Results).
+- Most acquisition starts were not rerun after the tracking kick, and the
+  acquisition, search-grid and stay-put lines were not rerun after the wrap
+  hold (clock-recovery notes, Results).

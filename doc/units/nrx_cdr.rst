@@ -115,8 +115,8 @@ half up, because a floor there would accumulate half an LSB a word in f and
 drift the phase while the detector is gated.
 
 At edge 10, with θ the 22-bit unsigned phase accumulator, f the signed
-frequency accumulator, h the direct term held in the code (0 after reset) and
-``code`` the present ``code_o``:
+frequency accumulator, h the 22-bit term held in the code (the direct term
+and the wrap offset k, 0 after reset) and ``code`` the present ``code_o``:
 
 .. code-block:: text
 
@@ -125,21 +125,45 @@ frequency accumulator, h the direct term held in the code (0 after reset) and
    sweep:           a = 3 * 2^16,     b = h,      h' = 0
    search kick:     a = 2^16,         b = h + f,  h' = 0
    tracking kick:   a = 2^16,         b = h + f,  h' = 0
-   else:            a = prop,         b = f,      h' = direct
+   else:            a = prop,         b = f,      h' = direct + k * 2^16
    θ'    = (θ + a + b) mod 2^22
    code' = bits 21:16 of ((θ + a + b + h') mod 2^22)
    f'    = clamp(f + integ, -FREQ_MAX, +FREQ_MAX)
 
-Manual mode moves the held direct term into θ, so the code steps by exactly
+The wrap offset k holds a resting code at its side of the wrap and limits
+every tracking move to 4 steps. With r the loop's own code and F_REST the
+frequency of ``NRX_CDR_REST_PPM`` (10 ppm, 5368 at P = 128):
+
+.. code-block:: text
+
+   r = bits 21:16 of ((θ + prop + f + direct) mod 2^22)
+   d = ((r - code + 32) mod 64) - 32
+   t = -code            when |f| < F_REST, code <= 3 and r = 63
+       63 - code        when |f| < F_REST, code >= 60 and r = 0
+       d                otherwise
+   k = ((clamp(t, -4, +4) - d + 32) mod 64) - 32
+
+So code' = code + clamp(t, -4, +4), and code' is still bits 21:16 of θ' + h'.
+Outside the two hold cases k is 0 unless the loop's code moved more than 4
+steps from the code, which only a release from the hold or a start state can
+give, and |k| then shrinks on every word. The RTL forms d from one sum with
+code x 2^16 taken off, beside the sum that gives r. The hold is off at 10 ppm
+and above, because against a moving line each hold pushes the integral path.
+With it on at every frequency, the P = 8 flat-line start-up at 0 ppm
+(``top_startup_enable_only_lr_p8_flat_bw45_19lsb``) settled to a data-mode
+frequency of 1.13 ppm against its 1 ppm bound after a search that locked at
+-150 ppm.
+
+Manual mode moves the held term into θ, so the code steps by exactly
 ``step`` and takes the shorter way round (a distance of 32 goes down). The
 sweep does the same with a step of exactly +3 (``NRX_CDR_SWEEP_STEP``), which
 crosses a UI in 22 words and, against a line of up to 200 ppm (1.64 steps a
 word), in at most 47. Manual mode wins over the sweep and the sweep over both
 kicks. Either kick moves the code by 1 + f steps a word, which is under 4, and
 over 32 edges by 32 steps more than f alone would, which is half a UI against
-a line that f tracks. The code moves by at most
-32768 + 161061 + 32767 + 32768 = 259364 < 4 x 2^16 a word at P = 128, and by
-less at smaller P, so the step limit of 4 codes holds by construction.
+a line that f tracks. A tracking code moves by clamp(t, -4, +4), and a
+manual, sweep or kick step by at most 4 + f, under 4 x 2^16 with f at most
+161061, so the step limit of 4 codes holds by construction.
 
 A wrap is flagged on the edge that loads code':
 
@@ -433,7 +457,7 @@ unit testbench, P = 8, seeds 1 to 4 and a random start state  ``make test TESTS=
 unit testbench, P = 128                                       ``make test TESTS=cdr_unit_full_width``         every edge equals the reference
 step limit, frequency range, wraps, reset hold (P = 4)        ``make formal-cdr_step``                        proved, k-induction depth 4, covers reached (a wrap in sweep mode among them)
 loop latency, both builds                                     ``make test TESTS='top_cdr_loop_latency_*'``    9 edges, 12 words with D = 3, against 12
-wraps, one-level words, slews, sweep and trust gate           ``make test TESTS='top_cdr_*'``                 25 of 25 pass
+wraps, one-level words, slews, sweep and trust gate           ``make test TESTS='top_cdr_*'``                 29 of 29 pass
 escape from a late start, 12 dB, +300 ppm                     ``make test TESTS='top_cdr_wrap_*_p300_late'``  first word 0.271 UI late, kick at cycle 843 (LL) and 867 (LR), end -0.018 UI, 25 and 26 errors, all within 4 slots of a slip
 escape from a late start, 12 dB, +200 ppm                     ``make test TESTS='top_cdr_wrap_*_late40'``     first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
 sweep and trust gate, 12 dB, +200 and -200 ppm                ``make test TESTS='top_cdr_sweep_trust_*'``     limit 0: frequency held over 200 words, at least 59 (P = 128) and 5 (P = 8) failures in every word read; limit 255: frequency moves; sweep: 200 of 200 words step by +3, frequency held
@@ -441,18 +465,19 @@ stay-put at a = 0.5, unclipped                                ``top_cdr_target_*
 stay-put at a = 0.5, 25% of the samples clipped               ``top_cdr_target_ll``, ``_lr`` (slow)           fails (known issue) with the code over 47 (LL) and 45 steps (LR) against 16 and the frequency from -53 to +16 ppm against 10 ppm, at SER 0.25. Its 34 and 64 unflagged symbols are the code crossing the eye edge, and the decided stream keeps the lag of the slip flags
 acquisition, 16 phases at +-200 ppm                           ``top_cdr_acquire_*`` (slow)                    every start locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, worst 8,576
 search grid point, ideal flat, +-200 ppm                      ``top_cdr_search_grid_*`` (slow)                line's point in both builds, 9,220 and 6,916 words
-jitter tracking                                               ``top_cdr_jitter_*`` (slow)                     20 MHz missed at the jitter-free BER of 1e-4, table below
+jitter tracking                                               ``top_cdr_jitter_*`` (slow)                     ratio at most 2 at 1 and 20 MHz at the jitter-free BER of 1e-4, table below
 ============================================================  ==============================================  =======================================================================================================================================================================================
 
 The top-level runs set their own gains from the spacing of the levels they
 write, with a lock error of a quarter of that spacing, and compare every
 output with the model. The acquisition row was run again on the release
-RTL (commit e901077) and gave the same figures. The jitter rows
-were run on the RTL whose retry kick moves the code one step plus the
-frequency for 32 edges (commit f3db1fc), and the clipped stay-put rows on the
-RTL just before it.
-The search-grid and unclipped stay-put rows were run before the sweep, the
-trust gate and the kick bound of 1/8 were added.
+RTL (commit e901077) and gave the same figures. The jitter rows, the unit
+testbench, the proof and the ``top_cdr_*`` row were run on the RTL with the
+wrap hold. The clipped stay-put rows were run on the RTL just before the
+retry kick took the frequency (commit f3db1fc). The search-grid and
+unclipped stay-put rows were run before the sweep, the trust gate and the
+kick bound of 1/8 were added. The acquisition, search-grid and stay-put rows
+were not run again with the wrap hold.
 
 The eye centre of the late-start runs comes from the channel model. The
 jitter runs track the 12 dB channel from its designed coefficients with
@@ -466,40 +491,40 @@ BER.
 The requirement (ratio at most 2) applies at 1 and 20 MHz. We specify it at a
 jitter-free pre-FEC BER of 1e-4 (SER 2e-4) on the 12 dB channel, which is the
 error rate of the long-reach BER target. The ``_prefec`` lines measure it
-there, at 19.4 dB SNR (LL) and 18.8 dB (LR) over 10,000 jitter-free and
-18,860 jittered words. The other lines run at 18.5 dB (LL) and 17.5 dB (LR)
-over 4,000 and 8,860 words, where the jitter-free BER is 2.3 and 6.2 times
-higher. They measure the tracking error at four frequencies, and their
+there, at 19.0 dB SNR (LL) and 18.8 dB (LR) over 10,000 jitter-free and
+18,860 jittered words, and fail when the jitter-free BER lies outside 0.8e-4
+to 1.25e-4. The other lines run at 18.5 dB (LL) and 17.5 dB (LR) over 4,000
+and 8,860 words, where the jitter-free BER is 2.1 and 5.4 times higher. They measure the tracking error at four frequencies, and their
 ratios do not judge the target, because the ratio grows as the jitter-free
 BER falls.
 
 ==============================  ==================================  ==================================
 Jitter (lines)                  LL: error, ratio, jitter-free BER   LR: error, ratio, jitter-free BER
 ==============================  ==================================  ==================================
-0.5 UI pp at 1 MHz (prefec)     0.147, 0.64, 1.16e-4                0.147, 1.23, 1.04e-4
-0.1 UI pp at 20 MHz (prefec)    1.002, 2.15, 1.16e-4, missed        1.006, 2.71, 1.04e-4, missed
-0.5 UI pp at 0.3 MHz            0.012, 1.05, 2.28e-4                0.011, 0.98, 6.17e-4
-0.5 UI pp at 1 MHz              0.148, 1.33, 2.28e-4                0.153, 1.16, 6.17e-4
-0.1 UI pp at 4 MHz              2.41, 9.49, 2.28e-4                 1.89, 55.1, 6.17e-4
-0.1 UI pp at 20 MHz             1.005, 1.86, 2.28e-4                1.005, 1.51, 6.17e-4
+0.5 UI pp at 1 MHz (prefec)     0.148, 1.38, 1.02e-4                0.147, 1.32, 0.98e-4
+0.1 UI pp at 20 MHz (prefec)    0.982, 1.90, 1.02e-4                1.000, 1.58, 0.98e-4
+0.5 UI pp at 0.3 MHz            0.012, 1.18, 2.05e-4                0.011, 1.12, 5.35e-4
+0.5 UI pp at 1 MHz              0.148, 1.43, 2.05e-4                0.154, 1.29, 5.35e-4
+0.1 UI pp at 4 MHz              2.36, 60.3, 2.05e-4                 2.06, 63.0, 5.35e-4
+0.1 UI pp at 20 MHz             1.001, 1.75, 2.05e-4                0.987, 1.50, 5.35e-4
 ==============================  ==================================  ==================================
 
-The 20 MHz target is missed in both builds, and the two ``_20mhz_prefec``
-lines carry the miss as a known issue. The loop does not follow 20 MHz, so the
-whole 0.1 UI pp reaches the sampling instant. On this channel the code also
-rests at the wrap, and the jitter raises the wraps from 0.05 to 0.11 a word
-(LL) and from 0.01 to 0.09 (LR), so 754 of the 1,206 jittered errors (LL) and
-614 of the 1,355 (LR) lie within 4 slots of a slip. Counted away from slips,
-the ratios are 1.76 (LL) and 1.71 (LR). The code resting at the wrap also
-places 162 of the 298 jitter-free errors of the LL line beside slips, and the
-1 MHz jitter carries the code off the wrap, which is why that ratio is below
-1.
+The loop does not follow 20 MHz, so the whole 0.1 UI pp reaches the
+sampling instant. On this channel the code rests at the wrap, and before the
+wrap hold the direct term dithered it across 63 and 0, so the jitter raised
+the wraps from 452 to 2,090 (LL) and from 92 to 1,700 (LR) and the ratios
+were 2.15 and 2.71. With the hold the ``_20mhz_prefec`` lines give 26 and 290
+wraps (LL) and 0 and 99 (LR), and 100 of the 941 jittered errors (LL) and 33
+of the 750 (LR) lie within 4 slots of a slip. The hold also takes the wrap
+errors out of the jitter-free words, so at the former 19.4 dB the LL line
+falls to a jitter-free BER of 5.4e-5, below the specified level, and its
+ratio there is 2.28. That is why the LL lines now run at 19.0 dB.
 
-At 4 MHz the loop amplifies the jitter, and in the long-reach line the
-phase-locked windows then fail often enough to fire the tracking kick. The
-code makes six moves of the kick's shape, 32 steps up in 32 words, from
-stream word 5,380 to 13,737, and each takes the instant half a UI toward the
-eye edge, so the ratio there is 55.1.
+At 4 MHz the loop amplifies the jitter about 2.4 (LL) and 2.1 times (LR).
+Before the wrap hold the ratios were 9.49 (LL) and 55.1 (LR), the long-reach
+one from six tracking kicks, each of which took the instant half a UI toward
+the eye edge. With the hold the LL ratio is 60.3 and the LR ratio 63.0. We
+have not traced the LL rise, and these lines judge no ratio.
 
 Synthesis figures are in the synthesis notes.
 
@@ -507,7 +532,11 @@ Known limits
 ------------
 
 - Jitter near the crossover is amplified, about 2.4 times at 4 MHz, which is
-  the price of the gain at 1 MHz with 13 words of delay.
+  the price of the gain at 1 MHz with 13 words of delay. With the wrap hold
+  the 4 MHz ratio of the LL line rose from 9.5 to 60.3, for a cause not yet
+  traced.
+- The wrap hold acts only under 10 ppm, so a line that moves faster still
+  slips on every dither at the wrap.
 - The reset gains are right only at the design spacing of 24. While the gain
   group is frozen and the levels hold another spacing, the loop gain is off by
   the square of the ratio until software sets the trim and the shifts.

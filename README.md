@@ -151,8 +151,8 @@ rerun.
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
 | Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
-| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 0.64 (LL), 1.23 (LR); 1.33 and 1.16 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
-| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
+| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.38 (LL), 1.32 (LR); 1.43 and 1.29 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
+| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.90 (LL), 1.58 (LR); 1.75 and 1.50 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on the release RTL (commit e901077) | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.10 / 0.09 / 0.22 dB at the design's data-mode steps, on the RTL before the signal detect hysteresis and the engine's reset copy | `top_adapt_ber_lr_loss*_design` (slow) |
@@ -313,15 +313,12 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   longer run all at once beside the proofs.
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
-- Jitter of 0.1 UI pp at 20 MHz misses the target at the jitter-free pre-FEC
-  BER of 1e-4, with ratios of 2.15 (LL) and 2.71 (LR)
-  (`top_cdr_jitter_*_20mhz_prefec`, xfail). Most of the added errors lie beside
-  the extra wraps the jitter causes; counted away from slips the ratios are
-  1.76 and 1.71.
-- Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 9.5 (LL) and 55.1 (LR),
-  because the loop peaks near its crossover. In the long-reach line the
-  tracking kick fires six times and takes the sampling instant to the eye
-  edge. The line judges no ratio and passes on its error bound.
+- Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 60.3 (LL) and 63.0 (LR),
+  because the loop peaks near its crossover (`top_cdr_jitter_*_4mhz`, slow).
+  Before the wrap hold the ratios were 9.5 and 55.1, the long-reach one from
+  six tracking kicks that took the sampling instant to the eye edge, and the
+  cause of the low-latency rise is not yet traced. The lines judge no ratio
+  and pass on their error bound.
 - `top_cdr_target_ll` and `top_cdr_target_lr` (slow, xfail) fail. With 25% of
   the ADC samples clipped the decisions miss 16% of the symbols even at the
   eye centre, and the loop driven by them wanders over 47 and 45 code steps
