@@ -96,15 +96,23 @@ module nrx_cdr_search
   end
 
   // GRID
-  // The pass runs 0, +s, +2s, ... , +ns, -s, -2s, ... , -ns, so every point
-  // but -s follows its neighbour and starts with the phase that the loop held
-  // there. A step of 0 ends the pass at the point it meets, which also ends a
-  // pass whose step was cleared midway.
+  // The pass runs 0, +s, +2s, ... , +ns, -ns, ... , -2s, -s, so every point
+  // but -ns follows its neighbour and starts with the phase that the loop
+  // held there, and the next pass enters 0 from -s. At the line's own point
+  // the loop holds its phase, and one carried over from an unrelated point
+  // can rest in the detector's flat region off the eye for the whole dwell.
+  // A step of 0 ends the pass at the point it meets, which also ends a pass
+  // whose step was cleared midway.
   logic  [FreqW-1:0] grid_step_sum;
+  logic  [FreqW-1:0] grid_step_down;  // m - s, modulo 2^FreqW
   logic              step_zero;
   logic              step_out;  // m + s leaves the range
   logic              step_over;  // s alone leaves the range
+  logic              mag_over;  // m alone leaves the range
+  logic              down_over;  // m - s leaves the range
   freq_t             step_value;
+  freq_t             mag_value;
+  freq_t             down_value;
   logic              point_first;
   logic              point_last;
   logic              point_best;
@@ -114,17 +122,24 @@ module nrx_cdr_search
 
   always_comb begin
     grid_step_sum = {1'b0, grid_mag_q} + FreqW'(ctrl_i.search_step);
+    grid_step_down = {1'b0, grid_mag_q} - FreqW'(ctrl_i.search_step);
     step_zero = (ctrl_i.search_step == '0);
     step_out = (grid_step_sum > FreqW'(FreqMax));
     step_over = (FreqW'(ctrl_i.search_step) > FreqW'(FreqMax));
+    mag_over = ({1'b0, grid_mag_q} > FreqW'(FreqMax));
     step_value = step_over ? FreqW'(FreqMax) : FreqW'(ctrl_i.search_step);
+    down_over = (grid_step_down > FreqW'(FreqMax));
+    mag_value = mag_over ? FreqW'(FreqMax) : {1'b0, grid_mag_q};
+    down_value = down_over ? FreqW'(FreqMax) : grid_step_down;
     point_first = (grid_mag_q == '0);
-    point_last = step_zero || (grid_neg_q && step_out);
+    point_last = step_zero || (grid_neg_q && ({1'b0, grid_mag_q} <= FreqW'(ctrl_i.search_step)));
     point_best = (grid_mag_q == best_mag_q) && (grid_neg_q == best_neg_q);
 
     // Every next value is within the range: m + s is taken only when it stays
-    // within it, and a step alone is clamped. A 16-bit step is always below
-    // the clamp of P = 128, so there the clamp folds away.
+    // within it, and m and m - s are clamped. m can lie above the clamp after
+    // a step above it, or after the step is rewritten in the negative half.
+    // A 16-bit step is always below the clamp of P = 128, so there the
+    // clamp of s folds away.
     if (point_first) begin
       grid_next_mag   = (FreqW - 1)'(ctrl_i.search_step);
       grid_next_neg   = 1'b0;
@@ -134,13 +149,13 @@ module nrx_cdr_search
       grid_next_neg   = 1'b0;
       grid_next_value = grid_step_sum;
     end else if (!grid_neg_q) begin
-      grid_next_mag   = (FreqW - 1)'(ctrl_i.search_step);
+      grid_next_mag   = grid_mag_q;
       grid_next_neg   = 1'b1;
-      grid_next_value = -step_value;
+      grid_next_value = -mag_value;
     end else begin
-      grid_next_mag   = grid_step_sum[FreqW-2:0];
+      grid_next_mag   = grid_step_down[FreqW-2:0];
       grid_next_neg   = 1'b1;
-      grid_next_value = -grid_step_sum;
+      grid_next_value = -down_value;
     end
   end
 

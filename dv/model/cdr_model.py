@@ -151,13 +151,16 @@ class Search:
     def is_last(self, step):
         if step == 0:
             return True
-        return self.negative and self.magnitude + step > self.freq_max
+        return self.negative and self.magnitude <= step
 
     def next_point(self, step):
-        """0, +s, +2s, ... up to +ns, then -s, -2s, ... down to -ns."""
-        if self.magnitude and not self.negative and self.magnitude + step > self.freq_max:
+        """0, +s, +2s, ... up to +ns, then -ns, ... up to -s."""
+        if not self.magnitude:
             self.magnitude = step
+        elif not self.negative and self.magnitude + step > self.freq_max:
             self.negative = True
+        elif self.negative:
+            self.magnitude -= step
         else:
             self.magnitude += step
 

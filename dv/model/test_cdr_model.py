@@ -63,11 +63,11 @@ class Bench:
 
 # SERIAL REFERENCE OF THE LOOP
 def grid_points(step, par=128):
-    """The search order: 0, the positive points upward, the negative points downward.
+    """The search order: 0, the positive points upward, the negative points upward to -s.
     A first point beyond the clamp is held at the clamp."""
     limit = freq_limit(par)
     side = ([min(step, limit)] + list(range(2 * step, limit + 1, step))) if step else []
-    return [0] + side + [-value for value in side]
+    return [0] + side + [-value for value in reversed(side)]
 
 
 def word_terms(y, d, ref, before, carried, lock_error, trim=0):
@@ -740,6 +740,28 @@ def test_cdr_search_grid_and_lock():
     assert bench.lane.cdr.search.locked  # the field is one edge late through the drive register
     bench.edge()
     assert not bench.lane.cdr.search.locked and bench.lane.cdr.freq == 5000
+
+
+def test_cdr_search_enters_each_point_from_its_neighbour():
+    # At the line's own point the loop holds its phase, so a point entered
+    # from an unrelated one can rest off the eye for its whole dwell. Over two
+    # passes at the reset step of P = 128 every point but -ns is entered from
+    # a point one step away, +0 from -s included.
+    cfg = m.CONFIGS["NRX_CFG_LL"]
+    step = 26843
+    idle = m.Word(False)
+    ctrl = placed_ctrl(cfg, search=1, search_step=step, search_dwell=2, lock_limit=0)
+    cdr = m.Cdr(cfg, m.Timing())
+    freqs = []
+    for _ in range(2 * 2 * 13 + 4):
+        cdr.edge(idle, idle, None, ctrl, None)
+        if not freqs or cdr.freq != freqs[-1]:
+            freqs.append(cdr.freq)
+    limit = freq_limit(cfg.par)
+    turn = (limit // step) * step
+    assert freqs[:3] == [0, step, 2 * step] and freqs.count(-turn) >= 2
+    for before, after in zip(freqs, freqs[1:]):
+        assert abs(after - before) == step or (before, after) == (turn, -turn), (before, after)
 
 
 def test_cdr_search_takes_the_best_point():

@@ -100,14 +100,6 @@ for _phase in PHASES:
         "data mode after 16,926 words with no symbol error, but the mean of cdr.FREQ over data mode "
         "is -1.119 ppm against the bound of 1 ppm: the search locks at -99.9 ppm and at P = 8 the "
         "integral path runs at a sixteenth of its design gain")
-for _phase in (4, 12):
-    XFAIL[("loss12", "ll", 0, _phase)] = (
-        "the gain step ends at VGA code 0 (agc.AMPLITUDE 26.45 LSB), the scan keeps preset 1 with "
-        "taps 0 1 -15 226 -33 -22 -5 -4 -2 -2 -1 -2, and the search never hands PHASE a point: the "
-        "acquisition limit fails the lane in FREQ at edge 20,517 (20,502 words after the enable), "
-        "seq.STATUS 17f04118, cdr.FREQ at the +300 ppm clamp. The RTL before the signal detect "
-        "hysteresis, the gain step's wait for the preset scale and the engine's reset copy fails "
-        "the same way")
 XFAIL[("loss30", "ll", -200, 4)] = (
     "the same run as top_startup_closed_eye_ll_loss30_m200: phase lock after 8,920 words and data "
     "mode after 19,678, but the hold counts 3 symbol errors away from slips in 388,608 symbols "

@@ -55,8 +55,8 @@ module tb;
   localparam int SearchDwell = 64;
   localparam int GridPoints = 13;
   localparam int SweepEdges = GridPoints * SearchDwell;
-  localparam int BestIndex = 8;  // the one clean point (-2s)
-  localparam int TieFirst = 3;  // two clean points (+3s and -3s)
+  localparam int BestIndex = 8;  // the one clean point (-5s)
+  localparam int TieFirst = 3;  // two clean points (+3s and -4s)
   localparam int TieSecond = 9;
   localparam int RetryIndex = 2;  // +2s
   localparam int BestDwells = GridPoints + BestIndex + 1;
@@ -658,7 +658,7 @@ module tb;
           bit next;
           int step;
           step = int'(c.search_step);
-          last = (step == 0) || (grid_neg && grid_mag + step > FreqMax);
+          last = (step == 0) || (grid_neg && grid_mag <= step);
           next = 0;
           if (!search_approach) begin
             if (grid_mag == 0 || total < best_count) begin
@@ -706,8 +706,9 @@ module tb;
               grid_mag = step;
               grid_neg = 0;
             end else if (!grid_neg && grid_mag + step > FreqMax) begin
-              grid_mag = step;
               grid_neg = 1;
+            end else if (grid_neg) begin
+              grid_mag = grid_mag - step;
             end else begin
               grid_mag = grid_mag + step;
             end
@@ -1043,7 +1044,7 @@ module tb;
       edge_expected = start + ((i == 0) ? BestDwells : (i == 1) ? TieDwells : RetryDwells) *
           SearchDwell;
       freq_expected = (index <= GridPoints / 2) ? index * SearchStep :
-          -(index - GridPoints / 2) * SearchStep;
+          -(GridPoints - index) * SearchStep;
       if (sweep_lock_edge[i] != edge_expected || sweep_lock_freq[i] != freq_expected ||
           sweep_lock_best[i] != 0) begin
         errors++;

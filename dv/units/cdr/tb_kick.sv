@@ -10,13 +10,12 @@ module tb_kick;
   localparam int CodeSpan = 1 << NRX_CODE_W;  // code steps in one UI
 
   // SEARCH SCHEDULE
-  // The grid is 0, +s, ... , +6s, -s, ... , -6s with s = 50 ppm, each point
+  // The grid is 0, +s, ... , +6s, -6s, ... , -s with s = 50 ppm, each point
   // held for Dwell edges from edge SearchStart + 1 on. Only the line's point
   // has clean words in the survey. The approach's dwell on it is noisy, so the
   // retry kick follows, and the retry dwell is clean and locks.
   localparam int SearchStep = int'((longint'(Par) * 50 * 64 * 65536) / 1000000);
   localparam int GridPoints = 13;
-  localparam int GridHalf = GridPoints / 2;
   localparam int Dwell = 64;
   localparam int SearchStart = 100;
   localparam int LockLimit = 40;
@@ -54,7 +53,7 @@ module tb_kick;
   localparam int MaxCycles = SearchStart + (2 * GridPoints + 1) * Dwell + 200;
 
   function automatic int point_index(int multiple);
-    return (multiple >= 0) ? multiple : GridHalf - multiple;
+    return (multiple >= 0) ? multiple : GridPoints + multiple;
   endfunction
 
   function automatic int dwell_number(int g);
