@@ -205,6 +205,18 @@ code by one step plus the frequency a word for 32 words, which is half a UI
 against the line. The proportional path runs during the search and the
 integral path is off.
 
+The pass visits 0, +50, ..., +300 ppm and then -300, ..., -50 ppm, so every
+point but -300 ppm is entered from a point 50 ppm away, and the next pass and
+the approach enter 0 from -50 ppm. This matters on a line at a grid point.
+There the proportional loop holds its phase, and with a preset on a closed
+eye the detector has a flat region away from the eye centre in which it does
+not pull. From a neighbour the loop arrives on the slope beside the centre.
+With the negative half walked downward, 0 was entered from -300 ppm, and
+the low-latency lane at 0 ppm rested in that region for whole dwells. The
+12 dB line scored 0 at about 54 failures a word in every survey. On the
+30 dB line the approach's dwell on 0 pulled in too late, and the retry's
+kick then took the loop from the centre back to the flat region.
+
 Preset scale
 ~~~~~~~~~~~~
 
@@ -586,17 +598,17 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45
      - +0
      - 4 of 4
-     - 5,634 to 10,242
-     - 6,658 to 11,266
+     - 5,634 to 9,858
+     - 6,658 to 10,882
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.03
+     - 0.06
    * - flat_bw45
      - +200
      - 4 of 4
-     - 9,090 to 13,314
-     - 10,114 to 14,338
+     - 8,322 to 8,322
+     - 9,346 to 9,346
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -604,17 +616,17 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45_19lsb
      - -200
      - 4 of 4
-     - 7,170 to 15,618
-     - 9,218 to 17,666
+     - 7,170 to 11,394
+     - 8,194 to 13,442
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.06
+     - 0.05
    * - flat_bw45_19lsb
      - +0
      - 4 of 4
-     - 5,634 to 10,508
-     - 6,658 to 11,532
+     - 5,634 to 10,124
+     - 6,658 to 11,148
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -622,12 +634,12 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45_19lsb
      - +200
      - 4 of 4
-     - 9,090 to 13,314
-     - 10,114 to 14,338
+     - 8,322 to 8,322
+     - 9,346 to 11,394
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.04
+     - 0.05
    * - flat_bw45_12lsb
      - -200
      - 4 of 4
@@ -641,7 +653,7 @@ data mode with the first and last sub-block of every 256 words left out.
      - +0
      - 3 of 4
      - 6,540 to 6,796, never from 0.5 UI
-     - 7,564 to 7,820, never from 0.5 UI
+     - 7,628 to 8,588, never from 0.5 UI
      - 0 / 1,080,288
      - 0, 0
      - 0
@@ -649,12 +661,12 @@ data mode with the first and last sub-block of every 256 words left out.
    * - flat_bw45_12lsb
      - +200
      - 4 of 4
-     - 10,892 to 18,188
-     - 11,916 to 20,236
+     - 10,124 to 16,286
+     - 11,148 to 17,310
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.03
+     - 0.04
    * - loss12
      - -200
      - 4 of 4
@@ -663,52 +675,52 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.07
+     - 0.04
    * - loss12
      - +0
      - 4 of 4
-     - 5,644 to 10,252
+     - 5,634 to 10,252
      - 6,668 to 13,324
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.05
+     - 0.03
    * - loss12
      - +200
      - 4 of 4
-     - 9,228 to 9,548
-     - 11,276 to 11,596
+     - 8,460 to 8,780
+     - 10,508 to 10,828
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.07
+     - 0.02
    * - loss22
      - -200
      - 4 of 4
      - 7,948 to 8,076
-     - 8,972 to 11,148
+     - 8,972 to 10,124
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.09
+     - 0.08
    * - loss22
      - +0
      - 4 of 4
-     - 6,796 to 9,100
-     - 7,820 to 12,172
+     - 6,412 to 10,636
+     - 7,436 to 13,708
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.03
+     - 0.05
    * - loss22
      - +200
      - 4 of 4
-     - 9,868 to 9,996
-     - 10,892 to 13,068
+     - 9,100 to 9,228
+     - 10,124 to 12,300
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.07
+     - 0.10
    * - loss30
      - -200
      - 4 of 4
@@ -721,17 +733,17 @@ data mode with the first and last sub-block of every 256 words left out.
    * - loss30
      - +0
      - 4 of 4
-     - 6,668 to 9,228
-     - 7,692 to 10,252
+     - 6,668 to 10,892
+     - 7,692 to 11,916
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.05
+     - 0.06
    * - loss30
      - +200
      - 4 of 4
-     - 10,124 to 10,124
-     - 11,148 to 11,148
+     - 9,356 to 9,356
+     - 10,380 to 10,380
      - 0 / 1,440,384
      - 0, 0
      - 0
@@ -740,66 +752,66 @@ data mode with the first and last sub-block of every 256 words left out.
      - -200
      - 4 of 4
      - 7,948 to 8,204
-     - 9,100 to 10,252
+     - 9,996 to 11,212
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.06
+     - 0.08
    * - loss22 mismatch
      - +0
      - 4 of 4
-     - 6,668 to 13,196
-     - 7,820 to 14,220
+     - 6,412 to 10,892
+     - 7,436 to 13,964
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.05
+     - 0.04
    * - loss22 mismatch
      - +200
      - 4 of 4
-     - 9,868 to 10,124
-     - 10,892 to 13,196
+     - 9,100 to 9,356
+     - 10,124 to 12,428
      - 0 / 1,440,384
      - 0, 0
      - 0
-     - 0.09
+     - 0.12
    * - loss12 0.45 UI step
      - +0
      - 0 of 1
-     - 6,018 to 6,018
-     - 8,066 to 8,066
-     - 23 / 294,624
+     - 5,634 to 5,634
+     - 7,682 to 7,682
+     - 37 / 294,624
      - 274, 1
      - 0
-     - 2.24
+     - 2.23
    * - loss22 0.45 UI step
      - +0
      - 0 of 1
      - 6,604 to 6,604
      - 8,652 to 8,652
-     - 4 / 294,624
+     - 2 / 294,624
      - 276, 1
      - 0
-     - 2.28
+     - 2.31
    * - loss30 0.45 UI step
      - +0
      - 0 of 1
      - 6,796 to 6,796
-     - 8,844 to 8,844
+     - 7,820 to 7,820
      - 0 / 98,208
-     - 773, 7
+     - 895, 7
      - 0
-     - 1.93
+     - 1.94
 
-The table is of the model before the retry kick and the band step of the
-gain loop were merged, except the rows of the 19 and 12 LSB lines, which are
-of the committed model. On it we ran the starts, mismatch and step rows
-(``--only start,mismatch,step`` of the matrix script). 83 of the 84 starts of
-the flat line with the 45 GHz limit at its three amplitudes, the 12, 22 and
-30 dB lines and the mismatch line pass the whole rule, with no MLSE error and
-the code within 0.1 ppm of the line, the phase lock within 18,188 words and
-data mode within 20,236 words, and no sample clipped in data mode. The one
-failure is the 12 LSB start at 0 ppm from 0.5 UI (see ADC range).
+We ran the starts, mismatch and step rows (``--only start,mismatch,step``
+of the matrix script). 83 of the 84 starts of the flat line with the 45 GHz
+limit at its three amplitudes, the 12, 22 and 30 dB lines and the mismatch
+line pass the whole rule, with no MLSE error and the code within 0.12 ppm of
+the line, the phase lock within 16,286 words and data mode within 17,310
+words, and no sample clipped in data mode. The one failure is the 12 LSB
+start at 0 ppm from 0.5 UI (see ADC range). With the negative half of the
+search grid walked downward the same starts passed, with the phase lock
+within 18,188 words and data mode within 20,236.
 
 Signal detect ends ``DETECT`` after 256 words on every start of the flat
 line with the 45 GHz limit at 32 and 19 LSB, so those runs are those of the
@@ -813,11 +825,14 @@ fail in ``DETECT`` after 16,384 words, as the RTL lines did, while its other
 three starts at 0 ppm pass with the figures above (``--only start --lines
 flat_bw45_12lsb --detect-rule break``, 732 s).
 
-The ideal flat line never reaches the phase lock. The 12 and 22 dB step rows
-fail, and the 30 dB step row passes the rule with 1,156 of its words counted
-as slips, so it shows no more than its earlier failure (see What fails). The
-starts, mismatch and step rows took 2,399 s on two processes of the shared
-machine, and one start took 52 s (median) of wall time there.
+The ideal flat line never reaches the phase lock. The three step rows fail.
+The 30 dB step row locks at the same word as with the grid's negative half
+walked downward, reaches data mode 2,048 words earlier, and after the step
+counts 895 words as slips with the code 1.94 ppm off the line. With the
+downward walk it passed the rule with 1,156 slip words and the code
+0.02 ppm off, so neither run shows a clean recovery (see What fails). The
+starts, mismatch and step rows took 567 s on two processes of the shared
+machine, and one start took 7 s (median) of wall time there.
 
 The earlier lines load the table's main cursor of their chosen preset,
 because their amplitude lies within the band of an eighth. Their figures are
@@ -939,6 +954,6 @@ What fails
 - The step rows do not measure the recovery cleanly. After the 0.45 UI step
   the false-null escape kicked once at 12 and 22 dB and seven times at
   30 dB, and data mode went on, but the symbol check counts every word with
-  more than 32 errors as a slip (274, 276 and 773 words), and the step moves
+  more than 32 errors as a slip (274, 276 and 895 words), and the step moves
   the code's slope by about 2 ppm over 3,000 words. Whether the lane settles
   at the centre or at the false null is not shown by these figures.

@@ -173,87 +173,73 @@ built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
 sequencer scales the main cursor of every preset load to the line (start-up
 note, Preset scale).
 
-We ran the 32 lines of the 12 dB, 22 dB and 45 GHz flat lines at P = 128 on
-the release RTL (commit e901077), with ``make test
-TEST_LIST=dv/tests_slow.list TESTS=<name>``, and one start phase of each
-build and offset of the 30 dB line. Every line that reached data mode has
-latency N, no slip mismatch and a trace equal to the model's, and every
-symbol error lies within 4 slots of a slip except on the low-latency 30 dB
-line. At 0 ppm the two start phases of a build give the same run.
+We ran all 116 lines of the matrix on the RTL whose search walks the grid's
+negative half upward (commit 86a2776), with ``make test
+TEST_LIST=dv/tests_slow.list JOBS=3 TESTS=<names>``. Every line that reached
+data mode has latency N, no slip mismatch and a trace equal to the model's.
+At 0 ppm the start phases of a build give the same run.
 
-==============  ==============  ===================  ==========================================
-Channel         Offset          Data mode after      Result
-                                (words)
-==============  ==============  ===================  ==========================================
-12 dB           +200, -200      17,056 to 20,128     all 8 pass, phase lock after 7,832 to
-                                                     10,136 words, 21 to 38 symbol errors in
-                                                     388,608 symbols, mean frequency within
-                                                     0.07 ppm
-12 dB           0               23,838 (LR)          LR passes with no symbol error, mean
-                                                     frequency +0.08 ppm. LL fails in FREQ at
-                                                     edge 20,517 with preset 1 (known failure)
-22 dB           +200, -200      18,592 to 23,968     all 8 pass, phase lock after 8,600 to
-                                                     11,032 words, 34 to 63 symbol errors,
-                                                     mean frequency within 0.19 ppm
-22 dB           0               18,334 and 22,942    all 4 pass, no symbol error, mean
-                                                     frequency within 0.13 ppm
-45 GHz flat     +200, -200      17,694 to 24,992     all 8 pass, no symbol error, mean
-                                                     frequency within 0.04 ppm
-30 dB           +200, -200      18,912 to 22,750     LR passes, 56 and 72 symbol errors, mean
-                                                     frequency within 0.15 ppm. LL makes 20
-                                                     and 3 errors away from slips (known
-                                                     failures)
-30 dB           0               17,376 (LR)          LR passes with no symbol error. LL fails
-                                                     in FREQ at edge 21,733 with preset 3
-                                                     (regression)
-==============  ==============  ===================  ==========================================
+=======================  ==============  ===================  ==========================================
+Channel                  Offset          Data mode after      Result
+                                         (words)
+=======================  ==============  ===================  ==========================================
+12 dB                    +200, -200      17,824 to 21,280     all 8 pass, phase lock after 7,832 to
+                                                              9,752 words, 18 to 37 symbol errors in
+                                                              388,608 symbols, all within 4 slots of a
+                                                              slip, mean frequency within 0.06 ppm
+12 dB                    0               21,150               all 4 pass, phase lock after 11,160
+                                                              words, no symbol error
+22 dB                    +200, -200      18,592 to 24,352     7 of 8 pass, 37 to 62 symbol errors, all
+                                                              within 4 slots of a slip.
+                                                              ``_ll_loss22_p200_ph12`` fails in ADAPT
+                                                              (regression)
+22 dB                    0               17,568 and 26,782    all 4 pass, no symbol error
+22 dB, mismatch          +200, 0, -200   18,656 to 26,526     all 12 pass
+45 GHz flat              +200, -200      17,694 to 24,606     all 8 pass, no symbol error, mean
+                                                              frequency within 0.07 ppm
+30 dB                    +200, -200      18,912 to 25,054     LR passes at -200 ppm and from 0.5 UI at
+                                                              +200 ppm, 62 to 75 symbol errors.
+                                                              ``_lr_loss30_p200_ph0`` makes 1 error
+                                                              away from slips (regression). LL makes 1
+                                                              to 5 errors away from slips (known
+                                                              failures, the lines from 0.75 UI not
+                                                              run before)
+30 dB                    0               17,376 (LL),         all 4 pass, phase lock after 7,384
+                                         22,750 (LR)          words, no symbol error
+45 GHz flat, 19 LSB      +200, 0, -200   15,774 to 24,606     all 12 pass, no symbol error
+45 GHz flat, 12 LSB      +200, 0, -200   16,798 to 21,472     all 12 pass, no symbol error
+45 GHz flat, P = 8       0               19,998               all 8 pass, mean frequency within
+                                                              0.73 ppm
+45 GHz flat, 19 LSB,     0               19,998               all 8 pass, mean frequency within
+P = 8                                                         0.53 ppm
+45 GHz flat, 12 LSB,     0               19,806               LR passes (-0.949 ppm). LL misses the
+P = 8                                                         frequency bound at +2.067 ppm
+                                                              (regression)
+ideal flat               +200, 0, -200   never                all 12 fail, no phase lock
+=======================  ==============  ===================  ==========================================
 
-The low-latency 12 dB line at 0 ppm fails the same way on the RTL before the
-signal detect hysteresis, the gain step's wait and the engine's reset copy
-(commit eab41cc), and on the RTL that first listed it at P = 128 (commit
-66dbf63) it did not reach data mode within 40,000 words. No earlier pass of the line is recorded,
-so it carries ``xfail`` with its figures.
+Before this change the low-latency 12 dB line at 0 ppm failed in FREQ at
+edge 20,517 (``seq.STATUS`` 17f04118) and the 30 dB line at edge 21,733
+(``seq.STATUS`` 37f04118). The search entered +0 from -300 ppm, and at the
+line's own point the loop rested in the detector's flat region for whole
+dwells (start-up note, Presets and frequency acquisition).
 
-The low-latency 30 dB line at 0 ppm reaches data mode after 17,760 words
-with no symbol error on the preset scale's branch (commits 99ca8bf and
-f1f449c). On the release RTL the scan keeps preset 3 and the lane fails in
-FREQ at the acquisition limit (``seq.STATUS`` 37f04118). It fails the same
-way at the branch's merge with the retry kick, the bank timer and the band
-rule (commit 9c4fb68) and on every later RTL we ran (e1fb2ce, 8f7b9f8,
-c4d4227, eab41cc). It is a regression, not yet fixed, and carries no mark. The low-latency 30 dB
-lines at +-200 ppm had not been run before. They fail as the closed-eye
-lines do and carry ``xfail`` with their figures.
-
-The runs below were made on the preset scale's RTL one change before its
-floor of the window mean, and five of them again with the floor, which
-reached data mode after the same number of words. They came before the
-preset scale was merged with the retry kick, the bank timer and the data-mode
-band rule of the gain loop, and were not repeated. The exception is the
-12 LSB line, whose 20 lines we ran on the RTL with the signal detect
-hysteresis (gain loop notes, Signal detect):
-
-=================================  ==============  ======================  ===========================================
-Channel                            Offset          Data mode after         Result
-                                                   (words)
-=================================  ==============  ======================  ===========================================
-45 GHz flat, 19 LSB, P = 128       +200, 0, -200   16,542 to 24,990        all 12 pass, no symbol error, mean
-                                                                           frequency within 0.04 ppm, main cursor 164
-                                                                           or 165
-45 GHz flat, 12 LSB, P = 128       0               16,030 to 16,798        all 4 pass, VGA code 5, main cursor 226
-45 GHz flat, 12 LSB, P = 128       +200, -200      19,038 to 26,590        all 8 pass, no symbol error, VGA code 6
-45 GHz flat, 19 LSB, P = 8         0               16,926 to 17,310        LR passes, LL misses the frequency bound
-                                                                           (-1.119 ppm, known failure)
-45 GHz flat, 12 LSB, P = 8         0               19,422 to 20,190        both pass, no symbol error
-45 GHz flat, 32 LSB, P = 8         0               16,926 to 17,310        both builds miss the frequency bound
-                                                                           (+2.185, -1.030 ppm), regressions
-=================================  ==============  ======================  ===========================================
-
-Before the preset scale the long-reach 19 LSB line at 0 ppm kept preset 1
-and failed in FREQ at edge 20,517 (``seq.STATUS`` 17f04118), and its P = 8
-lines failed in ADAPT. At P = 8 the start phase does not change the run, so
-the four phases of a P = 8 line give one result. The other lines of the
-matrix (the ideal flat line, the mismatch line and the second start phase of
-the 30 dB line at +-200 ppm) were not run.
+Three lines that passed on the RTL before (commit 1ffaac3) fail with the
+change, and they carry no mark. ``_ll_loss22_p200_ph12`` locks after 10,520
+words (10,904 before) but ends ADAPT at its timeout with 43 failures a word
+(``seq.STATUS`` 27f06118), where it reached data mode after 22,432 words
+with 42 symbol errors, all beside slips. The four ``_ll_p8_flat_bw45_12lsb_0``
+lines lock at -150 ppm and reach data mode after 19,806 words with no
+symbol error, but the mean of ``cdr.FREQ`` is +2.067 ppm against the bound
+of 1 ppm, where it was -0.146 ppm. ``_lr_loss30_p200_ph0`` makes 1 of its
+65 errors away from slips, where all 56 lay beside slips. In the other
+direction, the four
+``_ll_p8_flat_bw45_19lsb_0`` lines, which were marked for the frequency
+bound at -1.119 ppm, now pass at -0.527 ppm and lose their marks, and the P = 8 flat lines at 32 LSB pass at
+-0.339 (LL) and +0.725 ppm (LR), where they missed the bound at -1.030 and
++2.185 ppm. At P = 8 the mean frequency depends on
+the point the search hands over, because the integral path runs at a
+sixteenth of its design gain.
 
 The older ``top_seq_enable_only_*`` lines run the same start at P = 128 on
 the line model at +-200 ppm:

@@ -179,8 +179,17 @@ unit searches the frequency while ``search`` is set. The integral term is then
 
 .. code-block:: text
 
-   0, +s, +2s, ... , +ns, -s, -2s, ... , -ns      s = search_step
+   0, +s, +2s, ... , +ns, -ns, ... , -2s, -s      s = search_step
    n = 0 when s = 0, otherwise n = floor(FREQ_MAX / s)
+
+Every point but -ns is entered from its neighbour, so the loop starts it
+with the phase it held one step away, on the slope of the detector beside
+the eye centre. The negative half runs upward so that a pass ends at -s and
+the next pass, or the approach, enters +0 from there. On a line at the grid
+point itself the proportional loop holds its phase, and on a closed eye the
+detector has a flat region off the centre in which it does not pull, so a
+point entered from an unrelated phase can stay in that region for its whole
+dwell (start-up notes, Presets and frequency acquisition).
 
 A frequency in code steps a word grows with the P symbols of a word, so the
 clamp and the reset of ``search_step`` (50 ppm, floor(P x 2^21 / 10^4)) are
@@ -254,10 +263,10 @@ timing is the same as with a direct load.
 R is a 26-bit register loaded at every edge 10 from the b before that edge and
 the ``search_dwell`` of that edge. This matters only when D = 1.
 
-The present point is last when s = 0, or when it is negative and
-m + s > FREQ_MAX. After +0 comes +s, after +m comes +(m + s) when
-m + s <= FREQ_MAX and -s otherwise, and after -m comes -(m + s). The tests use
-the ``search_step`` of the edge.
+The present point is last when s = 0, or when it is negative and m <= s.
+After +0 comes +s, after +m comes +(m + s) when m + s <= FREQ_MAX and
+-min(m, FREQ_MAX) otherwise, and after -m comes -(m - s). The tests use the
+``search_step`` of the edge.
 
 f holds between the edges that load a point and after a lock, so a frequency
 write during a dwell stays until the next point loads. Clearing ``search`` or a
@@ -431,6 +440,7 @@ Check                                                         Make target       
 ============================================================  ==============================================  =======================================================================================================================================================================================
 unit testbench, P = 8, seeds 1 to 4 and a random start state  ``make test TESTS='cdr_unit*'``                 every edge equals the reference, sweep and trust gate included
 unit testbench, P = 128                                       ``make test TESTS=cdr_unit_full_width``         every edge equals the reference
+search pass order, model                                      ``make test TESTS=model_test_cdr_model``        every point of two passes but -ns entered from a point one step away
 step limit, frequency range, wraps, reset hold (P = 4)        ``make formal-cdr_step``                        proved, k-induction depth 4, covers reached (a wrap in sweep mode among them)
 loop latency, both builds                                     ``make test TESTS='top_cdr_loop_latency_*'``    9 edges, 12 words with D = 3, against 12
 wraps, one-level words, slews, sweep and trust gate           ``make test TESTS='top_cdr_*'``                 25 of 25 pass

@@ -95,21 +95,23 @@ MATRIX = (
 # Known failures of the matrix with their figures, by line, build, offset and
 # phase. At P = 8 the start phase does not change the run.
 XFAIL = {}
-for _phase in PHASES:
-    XFAIL[("flat_bw45_19lsb", "ll_p8", 0, _phase)] = (
-        "data mode after 16,926 words with no symbol error, but the mean of cdr.FREQ over data mode "
-        "is -1.119 ppm against the bound of 1 ppm: the search locks at -99.9 ppm and at P = 8 the "
-        "integral path runs at a sixteenth of its design gain")
 XFAIL[("loss30", "ll", -200, 4)] = (
-    "the same run as top_startup_closed_eye_ll_loss30_m200: phase lock after 8,920 words and data "
-    "mode after 19,678, but the hold counts 3 symbol errors away from slips in 388,608 symbols "
-    "(97 in all, 94 within 4 slots of a slip, latency 7, cdr.FREQ mean -200.041 ppm), "
-    "seq.STATUS 30030007 with preset 3")
+    "phase lock after 8,920 words and data mode after 18,912, but the hold counts 1 symbol error "
+    "away from slips in 388,608 symbols (103 in all, 102 within 4 slots of a slip, latency 7, "
+    "cdr.FREQ mean -199.903 ppm), seq.STATUS 30030007 with preset 3")
 XFAIL[("loss30", "ll", 200, 4)] = (
-    "phase lock after 11,224 words and data mode after 22,750, but the hold counts 20 symbol "
-    "errors away from slips in 388,608 symbols (113 in all, 93 within 4 slots of a slip, latency 7, "
-    "cdr.FREQ mean 200.232 ppm), seq.STATUS 30030007 with preset 3")
+    "phase lock after 10,840 words and data mode after 20,830, but the hold counts 3 symbol "
+    "errors away from slips in 388,608 symbols (70 in all, 67 within 4 slots of a slip, latency 7, "
+    "cdr.FREQ mean 200.012 ppm), seq.STATUS 30030007 with preset 3")
 
+XFAIL[("loss30", "ll", -200, 12)] = (
+    "phase lock after 8,920 words and data mode after 18,912, but the hold counts 1 symbol error "
+    "away from slips in 388,608 symbols (96 in all, 95 within 4 slots of a slip, latency 7, "
+    "cdr.FREQ mean -200.063 ppm), seq.STATUS 30030007 with preset 3")
+XFAIL[("loss30", "ll", 200, 12)] = (
+    "phase lock after 10,840 words and data mode after 20,830, but the hold counts 5 symbol "
+    "errors away from slips in 388,608 symbols (75 in all, 70 within 4 slots of a slip, latency 7, "
+    "cdr.FREQ mean 200.106 ppm), seq.STATUS 30030007 with preset 3")
 
 def offset_name(ppm):
     return "0" if ppm == 0 else f"{'p' if ppm > 0 else 'm'}{abs(ppm)}"

@@ -142,7 +142,7 @@ rerun.
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the release RTL (commit e901077) all 24 lines of the 12 dB, 22 dB and 45 GHz flat lines at +-200 ppm pass in both builds: data mode after 17,056 to 24,992 words, frequency mean within 0.19 ppm, latency N, bit-exact, the 12 and 22 dB errors all within 4 slots of a slip and no error on the flat line. At 0 ppm the 22 dB lines and the long-reach 12 dB lines pass with no symbol error, and the low-latency 12 dB lines fail in FREQ (known issue). The closed-eye starts pass at 22 dB in both builds (data mode after 18,656 to 22,432 words) and at 30 dB in the long-reach build, and the low-latency 30 dB ones make 14 and 3 symbol errors away from slips (known failures). The 30 dB line passes in the long-reach build at 0 and +-200 ppm, and in the low-latency build it makes 20 and 3 symbol errors away from slips at +-200 ppm (known failures) and fails in FREQ at 0 ppm, a regression (known issues). On earlier RTL the ideal flat line got no phase lock, and on the final RTL the 19 LSB line passed at both offsets | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the RTL whose search walks the grid's negative half upward (commit 86a2776) all 116 matrix lines were run. The 12 dB, 45 GHz flat and mismatch lines pass at +-200 and 0 ppm in both builds, and the 22 dB lines pass but `_ll_loss22_p200_ph12`, which fails in ADAPT (regression): data mode after 17,568 to 26,782 words, frequency mean within 0.11 ppm, latency N, bit-exact, all errors within 4 slots of a slip. The 30 dB line passes at 0 ppm in both builds (data mode after 17,376 and 22,750 words, no symbol error) and in the long-reach build at -200 ppm and from 0.5 UI at +200 ppm. `_lr_loss30_p200_ph0` makes 1 error away from slips (regression), and the low-latency +-200 ppm lines make 1 to 5 (known failures). The 19 and 12 LSB flat lines pass at P = 128. At P = 8 every line passes but the low-latency 12 LSB line, whose frequency mean is +2.067 ppm (regression). The ideal flat line gets no phase lock | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
 | The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8 data mode after 19,422 (LL) and 20,190 (LR) words, frequency mean -0.146 and +0.452 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
@@ -150,7 +150,7 @@ rerun.
 | Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | both builds pass on the release RTL (commit e901077): every one of the three silences (in data mode, in adaptation, in data mode with a swap) relocks 4,106 edges after it starts, data mode again after 17,852 to 22,322 words, errors only beside slips, frequency mean within 0.36 ppm | `top_startup_loss_*` (slow) |
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
-| Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
+| Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass, phase lock within 16,286 words; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the three phase-step rows fail. The 30 dB step row passed before the search's negative half was walked upward (see the start-up note) | `make startup-model` |
 | Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 0.64 (LL), 1.23 (LR); 1.33 and 1.16 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
 | Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | missed: ratio 2.15 (LL), 2.71 (LR); 1.86 and 1.51 at a jitter-free BER of 2.3e-4 and 6.2e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on the release RTL (commit e901077) | `top_cdr_acquire_*` (slow) |
@@ -185,23 +185,13 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   and `top_startup_enable_only_ll_loss30_*200_ph4` on the release RTL,
   `top_seq_enable_only_ll_loss30_p200` on earlier RTL). The long-reach build,
   which the BER target binds, passes these lines.
-- `top_startup_enable_only_ll_loss30_0_ph4` passed on the preset scale's RTL
-  before its merge (data mode after 17,760 words, no symbol error) and now
-  fails. The scan keeps preset 3, the search never hands the phase step a
-  point, and the lane fails in FREQ at edge 21,733 (`seq.STATUS` 37f04118).
-  The preset scale's branch passes it up to its last commit (f1f449c), and
-  its merge with the retry kick, the bank timer and the gain loop's band
-  rule (commit 9c4fb68) fails it the same way, as does every later RTL
-  run. It is a regression not yet fixed. The long-reach line passes.
-- The low-latency build fails the enable-only start on the 12 dB line at
-  0 ppm (`top_startup_enable_only_ll_loss12_0_*`). The scan keeps preset 1,
-  the search never hands the phase step a point, and the lane fails in FREQ
-  at the acquisition limit with the frequency at the +300 ppm clamp. The
-  long-reach build passes the same line, and both builds pass it at
-  +-200 ppm. The RTL before the signal detect hysteresis, the gain step's
-  wait and the engine's reset copy fails the same way, and the RTL on which
-  the line was first listed at P = 128 did not reach data mode within
-  40,000 words, so the failure is not a regression of the release RTL.
+- Three matrix lines that passed before the search walked the grid's
+  negative half upward fail with it and carry no mark: the low-latency 22 dB
+  line at +200 ppm from 0.75 UI ends ADAPT at its timeout, the long-reach
+  30 dB line at +200 ppm from 0 UI makes 1 error away from slips, and the
+  low-latency P = 8 12 LSB flat line at 0 ppm misses the frequency bound
+  (+2.067 ppm). They are regressions not yet fixed (verification note,
+  Unattended start-up).
 - The long-reach BER after an enable-only start is not measured, because at
   the BER runs' SNR no group's settle window passes the settle rule's bound
   on large errors. The review's fix (a bound set from the target BER and
@@ -236,12 +226,11 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   design's proportional gain with the design's ratio of integral to
   proportional, and the loop is about four times less damped than designed.
   The search then hands over 100 to 150 ppm off a line at 0 ppm, and the
-  frequency still rings over the hold. Before the preset scale the two P = 8
-  lines of the flat line with the 45 GHz limit in the slow matrix passed
-  (-0.64 ppm LR, +0.47 ppm LL); with the scale they end at +2.19 and
-  -1.03 ppm, because the scaled presets change the first edges of the search.
-  They are regressions not yet fixed, and the low-latency 19 LSB line fails
-  the same way (xfail). Raising the proportional and direct terms by 128 / P
+  frequency still rings over the hold. With the search's negative half
+  walked upward the P = 8 lines of the flat line with the 45 GHz limit at
+  32 and 19 LSB pass (LL -0.34 and -0.53 ppm, LR +0.73 and +0.28 ppm), where
+  they ended at -1.03 and +2.19 ppm and the low-latency 19 LSB line at
+  -1.12 ppm, and the low-latency 12 LSB line misses at +2.07 ppm. Raising the proportional and direct terms by 128 / P
   (the integral term left as it is) was tried. It brought all 16 P = 8 flat
   lines of the matrix within 0.31 ppm, but `top_lane_levels_ll_p8_loss12`
   then made 2 symbol errors away from slips, so it is not built.
