@@ -138,6 +138,9 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--ppm", type=float, help="overrides the case's frequency offset")
     parser.add_argument("--snr-db", type=float, help="overrides the case's SNR")
+    parser.add_argument("--phase-ui", type=float,
+                        help="line phase step at word 0, which moves the eye centre "
+                             "from code 0 to 64 (1 - PHASE)")
     parser.add_argument("--cache", type=Path,
                         help="folder of waveforms shared by runs with the same line")
     args = parser.parse_args()
@@ -152,7 +155,9 @@ def main():
         channel_args += ["--ppm", str(args.ppm)]
     if args.snr_db is not None:
         channel_args += ["--snr-db", str(args.snr_db)]
-    events = case.get("events", {})
+    events = dict(case.get("events", {}))
+    if args.phase_ui is not None:
+        events["steps"] = [[0, args.phase_ui]] + list(events.get("steps", []))
 
     # With the gain loop running, the line amplitude is set so that the case's
     # VGA code clips the given samples a window. The design is made at that
