@@ -195,6 +195,34 @@ module nrx_cdr
     return wrap;
   endfunction
 
+  function automatic logic [2*PhaseW-1:0] carry_save(
+      logic [PhaseW-1:0] first, logic [PhaseW-1:0] second, logic [PhaseW-1:0] third);
+    logic [PhaseW-1:0] sum;
+    logic [PhaseW-1:0] carry;
+    sum   = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return {sum, carry};
+  endfunction
+
+  function automatic logic [PhaseW-1:0] prefix_add(logic [PhaseW-1:0] augend,
+                                                   logic [PhaseW-1:0] addend);
+    logic [PhaseW-1:0] propagate;
+    logic [PhaseW-1:0] carry_generate;
+    logic [PhaseW-1:0] carry_propagate;
+    propagate = augend ^ addend;
+    carry_generate = augend & addend;
+    carry_propagate = propagate;
+    for (int span = 1; span < PhaseW; span = 2 * span) begin
+      // Bits are taken from the top down, so bit i - span still holds the
+      // previous level when bit i reads it.
+      for (int i = PhaseW - 1; i >= span; i--) begin
+        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
+      end
+    end
+    return propagate ^ {carry_generate[PhaseW-2:0], 1'b0};
+  endfunction
+
   logic        [    PhaseW-1:0] phase_q;
   logic        [NRX_CODE_W-1:0] code_q;
   held_t                        held_q;  // direct term and hold offset within the code
@@ -211,11 +239,29 @@ module nrx_cdr
   logic        [NRX_CODE_W-1:0] code_hold;
   nrx_wrap_t                    wrap_loop;
   nrx_wrap_t                    wrap_manual;
+  logic        [    PhaseW-1:0] partial_sum;  // carry-save form of the code sum
+  logic        [    PhaseW-1:0] partial_carry;
+  logic        [    PhaseW-1:0] partial_inner_sum;
+  logic        [    PhaseW-1:0] partial_inner_carry;
+  logic        [    PhaseW-1:0] distance_sum;
+  logic        [    PhaseW-1:0] distance_carry;
+  logic        [NRX_CODE_W-1:0] code_negated;
   logic        [NRX_CODE_W-1:0] code_raw;
   logic signed [NRX_CODE_W-1:0] raw_distance;
-  logic signed [NRX_CODE_W-1:0] target_distance;
-  logic signed [NRX_CODE_W-1:0] loop_step;
-  logic signed [NRX_CODE_W-1:0] hold_offset;
+  logic        [NRX_CODE_W-1:0] code_up;
+  logic        [NRX_CODE_W-1:0] code_down;
+  nrx_wrap_t                    wrap_free;
+  nrx_wrap_t                    wrap_low;
+  nrx_wrap_t                    wrap_high;
+  nrx_wrap_t                    wrap_up;
+  nrx_wrap_t                    wrap_down;
+  logic        [NRX_CODE_W-1:0] held_base;  // integer part of the direct term
+  logic        [NRX_CODE_W-1:0] held_low;
+  logic        [NRX_CODE_W-1:0] held_high;
+  logic        [NRX_CODE_W-1:0] held_up;
+  logic        [NRX_CODE_W-1:0] held_down;
+  logic        [NRX_CODE_W-1:0] held_loop;
+  logic                         within_step;
   logic                         resting;
   logic                         hold_low;
   logic                         hold_high;
@@ -247,10 +293,20 @@ module nrx_cdr
     // it from its state. In manual mode the direct term moves into the phase,
     // so the code steps by the manual step alone.
     phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
-    code_raw = NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q)) >>
-                           FracW);
-    raw_distance = $signed(NRX_CODE_W'((phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) +
-                                         PhaseW'(direct_q) - (PhaseW'(code_q) << FracW)) >> FracW));
+
+    // CODE AND DISTANCE SUMS
+    // The four terms are reduced in carry-save form, and the code and its
+    // distance from code_q each take one prefix add from there. The distance
+    // subtracts code_q in a third row rather than after the code is formed.
+    {partial_inner_sum, partial_inner_carry} =
+        carry_save(phase_q, PhaseW'(prop_q), PhaseW'(freq_q));
+    {partial_sum, partial_carry} =
+        carry_save(partial_inner_sum, partial_inner_carry, PhaseW'(direct_q));
+    code_negated = -code_q;
+    {distance_sum, distance_carry} =
+        carry_save(partial_sum, partial_carry, PhaseW'(code_negated) << FracW);
+    code_raw = NRX_CODE_W'(prefix_add(partial_sum, partial_carry) >> FracW);
+    raw_distance = $signed(NRX_CODE_W'(prefix_add(distance_sum, distance_carry) >> FracW));
 
     // WRAP HYSTERESIS
     // A resting code beside the wrap holds at its side while the loop's code
@@ -263,22 +319,46 @@ module nrx_cdr
     resting = (freq_q < FreqW'(FreqRest)) && (freq_q > -FreqW'(FreqRest));
     hold_low = resting && (code_q <= CodeLow) && (code_raw >= CodeHold);
     hold_high = resting && (code_q >= CodeHigh) && (code_raw <= CodeRelease);
+    within_step = (raw_distance <= $signed(NRX_CODE_W'(StepMax))) &&
+        (raw_distance >= -$signed(NRX_CODE_W'(StepMax)));
+
+    // Every outcome is formed beside the sums and selected last. The held
+    // offset is the chosen code less code_raw, so each candidate adds the
+    // complement of code_raw to a bias known from code_q and the direct term.
+    code_up = code_q + NRX_CODE_W'(StepMax);
+    code_down = code_q - NRX_CODE_W'(StepMax);
+    wrap_free = code_wrap(code_raw, code_q);
+    wrap_low = code_wrap('0, code_q);
+    wrap_high = code_wrap(CodeTop, code_q);
+    wrap_up = code_wrap(code_up, code_q);
+    wrap_down = code_wrap(code_down, code_q);
+    held_base = NRX_CODE_W'(HeldW'(direct_q) >> FracW);
+    held_low = (held_base + NRX_CODE_W'(1)) + ~code_raw;
+    held_high = held_base + ~code_raw;
+    held_up = (held_base + code_up + NRX_CODE_W'(1)) + ~code_raw;
+    held_down = (held_base + code_down + NRX_CODE_W'(1)) + ~code_raw;
+
     if (hold_low) begin
-      target_distance = -$signed(code_q);
+      code_loop = '0;
+      wrap_loop = wrap_low;
+      held_loop = held_low;
     end else if (hold_high) begin
-      target_distance = $signed(CodeTop - code_q);
+      code_loop = CodeTop;
+      wrap_loop = wrap_high;
+      held_loop = held_high;
+    end else if (within_step) begin
+      code_loop = code_raw;
+      wrap_loop = wrap_free;
+      held_loop = held_base;
+    end else if (raw_distance > 0) begin
+      code_loop = code_up;
+      wrap_loop = wrap_up;
+      held_loop = held_up;
     end else begin
-      target_distance = raw_distance;
+      code_loop = code_down;
+      wrap_loop = wrap_down;
+      held_loop = held_down;
     end
-    if (target_distance > $signed(NRX_CODE_W'(StepMax))) begin
-      loop_step = NRX_CODE_W'(StepMax);
-    end else if (target_distance < -$signed(NRX_CODE_W'(StepMax))) begin
-      loop_step = -NRX_CODE_W'(StepMax);
-    end else begin
-      loop_step = target_distance;
-    end
-    code_loop   = code_q + $unsigned(loop_step);
-    hold_offset = loop_step - raw_distance;
 
     // A sweep is a manual step of +3 outside manual mode. Both kicks step by
     // +1 with the frequency added, which moves the code by less than 4 steps
@@ -294,7 +374,6 @@ module nrx_cdr
     slew_freq = (!ctrl_i.manual && !ctrl_i.sweep) ? PhaseW'(freq_q) : '0;
     phase_manual = phase_q + (PhaseW'(slew_step) << FracW) + PhaseW'(held_q) + slew_freq;
     code_manual = NRX_CODE_W'(phase_manual >> FracW);
-    wrap_loop = code_wrap(code_loop, code_q);
     wrap_manual = code_wrap(code_manual, code_q);
 
     // Under the datapath reset the code reloads the value it holds from the
@@ -315,7 +394,7 @@ module nrx_cdr
     end else begin
       phase_next = phase_loop;
       code_next  = code_loop;
-      held_next  = HeldW'(direct_q) + (HeldW'(hold_offset) <<< FracW);
+      held_next  = {held_loop, FracW'(direct_q)};
       wrap_next  = wrap_loop;
     end
 
