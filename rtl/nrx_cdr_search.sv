@@ -173,6 +173,50 @@ module nrx_cdr_search
     end
   end
 
+  // SIGN OF R - C - F
+  // The three rows are reduced by full adders and the carry into the sign bit
+  // comes from a Kogge-Stone prefix tree. Synthesis builds the plain
+  // three-input difference as a ripple chain, which misses the clock.
+  localparam int unsigned RoomW = FailW + 3;
+
+  typedef logic [RoomW-1:0] room_t;
+
+  function automatic logic difference_negative(logic [FailW+1:0] bound, fail_t count, fail_t word);
+    room_t bound_row;
+    room_t count_row;
+    room_t word_row;
+    room_t sum_row;
+    room_t carry_row;
+    room_t sum_two;
+    room_t carry_two;
+    room_t half_sum;
+    room_t group_generate;
+    room_t group_propagate;
+
+    // R + ~c + ~F + 2 in two rows of full adders, the constant 2 folding away
+    bound_row = RoomW'(bound);
+    count_row = ~RoomW'(count);
+    word_row = ~RoomW'(word);
+    sum_row = bound_row ^ count_row ^ word_row;
+    carry_row = ((bound_row & count_row) | (bound_row & word_row) | (count_row & word_row)) << 1;
+    sum_two = sum_row ^ carry_row ^ RoomW'(2);
+    carry_two = ((sum_row & carry_row) | (sum_row & RoomW'(2)) | (carry_row & RoomW'(2))) << 1;
+
+    // Carry into the sign bit
+    half_sum = sum_two ^ carry_two;
+    group_generate = sum_two & carry_two;
+    group_propagate = half_sum;
+    for (int span = 1; span < RoomW; span = 2 * span) begin
+      // Bits are taken from the top down, so bit i - span still holds the
+      // previous level when bit i reads it.
+      for (int i = RoomW - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+    return half_sum[RoomW-1] ^ group_generate[RoomW-2];
+  endfunction
+
   // END OF A POINT
   // Each test of the ending point's count is formed for both increments,
   // beside the dwell compares, and the dwell half only selects, so the end of
@@ -189,7 +233,6 @@ module nrx_cdr_search
   fail_t best_next;
   logic best_within;  // best count after this point within the limit
   logic total_within;
-  logic [FailW+2:0] repeat_room;
   logic repeat_with_word;
   logic repeat_without;
   logic repeat_within;
@@ -213,8 +256,7 @@ module nrx_cdr_search
 
     // R - c - F as one three-input sum, whose sign is the test, so the
     // compare does not wait for the add of c and F.
-    repeat_room = (FailW + 3)'(repeat_bound_q) - (FailW + 3)'(fail_q) - (FailW + 3)'(fail_word);
-    repeat_with_word = !repeat_room[FailW+2];
+    repeat_with_word = !difference_negative(repeat_bound_q, fail_q, fail_word);
     repeat_without = (FailW + 2)'(fail_q) <= repeat_bound_q;
     repeat_within = fail_half ? repeat_with_word : repeat_without;
     best_within = better ? total_within : best_within_limit;
@@ -369,6 +411,12 @@ module nrx_cdr_search
 
   retry_in_approach_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retry_q |-> active_q && approach_q);
+
+  repeat_sign_a :
+  assert property (@(posedge clk_i) !$isunknown(
+      {repeat_bound_q, fail_q, fail_word}
+  ) |-> (repeat_with_word ==
+         ((FailW + 3)'(fail_q) + (FailW + 3)'(fail_word) <= (FailW + 3)'(repeat_bound_q))));
 `endif
 
 endmodule
