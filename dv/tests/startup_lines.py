@@ -95,6 +95,13 @@ MATRIX = (
 # Known failures of the matrix with their figures, by line, build, offset and
 # phase. At P = 8 the start phase does not change the run.
 XFAIL = {}
+for _build, _phases in (("lr", (0, 8)), ("ll", (4, 12))):
+    for _ppm in OFFSETS:
+        for _phase in _phases:
+            XFAIL[("flat", _build, _ppm, _phase)] = (
+                "the ideal flat line's rectangular pulse gives the detector almost no slope, so the "
+                "phase step never ends: the lane fails at the acquisition limit or has no data mode "
+                "within 40,000 words, in the floating-point model as in the RTL")
 XFAIL[("loss30", "ll", -200, 4)] = (
     "phase lock after 8,920 words and data mode after 18,912, but the hold counts 1 symbol error "
     "away from slips in 388,608 symbols (103 in all, 102 within 4 slots of a slip, latency 7, "
