@@ -60,26 +60,26 @@ Results
 Slacks are in ps and include the clock uncertainty. ``make elab`` passes on
 both build tops.
 
-===========  =========================  =========  ==========  ========  ========  ==============================================================
+===========  =========================  =========  ==========  ========  ========  ================================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
-===========  =========================  =========  ==========  ========  ========  ==============================================================
-Long-reach   ``make synth-nrx_top_lr``  2,786,437  379,079     +23.0     +61.0     ``u_adc_if.x_valid_q`` to ``u_ffe.g_slot[126].u_slot.group_q``
-Low-latency  ``make synth-nrx_top_ll``  697,134    97,937      +42.8     +90.4     ``u_dfe_la.symbol_q`` to ``u_cdr.u_detector.rows8_q``
-===========  =========================  =========  ==========  ========  ========  ==============================================================
+===========  =========================  =========  ==========  ========  ========  ================================================================
+Long-reach   ``make synth-nrx_top_lr``  2,780,614  378,786     +33.7     +17.1     ``u_adapt.target_acc_q`` to ``u_adapt.target_acc_q``
+Low-latency  ``make synth-nrx_top_ll``  694,297    97,750      +82.1     +23.5     ``u_regs.u_store.cdr_ctrl_q`` to ``u_cdr.u_search.load_value_q``
+===========  =========================  =========  ==========  ========  ========  ================================================================
 
-Both builds were run on commit e901077 with eight threads, on a machine
-shared with other jobs. The long-reach run took 14 minutes and 9.7 GB of
-memory, and the low-latency run 4 minutes and 2.7 GB. The worst path of the
-layout estimate runs from ``u_cdr.u_detector.rows8_q`` to
-``u_cdr.u_filter.direct_q`` in the long-reach build and from
-``u_ffe.active_q`` to a slot's ``group_q`` in the low-latency build.
+Both builds were run on commit 0d5b1eb with eight threads, on a machine
+shared with other jobs. The long-reach run took 5 minutes and 9.5 GB of
+memory, and the low-latency run 1 minute and 2.8 GB. The worst path of the
+layout estimate runs from ``u_ffe.active_q`` to a slot's ``group_q`` in the
+long-reach build and from ``u_cdr.u_detector.rows8_q`` to
+``u_cdr.u_filter.direct_q`` in the low-latency build.
 
 The adaptation engine decodes its run, load and apply enables from a copy of
 the datapath reset register of its own, which synthesis is told to keep. The
 shared datapath reset drives thousands of loads before any buffer, and
 decoded from it the settle flag counts (``u_adapt.u_settle.flag_count_q``)
 missed the cycle in the low-latency build. With the copy they have
-+566.8 ps there and +1046.6 ps in the long-reach build. The copy is cleared
++716.1 ps there and +492.1 ps in the long-reach build. The copy is cleared
 by the synchronized reset, so it equals the lane's datapath reset on every
 edge, and an assertion of the top checks this in simulation.
 
@@ -123,28 +123,21 @@ PSLVERR, the interrupt and the slip). The flat link test compares its trace
 with the bit-accurate model (400 PCS words). The gate-level runs are not part
 of CI.
 
-=================  =======  ========  ========  ====================================
+=================  =======  ========  ========  ===============
 Configuration      Cells    Endpoint  Estimate  Result
-=================  =======  ========  ========  ====================================
-``NRX_CFG_LL_P8``  66,664   -67.2     +4.4      fails in synthesis (negative slack)
-``NRX_CFG_LR_P8``  141,885  +3.3      +9.8      both tests pass
-``NRX_CFG_LL_P4``  50,438   +33.5     +91.1     both tests pass
-=================  =======  ========  ========  ====================================
+=================  =======  ========  ========  ===============
+``NRX_CFG_LL_P8``  67,561   +89.2     +34.9     both tests pass
+``NRX_CFG_LR_P8``  142,742  +85.6     +56.1     both tests pass
+``NRX_CFG_LL_P4``  50,772   +108.6    +96.8     both tests pass
+=================  =======  ========  ========  ===============
 
-All three configurations were run on commit e901077. The run at
-``NRX_CFG_LL_P8`` stops in synthesis, because the loop filter misses the
-cycle from ``u_cdr.u_detector.rows8_q`` to ``u_cdr.u_filter.direct_q``
-(-67.2 ps) and ``prop_q`` (-56.1 ps) by endpoint timing. Synthesis still
-writes that netlist, and both tests pass on it when ``make gate`` is run
-again with the synthesis step left out (``make -o synth-gate gate
-CFG=NRX_CFG_LL_P8``). That run shows the netlist works at zero delay and does
-not make up for the missed timing. The carry-propagate add of that stage was
-a ripple chain of full adders in that netlist. The filter now forms the add as
-a prefix tree, and at P = 8 the detector registers the sum and carry rows of
-both groups apart, so the table above is to be rerun on the present RTL. In
-every passing link test the 400 PCS words match the model with no symbol
-error. Before the start-up redesign, two faults planted in copies of the
-netlist were both caught. The same reset check runs on the RTL in CI
+All three configurations were run on commit 0d5b1eb, each in under half a
+minute. The reset check found every control output known on each of its
+3,016 edges, and in every link test the 400 PCS words match the model with no
+symbol error. At ``NRX_CFG_LL_P8`` the loop filter meets by endpoint timing,
+with +161.7 ps at ``u_cdr.u_filter.direct_q`` and +296.7 ps at ``prop_q``.
+Before the start-up redesign, two faults planted in copies of the netlist
+were both caught. The same reset check runs on the RTL in CI
 (``top_reset_known_*``).
 
 Layout
@@ -166,24 +159,24 @@ negative slack at either corner.
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold
 =================  ======  ==================  ===  ======  =====
-``nrx_layout_lr``  slow    169,678 of 169,678  0    +216.1  +33.9
-``nrx_layout_lr``  fast                             +643.8  +5.6
-``nrx_layout_ll``  slow    59,615 of 59,615    0    +406.7  +38.6
-``nrx_layout_ll``  fast                             +677.8  +6.8
+``nrx_layout_lr``  slow    171,134 of 171,134  0    +184.3  +28.6
+``nrx_layout_lr``  fast                             +593.6  +5.0
+``nrx_layout_ll``  slow    60,840 of 60,840    0    +220.4  +41.6
+``nrx_layout_ll``  fast                             +591.7  +8.7
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from commit e901077 and passed the layout check. The
-netlists hold 141,885 cells (``nrx_layout_lr``, +3.3 ps by endpoint timing)
-and 50,438 cells (``nrx_layout_ll``, +33.5 ps), and the placed designs cover
-21,720 and 8,223 um2 at 42% utilization. ``make pnr`` took 24 minutes for both,
-their equivalence proofs included, with the default three cores and 3.7 GB of
-memory. Neither run is part of CI.
+Both layouts reached GDS from commit 0d5b1eb and passed the layout check.
+Their netlists have the cells and synthesis slacks of the gate-level rows at
+the same configurations, and the placed designs cover 21,874 and 8,368 um2
+at 43% utilization. ``make pnr`` took 8 minutes for both, their equivalence
+proofs included, with the default three cores and 3.8 GB of memory. Neither
+run is part of CI.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on commit e901077, in ``make pnr`` and again on their own (3 minutes
+passed on commit 0d5b1eb, in ``make pnr`` and again on their own (2 minutes
 for both). The proofs include the engine's copy of the datapath reset
 register. The check of clock and reset nets for glitches is turned off,
 because the last stage of the reset synchronizer has no partner of its own
@@ -192,15 +185,15 @@ with the registers free in the routed netlist.
 Known issues
 ------------
 
-- In the three proof configurations synthesis warns that it has joined one
-  or two bits of the loop filter's kept fast and slow terms into one net. The
-  joined bits are the sign bits of the proportional and integral terms, which
-  equal the sign of the detector sum in both settings, so the nets are equal
-  by design. The low-latency build gave no such warning.
-- The long-reach build meets by 23.0 ps at a slot's ``group_q`` in the FFE
-  and the low-latency build by 42.8 ps at ``u_cdr.u_detector.rows8_q``.
-  The layout top ``nrx_layout_lr`` meets by 3.3 ps. These margins are within
-  the movement between runs noted below.
+- At ``NRX_CFG_LL_P8`` synthesis warns that it has joined bit 21 of the loop
+  filter's kept fast and slow terms into one net. That bit is the sign of the
+  integral term, which equals the sign of the detector sum in both settings,
+  so the nets are equal by design. The builds and the other proof
+  configurations gave no such warning.
+- The long-reach build meets by 17.1 ps by the layout estimate, at a slot's
+  ``group_q`` in the FFE, and the low-latency build by 23.5 ps, at
+  ``u_cdr.u_filter.direct_q``. These margins are within the movement between
+  runs noted below.
 - The FFE alone misses by endpoint timing (-428.6 ps), from a sample copy to
   a slot's ``group_q``. The same RTL meets in both builds (FFE notes, Known
   limits).

@@ -129,13 +129,13 @@ make startup-model         # the floating-point start-up model, 99 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
-Lint, the CI lines, the CI mutant rows, `make elab`, the proofs in CI, the
-coverage, the CI run on a clean clone, synthesis, layout, equivalence and the
-gate-level runs ran on the release RTL (commit e901077), and so did the slow
-lines of the rows that name it. The other slow lines ran on the RTL named in
-each row. "Before the start-up redesign" marks figures of the RTL before the
-regulated scale, the presets and the sequencer's new steps, which were not
-rerun.
+Synthesis, layout, equivalence and the gate-level runs ran on commit
+0d5b1eb. Lint, the CI lines, the CI mutant rows, `make elab`, the proofs in
+CI, the coverage and the CI run on a clean clone ran on commit e901077, and
+so did the slow lines of the rows that name it. The other slow lines ran on
+the RTL named in each row. "Before the start-up redesign" marks figures of
+the RTL before the regulated scale, the presets and the sequencer's new
+steps, which were not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -164,10 +164,10 @@ rerun.
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed in 502 s in the CI run on a clean clone (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on commit e901077: long-reach +23.0 ps by endpoint timing (layout estimate +61.0 ps), low-latency +42.8 ps (estimate +90.4 ps); missed at the proof configuration `NRX_CFG_LL_P8` (-67.2 ps, loop filter, listed); every unit alone, run on earlier RTL, meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
-| Gate level, proof configurations | reset check and link test pass on the netlist | on commit e901077: `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests; `NRX_CFG_LL_P8` fails in synthesis on its negative slack (listed), and both tests pass on its netlist run without the synthesis step | `make gate CFG=...` |
-| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit e901077: LR P = 8 169,678 nets routed, 0 DRC, setup +216.1 / +643.8 ps, hold +33.9 / +5.6 ps (slow / fast); LL P = 4 59,615 nets, 0 DRC, setup +406.7 / +677.8 ps, hold +38.6 / +6.8 ps; both to GDS | `make pnr` |
-| Routed netlist against the RTL | equivalent | both builds proved on commit e901077, with the clock and reset glitch check off | `make pnr-equiv` |
+| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on commit 0d5b1eb: long-reach +33.7 ps by endpoint timing (layout estimate +17.1 ps), low-latency +82.1 ps (estimate +23.5 ps), and at the three proof configurations (`make gate`); every unit alone, run on earlier RTL, meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | on commit 0d5b1eb: `NRX_CFG_LL_P8`, `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests, each with no negative slack in its synthesis (at least +85.6 ps by endpoint timing and +34.9 ps by the layout estimate) | `make gate CFG=...` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit 0d5b1eb: LR P = 8 171,134 nets routed, 0 DRC, setup +184.3 / +593.6 ps, hold +28.6 / +5.0 ps (slow / fast); LL P = 4 60,840 nets, 0 DRC, setup +220.4 / +591.7 ps, hold +41.6 / +8.7 ps; both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both builds proved on commit 0d5b1eb, with the clock and reset glitch check off | `make pnr-equiv` |
 | Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,100 of 3,106), 99.1% of branches (3,549 of 3,580), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
 | CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 52.5 minutes: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks, and the coverage runs within their 14 GB build budget (engine builds peaked at 5.8 GB). The machine ran other simulations beside it for its first half | `.ci/run` (`make ci`) |
 
@@ -259,18 +259,10 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   carry chain of each sample among every product that reads it, and the MLSE
   alone by 11.1 ps (estimate +8.0 ps, `alpha_q` to `forward_q` of a window).
   Both stages meet in the builds. Synthesis moves the slack of a stage with
-  wide fan-out by 100 ps or more between runs, so the long-reach build's
-  +23.0 ps (a slot's `group_q` in the FFE) and the low-latency build's
-  +42.8 ps (`u_cdr.u_detector.rows8_q`) are thin margins.
-- At the proof configuration `NRX_CFG_LL_P8` the loop filter misses the cycle
-  by 67.2 ps by endpoint timing (`u_cdr.u_detector.rows8_q` to
-  `u_cdr.u_filter.direct_q`, and `prop_q` by 56.1 ps), so `make gate
-  CFG=NRX_CFG_LL_P8` fails in synthesis. The long-reach layout top meets the
-  same path by 3.3 ps. The run passed before the loop filter's fast and slow
-  settings were kept apart for the long-reach build, and at P = 8 synthesis
-  still merges one or two bits of the kept terms. It is a regression of the
-  gate-level run that is not yet fixed, and its netlist passes both tests
-  when run without the synthesis step.
+  wide fan-out by 100 ps or more between runs, so the layout estimate's
+  +17.1 ps in the long-reach build (a slot's `group_q` in the FFE) and
+  +23.5 ps in the low-latency build (`u_cdr.u_filter.direct_q`) are thin
+  margins.
 - In the floating-point start-up model the 12 LSB flat line started at 0 ppm
   from 0.5 UI samples near the eye's edge. Signal detect rises after 535
   words, the gain step ends at VGA code 19, the scan chooses preset 1 and the
