@@ -121,7 +121,7 @@ module nrx_cdr_lock
 
   // WINDOW TEST
   // A window that passes while the loop is locked, but fails more than one
-  // slot in 16, marks a rest at the detector's false null half a UI from the
+  // slot in 8, marks a rest at the detector's false null half a UI from the
   // eye centre. It kicks the phase half a UI instead of holding the lock.
   localparam fail_sum_t SlotsPerWord = FailSumW'(Par);
 
