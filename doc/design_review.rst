@@ -671,3 +671,51 @@ RTL before it.
        have sampled a window mean (sequencer notes, Preset scale).
      - ``seq_unit``, ``top_adapt_cold_ll_p8_flat``,
        ``top_adapt_cold_ll_flat`` (slow)
+   * - On the low-latency 12 and 30 dB lines at 0 ppm the search's pass ran
+       0, +s to +ns, then -s to -ns, so every survey entered +0 from -300 ppm
+       at a phase unrelated to the line. At the line's own point the loop
+       rested in the detector's flat region for whole dwells, no survey came
+       within the lock limit, and the lane failed in ``FREQ``.
+     - high
+     - The negative half is walked upward (0, +s to +ns, -ns to -s), so every
+       point but -ns is entered from a neighbour and +0 from -s (clock
+       recovery notes, Frequency search).
+     - ``cdr_unit``, ``cdr_retry_kick_*``,
+       ``top_startup_enable_only_ll_loss12_0_*``,
+       ``top_startup_enable_only_ll_loss30_0_*`` (slow)
+   * - At P = 8 the detector sums 8 slots, so the reset gains give a
+       sixteenth of the design's proportional gain with the design's ratio of
+       integral to proportional, and the loop is four times less damped. The
+       search hands over 100 to 150 ppm off a flat line at 0 ppm, and the
+       mean frequency over the hold misses its bound of 1 ppm.
+     - medium
+     - Below P = 128 the proportional shift is lowered by
+       floor(log2(128 / P) / 2), 2 at P = 8 and P = 4, which restores the
+       design's damping (clock recovery notes, Small words).
+     - ``make cdr-damping``,
+       ``top_startup_enable_only_*_p8_flat_bw45*`` (slow),
+       ``top_lane_levels_ll_p8_loss12``
+
+One case found in the built design has no fix yet. Its line fails and is
+listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - Low-latency 22 dB line at +200 ppm from 0.75 UI: some 5,900 words into
+       ``ADAPT`` a burst of about 57 failed slots a word never ends. The trust
+       gate holds the frequency 2.5 ppm off the line, every window fails the
+       lock test on movement, the tracking kick waits for a passing window,
+       and the lane fails at the ``ADAPT`` timeout.
+     - high
+     - None built. A kick on a held window that fails the movement test
+       cleared the trap but failed the six long-reach 30 dB lines in
+       ``ADAPT``, and the same kick after a passing window did not clear it.
+       The floating-point start-up model does not reach the trap, so it
+       cannot settle a rule.
+     - ``top_startup_enable_only_ll_loss22_p200_ph12`` (slow, fails)

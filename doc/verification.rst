@@ -173,9 +173,11 @@ built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
 sequencer scales the main cursor of every preset load to the line (start-up
 note, Preset scale).
 
-We ran all 116 lines of the matrix on the RTL whose search walks the grid's
-negative half upward (commit 86a2776), with ``make test
-TEST_LIST=dv/tests_slow.list JOBS=3 TESTS=<names>``. Every line that reached
+We ran all 116 lines of the matrix on commit 0d5b1eb with ``make test
+TEST_LIST=dv/tests_slow.list JOBS=3 TESTS='top_startup_enable_only_ll_*'``
+and the same for ``_lr_*``. 99 lines pass, the 4 marked low-latency 30 dB
+lines and the 12 ideal flat lines fail as listed, and
+``_ll_loss22_p200_ph12`` fails (regression, below). Every line that reached
 data mode has latency N, no slip mismatch and a trace equal to the model's.
 At 0 ppm the start phases of a build give the same run.
 
@@ -186,43 +188,56 @@ Channel                  Offset          Data mode after      Result
 12 dB                    +200, -200      17,824 to 21,280     all 8 pass, phase lock after 7,832 to
                                                               9,752 words, 18 to 37 symbol errors in
                                                               388,608 symbols, all within 4 slots of a
-                                                              slip, mean frequency within 0.06 ppm
+                                                              slip, mean frequency within 0.07 ppm
 12 dB                    0               21,150               all 4 pass, phase lock after 11,160
                                                               words, no symbol error
-22 dB                    +200, -200      18,592 to 24,352     7 of 8 pass, 37 to 62 symbol errors, all
-                                                              within 4 slots of a slip.
+22 dB                    +200, -200      18,592 to 24,352     7 of 8 pass, 37 to 60 symbol errors, all
+                                                              within 4 slots of a slip, mean frequency
+                                                              within 0.12 ppm.
                                                               ``_ll_loss22_p200_ph12`` fails in ADAPT
                                                               (regression)
-22 dB                    0               17,568 and 26,782    all 4 pass, no symbol error
-22 dB, mismatch          +200, 0, -200   18,656 to 26,526     all 12 pass
+22 dB                    0               17,568 (LL),         all 4 pass, no symbol error
+                                         18,334 (LR)
+22 dB, mismatch          +200, 0, -200   18,656 to 22,816     all 12 pass, errors only beside slips
 45 GHz flat              +200, -200      17,694 to 24,606     all 8 pass, no symbol error, mean
-                                                              frequency within 0.07 ppm
-30 dB                    +200, -200      18,912 to 25,054     LR passes at -200 ppm and from 0.5 UI at
-                                                              +200 ppm, 62 to 75 symbol errors.
-                                                              ``_lr_loss30_p200_ph0`` makes 1 error
-                                                              away from slips (regression). LL makes 1
-                                                              to 5 errors away from slips (known
-                                                              failures, the lines from 0.75 UI not
-                                                              run before)
-30 dB                    0               17,376 (LL),         all 4 pass, phase lock after 7,384
-                                         22,750 (LR)          words, no symbol error
-45 GHz flat, 19 LSB      +200, 0, -200   15,774 to 24,606     all 12 pass, no symbol error
+                                                              frequency within 0.04 ppm
+30 dB                    +200, -200      21,598 to 25,054     LR: all 4 pass, 57 to 72 symbol errors,
+                                                              all beside slips. LL makes 2 to 12
+                                                              errors away from slips (known failures)
+30 dB                    0               17,374 (LL),         all 4 pass, phase lock after 7,384
+                                         18,142 (LR)          words, no symbol error
+45 GHz flat, 19 LSB      +200, 0, -200   16,542 to 24,606     all 12 pass, no symbol error
 45 GHz flat, 12 LSB      +200, 0, -200   16,798 to 21,472     all 12 pass, no symbol error
-45 GHz flat, P = 8       0               19,998               all 8 pass, mean frequency within
-                                                              0.73 ppm
-45 GHz flat, 19 LSB,     0               19,998               all 8 pass, mean frequency within
-P = 8                                                         0.53 ppm
-45 GHz flat, 12 LSB,     0               19,806               LR passes (-0.949 ppm). LL misses the
-P = 8                                                         frequency bound at +2.067 ppm
-                                                              (regression)
-ideal flat               +200, 0, -200   never                all 12 fail, no phase lock
+45 GHz flat, P = 8       0               16,158               all 8 pass, mean frequency +0.132 (LL)
+                                                              and +0.094 ppm (LR)
+45 GHz flat, 19 LSB,     0               16,158 (LL),         all 8 pass, mean frequency -0.415 (LL)
+P = 8                                    15,390 (LR)          and +0.268 ppm (LR)
+45 GHz flat, 12 LSB,     0               9,824 (LL),          all 8 pass, mean frequency +0.072 (LL)
+P = 8                                    14,430 (LR)          and -0.531 ppm (LR)
+ideal flat               +200, 0, -200   never                all 12 fail, no phase lock (known issue)
 =======================  ==============  ===================  ==========================================
 
-Before this change the low-latency 12 dB line at 0 ppm failed in FREQ at
-edge 20,517 (``seq.STATUS`` 17f04118) and the 30 dB line at edge 21,733
-(``seq.STATUS`` 37f04118). The search entered +0 from -300 ppm, and at the
-line's own point the loop rested in the detector's flat region for whole
-dwells (start-up note, Presets and frequency acquisition).
+Before the search walked its grid's negative half upward, the low-latency
+12 dB line at 0 ppm failed in FREQ at edge 20,517 (``seq.STATUS``
+17f04118) and the 30 dB line at edge 21,733 (``seq.STATUS`` 37f04118). The
+search entered +0 from -300 ppm, and at the line's own point the loop rested
+in the detector's flat region for whole dwells (start-up note, Presets and
+frequency acquisition). Before the proportional lift at small P the P = 8
+flat lines ended at -1.03 to +2.19 ppm.
+
+``_ll_loss22_p200_ph12`` reached data mode after 22,432 words before the
+search change and now locks after 10,520 words and fails at the ADAPT
+timeout (``seq.STATUS`` 27f06118). A replay in the bit-accurate model shows
+a burst of about 57 failed slots a word that starts some 5,900 words into
+ADAPT and never ends. The trust gate holds the frequency 2.5 ppm off the
+line, the proportional path carries the offset, every window fails the lock
+test on movement, and the tracking kick, which needs a passing window, never
+fires. We ran start phases 10 to 14 of the line on both search orders. The
+new order fails from 12/16 UI only and the old order from 13/16 UI only, so
+the trap is older than the change. A kick on a held window that fails the
+movement test cleared it but failed the six long-reach 30 dB lines in ADAPT,
+and the same kick after a passing window did not clear it. Neither was
+built, and the line stays a regression with no mark.
 
 The runs below were made on the preset scale's RTL one change before its
 floor of the window mean, and five of them again with the floor, which
@@ -267,8 +282,8 @@ The frequency clamp and the reset search grid are set from ppm for the
 configuration's P, so the P = 8 lines search the same 50 ppm grid.
 
 The ``top_startup_*`` runs below (slow) stress the same start on the line
-model at P = 128. The closed-eye and loss lines ran on the release RTL
-(commit e901077), and the long-run and loop-gain lines were not rerun on it:
+model at P = 128. The closed-eye and loss lines ran on commit e901077,
+and the long-run and loop-gain lines were not rerun on it:
 
 ==================================================  ==========================================================================
 Test                                                Result
@@ -313,7 +328,7 @@ code 0, with the taps designed at the code where the model's gain loop
 settles and loaded with the levels at the design spacing of 24, and release
 the groups in data mode. An overshoot of 18 codes then clips 122 to 148
 samples a window, and the loop brings the code back into the band. Both 22 dB
-lines pass on the release RTL (commit e901077):
+lines pass on commit e901077:
 
 ====================================  ==========================================================
 Test                                  Result
@@ -425,7 +440,7 @@ preset of their line and pass, with the swap on the relock edge taken whole.
 The review-case lines ``top_lane_noise_burst_lr_loss22``,
 ``top_lane_clip_alarm_lr_loss30``, ``top_lane_long_run_lr_flat_bw45`` and
 ``top_seq_enable_only_lr_loss30_low_snr`` (slow) carry no mark but were not
-run on the release RTL. ``top_cdr_false_null_lr_loss22_p200`` (slow) is a known
+run on commit e901077 or later. ``top_cdr_false_null_lr_loss22_p200`` (slow) is a known
 failure. After its 0.45 UI step the lane returns to its offset without the
 escape kick that the test measures.
 
@@ -574,11 +589,9 @@ Verilator
 
 ``make test-verilator`` runs the same lists under Verilator. The P = 128
 long-reach lines are skipped there for their build time, and the engine's
-unit list does not build within the runner's limit of 3,600 seconds. Two unit
-lines fail under Verilator alone and are marked so: seed 3 of ``agc_unit``,
-whose random stream gives a lossy line just over the testbench's clip limit,
-and ``cdr_unit_random_init``, whose random start state also sets the
-testbench. The random-start list passes 120 of 120 seeds
+unit list does not build within the runner's limit of 3,600 seconds. Seed 3
+of ``agc_unit`` fails under Verilator alone and is marked so, because its
+random stream gives a lossy line just over the testbench's clip limit. The random-start list passes 120 of 120 seeds
 under the simulator. Under Verilator its two P = 8 lines and the link line
 passed on earlier trees.
 
@@ -586,7 +599,7 @@ Coverage
 --------
 
 ``make coverage`` runs the CI list under Verilator with line, branch and user
-coverage, and with the test plan's cover points as 72 cover properties bound
+coverage, and with the test plan's cover points as 71 cover properties bound
 into the units. The P = 128 lines that are skipped under Verilator are left to
 their P = 8 siblings. The report fails below 90% of lines or branches and on
 a missed cover point without a listed reason.
@@ -594,18 +607,19 @@ a missed cover point without a listed reason.
 ====================  ==================================
 Measure               Result
 ====================  ==================================
-lines of ``rtl/``     99.9% (2,775 of 2,779)
-branches of ``rtl/``  99.5% (3,200 of 3,216)
-lowest unit           above 97% of lines and of branches
-cover points          71 of 72 hit
+lines of ``rtl/``     99.8% (3,204 of 3,210)
+branches of ``rtl/``  99.2% (3,658 of 3,689)
+lowest unit           the generated preset package, 46.7% of branches;
+                      every other unit above 95% of lines and of branches
+cover points          70 of 71 hit
 ====================  ==================================
 
 The missed cover point is ``mon_datapath_reset_under_traffic``, because the
 valid bit drops on the reset edge itself, and it is listed with that reason.
-The exclusion file has 18 rows: 15 functions evaluated only at elaboration,
-the saturation of the 32-bit acquisition timer and the two wiring-only build
-tops. In the CI run on a clean clone a cold run took 733 s wall (2,486 s of
-CPU in builds) beside ``make formal-ci``, with 191 runs passed. CI runs it
+The exclusion file has 17 entries: 14 functions evaluated only at
+elaboration, the saturation of the 32-bit acquisition timer and two
+structural rows. In the CI run on a clean clone of commit e73da18 it took
+1,487 s wall (3,169 s of CPU in builds) with 226 runs passed. CI runs it
 after the test list (``make ci``).
 
 The points that no CI test reaches and that are not excluded are these: the +-300 ppm

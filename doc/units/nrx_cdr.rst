@@ -582,6 +582,16 @@ errors out of the jitter-free words, so at the former 19.4 dB the LL line
 falls to a jitter-free BER of 5.4e-5, below the specified level, and its
 ratio there is 2.28. That is why the LL lines now run at 19.0 dB.
 
+The ``_20mhz_prefec_code<k>`` lines move the eye centre to code k (8 to 56 in
+steps of 8) with a line phase step at word 0, check from the phase trace that
+the loop rests within 4 codes of it, and judge the same ratio at 19.0 dB (LL)
+and 18.7 dB (LR), where every jitter-free BER lies in the window. Away from
+the wrap they see no wrap, and the ratios are 1.47 to 1.97 (LL) and 1.51 to
+1.85 (LR). Each line has one noise draw, and the ratio's counting noise is
+about 0.15, so the LL lines at codes 8 and 24 (1.97) pass within it. All
+figures of this section come from commit 0d5b1eb with ``make test
+TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``.
+
 At 4 MHz the loop amplifies the jitter about 2.4 (LL) and 2.1 times (LR).
 Before the wrap hold the ratios were 9.49 (LL) and 55.1 (LR), the long-reach
 one from six tracking kicks, each of which took the instant half a UI toward

@@ -131,10 +131,9 @@ Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
 Synthesis, layout, equivalence and the gate-level runs ran on commit
 0d5b1eb. Lint, the CI lines, the CI mutant rows, `make elab`, the proofs in
-CI, the coverage and the CI run on a clean clone ran on commit e901077, and
-so did the slow lines of the rows that name it. The other slow lines ran on
-the RTL named in each row. "Before the start-up redesign" marks figures of
-the RTL before the regulated scale, the presets and the sequencer's new
+CI, the coverage and the CI run on a clean clone ran on commit e73da18, whose
+RTL is that of 0d5b1eb. The slow lines ran on the RTL named in each row.
+"Before the start-up redesign" marks figures of the RTL before the regulated scale, the presets and the sequencer's new
 steps, which were not rerun.
 
 | Target | Requirement | Measured | Make target |
@@ -142,23 +141,23 @@ steps, which were not rerun.
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On the RTL whose search walks the grid's negative half upward (commit 86a2776) all 116 matrix lines were run. The 12 dB, 45 GHz flat and mismatch lines pass at +-200 and 0 ppm in both builds, and the 22 dB lines pass but `_ll_loss22_p200_ph12`, which fails in ADAPT (regression): data mode after 17,568 to 26,782 words, frequency mean within 0.11 ppm, latency N, bit-exact, all errors within 4 slots of a slip. The 30 dB line passes at 0 ppm in both builds (data mode after 17,376 and 22,750 words, no symbol error) and in the long-reach build at -200 ppm and from 0.5 UI at +200 ppm. `_lr_loss30_p200_ph0` makes 1 error away from slips (regression), and the low-latency +-200 ppm lines make 1 to 5 (known failures). The 19 and 12 LSB flat lines pass at P = 128. At P = 8 every line passes but the low-latency 12 LSB line, whose frequency mean is +2.067 ppm (regression). The ideal flat line gets no phase lock | `top_startup_enable_only_*`, `top_startup_closed_eye_*`, `top_seq_enable_only_*` (slow) |
-| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words | 19 LSB: all 12 starts pass at +-200 and 0 ppm, data mode after 16,542 to 24,990 words, no symbol error (preset scale's RTL before the merge); 12 LSB on the RTL with the signal detect hysteresis: all 12 starts pass, data mode after 16,030 and 16,798 words at 0 ppm and 19,038 to 26,590 words at +-200 ppm, no symbol error, frequency mean within 0.03 ppm; at P = 8, on the RTL with the proportional lift, the 24 lines of the 32, 19 and 12 LSB flat lines pass in both builds, data mode after 11,358 to 16,158 words, no symbol error, frequency mean within 0.70 ppm | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*`, `top_startup_enable_only_*_p8_flat_bw45*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On commit 0d5b1eb all 116 matrix lines were run, and 99 pass. The 12 dB, 45 GHz flat and mismatch lines pass at +-200 and 0 ppm in both builds, and so do the 22 dB lines but `_ll_loss22_p200_ph12`, which fails in ADAPT (regression, known issues): data mode after 17,374 to 25,054 words, phase lock after 7,384 to 14,616 words, frequency mean within 0.12 ppm, latency N, bit-exact, every error within 4 slots of a slip. The 30 dB line passes at 0 ppm in both builds (17,374 and 18,142 words, no symbol error) and at +-200 ppm in the long-reach build, and the low-latency +-200 ppm lines make 2 to 12 errors away from slips (known failures). The ideal flat line gets no phase lock (known issue) | `top_startup_enable_only_*` (slow) |
+| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words, frequency mean within 1 ppm | on commit 0d5b1eb all 24 lines at P = 128 pass (data mode after 16,542 to 24,606 words, no symbol error), and at P = 8 all 24 lines of the 32, 19 and 12 LSB flat lines pass in both builds (data mode after 9,824 to 16,158 words, no symbol error, frequency mean within 0.53 ppm) | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*`, `top_startup_enable_only_*_p8_flat_bw45*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
 | Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
-| Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | both builds pass on the release RTL (commit e901077): every one of the three silences (in data mode, in adaptation, in data mode with a swap) relocks 4,106 edges after it starts, data mode again after 17,852 to 22,322 words, errors only beside slips, frequency mean within 0.36 ppm | `top_startup_loss_*` (slow) |
+| Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | both builds pass on commit e901077: every one of the three silences (in data mode, in adaptation, in data mode with a swap) relocks 4,106 edges after it starts, data mode again after 17,852 to 22,322 words, errors only beside slips, frequency mean within 0.36 ppm | `top_startup_loss_*` (slow) |
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
 | Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
-| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.38 (LL), 1.32 (LR); 1.43 and 1.29 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
-| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.90 (LL), 1.58 (LR); 1.75 and 1.50 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_20mhz_prefec`, `top_cdr_jitter_*_20mhz` (slow) |
-| Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on the release RTL (commit e901077) | `top_cdr_acquire_*` (slow) |
+| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.38 (LL), 1.32 (LR); 1.43 and 1.29 at a jitter-free BER of 2.1e-4 and 5.4e-4, on commit 0d5b1eb | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
+| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4, eye centre at any code | BER at most twice jitter-free | on commit 0d5b1eb, eye centre at the wrap: ratio 1.90 (LL), 1.58 (LR); eye centre at codes 8 to 56 in steps of 8: 1.47 to 1.97 (LL) and 1.51 to 1.85 (LR), every jitter-free BER within 0.8e-4 to 1.25e-4; 1.75 and 1.50 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_20mhz_prefec*`, `top_cdr_jitter_*_20mhz` (slow) |
+| Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on commit e901077; the 16 lines (64 starts) pass again on commit 3c655ae, figures not kept | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.10 / 0.09 / 0.22 dB at the design's data-mode steps, on the RTL before the signal detect hysteresis and the engine's reset copy | `top_adapt_ber_lr_loss*_design` (slow) |
 | The same after an enable-only start from reset | within 0.3 dB of the floating-point model started the same way | not measured: at the BER runs' SNR no group settles, so the lane never reaches data mode | `top_adapt_ber_lr_enable_loss*` (slow) |
 | Cold start under the sequencer from the reset registers, 0 ppm | data mode | 12 dB long-reach: data mode after 16,592 words, no symbol error, bit-exact; flat line: preset 0, data mode after 15,956 words (low-latency) and 18,260 words (long-reach), no symbol error in 256,128 symbols, and at P = 8 (low-latency) after 19,668 words, on the RTL whose gain step waits for the preset scale; 22 and 30 dB not rerun with the present set-up | `top_adapt_cold_*` (slow), `make test TESTS=top_adapt_cold_ll_p8_flat` |
-| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on the release RTL (commit e901077): the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
+| ADC clipping after an AGC overshoot of 18 codes in data mode, 22 dB | symbols correct again within a stated number of words, or data mode left | both builds pass with the design loaded at the design spacing, on commit e901077: the code back at the settled code 7 and SER 1.1e-4 (long-reach) and 1.25e-4 (low-latency) in the 128,256 symbols judged from 3,000 words after the overshoot, every low-latency error beside a slip and 2 long-reach errors away from them; clock acquisition after 10,668 and 8,388 words | `top_seq_agc_settle_*_loss22` (slow) |
 | Slicer SER, flat AWGN channel | within 10% of PAM4 theory at 1e-3 | 9.82e-4 against 1.00e-3 | `make test TESTS=top_ser_ll_flat` |
 | Bit-exact against the bit-accurate model | every word | every trace-writing test compares every output on every edge, the unattended start-ups included | `make test` |
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed in 502 s in the CI run on a clean clone (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
@@ -168,8 +167,8 @@ steps, which were not rerun.
 | Gate level, proof configurations | reset check and link test pass on the netlist | on commit 0d5b1eb: `NRX_CFG_LL_P8`, `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests, each with no negative slack in its synthesis (at least +85.6 ps by endpoint timing and +34.9 ps by the layout estimate) | `make gate CFG=...` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit 0d5b1eb: LR P = 8 171,134 nets routed, 0 DRC, setup +184.3 / +593.6 ps, hold +28.6 / +5.0 ps (slow / fast); LL P = 4 60,840 nets, 0 DRC, setup +220.4 / +591.7 ps, hold +41.6 / +8.7 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved on commit 0d5b1eb, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,100 of 3,106), 99.1% of branches (3,549 of 3,580), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 52.5 minutes: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks, and the coverage runs within their 14 GB build budget (engine builds peaked at 5.8 GB). The machine ran other simulations beside it for its first half | `.ci/run` (`make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,204 of 3,210), 99.2% of branches (3,658 of 3,689), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 29.8 minutes on commit e73da18: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks in 168 s, and the coverage runs within their 14 GB build budget. The machine ran start-up simulations beside it | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -182,16 +181,29 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   `top_startup_loop_gain_*` do not resolve the gain at the top.
 - The low-latency build at 30 dB makes 3 to 20 symbol errors away from slips
   after an enable-only start at +-200 ppm (`top_startup_closed_eye_ll_loss30_*`
-  and `top_startup_enable_only_ll_loss30_*200_ph4` on the release RTL,
+  and `top_startup_enable_only_ll_loss30_*200_*` on commit 0d5b1eb,
   `top_seq_enable_only_ll_loss30_p200` on earlier RTL). The long-reach build,
   which the BER target binds, passes these lines.
-- Three matrix lines that passed before the search walked the grid's
-  negative half upward fail with it and carry no mark: the low-latency 22 dB
-  line at +200 ppm from 0.75 UI ends ADAPT at its timeout, the long-reach
-  30 dB line at +200 ppm from 0 UI makes 1 error away from slips, and the
-  low-latency P = 8 12 LSB flat line at 0 ppm misses the frequency bound
-  (+2.067 ppm). They are regressions not yet fixed (verification note,
-  Unattended start-up).
+- `top_startup_enable_only_ll_loss22_p200_ph12` (slow) passed before the
+  search walked its grid's negative half upward and now fails, a regression
+  not yet fixed. The search hands over at the line's own point and the phase
+  locks after 10,520 words, but about 5,900 words into ADAPT a burst of some
+  57 failed slots a word never ends. Every word is above the trust limit, so
+  the trust gate holds the frequency 2.5 ppm off the line, the proportional
+  path carries the offset, and the window test then fails on movement in
+  every window. The tracking kick needs a passing window and never fires,
+  and the lane fails at the ADAPT timeout (`seq.STATUS` 27f06118). The trap
+  is older than the search change, which only moves it between start
+  phases: with the old order the same line fails from 13/16 UI instead. A
+  kick on a held window that fails the movement test cleared the trap but
+  failed the six long-reach 30 dB lines in ADAPT, and the same kick after a
+  passing window did not clear it, so neither was built. The floating-point
+  start-up model does not reach the trap at its matrix points.
+- The low-latency 20 MHz jitter line with the eye centre at the wrap passes
+  at a ratio of 1.90, and the eye-centre lines at codes 8 to 56 at 1.47 to
+  1.97 (`top_cdr_jitter_*_20mhz_prefec*`, slow). Each line has one noise
+  draw, and the ratio's counting noise is about 0.15, so the lines at 1.97
+  and 1.85 pass within it.
 - The long-reach BER after an enable-only start is not measured, because at
   the BER runs' SNR no group's settle window passes the settle rule's bound
   on large errors. The review's fix (a bound set from the target BER and
@@ -220,9 +232,9 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   four release timings it gave -0.09 to 0.22 dB at the design's steps, so
   its margin to the 0.3 dB bound is small (verification notes, Long-reach
   accuracy).
-- Unattended start-ups take 17,056 to 27,934 words to data mode at the top
-  (P = 128) on the release RTL, within the 40,000-word bound but above the
-  floating-point model's 14,338.
+- Unattended start-ups take 16,542 to 25,054 words to data mode at the top
+  (P = 128, commit 0d5b1eb), within the 40,000-word bound but above the
+  floating-point model's worst start of 17,310 words.
 - A run of one level over the preset scan leaves every window unscored and
   keeps preset 0 (`top_seq_one_level_scan_lr_p8_loss22`), and a run of the
   outer level in the gain step moves the VGA code
@@ -274,10 +286,6 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   detect level, so steady noise whose word mean lies within about 2 LSB
   below the detect level can assert it after some thousand words at
   P = 128. Noise 4 LSB below it never did (`make test-model`).
-- CI takes about 52 minutes against the aim of half an hour. Its coverage
-  half builds every testbench again under Verilator, and the three engine
-  builds take 6 to 12 minutes each and share a 14 GB budget, so they no
-  longer run all at once beside the proofs.
 - The routed-netlist equivalence runs with the clock and reset glitch check
   off, because the reset synchronizer's last stage has no partner of its own.
 - Jitter of 0.1 UI pp at 4 MHz gives a BER ratio of 60.3 (LL) and 63.0 (LR),
@@ -302,15 +310,14 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   dithers across the wrap.
 - Counter and sum saturation are tested only by preloading, because 2^32
   events are out of reach in simulation.
-- `agc_unit` seed 3 and `cdr_unit_random_init` fail under Verilator alone,
-  because Verilator's random stream and random start also shape their
-  testbenches.
-- Not run on the release RTL: the slow lines whose rows name an earlier RTL
-  (the jitter and false-null lines on the retry kick's RTL, the 19 LSB flat
-  lines on the preset scale's RTL, the long runs and the BER lines),
-  `make formal` outside CI, 3 sub-block 4 MLSE proof tasks, the unit
-  synthesis runs, and the lines of the enable-only matrix that the
-  verification notes (Unattended start-up) do not list as run.
+- `agc_unit` seed 3 fails under Verilator alone, because Verilator's random
+  stream also shapes its testbench.
+- Not run on commit 0d5b1eb: the slow lines whose rows name an earlier RTL
+  (the false-null, search-grid, stay-put, loss, long-run, BER and
+  review-case lines), `make formal` outside CI, 3 sub-block 4 MLSE proof
+  tasks and the unit synthesis runs. The wrap hold's rewrite for timing
+  (commit 90b3945) was proved equal to the RTL before it at P = 4 and
+  P = 8 only, and at P = 128 rests on the tests.
 - Not run: the layout of the P = 128 builds, which are far past what the
   router takes, and a sign-off DRC and LVS of the GDS, because the layout
   check reads only the router's own reports.
