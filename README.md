@@ -179,11 +179,12 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   the detector almost no slope. The flat line with the 45 GHz limit runs the
   clock recovery at 0.08 times its design gain (floating-point model), and
   `top_startup_loop_gain_*` do not resolve the gain at the top.
-- The low-latency build at 30 dB makes 3 to 20 symbol errors away from slips
-  after an enable-only start at +-200 ppm (`top_startup_closed_eye_ll_loss30_*`
-  and `top_startup_enable_only_ll_loss30_*200_*` on commit 0d5b1eb,
-  `top_seq_enable_only_ll_loss30_p200` on earlier RTL). The long-reach build,
-  which the BER target binds, passes these lines.
+- The low-latency build at 30 dB makes 2 to 12 symbol errors away from slips
+  after an enable-only start at +-200 ppm
+  (`top_startup_enable_only_ll_loss30_*200_*` on commit 0d5b1eb;
+  `top_startup_closed_eye_ll_loss30_*` made 14 and 3 on commit e901077 and
+  `top_seq_enable_only_ll_loss30_p200` failed on earlier RTL). The long-reach
+  build, which the BER target binds, passes these lines.
 - `top_startup_enable_only_ll_loss22_p200_ph12` (slow) passed before the
   search walked its grid's negative half upward and now fails, a regression
   not yet fixed. The search hands over at the line's own point and the phase
@@ -204,6 +205,10 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   1.97 (`top_cdr_jitter_*_20mhz_prefec*`, slow). Each line has one noise
   draw, and the ratio's counting noise is about 0.15, so the lines at 1.97
   and 1.85 pass within it.
+- The wrap hold acts only while the frequency register is under 10 ppm, so
+  a code resting at the wrap of a line that moves faster still slips on
+  every dither across it. Its timing rewrite was proved equal to the hold as
+  first written at P = 4 and P = 8, at WrapHold = 1 only.
 - The long-reach BER after an enable-only start is not measured, because at
   the BER runs' SNR no group's settle window passes the settle rule's bound
   on large errors. The review's fix (a bound set from the target BER and
