@@ -55,6 +55,7 @@ module nrx_cdr
   typedef logic signed [TermMaxW-1:0] term_t;
   typedef logic signed [IntegW-1:0] integ_t;
   typedef logic signed [HeldW-1:0] held_t;
+  typedef logic [4:0][PhaseW-1:0] sum_rows_t;
 
   // DETECTOR (EDGES 6 TO 8)
   logic [ Rows8-1:0][SumW-1:0] rows8;
@@ -195,34 +196,6 @@ module nrx_cdr
     return wrap;
   endfunction
 
-  function automatic logic [2*PhaseW-1:0] carry_save(
-      logic [PhaseW-1:0] first, logic [PhaseW-1:0] second, logic [PhaseW-1:0] third);
-    logic [PhaseW-1:0] sum;
-    logic [PhaseW-1:0] carry;
-    sum   = first ^ second ^ third;
-    carry = ((first & second) | (first & third) | (second & third)) << 1;
-    return {sum, carry};
-  endfunction
-
-  function automatic logic [PhaseW-1:0] prefix_add(logic [PhaseW-1:0] augend,
-                                                   logic [PhaseW-1:0] addend);
-    logic [PhaseW-1:0] propagate;
-    logic [PhaseW-1:0] carry_generate;
-    logic [PhaseW-1:0] carry_propagate;
-    propagate = augend ^ addend;
-    carry_generate = augend & addend;
-    carry_propagate = propagate;
-    for (int span = 1; span < PhaseW; span = 2 * span) begin
-      // Bits are taken from the top down, so bit i - span still holds the
-      // previous level when bit i reads it.
-      for (int i = PhaseW - 1; i >= span; i--) begin
-        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
-        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
-      end
-    end
-    return propagate ^ {carry_generate[PhaseW-2:0], 1'b0};
-  endfunction
-
   logic        [    PhaseW-1:0] phase_q;
   logic        [NRX_CODE_W-1:0] code_q;
   held_t                        held_q;  // direct term and hold offset within the code
@@ -239,13 +212,13 @@ module nrx_cdr
   logic        [NRX_CODE_W-1:0] code_hold;
   nrx_wrap_t                    wrap_loop;
   nrx_wrap_t                    wrap_manual;
-  logic        [    PhaseW-1:0] partial_sum;  // carry-save form of the code sum
-  logic        [    PhaseW-1:0] partial_carry;
-  logic        [    PhaseW-1:0] partial_inner_sum;
-  logic        [    PhaseW-1:0] partial_inner_carry;
-  logic        [    PhaseW-1:0] distance_sum;
-  logic        [    PhaseW-1:0] distance_carry;
-  logic        [NRX_CODE_W-1:0] code_negated;
+  sum_rows_t                    distance_rows;  // terms, then -code_q
+  logic        [    PhaseW-1:0] code_sum;  // phase, both terms and the frequency
+  logic        [    PhaseW-1:0] code_sum_row;
+  logic        [    PhaseW-1:0] code_carry_row;
+  logic        [    PhaseW-1:0] distance_sum;  // the same less code_q
+  logic        [    PhaseW-1:0] distance_sum_row;
+  logic        [    PhaseW-1:0] distance_carry_row;
   logic        [NRX_CODE_W-1:0] code_raw;
   logic signed [NRX_CODE_W-1:0] raw_distance;
   logic        [NRX_CODE_W-1:0] code_up;
@@ -276,6 +249,48 @@ module nrx_cdr
   nrx_wrap_t                    wrap_next;
   nrx_wrap_t                    wrap_q;
 
+  // CODE AND DISTANCE SUMS
+  // The four terms are reduced by full adders, and the code and its distance
+  // from code_q each take one prefix add from there. The distance subtracts
+  // code_q in a fifth row rather than after the code is formed.
+  assign distance_rows = {
+    PhaseW'(-code_q) << FracW, PhaseW'(direct_q), PhaseW'(freq_q), PhaseW'(prop_q), phase_q
+  };
+
+  nrx_csa_reduce #(
+      .Rows(4),
+      .SumW(PhaseW)
+  ) u_code_reduce (
+      .rows_i (distance_rows[3:0]),
+      .sum_o  (code_sum_row),
+      .carry_o(code_carry_row)
+  );
+
+  nrx_prefix_add #(
+      .SumW(PhaseW)
+  ) u_code_add (
+      .augend_i(code_sum_row),
+      .addend_i(code_carry_row),
+      .sum_o   (code_sum)
+  );
+
+  nrx_csa_reduce #(
+      .Rows(5),
+      .SumW(PhaseW)
+  ) u_distance_reduce (
+      .rows_i (distance_rows),
+      .sum_o  (distance_sum_row),
+      .carry_o(distance_carry_row)
+  );
+
+  nrx_prefix_add #(
+      .SumW(PhaseW)
+  ) u_distance_add (
+      .augend_i(distance_sum_row),
+      .addend_i(distance_carry_row),
+      .sum_o   (distance_sum)
+  );
+
   always_comb begin
     code_distance = ctrl_i.manual_code - code_q;
     distance = $signed(code_distance);
@@ -293,20 +308,8 @@ module nrx_cdr
     // it from its state. In manual mode the direct term moves into the phase,
     // so the code steps by the manual step alone.
     phase_loop = phase_q + PhaseW'(prop_q) + PhaseW'(freq_q);
-
-    // CODE AND DISTANCE SUMS
-    // The four terms are reduced in carry-save form, and the code and its
-    // distance from code_q each take one prefix add from there. The distance
-    // subtracts code_q in a third row rather than after the code is formed.
-    {partial_inner_sum, partial_inner_carry} =
-        carry_save(phase_q, PhaseW'(prop_q), PhaseW'(freq_q));
-    {partial_sum, partial_carry} =
-        carry_save(partial_inner_sum, partial_inner_carry, PhaseW'(direct_q));
-    code_negated = -code_q;
-    {distance_sum, distance_carry} =
-        carry_save(partial_sum, partial_carry, PhaseW'(code_negated) << FracW);
-    code_raw = NRX_CODE_W'(prefix_add(partial_sum, partial_carry) >> FracW);
-    raw_distance = $signed(NRX_CODE_W'(prefix_add(distance_sum, distance_carry) >> FracW));
+    code_raw = NRX_CODE_W'(code_sum >> FracW);
+    raw_distance = $signed(NRX_CODE_W'(distance_sum >> FracW));
 
     // WRAP HYSTERESIS
     // A resting code beside the wrap holds at its side while the loop's code
@@ -488,6 +491,10 @@ module nrx_cdr
   ) |-> step_within(
       code_o, $past(code_o)
   ));
+
+  loop_sum_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      code_sum == phase_q + PhaseW'(prop_q) + PhaseW'(freq_q) + PhaseW'(direct_q));
 
   freq_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -94,30 +94,6 @@ module nrx_cdr_filter
     return result;
   endfunction
 
-  // Carry-propagate add as a Kogge-Stone prefix tree. Synthesis builds a plain
-  // add of this width as a ripple chain of full adders, which takes over half
-  // of the edge-9 cycle before the shifters and saturation tests start.
-  function automatic row_t prefix_add(row_t augend, row_t addend);
-    row_t propagate;
-    row_t carry_generate;
-    row_t carry_propagate;
-    row_t carry_in;
-
-    propagate = augend ^ addend;
-    carry_generate = augend & addend;
-    carry_propagate = propagate;
-    for (int span = 1; span < SumW; span = 2 * span) begin
-      // Bits are taken from the top down, so bit i - span still holds the
-      // previous level when bit i reads it.
-      for (int i = SumW - 1; i >= span; i--) begin
-        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
-        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
-      end
-    end
-    carry_in = {carry_generate[SumW-2:0], 1'b0};
-    return propagate ^ carry_in;
-  endfunction
-
   // The code, frequency, search and detector fields are used elsewhere.
   logic unused_ctrl;
 
@@ -151,7 +127,8 @@ module nrx_cdr_filter
   // Both settings are formed from the sum, and the mode fields only select
   // and gate at the end, because the sequencer derives them from its state.
   // The rows are reduced by full adders to two before the one carry-propagate
-  // add, so synthesis does not build the sum as a chain of adders.
+  // add, a prefix tree, so synthesis does not build the sum as a chain of
+  // adders.
   row_t                   reduced_sum;
   row_t                   reduced_carry;
 
@@ -164,9 +141,15 @@ module nrx_cdr_filter
       .carry_o(reduced_carry)
   );
 
-  always_comb begin
-    detector_sum = $signed(prefix_add(reduced_sum, reduced_carry));
+  nrx_prefix_add #(
+      .SumW(SumW)
+  ) u_add (
+      .augend_i(reduced_sum),
+      .addend_i(reduced_carry),
+      .sum_o   (detector_sum)
+  );
 
+  always_comb begin
     fast_terms = gain_terms(detector_sum, ctrl_i.kp_fast, ctrl_i.ki_fast, ctrl_i.lead_fast);
     slow_terms = gain_terms(detector_sum, ctrl_i.kp_slow, ctrl_i.ki_slow, ctrl_i.lead_slow);
     chosen = ctrl_i.fast ? fast_terms : slow_terms;

@@ -173,49 +173,38 @@ module nrx_cdr_search
     end
   end
 
-  // SIGN OF R - C - F
-  // The three rows are reduced by full adders and the carry into the sign bit
-  // comes from a Kogge-Stone prefix tree. Synthesis builds the plain
-  // three-input difference as a ripple chain, which misses the clock.
+  // ROOM R - C - F
+  // R + ~c + ~F + 2 is reduced by full adders, the constant row folding away,
+  // and added in a prefix tree, because synthesis builds the plain
+  // three-input difference as a ripple chain, which misses the clock. Only
+  // its sign is used.
   localparam int unsigned RoomW = FailW + 3;
 
   typedef logic [RoomW-1:0] room_t;
 
-  function automatic logic difference_negative(logic [FailW+1:0] bound, fail_t count, fail_t word);
-    room_t bound_row;
-    room_t count_row;
-    room_t word_row;
-    room_t sum_row;
-    room_t carry_row;
-    room_t sum_two;
-    room_t carry_two;
-    room_t half_sum;
-    room_t group_generate;
-    room_t group_propagate;
+  room_t [3:0] room_rows;  // R, ~c, ~F and the constant 2
+  room_t       room_sum_row;
+  room_t       room_carry_row;
+  room_t       repeat_room;
 
-    // R + ~c + ~F + 2 in two rows of full adders, the constant 2 folding away
-    bound_row = RoomW'(bound);
-    count_row = ~RoomW'(count);
-    word_row = ~RoomW'(word);
-    sum_row = bound_row ^ count_row ^ word_row;
-    carry_row = ((bound_row & count_row) | (bound_row & word_row) | (count_row & word_row)) << 1;
-    sum_two = sum_row ^ carry_row ^ RoomW'(2);
-    carry_two = ((sum_row & carry_row) | (sum_row & RoomW'(2)) | (carry_row & RoomW'(2))) << 1;
+  assign room_rows = {RoomW'(2), ~RoomW'(fail_word), ~RoomW'(fail_q), RoomW'(repeat_bound_q)};
 
-    // Carry into the sign bit
-    half_sum = sum_two ^ carry_two;
-    group_generate = sum_two & carry_two;
-    group_propagate = half_sum;
-    for (int span = 1; span < RoomW; span = 2 * span) begin
-      // Bits are taken from the top down, so bit i - span still holds the
-      // previous level when bit i reads it.
-      for (int i = RoomW - 1; i >= span; i--) begin
-        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
-      end
-    end
-    return half_sum[RoomW-1] ^ group_generate[RoomW-2];
-  endfunction
+  nrx_csa_reduce #(
+      .Rows(4),
+      .SumW(RoomW)
+  ) u_room_reduce (
+      .rows_i (room_rows),
+      .sum_o  (room_sum_row),
+      .carry_o(room_carry_row)
+  );
+
+  nrx_prefix_add #(
+      .SumW(RoomW)
+  ) u_room_add (
+      .augend_i(room_sum_row),
+      .addend_i(room_carry_row),
+      .sum_o   (repeat_room)
+  );
 
   // END OF A POINT
   // Each test of the ending point's count is formed for both increments,
@@ -256,7 +245,7 @@ module nrx_cdr_search
 
     // R - c - F as one three-input sum, whose sign is the test, so the
     // compare does not wait for the add of c and F.
-    repeat_with_word = !difference_negative(repeat_bound_q, fail_q, fail_word);
+    repeat_with_word = !repeat_room[RoomW-1];
     repeat_without = (FailW + 2)'(fail_q) <= repeat_bound_q;
     repeat_within = fail_half ? repeat_with_word : repeat_without;
     best_within = better ? total_within : best_within_limit;

@@ -10,6 +10,7 @@ nrx_csa_pkg.sv
 nrx_csa_digits.sv
 nrx_csa_reduce.sv
 nrx_csa_sum.sv
+nrx_prefix_add.sv
 nrx_adc_if_loop.sv
 nrx_adc_if.sv
 nrx_ffe_slot.sv

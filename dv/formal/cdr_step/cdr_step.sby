@@ -16,7 +16,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I rtl pkg/nrx_pkg.sv rtl/nrx_csa_pkg.sv rtl/nrx_csa_digits.sv rtl/nrx_csa_reduce.sv rtl/nrx_csa_sum.sv rtl/nrx_cdr_detector.sv rtl/nrx_cdr_filter.sv rtl/nrx_cdr_search.sv rtl/nrx_cdr_lock.sv rtl/nrx_cdr.sv nrx_cdr_step_harness.sv --top nrx_cdr_step_harness
+read_slang -DSYNTHESIS -I rtl pkg/nrx_pkg.sv rtl/nrx_csa_pkg.sv rtl/nrx_csa_digits.sv rtl/nrx_csa_reduce.sv rtl/nrx_csa_sum.sv rtl/nrx_prefix_add.sv rtl/nrx_cdr_detector.sv rtl/nrx_cdr_filter.sv rtl/nrx_cdr_search.sv rtl/nrx_cdr_lock.sv rtl/nrx_cdr.sv nrx_cdr_step_harness.sv --top nrx_cdr_step_harness
 prep -top nrx_cdr_step_harness
 async2sync
 
@@ -27,6 +27,7 @@ rtl/nrx_csa_pkg.sv ../../../rtl/nrx_csa_pkg.sv
 rtl/nrx_csa_digits.sv ../../../rtl/nrx_csa_digits.sv
 rtl/nrx_csa_reduce.sv ../../../rtl/nrx_csa_reduce.sv
 rtl/nrx_csa_sum.sv ../../../rtl/nrx_csa_sum.sv
+rtl/nrx_prefix_add.sv ../../../rtl/nrx_prefix_add.sv
 rtl/nrx_cdr_detector.sv ../../../rtl/nrx_cdr_detector.sv
 rtl/nrx_cdr_filter.sv ../../../rtl/nrx_cdr_filter.sv
 rtl/nrx_cdr_search.sv ../../../rtl/nrx_cdr_search.sv
