@@ -67,9 +67,10 @@ Long-reach   ``make synth-nrx_top_lr``  2,780,614  378,786     +33.7     +17.1  
 Low-latency  ``make synth-nrx_top_ll``  694,297    97,750      +82.1     +23.5     ``u_regs.u_store.cdr_ctrl_q`` to ``u_cdr.u_search.load_value_q``
 ===========  =========================  =========  ==========  ========  ========  ================================================================
 
-Both builds were run on commit 0d5b1eb with eight threads, on a machine
-shared with other jobs. The long-reach run took 5 minutes and 9.5 GB of
-memory, and the low-latency run 1 minute and 2.8 GB. The worst path of the
+Both builds were run on commit 11b0a68 with eight threads, on a machine
+shared with other jobs, and gave the same cells and slacks as on commit
+0d5b1eb, where the long-reach run took 5 minutes and 9.5 GB of memory and
+the low-latency run 1 minute and 2.8 GB. The worst path of the
 layout estimate runs from ``u_ffe.active_q`` to a slot's ``group_q`` in the
 long-reach build and from ``u_cdr.u_detector.rows8_q`` to
 ``u_cdr.u_filter.direct_q`` in the low-latency build.
@@ -131,7 +132,7 @@ Configuration      Cells    Endpoint  Estimate  Result
 ``NRX_CFG_LL_P4``  50,772   +108.6    +96.8     both tests pass
 =================  =======  ========  ========  ===============
 
-All three configurations were run on commit 0d5b1eb, each in under half a
+All three configurations were run on commit 11b0a68, each in under half a
 minute. The reset check found every control output known on each of its
 3,016 edges, and in every link test the 400 PCS words match the model with no
 symbol error. At ``NRX_CFG_LL_P8`` the loop filter meets by endpoint timing,
@@ -165,7 +166,7 @@ Layout             Corner  Nets routed         DRC  Setup   Hold
 ``nrx_layout_ll``  fast                             +591.7  +8.7
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from commit 0d5b1eb and passed the layout check.
+Both layouts reached GDS from commit 11b0a68 and passed the layout check.
 Their netlists have the cells and synthesis slacks of the gate-level rows at
 the same configurations, and the placed designs cover 21,874 and 8,368 um2
 at 43% utilization. ``make pnr`` took 8 minutes for both, their equivalence
@@ -176,8 +177,7 @@ Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on commit 0d5b1eb, in ``make pnr`` and again on their own (2 minutes
-for both). The proofs include the engine's copy of the datapath reset
+passed on commit 11b0a68. The proofs include the engine's copy of the datapath reset
 register. The check of clock and reset nets for glitches is turned off,
 because the last stage of the reset synchronizer has no partner of its own
 with the registers free in the routed netlist.
