@@ -607,8 +607,8 @@ a missed cover point without a listed reason.
 ====================  ==================================
 Measure               Result
 ====================  ==================================
-lines of ``rtl/``     99.8% (3,204 of 3,210)
-branches of ``rtl/``  99.2% (3,658 of 3,689)
+lines of ``rtl/``     99.8% (3,146 of 3,152)
+branches of ``rtl/``  99.1% (3,600 of 3,631)
 lowest unit           the generated preset package, 46.7% of branches;
                       every other unit above 95% of lines and of branches
 cover points          70 of 71 hit
@@ -618,8 +618,8 @@ The missed cover point is ``mon_datapath_reset_under_traffic``, because the
 valid bit drops on the reset edge itself, and it is listed with that reason.
 The exclusion file has 17 entries: 14 functions evaluated only at
 elaboration, the saturation of the 32-bit acquisition timer and two
-structural rows. In the CI run on a clean clone of commit e73da18 it took
-1,487 s wall (3,169 s of CPU in builds) with 226 runs passed. CI runs it
+structural rows. In the CI run on a clean clone of commit 11b0a68 it took
+1,231 s wall (2,658 s of CPU in builds) with 226 runs passed. CI runs it
 after the test list (``make ci``).
 
 The points that no CI test reaches and that are not excluded are these: the +-300 ppm

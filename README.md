@@ -131,10 +131,10 @@ Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
 Synthesis, layout, equivalence and the gate-level runs ran on commit
 11b0a68. Lint, the CI lines, the CI mutant rows, `make elab`, the proofs in
-CI, the coverage and the CI run on a clean clone ran on commit e73da18, whose
-RTL is that of 0d5b1eb. The slow lines ran on the RTL named in each row.
-Commit 11b0a68 changes only how the clock recovery's three fast adds are
-written (one shared module); its results are the same on every edge.
+CI, the coverage and the CI run on a clean clone ran on commit 11b0a68 too.
+The slow lines ran on the RTL named in each row. Commit 11b0a68 differs from
+0d5b1eb only in how the clock recovery's three fast adds are written (one
+shared module), and its results are the same on every edge.
 "Before the start-up redesign" marks figures of the RTL before the regulated scale, the presets and the sequencer's new
 steps, which were not rerun.
 
@@ -169,8 +169,8 @@ steps, which were not rerun.
 | Gate level, proof configurations | reset check and link test pass on the netlist | on commit 11b0a68: `NRX_CFG_LL_P8`, `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests, each with no negative slack in its synthesis (at least +85.6 ps by endpoint timing and +34.9 ps by the layout estimate) | `make gate CFG=...` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit 11b0a68: LR P = 8 171,134 nets routed, 0 DRC, setup +184.3 / +593.6 ps, hold +28.6 / +5.0 ps (slow / fast); LL P = 4 60,840 nets, 0 DRC, setup +220.4 / +591.7 ps, hold +41.6 / +8.7 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved on commit 11b0a68, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,204 of 3,210), 99.2% of branches (3,658 of 3,689), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 29.8 minutes on commit e73da18: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks in 168 s, and the coverage runs within their 14 GB build budget. The machine ran start-up simulations beside it | `.ci/run` (`make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,146 of 3,152), 99.1% of branches (3,600 of 3,631), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 24.5 minutes on commit 11b0a68: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks in 125 s, and the coverage runs within their 14 GB build budget | `.ci/run` (`make ci`) |
 
 ## Known issues
 
