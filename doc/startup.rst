@@ -532,9 +532,9 @@ Results
 -------
 
 The unattended start-up is specified on the lines of the matrix below, at
-30 dB SNR: the ideal flat line, the flat line with the 45 GHz limit, and the
-12, 22 and 30 dB lines. A line between two preset channels is not covered
-(see What fails).
+30 dB SNR: the flat line with the 45 GHz limit, and the 12, 22 and 30 dB
+lines. The ideal flat line (no band limit) is run but not specified (see What
+fails). A line between two preset channels is not covered (see What fails).
 
 ``make startup-model`` runs the matrix with two processes (``JOBS=3`` for
 three, ``ROWS=file`` to keep each run as a JSON line) and prints one table.
