@@ -332,7 +332,9 @@ Bin read during a histogram clear                      Returns 0. Samples whose 
 ``cdr.CTRL.TRUST`` and ``cdr.FREQ_LOAD``               The load wins. Otherwise a word with more than
                                                        ``DENSITY.TRUST_LIMIT`` failures leaves the frequency as it
                                                        was, and its proportional and direct terms still move the
-                                                       code.
+                                                       code. After two phase-lock windows in a row that fail the
+                                                       movement test the same way with every word over the limit,
+                                                       every word updates the frequency until the next test.
 ``cdr.PHASE_LOCK`` written during a window             The window is tested with the fields of its testing edge. A
                                                        ``WINDOW`` below the words already counted ends that window
                                                        only after its 15-bit count wraps.

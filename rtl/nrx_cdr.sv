@@ -149,6 +149,10 @@ module nrx_cdr
   // PHASE LOCK AND TRACKING KICK (EDGE 10)
   logic phase_locked_q;
   logic track_kick;
+  logic leaning_q;
+  logic over_limit;  // trust set and the word over its failure limit
+
+  assign over_limit = ctrl_i.trust && (9'(fail_count) > 9'(ctrl_i.trust_limit));
 
   nrx_cdr_lock #(
       .Par       (P),
@@ -162,8 +166,10 @@ module nrx_cdr
       .prop_i   (prop_q),
       .live_i   (live_s9_q),
       .fail_i   (fail_word_q),
+      .held_i   (over_limit),
       .locked_o (phase_locked_q),
-      .kick_o   (track_kick)
+      .kick_o   (track_kick),
+      .lean_o   (leaning_q)
   );
 
   // PHASE AND FREQUENCY ACCUMULATORS (EDGE 10)
@@ -406,8 +412,11 @@ module nrx_cdr
     freq_write_next = clamp_freq($signed(ctrl_i.freq_value));
 
     // The trust gate compares the word's failure count beside the frequency
-    // sum and only selects the held value.
-    untrusted = ctrl_i.trust && (9'(fail_count) > 9'(ctrl_i.trust_limit));
+    // sum and only selects the held value. A window that leaned while the
+    // gate held every word releases it until the next window test, because
+    // the proportional term then carries a frequency offset that a held
+    // integral would keep.
+    untrusted = over_limit && !leaning_q;
     freq_sum = FreqSumW'(freq_q) + FreqSumW'(integ_q) + FreqSumW'(integ_round_q);
     if (ctrl_i.search || ctrl_i.sweep || track_kick || untrusted) begin
       freq_hold_next = freq_q;

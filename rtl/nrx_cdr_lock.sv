@@ -13,8 +13,10 @@ module nrx_cdr_lock
     input  logic signed   [     TermW-1:0] prop_i,     // proportional term of the word at edge 9
     input  logic                           live_i,     // that word was valid and not gated
     input  logic          [FailCountW-1:0] fail_i,     // failure count that the search adds now
+    input  logic                           held_i,     // the trust gate is over its limit on this edge
     output logic                           locked_o,
-    output logic                           kick_o      // one step and the frequency on this edge
+    output logic                           kick_o,     // one step and the frequency on this edge
+    output logic                           lean_o      // trust gate released: two stuck windows leaned alike
 );
 
   localparam int unsigned WindowW = 4;  // log2 of the window length
@@ -45,6 +47,7 @@ module nrx_cdr_lock
   sum_t                   sum_q;
   fail_sum_t              fail_sum_q;
   logic                   live_q;  // every word of the window so far was live
+  logic                   held_q;  // the trust gate was over its limit on every edge so far
   logic      [ KickW-1:0] kick_q;  // kick edges still to come
   logic                   clear;
   logic                   kicking;
@@ -52,6 +55,7 @@ module nrx_cdr_lock
   sum_t                   sum_next;
   fail_sum_t              fail_sum_next;
   logic                   live_next;
+  logic                   held_next;
   logic      [   TermW:0] low_sum;
   logic      [CountW-1:0] high_next;
 
@@ -73,6 +77,7 @@ module nrx_cdr_lock
     sum_next = {high_next, low_sum[TermW-1:0]};
     fail_sum_next = fail_sum_q + FailSumW'(fail_i);
     live_next = live_q && live_i;
+    held_next = held_q && held_i;
   end
 
   // The window totals are registered and tested on the next edge, because
@@ -80,8 +85,12 @@ module nrx_cdr_lock
   sum_t      total_q;
   fail_sum_t fail_total_q;
   logic      total_live_q;
+  logic      total_held_q;
   logic      judge_q;
   logic      locked_q;
+  logic      lean_q;
+  logic      stuck_q;       // the last window tested was stuck
+  logic      stuck_down_q;  // and leaned downward
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,24 +98,28 @@ module nrx_cdr_lock
       sum_q      <= '0;
       fail_sum_q <= '0;
       live_q     <= 1'b1;
+      held_q     <= 1'b1;
       judge_q    <= 1'b0;
     end else if (!dp_rst_ni || clear || kicking) begin
       count_q    <= '0;
       sum_q      <= '0;
       fail_sum_q <= '0;
       live_q     <= 1'b1;
+      held_q     <= 1'b1;
       judge_q    <= 1'b0;
     end else if (window_end) begin
       count_q    <= '0;
       sum_q      <= '0;
       fail_sum_q <= '0;
       live_q     <= 1'b1;
+      held_q     <= 1'b1;
       judge_q    <= 1'b1;
     end else begin
       count_q    <= count_q + 1'b1;
       sum_q      <= sum_next;
       fail_sum_q <= fail_sum_next;
       live_q     <= live_next;
+      held_q     <= held_next;
       judge_q    <= 1'b0;
     end
   end
@@ -116,6 +129,7 @@ module nrx_cdr_lock
       total_q      <= sum_next;
       fail_total_q <= fail_sum_next;
       total_live_q <= live_next;
+      total_held_q <= held_next;
     end
   end
 
@@ -123,6 +137,10 @@ module nrx_cdr_lock
   // A window that passes while the loop is locked, but fails more than one
   // slot in 8, marks a rest at the detector's false null half a UI from the
   // eye centre. It kicks the phase half a UI instead of holding the lock.
+  // A window at or over the bound on which the trust gate held every edge is
+  // stuck. Two stuck windows in a row leaning the same way show a frequency
+  // that the gate keeps off the line, and release the gate until the next
+  // test. A single one is the phase settling after a kick or a step.
   localparam fail_sum_t SlotsPerWord = FailSumW'(Par);
 
   logic      [  SumW-1:0] magnitude;
@@ -130,6 +148,9 @@ module nrx_cdr_lock
   logic                   below_bound;
   fail_sum_t              fail_bound;
   logic                   passed;
+  logic                   stuck;
+  logic                   down;
+  logic                   steady;
   logic                   kick_start;
 
   always_comb begin
@@ -138,27 +159,43 @@ module nrx_cdr_lock
     below_bound = (magnitude < bound);
     fail_bound  = (SlotsPerWord << ctrl_i.phase_window) >> KickShift;
     passed      = total_live_q && below_bound;
+    stuck       = total_held_q && !below_bound;
+    down        = total_q[SumW-1];
+    steady      = stuck && stuck_q && (down == stuck_down_q);
     kick_start  = judge_q && passed && locked_q && (fail_total_q > fail_bound);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      locked_q <= 1'b0;
-      kick_q   <= '0;
+      locked_q     <= 1'b0;
+      lean_q       <= 1'b0;
+      stuck_q      <= 1'b0;
+      stuck_down_q <= 1'b0;
+      kick_q       <= '0;
     end else if (!dp_rst_ni || clear) begin
-      locked_q <= 1'b0;
-      kick_q   <= '0;
+      locked_q     <= 1'b0;
+      lean_q       <= 1'b0;
+      stuck_q      <= 1'b0;
+      stuck_down_q <= 1'b0;
+      kick_q       <= '0;
     end else if (kicking) begin
-      locked_q <= 1'b0;
-      kick_q   <= kick_q - 1'b1;
+      locked_q     <= 1'b0;
+      lean_q       <= 1'b0;
+      stuck_q      <= 1'b0;
+      stuck_down_q <= 1'b0;
+      kick_q       <= kick_q - 1'b1;
     end else if (judge_q) begin
-      locked_q <= passed && !kick_start;
-      kick_q   <= kick_start ? KickW'(KickEdges) : '0;
+      locked_q     <= passed && !kick_start;
+      lean_q       <= steady;
+      stuck_q      <= stuck;
+      stuck_down_q <= down;
+      kick_q       <= kick_start ? KickW'(KickEdges) : '0;
     end
   end
 
   assign locked_o = locked_q;
   assign kick_o   = kicking;
+  assign lean_o   = lean_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -175,6 +212,23 @@ module nrx_cdr_lock
   kick_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dp_rst_ni && !clear && kick_start |=> kick_q == KickW'(KickEdges));
+
+  logic over_bound;  // a judged stuck window after a stuck window leaning the same way
+
+  assign over_bound = judge_q && steady;
+
+  lean_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dp_rst_ni || clear || kicking |=> !lean_q);
+
+  lean_judged_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dp_rst_ni && !clear && !kicking && judge_q |=> lean_q == $past(
+      over_bound
+  ));
+
+  lean_rise_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(lean_q) |-> $past(over_bound));
 `endif
 
 endmodule

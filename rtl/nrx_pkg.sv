@@ -289,7 +289,7 @@ package nrx_pkg;
     logic [3:0]               ki_fast;        // integral gain shift
     logic [3:0]               kp_slow;
     logic [3:0]               ki_slow;
-    logic [1:0]               lead_fast;      // direct term 2^lead times the proportional, 0 off
+    logic [1:0]               lead_fast;      // direct term 2^(lead - L) times the proportional, 0 off
     logic [1:0]               lead_slow;
     logic [3:0]               gain_trim;      // every gain times (16 + gain_trim) / 16
     logic [7:0]               density_floor;  // transitions per word below which the detector is gated
@@ -297,7 +297,7 @@ package nrx_pkg;
     logic [NRX_CDR_REG_W-1:0] freq_value;
     logic                     search;         // frequency search mode
     logic                     sweep;          // code turned by NRX_CDR_SWEEP_STEP a word, loop held
-    logic                     trust;          // integral path skips words over trust_limit
+    logic                     trust;          // integral path skips words over trust_limit unless leaning
     logic [15:0]              search_step;    // grid spacing, frequency LSB
     logic [15:0]              search_dwell;   // words per grid point
     logic [7:0]               lock_error;     // slicer error counted as a lock failure, y LSB

@@ -186,13 +186,16 @@ The frequency accumulator at edge 10, highest priority first:
 #. ``freq_write``: load ``clamp(freq_value, -FREQ_MAX, +FREQ_MAX)``, the value
    taken as 24 bits signed,
 #. ``search``: the value of a pending search load, else hold,
-#. ``sweep``, a tracking kick, or ``trust`` with F > ``trust_limit``: hold,
+#. ``sweep``, a tracking kick, or ``trust`` with F > ``trust_limit`` and the
+   lean flag E clear: hold,
 #. otherwise f'.
 
 F is the failure count of the word whose integral term arrives at this edge
-(the slicer-error test of the search below). With ``trust`` set the integral
-path therefore skips every word with more than ``trust_limit`` failures,
-while the proportional and direct terms of that word still move the code. The
+(the slicer-error test of the search below), and E is the lean flag of the
+phase lock before this edge (Phase lock). With ``trust`` set the integral
+path therefore skips every word with more than ``trust_limit`` failures
+unless the gate is released (E), while the proportional and direct terms
+of that word still move the code. The
 θ add of a frequency-write edge uses the old f. f holds in manual mode,
 because the detector is gated, and in sweep mode from its first edge.
 
@@ -311,22 +314,31 @@ W = 2^``phase_window`` words. A word is live when it was valid at edge 9 and
 its detector output was not gated. Each window also sums F, the failure count
 that the search adds on the same edge. State: counter j (15 bits, modulo
 2^15), sums A (31 bits signed) and N of F, flag L that every word so far was
-live, registered totals T and NT, the flag LT, a test bit J and a kick
-counter K. At edge 10:
+live, a flag H that the trust gate was over its limit (``trust`` and
+F > ``trust_limit``) on every edge so far, registered totals T and NT, the
+flags LT and HT, a test bit J, the flags S and SD of the last tested window
+(stuck, and leaning downward), the lean flag E and a kick counter K. At
+edge 10:
 
 .. code-block:: text
 
    datapath reset, search, manual, sweep or freeze:
-       j' = 0, A' = 0, N' = 0, L' = 1, J' = 0, K' = 0, phase_locked' = 0
+       j' = 0, A' = 0, N' = 0, L' = 1, H' = 1, J' = 0, K' = 0, E' = S' = SD' = 0,
+       phase_locked' = 0
    K > 0 (tracking kick):
-       K' = K - 1, j' = 0, A' = 0, N' = 0, L' = 1, J' = 0, phase_locked' = 0
-   otherwise, with p the proportional term and live the word's live bit:
-       if J = 1:      pass = LT and |T| < phase_threshold * W
+       K' = K - 1, j' = 0, A' = 0, N' = 0, L' = 1, H' = 1, J' = 0, E' = S' = SD' = 0,
+       phase_locked' = 0
+   otherwise, with p the proportional term, live the word's live bit and held
+   the gate's over-limit test of the edge:
+       if J = 1:      still = |T| < phase_threshold * W,  pass = LT and still
                       kick = pass and phase_locked and NT > (P * W) >> 3
                       phase_locked' = pass and not kick,  K' = kick ? 32 : 0
-       A1 = A + p,  N1 = N + F,  L1 = L and live
-       if j = W - 1:  T' = A1, NT' = N1, LT' = L1, J' = 1, j' = 0, A' = 0, N' = 0, L' = 1
-       else:          j' = j + 1, A' = A1, N' = N1, L' = L1, J' = 0
+                      stuck = HT and not still,  down = T < 0
+                      E' = stuck and S and down = SD,  S' = stuck,  SD' = down
+       A1 = A + p,  N1 = N + F,  L1 = L and live,  H1 = H and held
+       if j = W - 1:  T' = A1, NT' = N1, LT' = L1, HT' = H1, J' = 1,
+                      j' = 0, A' = 0, N' = 0, L' = 1, H' = 1
+       else:          j' = j + 1, A' = A1, N' = N1, L' = L1, H' = H1, J' = 0
 
 A window is tested on the edge after its last word with the fields of that
 edge, and ``phase_locked`` holds between tests. The comparisons are exact. The
@@ -346,6 +358,16 @@ level spacing (6 at the design spacing of 24). The start-up scheme's model
 kicks by +4 steps a word for 8 words without the frequency. The unit keeps its
 kick of 32 edges, which moves the code half a UI against the line at any
 frequency, and takes the scheme's bound.
+
+The lean flag E releases the trust gate. A window is stuck when it fails the
+movement test (whatever its live bit) and the gate was over its limit on
+every one of its edges. Two stuck windows in a row that lean the same way
+set E, and from the next edge the integral path takes every word until the
+next test, a kick or a clear. A frequency that the gate holds off the line
+shows as a static phase lean of the proportional path; that lean keeps
+enough slots failing that the gate would never open, and no window passes
+for the tracking kick. A single stuck window is the phase settling after a
+kick or a step, whose lean is no frequency offset, so it releases nothing.
 
 The bound of 1/8 was checked with a word-rate model of the loop (model test
 ``test_cdr_false_null.py`` in ``make test``), with the lock error at a quarter
@@ -514,7 +536,7 @@ Results
 ============================================================  ==============================================  =======================================================================================================================================================================================
 Check                                                         Make target                                     Result
 ============================================================  ==============================================  =======================================================================================================================================================================================
-unit testbench, P = 8, seeds 1 to 4 and a random start state  ``make test TESTS='cdr_unit*'``                 every edge equals the reference, sweep and trust gate included
+unit testbench, P = 8, seeds 1 to 4 and a random start state  ``make test TESTS='cdr_unit*'``                 every edge equals the reference, sweep, trust gate and its release included
 unit testbench, P = 128                                       ``make test TESTS=cdr_unit_full_width``         every edge equals the reference
 search pass order, model                                      ``make test TESTS=model_test_cdr_model``        every point of two passes but -ns entered from a point one step away
 step limit, frequency range, wraps, reset hold (P = 4)        ``make formal-cdr_step``                        proved, k-induction depth 4, covers reached (a wrap in sweep mode among them)
@@ -533,13 +555,14 @@ jitter tracking                                               ``top_cdr_jitter_*
 The top-level runs set their own gains from the spacing of the levels they
 write, with a lock error of a quarter of that spacing, and compare every
 output with the model. The acquisition row was run again on the release
-RTL (commit e901077) and gave the same figures. The jitter rows, the unit
-testbench, the proof and the ``top_cdr_*`` row were run on the RTL with the
-wrap hold. The clipped stay-put rows were run on the RTL just before the
+RTL (commit e901077) and gave the same figures. The unit testbench, the
+proof and the ``top_cdr_*`` row were run on the RTL with the trust gate's
+release, and the jitter rows on the RTL with the wrap hold. The clipped stay-put rows were run on the RTL just before the
 retry kick took the frequency (commit f3db1fc). The search-grid and
 unclipped stay-put rows were run before the sweep, the trust gate and the
 kick bound of 1/8 were added. The acquisition, search-grid and stay-put rows
-were not run again with the wrap hold.
+were not run again with the wrap hold, and no slow row was run with the
+release.
 
 The eye centre of the late-start runs comes from the channel model. The
 jitter runs track the 12 dB channel from its designed coefficients with

@@ -251,18 +251,28 @@ class PhaseLock:
     window_live: bool = True
     test: bool = False
     locked: bool = False
+    held: bool = True  # the trust gate was over its limit on every edge so far
+    window_held: bool = True
+    stuck: bool = False  # the last window leaned with the gate over its limit on every edge
+    stuck_down: bool = False
+    lean: bool = False  # two stuck windows in a row leaned the same way
     kick: int = 0  # tracking-kick edges still to come
 
-    def edge(self, prop, live, failures, ctrl, par):
-        """failures is the count that reaches the search on this edge."""
+    def edge(self, prop, live, failures, ctrl, par, held):
+        """failures is the count that reaches the search on this edge, held
+        the trust gate's over-limit test of this edge."""
         if self.kick:
             self.kick -= 1
-            self.count, self.total, self.failures, self.live = 0, 0, 0, True
-            self.test = self.locked = False
+            self.count, self.total, self.failures, self.live, self.held = 0, 0, 0, True, True
+            self.test = self.locked = self.lean = self.stuck = self.stuck_down = False
             return
         if self.test:
-            passed = (self.window_live
-                      and abs(self.window_total) < ctrl.phase_threshold << ctrl.phase_window)
+            still = abs(self.window_total) < ctrl.phase_threshold << ctrl.phase_window
+            passed = self.window_live and still
+            stuck = self.window_held and not still
+            down = self.window_total < 0
+            self.lean = stuck and self.stuck and down == self.stuck_down
+            self.stuck, self.stuck_down = stuck, down
             bound = (par << ctrl.phase_window) >> TRACK_KICK_SHIFT
             start = passed and self.locked and self.window_failures > bound
             self.locked = passed and not start
@@ -271,17 +281,21 @@ class PhaseLock:
         total = self.total + prop
         failures = self.failures + failures
         live = self.live and live
+        held = self.held and held
         if self.count == (1 << ctrl.phase_window) - 1:
             self.window_total, self.window_failures, self.window_live = total, failures, live
+            self.window_held = held
             self.test = True
-            self.count, self.total, self.failures, self.live = 0, 0, 0, True
+            self.count, self.total, self.failures, self.live, self.held = 0, 0, 0, True, True
         else:
             self.count = (self.count + 1) % PHASE_COUNT_SPAN
             self.total, self.failures, self.live, self.test = total, failures, live, False
+            self.held = held
 
     def clear(self):
-        self.count, self.total, self.failures, self.live = 0, 0, 0, True
-        self.test, self.locked, self.kick = False, False, 0
+        self.count, self.total, self.failures, self.live, self.held = 0, 0, 0, True, True
+        self.test, self.locked, self.lean, self.kick = False, False, False, 0
+        self.stuck = self.stuck_down = False
 
 
 class Cdr:
@@ -385,10 +399,12 @@ class Cdr:
         self.fail_count = failures
         self.search_bound = best + (best >> 1) + (ctrl.search_dwell >> 1)
 
+        leaning = self.phase_lock.lean
+        over_limit = bool(ctrl.trust and failures > ctrl.trust_limit)
         if ctrl.search or ctrl.manual or ctrl.freeze or ctrl.sweep:
             self.phase_lock.clear()
         else:
-            self.phase_lock.edge(prop, live, failures_before, ctrl, cfg.par)
+            self.phase_lock.edge(prop, live, failures_before, ctrl, cfg.par, over_limit)
 
         # the search's frequency is registered and loads one edge after the
         # point ends
@@ -399,7 +415,7 @@ class Cdr:
         elif ctrl.search and self.grid_load is not None:
             self.freq = self.grid_load
         elif not (ctrl.search or ctrl.sweep or tracking_kick
-                  or ctrl.trust and failures > ctrl.trust_limit):
+                  or over_limit and not leaning):
             self.freq = clamp(self.freq + integ, self.freq_max)
         self.grid_load = grid_value
 

@@ -229,6 +229,14 @@ module tb;
           c.sweep = ($urandom_range(7) == 0);
           c.trust = 1'($urandom_range(1));
           c.trust_limit = 8'($urandom_range(Par));
+          // Every sixth block fails every slot with the gate on, so that
+          // windows stick and, leaning the same way twice, release the gate.
+          if (g % 900 == 450) begin
+            c.trust = 1'b1;
+            c.trust_limit = 8'd0;
+            c.lock_error = 8'd0;
+            c.phase_threshold = 16'($urandom_range(200));
+          end
         end
         if ($urandom_range(199) == 0) begin
           c.freq_write = 1'b1;
@@ -403,6 +411,11 @@ module tb;
   longint lock_sum;
   bit     lock_live;
   bit     phase_locked;
+  bit     lock_lean;  // two stuck windows in a row leaned the same way
+  bit     lock_stuck;  // the last judged window leaned with the gate over its limit on every edge
+  bit     lock_stuck_down;
+  bit     lock_held;  // the gate was over its limit on every edge of the window so far
+  bit     lock_total_held;
   bit     lock_judge;
   longint lock_fails;
   longint lock_fail_total;
@@ -419,7 +432,9 @@ module tb;
   int     sweep_edges;  // edges stepped by sweep mode
   int     sweep_held;  // sweep edges that moved a held direct term into the phase
   int     trust_skips;  // nonzero integral terms skipped by the trust gate
-  int     trust_takes;  // nonzero integral terms taken with the trust gate on
+  int     trust_takes;  // nonzero integral terms taken with the trust gate on, within the limit
+  int     trust_releases;  // nonzero integral terms over the limit taken after a leaning window
+  int     lock_leans;  // judged windows that failed the movement test
 
   function automatic int saturate(longint value);
     if (value > TermMax) return TermMax;
@@ -481,37 +496,52 @@ module tb;
     lock_count = 0;
     lock_sum = 0;
     lock_live = 1;
+    lock_held = 1;
     lock_judge = 0;
     lock_fails = 0;
     track_kick_left = 0;
     phase_locked = 0;
+    lock_lean = 0;
+    lock_stuck = 0;
+    lock_stuck_down = 0;
     word_failures = Par;
   endfunction
 
   // Phase-lock window and tracking kick at an edge 10, from the notes. fails
   // is the failure count that the search adds on the same edge.
   function automatic void phase_lock_edge(nrx_cdr_ctrl_t c, bit dp_run, int prop, bit live,
-                                          int fails);
+                                          int fails, bit held);
     longint sum;
     longint fail_sum;
     bit all_live;
+    bit all_held;
     if (!dp_run || c.search || c.manual || c.freeze || c.sweep || track_kick_left > 0) begin
       lock_count = 0;
       lock_sum = 0;
       lock_fails = 0;
       lock_live = 1;
+      lock_held = 1;
       lock_judge = 0;
       phase_locked = 0;
+      lock_lean = 0;
+      lock_stuck = 0;
+      lock_stuck_down = 0;
       if (!dp_run || c.search || c.manual || c.freeze || c.sweep) track_kick_left = 0;
       else track_kick_left--;
       return;
     end
     if (lock_judge) begin
       longint magnitude;
+      bit still;
       bit passed;
       bit kick;
       magnitude = (lock_total < 0) ? -lock_total : lock_total;
-      passed = lock_total_live && (magnitude < (longint'(c.phase_threshold) << c.phase_window));
+      still = magnitude < (longint'(c.phase_threshold) << c.phase_window);
+      passed = lock_total_live && still;
+      lock_lean = lock_total_held && !still && lock_stuck && ((lock_total < 0) == lock_stuck_down);
+      lock_stuck = lock_total_held && !still;
+      lock_stuck_down = lock_total < 0;
+      if (lock_lean) lock_leans++;
       kick = passed && phase_locked && (lock_fail_total > ((longint'(Par) << c.phase_window) >> 3));
       phase_locked = passed && !kick;
       if (kick) begin
@@ -525,20 +555,24 @@ module tb;
     sum = lock_sum + prop;
     fail_sum = lock_fails + fails;
     all_live = lock_live && live;
+    all_held = lock_held && held;
     if (lock_count == (1 << c.phase_window) - 1) begin
       lock_total = sum;
       lock_fail_total = fail_sum;
       lock_total_live = all_live;
+      lock_total_held = all_held;
       lock_judge = 1;
       lock_count = 0;
       lock_sum = 0;
       lock_fails = 0;
       lock_live = 1;
+      lock_held = 1;
     end else begin
       lock_count = (lock_count + 1) % 32768;
       lock_sum = sum;
       lock_fails = fail_sum;
       lock_live = all_live;
+      lock_held = all_held;
       lock_judge = 0;
     end
   endfunction
@@ -570,7 +604,7 @@ module tb;
       search_retry = 0;
       grid_load = 0;
       word_failures = Par;
-      phase_lock_edge(c, 0, 0, 0, 0);
+      phase_lock_edge(c, 0, 0, 0, 0, 0);
     end else begin
       longint add_a;
       longint add_b;
@@ -585,6 +619,8 @@ module tb;
       bit load;
       int load_value;
       bit tracking;
+      bit leaning;
+      bit over_limit;
       bit untrusted;
       prop = (w10 >= 0) ? ref_prop[w10] : 0;
       direct = (w10 >= 0) ? ref_direct[w10] : 0;
@@ -633,8 +669,12 @@ module tb;
       wrap_valid = (step >= 1 && step <= 4 && code_next < code_ref) || (step >= 60 && code_next > code_ref);
       code_ref = code_next;
 
-      // Search and frequency
-      phase_lock_edge(c, 1, prop, (w10 >= 0) ? ref_live9[w10] : 0, valid9 ? fail_count : Par);
+      // Search and frequency. The trust gate reads the lean flag as it stood
+      // before this edge's window test.
+      leaning = lock_lean;
+      over_limit = (w10 >= 0) && (ref_fail_count[w10] > int'(c.trust_limit));
+      phase_lock_edge(c, 1, prop, (w10 >= 0) ? ref_live9[w10] : 0, valid9 ? fail_count : Par,
+                      c.trust && over_limit);
       best_before = best_count;
       load = 0;
       load_value = 0;
@@ -743,14 +783,15 @@ module tb;
 
       // The search's frequency loads on the edge after its decision. The
       // trust gate reads the failures of the word whose integral term arrives.
-      untrusted = c.trust && (w10 >= 0) && (ref_fail_count[w10] > int'(c.trust_limit));
+      untrusted = c.trust && !leaning && over_limit;
       if (c.freq_write) begin
         freq = clamp(longint'($signed(c.freq_value)), FreqMax);
       end else if (c.search) begin
         if (grid_load) freq = grid_value;
       end else if (!tracking && !c.sweep && !untrusted) begin
         freq = clamp(longint'(freq) + integ, FreqMax);
-        if (c.trust && integ != 0) trust_takes++;
+        if (c.trust && over_limit && integ != 0) trust_releases++;
+        else if (c.trust && integ != 0) trust_takes++;
       end else if (!tracking && !c.sweep && integ != 0) begin
         trust_skips++;
       end
@@ -1079,10 +1120,10 @@ module tb;
       $error("%0d sweep edges, %0d of them from a held direct term; both must occur", sweep_edges,
              sweep_held);
     end
-    if (trust_skips == 0 || trust_takes == 0) begin
+    if (trust_skips == 0 || trust_takes == 0 || trust_releases == 0) begin
       errors++;
-      $error("the trust gate skipped %0d and took %0d integral terms; both must occur", trust_skips,
-             trust_takes);
+      $error("the trust gate skipped %0d, took %0d and released %0d integral terms; each must occur",
+             trust_skips, trust_takes, trust_releases);
     end
     if (kick_edges != 2 * KickEdges) begin
       errors++;
@@ -1112,14 +1153,14 @@ module tb;
              track_kicks, track_kick_edges, errors);
     $display("  wraps %0d repeat %0d drop, %0d in the one-level section, steps of 4: %0d",
              wraps_repeat, wraps_drop, low_density_wraps, step_four);
-    $display("  sweep edges %0d (%0d from a held direct term); trust gate skipped %0d and took %0d integral terms",
-             sweep_edges, sweep_held, trust_skips, trust_takes);
+    $display("  sweep edges %0d (%0d from a held direct term); trust gate skipped %0d, took %0d and released %0d integral terms",
+             sweep_edges, sweep_held, trust_skips, trust_takes, trust_releases);
     $display(
         "  frequency at +limit %0d edges, at -limit %0d edges; manual steps %0d, %0d from a held direct term; search locked %0d edges",
         saturated_high, saturated_low, manual_steps, manual_held, search_locks);
-    $display("  searches locked at edges %0d, %0d, %0d (%0d edges a survey); phase-lock windows %0d passed, %0d over, %0d gated",
+    $display("  searches locked at edges %0d, %0d, %0d (%0d edges a survey); phase-lock windows %0d passed, %0d over, %0d gated, %0d leaning",
              sweep_lock_edge[0], sweep_lock_edge[1], sweep_lock_edge[2], SweepEdges, lock_passes,
-             lock_misses, lock_gated);
+             lock_misses, lock_gated, lock_leans);
     $display(
         "  latency: code changed at edge %0d for the word registered at the ADC at edge %0d: %0d edges, %0d words with D = %0d (limit 12)",
         latency_edge, LatencyStep - 4, latency_edge - (LatencyStep - 4),
