@@ -553,6 +553,178 @@ task automatic test_lane_long_run(longint seed);
   lane_stop();
 endtask
 
+// TRUST-GATE TRAP
+// In data mode software loads cdr.FREQ_LOAD with the line's frequency plus
+// +trap_ppm. From ADAPT on the sequencer sets the trust gate, so once the
+// offset moves the phase far enough that the words fail more than
+// DENSITY.TRUST_LIMIT slots, the integral path skips them and cannot take the
+// offset out. The phase-lock windows then fail their movement test and no
+// tracking kick starts. The lane must still find the line within the bound,
+// stay in data mode and decide its symbols.
+//
+// The bound is four phase-lock windows of 2^PHASE_LOCK.WINDOW words: the
+// window already running at the load, one whole window that fails its
+// movement test, one window for the way out, and one window of loop settling.
+// At the design gains (proportional 0.051, integral 0.0016 a word per code
+// step) the integral path settles with a time constant of about 40 words, so a
+// window of 256 words covers six of them.
+//
+// cdr.FREQ is read every sample_words words and averaged over each window
+// from the load on. A single read wanders by up to about 1.5 ppm on a lane that
+// tracks, so the mean of every window that starts at or after the bound must
+// be within freq_tol_ppm of the line. Every read of seq.STATUS must be DATA
+// from the load on, and over hold_words words after the bound the PCS words
+// must carry no symbol error away from slips, with every slip on its wrap.
+task automatic lane_trap_sample(longint words, string what, output real mean, output real worst,
+                                output real failures);
+  logic [31:0] value;
+  longint      stop;
+  longint      reads = 0;
+  real         offset;
+  mean = 0.0;
+  worst = 0.0;
+  failures = 0.0;
+  stop = edge_count + words;
+  while (edge_count < stop && cdr_monitor_on) begin
+    wait_words(longint'(limit("sample_words", 16.0)));
+    reg_read("cdr.FREQ", value);
+    offset = cdr_freq_ppm(value) - cdr_ppm;
+    mean += offset;
+    if (offset > worst || -offset > worst) worst = offset < 0.0 ? -offset : offset;
+    reg_read("cdr.STATUS", value);
+    failures += real'(value[23:16]);
+    reads++;
+  end
+  if (reads > 0) begin
+    mean /= real'(reads);
+    failures /= real'(reads);
+  end
+  $display("%s: cdr.FREQ %0.3f ppm from the line on average over %0d reads, at most %0.3f ppm, %0.1f word failures a read",
+           what, mean, reads, worst, failures);
+endtask
+
+task automatic test_lane_trust_trap(longint seed);
+  longint      enable_edge;
+  longint      data_edge;
+  longint      load_edge;
+  longint      bound_edge;
+  longint      stop;
+  longint      window;
+  longint      bound;
+  longint      hold;
+  longint      last_off = -1;  // first edge of the last window whose mean was off the line
+  longint      next_report;
+  logic [31:0] value;
+  real         trap_ppm = 0.0;
+  real         tol;
+  real         mean;
+  real         worst;
+  real         failures;
+  real         offset;
+  real         worst_after = 0.0;
+  real         window_offset = 0.0;
+  real         window_failures = 0.0;
+  int          window_reads = 0;
+  int          window_locked = 0;
+  int          state;
+  int          others = 0;
+  bit          holding = 1'b0;
+
+  if (!$value$plusargs("trap_ppm=%f", trap_ppm)) $fatal(1, "no +trap_ppm=PPM");
+  tol  = limit("freq_tol_ppm", 1.0);
+  hold = longint'(limit("hold_words", 3000.0));
+  lane_start(enable_edge, data_edge);
+  if (data_edge < 0) begin
+    lane_stop();
+    return;
+  end
+  seq_report_lane("data mode");
+
+  // on the line before the load
+  lane_trap_sample(longint'(limit("before_words", 512.0)), "before the load", mean, worst, failures);
+  if (mean > tol || -mean > tol) begin
+    fail($sformatf("before the load cdr.FREQ was %0.3f ppm off the line on average, not within %0.1f ppm",
+                   mean, tol));
+  end
+
+  reg_read("cdr.PHASE_LOCK", value);
+  window = longint'(1) << value[3:0];
+  bound = 4 * window;
+  clear_irq();
+  timed_write("cdr.FREQ_LOAD", cdr_freq_value(cdr_ppm + trap_ppm), load_edge);
+  bound_edge = load_edge + bound;
+  stop = bound_edge + hold;
+  $display("edge %0d: cdr.FREQ_LOAD at %0.1f ppm, %0.1f ppm off the line at %0.1f ppm; bound %0d words (4 windows of %0d), hold %0d words",
+           load_edge, cdr_ppm + trap_ppm, trap_ppm, cdr_ppm, bound, window, hold);
+
+  // watch from the load to the end of the hold
+  next_report = load_edge + window;
+  while (edge_count < stop && cdr_monitor_on) begin
+    if (!holding && edge_count >= bound_edge) begin
+      holding = 1'b1;
+      cdr_clear_counts();
+      cdr_strict_from = cdr_last_word;
+    end
+    wait_words(longint'(limit("sample_words", 16.0)));
+    reg_read("seq.STATUS", value);
+    state = int'(value[3:0]);
+    if (state != int'(NRX_SEQ_DATA)) begin
+      others++;
+      if (others <= 5) fail($sformatf("seq.STATUS.STATE reads %s %0d words after the load",
+                                      scheme_state_name(state), edge_count - load_edge));
+    end
+    reg_read("cdr.FREQ", value);
+    offset = cdr_freq_ppm(value) - cdr_ppm;
+    reg_read("cdr.STATUS", value);
+    window_offset += offset;
+    window_failures += real'(value[23:16]);
+    window_locked += int'(value[10]);
+    window_reads++;
+    if (edge_count >= next_report) begin
+      offset = window_offset / real'(window_reads);
+      if (offset > tol || -offset > tol) last_off = next_report - window;
+      if (next_report - window >= bound_edge && (offset > worst_after || -offset > worst_after)) begin
+        worst_after = offset < 0.0 ? -offset : offset;
+      end
+      $display("%0d words after the load: cdr.FREQ %0.3f ppm from the line on average, %0.1f word failures a read, %0d of %0d reads phase-locked, last cdr.STATUS %h",
+               edge_count - load_edge, window_offset / real'(window_reads),
+               window_failures / real'(window_reads), window_locked, window_reads, value);
+      window_offset = 0.0;
+      window_failures = 0.0;
+      window_locked = 0;
+      window_reads = 0;
+      next_report += window;
+    end
+  end
+
+  // the part window at the end of the hold
+  if (window_reads > 0) begin
+    offset = window_offset / real'(window_reads);
+    if (offset > tol || -offset > tol) last_off = next_report - window;
+    if (offset > worst_after || -offset > worst_after) worst_after = offset < 0.0 ? -offset : offset;
+    $display("%0d words after the load: cdr.FREQ %0.3f ppm from the line on average over the last %0d reads",
+             edge_count - load_edge, offset, window_reads);
+  end
+
+  cdr_report("hold after the bound");
+  if (last_off < 0) begin
+    $display("the mean of cdr.FREQ within %0.1f ppm of the line in every window after the load", tol);
+  end else begin
+    $display("the last window whose mean of cdr.FREQ was more than %0.1f ppm off the line started %0d words after the load",
+             tol, last_off - load_edge);
+  end
+  if (last_off >= bound_edge) begin
+    fail($sformatf("the mean of cdr.FREQ off the line by more than %0.1f ppm in a window starting %0d words after the load, beyond the bound of %0d (at most %0.3f ppm off in a window after the bound)",
+                   tol, last_off - load_edge, bound, worst_after));
+  end
+  if (others != 0) fail($sformatf("%0d reads of seq.STATUS outside data mode after the load", others));
+  cdr_check_tracking();
+  expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0007, "after the hold");
+  expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the hold");
+  seq_report_lane("after the hold");
+  lane_stop();
+endtask
+
 task automatic run_lane_test(string test, longint seed);
   case (test)
     "lane_relock": test_lane_relock(seed);
@@ -560,6 +732,7 @@ task automatic run_lane_test(string test, longint seed);
     "lane_levels": test_lane_levels(seed);
     "lane_frozen_scale": test_lane_frozen_scale(seed);
     "lane_long_run": test_lane_long_run(seed);
+    "lane_trust_trap": test_lane_trust_trap(seed);
     default: $fatal(1, "unknown test %s", test);
   endcase
 endtask
