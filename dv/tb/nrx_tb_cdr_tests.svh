@@ -525,8 +525,9 @@ task automatic cdr_report(string label);
            histogram == "" ? " none" : histogram);
 endtask
 
-// Failures common to the tracking tests
-task automatic cdr_check_tracking();
+// Failures common to the tracking tests. Without count_errors the symbol
+// errors away from slips are reported but not judged.
+task automatic cdr_check_tracking(bit count_errors = 1'b1);
   if (cdr_slip_mismatches != 0) fail($sformatf("%0d slip mismatches", cdr_slip_mismatches));
   if (cdr_unflagged != 0)
     fail($sformatf("%0d lost or repeated symbols with no slip", cdr_unflagged));
@@ -536,7 +537,7 @@ task automatic cdr_check_tracking();
     fail($sformatf("%0d wraps without their repeat or drop", cdr_wrap_symbol_mismatches));
   end
   if (cdr_invalid_words != 0) fail($sformatf("%0d PCS words not valid", cdr_invalid_words));
-  if (cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
+  if (count_errors && cdr_symbol_errors - cdr_window_errors > longint'(limit("max_errors", 0.0))) begin
     fail($sformatf("%0d symbol errors away from slips", cdr_symbol_errors - cdr_window_errors));
   end
 endtask

@@ -576,31 +576,74 @@ endtask
 // from the load on, and over hold_words words after the bound the PCS words
 // must carry no symbol error away from slips, with every slip on its wrap.
 task automatic lane_trap_sample(longint words, string what, output real mean, output real worst,
-                                output real failures);
+                                output real failures, output real over_share, output int others);
   logic [31:0] value;
   longint      stop;
   longint      reads = 0;
+  longint      over = 0;
   real         offset;
+  int          trust_limit;
   mean = 0.0;
   worst = 0.0;
   failures = 0.0;
+  over_share = 0.0;
+  others = 0;
+  reg_read("cdr.DENSITY", value);
+  trust_limit = int'(value[31:24]);
   stop = edge_count + words;
   while (edge_count < stop && cdr_monitor_on) begin
     wait_words(longint'(limit("sample_words", 16.0)));
+    reg_read("seq.STATUS", value);
+    if (int'(value[3:0]) != int'(NRX_SEQ_DATA)) others++;
     reg_read("cdr.FREQ", value);
     offset = cdr_freq_ppm(value) - cdr_ppm;
     mean += offset;
     if (offset > worst || -offset > worst) worst = offset < 0.0 ? -offset : offset;
     reg_read("cdr.STATUS", value);
     failures += real'(value[23:16]);
+    if (int'(value[23:16]) > trust_limit) over++;
     reads++;
   end
   if (reads > 0) begin
     mean /= real'(reads);
     failures /= real'(reads);
+    over_share = real'(over) / real'(reads);
   end
-  $display("%s: cdr.FREQ %0.3f ppm from the line on average over %0d reads, at most %0.3f ppm, %0.1f word failures a read",
-           what, mean, reads, worst, failures);
+  $display("%s: cdr.FREQ %0.3f ppm from the line on average over %0d reads, at most %0.3f ppm, %0.1f word failures a read, %0d of %0d reads over the trust limit of %0d, %0d reads outside data mode",
+           what, mean, reads, worst, failures, over, reads, trust_limit, others);
+endtask
+
+// MARGINAL EYE
+// With every group frozen the shadow bank takes the active taps with
+// eye_tap_step added to tap eye_tap (counted from the main cursor), and the
+// lock error is set to eye_lock_error, so that words at the eye centre fail
+// around DENSITY.TRUST_LIMIT slots. The groups must stay frozen, because the
+// FFE group owns the shadow bank while it runs.
+task automatic lane_trap_marginal_eye();
+  logic [31:0] value;
+  int          tap;
+  int          index;
+  reg_read("adapt.CTRL", value);
+  if (value[NRX_GROUPS-1:0] != '1) begin
+    fail($sformatf("adapt.CTRL freezes %b, the marginal eye needs every group frozen", value[NRX_GROUPS-1:0]));
+  end
+  index = int'(CFG.pre_taps) + int'(limit("eye_tap", 1.0));
+  if (limit("eye_tap_step", 0.0) != 0.0) begin
+    for (int unsigned t = 0; t < CFG.taps; t++) begin
+      read_signed($sformatf("ffe.ACTIVE[%0d]", t), 10, tap);
+      if (int'(t) == index) tap += int'(limit("eye_tap_step", 0.0));
+      reg_write($sformatf("ffe.SHADOW[%0d]", t), 32'(tap) & 32'h3FF);
+    end
+    reg_write("ffe.SWAP", 32'h1);
+  end
+  if (limit("eye_lock_error", -1.0) >= 0.0) begin
+    reg_read("cdr.DENSITY", value);
+    value[15:8] = 8'(int'(limit("eye_lock_error", 0.0)));
+    reg_write("cdr.DENSITY", value);
+  end
+  reg_read("cdr.DENSITY", value);
+  lane_report_taps($sformatf("marginal eye, lock error %0d", value[15:8]));
+  wait_words(longint'(limit("eye_settle_words", 1024.0)));
 endtask
 
 task automatic test_lane_trust_trap(longint seed);
@@ -620,31 +663,53 @@ task automatic test_lane_trust_trap(longint seed);
   real         mean;
   real         worst;
   real         failures;
+  real         over_share;
   real         offset;
   real         worst_after = 0.0;
   real         window_offset = 0.0;
   real         window_failures = 0.0;
+  real         hold_failures = 0.0;
   int          window_reads = 0;
   int          window_locked = 0;
+  int          window_over = 0;
+  int          hold_reads = 0;
+  int          hold_over = 0;
+  int          trust_limit;
   int          state;
   int          others = 0;
+  bit          marginal;
   bit          holding = 1'b0;
 
   if (!$value$plusargs("trap_ppm=%f", trap_ppm)) $fatal(1, "no +trap_ppm=PPM");
-  tol  = limit("freq_tol_ppm", 1.0);
-  hold = longint'(limit("hold_words", 3000.0));
   lane_start(enable_edge, data_edge);
   if (data_edge < 0) begin
     lane_stop();
     return;
   end
+
+  // the limits are read by the start
+  tol  = limit("freq_tol_ppm", 1.0);
+  hold = longint'(limit("hold_words", 3000.0));
+  marginal = limit("marginal_eye", 0.0) != 0.0;
   seq_report_lane("data mode");
+  if (marginal) lane_trap_marginal_eye();
+  reg_read("cdr.DENSITY", value);
+  trust_limit = int'(value[31:24]);
 
   // on the line before the load
-  lane_trap_sample(longint'(limit("before_words", 512.0)), "before the load", mean, worst, failures);
+  lane_trap_sample(longint'(limit("before_words", 512.0)), "before the load", mean, worst, failures,
+                   over_share, others);
   if (mean > tol || -mean > tol) begin
     fail($sformatf("before the load cdr.FREQ was %0.3f ppm off the line on average, not within %0.1f ppm",
                    mean, tol));
+  end
+  if (others != 0) fail($sformatf("%0d reads of seq.STATUS outside data mode before the load", others));
+  others = 0;
+
+  // A marginal eye has words over the trust limit, but fewer than half of them.
+  if (marginal && (over_share < limit("eye_over_min", 0.05) || over_share > limit("eye_over_max", 0.5))) begin
+    fail($sformatf("before the load %0.3f of the reads were over the trust limit, outside %0.2f to %0.2f, so the eye is not marginal",
+                   over_share, limit("eye_over_min", 0.05), limit("eye_over_max", 0.5)));
   end
 
   reg_read("cdr.PHASE_LOCK", value);
@@ -679,19 +744,26 @@ task automatic test_lane_trust_trap(longint seed);
     window_offset += offset;
     window_failures += real'(value[23:16]);
     window_locked += int'(value[10]);
+    window_over += int'(int'(value[23:16]) > trust_limit);
     window_reads++;
+    if (holding) begin
+      hold_failures += real'(value[23:16]);
+      hold_over += int'(int'(value[23:16]) > trust_limit);
+      hold_reads++;
+    end
     if (edge_count >= next_report) begin
       offset = window_offset / real'(window_reads);
       if (offset > tol || -offset > tol) last_off = next_report - window;
       if (next_report - window >= bound_edge && (offset > worst_after || -offset > worst_after)) begin
         worst_after = offset < 0.0 ? -offset : offset;
       end
-      $display("%0d words after the load: cdr.FREQ %0.3f ppm from the line on average, %0.1f word failures a read, %0d of %0d reads phase-locked, last cdr.STATUS %h",
+      $display("%0d words after the load: cdr.FREQ %0.3f ppm from the line on average, %0.1f word failures a read, %0d of %0d reads over the trust limit, %0d phase-locked, last cdr.STATUS %h",
                edge_count - load_edge, window_offset / real'(window_reads),
-               window_failures / real'(window_reads), window_locked, window_reads, value);
+               window_failures / real'(window_reads), window_over, window_reads, window_locked, value);
       window_offset = 0.0;
       window_failures = 0.0;
       window_locked = 0;
+      window_over = 0;
       window_reads = 0;
       next_report += window;
     end
@@ -718,7 +790,21 @@ task automatic test_lane_trust_trap(longint seed);
                    tol, last_off - load_edge, bound, worst_after));
   end
   if (others != 0) fail($sformatf("%0d reads of seq.STATUS outside data mode after the load", others));
-  cdr_check_tracking();
+
+  // A marginal eye makes symbol errors, for which no bound is given. The lane
+  // is back on the eye centre when the mean word failures of the hold are no
+  // higher than before the load, within failure_tol.
+  if (marginal) begin
+    hold_failures = hold_reads > 0 ? hold_failures / real'(hold_reads) : 0.0;
+    $display("hold after the bound: %0.2f word failures a read over %0d reads, %0d over the trust limit, against %0.2f before the load",
+             hold_failures, hold_reads, hold_over, failures);
+    if (hold_reads == 0) fail("no read of cdr.STATUS in the hold");
+    if (hold_failures > failures + limit("failure_tol", 1.0)) begin
+      fail($sformatf("%0.2f word failures a read in the hold against %0.2f before the load, more than %0.1f higher",
+                     hold_failures, failures, limit("failure_tol", 1.0)));
+    end
+  end
+  cdr_check_tracking(!marginal);
   expect_reg("seq.STATUS", 32'h0000_001F, 32'h0000_0007, "after the hold");
   expect_reg("lane.IRQ_STATUS", 32'h0000_10A0, 32'h0, "after the hold");
   seq_report_lane("after the hold");
