@@ -229,13 +229,14 @@ module tb;
           c.sweep = ($urandom_range(7) == 0);
           c.trust = 1'($urandom_range(1));
           c.trust_limit = 8'($urandom_range(Par));
-          // Every sixth block fails every slot with the gate on, so that
-          // windows stick and, leaning the same way twice, release the gate.
+          // Every sixth block fails every slot with the gate on and a window
+          // bound of 0, so that every window sticks without a kick and two
+          // leaning the same way release the gate.
           if (g % 900 == 450) begin
             c.trust = 1'b1;
             c.trust_limit = 8'd0;
             c.lock_error = 8'd0;
-            c.phase_threshold = 16'($urandom_range(200));
+            c.phase_threshold = 16'd0;
           end
         end
         if ($urandom_range(199) == 0) begin
@@ -307,8 +308,11 @@ module tb;
 
       // Latency: a quiet loop, then one word with a large detector output.
       // From an unscaled sum of 2^15 up both terms saturate, which moves the
-      // code by almost a step at once.
+      // code by almost a step at once. The code is first slewed to mid-range,
+      // because beside the wrap at a frequency of 0 the wrap hold keeps it.
       if (g == LatencyStart) begin
+        c.manual = 1'b1;
+        c.manual_code = 6'd32;
         c.fast = 1'b1;
         c.kp_fast = 4'd0;
         c.lead_fast = 2'd3;
@@ -319,6 +323,7 @@ module tb;
         c.phase_window = 4'd3;
         c.phase_threshold = 16'd64;
       end
+      if (g == LatencyStart + 200) c.manual = 1'b0;
       if (edge_dp_rst[g] && g >= RandomEnd && $urandom_range(999) == 0 && g < LatencyStart &&
           !(g >= ManualEnd && g < SearchEnd)) begin
         edge_dp_rst[g] = 1'b0;
