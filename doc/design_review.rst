@@ -695,9 +695,25 @@ RTL before it.
      - ``make cdr-damping``,
        ``top_startup_enable_only_*_p8_flat_bw45*`` (slow),
        ``top_lane_levels_ll_p8_loss12``
+   * - From ``ADAPT`` on, a frequency that the trust gate holds off the line
+       has no way out. On the low-latency 22 dB line at +200 ppm from 0.75 UI
+       a tracking kick left the frequency 2.5 ppm off; the proportional path
+       carried the offset as a static phase lean that kept some 57 of 128
+       slots failing in every word, so the gate held every word, every window
+       failed the lock test on movement, the tracking kick waited for a
+       passing window, and the lane failed at the ``ADAPT`` timeout.
+     - high
+     - A window that fails the movement test while the gate was over its
+       limit on every edge is stuck, and two stuck windows in a row leaning
+       the same way release the gate until the next window test (clock
+       recovery notes, Phase lock). A single stuck window releases nothing,
+       because after a kick its lean is the phase settling.
+     - ``cdr_unit`` (released words counted), ``make formal-cdr_step``,
+       ``top_startup_enable_only_ll_loss22_p200_ph12`` (slow),
+       ``top_lane_trust_trap_*``
 
-One case found in the built design has no fix yet. Its line fails and is
-listed in the known issues.
+One case found in the built design has no fix yet. It is listed in the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -707,15 +723,18 @@ listed in the known issues.
      - Severity
      - Fix or reason for none
      - Test or run
-   * - Low-latency 22 dB line at +200 ppm from 0.75 UI: some 5,900 words into
-       ``ADAPT`` a burst of about 57 failed slots a word never ends. The trust
-       gate holds the frequency 2.5 ppm off the line, every window fails the
-       lock test on movement, the tracking kick waits for a passing window,
-       and the lane fails at the ``ADAPT`` timeout.
-     - high
-     - None built. A kick on a held window that fails the movement test
-       cleared the trap but failed the six long-reach 30 dB lines in
-       ``ADAPT``, and the same kick after a passing window did not clear it.
-       The floating-point start-up model does not reach the trap, so it
-       cannot settle a rule.
-     - ``top_startup_enable_only_ll_loss22_p200_ph12`` (slow, fails)
+   * - During the gear of ``ADAPT`` the FFE group's accumulators reach the
+       bank only every 256 edges (``adapt.INTERVAL.BANK`` at reset) and run
+       up to about 21 LSB a tap ahead of the taps in use. Each swap
+       overshoots and the next reverses it, a ring of about 43 LSB on the
+       summed post-cursor taps with a 512-word period. Each ring raises the
+       slicer failures from about 1 to 20 to 50 a word for a few hundred
+       words at an unmoved sampling phase, and the tracking kick takes that
+       for a false-null rest and kicks a good phase half a UI away.
+     - medium
+     - None built. A reset of 64 edges keeps the lead near 5 LSB and removes
+       the ring and the kicks on the low-latency 22 dB line at +200 ppm, but
+       ``top_lane_levels_ll_p8_loss12`` then makes one symbol error away
+       from slips, and that margin was not traced.
+     - per-word probes of ``top_startup_enable_only_ll_loss22_p200_ph12``
+       (not kept), ``top_lane_levels_ll_p8_loss12``

@@ -63,17 +63,19 @@ both build tops.
 ===========  =========================  =========  ==========  ========  ========  ================================================================
 Build        Make target                Cells      Area (um2)  Endpoint  Estimate  Worst path (endpoint timing)
 ===========  =========================  =========  ==========  ========  ========  ================================================================
-Long-reach   ``make synth-nrx_top_lr``  2,780,614  378,786     +33.7     +17.1     ``u_adapt.target_acc_q`` to ``u_adapt.target_acc_q``
-Low-latency  ``make synth-nrx_top_ll``  694,297    97,750      +82.1     +23.5     ``u_regs.u_store.cdr_ctrl_q`` to ``u_cdr.u_search.load_value_q``
+Long-reach   ``make synth-nrx_top_lr``  2,776,875  378,321     +6.6      +7.0      ``u_adapt.target_acc_q`` to ``u_adapt.target_acc_q``
+Low-latency  ``make synth-nrx_top_ll``  696,342    97,866      +76.1     +54.8     ``u_dfe_la.symbol_q`` to ``u_cdr.u_detector.rows8_q``
 ===========  =========================  =========  ==========  ========  ========  ================================================================
 
-Both builds were run on commit 11b0a68 with eight threads, on a machine
-shared with other jobs, and gave the same cells and slacks as on commit
-0d5b1eb, where the long-reach run took 5 minutes and 9.5 GB of memory and
-the low-latency run 1 minute and 2.8 GB. The worst path of the
-layout estimate runs from ``u_ffe.active_q`` to a slot's ``group_q`` in the
-long-reach build and from ``u_cdr.u_detector.rows8_q`` to
-``u_cdr.u_filter.direct_q`` in the low-latency build.
+Both builds were run on commit 882e726 with eight threads, on a machine
+shared with other jobs, with a peak of 9.2 GB (long-reach) and 2.9 GB
+(low-latency) of memory. The long-reach margin is thin: its worst path is
+the ripple of about 23 full adders in the engine's target accumulator, a
+unit the commit did not change, and the same path met by +33.7 ps on the
+RTL before it, so runs move by that much. The worst path of the layout
+estimate runs from ``u_ffe.active_q`` to a slot's ``group_q`` in the
+long-reach build and from ``u_regs.decode_q`` to ``apb_rsp_o`` in the
+low-latency build.
 
 The adaptation engine decodes its run, load and apply enables from a copy of
 the datapath reset register of its own, which synthesis is told to keep. The
@@ -127,16 +129,15 @@ of CI.
 =================  =======  ========  ========  ===============
 Configuration      Cells    Endpoint  Estimate  Result
 =================  =======  ========  ========  ===============
-``NRX_CFG_LL_P8``  67,561   +89.2     +34.9     both tests pass
-``NRX_CFG_LR_P8``  142,742  +85.6     +56.1     both tests pass
-``NRX_CFG_LL_P4``  50,772   +108.6    +96.8     both tests pass
+``NRX_CFG_LL_P8``  67,153   +68.1     +24.6     both tests pass
+``NRX_CFG_LR_P8``  142,758  +24.8     +68.2     both tests pass
+``NRX_CFG_LL_P4``  50,937   +113.6    +73.5     both tests pass
 =================  =======  ========  ========  ===============
 
-All three configurations were run on commit 11b0a68, each in under half a
-minute. The reset check found every control output known on each of its
+All three configurations were run on commit 882e726. The reset check found every control output known on each of its
 3,016 edges, and in every link test the 400 PCS words match the model with no
-symbol error. At ``NRX_CFG_LL_P8`` the loop filter meets by endpoint timing,
-with +161.7 ps at ``u_cdr.u_filter.direct_q`` and +296.7 ps at ``prop_q``.
+symbol error. At ``NRX_CFG_LR_P8`` the worst path runs from the detector's rows into the
+loop filter's ``prop_q`` (+24.8 ps).
 Before the start-up redesign, two faults planted in copies of the netlist
 were both caught. The same reset check runs on the RTL in CI
 (``top_reset_known_*``).
@@ -160,24 +161,27 @@ negative slack at either corner.
 =================  ======  ==================  ===  ======  =====
 Layout             Corner  Nets routed         DRC  Setup   Hold
 =================  ======  ==================  ===  ======  =====
-``nrx_layout_lr``  slow    171,134 of 171,134  0    +184.3  +28.6
-``nrx_layout_lr``  fast                             +593.6  +5.0
-``nrx_layout_ll``  slow    60,840 of 60,840    0    +220.4  +41.6
-``nrx_layout_ll``  fast                             +591.7  +8.7
+``nrx_layout_lr``  slow    171,002 of 171,002  0    +324.9  +34.9
+``nrx_layout_lr``  fast                             +658.5  +4.8
+``nrx_layout_ll``  slow    60,190 of 60,190    0    +368.6  +42.1
+``nrx_layout_ll``  fast                             +654.7  +7.1
 =================  ======  ==================  ===  ======  =====
 
-Both layouts reached GDS from commit 11b0a68 and passed the layout check.
+Both layouts reached GDS from commit 882e726 and passed the layout check.
 Their netlists have the cells and synthesis slacks of the gate-level rows at
-the same configurations, and the placed designs cover 21,874 and 8,368 um2
-at 43% utilization. ``make pnr`` took 8 minutes for both, their equivalence
-proofs included, with the default three cores and 3.8 GB of memory. Neither
-run is part of CI.
+the same configurations, and the placed designs cover 21,855 and 8,288 um2
+at 43% and 42% utilization. ``make pnr`` took 34 minutes for both, their
+equivalence proofs included, on a machine loaded by other jobs. Neither run
+is part of CI. The timer skips the XOR2 and XNOR2 A-to-Y arcs of the fast
+corner's library that the slow corner's cells lack (STA-1122); their
+conditional arcs remain, and the fast-corner hold slacks of +4.8 and +7.1 ps
+may leave out those arcs.
 
 Equivalence
 -----------
 
 ``make pnr-equiv`` proves each routed netlist equivalent to its RTL. Both
-passed on commit 11b0a68. The proofs include the engine's copy of the datapath reset
+passed on commit 882e726. The proofs include the engine's copy of the datapath reset
 register. The check of clock and reset nets for glitches is turned off,
 because the last stage of the reset synchronizer has no partner of its own
 with the registers free in the routed netlist.

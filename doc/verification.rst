@@ -173,13 +173,12 @@ built from, at P = 128 and at 0 ppm at P = 8. These lines check that the
 sequencer scales the main cursor of every preset load to the line (start-up
 note, Preset scale).
 
-We ran all 116 lines of the matrix on commit 0d5b1eb with ``make test
-TEST_LIST=dv/tests_slow.list JOBS=3 TESTS='top_startup_enable_only_ll_*'``
-and the same for ``_lr_*``. 99 lines pass, the 4 marked low-latency 30 dB
-lines and the 12 ideal flat lines fail as listed, and
-``_ll_loss22_p200_ph12`` fails (regression, below). Every line that reached
-data mode has latency N, no slip mismatch and a trace equal to the model's.
-At 0 ppm the start phases of a build give the same run.
+We ran all 116 lines of the matrix on commit 882e726 with ``make test
+TEST_LIST=dv/tests_slow.list JOBS=6 TESTS='top_startup_enable_only_*'``.
+100 lines pass, and the 4 marked low-latency 30 dB lines and the 12 ideal
+flat lines fail as listed. Every line that reached data mode has latency N,
+no slip mismatch and a trace equal to the model's. At 0 ppm the start phases
+of a build give the same run.
 
 =======================  ==============  ===================  ==========================================
 Channel                  Offset          Data mode after      Result
@@ -191,11 +190,9 @@ Channel                  Offset          Data mode after      Result
                                                               slip, mean frequency within 0.07 ppm
 12 dB                    0               21,150               all 4 pass, phase lock after 11,160
                                                               words, no symbol error
-22 dB                    +200, -200      18,592 to 24,352     7 of 8 pass, 37 to 60 symbol errors, all
+22 dB                    +200, -200      18,592 to 24,352     all 8 pass, 37 to 60 symbol errors, all
                                                               within 4 slots of a slip, mean frequency
-                                                              within 0.12 ppm.
-                                                              ``_ll_loss22_p200_ph12`` fails in ADAPT
-                                                              (regression)
+                                                              within 0.12 ppm
 22 dB                    0               17,568 (LL),         all 4 pass, no symbol error
                                          18,334 (LR)
 22 dB, mismatch          +200, 0, -200   18,656 to 22,816     all 12 pass, errors only beside slips
@@ -226,18 +223,16 @@ frequency acquisition). Before the proportional lift at small P the P = 8
 flat lines ended at -1.03 to +2.19 ppm.
 
 ``_ll_loss22_p200_ph12`` reached data mode after 22,432 words before the
-search change and now locks after 10,520 words and fails at the ADAPT
-timeout (``seq.STATUS`` 27f06118). A replay in the bit-accurate model shows
-a burst of about 57 failed slots a word that starts some 5,900 words into
-ADAPT and never ends. The trust gate holds the frequency 2.5 ppm off the
-line, the proportional path carries the offset, every window fails the lock
-test on movement, and the tracking kick, which needs a passing window, never
-fires. We ran start phases 10 to 14 of the line on both search orders. The
-new order fails from 12/16 UI only and the old order from 13/16 UI only, so
-the trap is older than the change. A kick on a held window that fails the
-movement test cleared it but failed the six long-reach 30 dB lines in ADAPT,
-and the same kick after a passing window did not clear it. Neither was
-built, and the line stays a regression with no mark.
+search walked its grid's negative half upward, and after that change failed
+at the ``ADAPT`` timeout with the frequency held 2.5 ppm off the line by the
+trust gate (design review, cases found in the built design). With the
+gate's release it reaches data mode after 20,512 words, phase lock after
+10,520. A per-word probe of that run (not kept) shows the trap after the
+second kick in ``ADAPT`` and the release two windows later; as the phase
+returns from its lean the frequency swings up to 64 ppm off the line for
+about 150 words before it settles (known issues). The other lines give the
+same ranges as on commit 0d5b1eb; whether the release acted on any of them
+was not probed.
 
 The runs below were made on the preset scale's RTL one change before its
 floor of the window mean, and five of them again with the floor, which

@@ -542,6 +542,7 @@ search pass order, model                                      ``make test TESTS=
 step limit, frequency range, wraps, reset hold (P = 4)        ``make formal-cdr_step``                        proved, k-induction depth 4, covers reached (a wrap in sweep mode among them)
 loop latency, both builds                                     ``make test TESTS='top_cdr_loop_latency_*'``    9 edges, 12 words with D = 3, against 12
 wraps, one-level words, slews, sweep and trust gate           ``make test TESTS='top_cdr_*'``                 29 of 29 pass
+frequency loads in data mode, 22 dB, +200 ppm                 ``make test TESTS='top_lane_trust_trap_*'``     +30 ppm, and 1.5 to 4 ppm on an eye with some 7 failures a word: frequency back within 1 ppm in every window from the fourth on; 75 and 85 ppm: the lane slips (known failures)
 escape from a late start, 12 dB, +300 ppm                     ``make test TESTS='top_cdr_wrap_*_p300_late'``  first word 0.271 UI late, kick at cycle 843 (LL) and 867 (LR), end -0.018 UI, 25 and 26 errors, all within 4 slots of a slip
 escape from a late start, 12 dB, +200 ppm                     ``make test TESTS='top_cdr_wrap_*_late40'``     first word 0.403 UI late, end -0.008 (LL) and -0.005 UI (LR) against 0.1 UI, 18 and 17 errors, all beside slips
 sweep and trust gate, 12 dB, +200 and -200 ppm                ``make test TESTS='top_cdr_sweep_trust_*'``     limit 0: frequency held over 200 words, at least 59 (P = 128) and 5 (P = 8) failures in every word read; limit 255: frequency moves; sweep: 200 of 200 words step by +3, frequency held
@@ -556,13 +557,12 @@ The top-level runs set their own gains from the spacing of the levels they
 write, with a lock error of a quarter of that spacing, and compare every
 output with the model. The acquisition row was run again on the release
 RTL (commit e901077) and gave the same figures. The unit testbench, the
-proof and the ``top_cdr_*`` row were run on the RTL with the trust gate's
-release, and the jitter rows on the RTL with the wrap hold. The clipped stay-put rows were run on the RTL just before the
-retry kick took the frequency (commit f3db1fc). The search-grid and
-unclipped stay-put rows were run before the sweep, the trust gate and the
-kick bound of 1/8 were added. The acquisition, search-grid and stay-put rows
-were not run again with the wrap hold, and no slow row was run with the
-release.
+proof, the ``top_cdr_*`` row and the jitter rows were run on commit 882e726,
+the RTL with the trust gate's release. The clipped stay-put rows were run on
+the RTL just before the retry kick took the frequency (commit f3db1fc). The
+search-grid and unclipped stay-put rows were run before the sweep, the trust
+gate and the kick bound of 1/8 were added. The acquisition, search-grid and
+stay-put rows were not run again with the wrap hold or the release.
 
 The eye centre of the late-start runs comes from the channel model. The
 jitter runs track the 12 dB channel from its designed coefficients with
@@ -612,8 +612,9 @@ and 18.7 dB (LR), where every jitter-free BER lies in the window. Away from
 the wrap they see no wrap, and the ratios are 1.47 to 1.97 (LL) and 1.51 to
 1.85 (LR). Each line has one noise draw, and the ratio's counting noise is
 about 0.15, so the LL lines at codes 8 and 24 (1.97) pass within it. All
-figures of this section come from commit 0d5b1eb with ``make test
-TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``.
+figures of this section come from commit 882e726 with ``make test
+TEST_LIST=dv/tests_slow.list TESTS='top_cdr_jitter_*'``, and commit
+0d5b1eb, before the trust gate's release, gave the same ratios.
 
 At 4 MHz the loop amplifies the jitter about 2.4 (LL) and 2.1 times (LR).
 Before the wrap hold the ratios were 9.49 (LL) and 55.1 (LR), the long-reach

@@ -65,7 +65,8 @@ two builds from one top module, `nrx_top`, and one configuration struct.
   frequency accumulator (+-300 ppm at every P), a sweep mode and a frequency
   search over a 50 ppm grid, a phase-lock indication with a kick out of the
   detector's false null, an integral path that skips words with too many
-  slicer failures, a step limit of 4 codes a word and density gating.
+  slicer failures until two windows in a row lean the same way with every
+  word skipped, a step limit of 4 codes a word and density gating.
 - Sequencer: signal detect, gain step, preset scan (four presets scored on
   their slicer failures, the best kept), frequency, phase, adaptation and
   data mode, each step with its end condition and timeout, an acquisition
@@ -129,12 +130,11 @@ make startup-model         # the floating-point start-up model, 99 starts and th
 
 Each figure comes from the make target beside it. "slow" marks a run of
 `dv/tests_slow.list` (`make test TEST_LIST=dv/tests_slow.list TESTS=<name>`).
-Synthesis, layout, equivalence and the gate-level runs ran on commit
-11b0a68. Lint, the CI lines, the CI mutant rows, `make elab`, the proofs in
-CI, the coverage and the CI run on a clean clone ran on commit 11b0a68 too.
-The slow lines ran on the RTL named in each row. Commit 11b0a68 differs from
-0d5b1eb only in how the clock recovery's three fast adds are written (one
-shared module), and its results are the same on every edge.
+Synthesis, layout, equivalence, the gate-level runs, the start-up matrix
+and the jitter lines ran on commit 882e726, the RTL of this release. Lint,
+the CI lines, the CI mutant rows, `make elab`, the proofs in CI, the
+coverage and the CI run on a clean clone ran on commit 11b0a68. The other
+slow lines ran on the RTL named in each row.
 "Before the start-up redesign" marks figures of the RTL before the regulated scale, the presets and the sequencer's new
 steps, which were not rerun.
 
@@ -143,8 +143,8 @@ steps, which were not rerun.
 | ADC to PCS latency, long-reach | at most 16 words | 15 words after every reset, relock and swap | `make test TESTS='top_latency_lr*'`, `make formal-latency` |
 | ADC to PCS latency, low-latency | at most 9 words | 7 words after every reset, relock and swap | `make test TESTS='top_latency_ll*'`, `make formal-latency` |
 | Clock-recovery loop, ADC word to new code | at most 12 words | 9 edges + 3 words front-end delay = 12 | `make test TESTS='top_cdr_loop_latency_*'` |
-| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On commit 0d5b1eb all 116 matrix lines were run, and 99 pass. The 12 dB, 45 GHz flat and mismatch lines pass at +-200 and 0 ppm in both builds, and so do the 22 dB lines but `_ll_loss22_p200_ph12`, which fails in ADAPT (regression, known issues): data mode after 17,374 to 25,054 words, phase lock after 7,384 to 14,616 words, frequency mean within 0.12 ppm, latency N, bit-exact, every error within 4 slots of a slip. The 30 dB line passes at 0 ppm in both builds (17,374 and 18,142 words, no symbol error) and at +-200 ppm in the long-reach build, and the low-latency +-200 ppm lines make 2 to 12 errors away from slips (known failures). The ideal flat line gets no phase lock (known issue) | `top_startup_enable_only_*` (slow) |
-| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words, frequency mean within 1 ppm | on commit 0d5b1eb all 24 lines at P = 128 pass (data mode after 16,542 to 24,606 words, no symbol error), and at P = 8 all 24 lines of the 32, 19 and 12 LSB flat lines pass in both builds (data mode after 9,824 to 16,158 words, no symbol error, frequency mean within 0.53 ppm) | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*`, `top_startup_enable_only_*_p8_flat_bw45*` (slow) |
+| Unattended start-up, enable only, +-200 ppm, both builds | data mode, no error away from slips, latency N, bit-exact, frequency mean within 1 ppm | On commit 882e726 all 116 matrix lines were run, and 100 pass. The 12 dB, 22 dB, 45 GHz flat and mismatch lines pass at +-200 and 0 ppm in both builds: data mode after 17,568 to 24,606 words, phase lock after 7,576 to 14,616 words, frequency mean within 0.12 ppm (0.19 ppm on the mismatch line), latency N, bit-exact, every error within 4 slots of a slip. The 30 dB line passes at 0 ppm in both builds (17,374 and 18,142 words, no symbol error) and at +-200 ppm in the long-reach build, and the low-latency +-200 ppm lines make 2 to 12 errors away from slips (known failures). The ideal flat line, which the start-up is not specified on, gets no phase lock (known issue) | `top_startup_enable_only_*` (slow) |
+| The same on flat lines below preset 0's amplitude (unit symbol 19 and 12 LSB, mean 38 and 24 LSB at VGA code 0), P = 128, and at 0 ppm at P = 8 | data mode within 40,000 words, frequency mean within 1 ppm | on commit 882e726 all 24 lines at P = 128 pass (data mode after 16,542 to 24,606 words, no symbol error), and at P = 8 all 24 lines of the 32, 19 and 12 LSB flat lines pass in both builds (data mode after 9,824 to 16,158 words, no symbol error, frequency mean within 0.53 ppm) | `top_startup_enable_only_*_flat_bw45_19lsb_*`, `_12lsb_*`, `top_startup_enable_only_*_p8_flat_bw45*` (slow) |
 | The same at P = 8 in CI | data mode | the 12 dB line in both builds, the flat line, the 19 LSB flat line, the sub-ADC mismatch line and the 22 dB long-reach line pass, the last after 20,062 words with its 2 symbol errors beside slips (RTL with the signal detect hysteresis) | `make test TESTS='top_seq_* top_startup_*'` |
 | Search retry kick against a line at +-200 ppm | half a UI (32 steps) at any frequency, at most 4 steps a word | 31.86 and 32.14 steps in the unit test (P = 128); 32.005 and 31.992 steps (P = 8) and 31.980 and 31.967 steps (P = 128) at the top | `make test TESTS='cdr_retry_kick_* top_cdr_retry_kick_*'`, `top_cdr_retry_kick_*` (slow) |
 | Acquisition from the detector's false null at +-200 ppm | lock within 20,000 words | lock after 5,968 to 7,856 words, no symbol error in the following 2,000 words, both builds, on the retry kick's RTL | `top_cdr_false_null_acquire_*` (slow) |
@@ -152,8 +152,8 @@ steps, which were not rerun.
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
 | Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
-| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.38 (LL), 1.32 (LR); 1.43 and 1.29 at a jitter-free BER of 2.1e-4 and 5.4e-4, on commit 0d5b1eb | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
-| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4, eye centre at any code | BER at most twice jitter-free | on commit 0d5b1eb, eye centre at the wrap: ratio 1.90 (LL), 1.58 (LR); eye centre at codes 8 to 56 in steps of 8: 1.47 to 1.97 (LL) and 1.51 to 1.85 (LR), every jitter-free BER within 0.8e-4 to 1.25e-4; 1.75 and 1.50 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_20mhz_prefec*`, `top_cdr_jitter_*_20mhz` (slow) |
+| Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.38 (LL), 1.32 (LR); 1.43 and 1.29 at a jitter-free BER of 2.1e-4 and 5.4e-4, on commit 882e726 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
+| Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4, eye centre at any code | BER at most twice jitter-free | on commit 882e726, eye centre at the wrap: ratio 1.90 (LL), 1.58 (LR); eye centre at codes 8 to 56 in steps of 8: 1.47 to 1.97 (LL) and 1.51 to 1.85 (LR), every jitter-free BER within 0.8e-4 to 1.25e-4; 1.75 and 1.50 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_20mhz_prefec*`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on commit e901077; the 16 lines (64 starts) pass again on commit 3c655ae, figures not kept | `top_cdr_acquire_*` (slow) |
 | Long-reach BER 1e-4 against the floating-point model, designed coefficients, 12 / 22 / 30 dB | within 0.3 dB | 0.02 / -0.06 / 0.06 dB | `top_lr_ber_loss*` (slow) |
 | The same, adapted from the designed coefficients | within 0.3 dB | 0.10 / 0.09 / 0.22 dB at the design's data-mode steps, on the RTL before the signal detect hysteresis and the engine's reset copy | `top_adapt_ber_lr_loss*_design` (slow) |
@@ -165,10 +165,10 @@ steps, which were not rerun.
 | Proofs, smallest configurations, in CI | proved, an undecided task fails | 82 tasks passed in 502 s in the CI run on a clean clone (latency, look-ahead DFE, FFE no-mix with and without the engine, step limit and frequency saturation, sequencer progress, MLSE decisions at P = 4 and sub-block 2, the MLSE tree tie lemma at sub-block 4), each listed in the verification notes | `make formal-ci` |
 | Proofs, full set at P = 4 and 8 | proved | 117 of the 120 tasks outside CI passed on the redesigned RTL before its last fixes; 3 sub-block 4 MLSE tasks were not run | `make formal` |
 | Mutants | 30, no survivor, at most two waived | 35 rows: 32 killed, 3 equivalent, none waived | `make mutants-ci` (part of `make test`) |
-| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on commit 11b0a68: long-reach +33.7 ps by endpoint timing (layout estimate +17.1 ps), low-latency +82.1 ps (estimate +23.5 ps), and at the three proof configurations (`make gate`); every unit alone, run on earlier RTL, meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
-| Gate level, proof configurations | reset check and link test pass on the netlist | on commit 11b0a68: `NRX_CFG_LL_P8`, `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests, each with no negative slack in its synthesis (at least +85.6 ps by endpoint timing and +34.9 ps by the layout estimate) | `make gate CFG=...` |
-| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit 11b0a68: LR P = 8 171,134 nets routed, 0 DRC, setup +184.3 / +593.6 ps, hold +28.6 / +5.0 ps (slow / fast); LL P = 4 60,840 nets, 0 DRC, setup +220.4 / +591.7 ps, hold +41.6 / +8.7 ps; both to GDS | `make pnr` |
-| Routed netlist against the RTL | equivalent | both builds proved on commit 11b0a68, with the clock and reset glitch check off | `make pnr-equiv` |
+| Timing at the ASAP7 slow corner, 415.04 MHz, with 80 ps setup and 50 ps hold uncertainty | no negative slack | met on commit 882e726: long-reach +6.6 ps by endpoint timing (layout estimate +7.0 ps, thin, listed), low-latency +76.1 ps (estimate +54.8 ps), and at the three proof configurations (`make gate`); every unit alone, run on earlier RTL, meets except the FFE (-428.6 ps) and the MLSE (-11.1 ps), listed | `make synth-nrx_top_lr`, `make synth-nrx_top_ll`, `make synth-unit UNIT=...` |
+| Gate level, proof configurations | reset check and link test pass on the netlist | on commit 882e726: `NRX_CFG_LL_P8`, `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests, each with no negative slack in its synthesis (at least +24.8 ps by endpoint timing and +24.6 ps by the layout estimate) | `make gate CFG=...` |
+| Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit 882e726: LR P = 8 171,002 nets routed, 0 DRC, setup +324.9 / +658.5 ps, hold +34.9 / +4.8 ps (slow / fast); LL P = 4 60,190 nets, 0 DRC, setup +368.6 / +654.7 ps, hold +42.1 / +7.1 ps; both to GDS | `make pnr` |
+| Routed netlist against the RTL | equivalent | both builds proved on commit 882e726, with the clock and reset glitch check off | `make pnr-equiv` |
 | Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,146 of 3,152), 99.1% of branches (3,600 of 3,631), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
 | CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 24.5 minutes on commit 11b0a68: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks in 125 s, and the coverage runs within their 14 GB build budget | `.ci/run` (`make ci`) |
 
@@ -183,25 +183,35 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   `top_startup_loop_gain_*` do not resolve the gain at the top.
 - The low-latency build at 30 dB makes 2 to 12 symbol errors away from slips
   after an enable-only start at +-200 ppm
-  (`top_startup_enable_only_ll_loss30_*200_*` on commit 0d5b1eb;
+  (`top_startup_enable_only_ll_loss30_*200_*` on commit 882e726;
   `top_startup_closed_eye_ll_loss30_*` made 14 and 3 on commit e901077 and
   `top_seq_enable_only_ll_loss30_p200` failed on earlier RTL). The long-reach
   build, which the BER target binds, passes these lines.
-- `top_startup_enable_only_ll_loss22_p200_ph12` (slow) passed before the
-  search walked its grid's negative half upward and now fails, a regression
-  not yet fixed. The search hands over at the line's own point and the phase
-  locks after 10,520 words, but about 5,900 words into ADAPT a burst of some
-  57 failed slots a word never ends. Every word is above the trust limit, so
-  the trust gate holds the frequency 2.5 ppm off the line, the proportional
-  path carries the offset, and the window test then fails on movement in
-  every window. The tracking kick needs a passing window and never fires,
-  and the lane fails at the ADAPT timeout (`seq.STATUS` 27f06118). The trap
-  is older than the search change, which only moves it between start
-  phases: with the old order the same line fails from 13/16 UI instead. A
-  kick on a held window that fails the movement test cleared the trap but
-  failed the six long-reach 30 dB lines in ADAPT, and the same kick after a
-  passing window did not clear it, so neither was built. The floating-point
-  start-up model does not reach the trap at its matrix points.
+- During the gear of ADAPT the FFE group's taps ring: with the bank burst
+  every 256 edges at reset its accumulators run up to about 21 LSB a tap
+  ahead of the taps in use, the summed post-cursor taps swing by about
+  43 LSB every 512 words, and the slicer failures rise to 20 to 50 a word
+  for a few hundred words at an unmoved phase. The tracking kick reads that
+  as a false-null rest and kicks a good phase half a UI away (seen on
+  `top_startup_enable_only_ll_loss22_p200_ph12`, which still reaches data
+  mode). A bank interval of 64 removes the ring there but costs
+  `top_lane_levels_ll_p8_loss12` one symbol error away from slips, so it was
+  not built.
+- The trust gate's release lets the integral path take every word for a
+  window, and a loop that escapes its lean moves the phase back with it
+  open: on `top_startup_enable_only_ll_loss22_p200_ph12` the frequency swings
+  up to 64 ppm off the line for about 150 words in ADAPT before the lane
+  settles and reaches data mode (per-word probe, not kept). In the
+  floating-point start-up model's trap injections a one-time move of the
+  window's mean proportional term into the frequency escaped every trap with
+  smaller swings, but it was not built.
+- A frequency loaded 75 or 85 ppm off the line in data mode
+  (`top_lane_trust_trap_*_p85`, `_m75`, known failures) leaves the lane
+  slipping in both builds: the tracking loop does not pull in from beyond
+  its hold-in range, some words in every window stay under the trust limit
+  so the gate's release does not act, and no state re-acquires the line
+  from DATA. Loads of 30 ppm, and of 1.5 to 4 ppm on an eye with some 7
+  failures a word, return within the test's bound.
 - The low-latency 20 MHz jitter line with the eye centre at the wrap passes
   at a ratio of 1.90, and the eye-centre lines at codes 8 to 56 at 1.47 to
   1.97 (`top_cdr_jitter_*_20mhz_prefec*`, slow). Each line has one noise
@@ -240,7 +250,7 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   its margin to the 0.3 dB bound is small (verification notes, Long-reach
   accuracy).
 - Unattended start-ups take 16,542 to 25,054 words to data mode at the top
-  (P = 128, commit 0d5b1eb), within the 40,000-word bound but above the
+  (P = 128, commit 882e726), within the 40,000-word bound but above the
   floating-point model's worst start of 17,310 words.
 - A run of one level over the preset scan leaves every window unscored and
   keeps preset 0 (`top_seq_one_level_scan_lr_p8_loss22`), and a run of the
@@ -319,10 +329,14 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   events are out of reach in simulation.
 - `agc_unit` seed 3 fails under Verilator alone, because Verilator's random
   stream also shapes its testbench.
-- Not run on commit 0d5b1eb: the slow lines whose rows name an earlier RTL
+- Not run on commit 882e726: the slow lines whose rows name an earlier RTL
   (the false-null, search-grid, stay-put, loss, long-run, BER and
   review-case lines), `make formal` outside CI, 3 sub-block 4 MLSE proof
-  tasks and the unit synthesis runs. The wrap hold's rewrite for timing
+  tasks and the unit synthesis runs.
+- The long-reach build meets timing by only +6.6 ps (layout estimate
+  +7.0 ps) on commit 882e726, on the engine's target accumulator, a path
+  the commit did not change and which met by +33.7 ps on the RTL before it;
+  synthesis runs move by that much, so a later run may miss. The wrap hold's rewrite for timing
   (commit 90b3945) was proved equal to the RTL before it at P = 4 and
   P = 8 only, and at P = 128 rests on the tests.
 - Not run: the layout of the P = 128 builds, which are far past what the
