@@ -34,7 +34,7 @@ CONFIG_INDEX_NRX_CFG_LR_P8 := 0
 CONFIG_INDEX_NRX_CFG_LL_P8 := 1
 CONFIG_INDEX_NRX_CFG_LL_P4 := 2
 
-.PHONY: all ci lint test test-model model-speed startup-model cdr-damping sim-speed test-verilator coverage elab synth synth-unit pnr pnr-equiv formal formal-ci mutants mutants-ci clean
+.PHONY: all ci lint test test-model model-speed startup-model trust-trap cdr-damping sim-speed test-verilator coverage elab synth synth-unit pnr pnr-equiv formal formal-ci mutants mutants-ci clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -140,7 +140,13 @@ model-speed:
 
 # Floating-point start-up matrix, outside CI (about an hour on two processes)
 startup-model:
-	@$(PYTHON) dv/model/startup_matrix.py --processes $(or $(filter 1 2 3,$(JOBS)),2) $(if $(ROWS),--rows $(ROWS))
+	@$(PYTHON) dv/model/startup_matrix.py --processes $(or $(filter 1 2 3,$(JOBS)),2) $(if $(ROWS),--rows $(ROWS)) \
+	  $(if $(LOCK_RULE),--lock-rule $(LOCK_RULE)) $(if $(TRUST_RULE),--trust-rule $(TRUST_RULE))
+
+# Trust-gate trap: a frequency offset and a phase step injected into the adaptation step
+trust-trap:
+	@$(PYTHON) dv/model/trust_trap.py --processes $(or $(filter 1 2 3,$(JOBS)),2) $(if $(ROWS),--rows $(ROWS)) \
+	  $(if $(TRUST_RULE),--rules $(TRUST_RULE))
 
 # Floating-point tracking loop at P = 8 against the proportional lift, outside CI
 cdr-damping:

@@ -3,6 +3,7 @@ import json
 import math
 import sys
 import time
+from dataclasses import replace
 from multiprocessing import Pool
 
 import numpy as np
@@ -22,23 +23,61 @@ def start(job):
         return run_job(job)
     except Exception as error:  # a crashed run is listed as failing, never left out
         kind, name, ppm, phase = job[:4]
-        return {"kind": kind, "line": name, "ppm": ppm, "phase": phase, "state": "CRASH " + repr(error),
-                "detect": -1, "lock": -1, "data": -1, "preset": -1, "errors": 0, "counted": 0,
-                "mlse_errors": 0, "mlse_counted": 0, "clipped": 0, "slips": 0, "kicks": 0,
-                "freq_ppm": float("nan"), "code_ppm": float("nan"), "main": float("nan"), "seconds": 0.0}
+        return [{"kind": kind, "line": name, "ppm": ppm, "phase": phase, "rule": rule_name(loop),
+                 "state": "CRASH " + repr(error), "detect": -1, "lock": -1, "data": -1, "preset": -1,
+                 "errors": 0, "counted": 0, "mlse_errors": 0, "mlse_counted": 0, "clipped": 0,
+                 "slips": 0, "kicks": 0, "freq_ppm": float("nan"), "code_ppm": float("nan"),
+                 "main": float("nan"), "seconds": 0.0} for loop in job[9]]
+
+
+def rule_name(loop):
+    return f"{loop['lock_rule']}/{loop['trust_rule']}"
 
 
 def run_job(job):
     kind, name, ppm, phase, seed, mismatch, data_words, step = job[:8]
-    rule = job[8] if len(job) > 8 else "hold"
+    rule, loops = job[8:10]
     began = time.time()
     options = model.Options(ppm=ppm, start_phase=phase, seed=seed, data_words=data_words,
                             words=model.DATA_BOUND + data_words + 2000, phase_step=step,
-                            detect_rule=rule,
+                            detect_rule=rule, **loops[0],
                             mismatch=model.Mismatch.drawn(seed) if mismatch else None)
     lane = model.StartupModel(model.LINES[name], options)
-    result = lane.run()
-    row = {"kind": kind, "line": name, "ppm": ppm, "phase": phase, "mismatch": mismatch,
+    if len(loops) == 1:
+        return [row_of(job, loops[0], lane.run(), began)]
+
+    # The rules part at the phase step, so the acquisition before it is run once. A trust exit
+    # is run only where the present gate's run shows a word or window it would have taken
+    # differently; elsewhere its lane is that run, word for word.
+    first = [loop for loop in loops if loop["trust_rule"] == "present"]
+    exits = [loop for loop in loops if loop["trust_rule"] != "present"]
+    ran = list(first)
+    if exits and ({"lock_rule": "rtl", "trust_rule": "present"} not in first
+                  or any(loop["lock_rule"] != "rtl" for loop in exits)):
+        raise ValueError("a trust exit runs under the rtl lock rule beside rtl/present")
+
+    def more(result):
+        if result.diverge is None:
+            return []
+        taken = [loop for loop in exits if result.diverge[loop["trust_rule"]] >= 0]
+        ran.extend(taken)
+        return [lambda opt, loop=loop: replace(opt, **loop) for loop in taken]
+
+    variants = [lambda opt, loop=loop: replace(opt, **loop) for loop in first]
+    results = model.run_branches(lane, "PHASE", variants, more)
+    rows = {rule_name(loop): row_of(job, loop, result, began) for loop, result in zip(ran, results)}
+    for loop in exits:
+        name = rule_name(loop)
+        if name not in rows:
+            base = rule_name({"lock_rule": loop["lock_rule"], "trust_rule": "present"})
+            rows[name] = dict(rows[base], rule=name, same_as=base)
+    return [rows[rule_name(loop)] for loop in loops]
+
+
+def row_of(job, loop, result, began):
+    kind, name, ppm, phase, seed, mismatch = job[:6]
+    row = {"kind": kind, "rule": rule_name(loop), "line": name, "ppm": ppm, "phase": phase,
+           "mismatch": mismatch,
            "state": result.state, "detect": result.detect_word, "lock": result.lock_word,
            "data": result.data_word,
            "preset": result.preset, "errors": result.errors, "counted": result.counted,
@@ -124,6 +163,28 @@ def table(rows):
               f"{row['gain_acquire']:.0f} / {row['gain_track']:.0f}")
 
 
+def compare(rows, rules):
+    """Passes under each rule, and the starts whose verdict differs from the first rule's."""
+    def key(row):
+        return (row["kind"], row["line"], row["ppm"], row["phase"])
+    first = {key(row): passes(row) for row in rows if row.get("rule") == rules[0]}
+    for rule in rules:
+        own = [row for row in rows if row.get("rule") == rule and row["kind"] != "long"]
+        changed = [row for row in own if passes(row) != first.get(key(row))]
+        kicks = sum(row["kicks"] for row in own)
+        same = sum("same_as" in row for row in own)
+        print(f"{rule}: {sum(passes(row) for row in own)} of {len(own)} pass, {kicks} kicks,"
+              f" {len(own) - same} run from the phase step, {same} the present gate's lane")
+        for row in changed:
+            print(f"    {'now passes' if passes(row) else 'now fails'}: {row['kind']} {row['line']}"
+                  f" {row['ppm']:+.0f} ppm {row['phase']:.2f} UI, {row['state']},"
+                  f" code {row['code_ppm']:+.2f} ppm, kicks {row['kicks']}")
+    for row in rows:
+        if row["kind"] == "long":
+            print(f"long {row['rule']} {row['line']}: {row['state']}, freq {row['freq_ppm']:+.3f} ppm,"
+                  f" kicks {row['kicks']}, MLSE errors {row['mlse_errors']}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Start-up matrix of the floating-point lane")
     parser.add_argument("--processes", type=int, default=2)
@@ -132,6 +193,13 @@ def main():
     parser.add_argument("--lines", default="", help="run the jobs of these lines only (comma-separated)")
     parser.add_argument("--detect-rule", choices=("hold", "break"), default="hold",
                         help="signal detect rule: a word between the levels holds or breaks the run")
+    parser.add_argument("--lock-rule", choices=("model", "rtl"), default="model",
+                        help="phase lock and kick: the scheme's escape or the unit's lock flag and kick")
+    parser.add_argument("--trust-rule", choices=("present", "locked", "locked_kick", "window"),
+                        default="present", help="integral trust gate exit (startup_model.Options)")
+    parser.add_argument("--rules", default="",
+                        help="run every start under each of these lock/trust rules, such as"
+                             " model/present,rtl/window (comma-separated)")
     parser.add_argument("--rows", help="write each finished run to this file as a JSON line")
     parser.add_argument("--table", help="print the table of a rows file and stop")
     args = parser.parse_args()
@@ -144,18 +212,26 @@ def main():
         return 0
     kinds = args.only.split(",") if args.only else None
     names = args.lines.split(",") if args.lines else None
-    listed = [job + (args.detect_rule,) for job in jobs(args.quick)
+    loops = [{"lock_rule": args.lock_rule, "trust_rule": args.trust_rule}]
+    if args.rules:
+        loops = [dict(zip(("lock_rule", "trust_rule"), rule.split("/")))
+                 for rule in args.rules.split(",")]
+    listed = [job + (args.detect_rule, loops) for job in jobs(args.quick)
               if (kinds is None or job[0] in kinds) and (names is None or job[1] in names)]
     began = time.time()
     rows = []
     with Pool(min(args.processes, 3)) as pool:
-        for row in pool.imap_unordered(start, listed):
-            rows.append(row)
+        for finished in pool.imap_unordered(start, listed):
+            rows.extend(finished)
             if args.rows:
                 with open(args.rows, "a") as handle:
-                    handle.write(json.dumps(row) + "\n")
+                    for row in finished:
+                        handle.write(json.dumps(row) + "\n")
     order = ("start", "mismatch", "step", "long")
     rows.sort(key=lambda row: order.index(row["kind"]))
+    if len(loops) > 1:
+        compare(rows, [rule_name(loop) for loop in loops])
+        return 1 if any(row["state"].startswith("CRASH") for row in rows) else 0
     table(rows)
     starts = [row["seconds"] for row in rows if row["kind"] != "long"]
     print(f"\n{len(rows)} runs in {time.time() - began:.0f} s, one start {np.median(starts):.0f} s"

@@ -1,5 +1,7 @@
 import json
 import math
+import os
+import pickle
 import sys
 from dataclasses import dataclass, field, replace
 from functools import lru_cache
@@ -69,6 +71,7 @@ PHASE_THRESHOLD = 4.0          # net proportional movement in a window, code ste
 TRUST_FAILURES = PAR // 16     # the integral path skips a word with more slicer failures
 FALSE_NULL_FAILURES = PAR // 8  # mean failures a word in a locked window that kick half a UI
 ESCAPE_WORDS = 8               # the escape steps the code by +4 a word for these words
+KICK_WORDS = 32                # the RTL's tracking kick, one step plus the frequency a word
 
 # ADAPTATION
 TAP_STEP = 1 / 16
@@ -407,6 +410,15 @@ class Options:
     flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
     preset_scale: bool = True  # a loaded preset's main cursor follows the measured amplitude
     trust_gate: bool = True
+    lock_rule: str = "model"   # model (the scheme's escape) or rtl (the unit's lock flag and kick)
+    trust_rule: str = "present"  # present, locked, locked_kick or window (see run)
+    inject_state: str = ""     # ADAPT or DATA: disturb the lane this many words into that state
+    inject_words: int = 0
+    inject_ppm: float = 0.0    # added to the loop's frequency, ppm
+    inject_ui: float = 0.0     # line phase step, UI
+    inject_horizon: int = 0    # stop this many words after the disturbance, 0 to run on
+    branch: object = None      # called on the first word in branch_state, returns the options to go on with
+    branch_state: str = ""
     detect_rule: str = "hold"  # hold (a word between the levels keeps the high run) or break
     phase_step: float = 0.0    # line phase step (UI) PHASE_STEP_DELAY words after data mode
     record: bool = False
@@ -440,6 +452,9 @@ class Result:
     sampling_phase: float = float("nan")
     code_ppm: float = float("nan")
     detect_word: int = -1
+    inject_word: int = -1
+    after: dict = None
+    diverge: dict = None
 
 
 class StartupModel:
@@ -464,6 +479,7 @@ class StartupModel:
         self.rate = 1.0 + options.ppm * 1e-6
         self.origin = self.sampler.lead + 64 + options.start_phase
         self.step, self.step_word = options.phase_step, -1
+        self.jump, self.jump_word = 0.0, -1
 
     # FRONT END
     def sample(self, word, code, vga, skew_code):
@@ -471,6 +487,7 @@ class StartupModel:
         skew = self.mismatch.skew - skew_code * SKEW_LSB
         t = slots + code / POINTS + np.tile(skew, PAR // SUB_ADCS)
         u = self.origin + t * self.rate + (self.step if word >= self.step_word >= 0 else 0.0)
+        u = u + (self.jump if word >= self.jump_word >= 0 else 0.0)
         value = self.sampler.at(u) + self.noise.normal(0.0, self.sigma, PAR)
         gain = np.tile(self.mismatch.gain, PAR // SUB_ADCS)
         offset = np.tile(self.mismatch.offset, PAR // SUB_ADCS)
@@ -513,6 +530,13 @@ class StartupModel:
         lock_word = -1
         data_word = -1
         kicks = 0
+        rtl = opt.lock_rule == "rtl"
+        locked = False
+        after_kick = False
+        window_dropped = 0
+        diverge = {"locked": -1, "locked_kick": -1, "window": -1}
+        inject_word = -1
+        after = None
 
         history = np.zeros(PAR + TAPS)  # x of the words before, for the FFE
         pending = None                  # (x, u) of the word before
@@ -537,6 +561,9 @@ class StartupModel:
             return loaded
 
         for n in range(opt.words):
+            if opt.branch and state == STATES.index(opt.branch_state):
+                opt = opt.branch(opt)
+                rtl = opt.lock_rule == "rtl"
             code = codes[0]
             vga = agc.codes(agc_ctrl)[0]
             raw, u = self.sample(n, code, vga, skew_code)
@@ -587,16 +614,35 @@ class StartupModel:
             search_on = state == FREQ
             tracking = state in (FREQ, PHASE, ADAPT, DATA)
             prop = direct = 0.0
+            integral_on, trusted = False, True
             if tracking:
                 prop = float(np.clip(DETECTOR_GAIN * total, -TERM_LIMIT, TERM_LIMIT))
                 direct = float(np.clip(LEAD * DETECTOR_GAIN * total, -TERM_LIMIT, TERM_LIMIT))
-                integral_on = state in (PHASE, ADAPT, DATA)
-                trusted = failures <= TRUST_FAILURES or not opt.trust_gate or state == PHASE
+                integral_on = state in (PHASE, ADAPT, DATA) and not (rtl and kick)
+                gate = opt.trust_gate and state in (ADAPT, DATA)
+                if opt.trust_rule == "locked":
+                    gate = gate and locked
+                elif opt.trust_rule == "locked_kick":
+                    gate = gate and (locked or after_kick)
+                trusted = failures <= TRUST_FAILURES or not gate
+                window_dropped += int(not trusted)
+
+                # first word where the other exits would have taken this word into the integral
+                if opt.trust_rule == "present" and integral_on and not trusted and not locked:
+                    if diverge["locked"] < 0:
+                        diverge["locked"] = n
+                    if diverge["locked_kick"] < 0 and not after_kick:
+                        diverge["locked_kick"] = n
                 if integral_on and trusted:
                     freq = float(np.clip(freq + DETECTOR_GAIN * total / (1 << INTEGRAL_SHIFT),
                                          -CDR_FREQ_MAX / 65536, CDR_FREQ_MAX / 65536))
+            kicking = kick > 0
             if state == PRESET:
                 theta += PRESET_ROTATION
+                step_code = math.floor(theta)
+            elif kick and rtl:
+                theta += 1 + freq
+                kick -= 1
                 step_code = math.floor(theta)
             elif kick:
                 theta += MAX_STEP
@@ -701,6 +747,20 @@ class StartupModel:
                             mlse_counted += (MLSE_WORDS * PAR - 2 * MLSE_BLOCK)
                             chunk = []
 
+            # disturbance
+            if (inject_word < 0 and opt.inject_state and state == STATES.index(opt.inject_state)
+                    and timer == opt.inject_words):
+                inject_word = n
+                freq -= opt.inject_ppm * CODES_PER_WORD_PPM
+                self.jump, self.jump_word = opt.inject_ui, n + 1
+                after = {"freq": [], "failures": [], "trusted": [], "state": [], "locked": []}
+            if after is not None:
+                after["freq"].append(freq)
+                after["failures"].append(failures)
+                after["trusted"].append(not integral_on or trusted)
+                after["state"].append(state)
+                after["locked"].append(locked)
+
             if opt.record:
                 trace["state"].append(state)
                 trace["freq"].append(freq)
@@ -754,6 +814,51 @@ class StartupModel:
                     phase_sum, phase_fail, phase_count = 0.0, 0, 0
                 elif timer > FREQ_TIMEOUT and not search.approach and search.index == 0:
                     state, timer = FAIL, 0
+            elif state in (PHASE, ADAPT, DATA) and rtl:
+                # The unit's lock flag: a kick clears the window, and a kick needs a passed window
+                # while locked. A window's test uses its own words.
+                if kicking:
+                    phase_sum, phase_fail, phase_count, window_dropped = 0.0, 0, 0, 0
+                    locked = False
+                    after_kick = True
+                else:
+                    phase_sum += prop
+                    phase_fail += failures
+                    phase_count += 1
+                if phase_count == PHASE_WINDOW:
+                    quiet = abs(phase_sum) < PHASE_THRESHOLD
+                    wrong_eye = phase_fail > FALSE_NULL_FAILURES * PHASE_WINDOW
+                    if quiet and locked and wrong_eye and state != PHASE:
+                        kick = KICK_WORDS
+                        kicks += 1
+                        locked = False
+                    else:
+                        locked = quiet
+                    if not quiet and state in (ADAPT, DATA) and window_dropped == PHASE_WINDOW:
+                        if opt.trust_rule == "window":
+                            freq = float(np.clip(freq + phase_sum / PHASE_WINDOW,
+                                                 -CDR_FREQ_MAX / 65536, CDR_FREQ_MAX / 65536))
+                        elif opt.trust_rule == "present" and diverge["window"] < 0:
+                            diverge["window"] = n
+                    after_kick = False
+                    if state == PHASE and quiet:
+                        state, timer = ADAPT, 0
+                        lock_word = n
+                        adapt_words = 0
+                        settle = None
+                    phase_sum, phase_fail, phase_count, window_dropped = 0.0, 0, 0, 0
+                if state == PHASE and timer >= PHASE_TIMEOUT:
+                    state, timer, search = FREQ, 0, None
+                    locked = False
+                if state == ADAPT:
+                    settle = self.settle_step(settle, failures, decisions, levels, taps, a)
+                    if settle["done"]:
+                        state, timer = DATA, 0
+                        data_word = n
+                        if opt.phase_step:
+                            self.step_word = n + PHASE_STEP_DELAY
+                    elif timer >= ADAPT_TIMEOUT:
+                        state, timer = FAIL, 0
             elif state in (PHASE, ADAPT, DATA):
                 phase_sum += prop
                 phase_fail += failures
@@ -783,6 +888,10 @@ class StartupModel:
                         state, timer = FAIL, 0
             if data and opt.data_words and n >= data_word + opt.data_words:
                 break
+            if inject_word >= 0 and opt.inject_horizon and n >= inject_word + opt.inject_horizon:
+                break
+            if inject_word >= 0 and state == FAIL:
+                break
 
         result = Result(state=STATES[state], data_word=data_word, lock_word=lock_word,
                         preset=preset_best, words=n + 1, errors=errors, counted=counted,
@@ -790,6 +899,10 @@ class StartupModel:
         if freq_count:
             result.freq_ppm_mean = -freq_sum / freq_count / CODES_PER_WORD_PPM
         result.mlse_errors, result.mlse_counted = mlse_errors, mlse_counted
+        result.inject_word = inject_word
+        result.diverge = diverge if rtl and opt.trust_rule == "present" else None
+        if after is not None:
+            result.after = {key: np.array(value) for key, value in after.items()}
         if offsets:
             result.sampling_phase = float(np.mean(offsets))
         if len(code_moves) > 1:
@@ -836,6 +949,62 @@ class StartupModel:
         settle["failures"] += failures
         settle["hist"] += np.bincount(decisions, minlength=4)
         return settle
+
+
+class _Branched(Exception):
+    pass
+
+
+def run_branches(lane, state, variants, more=None):
+    """Results of a lane run to its first word in a state and then on with each variant.
+
+    Every variant goes on from the same lane, noise generator included, in a
+    forked child, one child at a time, so the shared part is run once. A
+    variant maps the options to those it goes on with. A lane that never
+    reaches the state gives its one result for every variant. more, if given,
+    is called with each result and returns further variants to run.
+    """
+    results, child = [], []
+    queue = list(variants)
+
+    def branch(opt):
+        while len(results) < len(queue):
+            variant = queue[len(results)]
+            read, write = os.pipe()
+            pid = os.fork()
+            if pid == 0:
+                os.close(read)
+                child.append(write)
+                return replace(variant(opt), branch=None)
+            os.close(write)
+            with os.fdopen(read, "rb") as handle:
+                data = handle.read()
+            os.waitpid(pid, 0)
+            kind, value = pickle.loads(data) if data else ("error", "child ended without a result")
+            if kind == "error":
+                raise RuntimeError("branch failed: " + value)
+            results.append(value)
+            if more:
+                queue.extend(more(value))
+        raise _Branched
+
+    lane.options = replace(lane.options, branch=branch, branch_state=state)
+    try:
+        result = lane.run()
+        answer = ("result", result)
+    except _Branched:
+        return results
+    except Exception as error:
+        if not child:
+            raise
+        answer = ("error", repr(error))
+    if child:
+        with os.fdopen(child[0], "wb") as handle:
+            pickle.dump(answer, handle)
+        os._exit(0)
+    if more:
+        queue.extend(more(result))
+    return [result] * len(queue)
 
 
 def detector_curve(model, taps, levels, a, phases, words=64, first=100, vga=0):

@@ -174,6 +174,21 @@ def test_loss30_start_error_free_without_clipping():
     assert np.count_nonzero(moves) > data.size // 2
 
 
+def test_branches_go_on_from_the_shared_lane():
+    # each branch must match a lane run whole with its own options, noise included
+    line = model.LINES["loss12"]
+    options = model.Options(ppm=200.0, start_phase=0.25, seed=41, words=900)
+    whole = model.StartupModel(line, options).run()
+    variants = [lambda opt: opt, lambda opt: replace(opt, inject_state="PRESET", inject_words=10,
+                                                     inject_ui=0.5)]
+    same, stepped = model.run_branches(model.StartupModel(line, options), "GAIN", variants)
+    assert (same.state, same.preset, same.vga, same.words) == (whole.state, whole.preset,
+                                                              whole.vga, whole.words)
+    assert np.array_equal(same.taps, whole.taps)
+    assert stepped.inject_word > 0
+    assert stepped.after["freq"].size == stepped.words - stepped.inject_word
+
+
 if __name__ == "__main__":
     for name, function in sorted(globals().items()):
         if name.startswith("test_") and callable(function):
