@@ -141,12 +141,13 @@ model-speed:
 # Floating-point start-up matrix, outside CI (about an hour on two processes)
 startup-model:
 	@$(PYTHON) dv/model/startup_matrix.py --processes $(or $(filter 1 2 3,$(JOBS)),2) $(if $(ROWS),--rows $(ROWS)) \
-	  $(if $(LOCK_RULE),--lock-rule $(LOCK_RULE)) $(if $(TRUST_RULE),--trust-rule $(TRUST_RULE))
+	  $(if $(LOCK_RULE),--lock-rule $(LOCK_RULE)) $(if $(TRUST_RULE),--trust-rule $(TRUST_RULE)) \
+	  $(if $(RULES),--rules $(RULES)) $(if $(ONLY),--only $(ONLY)) $(if $(LINES),--lines $(LINES))
 
-# Trust-gate trap: a frequency offset and a phase step injected into the adaptation step
+# Trust-gate trap: a frequency offset and a line phase step put into data mode under each gate exit
 trust-trap:
 	@$(PYTHON) dv/model/trust_trap.py --processes $(or $(filter 1 2 3,$(JOBS)),2) $(if $(ROWS),--rows $(ROWS)) \
-	  $(if $(TRUST_RULE),--rules $(TRUST_RULE))
+	  $(if $(TRUST_RULE),--rules $(TRUST_RULE)) $(if $(STEPS),--steps $(STEPS))
 
 # Floating-point tracking loop at P = 8 against the proportional lift, outside CI
 cdr-damping:

@@ -361,13 +361,14 @@ Clock recovery
      - proportional and direct terms within +-0.5 code steps a word each
    * - Integral trust gate
      - from phase lock on, the integral path updates only on words with at
-       most 8 of 128 slicer failures
+       most 8 of 128 slicer failures, and on every word after two stuck
+       windows (below)
    * - Phase lock
      - net proportional movement below 4 code steps over a 256-word window
-   * - False-null escape
-     - from the phase step on, a 256-word window with more than 16 failures
-       a word on average kicks the code by +4 steps a word for 8 words
-       (half a UI)
+   * - Tracking kick
+     - a window that passes while locked with more than 16 failures a word
+       on average moves the code by one step plus the frequency a word for
+       32 words (half a UI), with the frequency held
 
 The gains are the loop design's per-word gains (0.051 proportional, 0.20
 direct and 0.0016 integral per code step of error) at a detector slope of
@@ -385,11 +386,18 @@ spacing to a loop gain. The ideal flat line has no slope at all (about 5
 with the target held at 0), which is the first failure below.
 
 The RTL reaches the raised gain with a fixed gain trim of 12, because the
-shifts kp 0, ki 5 and lead 2 are at their ends. Its escape is the clock
-recovery's tracking kick, which moves the code by one step plus the
-frequency a word for 32 words. It starts only on a window that is over the
-same bound, passes the movement test and follows a passed window (clock
-recovery notes, Loop gains and Phase lock).
+shifts kp 0, ki 5 and lead 2 are at their ends. The model follows the
+unit's phase lock, tracking kick and trust-gate release (clock recovery
+notes, Phase lock). A window is stuck when it fails the movement test and
+every one of its words was over the gate's limit. Two stuck windows in a
+row that lean the same way release the gate until the next window test, and
+a kick clears the release.
+
+The scheme first had an escape of its own, which from the phase step on
+kicked the code by +4 steps a word for 8 words after any window over the
+failure bound. The model keeps it as ``lock_rule="model"``. It passes the
+same starts of the matrix below as the unit's rules, and differs only on the
+failing step rows.
 
 Sequencer
 ---------
@@ -792,35 +800,36 @@ data mode with the first and last sub-block of every 256 words left out.
      - 0 of 1
      - 5,634 to 5,634
      - 7,682 to 7,682
-     - 37 / 294,624
-     - 274, 1
+     - 134 / 294,624
+     - 288, 1
      - 0
-     - 2.23
+     - 2.25
    * - loss22 0.45 UI step
      - +0
      - 0 of 1
      - 6,604 to 6,604
      - 8,652 to 8,652
-     - 2 / 294,624
-     - 276, 1
+     - 94 / 229,152
+     - 805, 1
      - 0
-     - 2.31
+     - 3.04
    * - loss30 0.45 UI step
      - +0
      - 0 of 1
      - 6,796 to 6,796
      - 7,820 to 7,820
-     - 0 / 98,208
-     - 895, 7
+     - 354 / 327,360
+     - 89, 0
      - 0
-     - 1.94
+     - 1.59
 
-We ran the starts, mismatch and step rows (``--only start,mismatch,step``
-of the matrix script). 83 of the 84 starts of the flat line with the 45 GHz
-limit at its three amplitudes, the 12, 22 and 30 dB lines and the mismatch
-line pass the whole rule, with no MLSE error and the code within 0.12 ppm of
-the line, the phase lock within 16,286 words and data mode within 17,310
-words, and no sample clipped in data mode. The one failure is the 12 LSB
+We ran the starts, mismatch and step rows (``make startup-model
+ONLY=start,mismatch,step`` with ``LINES`` naming the six lines). 83 of the
+84 starts of the flat line with the 45 GHz limit at its three amplitudes,
+the 12, 22 and 30 dB lines and the mismatch line pass the whole rule, with
+no MLSE error and the code within 0.12 ppm of the line, the phase lock
+within 16,286 words and data mode within 17,310 words, and no sample
+clipped in data mode. The one failure is the 12 LSB
 start at 0 ppm from 0.5 UI (see ADC range). With the negative half of the
 search grid walked downward the same starts passed, with the phase lock
 within 18,188 words and data mode within 20,236.
@@ -837,14 +846,19 @@ fail in ``DETECT`` after 16,384 words, as the RTL lines did, while its other
 three starts at 0 ppm pass with the figures above (``--only start --lines
 flat_bw45_12lsb --detect-rule break``, 732 s).
 
-The ideal flat line never reaches the phase lock. The three step rows fail.
-The 30 dB step row locks at the same word as with the grid's negative half
-walked downward, reaches data mode 2,048 words earlier, and after the step
-counts 895 words as slips with the code 1.94 ppm off the line. With the
+The ideal flat line never reaches the phase lock. Its rows are of the
+scheme's escape and were not run again under the unit's rules. The three
+step rows fail. The 30 dB step row locks at the same word as with the
+grid's negative half walked downward, reaches data mode 2,048 words
+earlier, and after the step counts 89 words as slips, with 354 MLSE errors
+and the code 1.59 ppm off the line. Under the scheme's escape the same row
+kicked seven times and counted 895 slip words with no MLSE error. With the
 downward walk it passed the rule with 1,156 slip words and the code
-0.02 ppm off, so neither run shows a clean recovery (see What fails). The
-starts, mismatch and step rows took 567 s on two processes of the shared
-machine, and one start took 7 s (median) of wall time there.
+0.02 ppm off, so no run shows a clean recovery (see What fails). With
+``RULES=rtl/present,rtl/steady``, which runs the release from the phase
+step wherever the gate without it would have released, the starts, mismatch
+and step rows took 1,958 s on two processes of the shared machine, and one
+start took 38 s (median) of wall time there.
 
 The earlier lines load the table's main cursor of their chosen preset,
 because their amplitude lies within the band of an eighth. Their figures are
@@ -853,8 +867,8 @@ those of the model before the preset scale except on the flat line with the
 dwell later (11,266 against 10,882 words) and the worst code offset at
 +200 ppm is 0.05 against 0.04 ppm. There the scan's presets 1 to 3 are
 scaled, and the words they shaped are still in the loop when the search
-starts. The long runs below are of the model before the preset scale and
-were not run again.
+starts. The long runs below are of the model before the preset scale, with
+the scheme's escape, and were not run again.
 
 The long runs hold every group running for 100,000 words of data mode on
 each line at +200 ppm. The ideal flat line never reached data mode and has
@@ -924,6 +938,59 @@ with preset 0 built from the ideal flat line (target held at 0) settled
 0.21 UI early and cost 0.40 dB (``make startup-model`` on the model before
 this preset).
 
+Trust gate release
+------------------
+
+The trust gate keeps the integral path off every word with more than 8
+failures, so a frequency error that comes with enough failures can hold it
+shut. The proportional path then carries the error as a static phase lean,
+every window fails the movement test, and no kick comes.
+``make trust-trap STEPS=0.5`` puts lanes into that state. On the 12, 22 and
+30 dB lines at -200, 0 and +200 ppm from 0.75 UI, 1,024 words into data mode
+the loop's frequency is moved 1, 1.5, 2, 2.5, 3 or 4 ppm off the line and
+the line's phase steps by half a UI. A lane escapes when its 256-word
+frequency means stay within 0.5 ppm of the line from some word on, with at
+least 1,024 of the 4,096 words after the disturbance left, and at least 90%
+of the last 1,024 words are trusted. The excursion is the largest distance
+of the frequency from the line after the disturbance, and includes the
+swing that the phase step causes by itself. A release rule is run only where
+the gate without a release holds a window that the rule would judge
+differently, because elsewhere the two lanes are the same word for word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate exit (``trust_rule``)
+     - Lanes escaped
+     - Words to escape
+     - Largest excursion (ppm)
+   * - none (``present``)
+     - 46 of 54
+     - 0 to 3,072
+     - 17.23
+   * - two stuck windows leaning alike (``steady``)
+     - 54 of 54
+     - 0 to 3,072
+     - 22.04
+   * - a stuck window's mean into the frequency (``window``)
+     - 54 of 54
+     - 0 to 3,072
+     - 21.74
+
+The eight trapped lanes are on the 12 dB line, at -200 ppm with offsets of
+1 and 1.5 ppm and at +200 ppm with every offset. Without a release they end
+2.05 to 5.05 ppm off the line with every word untrusted. The unit's release
+frees each of them with one tracking kick, in 1,536 to 1,792 words and once
+in 3,072, and ends within 0.35 ppm of the line. Moving a stuck window's mean
+into the frequency frees them sooner (1,280 or 1,536 words) with a
+similar swing, but it also acts on a single stuck window. On the 22 dB line
+at 0 ppm with 1.5 ppm it moved a lane that recovers without a release, which
+then took 1,024 words instead of none to escape and swung 15.1 ppm instead
+of 7.8 ppm. The unit's release left that lane alone. No lane of the starts,
+mismatch and step rows of the matrix has two stuck windows in a row, so the
+release never acts there. The trap took 568 s on two processes of the
+shared machine.
+
 What fails
 ----------
 
@@ -964,8 +1031,9 @@ What fails
   MLSE error. Before the scale the scan kept preset 0 on this line, whose
   ties held the lane 0.12 UI early. We have no fix built for it.
 - The step rows do not measure the recovery cleanly. After the 0.45 UI step
-  the false-null escape kicked once at 12 and 22 dB and seven times at
-  30 dB, and data mode went on, but the symbol check counts every word with
-  more than 32 errors as a slip (274, 276 and 895 words), and the step moves
-  the code's slope by about 2 ppm over 3,000 words. Whether the lane settles
-  at the centre or at the false null is not shown by these figures.
+  the tracking kick fired once at 12 and 22 dB and not at 30 dB, and data
+  mode went on, but the symbol check counts every word with more than 32
+  errors as a slip (288, 805 and 89 words), the MLSE made 134, 94 and 354
+  errors outside them, and the step moves the code's slope by 1.6 to 3.0 ppm
+  over 3,000 words. Whether the lane settles at the centre or at the false
+  null is not shown by these figures.

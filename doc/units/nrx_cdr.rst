@@ -354,10 +354,11 @@ it starts the kick. For 32 edges the code moves by one step plus the
 frequency (loop filter above), which is half a UI against the line, and then
 the windows start again. The kick counts slots whose error is above
 ``lock_error``, so its bound goes with the lock error of a quarter of the
-level spacing (6 at the design spacing of 24). The start-up scheme's model
-kicks by +4 steps a word for 8 words without the frequency. The unit keeps its
+level spacing (6 at the design spacing of 24). The start-up scheme first
+kicked by +4 steps a word for 8 words without the frequency. The unit keeps its
 kick of 32 edges, which moves the code half a UI against the line at any
-frequency, and takes the scheme's bound.
+frequency, and takes the scheme's bound. The start-up model now follows the
+unit's kick (start-up scheme notes, Clock recovery).
 
 The lean flag E releases the trust gate. A window is stuck when it fails the
 movement test (whatever its live bit) and the gate was over its limit on
@@ -638,9 +639,6 @@ Known limits
   the square of the ratio until software sets the trim and the shifts.
 - The tracking kick sees a false null only with the lock error near a quarter
   of the level spacing, because it counts slots beyond ``lock_error``.
-- The tracking kick differs from the start-up model's (32 edges of one step
-  and the frequency against 8 edges of 4 steps), so the model's start-up
-  figures do not cover the unit's kick.
 - With ``lock_limit`` at 65535 a survey whose dwell on the line's point rests
   at the false null can lock a wrong point.
 - The search always surveys the whole grid, so acquisition takes at least

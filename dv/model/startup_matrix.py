@@ -193,13 +193,14 @@ def main():
     parser.add_argument("--lines", default="", help="run the jobs of these lines only (comma-separated)")
     parser.add_argument("--detect-rule", choices=("hold", "break"), default="hold",
                         help="signal detect rule: a word between the levels holds or breaks the run")
-    parser.add_argument("--lock-rule", choices=("model", "rtl"), default="model",
-                        help="phase lock and kick: the scheme's escape or the unit's lock flag and kick")
-    parser.add_argument("--trust-rule", choices=("present", "locked", "locked_kick", "window"),
-                        default="present", help="integral trust gate exit (startup_model.Options)")
+    defaults = model.Options()
+    parser.add_argument("--lock-rule", choices=("rtl", "model"), default=defaults.lock_rule,
+                        help="phase lock and kick: the unit's lock flag and kick or the scheme's escape")
+    parser.add_argument("--trust-rule", choices=("steady", "window", "present"),
+                        default=defaults.trust_rule, help="integral trust gate exit (startup_model.Options)")
     parser.add_argument("--rules", default="",
                         help="run every start under each of these lock/trust rules, such as"
-                             " model/present,rtl/window (comma-separated)")
+                             " model/present,rtl/steady (comma-separated)")
     parser.add_argument("--rows", help="write each finished run to this file as a JSON line")
     parser.add_argument("--table", help="print the table of a rows file and stop")
     args = parser.parse_args()

@@ -398,7 +398,49 @@ class Mismatch:
 
 
 @dataclass
+class Lean:
+    """The unit's trust-gate release, judged on each phase-lock window."""
+    stuck: bool = False  # the last window failed the movement test with every word over the limit
+    down: bool = False
+    released: bool = False
+
+    def judge(self, still, held, total):
+        stuck = held and not still
+        down = total < 0
+        self.released = stuck and self.stuck and down == self.down
+        self.stuck, self.down = stuck, down
+        return self.released
+
+    def clear(self):
+        self.stuck = self.down = self.released = False
+
+
+@dataclass
 class Options:
+    """Options of one lane.
+
+    lock_rule sets the phase lock and the way out of the detector's false null:
+
+    - rtl follows the clock recovery unit. A window that passes the movement
+      test sets the lock flag, and one that passes again while locked with
+      more than 16 failures a word kicks the code by one step plus the
+      frequency a word for 32 words, with the frequency held.
+    - model is the start-up scheme's escape. From the phase step on, any
+      window over that failure bound steps the code by +4 a word for 8 words.
+
+    trust_rule sets how the integral path leaves the trust gate under the rtl
+    lock rule. In ADAPT and DATA the gate skips every word with more than 8
+    slicer failures.
+
+    - steady is the unit's release. A window is stuck when it fails the
+      movement test with every word over the limit, and two stuck windows in
+      a row leaning the same way let the integral path take every word until
+      the next test. A kick clears it.
+    - window moves the mean proportional term of a stuck window into the
+      frequency once.
+    - present never leaves the gate.
+    """
+
     ppm: float = 0.0
     start_phase: float = 0.0   # UI
     seed: int = 1
@@ -410,8 +452,8 @@ class Options:
     flat_tie: bool = True      # preset 0 ties the first post-cursor and holds the target
     preset_scale: bool = True  # a loaded preset's main cursor follows the measured amplitude
     trust_gate: bool = True
-    lock_rule: str = "model"   # model (the scheme's escape) or rtl (the unit's lock flag and kick)
-    trust_rule: str = "present"  # present, locked, locked_kick or window (see run)
+    lock_rule: str = "rtl"     # rtl or model
+    trust_rule: str = "steady"  # steady, window or present
     inject_state: str = ""     # ADAPT or DATA: disturb the lane this many words into that state
     inject_words: int = 0
     inject_ppm: float = 0.0    # added to the loop's frequency, ppm
@@ -532,9 +574,9 @@ class StartupModel:
         kicks = 0
         rtl = opt.lock_rule == "rtl"
         locked = False
-        after_kick = False
-        window_dropped = 0
-        diverge = {"locked": -1, "locked_kick": -1, "window": -1}
+        window_held = 0                  # words of the window over the failure limit, released or not
+        lean = Lean()
+        diverge = {"window": -1, "steady": -1}
         inject_word = -1
         after = None
 
@@ -619,20 +661,9 @@ class StartupModel:
                 prop = float(np.clip(DETECTOR_GAIN * total, -TERM_LIMIT, TERM_LIMIT))
                 direct = float(np.clip(LEAD * DETECTOR_GAIN * total, -TERM_LIMIT, TERM_LIMIT))
                 integral_on = state in (PHASE, ADAPT, DATA) and not (rtl and kick)
-                gate = opt.trust_gate and state in (ADAPT, DATA)
-                if opt.trust_rule == "locked":
-                    gate = gate and locked
-                elif opt.trust_rule == "locked_kick":
-                    gate = gate and (locked or after_kick)
-                trusted = failures <= TRUST_FAILURES or not gate
-                window_dropped += int(not trusted)
-
-                # first word where the other exits would have taken this word into the integral
-                if opt.trust_rule == "present" and integral_on and not trusted and not locked:
-                    if diverge["locked"] < 0:
-                        diverge["locked"] = n
-                    if diverge["locked_kick"] < 0 and not after_kick:
-                        diverge["locked_kick"] = n
+                over_limit = opt.trust_gate and state in (ADAPT, DATA) and failures > TRUST_FAILURES
+                trusted = not over_limit or (opt.trust_rule == "steady" and lean.released)
+                window_held += int(over_limit)
                 if integral_on and trusted:
                     freq = float(np.clip(freq + DETECTOR_GAIN * total / (1 << INTEGRAL_SHIFT),
                                          -CDR_FREQ_MAX / 65536, CDR_FREQ_MAX / 65536))
@@ -818,9 +849,9 @@ class StartupModel:
                 # The unit's lock flag: a kick clears the window, and a kick needs a passed window
                 # while locked. A window's test uses its own words.
                 if kicking:
-                    phase_sum, phase_fail, phase_count, window_dropped = 0.0, 0, 0, 0
+                    phase_sum, phase_fail, phase_count, window_held = 0.0, 0, 0, 0
                     locked = False
-                    after_kick = True
+                    lean.clear()
                 else:
                     phase_sum += prop
                     phase_fail += failures
@@ -834,22 +865,28 @@ class StartupModel:
                         locked = False
                     else:
                         locked = quiet
-                    if not quiet and state in (ADAPT, DATA) and window_dropped == PHASE_WINDOW:
+                    if not quiet and state in (ADAPT, DATA) and window_held == PHASE_WINDOW:
                         if opt.trust_rule == "window":
                             freq = float(np.clip(freq + phase_sum / PHASE_WINDOW,
                                                  -CDR_FREQ_MAX / 65536, CDR_FREQ_MAX / 65536))
                         elif opt.trust_rule == "present" and diverge["window"] < 0:
                             diverge["window"] = n
-                    after_kick = False
+
+                    # The unit releases the gate until the next test after two stuck windows
+                    # leaning the same way. One stuck window is the phase settling after a kick.
+                    released = lean.judge(quiet, window_held == PHASE_WINDOW, phase_sum)
+                    if opt.trust_rule == "present" and released and diverge["steady"] < 0:
+                        diverge["steady"] = n
                     if state == PHASE and quiet:
                         state, timer = ADAPT, 0
                         lock_word = n
                         adapt_words = 0
                         settle = None
-                    phase_sum, phase_fail, phase_count, window_dropped = 0.0, 0, 0, 0
+                    phase_sum, phase_fail, phase_count, window_held = 0.0, 0, 0, 0
                 if state == PHASE and timer >= PHASE_TIMEOUT:
                     state, timer, search = FREQ, 0, None
                     locked = False
+                    lean.clear()
                 if state == ADAPT:
                     settle = self.settle_step(settle, failures, decisions, levels, taps, a)
                     if settle["done"]:

@@ -9,6 +9,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 import float_model  # noqa: E402
 import startup_model as model  # noqa: E402
+import trust_trap  # noqa: E402
 
 
 def test_lookahead_matches_serial_dfe():
@@ -187,6 +188,43 @@ def test_branches_go_on_from_the_shared_lane():
     assert np.array_equal(same.taps, whole.taps)
     assert stepped.inject_word > 0
     assert stepped.after["freq"].size == stepped.words - stepped.inject_word
+
+
+def test_lean_needs_two_stuck_windows_leaning_alike():
+    lean = model.Lean()
+    # (still, every word over the limit, window sum) -> released until the next test
+    windows = [((False, True, 9.0), False),    # a single stuck window releases nothing
+               ((False, True, 7.0), True),
+               ((False, True, 5.0), True),     # stays released while windows stick alike
+               ((True, True, 1.0), False),     # a still window is not stuck
+               ((False, True, -6.0), False),
+               ((False, True, 6.0), False),    # opposite leans
+               ((False, False, 6.0), False),   # a word under the limit
+               ((False, True, 6.0), False),
+               ((False, True, 8.0), True)]
+    for window, released in windows:
+        assert lean.judge(*window) == released == lean.released, (window, released)
+    lean.clear()
+    assert not lean.judge(False, True, 8.0)
+
+
+def test_steady_release_frees_a_trapped_lane():
+    # 1 ppm and half a UI into data mode hold the present gate shut on the 12 dB line at -200 ppm
+    ppm = -200.0
+    options = model.Options(ppm=ppm, start_phase=trust_trap.START_PHASE, seed=trust_trap.SEED,
+                            words=model.DATA_BOUND + 1024 + trust_trap.HORIZON)
+
+    def variant(rule):
+        return lambda opt: replace(opt, trust_rule=rule, inject_state="DATA", inject_words=1024,
+                                   inject_ppm=1.0, inject_ui=0.5, inject_horizon=trust_trap.HORIZON)
+
+    present, steady = model.run_branches(model.StartupModel(model.LINES["loss12"], options), "DATA",
+                                         [variant("present"), variant("steady")])
+    trapped = trust_trap.escape(present.after, ppm)
+    assert not trapped["escaped"] and trapped["untrusted_share"] > 0.9, trapped
+    assert abs(trapped["final_error_ppm"]) > 1.0, trapped
+    freed = trust_trap.escape(steady.after, ppm)
+    assert freed["escaped"] and abs(freed["final_error_ppm"]) < trust_trap.NEAR_PPM, freed
 
 
 if __name__ == "__main__":
