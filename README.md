@@ -151,7 +151,8 @@ steps, which were not rerun.
 | Loss of signal in data mode and in adaptation, 22 dB, both builds | data mode again, latency N, swap on the relock word taken whole | both builds pass on commit e901077: every one of the three silences (in data mode, in adaptation, in data mode with a swap) relocks 4,106 edges after it starts, data mode again after 17,852 to 22,322 words, errors only beside slips, frequency mean within 0.36 ppm | `top_startup_loss_*` (slow) |
 | Long run with every group running, 22 dB long-reach | no mean drift of the pinned quantity, main cursor on its tap, frequency mean within 1 ppm | 200,124 words: c(-1)/c(0) drift 0.00018, main cursor the largest tap throughout, frequency within 0.11 ppm, every slip matched in the stream | `top_startup_long_run_lr_loss22` (slow) |
 | Phase reference cost against the free-tap FFE, long-reach lines 12 / 22 / 30 dB | at most 0.2 dB | 0.02 / 0.01 / 0.01 dB (floating-point model) | `make startup-model` |
-| Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the ideal flat line and the 12 and 22 dB phase-step rows fail | `make startup-model` |
+| Floating-point start-up model, 99 starts | data mode | on the committed model, which decides signal detect and follows the clock recovery's phase lock, tracking kick and trust-gate release, 83 of the 84 starts of the 45 GHz flat line at three amplitudes, the 12, 22 and 30 dB lines and the mismatch line pass; the 12 LSB start at 0 ppm from 0.5 UI fails in FREQ (listed); the three phase-step rows fail, and the ideal flat line was last run with the scheme's own escape, where it failed | `make startup-model` |
+| Trust-gate trap in the floating-point model: 1 to 4 ppm and half a UI put into data mode, 12 / 22 / 30 dB, +-200 and 0 ppm | the lane returns to the line | with the release all 54 lanes return, the largest frequency swing 22.0 ppm (the phase step's own swing included); without it 8 lanes of the 12 dB line stay 2.05 to 5.05 ppm off | `make trust-trap STEPS=0.5` |
 | Jitter, 0.5 UI pp at 1 MHz, at the jitter-free pre-FEC BER of 1e-4 | BER at most twice jitter-free | ratio 1.38 (LL), 1.32 (LR); 1.43 and 1.29 at a jitter-free BER of 2.1e-4 and 5.4e-4, on commit 882e726 | `top_cdr_jitter_*_1mhz_prefec`, `top_cdr_jitter_*_1mhz` (slow) |
 | Jitter, 0.1 UI pp at 20 MHz, at the jitter-free pre-FEC BER of 1e-4, eye centre at any code | BER at most twice jitter-free | on commit 882e726, eye centre at the wrap: ratio 1.90 (LL), 1.58 (LR); eye centre at codes 8 to 56 in steps of 8: 1.47 to 1.97 (LL) and 1.51 to 1.85 (LR), every jitter-free BER within 0.8e-4 to 1.25e-4; 1.75 and 1.50 at a jitter-free BER of 2.1e-4 and 5.4e-4 | `top_cdr_jitter_*_20mhz_prefec*`, `top_cdr_jitter_*_20mhz` (slow) |
 | Acquisition, 16 phases at +-200 ppm | within 20,000 words | all 64 starts locked, both builds, 8,496 to 8,576 words at +200 ppm and 6,192 to 6,224 words at -200 ppm, on commit e901077; the 16 lines (64 starts) pass again on commit 3c655ae, figures not kept | `top_cdr_acquire_*` (slow) |
@@ -202,9 +203,8 @@ Known-failing tests carry `xfail` with their figures in the test lists.
   open: on `top_startup_enable_only_ll_loss22_p200_ph12` the frequency swings
   up to 64 ppm off the line for about 150 words in ADAPT before the lane
   settles and reaches data mode (per-word probe, not kept). In the
-  floating-point start-up model's trap injections a one-time move of the
-  window's mean proportional term into the frequency escaped every trap with
-  smaller swings, but it was not built.
+  floating-point model's trap injections the release swings up to 22.0 ppm
+  against 17.2 ppm without it, the phase step's own swing included.
 - A frequency loaded 75 or 85 ppm off the line in data mode
   (`top_lane_trust_trap_*_p85`, `_m75`, known failures) leaves the lane
   slipping in both builds: the tracking loop does not pull in from beyond
