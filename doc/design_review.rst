@@ -710,7 +710,8 @@ RTL before it.
        because after a kick its lean is the phase settling.
      - ``cdr_unit`` (released words counted), ``make formal-cdr_step``,
        ``top_startup_enable_only_ll_loss22_p200_ph12`` (slow),
-       ``top_lane_trust_trap_*``
+       ``top_lane_trust_trap_*``, ``make trust-trap`` (floating-point
+       model)
 
 One case found in the built design has no fix yet. It is listed in the
 known issues.
