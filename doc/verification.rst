@@ -602,8 +602,8 @@ a missed cover point without a listed reason.
 ====================  ==================================
 Measure               Result
 ====================  ==================================
-lines of ``rtl/``     99.8% (3,146 of 3,152)
-branches of ``rtl/``  99.1% (3,600 of 3,631)
+lines of ``rtl/``     99.8% (3,167 of 3,173)
+branches of ``rtl/``  99.2% (3,621 of 3,652)
 lowest unit           the generated preset package, 46.7% of branches;
                       every other unit above 95% of lines and of branches
 cover points          70 of 71 hit
@@ -613,8 +613,9 @@ The missed cover point is ``mon_datapath_reset_under_traffic``, because the
 valid bit drops on the reset edge itself, and it is listed with that reason.
 The exclusion file has 17 entries: 14 functions evaluated only at
 elaboration, the saturation of the 32-bit acquisition timer and two
-structural rows. In the CI run on a clean clone of commit 11b0a68 it took
-1,231 s wall (2,658 s of CPU in builds) with 226 runs passed. CI runs it
+structural rows. In the CI run on a clean clone of commit 4a5ff98 it took
+2,638 s wall (5,105 s of CPU in builds, on a machine shared with a second
+run for its first part) with 233 runs passed. CI runs it
 after the test list (``make ci``).
 
 The points that no CI test reaches and that are not excluded are these: the +-300 ppm

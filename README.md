@@ -133,8 +133,9 @@ Each figure comes from the make target beside it. "slow" marks a run of
 Synthesis, layout, equivalence, the gate-level runs, the start-up matrix
 and the jitter lines ran on commit 882e726, the RTL of this release. Lint,
 the CI lines, the CI mutant rows, `make elab`, the proofs in CI, the
-coverage and the CI run on a clean clone ran on commit 11b0a68. The other
-slow lines ran on the RTL named in each row.
+coverage and the CI run on a clean clone ran on commit 4a5ff98, which
+differs from 882e726 in tests, models and documents only. The other slow
+lines ran on the RTL named in each row.
 "Before the start-up redesign" marks figures of the RTL before the regulated scale, the presets and the sequencer's new
 steps, which were not rerun.
 
@@ -170,8 +171,8 @@ steps, which were not rerun.
 | Gate level, proof configurations | reset check and link test pass on the netlist | on commit 882e726: `NRX_CFG_LL_P8`, `NRX_CFG_LR_P8` and `NRX_CFG_LL_P4` pass both tests, each with no negative slack in its synthesis (at least +24.8 ps by endpoint timing and +24.6 ps by the layout estimate) | `make gate CFG=...` |
 | Layout at the proof configurations, slow and fast corners | every net routed, no DRC error, no negative slack | on commit 882e726: LR P = 8 171,002 nets routed, 0 DRC, setup +324.9 / +658.5 ps, hold +34.9 / +4.8 ps (slow / fast); LL P = 4 60,190 nets, 0 DRC, setup +368.6 / +654.7 ps, hold +42.1 / +7.1 ps; both to GDS | `make pnr` |
 | Routed netlist against the RTL | equivalent | both builds proved on commit 882e726, with the clock and reset glitch check off | `make pnr-equiv` |
-| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,146 of 3,152), 99.1% of branches (3,600 of 3,631), 70 of 71 cover points (the miss listed with its reason), 226 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
-| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed in 24.5 minutes on commit 11b0a68: lint 13 runs, 279 tests passed with 7 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks in 125 s, and the coverage runs within their 14 GB build budget | `.ci/run` (`make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90% of lines and branches, every cover point hit or listed | 99.8% of lines (3,167 of 3,173), 99.2% of branches (3,621 of 3,652), 70 of 71 cover points (the miss listed with its reason), 233 runs; the generated preset package alone is below target (46.7% of branches), because its functions hold branches for shapes no build uses | `make coverage` |
+| CI on a clean clone with an empty HOME | aim of half an hour | `.ci/run` on a clean clone with an empty HOME passed on commit 4a5ff98: lint 13 runs, 289 tests passed with 11 known failures, 35 mutant rows (32 killed, 3 equivalent, none waived), elab, 82 proof tasks in 403 s, and the coverage runs within their 14 GB build budget. It took 59.7 minutes because a second clean-clone run shared the machine for its first 23 minutes; the run before on 11b0a68 took 24.5 minutes alone | `.ci/run` (`make ci`) |
 
 ## Known issues
 
