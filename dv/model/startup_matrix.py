@@ -185,6 +185,26 @@ def compare(rows, rules):
                   f" kicks {row['kicks']}, MLSE errors {row['mlse_errors']}")
 
 
+def read_rows(path):
+    """The runs of a rows file, one JSON line each."""
+    with open(path) as handle:
+        return [json.loads(line) for line in handle]
+
+
+def run_pool(start, listed, processes, rows_path=None):
+    """Every row of the listed jobs, on at most three processes. The rows of a
+    job are added to rows_path as JSON lines as soon as it finishes."""
+    rows = []
+    with Pool(min(processes, 3)) as pool:
+        for finished in pool.imap_unordered(start, listed):
+            rows.extend(finished)
+            if rows_path:
+                with open(rows_path, "a") as handle:
+                    for row in finished:
+                        handle.write(json.dumps(row) + "\n")
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description="Start-up matrix of the floating-point lane")
     parser.add_argument("--processes", type=int, default=2)
@@ -205,8 +225,7 @@ def main():
     parser.add_argument("--table", help="print the table of a rows file and stop")
     args = parser.parse_args()
     if args.table:
-        with open(args.table) as handle:
-            rows = [json.loads(line) for line in handle]
+        rows = read_rows(args.table)
         order = ("start", "mismatch", "step", "long")
         rows.sort(key=lambda row: order.index(row["kind"]))
         table(rows)
@@ -220,14 +239,7 @@ def main():
     listed = [job + (args.detect_rule, loops) for job in jobs(args.quick)
               if (kinds is None or job[0] in kinds) and (names is None or job[1] in names)]
     began = time.time()
-    rows = []
-    with Pool(min(args.processes, 3)) as pool:
-        for finished in pool.imap_unordered(start, listed):
-            rows.extend(finished)
-            if args.rows:
-                with open(args.rows, "a") as handle:
-                    for row in finished:
-                        handle.write(json.dumps(row) + "\n")
+    rows = run_pool(start, listed, args.processes, args.rows)
     order = ("start", "mismatch", "step", "long")
     rows.sort(key=lambda row: order.index(row["kind"]))
     if len(loops) > 1:

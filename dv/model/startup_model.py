@@ -845,75 +845,65 @@ class StartupModel:
                     phase_sum, phase_fail, phase_count = 0.0, 0, 0
                 elif timer > FREQ_TIMEOUT and not search.approach and search.index == 0:
                     state, timer = FAIL, 0
-            elif state in (PHASE, ADAPT, DATA) and rtl:
-                # The unit's lock flag: a kick clears the window, and a kick needs a passed window
-                # while locked. A window's test uses its own words.
-                if kicking:
-                    phase_sum, phase_fail, phase_count, window_held = 0.0, 0, 0, 0
-                    locked = False
-                    lean.clear()
+            elif state in (PHASE, ADAPT, DATA):
+                if rtl:
+                    # The unit's lock flag: a kick clears the window, and a kick needs a
+                    # passed window while locked. A window's test uses its own words.
+                    if kicking:
+                        phase_sum, phase_fail, phase_count, window_held = 0.0, 0, 0, 0
+                        locked = False
+                        lean.clear()
+                    else:
+                        phase_sum += prop
+                        phase_fail += failures
+                        phase_count += 1
+                    if phase_count == PHASE_WINDOW:
+                        quiet = abs(phase_sum) < PHASE_THRESHOLD
+                        wrong_eye = phase_fail > FALSE_NULL_FAILURES * PHASE_WINDOW
+                        if quiet and locked and wrong_eye and state != PHASE:
+                            kick = KICK_WORDS
+                            kicks += 1
+                            locked = False
+                        else:
+                            locked = quiet
+                        if not quiet and state in (ADAPT, DATA) and window_held == PHASE_WINDOW:
+                            if opt.trust_rule == "window":
+                                freq = float(np.clip(freq + phase_sum / PHASE_WINDOW,
+                                                     -CDR_FREQ_MAX / 65536, CDR_FREQ_MAX / 65536))
+                            elif opt.trust_rule == "present" and diverge["window"] < 0:
+                                diverge["window"] = n
+
+                        # The unit releases the gate until the next test after two stuck windows
+                        # leaning the same way. One stuck window is the phase settling after a kick.
+                        released = lean.judge(quiet, window_held == PHASE_WINDOW, phase_sum)
+                        if opt.trust_rule == "present" and released and diverge["steady"] < 0:
+                            diverge["steady"] = n
+                        if state == PHASE and quiet:
+                            state, timer = ADAPT, 0
+                            lock_word = n
+                            adapt_words = 0
+                            settle = None
+                        phase_sum, phase_fail, phase_count, window_held = 0.0, 0, 0, 0
                 else:
                     phase_sum += prop
                     phase_fail += failures
                     phase_count += 1
-                if phase_count == PHASE_WINDOW:
-                    quiet = abs(phase_sum) < PHASE_THRESHOLD
-                    wrong_eye = phase_fail > FALSE_NULL_FAILURES * PHASE_WINDOW
-                    if quiet and locked and wrong_eye and state != PHASE:
-                        kick = KICK_WORDS
-                        kicks += 1
-                        locked = False
-                    else:
-                        locked = quiet
-                    if not quiet and state in (ADAPT, DATA) and window_held == PHASE_WINDOW:
-                        if opt.trust_rule == "window":
-                            freq = float(np.clip(freq + phase_sum / PHASE_WINDOW,
-                                                 -CDR_FREQ_MAX / 65536, CDR_FREQ_MAX / 65536))
-                        elif opt.trust_rule == "present" and diverge["window"] < 0:
-                            diverge["window"] = n
-
-                    # The unit releases the gate until the next test after two stuck windows
-                    # leaning the same way. One stuck window is the phase settling after a kick.
-                    released = lean.judge(quiet, window_held == PHASE_WINDOW, phase_sum)
-                    if opt.trust_rule == "present" and released and diverge["steady"] < 0:
-                        diverge["steady"] = n
-                    if state == PHASE and quiet:
-                        state, timer = ADAPT, 0
-                        lock_word = n
-                        adapt_words = 0
-                        settle = None
-                    phase_sum, phase_fail, phase_count, window_held = 0.0, 0, 0, 0
+                    if phase_count == PHASE_WINDOW:
+                        quiet = abs(phase_sum) < PHASE_THRESHOLD
+                        wrong_eye = phase_fail > FALSE_NULL_FAILURES * PHASE_WINDOW
+                        if wrong_eye and kick == 0:
+                            kick = ESCAPE_WORDS
+                            kicks += 1
+                        elif state == PHASE and quiet:
+                            state, timer = ADAPT, 0
+                            lock_word = n
+                            adapt_words = 0
+                            settle = None
+                        phase_sum, phase_fail, phase_count = 0.0, 0, 0
                 if state == PHASE and timer >= PHASE_TIMEOUT:
                     state, timer, search = FREQ, 0, None
                     locked = False
                     lean.clear()
-                if state == ADAPT:
-                    settle = self.settle_step(settle, failures, decisions, levels, taps, a)
-                    if settle["done"]:
-                        state, timer = DATA, 0
-                        data_word = n
-                        if opt.phase_step:
-                            self.step_word = n + PHASE_STEP_DELAY
-                    elif timer >= ADAPT_TIMEOUT:
-                        state, timer = FAIL, 0
-            elif state in (PHASE, ADAPT, DATA):
-                phase_sum += prop
-                phase_fail += failures
-                phase_count += 1
-                if phase_count == PHASE_WINDOW:
-                    quiet = abs(phase_sum) < PHASE_THRESHOLD
-                    wrong_eye = phase_fail > FALSE_NULL_FAILURES * PHASE_WINDOW
-                    if wrong_eye and kick == 0:
-                        kick = ESCAPE_WORDS
-                        kicks += 1
-                    elif state == PHASE and quiet:
-                        state, timer = ADAPT, 0
-                        lock_word = n
-                        adapt_words = 0
-                        settle = None
-                    phase_sum, phase_fail, phase_count = 0.0, 0, 0
-                if state == PHASE and timer >= PHASE_TIMEOUT:
-                    state, timer, search = FREQ, 0, None
                 if state == ADAPT:
                     settle = self.settle_step(settle, failures, decisions, levels, taps, a)
                     if settle["done"]:

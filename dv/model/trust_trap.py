@@ -1,12 +1,11 @@
 import argparse
-import json
 import sys
 import time
 from dataclasses import replace
-from multiprocessing import Pool
 
 import numpy as np
 
+import startup_matrix as matrix
 import startup_model as model
 
 LINES = ("loss12", "loss22", "loss30")
@@ -132,21 +131,13 @@ def main():
     parser.add_argument("--table", help="print the table of a rows file and stop")
     args = parser.parse_args()
     if args.table:
-        with open(args.table) as handle:
-            rows = [json.loads(line) for line in handle]
+        rows = matrix.read_rows(args.table)
     else:
         rules = list(dict.fromkeys(["present"] + args.rules.split(",")))
         cases = [(float(offset), float(step), rule) for rule in rules
                  for step in args.steps.split(",") for offset in args.offsets.split(",")]
         listed = [(name, ppm, args.state, cases) for name in args.lines.split(",") for ppm in PPMS]
-        rows = []
-        with Pool(min(args.processes, 3)) as pool:
-            for finished in pool.imap_unordered(start, listed):
-                rows.extend(finished)
-                if args.rows:
-                    with open(args.rows, "a") as handle:
-                        for row in finished:
-                            handle.write(json.dumps(row) + "\n")
+        rows = matrix.run_pool(start, listed, args.processes, args.rows)
     rows.sort(key=lambda row: (row["rule"], row["line"], row["ppm"], row["step"], row["offset"]))
     table(rows)
     # A trap that holds is the finding of this run, so every finished run exits 0; a crash does not.
